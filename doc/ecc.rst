@@ -1,0 +1,255 @@
+Error correction code
+=====================
+
+Every 64-byte line is stored with 16 check bytes of a Reed-Solomon code,
+RS(80,64) over GF(2^8). The field is built on the polynomial 0x11D with the
+primitive element alpha = 2. The generator polynomial has the roots alpha^0 to
+alpha^15 (first consecutive root 0)::
+
+    g(x) = (x - alpha^0)(x - alpha^1) ... (x - alpha^15)
+
+The code is systematic and is the RS(255,239) code shortened to 80 symbols, so
+its minimum distance is 17. This is the convention of reedsolo with ``fcr=0``
+and of galois with ``c=0``.
+
+Byte and device layout
+----------------------
+
+Codeword byte i is the coefficient of x^(79-i). Bytes 0 to 63 are the data and
+bytes 64 to 79 are the check bytes. Each x4 DRAM device holds eight symbols, so
+a failed device is eight symbol errors.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Device
+     - Codeword bytes
+     - Bus field
+   * - d = 0 to 7
+     - 8d to 8d+7 (data bytes)
+     - ``WDATA[64d+63:64d]``
+   * - 8
+     - 64 to 71 (check bytes 0 to 7)
+     - ``WUSER[63:0]``
+   * - 9
+     - 72 to 79 (check bytes 8 to 15)
+     - ``WUSER[127:64]``
+
+Data byte i travels in ``WDATA[8i+7:8i]`` and check byte j in
+``WUSER[8j+7:8j]``. Read data returns the same way on ``RDATA`` and ``RUSER``.
+
+Remainder and syndromes
+-----------------------
+
+The read path computes the 16-byte remainder R. Byte j of R sits in bits
+[8j+7:8j] and is the received check byte j XOR the check byte j recomputed
+from the received data. R is the received polynomial modulo g(x), with byte j
+as the coefficient of x^(15-j), so it is zero exactly when the line is a
+codeword.
+
+The syndromes are S_j = R(alpha^j) for j = 0 to 15. Because g(alpha^j) = 0,
+this equals the received polynomial evaluated at alpha^j, and the syndromes are
+all zero exactly when R is zero.
+
+Poison marking
+--------------
+
+A poisoned line is written with its check bytes XORed with the mark P, which is
+16 bytes of 0x5A (``HF_POISON_MARK``). Because the remainder is linear, such a
+line reads back with R = P and is reported as poisoned without correction. The
+poisoned word is not decodable in any layout, which the decode vectors confirm
+for the normal layout and for every erased device. With a failed device that
+returns garbage, R differs from P, the line goes to the corrector, and the
+decode fails, so the line is still delivered poisoned.
+
+Line layouts
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout
+     - Placement
+     - Fast check
+     - Decoding
+   * - NORMAL
+     - group d on device d
+     - R over 16 bytes
+     - up to 8 symbol errors
+   * - DEGRADED (device f failed)
+     - group d on device d
+     - R over 16 bytes
+     - group f as 8 erasures plus up to 4 symbol errors
+   * - SPARED (device f failed, line re-encoded)
+     - group f on device 9, group 9 not stored
+     - R bytes 0 to 7 (group 8 only)
+     - group 9 as 8 erasures plus up to 4 symbol errors
+
+The spared layout is the same codeword with group 9 dropped. The decoder
+therefore sees a spared line as a degraded line whose erased device is 9.
+
+The decoder computes the syndromes, runs Berlekamp-Massey initialized with the
+erasure locator of the erased group, searches the 80 stored positions (Chien)
+and computes the error values (Forney). The decode fails when the number of
+roots found among the 80 positions differs from the locator length, or when
+2 * errors + erasures exceeds 16.
+
+Reference codec
+---------------
+
+The C codec in ``dv/model/hf_rs.c`` is written from the definitions above and
+is used by the testbench model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Result
+   * - ``hf_rs_encode``
+     - 16 check bytes of 64 data bytes
+   * - ``hf_rs_remainder``
+     - R of an 80-byte word, by long division by g(x)
+   * - ``hf_rs_syndromes``, ``hf_rs_syndromes_from_remainder``
+     - S_0 to S_15 from the word or from R
+   * - ``hf_rs_decode``
+     - 0 with the corrected word and the count of changed bytes, or -1 with
+       the word unchanged; the erased device is -1 for NORMAL, f for
+       DEGRADED and 9 for SPARED
+   * - ``hf_rs_from_bus``, ``hf_rs_to_bus``
+     - conversion between the codeword and the ``WDATA``/``WUSER`` byte order
+   * - ``hf_rs_miscorrect_rate``, ``hf_rs_miscorrect_rate_two_devices``
+     - miscorrection probability from theory (see below)
+
+Vector files
+------------
+
+Two vector files in ``dv/tests/cases`` are produced by
+``scripts/gen_ecc_vectors.py`` from a fixed seed. The script encodes every
+codeword with both galois and reedsolo and stops if they disagree. Remainders
+are found by polynomial division with galois, independently of the encoder.
+Decode results come from both libraries, and again any disagreement stops the
+script. Lines that begin with ``#`` are comments. Bus values are printed MSB
+first, so data byte 0 is the last two hex digits of the ``WDATA`` field.
+
+``ecc_vectors.txt`` holds one line per vector::
+
+    <WDATA, 128 hex digits> <WUSER, 32 hex digits> <R, 32 hex digits>
+
+.. list-table::
+   :header-rows: 1
+
+   * - Vectors
+     - Count
+     - Remainder
+   * - all-zero and all-ones data
+     - 2
+     - zero
+   * - one nonzero data byte at each position
+     - 64
+     - zero
+   * - walking bit over the data
+     - 512
+     - zero
+   * - random codewords
+     - 200
+     - zero
+   * - poisoned codewords
+     - 40
+     - P
+   * - one corrupted symbol at each position
+     - 80
+     - nonzero
+   * - one garbled device, ten per device
+     - 100
+     - nonzero
+   * - two garbled devices
+     - 60
+     - nonzero
+   * - random corruption of 1 to 80 symbols
+     - 60
+     - nonzero
+
+``ecc_decode_vectors.txt`` holds one line per decode::
+
+    <received WDATA> <received WUSER> <erased device or -> <expected WDATA or FAIL> <expected WUSER or FAIL> [MISCORRECT]
+
+.. list-table::
+   :header-rows: 1
+
+   * - Vectors
+     - Count
+     - Expected
+   * - one garbled device, errors only, 30 per device
+     - 300
+     - corrected
+   * - erased device with 0 to 4 further symbol errors, 30 per device
+     - 300
+     - corrected
+   * - 9 to 16 symbol errors, two garbled devices, erased device with a
+       second device or 5 to 8 further errors
+     - 130
+     - FAIL
+   * - poisoned lines, normal and with each device erased
+     - 33
+     - FAIL
+   * - words moved past the midpoint towards a neighbouring codeword,
+       16 without and 20 with an erased device
+     - 36
+     - the neighbour, tagged MISCORRECT
+
+A MISCORRECT line is satisfied either by a failed decode or by the recorded
+codeword. Both are counted.
+
+To regenerate the files after a change to the script, run::
+
+    make ecc-vectors
+
+This needs galois and reedsolo (``pip install galois reedsolo``) and takes
+about a minute. The test reads only the committed files, so you do not need the
+Python packages to run it.
+
+Miscorrection rate
+------------------
+
+When garbage reaches more devices than the decoder can handle, the line is
+either detected as uncorrectable or decoded to a wrong codeword. With e erased
+devices the decoder has r = 16 - 8e check symbols left, corrects t = r/2 errors
+over n = 80 - 8e positions and is a bounded-distance decoder. Uniform garbage on
+exactly r symbols of other devices gives a uniform syndrome, because any 16
+columns of the parity-check matrix are independent. The probability of a wrong
+codeword is then::
+
+    P = (V(n, t) - V(r, t)) / 256^r,   V(m, t) = sum over i = 0..t of C(m, i) 255^i
+
+The second term removes the garbage patterns that happen to be correctable.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Theory
+     - Measured (500,000 trials)
+   * - two garbled devices, NORMAL (n = 80, t = 8)
+     - 1.52e-9
+     - 0 miscorrections (0.0008 expected)
+   * - one erased device and one more garbled device (n = 72, t = 4)
+     - 2.36e-4
+     - 114 miscorrections, 2.28e-4 (117.9 expected)
+
+The test accepts a measured count when both Poisson tail probabilities of the
+theory are above 1e-6. Note that the normal-layout figure is far below what any
+simulation can observe, so only the degraded case tests the formula.
+
+Running the test
+----------------
+
+You run the codec test with::
+
+    make test-rs
+
+It builds ``$(BUILD)/rs/rs_test`` with gcc at ``-O2``, checks every vector,
+decodes 20,000 random single-device patterns, 5,000 patterns of up to eight
+scattered symbol errors and 500 patterns for every erased device with each of 0
+to 4 further errors, and prints the theoretical and measured miscorrection
+rates above. It ends with a line of the form ``rs: N passed, 0 failed`` and
+exits nonzero on any failure. It takes about 20 seconds.

@@ -1,0 +1,417 @@
+// Hoarfrost-PMC shared definitions
+
+package hf_pkg;
+
+  // Line and code geometry
+  localparam int unsigned HF_DATA_W = 512;
+  localparam int unsigned HF_MASK_W = 64;
+  localparam int unsigned HF_CHECK_BYTES = 16;
+  localparam int unsigned HF_CHECK_W = 8 * HF_CHECK_BYTES;
+  localparam int unsigned HF_CODE_BYTES = 80;
+  localparam int unsigned HF_DEVICES = 10;
+  localparam int unsigned HF_DEV_W = 4;
+  localparam int unsigned HF_DEV_BYTES = 8;
+  localparam int unsigned HF_RANKS = 4;
+  localparam int unsigned HF_RANK_W = 2;
+
+  // Block geometry upper bounds
+  localparam int unsigned HF_MAX_HOSTS = 8;
+  localparam int unsigned HF_HOST_W = 3;
+  localparam int unsigned HF_MAX_SUBCH = 8;
+  localparam int unsigned HF_SUBCH_W = 3;
+  localparam int unsigned HF_WINDOWS = 8;
+  localparam int unsigned HF_WIN_W = 3;
+
+  // Address widths in 64 B lines
+  localparam int unsigned HF_HOST_LINE_W = 40;
+  localparam int unsigned HF_SUB_LINE_W = 32;
+  localparam int unsigned HF_EXT_LINE_W = 22;
+  localparam int unsigned HF_EXT_SLOT_W = HF_SUB_LINE_W - HF_EXT_LINE_W;
+  localparam int unsigned HF_EXT_W = HF_SUBCH_W + HF_EXT_SLOT_W;
+  localparam int unsigned HF_EXTENTS = 1 << HF_EXT_W;
+  localparam int unsigned HF_WIN_UNIT_W = HF_HOST_LINE_W - HF_EXT_LINE_W;
+  localparam int unsigned HF_RANK_LINE_W = HF_SUB_LINE_W - HF_RANK_W;
+
+  // Transaction identifiers
+  localparam int unsigned HF_TAG_W = 8;
+  localparam int unsigned HF_TAGS = 1 << HF_TAG_W;
+  localparam int unsigned HF_GEN_W = 5;
+  localparam int unsigned HF_ENTRY_W = 10;
+  localparam int unsigned HF_RCTX_W = 7;
+  localparam int unsigned HF_WCTX_W = 6;
+
+  // Arbitration and limits
+  localparam int unsigned HF_QOS_W = 2;
+  localparam int unsigned HF_QOS_CLASSES = 1 << HF_QOS_W;
+  localparam int unsigned HF_WEIGHT_W = 4;
+  localparam int unsigned HF_TIMEOUT_W = 16;
+  localparam int unsigned HF_CREDIT_W = 6;
+
+  // AXI4 subchannel port
+  localparam int unsigned HF_AXI_ID_W = 8;
+  localparam int unsigned HF_AXI_ADDR_W = HF_SUB_LINE_W + 6;
+  localparam logic [1:0] HF_AXI_OKAY = 2'b00;
+  localparam logic [1:0] HF_AXI_SLVERR = 2'b10;
+  localparam logic [2:0] HF_AXI_SIZE_64B = 3'd6;
+  localparam logic [1:0] HF_AXI_BURST_INCR = 2'b01;
+
+  // APB and MSI
+  localparam int unsigned HF_APB_ADDR_W = 16;
+  localparam int unsigned HF_APB_DATA_W = 32;
+  localparam int unsigned HF_MSI_DATA_W = 32;
+
+  // Poison marking XORed into the check bytes of a poisoned line
+  localparam logic [HF_CHECK_W-1:0] HF_POISON_MARK = {16{8'h5a}};
+
+  // Build configuration
+  typedef struct packed {
+    int unsigned NumHosts;
+    int unsigned NumSubch;
+    int unsigned IngressDepth;
+    int unsigned RspCreditMax;
+    int unsigned ErrRspDepth;
+    int unsigned TrkEntries;
+    int unsigned TrkBanks;
+    int unsigned TrkReserved;
+    int unsigned TrkHostMax;
+    int unsigned HostQDepth;
+    int unsigned RdCtx;
+    int unsigned WrCtx;
+    int unsigned RdCtxHostCap;
+    int unsigned WrCtxHostCap;
+    int unsigned RdCtxRsv;
+    int unsigned WrCtxRsv;
+    int unsigned PendingDepth;
+    int unsigned CplDepth;
+    int unsigned TimeoutPrescale;
+    int unsigned TimeoutTicks;
+    bit ScrubEn;
+    bit SparingEn;
+    bit ExtentMgrEn;
+  } hf_cfg_t;
+
+  localparam hf_cfg_t HF_CFG_DEFAULT = '{
+      NumHosts: 8,
+      NumSubch: 8,
+      IngressDepth: 16,
+      RspCreditMax: 32,
+      ErrRspDepth: 4,
+      TrkEntries: 1024,
+      TrkBanks: 8,
+      TrkReserved: 32,
+      TrkHostMax: 256,
+      HostQDepth: 8,
+      RdCtx: 128,
+      WrCtx: 64,
+      RdCtxHostCap: 32,
+      WrCtxHostCap: 16,
+      RdCtxRsv: 8,
+      WrCtxRsv: 8,
+      PendingDepth: 4,
+      CplDepth: 16,
+      TimeoutPrescale: 256,
+      TimeoutTicks: 255,
+      ScrubEn: 1'b1,
+      SparingEn: 1'b1,
+      ExtentMgrEn: 1'b1
+  };
+
+  localparam hf_cfg_t HF_CFG_MINIMAL = '{
+      NumHosts: 8,
+      NumSubch: 8,
+      IngressDepth: 16,
+      RspCreditMax: 32,
+      ErrRspDepth: 4,
+      TrkEntries: 1024,
+      TrkBanks: 8,
+      TrkReserved: 32,
+      TrkHostMax: 256,
+      HostQDepth: 8,
+      RdCtx: 128,
+      WrCtx: 64,
+      RdCtxHostCap: 32,
+      WrCtxHostCap: 16,
+      RdCtxRsv: 8,
+      WrCtxRsv: 8,
+      PendingDepth: 4,
+      CplDepth: 16,
+      TimeoutPrescale: 256,
+      TimeoutTicks: 255,
+      ScrubEn: 1'b0,
+      SparingEn: 1'b0,
+      ExtentMgrEn: 1'b0
+  };
+
+  // Shipped build selected at compile time
+`ifdef HF_BUILD_MINIMAL
+  localparam hf_cfg_t HF_CFG_BUILD = HF_CFG_MINIMAL;
+`else
+  localparam hf_cfg_t HF_CFG_BUILD = HF_CFG_DEFAULT;
+`endif
+
+  // Host port opcodes and status
+  typedef enum logic [2:0] {
+    HF_OP_RD     = 3'd0,
+    HF_OP_WR     = 3'd1,
+    HF_OP_WR_PTL = 3'd2
+  } hf_opcode_e;
+
+  typedef enum logic [0:0] {
+    HF_RSP_DATA = 1'b0,
+    HF_RSP_CPL  = 1'b1
+  } hf_rsp_kind_e;
+
+  typedef enum logic [2:0] {
+    HF_ST_OK         = 3'd0,
+    HF_ST_DECODE_ERR = 3'd1,
+    HF_ST_PERM_ERR   = 3'd2,
+    HF_ST_TIMEOUT    = 3'd3,
+    HF_ST_MEM_ERR    = 3'd4
+  } hf_status_e;
+
+  // Host port request and response
+  typedef struct packed {
+    hf_opcode_e                opcode;
+    logic [HF_TAG_W-1:0]       tag;
+    logic [HF_HOST_LINE_W-1:0] addr;
+    logic [HF_MASK_W-1:0]      mask;
+    logic                      poison;
+    logic [HF_DATA_W-1:0]      data;
+  } hf_host_req_t;
+
+  typedef struct packed {
+    hf_rsp_kind_e        kind;
+    logic [HF_TAG_W-1:0] tag;
+    hf_status_e          status;
+    logic                poison;
+    logic [HF_DATA_W-1:0] data;
+  } hf_host_rsp_t;
+
+  // Decoder window and per-block runtime settings
+  typedef struct packed {
+    logic                     valid;
+    logic [HF_WIN_UNIT_W-1:0] base;
+    logic [HF_WIN_UNIT_W-1:0] size;
+    logic [1:0]               ways_log2;
+    logic                     gran_4k;
+    logic [HF_SUBCH_W-1:0]    first_subch;
+    logic [HF_EXT_SLOT_W-1:0] local_base;
+  } hf_window_t;
+
+  typedef struct packed {
+    hf_window_t [HF_MAX_HOSTS-1:0][HF_WINDOWS-1:0]  window;
+    logic [HF_MAX_HOSTS-1:0][HF_QOS_W-1:0]          qos_class;
+    logic [HF_QOS_CLASSES-1:0][HF_WEIGHT_W-1:0]     class_weight;
+    logic [HF_RCTX_W:0]                             rd_ctx_cap;
+    logic [HF_WCTX_W:0]                             wr_ctx_cap;
+    logic [HF_TIMEOUT_W-1:0]                        timeout_prescale;
+    logic [HF_TIMEOUT_W-1:0]                        timeout_ticks;
+    logic [HF_MAX_HOSTS-1:0]                        port_rst_req;
+    logic [HF_MAX_HOSTS-1:0]                        port_rst_drain;
+  } hf_rt_cfg_t;
+
+  // Line layout chosen at issue
+  typedef enum logic [1:0] {
+    HF_LAYOUT_NORMAL   = 2'd0,
+    HF_LAYOUT_DEGRADED = 2'd1,
+    HF_LAYOUT_SPARED   = 2'd2
+  } hf_layout_mode_e;
+
+  typedef struct packed {
+    hf_layout_mode_e     mode;
+    logic [HF_DEV_W-1:0] dev;
+  } hf_layout_t;
+
+  // Failed-device and sparing state of one rank
+  typedef struct packed {
+    logic                      failed;
+    logic [HF_DEV_W-1:0]       dev;
+    logic                      spared;
+    logic [HF_RANK_LINE_W-1:0] watermark;
+  } hf_rank_state_t;
+
+  // Request in the host pipeline
+  typedef struct packed {
+    hf_opcode_e                opcode;
+    logic [HF_TAG_W-1:0]       tag;
+    logic [HF_GEN_W-1:0]       gen;
+    logic [HF_HOST_LINE_W-1:0] addr;
+    logic [HF_MASK_W-1:0]      mask;
+    logic                      poison;
+    logic [HF_DATA_W-1:0]      data;
+    logic                      dec_err;
+    logic [HF_SUBCH_W-1:0]     subch;
+    logic [HF_SUB_LINE_W-1:0]  line;
+    logic [1:0]                perm;
+  } hf_pipe_t;
+
+  // Permission copy encoding
+  localparam logic [1:0] HF_PERM_NONE = 2'b00;
+  localparam logic [1:0] HF_PERM_RO = 2'b01;
+  localparam logic [1:0] HF_PERM_RW = 2'b11;
+  localparam int unsigned HF_PERM_PER_WORD = 16;
+  localparam int unsigned HF_PERM_WORD_W = 2 * HF_PERM_PER_WORD;
+  localparam int unsigned HF_PERM_ADDR_W = HF_EXT_W - 4;
+
+  // Error response formed before allocation
+  typedef struct packed {
+    logic [HF_TAG_W-1:0] tag;
+    logic [HF_GEN_W-1:0] gen;
+    hf_status_e          status;
+  } hf_err_rsp_t;
+
+  // Descriptor in a subchannel host queue
+  typedef struct packed {
+    hf_opcode_e               opcode;
+    logic [HF_HOST_W-1:0]     host;
+    logic [HF_TAG_W-1:0]      tag;
+    logic [HF_GEN_W-1:0]      gen;
+    logic [HF_ENTRY_W-1:0]    entry;
+    logic [HF_SUB_LINE_W-1:0] line;
+    logic                     poison;
+  } hf_desc_t;
+
+  // Read and write context records handed to the return path at issue
+  typedef enum logic [1:0] {
+    HF_KIND_HOST  = 2'd0,
+    HF_KIND_RMW   = 2'd1,
+    HF_KIND_SCRUB = 2'd2,
+    HF_KIND_SPARE = 2'd3
+  } hf_kind_e;
+
+  typedef struct packed {
+    hf_kind_e                 kind;
+    logic [HF_HOST_W-1:0]     host;
+    logic [HF_TAG_W-1:0]      tag;
+    logic [HF_GEN_W-1:0]      gen;
+    logic [HF_ENTRY_W-1:0]    entry;
+    logic [HF_WCTX_W-1:0]     wctx;
+    logic                     poison;
+    hf_layout_t               layout;
+    logic [HF_SUB_LINE_W-1:0] line;
+  } hf_rd_meta_t;
+
+  typedef struct packed {
+    hf_kind_e              kind;
+    logic [HF_HOST_W-1:0]  host;
+    logic [HF_TAG_W-1:0]   tag;
+    logic [HF_GEN_W-1:0]   gen;
+    logic [HF_ENTRY_W-1:0] entry;
+  } hf_wr_meta_t;
+
+  // Outcome of the fast check on a received line
+  typedef enum logic [1:0] {
+    HF_CHK_CLEAN   = 2'd0,
+    HF_CHK_POISON  = 2'd1,
+    HF_CHK_CORRECT = 2'd2,
+    HF_CHK_AXI_ERR = 2'd3
+  } hf_chk_e;
+
+  // Line state when it leaves the return buffer
+  typedef enum logic [1:0] {
+    HF_LINE_CLEAN     = 2'd0,
+    HF_LINE_CORRECTED = 2'd1,
+    HF_LINE_POISON    = 2'd2,
+    HF_LINE_UNCORR    = 2'd3
+  } hf_line_st_e;
+
+  // RMW work item from the return buffer
+  typedef struct packed {
+    hf_rd_meta_t          meta;
+    hf_line_st_e          state;
+    logic [HF_DATA_W-1:0] data;
+  } hf_rmw_item_t;
+
+  // Merged line written back under the line lock
+  typedef struct packed {
+    logic [HF_WCTX_W-1:0] wctx;
+    logic                 poison;
+    logic [HF_DATA_W-1:0] data;
+  } hf_wbk_t;
+
+  // Response inside the block, before the host port
+  typedef struct packed {
+    hf_rsp_kind_e          kind;
+    logic [HF_HOST_W-1:0]  host;
+    logic [HF_TAG_W-1:0]   tag;
+    logic [HF_GEN_W-1:0]   gen;
+    logic [HF_ENTRY_W-1:0] entry;
+    hf_status_e            status;
+    logic                  poison;
+    logic [HF_DATA_W-1:0]  data;
+  } hf_int_rsp_t;
+
+  // AXI4 channels
+  typedef struct packed {
+    logic [HF_AXI_ID_W-1:0]   id;
+    logic [HF_AXI_ADDR_W-1:0] addr;
+    logic [7:0]               len;
+    logic [2:0]               size;
+    logic [1:0]               burst;
+  } hf_axi_ax_t;
+
+  typedef struct packed {
+    logic [HF_DATA_W-1:0]  data;
+    logic [HF_MASK_W-1:0]  strb;
+    logic [HF_CHECK_W-1:0] user;
+    logic                  last;
+  } hf_axi_w_t;
+
+  typedef struct packed {
+    logic [HF_AXI_ID_W-1:0] id;
+    logic [1:0]             resp;
+  } hf_axi_b_t;
+
+  typedef struct packed {
+    logic [HF_AXI_ID_W-1:0] id;
+    logic [HF_DATA_W-1:0]   data;
+    logic [HF_CHECK_W-1:0]  user;
+    logic [1:0]             resp;
+    logic                   last;
+  } hf_axi_r_t;
+
+  // Default decoder map: host h owns slots h*128 to h*128+127 on every
+  // subchannel, seen as one 256 GB window interleaved 8 ways at 4 KB.
+  localparam int unsigned HF_DEFAULT_SLOT_W = 7;
+  localparam int unsigned HF_DEFAULT_SLOTS = 1 << HF_DEFAULT_SLOT_W;
+
+  function automatic hf_window_t hf_default_window(int unsigned host, int unsigned num_subch);
+    hf_window_t window;
+    window             = '0;
+    window.valid       = 1'b1;
+    window.base        = '0;
+    window.size        = HF_WIN_UNIT_W'(HF_DEFAULT_SLOTS * num_subch);
+    window.ways_log2   = (num_subch >= 8) ? 2'd3 : (num_subch >= 4) ? 2'd2 :
+                         (num_subch >= 2) ? 2'd1 : 2'd0;
+    window.gran_4k     = 1'b1;
+    window.first_subch = '0;
+    window.local_base  = HF_EXT_SLOT_W'(host * HF_DEFAULT_SLOTS);
+    return window;
+  endfunction
+
+  function automatic hf_rt_cfg_t hf_default_rt_cfg(hf_cfg_t cfg);
+    hf_rt_cfg_t rt;
+    rt = '0;
+    for (int unsigned host = 0; host < HF_MAX_HOSTS; host++) begin
+      if (host < cfg.NumHosts) rt.window[host][0] = hf_default_window(host, cfg.NumSubch);
+    end
+    for (int unsigned cls = 0; cls < HF_QOS_CLASSES; cls++) begin
+      rt.class_weight[cls] = HF_WEIGHT_W'(1 << cls);
+    end
+    rt.rd_ctx_cap       = (HF_RCTX_W + 1)'(cfg.RdCtxHostCap);
+    rt.wr_ctx_cap       = (HF_WCTX_W + 1)'(cfg.WrCtxHostCap);
+    rt.timeout_prescale = HF_TIMEOUT_W'(cfg.TimeoutPrescale);
+    rt.timeout_ticks    = HF_TIMEOUT_W'(cfg.TimeoutTicks);
+    return rt;
+  endfunction
+
+  // Static partition: owner of an extent slot, or none
+  function automatic logic [HF_HOST_W:0] hf_default_owner(hf_cfg_t cfg,
+                                                           logic [HF_EXT_SLOT_W-1:0] slot);
+    logic [HF_EXT_SLOT_W-HF_DEFAULT_SLOT_W-1:0] group;
+    group = slot[HF_EXT_SLOT_W-1:HF_DEFAULT_SLOT_W];
+    if (int'(group) < int'(cfg.NumHosts)) return {1'b1, HF_HOST_W'(group)};
+    return '0;
+  endfunction
+
+endpackage
