@@ -1,0 +1,649 @@
+// Read return buffer unit test
+
+module tb_hf_rdbuf;
+  import hf_pkg::*;
+  import retpath_tb_pkg::*;
+
+  localparam hf_cfg_t Cfg = HF_CFG_DEFAULT;
+  localparam int NumHosts = Cfg.NumHosts;
+  localparam int NumSlots = Cfg.RdCtx;
+  localparam int NumWctx = Cfg.WrCtx;
+  localparam int RunCycles = 12000;
+  localparam int ResetAt = 2800;
+  localparam int DrainLimit = 4000;
+  localparam int MaxErrors = 20;
+  localparam int SlowFrom = 1000;
+  localparam int SlowTo = 4000;
+  localparam int StalledHost = 2;
+
+  typedef enum int {
+    CtxFree,
+    CtxIssued,
+    CtxReturned,
+    CtxUnmatched
+  } ctx_st_e;
+
+  // Read context as the testbench sees it
+  typedef struct {
+    ctx_st_e     st;
+    hf_rd_meta_t meta;
+    line_t       line;
+    int          issue_cycle;
+    int          ret_cycle;
+    int          free_cycle;
+  } rctx_t;
+
+  typedef struct {
+    ctx_st_e     st;
+    hf_wr_meta_t meta;
+    logic        err;
+    int          issue_cycle;
+    int          ret_cycle;
+  } wctx_t;
+
+  typedef struct {
+    int ctx;
+    int due;
+  } event_t;
+
+  // Expected response, copied at R or B so a reused context cannot change it
+  typedef struct {
+    int          ctx;
+    hf_rd_meta_t rd_meta;
+    hf_wr_meta_t wr_meta;
+    line_t       line;
+    logic        err;
+    bit          freed;
+  } expect_t;
+
+  logic clk;
+  logic rst_ni;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  logic r_valid;
+  hf_axi_r_t r;
+  logic r_ready;
+  logic b_valid;
+  hf_axi_b_t b;
+  logic b_ready;
+  logic rd_issue_valid;
+  logic [HF_RCTX_W-1:0] rd_issue_ctx;
+  hf_rd_meta_t rd_issue_meta;
+  logic wr_issue_valid;
+  logic [HF_WCTX_W-1:0] wr_issue_ctx;
+  hf_wr_meta_t wr_issue_meta;
+  logic rctx_unmatch_valid;
+  logic [HF_RCTX_W-1:0] rctx_unmatch_id;
+  logic rctx_free_valid;
+  logic [HF_RCTX_W-1:0] rctx_free_id;
+  logic wctx_unmatch_valid;
+  logic [HF_WCTX_W-1:0] wctx_unmatch_id;
+  logic wctx_free_valid;
+  logic [HF_WCTX_W-1:0] wctx_free_id;
+  logic [1:0] done_valid;
+  logic [1:0][HF_ENTRY_W-1:0] done_entry;
+  logic [NumHosts-1:0] sw_req;
+  logic sw_gnt_valid;
+  logic [HF_HOST_W-1:0] sw_gnt_host;
+  logic sw_rsp_valid;
+  hf_int_rsp_t sw_rsp;
+  logic rmw_valid;
+  hf_rmw_item_t rmw_item;
+  logic rmw_ready;
+
+  hf_rdbuf #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_ni),
+      .r_valid_i           (r_valid),
+      .r_i                 (r),
+      .r_ready_o           (r_ready),
+      .b_valid_i           (b_valid),
+      .b_i                 (b),
+      .b_ready_o           (b_ready),
+      .rd_issue_valid_i    (rd_issue_valid),
+      .rd_issue_ctx_i      (rd_issue_ctx),
+      .rd_issue_meta_i     (rd_issue_meta),
+      .wr_issue_valid_i    (wr_issue_valid),
+      .wr_issue_ctx_i      (wr_issue_ctx),
+      .wr_issue_meta_i     (wr_issue_meta),
+      .rctx_unmatch_valid_o(rctx_unmatch_valid),
+      .rctx_unmatch_id_o   (rctx_unmatch_id),
+      .rctx_free_valid_o   (rctx_free_valid),
+      .rctx_free_id_o      (rctx_free_id),
+      .wctx_unmatch_valid_o(wctx_unmatch_valid),
+      .wctx_unmatch_id_o   (wctx_unmatch_id),
+      .wctx_free_valid_o   (wctx_free_valid),
+      .wctx_free_id_o      (wctx_free_id),
+      .done_valid_o        (done_valid),
+      .done_entry_o        (done_entry),
+      .sw_req_o            (sw_req),
+      .sw_gnt_valid_i      (sw_gnt_valid),
+      .sw_gnt_host_i       (sw_gnt_host),
+      .sw_rsp_valid_o      (sw_rsp_valid),
+      .sw_rsp_o            (sw_rsp),
+      .rmw_valid_o         (rmw_valid),
+      .rmw_o               (rmw_item),
+      .rmw_ready_i         (rmw_ready)
+  );
+
+  // Model state
+  rng_t rng;
+  rctx_t rctx[NumSlots];
+  wctx_t wctx[NumWctx];
+  int host_reads[NumHosts];
+  int host_writes[NumHosts];
+  int avail[NumHosts];
+  expect_t exp_read[NumHosts][$];
+  expect_t exp_cpl[NumHosts][$];
+  expect_t exp_merge[$];
+  event_t exp_runmatch[$];
+  event_t exp_wunmatch[$];
+  int gnt_hist[2];
+  int cycle;
+  int passed;
+  int failed;
+  int last_rfree;
+  int last_wfree;
+  int responses;
+  int merges;
+  int lines_by_state[4];
+  logic [HF_TAG_W-1:0] next_tag;
+  logic [HF_ENTRY_W-1:0] next_entry;
+  bit traffic_on;
+  bit force_issue;
+  int unsigned grant_percent;
+  bit stall_host;
+  int ready_peak;
+
+  function automatic void fail(string msg);
+    failed++;
+    if (failed <= MaxErrors) $display("[%0d] ERROR %s", cycle, msg);
+  endfunction
+
+  function automatic void check(bit ok, string msg);
+    if (ok) passed++;
+    else fail(msg);
+  endfunction
+
+  function automatic void model_reset();
+    for (int i = 0; i < NumSlots; i++) rctx[i].st = CtxFree;
+    for (int i = 0; i < NumWctx; i++) wctx[i].st = CtxFree;
+    for (int h = 0; h < NumHosts; h++) begin
+      host_reads[h]  = 0;
+      host_writes[h] = 0;
+      avail[h]       = 0;
+      exp_read[h].delete();
+      exp_cpl[h].delete();
+    end
+    exp_merge.delete();
+    exp_runmatch.delete();
+    exp_wunmatch.delete();
+    gnt_hist[0] = -1;
+    gnt_hist[1] = -1;
+    last_rfree  = -1;
+    last_wfree  = -1;
+  endfunction
+
+  function automatic hf_layout_t pick_layout();
+    hf_layout_t  layout;
+    int unsigned pick;
+    pick = rng_below(rng, 100);
+    layout.dev = HF_DEV_W'(rng_below(rng, HF_DEVICES));
+    if (pick < 70) layout = '{mode: HF_LAYOUT_NORMAL, dev: '0};
+    else if (pick < 85) layout.mode = HF_LAYOUT_DEGRADED;
+    else layout.mode = HF_LAYOUT_SPARED;
+    return layout;
+  endfunction
+
+  // Issue a read context like the scheduler would
+  task automatic drive_rd_issue();
+    int ctx;
+    hf_rd_meta_t meta;
+    int unsigned pick;
+    rd_issue_valid = 1'b0;
+    if (!force_issue && (!traffic_on || !rng_chance(rng, 55))) return;
+    ctx = int'(rng_below(rng, NumSlots));
+    if (rctx[ctx].st != CtxFree) return;
+    meta      = '0;
+    pick      = force_issue ? 0 : rng_below(rng, 100);
+    meta.kind = pick < 78 ? HF_KIND_HOST : pick < 92 ? HF_KIND_RMW : HF_KIND_SCRUB;
+    meta.host = HF_HOST_W'(rng_below(rng, NumHosts));
+    if (meta.kind == HF_KIND_HOST && host_reads[meta.host] >= Cfg.RdCtxHostCap) return;
+    meta.tag    = next_tag;
+    meta.gen    = HF_GEN_W'(rng_below(rng, 32));
+    meta.entry  = next_entry;
+    meta.wctx   = HF_WCTX_W'(rng_below(rng, NumWctx));
+    meta.poison = rng_chance(rng, 10);
+    meta.layout = pick_layout();
+    meta.line   = 32'(rng_next(rng));
+    next_tag++;
+    next_entry++;
+    rctx[ctx].st          = CtxIssued;
+    rctx[ctx].meta        = meta;
+    rctx[ctx].issue_cycle = cycle;
+    if (meta.kind == HF_KIND_HOST) host_reads[meta.host]++;
+    rd_issue_valid = 1'b1;
+    rd_issue_ctx   = HF_RCTX_W'(ctx);
+    rd_issue_meta  = meta;
+  endtask
+
+  task automatic drive_wr_issue();
+    int ctx;
+    hf_wr_meta_t meta;
+    int unsigned pick;
+    wr_issue_valid = 1'b0;
+    if (!traffic_on || !rng_chance(rng, 35)) return;
+    ctx = int'(rng_below(rng, NumWctx));
+    if (wctx[ctx].st != CtxFree) return;
+    pick      = rng_below(rng, 100);
+    meta.kind = pick < 80 ? HF_KIND_HOST : pick < 90 ? HF_KIND_RMW : HF_KIND_SPARE;
+    meta.host = HF_HOST_W'(rng_below(rng, NumHosts));
+    if (meta.kind != HF_KIND_SPARE && host_writes[meta.host] >= Cfg.WrCtxHostCap) return;
+    meta.tag   = next_tag;
+    meta.gen   = HF_GEN_W'(rng_below(rng, 32));
+    meta.entry = next_entry;
+    next_tag++;
+    next_entry++;
+    wctx[ctx].st          = CtxIssued;
+    wctx[ctx].meta        = meta;
+    wctx[ctx].issue_cycle = cycle;
+    if (meta.kind != HF_KIND_SPARE) host_writes[meta.host]++;
+    wr_issue_valid = 1'b1;
+    wr_issue_ctx   = HF_WCTX_W'(ctx);
+    wr_issue_meta  = meta;
+  endtask
+
+  // Return read data in random order
+  task automatic drive_r();
+    int ctx;
+    int unsigned pick;
+    line_class_e kind;
+    expect_t item;
+    r_valid = 1'b0;
+    r       = '0;
+    if (!rng_chance(rng, 70)) return;
+    ctx = -1;
+    for (int tries = 0; tries < 8 && ctx < 0; tries++) begin
+      int cand;
+      cand = int'(rng_below(rng, NumSlots));
+      if (rctx[cand].st == CtxIssued && rctx[cand].issue_cycle < cycle) ctx = cand;
+    end
+    if (ctx < 0) return;
+    pick = rng_below(rng, 100);
+    kind = pick < 50 ? LineClean : pick < 65 ? LinePoison : pick < 85 ? LineCorrupt : LineAxiErr;
+    rctx[ctx].line = build_line(rng, rctx[ctx].meta.layout, kind);
+    rctx[ctx].st = CtxReturned;
+    rctx[ctx].ret_cycle = cycle;
+    lines_by_state[rctx[ctx].line.state]++;
+    r_valid = 1'b1;
+    r.id    = HF_AXI_ID_W'(ctx);
+    r.data  = rctx[ctx].line.wire_data;
+    r.user  = rctx[ctx].line.wire_user;
+    r.resp  = rctx[ctx].line.resp;
+    r.last  = 1'b1;
+    exp_runmatch.push_back('{ctx: ctx, due: cycle + 3});
+    item = '{
+        ctx: ctx,
+        rd_meta: rctx[ctx].meta,
+        wr_meta: '0,
+        line: rctx[ctx].line,
+        err: 1'b0,
+        freed: 1'b0
+    };
+    if (rctx[ctx].meta.kind == HF_KIND_HOST) begin
+      exp_read[rctx[ctx].meta.host].push_back(item);
+      avail[rctx[ctx].meta.host]++;
+    end else begin
+      exp_merge.push_back(item);
+    end
+  endtask
+
+  task automatic drive_b();
+    int ctx;
+    line_t empty_line;
+    empty_line = '{wire_data: '0, wire_user: '0, resp: '0, state: HF_LINE_CLEAN, data: '0};
+    b_valid    = 1'b0;
+    b          = '0;
+    if (!rng_chance(rng, 50)) return;
+    ctx = -1;
+    for (int tries = 0; tries < 8 && ctx < 0; tries++) begin
+      int cand;
+      cand = int'(rng_below(rng, NumWctx));
+      if (wctx[cand].st == CtxIssued && wctx[cand].issue_cycle < cycle) ctx = cand;
+    end
+    if (ctx < 0) return;
+    wctx[ctx].st        = CtxReturned;
+    wctx[ctx].ret_cycle = cycle;
+    wctx[ctx].err       = rng_chance(rng, 12);
+    b_valid             = 1'b1;
+    b.id                = HF_AXI_ID_W'(ctx);
+    b.resp              = wctx[ctx].err ? HF_AXI_SLVERR : HF_AXI_OKAY;
+    exp_wunmatch.push_back('{ctx: ctx, due: cycle + 1});
+    if (wctx[ctx].meta.kind != HF_KIND_SPARE) begin
+      exp_cpl[wctx[ctx].meta.host].push_back('{ctx: ctx, rd_meta: '0, wr_meta: wctx[ctx].meta,
+                                             line: empty_line, err: wctx[ctx].err, freed: 1'b0});
+      avail[wctx[ctx].meta.host]++;
+    end
+  endtask
+
+  // Act as the switch: grant one requesting host
+  task automatic drive_grant();
+    int hosts[$];
+    int host;
+    sw_gnt_valid = 1'b0;
+    sw_gnt_host  = '0;
+    for (int h = 0; h < NumHosts; h++) begin
+      if (sw_req[h]) begin
+        hosts.push_back(h);
+        check(avail[h] > 0, $sformatf("sw_req for host %0d with nothing to send", h));
+      end
+    end
+    if (hosts.size() == 0 || !rng_chance(rng, grant_percent)) return;
+    host = hosts[rng_below(rng, hosts.size())];
+    if (host == StalledHost && stall_host) return;
+    sw_gnt_valid = 1'b1;
+    sw_gnt_host  = HF_HOST_W'(host);
+    avail[host]--;
+  endtask
+
+  // Check everything the buffer shows in this cycle
+  task automatic observe();
+    int grant_now;
+
+    // Unmatch and done of reads
+    if (exp_runmatch.size() > 0 && exp_runmatch[0].due < cycle) begin
+      fail($sformatf("rctx_unmatch for %0d missing", exp_runmatch[0].ctx));
+      void'(exp_runmatch.pop_front());
+    end
+    if (rctx_unmatch_valid) begin
+      if (exp_runmatch.size() == 0) begin
+        fail("unexpected rctx_unmatch");
+      end else begin
+        event_t ev;
+        int ctx;
+        ev  = exp_runmatch.pop_front();
+        ctx = ev.ctx;
+        check(int'(rctx_unmatch_id) == ctx && ev.due == cycle, $sformatf(
+              "rctx_unmatch id %0d, expected %0d", rctx_unmatch_id, ctx));
+        rctx[ctx].st = CtxUnmatched;
+        check(done_valid[0] == (rctx[ctx].meta.kind == HF_KIND_HOST), "done[0] valid");
+        if (done_valid[0]) check(done_entry[0] == rctx[ctx].meta.entry, "done[0] entry");
+      end
+    end else begin
+      check(!done_valid[0], "done[0] without unmatch");
+    end
+
+    // Unmatch and done of writes
+    if (exp_wunmatch.size() > 0 && exp_wunmatch[0].due < cycle) begin
+      fail($sformatf("wctx_unmatch for %0d missing", exp_wunmatch[0].ctx));
+      void'(exp_wunmatch.pop_front());
+    end
+    if (wctx_unmatch_valid) begin
+      if (exp_wunmatch.size() == 0) begin
+        fail("unexpected wctx_unmatch");
+      end else begin
+        event_t ev;
+        int ctx;
+        ev  = exp_wunmatch.pop_front();
+        ctx = ev.ctx;
+        check(int'(wctx_unmatch_id) == ctx && ev.due == cycle, $sformatf(
+              "wctx_unmatch id %0d, expected %0d", wctx_unmatch_id, ctx));
+        wctx[ctx].st = CtxUnmatched;
+        check(done_valid[1] == (wctx[ctx].meta.kind != HF_KIND_SPARE), "done[1] valid");
+        if (done_valid[1]) check(done_entry[1] == wctx[ctx].meta.entry, "done[1] entry");
+      end
+    end else begin
+      check(!done_valid[1], "done[1] without unmatch");
+    end
+
+    // Responses two cycles after their grant
+    grant_now = gnt_hist[1];
+    check(sw_rsp_valid == (grant_now >= 0), "response exactly two cycles after grant");
+    if (sw_rsp_valid && grant_now >= 0) begin
+      int host;
+      host = grant_now;
+      check(int'(sw_rsp.host) == host, "response host");
+      if (sw_rsp.kind == HF_RSP_DATA) begin
+        if (exp_read[host].size() == 0) begin
+          fail($sformatf("data response for host %0d with no read", host));
+        end else begin
+          expect_t item;
+          int ctx;
+          item = exp_read[host].pop_front();
+          ctx  = item.ctx;
+          check(last_rfree == ctx, $sformatf("read %0d not freed with its response", ctx));
+          check(
+              sw_rsp.tag == item.rd_meta.tag && sw_rsp.gen == item.rd_meta.gen &&
+                sw_rsp.entry == item.rd_meta.entry,
+              $sformatf("host %0d read out of order or wrong id (ctx %0d)", host, ctx));
+          check(sw_rsp.status == HF_ST_OK, "read status");
+          check(sw_rsp.poison == (item.line.state != HF_LINE_CLEAN), $sformatf(
+                "poison of ctx %0d state %0d", ctx, item.line.state));
+          if (item.line.state inside {HF_LINE_CLEAN, HF_LINE_POISON}) begin
+            check(sw_rsp.data == item.line.data, $sformatf("data of ctx %0d", ctx));
+          end
+          responses++;
+        end
+      end else begin
+        if (exp_cpl[host].size() == 0) begin
+          fail($sformatf("completion for host %0d with none queued", host));
+        end else begin
+          expect_t item;
+          int ctx;
+          item = exp_cpl[host].pop_front();
+          ctx  = item.ctx;
+          check(last_wfree == ctx, $sformatf("write %0d not freed with its completion", ctx));
+          check(
+              sw_rsp.tag == item.wr_meta.tag && sw_rsp.gen == item.wr_meta.gen &&
+                sw_rsp.entry == item.wr_meta.entry,
+              $sformatf("host %0d completion out of order (ctx %0d)", host, ctx));
+          check(sw_rsp.status == (item.err ? HF_ST_MEM_ERR : HF_ST_OK), "completion status");
+          check(!sw_rsp.poison && sw_rsp.data == '0, "completion carries no data");
+          responses++;
+        end
+      end
+    end
+
+    // Frees
+    last_rfree = -1;
+    if (rctx_free_valid) begin
+      int ctx;
+      ctx = int'(rctx_free_id);
+      check(rctx[ctx].st == CtxUnmatched, $sformatf("rctx_free of %0d before its data", ctx));
+      rctx[ctx].st = CtxFree;
+      rctx[ctx].free_cycle = cycle;
+      if (rctx[ctx].meta.kind == HF_KIND_HOST) begin
+        host_reads[rctx[ctx].meta.host]--;
+        check(gnt_hist[0] == int'(rctx[ctx].meta.host), "host read freed without a grant");
+      end else begin
+        int first;
+        first = -1;
+        foreach (exp_merge[i]) if (first < 0 && !exp_merge[i].freed) first = i;
+        check(first >= 0 && exp_merge[first].ctx == ctx, $sformatf(
+              "merge slot %0d read out of R order", ctx));
+        if (first >= 0) exp_merge[first].freed = 1'b1;
+      end
+      last_rfree = ctx;
+    end
+    last_wfree = -1;
+    if (wctx_free_valid) begin
+      int ctx;
+      ctx = int'(wctx_free_id);
+      check(wctx[ctx].st == CtxUnmatched, $sformatf("wctx_free of %0d before its B", ctx));
+      wctx[ctx].st = CtxFree;
+      if (wctx[ctx].meta.kind != HF_KIND_SPARE) begin
+        host_writes[wctx[ctx].meta.host]--;
+        check(gnt_hist[0] == int'(wctx[ctx].meta.host), "completion freed without a grant");
+        last_wfree = ctx;
+      end
+    end
+
+    // Merge items in R order
+    if (rmw_valid && rmw_ready) begin
+      if (exp_merge.size() == 0) begin
+        fail("unexpected merge item");
+      end else begin
+        expect_t item;
+        int ctx;
+        item = exp_merge.pop_front();
+        ctx  = item.ctx;
+        check(item.freed, $sformatf("merge slot %0d not freed when read", ctx));
+        check(rmw_item.meta == item.rd_meta, $sformatf("merge meta of ctx %0d", ctx));
+        check(rmw_item.state == item.line.state, $sformatf("merge state of ctx %0d", ctx));
+        if (item.line.state inside {HF_LINE_CLEAN, HF_LINE_POISON}) begin
+          check(rmw_item.data == item.line.data, $sformatf("merge data of ctx %0d", ctx));
+        end
+        merges++;
+      end
+    end
+
+    check(r_ready && b_ready, "R and B always ready");
+
+    // Advance the grant history
+    gnt_hist[1] = gnt_hist[0];
+    gnt_hist[0] = sw_gnt_valid ? int'(sw_gnt_host) : -1;
+  endtask
+
+  function automatic int busy_contexts();
+    int count;
+    count = 0;
+    for (int i = 0; i < NumSlots; i++) if (rctx[i].st != CtxFree) count++;
+    for (int i = 0; i < NumWctx; i++) if (wctx[i].st != CtxFree) count++;
+    return count;
+  endfunction
+
+  task automatic idle_inputs();
+    r_valid        = 1'b0;
+    r              = '0;
+    b_valid        = 1'b0;
+    b              = '0;
+    rd_issue_valid = 1'b0;
+    rd_issue_ctx   = '0;
+    rd_issue_meta  = '0;
+    wr_issue_valid = 1'b0;
+    wr_issue_ctx   = '0;
+    wr_issue_meta  = '0;
+    sw_gnt_valid   = 1'b0;
+    sw_gnt_host    = '0;
+    rmw_ready      = 1'b0;
+  endtask
+
+  // One cycle of stimulus and checks
+  task automatic step_body();
+    drive_rd_issue();
+    drive_wr_issue();
+    drive_r();
+    drive_b();
+    drive_grant();
+    rmw_ready = rng_chance(rng, 60);
+    #1;
+    observe();
+    cycle++;
+  endtask
+
+  task automatic step();
+    @(negedge clk);
+    step_body();
+  endtask
+
+  initial begin
+    logic [HF_DATA_W-1:0] ramp;
+    rst_ni        = 1'b0;
+    rng.state     = 64'h5eed_0f4d_b0f0_0001;
+    passed        = 0;
+    failed        = 0;
+    cycle         = 0;
+    responses     = 0;
+    merges        = 0;
+    next_tag      = '0;
+    next_entry    = '0;
+    force_issue   = 1'b0;
+    grant_percent = 80;
+    stall_host    = 1'b0;
+    ready_peak    = 0;
+    for (int i = 0; i < 4; i++) lines_by_state[i] = 0;
+    model_reset();
+    idle_inputs();
+
+    // Check the testbench encoder against an independent codeword
+    for (int i = 0; i < 64; i++) ramp[8*i+:8] = 8'(i);
+    check(rs_encode(ramp) == 128'h588c6104dcef0ba3c9ae912f99086002, "testbench RS encoder");
+
+    repeat (3) @(negedge clk);
+    rst_ni = 1'b1;
+    $display("tb_hf_rdbuf: random traffic");
+    traffic_on = 1'b1;
+
+    for (int i = 0; i < RunCycles; i++) begin
+      if (i == ResetAt) begin
+        $display("tb_hf_rdbuf: host %0d peaked at %0d queued reads", StalledHost, ready_peak);
+        check(ready_peak >= Cfg.RdCtxHostCap - 2, "stalled host filled its ready list");
+        // Reset in mid-traffic, then start again at once
+        $display("tb_hf_rdbuf: reset with %0d contexts busy at cycle %0d", busy_contexts(), cycle);
+        @(negedge clk);
+        idle_inputs();
+        rst_ni = 1'b0;
+        repeat (3) @(negedge clk);
+        model_reset();
+        rst_ni      = 1'b1;
+        force_issue = 1'b1;
+        step_body();
+        force_issue = 1'b0;
+        check(rd_issue_valid, "issue in the first cycle after reset");
+      end
+      // Slow the hosts down and stall one of them for a while
+      if (i == SlowFrom) begin
+        $display("tb_hf_rdbuf: slow switch, host %0d takes no responses", StalledHost);
+        grant_percent = 25;
+        stall_host = 1'b1;
+      end
+      if (i == SlowTo) begin
+        grant_percent = 80;
+        stall_host = 1'b0;
+      end
+      step();
+      if (exp_read[StalledHost].size() > ready_peak) ready_peak = exp_read[StalledHost].size();
+      if (i % 2000 == 0) begin
+        $display("tb_hf_rdbuf: cycle %0d, %0d responses, %0d merges, %0d checks passed", cycle,
+                 responses, merges, passed);
+      end
+    end
+
+    // Drain every context
+    $display("tb_hf_rdbuf: draining %0d busy contexts", busy_contexts());
+    traffic_on = 1'b0;
+    for (int i = 0; i < DrainLimit && busy_contexts() > 0; i++) step();
+    repeat (10) step();
+    check(busy_contexts() == 0, $sformatf("%0d contexts never retired", busy_contexts()));
+    for (int h = 0; h < NumHosts; h++) begin
+      check(exp_read[h].size() == 0 && exp_cpl[h].size() == 0 && avail[h] == 0, $sformatf(
+            "host %0d still has responses queued", h));
+    end
+    check(exp_merge.size() == 0, "merge items left");
+    check(
+        lines_by_state[HF_LINE_CLEAN] > 100 && lines_by_state[HF_LINE_POISON] > 50 &&
+          lines_by_state[HF_LINE_UNCORR] > 100,
+        "line mix covered");
+
+    $display("tb_hf_rdbuf: lines clean %0d poison %0d uncorrectable %0d, %0d responses, %0d merges",
+             lines_by_state[HF_LINE_CLEAN], lines_by_state[HF_LINE_POISON],
+             lines_by_state[HF_LINE_UNCORR], responses, merges);
+    $display("tb_hf_rdbuf: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_hf_rdbuf failed");
+    $finish;
+  end
+
+  // Stop a hung run
+  initial begin
+    #2ms;
+    $display("tb_hf_rdbuf: 0 passed, 1 failed (watchdog)");
+    $fatal(1, "tb_hf_rdbuf timed out");
+  end
+
+endmodule

@@ -1,0 +1,727 @@
+// Read return buffer
+
+module hf_rdbuf
+  import hf_pkg::*;
+#(
+    parameter hf_cfg_t Cfg = HF_CFG_DEFAULT
+) (
+    input logic clk_i,
+    // Reset is both the flop reset and the assertion disable
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // AXI read data and write responses
+    input  logic      r_valid_i,
+    input  hf_axi_r_t r_i,
+    output logic      r_ready_o,
+    input  logic      b_valid_i,
+    input  hf_axi_b_t b_i,
+    output logic      b_ready_o,
+
+    // Context records from the scheduler
+    input logic                        rd_issue_valid_i,
+    input logic        [HF_RCTX_W-1:0] rd_issue_ctx_i,
+    input hf_rd_meta_t                 rd_issue_meta_i,
+    input logic                        wr_issue_valid_i,
+    input logic        [HF_WCTX_W-1:0] wr_issue_ctx_i,
+    input hf_wr_meta_t                 wr_issue_meta_i,
+
+    // Context retirement to the scheduler
+    output logic                 rctx_unmatch_valid_o,
+    output logic [HF_RCTX_W-1:0] rctx_unmatch_id_o,
+    output logic                 rctx_free_valid_o,
+    output logic [HF_RCTX_W-1:0] rctx_free_id_o,
+    output logic                 wctx_unmatch_valid_o,
+    output logic [HF_WCTX_W-1:0] wctx_unmatch_id_o,
+    output logic                 wctx_free_valid_o,
+    output logic [HF_WCTX_W-1:0] wctx_free_id_o,
+
+    // Memory access complete, to the tracker
+    output logic [1:0]                 done_valid_o,
+    output logic [1:0][HF_ENTRY_W-1:0] done_entry_o,
+
+    // Response switch
+    output logic        [Cfg.NumHosts-1:0] sw_req_o,
+    input  logic                           sw_gnt_valid_i,
+    input  logic        [   HF_HOST_W-1:0] sw_gnt_host_i,
+    output logic                           sw_rsp_valid_o,
+    output hf_int_rsp_t                    sw_rsp_o,
+
+    // Merge path
+    output logic         rmw_valid_o,
+    output hf_rmw_item_t rmw_o,
+    input  logic         rmw_ready_i
+);
+
+  localparam int unsigned NumHosts = Cfg.NumHosts;
+  localparam int unsigned NumSlots = Cfg.RdCtx;
+  localparam int unsigned NumWctx = Cfg.WrCtx;
+  localparam int unsigned ReadyDepth = Cfg.RdCtxHostCap;
+  localparam int unsigned CplDepth = Cfg.WrCtxHostCap;
+  localparam int unsigned MergeDepth = Cfg.RdCtx;
+  localparam int unsigned SkidDepth = 2;
+  localparam int unsigned ReadyCountW = $clog2(ReadyDepth + 1);
+  localparam int unsigned CplCountW = $clog2(CplDepth + 1);
+  localparam int unsigned MergeCountW = $clog2(MergeDepth + 1);
+  localparam int unsigned SkidCountW = $clog2(SkidDepth + 1);
+  localparam int unsigned OrderCountW = $clog2(NumSlots + 1);
+  localparam int unsigned BgFreeCountW = $clog2(NumWctx + 1);
+
+  // Record travelling through the fast check
+  typedef struct packed {
+    logic [HF_RCTX_W-1:0] slot;
+    hf_rd_meta_t          meta;
+  } chk_meta_t;
+
+  // Slot word: the record copy read with the line
+  typedef struct packed {
+    hf_rd_meta_t          meta;
+    logic [HF_DATA_W-1:0] data;
+  } slot_word_t;
+
+  // Arrival order entry and its destination
+  typedef struct packed {
+    logic                 merge;
+    logic [HF_HOST_W-1:0] host;
+    logic [HF_RCTX_W-1:0] slot;
+  } order_t;
+
+  typedef struct packed {
+    logic [HF_WCTX_W-1:0] wctx;
+    logic                 mem_err;
+  } cpl_t;
+
+  // R capture and record lookup
+  logic r_valid_q;
+  logic [HF_RCTX_W-1:0] r_slot_q;
+  logic [HF_DATA_W-1:0] r_data_q;
+  logic [HF_CHECK_W-1:0] r_user_q;
+  logic [1:0] r_resp_q;
+  hf_rd_meta_t rec_meta;
+  chk_meta_t chk_in_meta;
+
+  // Check output and slot write
+  logic chk_valid;
+  logic [HF_DATA_W-1:0] chk_data;
+  hf_chk_e chk_result;
+  // Received check bytes and remainder feed the corrector, which is not yet built
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [HF_CHECK_W-1:0] chk_check;
+  logic [HF_CHECK_W-1:0] chk_remainder;
+  /* verilator lint_on UNUSEDSIGNAL */
+  chk_meta_t chk_meta;
+  hf_line_st_e line_state;
+  slot_word_t slot_wdata;
+  hf_line_st_e slot_state_q[NumSlots];
+
+  // Arrival order and release
+  order_t order_push_data;
+  order_t order_head;
+  logic order_empty;
+  logic order_full;
+  logic release_valid;
+  // Fill levels are checked by the queues themselves
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [OrderCountW-1:0] order_count;
+  logic [BgFreeCountW-1:0] bg_free_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Per-host ready lists and completion queues
+  logic [NumHosts-1:0] ready_push;
+  logic [NumHosts-1:0] ready_pop;
+  logic [NumHosts-1:0] ready_full;
+  logic [NumHosts-1:0] ready_empty;
+  logic [NumHosts-1:0][HF_RCTX_W-1:0] ready_head;
+  logic [NumHosts-1:0][ReadyCountW-1:0] ready_count;
+  logic [NumHosts-1:0] ready_next;
+
+  logic [NumHosts-1:0] cpl_push;
+  logic [NumHosts-1:0] cpl_pop;
+  logic [NumHosts-1:0] cpl_full;
+  logic [NumHosts-1:0] cpl_empty;
+  cpl_t [NumHosts-1:0] cpl_head;
+  logic [NumHosts-1:0][CplCountW-1:0] cpl_count;
+  logic [NumHosts-1:0] cpl_next;
+  cpl_t cpl_push_data;
+
+  // Merge queue and skid buffer
+  logic merge_push;
+  logic merge_pop;
+  logic merge_full;
+  logic merge_empty;
+  logic [HF_RCTX_W-1:0] merge_head;
+  logic [MergeCountW-1:0] merge_count;
+  logic merge_next;
+  logic merge_go;
+  logic merge_hold_d;
+  logic merge_hold_q;
+  logic skid_push;
+  logic skid_full;
+  logic skid_empty;
+  logic [SkidCountW-1:0] skid_count;
+  hf_rmw_item_t skid_push_data;
+
+  // B capture and write records
+  logic b_valid_q;
+  logic [HF_WCTX_W-1:0] b_wctx_q;
+  logic b_err_q;
+  hf_wr_meta_t wr_rec_q[NumWctx];
+  // Tag and generation of a write are read when its completion leaves
+  /* verilator lint_off UNUSEDSIGNAL */
+  hf_wr_meta_t b_rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic b_to_host;
+
+  // Write contexts of scrub and sparing, freed in idle cycles
+  logic bg_free_push;
+  logic bg_free_pop;
+  logic bg_free_full;
+  logic bg_free_empty;
+  logic [HF_WCTX_W-1:0] bg_free_head;
+
+  // Grant stage
+  logic [NumHosts-1:0] gnt_onehot;
+  logic gnt_pick_cpl;
+  logic [HF_RCTX_W-1:0] gnt_slot;
+  cpl_t gnt_cpl;
+  logic [NumHosts-1:0] prefer_cpl_q;
+  logic [NumHosts-1:0] sw_req_q;
+
+  // Slot read stage
+  logic s1_valid_q;
+  logic s1_cpl_q;
+  logic [HF_HOST_W-1:0] s1_host_q;
+  logic [HF_RCTX_W-1:0] s1_slot_q;
+  cpl_t s1_cpl_data_q;
+  logic s1_read;
+  logic slot_re;
+  logic [HF_RCTX_W-1:0] slot_raddr;
+  slot_word_t slot_rdata;
+  // Kind and host of the record are known from the grant
+  /* verilator lint_off UNUSEDSIGNAL */
+  hf_wr_meta_t s1_wr_rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Response stage
+  logic s2_valid_q;
+  logic s2_cpl_q;
+  logic s2_merge_q;
+  logic [HF_HOST_W-1:0] s2_host_q;
+  hf_line_st_e s2_state_q;
+  logic [HF_TAG_W-1:0] s2_tag_q;
+  logic [HF_GEN_W-1:0] s2_gen_q;
+  logic [HF_ENTRY_W-1:0] s2_entry_q;
+  logic s2_mem_err_q;
+
+  assign r_ready_o = 1'b1;
+  assign b_ready_o = 1'b1;
+
+  // R path
+
+  // Store read records at issue
+  hf_ram_1r1w #(
+      .Depth(NumSlots),
+      .Width($bits(hf_rd_meta_t))
+  ) u_rec_ram (
+      .clk_i  (clk_i),
+      .we_i   (rd_issue_valid_i),
+      .waddr_i(rd_issue_ctx_i),
+      .wdata_i(rd_issue_meta_i),
+      .wmask_i('1),
+      .re_i   (r_valid_i),
+      .raddr_i(r_i.id[HF_RCTX_W-1:0]),
+      .rdata_o(rec_meta)
+  );
+
+  // Capture R beside the record read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) r_valid_q <= 1'b0;
+    else r_valid_q <= r_valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_valid_i) begin
+      r_slot_q <= r_i.id[HF_RCTX_W-1:0];
+      r_data_q <= r_i.data;
+      r_user_q <= r_i.user;
+      r_resp_q <= r_i.resp;
+    end
+  end
+
+  // Run the fast check
+  assign chk_in_meta.slot = r_slot_q;
+  assign chk_in_meta.meta = rec_meta;
+
+  hf_ecc_check #(
+      .meta_t(chk_meta_t)
+  ) u_check (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .in_valid_i     (r_valid_q),
+      .in_data_i      (r_data_q),
+      .in_user_i      (r_user_q),
+      .in_resp_i      (r_resp_q),
+      .in_layout_i    (rec_meta.layout),
+      .in_meta_i      (chk_in_meta),
+      .out_valid_o    (chk_valid),
+      .out_data_o     (chk_data),
+      .out_check_o    (chk_check),
+      .out_remainder_o(chk_remainder),
+      .out_chk_o      (chk_result),
+      .out_meta_o     (chk_meta)
+  );
+
+  // Map the verdict to the line state. The corrector attaches here: a line
+  // that needs correction is delivered uncorrectable until it exists.
+  always_comb begin
+    unique case (chk_result)
+      HF_CHK_CLEAN:  line_state = HF_LINE_CLEAN;
+      HF_CHK_POISON: line_state = HF_LINE_POISON;
+      default:       line_state = HF_LINE_UNCORR;
+    endcase
+  end
+
+  // Write the line into its slot
+  assign slot_wdata.meta = chk_meta.meta;
+  assign slot_wdata.data = chk_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < NumSlots; i++) slot_state_q[i] <= HF_LINE_CLEAN;
+    end else if (chk_valid) begin
+      slot_state_q[chk_meta.slot] <= line_state;
+    end
+  end
+
+  // Leave line matching and report the access done
+  assign rctx_unmatch_valid_o = chk_valid;
+  assign rctx_unmatch_id_o = chk_meta.slot;
+  assign done_valid_o[0] = chk_valid && chk_meta.meta.kind == HF_KIND_HOST;
+  assign done_entry_o[0] = chk_meta.meta.entry;
+
+  // Arrival order and release
+
+  // Queue slots in R arrival order
+  assign order_push_data.merge = chk_meta.meta.kind != HF_KIND_HOST;
+  assign order_push_data.host = chk_meta.meta.host;
+  assign order_push_data.slot = chk_meta.slot;
+
+  hf_fifo #(
+      .T    (order_t),
+      .Depth(NumSlots)
+  ) u_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .push_i     (chk_valid),
+      .push_data_i(order_push_data),
+      .full_o     (order_full),
+      .pop_i      (release_valid),
+      .pop_data_o (order_head),
+      .empty_o    (order_empty),
+      .count_o    (order_count)
+  );
+
+  // Release the oldest slot, every line is final once written
+  assign release_valid = !order_empty;
+  assign merge_push = release_valid && order_head.merge;
+
+  for (genvar h = 0; h < NumHosts; h++) begin : gen_host
+    assign ready_push[h] = release_valid && !order_head.merge && order_head.host == HF_HOST_W'(h);
+
+    hf_fifo #(
+        .T    (logic [HF_RCTX_W-1:0]),
+        .Depth(ReadyDepth)
+    ) u_ready (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .push_i     (ready_push[h]),
+        .push_data_i(order_head.slot),
+        .full_o     (ready_full[h]),
+        .pop_i      (ready_pop[h]),
+        .pop_data_o (ready_head[h]),
+        .empty_o    (ready_empty[h]),
+        .count_o    (ready_count[h])
+    );
+
+    assign cpl_push[h] = b_valid_q && b_to_host && b_rec.host == HF_HOST_W'(h);
+
+    hf_fifo #(
+        .T    (cpl_t),
+        .Depth(CplDepth)
+    ) u_cpl (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .push_i     (cpl_push[h]),
+        .push_data_i(cpl_push_data),
+        .full_o     (cpl_full[h]),
+        .pop_i      (cpl_pop[h]),
+        .pop_data_o (cpl_head[h]),
+        .empty_o    (cpl_empty[h]),
+        .count_o    (cpl_count[h])
+    );
+
+    // Look ahead one cycle so that a host is never granted more than it holds
+    assign ready_next[h] = ready_push[h] || ready_count[h] > ReadyCountW'(1) ||
+                           (!ready_empty[h] && !ready_pop[h]);
+    assign cpl_next[h] = cpl_push[h] || cpl_count[h] > CplCountW'(1) ||
+                         (!cpl_empty[h] && !cpl_pop[h]);
+  end
+
+  // B path
+
+  // Store write records at issue
+  always_ff @(posedge clk_i) begin
+    if (wr_issue_valid_i) wr_rec_q[wr_issue_ctx_i] <= wr_issue_meta_i;
+  end
+
+  // Capture B
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) b_valid_q <= 1'b0;
+    else b_valid_q <= b_valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_valid_i) begin
+      b_wctx_q <= b_i.id[HF_WCTX_W-1:0];
+      b_err_q  <= b_i.resp != HF_AXI_OKAY;
+    end
+  end
+
+  // Queue the completion or the background free
+  assign b_rec = wr_rec_q[b_wctx_q];
+  assign b_to_host = b_rec.kind inside {HF_KIND_HOST, HF_KIND_RMW};
+  assign cpl_push_data.wctx = b_wctx_q;
+  assign cpl_push_data.mem_err = b_err_q;
+  assign bg_free_push = b_valid_q && !b_to_host;
+
+  assign wctx_unmatch_valid_o = b_valid_q;
+  assign wctx_unmatch_id_o = b_wctx_q;
+  assign done_valid_o[1] = b_valid_q && b_to_host;
+  assign done_entry_o[1] = b_rec.entry;
+
+  hf_fifo #(
+      .T    (logic [HF_WCTX_W-1:0]),
+      .Depth(NumWctx)
+  ) u_bg_free (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .push_i     (bg_free_push),
+      .push_data_i(b_wctx_q),
+      .full_o     (bg_free_full),
+      .pop_i      (bg_free_pop),
+      .pop_data_o (bg_free_head),
+      .empty_o    (bg_free_empty),
+      .count_o    (bg_free_count)
+  );
+
+  // Grant stage
+
+  // Pick the read or the completion of the granted host, alternating
+  always_comb begin
+    gnt_onehot   = '0;
+    gnt_pick_cpl = 1'b0;
+    gnt_slot     = '0;
+    gnt_cpl      = '0;
+    for (int unsigned h = 0; h < NumHosts; h++) begin
+      if (sw_gnt_valid_i && sw_gnt_host_i == HF_HOST_W'(h)) begin
+        gnt_onehot[h] = 1'b1;
+        gnt_pick_cpl  = !cpl_empty[h] && (ready_empty[h] || prefer_cpl_q[h]);
+        gnt_slot      = ready_head[h];
+        gnt_cpl       = cpl_head[h];
+      end
+    end
+  end
+
+  assign ready_pop = gnt_onehot & {NumHosts{!gnt_pick_cpl}};
+  assign cpl_pop   = gnt_onehot & {NumHosts{gnt_pick_cpl}};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefer_cpl_q <= '0;
+    end else begin
+      for (int unsigned h = 0; h < NumHosts; h++) begin
+        if (gnt_onehot[h] && !ready_empty[h] && !cpl_empty[h]) prefer_cpl_q[h] <= !gnt_pick_cpl;
+      end
+    end
+  end
+
+  // Keep the port free for the merge one cycle in two while it has work
+  assign merge_next   = merge_push || merge_count > MergeCountW'(1) || (!merge_empty && !merge_pop);
+  assign merge_hold_d = merge_next && !skid_full && !merge_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_hold_q <= 1'b0;
+      sw_req_q     <= '0;
+    end else begin
+      merge_hold_q <= merge_hold_d;
+      sw_req_q     <= (ready_next | cpl_next) & {NumHosts{!merge_hold_d}};
+    end
+  end
+
+  assign sw_req_o = sw_req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s1_valid_q <= 1'b0;
+    else s1_valid_q <= sw_gnt_valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sw_gnt_valid_i) begin
+      s1_cpl_q      <= gnt_pick_cpl;
+      s1_host_q     <= sw_gnt_host_i;
+      s1_slot_q     <= gnt_slot;
+      s1_cpl_data_q <= gnt_cpl;
+    end
+  end
+
+  // Slot read stage
+
+  // Share the read port, a granted response first
+  assign s1_read = s1_valid_q && !s1_cpl_q;
+  assign merge_go = !s1_valid_q && !merge_empty &&
+                    (skid_count + SkidCountW'(s2_merge_q)) < SkidCountW'(SkidDepth);
+  assign merge_pop = merge_go;
+  assign slot_re = s1_read || merge_go;
+  assign slot_raddr = s1_valid_q ? s1_slot_q : merge_head;
+
+  hf_ram_1r1w #(
+      .Depth(NumSlots),
+      .Width($bits(slot_word_t))
+  ) u_slot_ram (
+      .clk_i  (clk_i),
+      .we_i   (chk_valid),
+      .waddr_i(chk_meta.slot),
+      .wdata_i(slot_wdata),
+      .wmask_i('1),
+      .re_i   (slot_re),
+      .raddr_i(slot_raddr),
+      .rdata_o(slot_rdata)
+  );
+
+  hf_fifo #(
+      .T    (logic [HF_RCTX_W-1:0]),
+      .Depth(MergeDepth)
+  ) u_merge (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .push_i     (merge_push),
+      .push_data_i(order_head.slot),
+      .full_o     (merge_full),
+      .pop_i      (merge_pop),
+      .pop_data_o (merge_head),
+      .empty_o    (merge_empty),
+      .count_o    (merge_count)
+  );
+
+  // Free the read context as its slot is read
+  assign rctx_free_valid_o = slot_re;
+  assign rctx_free_id_o = slot_raddr;
+
+  // Free the write context as its completion goes out
+  assign s1_wr_rec = wr_rec_q[s1_cpl_data_q.wctx];
+  assign bg_free_pop = !(s1_valid_q && s1_cpl_q) && !bg_free_empty;
+  assign wctx_free_valid_o = (s1_valid_q && s1_cpl_q) || !bg_free_empty;
+  assign wctx_free_id_o = (s1_valid_q && s1_cpl_q) ? s1_cpl_data_q.wctx : bg_free_head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s2_merge_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      s2_merge_q <= merge_go;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (slot_re) s2_state_q <= slot_state_q[slot_raddr];
+    if (s1_valid_q) begin
+      s2_cpl_q     <= s1_cpl_q;
+      s2_host_q    <= s1_host_q;
+      s2_tag_q     <= s1_wr_rec.tag;
+      s2_gen_q     <= s1_wr_rec.gen;
+      s2_entry_q   <= s1_wr_rec.entry;
+      s2_mem_err_q <= s1_cpl_data_q.mem_err;
+    end
+  end
+
+  // Response stage
+
+  // Form the response from the slot word or the write record
+  always_comb begin
+    sw_rsp_o = '0;
+    sw_rsp_o.host = s2_host_q;
+    if (s2_cpl_q) begin
+      sw_rsp_o.kind   = HF_RSP_CPL;
+      sw_rsp_o.tag    = s2_tag_q;
+      sw_rsp_o.gen    = s2_gen_q;
+      sw_rsp_o.entry  = s2_entry_q;
+      sw_rsp_o.status = s2_mem_err_q ? HF_ST_MEM_ERR : HF_ST_OK;
+    end else begin
+      sw_rsp_o.kind   = HF_RSP_DATA;
+      sw_rsp_o.tag    = slot_rdata.meta.tag;
+      sw_rsp_o.gen    = slot_rdata.meta.gen;
+      sw_rsp_o.entry  = slot_rdata.meta.entry;
+      sw_rsp_o.status = HF_ST_OK;
+      sw_rsp_o.poison = s2_state_q inside {HF_LINE_POISON, HF_LINE_UNCORR};
+      sw_rsp_o.data   = slot_rdata.data;
+    end
+  end
+
+  assign sw_rsp_valid_o = s2_valid_q;
+
+  // Hold merge items until the merge unit takes them
+  assign skid_push = s2_merge_q;
+  assign skid_push_data.meta = slot_rdata.meta;
+  assign skid_push_data.state = s2_state_q;
+  assign skid_push_data.data = slot_rdata.data;
+
+  hf_fifo #(
+      .T    (hf_rmw_item_t),
+      .Depth(SkidDepth)
+  ) u_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .push_i     (skid_push),
+      .push_data_i(skid_push_data),
+      .full_o     (skid_full),
+      .pop_i      (rmw_valid_o && rmw_ready_i),
+      .pop_data_o (rmw_o),
+      .empty_o    (skid_empty),
+      .count_o    (skid_count)
+  );
+
+  assign rmw_valid_o = !skid_empty;
+
+`ifndef SYNTHESIS
+  // Context lifetimes, kept for the assertions only
+  logic [NumSlots-1:0] slot_busy_q;
+  logic [NumSlots-1:0] slot_filled_q;
+  logic [ NumWctx-1:0] wctx_busy_q;
+  logic [ NumWctx-1:0] wctx_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_busy_q   <= '0;
+      slot_filled_q <= '0;
+      wctx_busy_q   <= '0;
+      wctx_done_q   <= '0;
+    end else begin
+      if (rd_issue_valid_i) slot_busy_q[rd_issue_ctx_i] <= 1'b1;
+      if (rctx_free_valid_o) begin
+        slot_busy_q[rctx_free_id_o]   <= 1'b0;
+        slot_filled_q[rctx_free_id_o] <= 1'b0;
+      end
+      if (chk_valid) slot_filled_q[chk_meta.slot] <= 1'b1;
+      if (wr_issue_valid_i) wctx_busy_q[wr_issue_ctx_i] <= 1'b1;
+      if (b_valid_q) wctx_done_q[b_wctx_q] <= 1'b1;
+      if (wctx_free_valid_o) begin
+        wctx_busy_q[wctx_free_id_o] <= 1'b0;
+        wctx_done_q[wctx_free_id_o] <= 1'b0;
+      end
+    end
+  end
+
+  initial begin
+    assert (NumSlots == (1 << HF_RCTX_W))
+    else $fatal(1, "hf_rdbuf needs RdCtx == 2**HF_RCTX_W");
+    assert (NumWctx == (1 << HF_WCTX_W))
+    else $fatal(1, "hf_rdbuf needs WrCtx == 2**HF_WCTX_W");
+  end
+
+  // Known controls
+  a_ctrl_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {r_valid_i, b_valid_i, rd_issue_valid_i, wr_issue_valid_i, sw_gnt_valid_i, rmw_ready_i}
+  ));
+
+  // AXI identifiers name live contexts
+  a_r_id_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   r_valid_i |-> r_i.id[HF_AXI_ID_W-1:HF_RCTX_W] == '0 && r_i.last);
+  a_b_id_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   b_valid_i |-> b_i.id[HF_AXI_ID_W-1:HF_WCTX_W] == '0);
+  a_r_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   r_valid_i |-> slot_busy_q[r_i.id[HF_RCTX_W-1:0]]);
+  a_b_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   b_valid_i |-> wctx_busy_q[b_i.id[HF_WCTX_W-1:0]] &&
+                                 !wctx_done_q[b_i.id[HF_WCTX_W-1:0]]);
+  a_rd_issue_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_issue_valid_i |-> !slot_busy_q[rd_issue_ctx_i]);
+  a_wr_issue_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wr_issue_valid_i |-> !wctx_busy_q[wr_issue_ctx_i]);
+  a_slot_fill_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   chk_valid |-> slot_busy_q[chk_meta.slot] && !slot_filled_q[chk_meta.slot]);
+  a_rctx_free_filled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rctx_free_valid_o |-> slot_busy_q[rctx_free_id_o] &&
+                                         slot_filled_q[rctx_free_id_o]);
+  a_wctx_free_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wctx_free_valid_o |-> wctx_busy_q[wctx_free_id_o] &&
+                                         wctx_done_q[wctx_free_id_o]);
+
+  // Queues never overflow because of the context caps
+  a_order_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_valid |-> !order_full);
+  a_ready_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ready_push & ready_full) == '0);
+  a_cpl_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (cpl_push & cpl_full) == '0);
+  a_merge_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_push |-> !merge_full);
+  a_bg_free_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bg_free_push |-> !bg_free_full);
+  a_skid_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skid_push |-> !skid_full);
+  a_release_host :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   release_valid && !order_head.merge |-> 32'(order_head.host) < NumHosts);
+  a_cpl_host :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   b_valid_q && b_to_host |-> 32'(b_rec.host) < NumHosts);
+
+  // Grants only for requesting hosts, response two cycles later
+  a_gnt_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   sw_gnt_valid_i |-> gnt_onehot != '0 && (gnt_onehot & ~sw_req_o) == '0);
+  a_gnt_item :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   sw_gnt_valid_i |-> (ready_pop | cpl_pop) != '0 &&
+                                      ((ready_pop & ready_empty) | (cpl_pop & cpl_empty)) == '0);
+  a_rsp_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sw_gnt_valid_i |-> ##2 sw_rsp_valid_o);
+  a_rsp_no_extra :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sw_rsp_valid_o |-> $past(
+      sw_gnt_valid_i, 2
+  ));
+  a_merge_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_hold_q |-> sw_req_o == '0);
+
+  // One use of the slot read port per cycle
+  a_one_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(s1_read && merge_go));
+
+  // Merge handshake holds its item
+  a_rmw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rmw_valid_o && !rmw_ready_i |=> rmw_valid_o && $stable(
+      rmw_o
+  ));
+`endif
+
+endmodule
