@@ -1,0 +1,271 @@
+Mutation testing
+================
+
+The mutant flow measures whether the unit tests notice a broken design. It
+plants 30 one-line faults in the RTL, one at a time, and runs the owning unit's
+own test target against each. A fault whose test fails is killed. A fault whose
+test still passes has survived, and it shows a gap in the tests that must be
+closed by a new test or by a proof that the fault changes nothing.
+
+The faults are kept in one table, ``dv/mutants/mutants.tsv``. Each row holds
+the exact line of RTL, the line with its fault, and the make target that must
+catch it. The lines are drawn once by ``scripts/mutants.py draw`` and the table
+is committed before any run, so the choice of lines never depends on the
+results. A fault is applied to a copy of the tree in the build folder, never to
+the work tree and never as an option of the design.
+
+Units
+-----
+
+Every row belongs to a unit, and a unit's rows are run against that unit's own
+test target. The mapping is a small table at the top of the script, which you
+can edit when files move.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - RTL
+     - Target
+   * - prim
+     - ``rtl/prim/*.sv`` (the macro models are not drawn)
+     - ``test-prim``
+   * - ecc
+     - ``hf_ecc_enc.sv``, ``hf_ecc_check.sv``
+     - ``test-ecc``
+   * - host
+     - ``rtl/host/hf_*.sv`` except ``hf_host.sv``, and ``hf_pool_map.sv``
+     - ``test-host``
+   * - tracker
+     - ``hf_tracker.sv``, ``hf_trk_*.sv``
+     - ``test-tracker``
+   * - sched
+     - ``hf_sched*.sv``
+     - ``test-sched``
+   * - retpath
+     - ``hf_rdbuf*.sv``, ``hf_rmw.sv``, ``hf_rsp_switch.sv``
+     - ``test-retpath``
+
+A unit's rows join CI in the landing where its own tests first pass. You add
+the unit to ``MUTANT_CI_UNITS`` in ``dv/mk/mutants.mk`` in that landing.
+
+Running the mutants
+-------------------
+
+You run every row with ``make mutants`` and the rows of the CI units with
+``make mutants-ci``. The script can also be called directly::
+
+    python3 scripts/mutants.py run --ids M004,M017 --jobs 2
+    python3 scripts/mutants.py run --units prim,ecc --timeout 900
+
+A run first copies the tracked files and the untracked files that git does not
+ignore into ``build/mutants/tree``, so every mutant starts from the same
+snapshot. Each unit's target is then run once on an unmodified copy. If this
+baseline fails, the unit's rows are reported as ``baseline-failed`` and count
+as failures, because a kill against a broken test means nothing.
+
+For each row the snapshot is copied to ``build/mutants/<id>/src``, the recorded
+line is checked against the old text and replaced by the new text, and the
+target is run with ``make -C <copy> BUILD=<copy>/build <target>``. The log is
+kept in ``build/mutants/<id>/run.log`` and the copy is deleted afterwards
+unless you pass ``--keep``. The options ``--jobs`` (mutants in parallel) and
+``--build-jobs`` (the ``JOBS`` value of each build) share the machine between
+them. Keep their product at 4 or below.
+
+If the old text is no longer on its recorded line but appears exactly once in
+the file, the mutant is applied there and the run reports the new line number.
+Otherwise the row is reported as ``line-gone``.
+
+Each row ends with one result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Meaning
+     - Counts as
+   * - killed
+     - The build succeeded and the target failed (a check, an assertion or the
+       testbench's cycle watchdog)
+     - passed
+   * - survived
+     - The target passed with the fault in place
+     - failed
+   * - waived
+     - Survived, and the row is listed in the waivers file
+     - neither
+   * - timeout
+     - The target ran past the wall-clock limit and was stopped
+     - failed
+   * - no-build
+     - Verilator rejected the mutated RTL, in a compile or a lint step
+     - neither
+   * - line-gone
+     - The old text is no longer in the file
+     - neither
+   * - baseline-failed
+     - The unit's target fails without any fault
+     - failed
+
+A build failure is detected through a wrapper around Verilator that records
+every nonzero exit, so a fault that only trips a ``-Wall`` warning (for example
+a dropped term that leaves a signal unused) is a no-build and not a kill. A
+wall-clock timeout is never a kill. Only a testbench's own cycle watchdog turns
+a hang into a failed test. The default limit is four times the unit's baseline
+time, and at least 600 s.
+
+The run prints each mutant as it finishes and a summary table, writes
+``build/mutants/results.tsv``, and ends with the line
+``mutants: N passed, M failed``. It exits nonzero if any row failed, and a run
+that selects no rows fails. No-build
+and line-gone rows are listed separately, and you must remove them from the
+table in the next landing.
+
+The table
+---------
+
+``dv/mutants/mutants.tsv`` is tab-separated with one header line. A tab or a
+backslash inside a line of RTL is written as ``\t`` or ``\\``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Contents
+   * - id
+     - ``M`` and a three-digit number, never reused
+   * - unit
+     - Unit name from the table above
+   * - kind
+     - ``control`` or ``data``
+   * - file
+     - RTL file, relative to the repository root
+   * - line
+     - Line number at the time of the draw
+   * - old
+     - The exact line, with its indentation
+   * - new
+     - The line with the fault
+   * - target
+     - Make target that must kill the fault
+
+The table is changed only in three ways. A draw appends rows, and the ids
+continue from the highest one in the table. A row is removed when it does not
+build or its line is gone. A row is never edited, so a survivor is answered by
+a new test or a proof and never by choosing another fault.
+
+Drawing lines
+-------------
+
+The lead draws the table once with a fixed seed::
+
+    python3 scripts/mutants.py draw --count 30 --seed <seed>
+
+``--units`` restricts a draw to some units, for example to add rows for a unit
+whose RTL arrives late. Lines that already have a row are never drawn again.
+
+A line is a candidate if at least one operator below applies to it. Comments,
+blank lines, declarations (including the rest of a declaration that spans
+lines), module headers and port lists, parameter overrides, preprocessor lines,
+the assertion blocks between ```ifndef SYNTHESIS`` and ```endif``, and lines
+that name ``rst_ni`` or an assertion or system task are skipped. A candidate is
+``control`` if it holds ``if``, ``else`` or ``case``, or a name that contains
+state, valid, ready, enable, grant, credit, busy, full, empty, count or pointer
+(and their usual abbreviations). Every other candidate is ``data``.
+
+Half of the count (rounded down) is drawn from control lines and the rest from
+data lines. The count is split over the units in proportion to their candidate
+lines, with at least one for each unit. Within each unit and kind the lines are
+picked by ``shuf -n`` with a random source of fixed bytes derived from the
+seed, so the same tree and seed always give the same table.
+
+Operators
+---------
+
+The operators form a fixed list. For each drawn line the list is shuffled with
+a generator seeded by the seed, the file, the line number and the text, and
+the first operator that applies is used. If it applies in several places on the
+line, one place is picked with the same generator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operator
+     - Fault
+   * - eq-to-ne
+     - ``==`` becomes ``!=``
+   * - ne-to-eq
+     - ``!=`` becomes ``==``
+   * - and-to-or
+     - ``&&`` becomes ``||``
+   * - or-to-and
+     - ``||`` becomes ``&&``
+   * - lt-to-le
+     - ``<`` becomes ``<=``
+   * - le-to-lt
+     - ``<=`` becomes ``<`` (a nonblocking assignment is left alone)
+   * - gt-to-ge
+     - ``>`` becomes ``>=``
+   * - ge-to-gt
+     - ``>=`` becomes ``>``
+   * - add-to-sub
+     - Binary ``+`` becomes ``-``, outside part-select ranges
+   * - sub-to-add
+     - Binary ``-`` becomes ``+``, outside part-select ranges
+   * - drop-not
+     - ``~x`` becomes ``x``
+   * - drop-lnot
+     - ``!x`` becomes ``x``
+   * - one-to-zero
+     - ``1'b1`` becomes ``1'b0``
+   * - zero-to-one
+     - ``1'b0`` becomes ``1'b1``
+   * - fill-one-to-zero
+     - ``'1`` becomes ``'0``
+   * - fill-zero-to-one
+     - ``'0`` becomes ``'1``
+   * - xor-to-or
+     - Binary ``^`` becomes ``|``
+   * - swap-ternary
+     - The two arms of ``c ? a : b`` are exchanged
+   * - drop-term
+     - The right-hand term of an ``&&`` or ``||`` is removed
+   * - index-plus-one
+     - A constant bit or element index ``[n]`` becomes ``[n+1]``
+
+Note that an operator can move a constant index or a generate loop bound out
+of range. Verilator then rejects the copy and the row is a no-build.
+
+Survivors and waivers
+---------------------
+
+A survivor must be answered in the landing that finds it. Usually you write a
+new test in the unit's own target that fails with the fault in place, and you
+check it with ``run --ids <id>``. If you believe the fault cannot change any
+output, prove it with eqy (the original against the mutated module) or with
+mcy, and keep the proof's script in the repository.
+
+At most two survivors can be waived, and only with a proof. A waiver is a line
+in ``dv/mutants/waivers.tsv`` with the columns id, reason and proof, where the
+proof names the command that shows the equivalence. The run refuses a waivers
+file with more than two lines or with an empty reason or proof, and it reports
+a waiver whose mutant is now killed so that you can remove it.
+
+Run time
+--------
+
+Every mutant rebuilds its unit's testbenches from scratch, so a mutant costs
+about as much as one run of the unit target. On the prim unit a baseline run
+of ``test-prim`` took about 2 minutes and a killed mutant 2 to 2.5 minutes
+with two Verilator jobs each on a shared 8-core machine. A no-build mutant
+stops after about 1 minute.
+
+Limitations
+-----------
+
+The line filter and the control classification work on single lines with
+regular expressions. A multi-line expression is judged line by line, and a
+name such as ``full_wr`` makes a line control whatever its role. The draw is
+reproducible only with the same coreutils ``shuf``, because its use of the
+random source is not specified. The baseline run catches a unit target that
+fails on its own, but not one that passes without checking anything.

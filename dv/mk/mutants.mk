@@ -1,0 +1,17 @@
+# RTL mutant runs
+
+# Units whose mutants run in CI, comma separated
+MUTANT_CI_UNITS := prim
+
+MUTANT_JOBS ?= 2
+MUTANT_BUILD_JOBS ?= 2
+MUTANT_FLAGS := --build $(abspath $(BUILD))/mutants run --jobs $(MUTANT_JOBS) \
+                --build-jobs $(MUTANT_BUILD_JOBS)
+
+.PHONY: mutants mutants-ci
+
+mutants:
+	$(PYTHON) scripts/mutants.py $(MUTANT_FLAGS)
+
+mutants-ci:
+	$(PYTHON) scripts/mutants.py $(MUTANT_FLAGS) --units $(MUTANT_CI_UNITS)

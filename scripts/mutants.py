@@ -1,0 +1,900 @@
+#!/usr/bin/env python3
+# RTL mutant draw and run
+
+import argparse
+import concurrent.futures
+import fnmatch
+import glob
+import hashlib
+import os
+import random
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+from pathlib import Path
+
+# Units, their RTL and the test target that must catch a mutant there.
+# A pattern that starts with "!" removes matching files from the unit.
+UNITS = {
+    "prim": (["rtl/prim/*.sv"], "test-prim"),
+    "ecc": (["rtl/subch/hf_ecc_enc.sv", "rtl/subch/hf_ecc_check.sv"], "test-ecc"),
+    "host": (
+        ["rtl/host/hf_*.sv", "!rtl/host/hf_host.sv", "rtl/core/hf_pool_map.sv"],
+        "test-host",
+    ),
+    "tracker": (["rtl/core/hf_tracker.sv", "rtl/core/hf_trk_*.sv"], "test-tracker"),
+    "sched": (["rtl/subch/hf_sched*.sv"], "test-sched"),
+    "retpath": (
+        ["rtl/subch/hf_rdbuf*.sv", "rtl/subch/hf_rmw.sv", "rtl/core/hf_rsp_switch.sv"],
+        "test-retpath",
+    ),
+}
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "target"]
+WAIVER_COLUMNS = ["id", "reason", "proof"]
+MAX_WAIVERS = 2
+
+# Operators in their fixed order
+OPERATORS = [
+    "eq-to-ne",
+    "ne-to-eq",
+    "and-to-or",
+    "or-to-and",
+    "lt-to-le",
+    "le-to-lt",
+    "gt-to-ge",
+    "ge-to-gt",
+    "add-to-sub",
+    "sub-to-add",
+    "drop-not",
+    "drop-lnot",
+    "one-to-zero",
+    "zero-to-one",
+    "fill-one-to-zero",
+    "fill-zero-to-one",
+    "xor-to-or",
+    "swap-ternary",
+    "drop-term",
+    "index-plus-one",
+]
+
+CONTROL_RE = re.compile(
+    r"\b(if|else|case|casez|casex)\b|state|valid|vld|ready|rdy|enable|_en\b|\ben_|"
+    r"gnt|grant|credit|busy|full|empty|count|cnt|ptr|pointer",
+    re.IGNORECASE,
+)
+
+SKIP_START = {
+    "logic", "wire", "reg", "bit", "byte", "int", "integer", "shortint", "longint",
+    "genvar", "parameter", "localparam", "typedef", "input", "output", "inout",
+    "import", "export", "module", "endmodule", "package", "endpackage", "interface",
+    "endinterface", "function", "endfunction", "task", "endtask", "modport", "struct",
+    "enum", "union", "always_ff", "always_comb", "always_latch", "always", "initial",
+    "final", "generate", "endgenerate", "return", "automatic", "static", "var",
+}
+SKIP_ANYWHERE_RE = re.compile(
+    r"\b(assert|assume|cover|rst_ni)\b|\$(fatal|error|warning|info|display|write)\b"
+)
+CONTINUED_START = {
+    "logic", "wire", "reg", "bit", "byte", "int", "integer", "genvar", "parameter",
+    "localparam", "typedef", "input", "output", "inout", "import", "return",
+}
+DECLARATION_RE = re.compile(
+    r"^\s*(?:\w+::)?\w+\s*(?:\[[^\]]*\]\s*)*\w+\s*(?:\[[^\]]*\]\s*)*"
+    r"(?:,\s*\w+\s*(?:\[[^\]]*\]\s*)*)*;\s*$"
+)
+PARAM_OVERRIDE_RE = re.compile(r"^\s*\.[A-Z]\w*\s*\(")
+
+TOKEN_RE = re.compile(
+    r"""(?P<space>\s+)
+      | (?P<comment>//.*|/\*)
+      | (?P<string>"(?:\\.|[^"\\])*")
+      | (?P<number>\d[\d_]*\s*'[sS]?[bBoOdDhH]\s*[0-9a-fA-FxXzZ_?]+|'[01xXzZ](?![\w'])|\d[\d_]*(?:\.\d+)?)
+      | (?P<ident>[A-Za-z_$`][\w$]*)
+      | (?P<op><<<=|>>>=|<<=|>>=|===|!==|==\?|!=\?|<->|<<<|>>>|==|!=|<=|>=|&&|\|\||<<|>>|->|::|\+:|-:|
+               \+\+|--|\+=|-=|\*=|/=|&=|\|=|\^=|~&|~\||~\^|\^~|\*\*|'\{|.)
+    """,
+    re.VERBOSE,
+)
+
+OPENERS = {"(": ")", "[": "]", "{": "}", "'{": "}"}
+CLOSERS = {")", "]", "}"}
+OPERAND_END = {"ident", "number", "string"}
+
+
+# Lexing
+
+class Token:
+    __slots__ = ("kind", "text", "start", "end", "depth", "group")
+
+    def __init__(self, kind, text, start, end):
+        self.kind = kind
+        self.text = text
+        self.start = start
+        self.end = end
+        self.depth = 0
+        self.group = None
+
+
+def tokenize(code):
+    tokens = []
+    pos = 0
+    while pos < len(code):
+        match = TOKEN_RE.match(code, pos)
+        if match is None:
+            break
+        kind = match.lastgroup
+        if kind == "comment":
+            break
+        if kind != "space":
+            tokens.append(Token(kind, match.group(), match.start(), match.end()))
+        pos = match.end()
+
+    # Mark nesting depth and the enclosing bracket of each token
+    stack = []
+    for index, token in enumerate(tokens):
+        if token.text in CLOSERS and stack:
+            stack.pop()
+        token.depth = len(stack)
+        token.group = stack[-1] if stack else None
+        if token.text in OPENERS:
+            stack.append(index)
+    return tokens
+
+
+def range_groups(tokens):
+    # Bracket groups that hold a part-select range
+    groups = set()
+    for token in tokens:
+        if token.text in (":", "+:", "-:") and token.group is not None:
+            if tokens[token.group].text == "[":
+                groups.add(token.group)
+    return groups
+
+
+def is_binary(tokens, index):
+    if index == 0:
+        return False
+    previous = tokens[index - 1]
+    return previous.kind in OPERAND_END or previous.text in CLOSERS
+
+
+def assignment_index(tokens):
+    # The first depth-zero "<=" with no "=" before it is a nonblocking assignment
+    for index, token in enumerate(tokens):
+        if token.depth != 0:
+            continue
+        if token.text == "=":
+            return None
+        if token.text == "<=":
+            return index
+    return None
+
+
+# Operators
+
+def simple_swap(frm, to, binary_only=False, skip_ranges=False, skip_assign=False):
+    def find(tokens, line):
+        sites = []
+        ranges = range_groups(tokens) if skip_ranges else set()
+        assign = assignment_index(tokens) if skip_assign else None
+        for index, token in enumerate(tokens):
+            if token.text != frm or index == assign:
+                continue
+            if binary_only and not is_binary(tokens, index):
+                continue
+            if token.group in ranges:
+                continue
+            sites.append((token.start, token.end, to))
+        return sites
+
+    return find
+
+
+def drop_unary(symbol):
+    def find(tokens, line):
+        sites = []
+        for index, token in enumerate(tokens[:-1]):
+            if token.text != symbol or is_binary(tokens, index):
+                continue
+            following = tokens[index + 1]
+            if following.kind in ("ident", "number") or following.text == "(":
+                sites.append((token.start, following.start, ""))
+        return sites
+
+    return find
+
+
+def literal_swap(frm, to):
+    def find(tokens, line):
+        return [(t.start, t.end, to) for t in tokens if t.kind == "number" and t.text == frm]
+
+    return find
+
+
+def swap_ternary(tokens, line):
+    sites = []
+    for index, token in enumerate(tokens):
+        if token.text != "?":
+            continue
+        depth = token.depth
+        nested = 0
+        colon = None
+        for scan in range(index + 1, len(tokens)):
+            other = tokens[scan]
+            if other.depth < depth:
+                break
+            if other.depth != depth:
+                continue
+            if other.text == "?":
+                nested += 1
+            elif other.text == ":":
+                if nested == 0:
+                    colon = scan
+                    break
+                nested -= 1
+        if colon is None or colon == index + 1:
+            continue
+
+        # Find where the else arm ends, give up if it runs past the line
+        stop = None
+        for scan in range(colon + 1, len(tokens)):
+            other = tokens[scan]
+            if other.depth < depth or (other.depth == depth and other.text in (",", ";")):
+                stop = scan
+                break
+        if stop is None or stop == colon + 1:
+            continue
+        then_text = line[tokens[index + 1].start:tokens[colon - 1].end]
+        else_text = line[tokens[colon + 1].start:tokens[stop - 1].end]
+        sites.append(
+            (tokens[index + 1].start, tokens[stop - 1].end, f"{else_text} : {then_text}")
+        )
+    return sites
+
+
+def drop_term(tokens, line):
+    sites = []
+    for index, token in enumerate(tokens):
+        if token.text not in ("&&", "||") or not is_binary(tokens, index):
+            continue
+        stops = {"||", "?", ":", ",", ";"} | ({"&&"} if token.text == "&&" else set())
+        last = None
+        for scan in range(index + 1, len(tokens)):
+            other = tokens[scan]
+            if other.depth < token.depth:
+                break
+            if other.depth == token.depth and other.text in stops:
+                break
+            last = scan
+        if last is None or (scan == len(tokens) - 1 and last == scan):
+            continue
+        start = token.start
+        while start > 0 and line[start - 1] == " ":
+            start -= 1
+        sites.append((start, tokens[last].end, ""))
+    return sites
+
+
+def index_plus_one(tokens, line):
+    sites = []
+    for index in range(1, len(tokens) - 2):
+        opener, value, closer = tokens[index : index + 3]
+        previous = tokens[index - 1]
+        if opener.text != "[" or closer.text != "]":
+            continue
+        if not re.fullmatch(r"\d+", value.text):
+            continue
+        if previous.kind != "ident" and previous.text != "]":
+            continue
+        sites.append((value.start, value.end, str(int(value.text) + 1)))
+    return sites
+
+
+FINDERS = {
+    "eq-to-ne": simple_swap("==", "!="),
+    "ne-to-eq": simple_swap("!=", "=="),
+    "and-to-or": simple_swap("&&", "||"),
+    "or-to-and": simple_swap("||", "&&"),
+    "lt-to-le": simple_swap("<", "<="),
+    "le-to-lt": simple_swap("<=", "<", skip_assign=True),
+    "gt-to-ge": simple_swap(">", ">="),
+    "ge-to-gt": simple_swap(">=", ">"),
+    "add-to-sub": simple_swap("+", "-", binary_only=True, skip_ranges=True),
+    "sub-to-add": simple_swap("-", "+", binary_only=True, skip_ranges=True),
+    "drop-not": drop_unary("~"),
+    "drop-lnot": drop_unary("!"),
+    "one-to-zero": literal_swap("1'b1", "1'b0"),
+    "zero-to-one": literal_swap("1'b0", "1'b1"),
+    "fill-one-to-zero": literal_swap("'1", "'0"),
+    "fill-zero-to-one": literal_swap("'0", "'1"),
+    "xor-to-or": simple_swap("^", "|", binary_only=True),
+    "swap-ternary": swap_ternary,
+    "drop-term": drop_term,
+    "index-plus-one": index_plus_one,
+}
+assert list(FINDERS) == OPERATORS
+
+
+def mutation_sites(line):
+    tokens = tokenize(line)
+    return {name: FINDERS[name](tokens, line) for name in OPERATORS}
+
+
+def pick_mutation(seed, path, number, line):
+    sites = mutation_sites(line)
+    rng = random.Random(f"{seed}:{path}:{number}:{line.strip()}")
+    order = list(OPERATORS)
+    rng.shuffle(order)
+    for name in order:
+        if sites[name]:
+            start, end, text = rng.choice(sites[name])
+            return name, line[:start] + text + line[end:]
+    return None, None
+
+
+# Candidates
+
+def unit_files(unit):
+    patterns, _ = UNITS[unit]
+    files = set()
+    for pattern in patterns:
+        if pattern.startswith("!"):
+            files = {f for f in files if not fnmatch.fnmatch(f, pattern[1:])}
+        else:
+            found = glob.glob(pattern, root_dir=ROOT)
+            files.update(f for f in found if (ROOT / f).is_file())
+    return sorted(files)
+
+
+def candidate_lines(path):
+    lines = (ROOT / path).read_text().splitlines()
+    found = []
+    in_comment = False
+    in_header = False
+    header_depth = 0
+    header_paren = False
+    cond_stack = []
+    in_declaration = False
+    in_sizing = False
+
+    for number, text in enumerate(lines, start=1):
+        stripped = text.strip()
+        code = stripped.split("//")[0].strip()
+
+        # Skip elaboration-time sizing functions, which only pick macro tiles
+        if re.match(r"function\s+automatic\s+int\b", code):
+            in_sizing = True
+        if in_sizing:
+            in_sizing = not code.startswith("endfunction")
+            continue
+
+        # Skip the rest of a declaration that spans lines
+        if in_declaration:
+            in_declaration = not code.endswith(";")
+            continue
+
+        # Skip block comments
+        if in_comment:
+            if "*/" in stripped:
+                in_comment = False
+            continue
+        if stripped.startswith("/*"):
+            in_comment = "*/" not in stripped
+            continue
+
+        # Track assertion blocks
+        directive = re.match(r"`(ifdef|ifndef|elsif|else|endif)\b\s*(\w*)", stripped)
+        if directive:
+            word, name = directive.groups()
+            if word in ("ifdef", "ifndef"):
+                cond_stack.append(word == "ifndef" and name == "SYNTHESIS")
+            elif word == "endif" and cond_stack:
+                cond_stack.pop()
+            elif word in ("else", "elsif") and cond_stack:
+                cond_stack[-1] = False
+            continue
+        if any(cond_stack):
+            continue
+
+        # Skip module headers and port lists
+        first = re.match(r"[\w$`]+", stripped)
+        first = first.group() if first else ""
+        if first in ("module", "interface", "program"):
+            in_header = True
+            header_depth = 0
+            header_paren = False
+        if in_header:
+            code = stripped.split("//")[0]
+            for char in code:
+                if char == "(":
+                    header_depth += 1
+                    header_paren = True
+                elif char == ")":
+                    header_depth -= 1
+                elif char == ";" and header_depth == 0:
+                    if header_paren or re.fullmatch(r"module\s+\w+\s*;", code):
+                        in_header = False
+            continue
+
+        if not stripped or stripped.startswith("//") or stripped.startswith("`"):
+            continue
+        if first in SKIP_START or SKIP_ANYWHERE_RE.search(stripped):
+            in_declaration = first in CONTINUED_START and not code.endswith(";")
+            continue
+        if DECLARATION_RE.match(stripped) or PARAM_OVERRIDE_RE.match(stripped):
+            continue
+        if not any(mutation_sites(text).values()):
+            continue
+        kind = "control" if CONTROL_RE.search(stripped.split("//")[0]) else "data"
+        found.append((number, text, kind))
+    return found
+
+
+# Table
+
+def escape(text):
+    return text.replace("\\", "\\\\").replace("\t", "\\t")
+
+
+def unescape(text):
+    return re.sub(r"\\(.)", lambda m: "\t" if m.group(1) == "t" else m.group(1), text)
+
+
+def read_table(path):
+    if not path.exists():
+        return []
+    rows = []
+    lines = path.read_text().splitlines()
+    if not lines or lines[0].split("\t") != COLUMNS:
+        sys.exit(f"mutants: {path} does not start with the header {' '.join(COLUMNS)}")
+    for text in lines[1:]:
+        if not text.strip():
+            continue
+        fields = text.split("\t")
+        if len(fields) != len(COLUMNS):
+            sys.exit(f"mutants: malformed row in {path}: {text[:60]}")
+        row = dict(zip(COLUMNS, (unescape(f) for f in fields)))
+        row["line"] = int(row["line"])
+        rows.append(row)
+    return rows
+
+
+def append_rows(path, rows):
+    path.parent.mkdir(parents=True, exist_ok=True)
+    new_file = not path.exists() or path.stat().st_size == 0
+    with path.open("a") as handle:
+        if new_file:
+            handle.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(escape(str(row[c])) for c in COLUMNS) + "\n")
+
+
+def read_waivers(path):
+    if not path.exists():
+        return {}
+    lines = path.read_text().splitlines()
+    if not lines or lines[0].split("\t") != WAIVER_COLUMNS:
+        sys.exit(f"mutants: {path} does not start with the header {' '.join(WAIVER_COLUMNS)}")
+    waivers = {}
+    for text in lines[1:]:
+        if not text.strip():
+            continue
+        fields = text.split("\t")
+        if len(fields) != 3 or not fields[1].strip() or not fields[2].strip():
+            sys.exit(f"mutants: waiver needs an id, a reason and a proof: {text[:60]}")
+        waivers[fields[0]] = fields[1]
+    if len(waivers) > MAX_WAIVERS:
+        sys.exit(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+    return waivers
+
+
+# Draw
+
+def random_source(seed, label, folder):
+    folder.mkdir(parents=True, exist_ok=True)
+    path = folder / f"{label}.bin"
+    blocks = []
+    for counter in range(8192):
+        blocks.append(hashlib.sha256(f"{seed}:{label}:{counter}".encode()).digest())
+    path.write_bytes(b"".join(blocks))
+    return path
+
+
+def shuf_pick(items, count, source):
+    if count <= 0 or not items:
+        return []
+    keys = [f"{path}\t{number}" for path, number in items]
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source}"],
+        input="\n".join(keys) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    chosen = set(result.stdout.splitlines())
+    return [item for item, key in zip(items, keys) if key in chosen]
+
+
+def share(total, weights):
+    # Largest remainder split with at least one for every nonzero weight
+    names = [n for n in weights if weights[n] > 0]
+    quota = {n: 1 for n in names}
+    rest = total - len(names)
+    if rest < 0:
+        sys.exit(f"mutants: {total} mutants cannot cover {len(names)} units")
+    whole = sum(weights[n] for n in names)
+    exact = {n: rest * weights[n] / whole for n in names}
+    for name in names:
+        quota[name] += int(exact[name])
+    left = total - sum(quota.values())
+    for name in sorted(names, key=lambda n: (int(exact[n]) - exact[n], n))[:left]:
+        quota[name] += 1
+    return quota
+
+
+def split_kinds(quota, pools, control_total):
+    room = {u: min(q, len(pools[u]["control"])) for u, q in quota.items()}
+    control = {u: min(q // 2, room[u]) for u, q in quota.items()}
+
+    # Give odd shares to control first, then any shortfall, until half are control
+    for unit in sorted(quota):
+        if sum(control.values()) < control_total and quota[unit] % 2 and control[unit] < room[unit]:
+            control[unit] += 1
+    for unit in sorted(quota):
+        while sum(control.values()) < control_total and control[unit] < room[unit]:
+            control[unit] += 1
+    return {u: (control[u], quota[u] - control[u]) for u in quota}
+
+
+def command_draw(args):
+    table = Path(args.table)
+    units = args.units.split(",") if args.units else list(UNITS)
+    for unit in units:
+        if unit not in UNITS:
+            sys.exit(f"mutants: unknown unit {unit}")
+    if shutil.which("shuf") is None:
+        sys.exit("mutants: shuf is not on PATH")
+
+    existing = read_table(table)
+    taken = {(row["file"], row["old"].strip()) for row in existing}
+    next_id = 1 + max((int(row["id"][1:]) for row in existing), default=0)
+
+    # Collect candidate lines
+    pools = {}
+    for unit in units:
+        pools[unit] = {"control": [], "data": []}
+        for path in unit_files(unit):
+            for number, text, kind in candidate_lines(path):
+                if (path, text.strip()) not in taken:
+                    pools[unit][kind].append((path, number))
+        print(
+            f"mutants: {unit}: {len(unit_files(unit))} files, "
+            f"{len(pools[unit]['control'])} control and {len(pools[unit]['data'])} data lines"
+        )
+    weights = {u: len(p["control"]) + len(p["data"]) for u, p in pools.items()}
+    for unit, weight in weights.items():
+        if weight == 0:
+            print(f"mutants: {unit}: no candidate lines, skipped")
+
+    # Split the count over units and kinds
+    quota = share(args.count, weights)
+    control_total = args.count // 2
+    split = split_kinds(quota, pools, control_total)
+    for unit, (control, data) in split.items():
+        if data > len(pools[unit]["data"]):
+            sys.exit(f"mutants: {unit} has only {len(pools[unit]['data'])} data lines")
+        print(f"mutants: {unit}: drawing {control} control and {data} data")
+
+    # Draw with shuf and pick each fault
+    folder = Path(args.build)
+    folder.mkdir(parents=True, exist_ok=True)
+    rows = []
+    for unit, counts in split.items():
+        for kind, count in zip(("control", "data"), counts):
+            source = random_source(args.seed, f"{unit}-{kind}", folder / "random")
+            for path, number in shuf_pick(pools[unit][kind], count, source):
+                text = (ROOT / path).read_text().splitlines()[number - 1]
+                operator, new = pick_mutation(args.seed, path, number, text)
+                row = {
+                    "id": f"M{next_id:03d}",
+                    "unit": unit,
+                    "kind": kind,
+                    "file": path,
+                    "line": number,
+                    "old": text,
+                    "new": new,
+                    "target": UNITS[unit][1],
+                }
+                next_id += 1
+                rows.append(row)
+                print(f"mutants: {row['id']} {unit} {kind} {path}:{number} {operator}")
+                print(f"    - {text.strip()}")
+                print(f"    + {new.strip()}")
+    append_rows(table, rows)
+    print(f"mutants: {len(rows)} rows added to {table}")
+    return 0
+
+
+# Run
+
+def tree_files():
+    listing = []
+    for extra in ([], ["--others", "--exclude-standard"]):
+        result = subprocess.run(
+            ["git", "-C", str(ROOT), "ls-files", "-z", *extra],
+            capture_output=True,
+            text=True,
+        )
+        if result.returncode != 0:
+            sys.exit(f"mutants: git ls-files failed: {result.stderr.strip()}")
+        listing += [f for f in result.stdout.split("\0") if f]
+    return sorted(set(listing))
+
+
+def copy_tree(files, source, target):
+    if target.exists():
+        shutil.rmtree(target)
+    for name in files:
+        origin = source / name
+        if not origin.is_file():
+            continue
+        destination = target / name
+        destination.parent.mkdir(parents=True, exist_ok=True)
+        shutil.copy2(origin, destination)
+
+
+def write_wrapper(folder):
+    # Wrap Verilator so that a failed compile or lint step is recorded
+    real = os.environ.get("VERILATOR") or shutil.which("verilator")
+    if real is None:
+        sys.exit("mutants: verilator is not on PATH")
+    real = shutil.which(real) or real
+    folder.mkdir(parents=True, exist_ok=True)
+    wrapper = folder / "verilator"
+    wrapper.write_text(
+        "#!/bin/sh\n"
+        f'"{real}" "$@"\n'
+        "status=$?\n"
+        'if [ $status -ne 0 ] && [ -n "$MUTANT_BUILD_MARK" ]; then\n'
+        '  echo "verilator exited with $status" >> "$MUTANT_BUILD_MARK"\n'
+        "fi\n"
+        "exit $status\n"
+    )
+    wrapper.chmod(0o755)
+    return wrapper
+
+
+def run_target(copy, target, log, mark, wrapper, timeout, build_jobs):
+    env = dict(os.environ)
+    env["PATH"] = f"{wrapper.parent}{os.pathsep}{env.get('PATH', '')}"
+    env["MUTANT_BUILD_MARK"] = str(mark)
+    command = [
+        "make",
+        "-C",
+        str(copy),
+        f"BUILD={copy / 'build'}",
+        f"VERILATOR={wrapper}",
+        f"JOBS={build_jobs}",
+        target,
+    ]
+    started = time.monotonic()
+    with log.open("w") as handle:
+        process = subprocess.Popen(
+            command, stdout=handle, stderr=subprocess.STDOUT, env=env, start_new_session=True
+        )
+        try:
+            status = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGTERM)
+            try:
+                process.wait(timeout=10)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+            status = None
+    elapsed = time.monotonic() - started
+    if status is None:
+        return "timeout", elapsed
+    if mark.exists():
+        return "no-build", elapsed
+    return ("survived" if status == 0 else "killed"), elapsed
+
+
+def locate(lines, row):
+    # Take the recorded line, or the old text where it now sits alone
+    number = row["line"]
+    if 0 < number <= len(lines) and lines[number - 1] == row["old"]:
+        return number
+    matches = [i + 1 for i, text in enumerate(lines) if text == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def format_time(seconds):
+    return f"{int(seconds) // 60}m{int(seconds) % 60:02d}s"
+
+
+def command_run(args):
+    build = Path(args.build).resolve()
+    rows = read_table(Path(args.table))
+    waivers = read_waivers(Path(args.waivers))
+    if args.ids:
+        wanted = set(args.ids.split(","))
+        rows = [r for r in rows if r["id"] in wanted]
+    if args.units:
+        wanted = set(args.units.split(","))
+        rows = [r for r in rows if r["unit"] in wanted]
+    if not rows:
+        print("mutants: no rows selected")
+        print("mutants: 0 passed, 1 failed")
+        return 1
+
+    # Snapshot the work tree once
+    build.mkdir(parents=True, exist_ok=True)
+    wrapper = write_wrapper(build / "bin")
+    files = tree_files()
+    snapshot = build / "tree"
+    print(f"mutants: copying {len(files)} files to {snapshot}")
+    copy_tree(files, ROOT, snapshot)
+
+    lock = threading.Lock()
+    results = {}
+
+    # Run each unit's target unmutated first
+    baseline_time = {}
+    targets = sorted({(r["unit"], r["target"]) for r in rows})
+    if not args.no_baseline:
+
+        def baseline(item):
+            unit, target = item
+            folder = build / f"base-{unit}"
+            copy_tree(files, snapshot, folder / "src")
+            mark = folder / "build.fail"
+            mark.unlink(missing_ok=True)
+            print(f"mutants: baseline {unit}: make {target}", flush=True)
+            outcome, elapsed = run_target(
+                folder / "src", target, folder / "run.log", mark, wrapper,
+                args.timeout or 3600, args.build_jobs,
+            )
+            if not args.keep:
+                shutil.rmtree(folder / "src", ignore_errors=True)
+            verdict = "passed" if outcome == "survived" else outcome
+            print(f"mutants: baseline {unit}: {verdict} in {format_time(elapsed)}", flush=True)
+            return unit, outcome, elapsed
+
+        with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+            for unit, outcome, elapsed in pool.map(baseline, targets):
+                baseline_time[unit] = elapsed
+                if outcome != "survived":
+                    print(f"mutants: baseline {unit} did not pass, see {build}/base-{unit}/run.log")
+                    for row in rows:
+                        if row["unit"] == unit:
+                            results[row["id"]] = ("baseline-failed", 0.0, row["line"])
+
+    pending = [r for r in rows if r["id"] not in results]
+    done = [len(results)]
+
+    def mutant(row):
+        folder = build / row["id"]
+        source = folder / "src"
+        copy_tree(files, snapshot, source)
+        path = source / row["file"]
+        lines = path.read_text().splitlines(keepends=True) if path.exists() else []
+        number = locate([text.rstrip("\n") for text in lines], row)
+        if number is None:
+            outcome, elapsed = "line-gone", 0.0
+        else:
+            lines[number - 1] = row["new"] + "\n"
+            path.write_text("".join(lines))
+            mark = folder / "build.fail"
+            mark.unlink(missing_ok=True)
+            timeout = args.timeout or max(600, 4 * baseline_time.get(row["unit"], 300))
+            outcome, elapsed = run_target(
+                source, row["target"], folder / "run.log", mark, wrapper, timeout,
+                args.build_jobs,
+            )
+        if not args.keep:
+            shutil.rmtree(source, ignore_errors=True)
+        with lock:
+            done[0] += 1
+            moved = "" if number in (None, row["line"]) else f" (now line {number})"
+            print(
+                f"mutants: [{done[0]}/{len(rows)}] {row['id']} {row['unit']} "
+                f"{row['file']}:{row['line']}{moved} {outcome} in {format_time(elapsed)}",
+                flush=True,
+            )
+        return row["id"], (outcome, elapsed, number or row["line"])
+
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for key, value in pool.map(mutant, pending):
+            results[key] = value
+
+    # Write results and the summary
+    with (build / "results.tsv").open("w") as handle:
+        handle.write("id\tunit\tkind\tfile\tline\ttarget\tresult\tseconds\n")
+        for row in rows:
+            outcome, elapsed, number = results[row["id"]]
+            if outcome == "survived" and row["id"] in waivers:
+                outcome = "waived"
+            results[row["id"]] = (outcome, elapsed, number)
+            handle.write(
+                f"{row['id']}\t{row['unit']}\t{row['kind']}\t{row['file']}\t{number}\t"
+                f"{row['target']}\t{outcome}\t{elapsed:.0f}\n"
+            )
+
+    print()
+    print(f"{'id':6} {'unit':8} {'kind':8} {'result':16} {'time':>7}  line")
+    for row in rows:
+        outcome, elapsed, number = results[row["id"]]
+        print(
+            f"{row['id']:6} {row['unit']:8} {row['kind']:8} {outcome:16} "
+            f"{format_time(elapsed):>7}  {row['file']}:{number}"
+        )
+    print()
+
+    counts = {}
+    for outcome, _, _ in results.values():
+        counts[outcome] = counts.get(outcome, 0) + 1
+    for outcome in ("no-build", "line-gone"):
+        names = [r["id"] for r in rows if results[r["id"]][0] == outcome]
+        if names:
+            print(f"mutants: {outcome}, remove from the table: {' '.join(names)}")
+    for name in waivers:
+        if name in results and results[name][0] != "waived":
+            print(f"mutants: waiver {name} is not needed, the mutant is {results[name][0]}")
+    for outcome in ("survived", "timeout", "baseline-failed"):
+        names = [r["id"] for r in rows if results[r["id"]][0] == outcome]
+        if names:
+            print(f"mutants: {outcome}: {' '.join(names)}")
+
+    passed = counts.get("killed", 0)
+    failed = sum(counts.get(o, 0) for o in ("survived", "timeout", "baseline-failed"))
+    print(
+        f"mutants: {passed} killed, {counts.get('survived', 0)} survived, "
+        f"{counts.get('waived', 0)} waived, {counts.get('timeout', 0)} timed out, "
+        f"{counts.get('no-build', 0)} no-build, {counts.get('line-gone', 0)} line gone"
+    )
+    print(f"results in {build / 'results.tsv'}")
+    print(f"mutants: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+# Main
+
+def main():
+    parser = argparse.ArgumentParser(description="RTL mutant draw and run")
+    parser.add_argument("--table", default=str(TABLE))
+    parser.add_argument("--waivers", default=str(WAIVERS))
+    parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
+    commands = parser.add_subparsers(dest="command", required=True)
+
+    draw = commands.add_parser("draw", help="draw lines and append rows")
+    draw.add_argument("--count", type=int, required=True)
+    draw.add_argument("--seed", required=True)
+    draw.add_argument("--units")
+
+    run = commands.add_parser("run", help="apply and test each row")
+    run.add_argument("--ids")
+    run.add_argument("--units")
+    run.add_argument("--jobs", type=int, default=2)
+    run.add_argument("--build-jobs", type=int, default=2)
+    run.add_argument("--timeout", type=int, help="seconds; default four baseline runs")
+    run.add_argument("--keep", action="store_true", help="keep each mutant's copy")
+    run.add_argument("--no-baseline", action="store_true")
+
+    args = parser.parse_args()
+    os.chdir(ROOT)
+    if args.command == "draw":
+        return command_draw(args)
+    return command_run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
