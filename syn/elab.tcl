@@ -1,5 +1,4 @@
 # Elaboration check of the whole design
-yosys -import
 
 set build [lindex $argv 0]
 set defines {-DSYNTHESIS}
@@ -12,12 +11,16 @@ set files [split [string trim [read $fp]] "\n"]
 close $fp
 
 # Read and elaborate
-read_slang {*}$defines --top hf_pmc_top {*}$files
-hierarchy -check -top hf_pmc_top
-proc
-opt_clean
+yosys read_slang {*}$defines --top hf_pmc_top {*}$files
+yosys hierarchy -check -top hf_pmc_top
+yosys proc
+yosys opt_clean
+
+# Flatten so that loops through several units are seen too
+yosys flatten
+yosys opt_clean
 
 # Reject latches and structural faults
-select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
-check -assert
-log "elab: $build build clean"
+yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+yosys check -assert
+yosys log "elab: $build build clean"

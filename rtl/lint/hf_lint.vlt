@@ -2,3 +2,6 @@
 
 // Package constants serve every unit, so each build leaves some unused
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/hf_pkg.sv"
+
+// Package functions take the whole configuration struct and use a few fields
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/hf_pkg.sv"

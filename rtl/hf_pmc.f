@@ -1,0 +1,37 @@
+rtl/pkg/hf_pkg.sv
+rtl/prim/hf_gf_pkg.sv
+rtl/subch/hf_ecc_tables_pkg.sv
+rtl/prim/hf_ffs.sv
+rtl/prim/hf_fifo.sv
+rtl/prim/hf_rr_arb.sv
+rtl/prim/hf_wrr_arb.sv
+rtl/prim/hf_ram_1p.sv
+rtl/prim/hf_ram_1r1w.sv
+rtl/prim/macros/fakeram7_256x256.sv
+rtl/prim/macros/fakeram7_64x256.sv
+rtl/prim/macros/fakeram7_256x32.sv
+rtl/prim/macros/fakeram7_128x64.sv
+rtl/prim/macros/fakeram7_2048x39.sv
+rtl/prim/macros/fakeregfile_128x64.sv
+rtl/prim/macros/fakeregfile_64x64.sv
+rtl/host/hf_host_port.sv
+rtl/host/hf_addr_decode.sv
+rtl/host/hf_firewall.sv
+rtl/host/hf_host.sv
+rtl/core/hf_pool_map.sv
+rtl/core/hf_trk_wbuf.sv
+rtl/core/hf_trk_snap.sv
+rtl/core/hf_tracker.sv
+rtl/core/hf_rsp_switch.sv
+rtl/subch/hf_ecc_enc.sv
+rtl/subch/hf_ecc_check.sv
+rtl/subch/hf_sched_queues.sv
+rtl/subch/hf_sched_arb.sv
+rtl/subch/hf_sched_check.sv
+rtl/subch/hf_sched_ctx.sv
+rtl/subch/hf_sched_issue.sv
+rtl/subch/hf_sched.sv
+rtl/subch/hf_rdbuf.sv
+rtl/subch/hf_rmw.sv
+rtl/subch/hf_subch.sv
+rtl/top/hf_pmc_top.sv
