@@ -1,0 +1,45 @@
+# Host slice unit tests: address decoder, host port, firewall and pool map
+
+# The primitive list is set in prim.mk, which is read after this file
+PRIM_F ?= rtl/prim/hf_prim.f
+HOST_F := rtl/host/host.f
+HOST_BUILD := $(BUILD)/host
+HOST_TESTS := addr_decode host_port firewall
+HOST_VLT := dv/unit/host/host.vlt
+HOST_VFLAGS := --binary --timing --assert -Wall -j $(JOBS) --x-assign unique --x-initial unique
+HOST_RUN_FLAGS := +verilator+seed+1 +verilator+rand+reset+2
+
+HOST_RTL_addr_decode := rtl/host/hf_addr_decode.sv
+HOST_RTL_host_port := rtl/host/hf_host_port.sv
+HOST_RTL_firewall := rtl/core/hf_pool_map.sv rtl/host/hf_firewall.sv
+
+define HOST_TEST_RULE
+$(HOST_BUILD)/$(1)/Vtb: rtl/pkg/hf_pkg.sv $(shell cat $(PRIM_F)) $(HOST_RTL_$(1)) \
+    dv/unit/host/tb_hf_$(1).sv $(HOST_VLT) $(HOST_F)
+	@echo "host: building $(1)"
+	@mkdir -p $(HOST_BUILD)/$(1)
+	$(VERILATOR) $(HOST_VFLAGS) --Mdir $(HOST_BUILD)/$(1) --top-module tb_hf_$(1) -o Vtb \
+	  $(HOST_VLT) rtl/pkg/hf_pkg.sv -f $(PRIM_F) $(HOST_RTL_$(1)) dv/unit/host/tb_hf_$(1).sv \
+	  > $(HOST_BUILD)/$(1)/build.log 2>&1 || { tail -40 $(HOST_BUILD)/$(1)/build.log; exit 1; }
+endef
+
+$(foreach test,$(HOST_TESTS),$(eval $(call HOST_TEST_RULE,$(test))))
+
+.PHONY: test-host
+test-host: $(foreach test,$(HOST_TESTS),$(HOST_BUILD)/$(test)/Vtb)
+	@status=0; \
+	for test in $(HOST_TESTS); do \
+	  echo "host: running $$test"; \
+	  $(HOST_BUILD)/$$test/Vtb $(HOST_RUN_FLAGS) > $(HOST_BUILD)/$$test/run.log 2>&1; \
+	  rc=$$?; \
+	  grep -E "^(addr_decode|host_port|firewall): [0-9]+ passed" $(HOST_BUILD)/$$test/run.log \
+	    || echo "host: $$test printed no result line"; \
+	  if [ $$rc -ne 0 ] || ! grep -qE ": [0-9]+ passed, 0 failed" $(HOST_BUILD)/$$test/run.log; then \
+	    echo "host: $$test failed with status $$rc"; \
+	    tail -20 $(HOST_BUILD)/$$test/run.log; \
+	    status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+TEST_TARGETS += test-host

@@ -1,0 +1,820 @@
+// Host port unit test
+
+module tb_hf_host_port;
+  import hf_pkg::*;
+
+  localparam hf_cfg_t Cfg = HF_CFG_DEFAULT;
+  localparam int unsigned Depth = Cfg.IngressDepth;
+  localparam int unsigned CreditMax = Cfg.RspCreditMax;
+  localparam int unsigned RandomCycles = 30000;
+  localparam int unsigned CycleLimit = 200000;
+
+  // Backend plans for a request that leaves the ingress queue
+  typedef enum int {
+    PLAN_ALLOC,
+    PLAN_ERR,
+    PLAN_LATE_RSP,
+    PLAN_LATE_BIND,
+    PLAN_NOTHING,
+    PLAN_STALE_BIND,
+    PLAN_STALE_ERR
+  } plan_e;
+
+  typedef enum int {
+    FATAL_NO_CREDIT,
+    FATAL_OPCODE,
+    FATAL_WR_MASK,
+    FATAL_PTL_MASK,
+    FATAL_TAG_BUSY,
+    FATAL_RSP_CREDIT
+  } fatal_e;
+
+  typedef struct {
+    logic [HF_TAG_W-1:0] tag;
+    hf_opcode_e          opcode;
+    logic [HF_GEN_W-1:0] gen;
+    hf_host_req_t        req;
+    int                  accept_cycle;
+    int                  bind_cycle;
+    bit                  done;
+    bit                  err_sent;
+    hf_status_e          err_status;
+  } inst_t;
+
+  typedef struct {
+    int                    due;
+    int                    inst;
+    bit                    is_bind;
+    logic [HF_ENTRY_W-1:0] entry;
+    logic [HF_GEN_W-1:0]   gen;
+    hf_status_e            status;
+    int                    rsp_delay;
+  } action_t;
+
+  typedef struct {
+    int          arrival;
+    int          inst;
+    hf_int_rsp_t rsp;
+  } sw_item_t;
+
+  typedef struct {
+    int                    due;
+    logic [HF_ENTRY_W-1:0] entry;
+  } free_t;
+
+  logic clk;
+  logic rst_n;
+
+  logic req_valid;
+  hf_host_req_t req;
+  logic req_credit;
+  logic rsp_valid;
+  hf_host_rsp_t rsp;
+  logic rsp_credit;
+  logic fatal;
+  logic port_rst_done;
+  logic enable;
+  logic [HF_TIMEOUT_W-1:0] prescale;
+  logic [HF_TIMEOUT_W-1:0] ticks;
+  logic pipe_valid;
+  hf_pipe_t pipe;
+  logic pipe_ready;
+  logic [HF_TAG_W-1:0] chk_tag;
+  logic [HF_GEN_W-1:0] chk_gen;
+  logic chk_busy;
+  logic bind_valid;
+  logic [HF_TAG_W-1:0] bind_tag;
+  logic [HF_GEN_W-1:0] bind_gen;
+  logic [HF_ENTRY_W-1:0] bind_entry;
+  logic err_valid;
+  hf_err_rsp_t err;
+  logic err_ready;
+  logic sw_open;
+  logic sw_match;
+  logic sw_rsp_valid;
+  hf_int_rsp_t sw_rsp;
+  logic free_valid;
+  logic [HF_ENTRY_W-1:0] free_entry;
+
+  int passed;
+  int failed;
+  int cycle;
+  logic [63:0] rng;
+
+  // Testbench model state
+  inst_t insts[$];
+  int outstanding[HF_TAGS];
+  logic [HF_GEN_W-1:0] model_gen[HF_TAGS];
+  int accepted[$];
+  action_t actions[$];
+  action_t err_pending[$];
+  sw_item_t sw_ready[$];
+  sw_item_t sw_flight[$];
+  free_t frees[$];
+  logic [HF_ENTRY_W-1:0] free_pool[$];
+  int host_credits;
+  int port_credits;
+  int last_arrival;
+  int last_sw_inst;
+  bit last_sw_valid;
+  bit withhold;
+  bit pipe_hold;
+  bit sending;
+  bit expect_fatal;
+  int tag_span;
+  int force_fresh;
+  int force_stale;
+  int force_tag;
+  bit err_taken;
+  bit fatal_grace;
+  bit trickle;
+  int n_fatal_frees;
+
+  // Counters for the summary
+  int n_accepted;
+  int n_responses;
+  int n_timeouts;
+  int n_errors;
+  int n_data;
+  int n_discards;
+  int n_stale_pops;
+  int n_stale_err;
+
+  hf_host_port #(
+      .Cfg  (Cfg),
+      .req_t(hf_host_req_t),
+      .rsp_t(hf_host_rsp_t)
+  ) u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .req_valid_i       (req_valid),
+      .req_i             (req),
+      .req_credit_o      (req_credit),
+      .rsp_valid_o       (rsp_valid),
+      .rsp_o             (rsp),
+      .rsp_credit_i      (rsp_credit),
+      .fatal_o           (fatal),
+      .port_rst_i        (1'b0),
+      .port_rst_done_o   (port_rst_done),
+      .enable_i          (enable),
+      .timeout_prescale_i(prescale),
+      .timeout_ticks_i   (ticks),
+      .port_rst_req_i    (1'b0),
+      .port_rst_drain_i  (1'b0),
+      .pipe_valid_o      (pipe_valid),
+      .pipe_o            (pipe),
+      .pipe_ready_i      (pipe_ready),
+      .chk_tag_i         (chk_tag),
+      .chk_gen_o         (chk_gen),
+      .chk_busy_o        (chk_busy),
+      .bind_valid_i      (bind_valid),
+      .bind_tag_i        (bind_tag),
+      .bind_gen_i        (bind_gen),
+      .bind_entry_i      (bind_entry),
+      .err_valid_i       (err_valid),
+      .err_i             (err),
+      .err_ready_o       (err_ready),
+      .sw_open_o         (sw_open),
+      .sw_match_i        (sw_match),
+      .sw_rsp_valid_i    (sw_rsp_valid),
+      .sw_rsp_i          (sw_rsp),
+      .trk_free_valid_o  (free_valid),
+      .trk_free_entry_o  (free_entry)
+  );
+
+  // Run a free clock
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Draw from a fixed-seed xorshift generator
+  function automatic logic [31:0] next_rand();
+    rng = rng ^ (rng << 13);
+    rng = rng ^ (rng >> 7);
+    rng = rng ^ (rng << 17);
+    return rng[31:0];
+  endfunction
+
+  function automatic int rand_range(int low, int high);
+    return low + int'(next_rand() % (high - low + 1));
+  endfunction
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 30) $display("host_port: FAIL at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  function automatic int min_timeout();
+    return (int'(ticks) - 1) * int'(prescale);
+  endfunction
+
+  // Forget everything across a reset
+  task automatic clear_model();
+    insts.delete();
+    accepted.delete();
+    actions.delete();
+    err_pending.delete();
+    sw_ready.delete();
+    sw_flight.delete();
+    frees.delete();
+    free_pool.delete();
+    for (int e = 0; e < 1024; e++) free_pool.push_back(HF_ENTRY_W'(e));
+    for (int t = 0; t < HF_TAGS; t++) begin
+      outstanding[t] = -1;
+      model_gen[t]   = '0;
+    end
+    host_credits  = 0;
+    port_credits  = 0;
+    last_arrival  = 0;
+    last_sw_valid = 1'b0;
+    expect_fatal  = 1'b0;
+  endtask
+
+  task automatic apply_reset(int enable_delay);
+    rst_n = 1'b0;
+    req_valid = 1'b0;
+    rsp_credit = 1'b0;
+    bind_valid = 1'b0;
+    err_valid = 1'b0;
+    err_taken = 1'b0;
+    sw_match = 1'b0;
+    sw_rsp_valid = 1'b0;
+    enable = 1'b0;
+    clear_model();
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Return a response credit in the first cycle after reset
+    rsp_credit = 1'b1;
+    port_credits = 1;
+    for (int i = 0; i < enable_delay; i++) begin
+      @(negedge clk);
+      cycle++;
+      rsp_credit = 1'b0;
+      check(!req_credit, "credit before the pool map is ready");
+      check(!fatal, "fatal after reset");
+    end
+    enable = 1'b1;
+  endtask
+
+  // Check a response against the request it answers
+  task automatic check_response();
+    int id;
+    check(!fatal || fatal_grace, "response in the fatal state");
+    check(port_credits > 0, "response without a credit");
+    port_credits--;
+    id = outstanding[rsp.tag];
+    check(id >= 0, $sformatf("response for idle tag %0d", rsp.tag));
+    if (id < 0) return;
+    check(rsp.kind == ((insts[id].opcode == HF_OP_RD) ? HF_RSP_DATA : HF_RSP_CPL), $sformatf(
+          "tag %0d: wrong response kind", rsp.tag));
+    case (rsp.status)
+      HF_ST_OK, HF_ST_MEM_ERR: begin
+        check(last_sw_valid && last_sw_inst == id, $sformatf(
+              "tag %0d: switch response of another request delivered", rsp.tag));
+        n_data++;
+      end
+      HF_ST_TIMEOUT: begin
+        check(cycle - insts[id].accept_cycle > min_timeout(), $sformatf(
+              "tag %0d: timeout after %0d cycles", rsp.tag, cycle - insts[id].accept_cycle));
+        check(rsp.data == '0 && !rsp.poison, "timeout response carries data");
+        model_gen[rsp.tag] = model_gen[rsp.tag] + 1'b1;
+        n_timeouts++;
+      end
+      HF_ST_DECODE_ERR, HF_ST_PERM_ERR: begin
+        check(insts[id].err_sent && insts[id].err_status == rsp.status, $sformatf(
+              "tag %0d: error response never sent", rsp.tag));
+        check(rsp.data == '0 && !rsp.poison, "error response carries data");
+        n_errors++;
+      end
+      default: check(1'b0, $sformatf("tag %0d: bad status %0d", rsp.tag, rsp.status));
+    endcase
+    insts[id].done = 1'b1;
+    outstanding[rsp.tag] = -1;
+    n_responses++;
+  endtask
+
+  // Watch the outputs of the last edge
+  task automatic observe_outputs();
+    if (rsp_valid) begin
+      check_response();
+    end else if (last_sw_valid && !expect_fatal) begin
+      // A response for a live, bound request well before its timeout must arrive
+      int id;
+      id = last_sw_inst;
+      if (!insts[id].done && outstanding[insts[id].tag] == id && insts[id].bind_cycle >= 0 &&
+          cycle - insts[id].accept_cycle < min_timeout() - 300) begin
+        check(1'b0, $sformatf("tag %0d: live switch response dropped", insts[id].tag));
+      end
+    end
+    if (last_sw_valid && !rsp_valid) n_discards++;
+    if (frees.size() != 0 && frees[0].due == cycle) begin
+      check(free_valid && free_entry == frees[0].entry, "tracker entry not freed");
+      free_pool.push_back(frees[0].entry);
+      if (expect_fatal) n_fatal_frees++;
+      void'(frees.pop_front());
+    end else begin
+      check(!free_valid, "tracker entry freed without a response");
+    end
+    if (expect_fatal) begin
+      check(fatal, "fatal not raised");
+      check(!req_credit, "credit in the fatal state");
+      check(!rsp_valid || fatal_grace, "response in the fatal state");
+      fatal_grace = 1'b0;
+    end else begin
+      check(!fatal, "unexpected fatal");
+    end
+    check(!port_rst_done, "port reset done without a reset");
+  endtask
+
+  // Plan what the firewall and memory do with a request
+  task automatic plan_request(int id, bit stale);
+    action_t act;
+    plan_e   plan;
+    act = '{
+        due: 0,
+        inst: id,
+        is_bind: 1'b1,
+        entry: '0,
+        gen: insts[id].gen,
+        status: HF_ST_OK,
+        rsp_delay: 0
+    };
+    if (stale) begin
+      int pick;
+      pick = rand_range(0, 9);
+      plan = pick < 4 ? PLAN_NOTHING : pick < 7 ? PLAN_STALE_BIND : PLAN_STALE_ERR;
+      if (force_stale >= 0) plan = plan_e'(force_stale);
+    end else begin
+      int pick;
+      pick = rand_range(0, 99);
+      plan = pick < 55 ? PLAN_ALLOC : pick < 75 ? PLAN_ERR : pick < 85 ? PLAN_LATE_RSP :
+             pick < 92 ? PLAN_LATE_BIND : PLAN_NOTHING;
+      if (force_fresh >= 0) plan = plan_e'(force_fresh);
+    end
+    case (plan)
+      PLAN_ALLOC, PLAN_STALE_BIND: begin
+        act.due = cycle + rand_range(1, 6);
+        act.rsp_delay = rand_range(4, 80);
+        actions.push_back(act);
+      end
+      PLAN_LATE_RSP: begin
+        act.due = cycle + rand_range(1, 6);
+        act.rsp_delay = min_timeout() + int'(prescale) + rand_range(0, 400);
+        actions.push_back(act);
+      end
+      PLAN_LATE_BIND: begin
+        act.due = cycle + min_timeout() + int'(prescale) + 300;
+        act.rsp_delay = rand_range(4, 40);
+        actions.push_back(act);
+      end
+      PLAN_ERR, PLAN_STALE_ERR: begin
+        act.is_bind = 1'b0;
+        act.due = cycle + rand_range(1, 6);
+        act.status = next_rand() % 2 == 0 ? HF_ST_DECODE_ERR : HF_ST_PERM_ERR;
+        err_pending.push_back(act);
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Drive one cycle of host, firewall and switch stimulus
+  task automatic drive_inputs();
+    int seen_credit;
+    req_valid = 1'b0;
+    rsp_credit = 1'b0;
+    bind_valid = 1'b0;
+    sw_match = 1'b0;
+    sw_rsp_valid = 1'b0;
+    seen_credit = req_credit ? 1 : 0;
+
+    // Send a request on a credit received before this cycle
+    if (sending && !expect_fatal && host_credits > 0 && next_rand() % 3 != 0) begin
+      int tag;
+      int tries;
+      tries = 0;
+      do begin
+        tag = force_tag >= 0 ? force_tag : rand_range(0, tag_span - 1);
+        tries++;
+      end while (outstanding[tag] >= 0 && tries < 50);
+      if (outstanding[tag] < 0) begin
+        inst_t item;
+        item.tag = HF_TAG_W'(tag);
+        item.opcode = hf_opcode_e'(next_rand() % 3);
+        item.gen = model_gen[tag];
+        item.req = '0;
+        item.req.opcode = item.opcode;
+        item.req.tag = HF_TAG_W'(tag);
+        item.req.addr = HF_HOST_LINE_W'({next_rand(), next_rand()});
+        item.req.mask = item.opcode == HF_OP_WR ? '1 : {next_rand(), next_rand() | 32'h1};
+        item.req.poison = next_rand() % 16 == 0;
+        for (int i = 0; i < HF_DATA_W / 32; i++) item.req.data[32*i+:32] = next_rand();
+        item.accept_cycle = cycle;
+        item.bind_cycle = -1;
+        item.done = 1'b0;
+        item.err_sent = 1'b0;
+        item.err_status = HF_ST_OK;
+        insts.push_back(item);
+        outstanding[tag] = insts.size() - 1;
+        accepted.push_back(insts.size() - 1);
+        req_valid = 1'b1;
+        req = item.req;
+        host_credits--;
+        n_accepted++;
+      end
+    end
+    host_credits += seen_credit;
+    check(host_credits + accepted.size() <= Depth, "host holds more credits than slots");
+
+    // Return response credits unless withheld
+    if (!withhold && port_credits < CreditMax && next_rand() % (trickle ? 16 : 2) == 0) begin
+      rsp_credit = 1'b1;
+      port_credits++;
+    end
+
+    pipe_ready = !pipe_hold && next_rand() % 4 != 0;
+
+    // Bind one due entry
+    for (int i = 0; i < actions.size(); i++) begin
+      if (actions[i].due <= cycle && free_pool.size() != 0) begin
+        action_t act;
+        int id;
+        act = actions[i];
+        actions.delete(i);
+        id = act.inst;
+        act.entry = free_pool.pop_front();
+        bind_valid = 1'b1;
+        bind_tag = insts[id].tag;
+        bind_gen = act.gen;
+        bind_entry = act.entry;
+        if (!insts[id].done && act.gen == insts[id].gen && insts[id].bind_cycle < 0 &&
+            cycle - insts[id].accept_cycle < min_timeout()) begin
+          insts[id].bind_cycle = cycle;
+        end
+        begin
+          sw_item_t item;
+          item.arrival = cycle + act.rsp_delay;
+          item.inst = id;
+          item.rsp = '0;
+          item.rsp.kind = insts[id].opcode == HF_OP_RD ? HF_RSP_DATA : HF_RSP_CPL;
+          item.rsp.tag = insts[id].tag;
+          item.rsp.gen = act.gen;
+          item.rsp.entry = act.entry;
+          item.rsp.status = next_rand() % 10 == 0 ? HF_ST_MEM_ERR : HF_ST_OK;
+          item.rsp.poison = next_rand() % 8 == 0;
+          for (int w = 0; w < HF_DATA_W / 32; w++) item.rsp.data[32*w+:32] = next_rand();
+          sw_ready.push_back(item);
+        end
+        break;
+      end
+    end
+
+    // Offer one due error response, held until taken
+    if (err_taken) begin
+      err_valid = 1'b0;
+      err_taken = 1'b0;
+    end
+    if (!err_valid && err_pending.size() != 0 && err_pending[0].due <= cycle) begin
+      err_valid = 1'b1;
+      err.tag = insts[err_pending[0].inst].tag;
+      err.gen = err_pending[0].gen;
+      err.status = err_pending[0].status;
+    end
+
+    // Match a ready response when the port is open
+    if (sw_open && (trickle || next_rand() % 3 != 0)) begin
+      for (int i = 0; i < sw_ready.size(); i++) begin
+        if (sw_ready[i].arrival <= cycle) begin
+          sw_item_t item;
+          item = sw_ready[i];
+          sw_ready.delete(i);
+          item.arrival = cycle + rand_range(2, 4);
+          if (item.arrival <= last_arrival) item.arrival = last_arrival + 1;
+          last_arrival = item.arrival;
+          sw_flight.push_back(item);
+          sw_match = 1'b1;
+          break;
+        end
+      end
+    end
+
+    // Deliver the response matched earlier
+    last_sw_valid = 1'b0;
+    if (sw_flight.size() != 0 && sw_flight[0].arrival == cycle) begin
+      sw_item_t item;
+      item = sw_flight.pop_front();
+      sw_rsp_valid = 1'b1;
+      sw_rsp = item.rsp;
+      last_sw_valid = 1'b1;
+      last_sw_inst = item.inst;
+      frees.push_back('{due: cycle + 1, entry: item.rsp.entry});
+    end
+  endtask
+
+  // Model the transfers of the coming edge
+  task automatic settle_transfers();
+    #1;
+    if (pipe_valid && pipe_ready) begin
+      int id;
+      bit stale;
+      check(accepted.size() != 0, "pipeline output without a request");
+      if (accepted.size() != 0) begin
+        id = accepted.pop_front();
+        check(
+            pipe.opcode == insts[id].req.opcode && pipe.tag == insts[id].req.tag &&
+              pipe.addr == insts[id].req.addr && pipe.mask == insts[id].req.mask &&
+              pipe.poison == insts[id].req.poison && pipe.data == insts[id].req.data &&
+              pipe.gen == insts[id].gen && !pipe.dec_err && pipe.subch == '0 && pipe.line == '0 &&
+              pipe.perm == '0,
+            $sformatf("tag %0d: pipeline request mismatch", insts[id].tag));
+        chk_tag = pipe.tag;
+        #1;
+        stale = !chk_busy || chk_gen != pipe.gen;
+        if (insts[id].done) begin
+          check(stale, $sformatf("tag %0d: answered request still looks live", insts[id].tag));
+        end else if (cycle - insts[id].accept_cycle < min_timeout()) begin
+          check(!stale, $sformatf("tag %0d: live request looks stale", insts[id].tag));
+        end
+        if (stale) n_stale_pops++;
+        if (!expect_fatal) plan_request(id, stale);
+      end
+    end
+    if (err_valid && err_ready) begin
+      action_t act;
+      int id;
+      err_taken = 1'b1;
+      act = err_pending.pop_front();
+      id = act.inst;
+      if (!insts[id].done && act.gen == insts[id].gen) begin
+        insts[id].err_sent   = 1'b1;
+        insts[id].err_status = act.status;
+      end else begin
+        n_stale_err++;
+      end
+    end
+  endtask
+
+  task automatic step();
+    @(negedge clk);
+    cycle++;
+    observe_outputs();
+    drive_inputs();
+    settle_transfers();
+  endtask
+
+  // Run until every request is answered and every entry is back
+  task automatic drain(int limit);
+    int start;
+    start = cycle;
+    sending = 1'b0;
+    withhold = 1'b0;
+    pipe_hold = 1'b0;
+    trickle = 1'b0;
+    while ((accepted.size() != 0 || actions.size() != 0 || err_pending.size() != 0 ||
+            sw_ready.size() != 0 || sw_flight.size() != 0 || frees.size() != 0 ||
+            err_valid || count_outstanding() != 0) && cycle - start < limit) begin
+      step();
+    end
+    check(count_outstanding() == 0, $sformatf("%0d requests never answered", count_outstanding()));
+    check(free_pool.size() == 1024, $sformatf("%0d entries never freed", 1024 - free_pool.size()));
+  endtask
+
+  function automatic int count_outstanding();
+    int count;
+    count = 0;
+    for (int t = 0; t < HF_TAGS; t++) if (outstanding[t] >= 0) count++;
+    return count;
+  endfunction
+
+  // Wait for one request to be answered
+  task automatic wait_done(int id, int limit);
+    int start;
+    start = cycle;
+    while (!insts[id].done && cycle - start < limit) step();
+    check(insts[id].done, $sformatf("tag %0d never answered", insts[id].tag));
+  endtask
+
+  // Send one request with a given tag
+  task automatic send_one(int tag, output int id);
+    while (host_credits == 0) step();
+    force_tag = tag;
+    sending = 1'b1;
+    id = insts.size();
+    while (insts.size() == id) step();
+    sending   = 1'b0;
+    force_tag = -1;
+    check(insts[id].tag == HF_TAG_W'(tag), "directed tag not drawn");
+  endtask
+
+  // Timeout in the ingress queue followed by reuse of the tag
+  task automatic directed_reuse(int timeouts);
+    int ids[$];
+    int id;
+    $display("host_port: tag reuse after %0d timeouts in the ingress queue", timeouts);
+    pipe_hold   = 1'b1;
+    force_stale = PLAN_STALE_BIND;
+    force_fresh = PLAN_ALLOC;
+    for (int i = 0; i < timeouts; i++) begin
+      send_one(5 + timeouts, id);
+      ids.push_back(id);
+      wait_done(id, 4 * int'(prescale) * int'(ticks));
+      check(insts[id].done && insts[id].gen == model_gen[insts[id].tag] - 1'b1,
+            "first request did not time out");
+    end
+    send_one(5 + timeouts, id);
+    ids.push_back(id);
+    check(model_gen[insts[id].tag] == insts[ids[0]].gen + HF_GEN_W'(timeouts),
+          "generation did not advance per timeout");
+    pipe_hold = 1'b0;
+    wait_done(id, 2000);
+    check(insts[id].done && n_discards > 0, "reused tag not answered by its own data");
+    force_stale = -1;
+    force_fresh = -1;
+    drain(4000);
+  endtask
+
+  // Put the port into the fatal state one way
+  task automatic directed_fatal(fatal_e kind);
+    int start;
+    int busy_tag;
+    $display("host_port: fatal case %s", kind.name());
+    apply_reset(3);
+    tag_span  = 64;
+    withhold  = 1'b0;
+    pipe_hold = 1'b0;
+    sending   = 1'b1;
+    repeat (300) step();
+
+    // Use up every credit for the no-credit case, else keep two in hand
+    start = cycle;
+    if (kind == FATAL_NO_CREDIT) begin
+      pipe_hold = 1'b1;
+      while (accepted.size() < Depth && cycle - start < 500) step();
+      check(accepted.size() == Depth, "ingress credits missing");
+    end else begin
+      while (host_credits < 2 && cycle - start < 500) step();
+    end
+    sending  = 1'b0;
+    withhold = 1'b1;
+    repeat (3) step();
+    busy_tag = -1;
+    for (int t = 0; t < HF_TAGS; t++) if (outstanding[t] >= 0 && busy_tag < 0) busy_tag = t;
+
+    @(negedge clk);
+    cycle++;
+    observe_outputs();
+    drive_inputs();
+    req = '0;
+    req.tag = HF_TAG_W'(255);
+    req.opcode = HF_OP_RD;
+    req_valid = 1'b1;
+    case (kind)
+      FATAL_NO_CREDIT: check(host_credits == 0, "no-credit case holds a credit");
+      FATAL_OPCODE: req.opcode = hf_opcode_e'(3 + next_rand() % 5);
+      FATAL_WR_MASK: begin
+        req.opcode = HF_OP_WR;
+        req.mask   = ~(64'h1 << (next_rand() % 64));
+      end
+      FATAL_PTL_MASK: begin
+        req.opcode = HF_OP_WR_PTL;
+        req.mask   = '0;
+      end
+      FATAL_TAG_BUSY: begin
+        check(busy_tag >= 0, "no busy tag to reuse");
+        req.tag = HF_TAG_W'(busy_tag < 0 ? 0 : busy_tag);
+      end
+      default: begin
+        // Fill the port to its credit limit, the next credit is the error
+        req_valid  = 1'b0;
+        rsp_credit = 1'b1;
+        port_credits++;
+        while (port_credits <= CreditMax) begin
+          settle_transfers();
+          @(negedge clk);
+          cycle++;
+          observe_outputs();
+          drive_inputs();
+          rsp_credit = 1'b1;
+          port_credits++;
+        end
+      end
+    endcase
+    settle_transfers();
+    expect_fatal = 1'b1;
+    fatal_grace = 1'b1;
+
+    // Keep the backend going, responses are dropped and entries still freed
+    pipe_hold = 1'b0;
+    withhold = 1'b0;
+    sending = 1'b1;
+    for (int i = 0; i < 400; i++) begin
+      step();
+      check(sw_open, "fatal port closed to the switch");
+    end
+    sending = 1'b0;
+  endtask
+
+  initial begin
+    rng = 64'h1357_9bdf_0246_8ace;
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    n_accepted = 0;
+    n_responses = 0;
+    n_timeouts = 0;
+    n_errors = 0;
+    n_data = 0;
+    n_discards = 0;
+    n_stale_pops = 0;
+    n_stale_err = 0;
+    req = '0;
+    err = '0;
+    sw_rsp = '0;
+    bind_tag = '0;
+    bind_gen = '0;
+    bind_entry = '0;
+    chk_tag = '0;
+    pipe_ready = 1'b0;
+    prescale = 16'd256;
+    ticks = 16'd3;
+    withhold = 1'b0;
+    pipe_hold = 1'b0;
+    trickle = 1'b0;
+    sending = 1'b0;
+    force_fresh = -1;
+    force_stale = -1;
+    force_tag = -1;
+    n_fatal_frees = 0;
+    tag_span = 16;
+    $display("host_port: start");
+
+    // Directed tag reuse after timeouts, for one and two timeouts
+    apply_reset(5);
+    ticks = 16'd2;
+    directed_reuse(1);
+    directed_reuse(2);
+    ticks = 16'd3;
+
+    // Random traffic with withheld credits and a reset in mid-traffic
+    for (int round = 0; round < 2; round++) begin
+      int start;
+      apply_reset(round == 0 ? 4 : 17);
+      $display("host_port: random traffic round %0d at cycle %0d", round, cycle);
+      start   = cycle;
+      sending = 1'b1;
+      while (cycle - start < RandomCycles / 2) begin
+        if ((cycle - start) % 1000 == 0) begin
+          int pick;
+          pick = rand_range(0, 9);
+          withhold = pick < 2;
+          pipe_hold = pick == 2 || pick == 3;
+          trickle = pick == 4 || pick == 5;
+          tag_span = next_rand() % 2 == 0 ? 16 : 256;
+        end
+        step();
+        if (round == 0 && cycle - start == RandomCycles / 4) begin
+          $display("host_port: reset in mid-traffic at cycle %0d", cycle);
+          apply_reset(0);
+          sending = 1'b1;
+        end
+        if (cycle > CycleLimit) break;
+      end
+      drain(6000);
+      $display("host_port: %0d accepted, %0d data, %0d errors, %0d timeouts, %0d discarded",
+               n_accepted, n_data, n_errors, n_timeouts, n_discards);
+    end
+
+    // Every protocol error puts the port into the fatal state
+    for (int kind = 0; kind <= FATAL_RSP_CREDIT; kind++) directed_fatal(fatal_e'(kind));
+
+    check(n_fatal_frees > 0, "no entry freed in the fatal state");
+
+    // Traffic right after the last fatal case is reset away
+    apply_reset(3);
+    sending = 1'b1;
+    repeat (2000) step();
+    drain(6000);
+
+    check(
+        n_timeouts > 50 && n_errors > 500 && n_data > 2000 && n_discards > 50 &&
+          n_stale_pops > 20 && n_stale_err > 5,
+        "traffic mix too thin");
+    $display("host_port: %0d stale pops, %0d stale errors dropped", n_stale_pops, n_stale_err);
+    $display("host_port: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "host_port failed");
+    $finish;
+  end
+
+  // Stop a hung run
+  initial begin
+    #5ms;
+    $display("host_port: %0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "host_port watchdog expired");
+  end
+
+endmodule

@@ -1,0 +1,584 @@
+// Host port
+
+module hf_host_port
+  import hf_pkg::*;
+#(
+    parameter hf_cfg_t Cfg = HF_CFG_DEFAULT,
+    parameter type req_t = hf_host_req_t,
+    parameter type rsp_t = hf_host_rsp_t
+) (
+    input logic clk_i,
+    // Reset is both the flop reset and the assertion disable
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Host link
+    input  logic req_valid_i,
+    input  req_t req_i,
+    output logic req_credit_o,
+    output logic rsp_valid_o,
+    output rsp_t rsp_o,
+    input  logic rsp_credit_i,
+    output logic fatal_o,
+    input  logic port_rst_i,
+    output logic port_rst_done_o,
+
+    // Settings
+    input logic                    enable_i,
+    input logic [HF_TIMEOUT_W-1:0] timeout_prescale_i,
+    input logic [HF_TIMEOUT_W-1:0] timeout_ticks_i,
+    input logic                    port_rst_req_i,
+    input logic                    port_rst_drain_i,
+
+    // Request pipeline
+    output logic     pipe_valid_o,
+    output hf_pipe_t pipe_o,
+    input  logic     pipe_ready_i,
+
+    // Tag lookup for the stale check
+    input  logic [HF_TAG_W-1:0] chk_tag_i,
+    output logic [HF_GEN_W-1:0] chk_gen_o,
+    output logic                chk_busy_o,
+
+    // Entry bound at allocation
+    input logic                  bind_valid_i,
+    input logic [  HF_TAG_W-1:0] bind_tag_i,
+    input logic [  HF_GEN_W-1:0] bind_gen_i,
+    input logic [HF_ENTRY_W-1:0] bind_entry_i,
+
+    // Error responses from the allocation stage
+    input  logic        err_valid_i,
+    input  hf_err_rsp_t err_i,
+    output logic        err_ready_o,
+
+    // Response switch
+    output logic        sw_open_o,
+    input  logic        sw_match_i,
+    input  logic        sw_rsp_valid_i,
+    // The host field only routes the response to this port
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hf_int_rsp_t sw_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Tracker entry release
+    output logic                  trk_free_valid_o,
+    output logic [HF_ENTRY_W-1:0] trk_free_entry_o
+);
+
+  localparam int unsigned IngressCntW = $clog2(Cfg.IngressDepth + 1);
+  localparam int unsigned RspCntW = $clog2(Cfg.RspCreditMax + 1);
+  localparam int unsigned LocalCntW = $clog2(Cfg.ErrRspDepth + 1);
+
+  typedef struct packed {
+    hf_opcode_e                opcode;
+    logic [HF_TAG_W-1:0]       tag;
+    logic [HF_GEN_W-1:0]       gen;
+    logic [HF_HOST_LINE_W-1:0] addr;
+    logic [HF_MASK_W-1:0]      mask;
+    logic                      poison;
+    logic [HF_DATA_W-1:0]      data;
+  } ingress_t;
+
+  typedef struct packed {
+    hf_rsp_kind_e        kind;
+    logic [HF_TAG_W-1:0] tag;
+    hf_status_e          status;
+  } local_rsp_t;
+
+  // Port reset and abort are not built yet, so the port never reports done
+  // and its reset settings have no effect.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic port_rst_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign port_rst_unused = port_rst_i ^ port_rst_req_i ^ port_rst_drain_i;
+  assign port_rst_done_o = 1'b0;
+
+  logic                                          fatal_d;
+  logic                                          fatal_q;
+
+  // Tag table
+  logic       [     HF_TAGS-1:0]                 tag_busy_q;
+  logic       [     HF_TAGS-1:0]                 tag_pend_q;
+  logic       [     HF_TAGS-1:0]                 tag_bound_q;
+  logic       [     HF_TAGS-1:0]                 tag_write_q;
+  logic       [     HF_TAGS-1:0][  HF_GEN_W-1:0] tag_gen_q;
+  logic       [     HF_TAGS-1:0][HF_ENTRY_W-1:0] tag_entry_q;
+
+  // Request acceptance
+  logic                                          req_seen;
+  logic                                          req_no_credit;
+  logic                                          req_bad_opcode;
+  logic                                          req_bad_mask;
+  logic                                          req_tag_busy;
+  logic                                          req_error;
+  logic                                          acc_fire;
+
+  // Ingress queue and credits
+  ingress_t                                      ingress_in;
+  ingress_t                                      ingress_head;
+  logic                                          ingress_full;
+  logic                                          ingress_empty;
+  logic       [ IngressCntW-1:0]                 ingress_count;
+  logic                                          pipe_pop;
+  logic       [ IngressCntW-1:0]                 credit_owed_q;
+  logic       [ IngressCntW-1:0]                 host_credit_q;
+  logic                                          credit_q;
+  logic                                          credit_d;
+
+  // Bind and error lookups
+  logic                                          bind_ok;
+  logic                                          err_fire;
+  logic                                          err_push;
+
+  // Switch responses
+  logic                                          sw_deliver;
+
+  // Timeout sweep
+  logic       [HF_TIMEOUT_W-1:0]                 prescale_count_q;
+  logic       [HF_TIMEOUT_W-1:0]                 now_q;
+  logic                                          tick;
+  logic       [    HF_TAG_W-1:0]                 sweep_ptr_q;
+  logic       [    HF_TAG_W-1:0]                 sweep_ptr_d;
+  logic       [    HF_TAG_W-1:0]                 sweep_tag_q;
+  logic                                          sweep_valid_q;
+  logic                                          sweep_valid_d;
+  logic                                          sweep_skip_q;
+  logic       [HF_TIMEOUT_W-1:0]                 sweep_stamp;
+  logic       [HF_TIMEOUT_W-1:0]                 sweep_age;
+  logic                                          sweep_due;
+  logic                                          sweep_blocked;
+  logic                                          timeout_push;
+
+  // Local responses
+  local_rsp_t                                    local_in;
+  local_rsp_t                                    local_head;
+  logic                                          local_push;
+  logic                                          local_pop;
+  logic                                          local_full;
+  logic                                          local_empty;
+  logic       [   LocalCntW-1:0]                 local_count;
+  logic       [   LocalCntW-1:0]                 local_count_d;
+  logic                                          local_send;
+
+  // Response credits
+  logic       [     RspCntW-1:0]                 rsp_credit_q;
+  logic       [     RspCntW-1:0]                 rsp_credit_d;
+  logic       [     RspCntW-1:0]                 commit_q;
+  logic       [     RspCntW-1:0]                 commit_d;
+  logic       [       RspCntW:0]                 uncommitted_q;
+  logic       [     RspCntW+1:0]                 uncommitted_next;
+  logic                                          rsp_credit_overflow;
+  logic                                          sw_open_q;
+  logic                                          sw_open_d;
+
+  // Response register
+  logic                                          rsp_valid_q;
+  logic                                          rsp_valid_d;
+  rsp_t                                          rsp_q;
+  rsp_t                                          rsp_d;
+  logic                                          trk_free_valid_q;
+  logic       [  HF_ENTRY_W-1:0]                 trk_free_entry_q;
+
+  // Check the request
+  assign req_seen = req_valid_i && !fatal_q;
+  assign req_no_credit = host_credit_q == '0;
+  assign req_bad_opcode = !(req_i.opcode == HF_OP_RD || req_i.opcode == HF_OP_WR ||
+                            req_i.opcode == HF_OP_WR_PTL);
+  assign req_bad_mask = (req_i.opcode == HF_OP_WR && req_i.mask != '1) ||
+                        (req_i.opcode == HF_OP_WR_PTL && req_i.mask == '0);
+  assign req_tag_busy = tag_busy_q[req_i.tag];
+  assign req_error = req_seen && (req_no_credit || req_bad_opcode || req_bad_mask || req_tag_busy);
+  assign acc_fire = req_seen && !req_error;
+
+  // Queue the accepted request with its generation
+  always_comb begin
+    ingress_in        = '0;
+    ingress_in.opcode = req_i.opcode;
+    ingress_in.tag    = req_i.tag;
+    ingress_in.gen    = tag_gen_q[req_i.tag];
+    ingress_in.addr   = req_i.addr;
+    ingress_in.mask   = req_i.mask;
+    ingress_in.poison = req_i.poison;
+    ingress_in.data   = req_i.data;
+  end
+
+  hf_fifo #(
+      .T    (ingress_t),
+      .Depth(Cfg.IngressDepth)
+  ) u_ingress (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .push_i     (acc_fire),
+      .push_data_i(ingress_in),
+      .full_o     (ingress_full),
+      .pop_i      (pipe_pop),
+      .pop_data_o (ingress_head),
+      .empty_o    (ingress_empty),
+      .count_o    (ingress_count)
+  );
+
+  assign pipe_valid_o = !ingress_empty;
+  assign pipe_pop = pipe_valid_o && pipe_ready_i;
+
+  always_comb begin
+    pipe_o        = '0;
+    pipe_o.opcode = ingress_head.opcode;
+    pipe_o.tag    = ingress_head.tag;
+    pipe_o.gen    = ingress_head.gen;
+    pipe_o.addr   = ingress_head.addr;
+    pipe_o.mask   = ingress_head.mask;
+    pipe_o.poison = ingress_head.poison;
+    pipe_o.data   = ingress_head.data;
+  end
+
+  // Return one request credit per cycle for every freed ingress slot
+  assign credit_d = enable_i && !fatal_d && credit_owed_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_owed_q <= IngressCntW'(Cfg.IngressDepth);
+      host_credit_q <= '0;
+      credit_q      <= 1'b0;
+    end else begin
+      credit_owed_q <= credit_owed_q - IngressCntW'(credit_d) + IngressCntW'(pipe_pop);
+      host_credit_q <= host_credit_q + IngressCntW'(credit_q) - IngressCntW'(acc_fire);
+      credit_q      <= credit_d;
+    end
+  end
+
+  assign req_credit_o = credit_q;
+
+  // Look up tags for the firewall, binds and errors
+  assign chk_busy_o = tag_busy_q[chk_tag_i] && !tag_pend_q[chk_tag_i];
+  assign chk_gen_o = tag_gen_q[chk_tag_i];
+
+  assign bind_ok = bind_valid_i && tag_busy_q[bind_tag_i] && !tag_pend_q[bind_tag_i] &&
+                   tag_gen_q[bind_tag_i] == bind_gen_i;
+
+  assign err_ready_o = !local_full || fatal_q;
+  assign err_fire = err_valid_i && err_ready_o;
+  assign err_push = err_fire && !fatal_q && tag_busy_q[err_i.tag] && !tag_pend_q[err_i.tag] &&
+                    !tag_bound_q[err_i.tag] && tag_gen_q[err_i.tag] == err_i.gen &&
+                    !(bind_ok && bind_tag_i == err_i.tag);
+
+  // Match a switch response against its tag
+  assign sw_deliver = sw_rsp_valid_i && !fatal_q && tag_busy_q[sw_rsp_i.tag] &&
+                      !tag_pend_q[sw_rsp_i.tag] && tag_bound_q[sw_rsp_i.tag] &&
+                      tag_gen_q[sw_rsp_i.tag] == sw_rsp_i.gen &&
+                      tag_entry_q[sw_rsp_i.tag] == sw_rsp_i.entry;
+
+  // Count prescaled ticks
+  assign tick = {1'b0, prescale_count_q} + 1'b1 >= {1'b0, timeout_prescale_i};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prescale_count_q <= '0;
+      now_q            <= '0;
+    end else if (tick) begin
+      prescale_count_q <= '0;
+      now_q            <= now_q + 1'b1;
+    end else begin
+      prescale_count_q <= prescale_count_q + 1'b1;
+    end
+  end
+
+  // Stamp every accepted tag with the tick count
+  hf_ram_1r1w #(
+      .Depth(HF_TAGS),
+      .Width(HF_TIMEOUT_W)
+  ) u_stamp (
+      .clk_i  (clk_i),
+      .we_i   (acc_fire),
+      .waddr_i(req_i.tag),
+      .wdata_i(now_q),
+      .wmask_i('1),
+      .re_i   (1'b1),
+      .raddr_i(sweep_ptr_q),
+      .rdata_o(sweep_stamp)
+  );
+
+  // Sweep one tag per cycle. A stamp written in the cycle of its read comes
+  // back stale, so that visit is skipped. A blocked timeout reads its tag
+  // again because the table may change while it waits.
+  assign sweep_age = now_q - sweep_stamp;
+  assign sweep_due = sweep_valid_q && !sweep_skip_q && !fatal_q && timeout_ticks_i != '0 &&
+                     tag_busy_q[sweep_tag_q] && !tag_pend_q[sweep_tag_q] &&
+                     sweep_age >= timeout_ticks_i;
+  assign sweep_blocked = local_full || err_push || (sw_deliver && sw_rsp_i.tag == sweep_tag_q);
+  assign timeout_push = sweep_due && !sweep_blocked;
+
+  always_comb begin
+    sweep_ptr_d   = sweep_ptr_q + 1'b1;
+    sweep_valid_d = 1'b1;
+    if (sweep_due && sweep_blocked) begin
+      sweep_ptr_d   = sweep_tag_q;
+      sweep_valid_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_ptr_q   <= '0;
+      sweep_tag_q   <= '0;
+      sweep_valid_q <= 1'b0;
+      sweep_skip_q  <= 1'b0;
+    end else begin
+      sweep_ptr_q   <= sweep_ptr_d;
+      sweep_tag_q   <= sweep_ptr_q;
+      sweep_valid_q <= sweep_valid_d;
+      sweep_skip_q  <= acc_fire && req_i.tag == sweep_ptr_q;
+    end
+  end
+
+  // Update the tag table
+  for (genvar t = 0; t < HF_TAGS; t++) begin : gen_tag
+    logic accept_hit;
+    logic bind_hit;
+    logic deliver_hit;
+    logic err_hit;
+    logic timeout_hit;
+    logic send_hit;
+
+    assign accept_hit = acc_fire && req_i.tag == HF_TAG_W'(t);
+    assign bind_hit = bind_ok && bind_tag_i == HF_TAG_W'(t);
+    assign deliver_hit = sw_deliver && sw_rsp_i.tag == HF_TAG_W'(t);
+    assign err_hit = err_push && err_i.tag == HF_TAG_W'(t);
+    assign timeout_hit = timeout_push && sweep_tag_q == HF_TAG_W'(t);
+    assign send_hit = local_pop && local_head.tag == HF_TAG_W'(t);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tag_busy_q[t]  <= 1'b0;
+        tag_pend_q[t]  <= 1'b0;
+        tag_bound_q[t] <= 1'b0;
+        tag_gen_q[t]   <= '0;
+      end else begin
+        if (accept_hit) begin
+          tag_busy_q[t]  <= 1'b1;
+          tag_bound_q[t] <= 1'b0;
+        end
+        if (bind_hit) begin
+          tag_bound_q[t] <= 1'b1;
+        end
+        if (deliver_hit) begin
+          tag_busy_q[t]  <= 1'b0;
+          tag_bound_q[t] <= 1'b0;
+        end
+        if (err_hit) begin
+          tag_pend_q[t] <= 1'b1;
+        end
+        if (timeout_hit) begin
+          tag_pend_q[t]  <= 1'b1;
+          tag_bound_q[t] <= 1'b0;
+          tag_gen_q[t]   <= tag_gen_q[t] + 1'b1;
+        end
+        if (send_hit) begin
+          tag_busy_q[t] <= 1'b0;
+          tag_pend_q[t] <= 1'b0;
+        end
+      end
+    end
+
+    // Entry and opcode class are only read while the tag is busy
+    always_ff @(posedge clk_i) begin
+      if (accept_hit) begin
+        tag_write_q[t] <= req_i.opcode != HF_OP_RD;
+      end
+      if (bind_hit) begin
+        tag_entry_q[t] <= bind_entry_i;
+      end
+    end
+  end
+
+  // Queue error and timeout responses, errors first
+  assign local_push = err_push || timeout_push;
+
+  always_comb begin
+    local_in = '0;
+    if (err_push) begin
+      local_in.kind   = tag_write_q[err_i.tag] ? HF_RSP_CPL : HF_RSP_DATA;
+      local_in.tag    = err_i.tag;
+      local_in.status = err_i.status;
+    end else begin
+      local_in.kind   = tag_write_q[sweep_tag_q] ? HF_RSP_CPL : HF_RSP_DATA;
+      local_in.tag    = sweep_tag_q;
+      local_in.status = HF_ST_TIMEOUT;
+    end
+  end
+
+  hf_fifo #(
+      .T    (local_rsp_t),
+      .Depth(Cfg.ErrRspDepth)
+  ) u_local (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .push_i     (local_push),
+      .push_data_i(local_in),
+      .full_o     (local_full),
+      .pop_i      (local_pop),
+      .pop_data_o (local_head),
+      .empty_o    (local_empty),
+      .count_o    (local_count)
+  );
+
+  // Send a local response in a cycle without a switch response. The port is
+  // closed to the switch from the cycle after the push, so no match can take
+  // the credit that the local response uses.
+  assign uncommitted_q = {1'b0, rsp_credit_q} - {1'b0, commit_q};
+  assign local_send = !local_empty && !fatal_q && !sw_rsp_valid_i && uncommitted_q != '0;
+  assign local_pop = local_send || (!local_empty && fatal_q);
+  assign local_count_d = local_count + LocalCntW'(local_push) - LocalCntW'(local_pop);
+
+  // Track response credits and the credits committed to switch matches
+  assign rsp_credit_overflow = rsp_credit_i && !fatal_q &&
+                               rsp_credit_q == RspCntW'(Cfg.RspCreditMax);
+  assign rsp_credit_d = rsp_credit_q + RspCntW'(rsp_credit_i && !fatal_d) -
+                        RspCntW'(sw_deliver) - RspCntW'(local_send);
+  assign commit_d = commit_q + RspCntW'(sw_match_i) - RspCntW'(sw_rsp_valid_i);
+
+  // Open to the switch while an uncommitted credit is left and no local
+  // response waits. A discarded switch response frees its credit one cycle
+  // late here, which only delays the next match.
+  assign uncommitted_next = {1'b0, uncommitted_q} + (RspCntW + 2)'(rsp_credit_i) -
+                            (RspCntW + 2)'(sw_match_i) - (RspCntW + 2)'(local_send);
+  assign sw_open_d = fatal_d || (uncommitted_next != '0 && local_count_d == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_credit_q <= '0;
+      commit_q     <= '0;
+      sw_open_q    <= 1'b0;
+    end else begin
+      rsp_credit_q <= rsp_credit_d;
+      commit_q     <= commit_d;
+      sw_open_q    <= sw_open_d;
+    end
+  end
+
+  assign sw_open_o = sw_open_q;
+
+  // Enter the fatal state on any protocol error
+  assign fatal_d   = fatal_q || req_error || rsp_credit_overflow;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fatal_q <= 1'b0;
+    end else begin
+      fatal_q <= fatal_d;
+    end
+  end
+
+  assign fatal_o = fatal_q;
+
+  // Select the response of this cycle
+  always_comb begin
+    rsp_valid_d = sw_deliver || local_send;
+    rsp_d       = '0;
+    if (sw_deliver) begin
+      rsp_d.kind   = sw_rsp_i.kind;
+      rsp_d.tag    = sw_rsp_i.tag;
+      rsp_d.status = sw_rsp_i.status;
+      rsp_d.poison = sw_rsp_i.poison;
+      rsp_d.data   = (sw_rsp_i.kind == HF_RSP_DATA) ? sw_rsp_i.data : '0;
+    end else begin
+      rsp_d.kind   = local_head.kind;
+      rsp_d.tag    = local_head.tag;
+      rsp_d.status = local_head.status;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q      <= 1'b0;
+      trk_free_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q      <= rsp_valid_d;
+      trk_free_valid_q <= sw_rsp_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_valid_d) begin
+      rsp_q <= rsp_d;
+    end
+    if (sw_rsp_valid_i) begin
+      trk_free_entry_q <= sw_rsp_i.entry;
+    end
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_o = rsp_q;
+  assign trk_free_valid_o = trk_free_valid_q;
+  assign trk_free_entry_o = trk_free_entry_q;
+
+`ifndef SYNTHESIS
+  // Credits in flight always add up to the ingress depth
+  a_credit_sum :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(credit_owed_q) + 32'(host_credit_q) + 32'(ingress_count) + 32'(credit_q) ==
+      Cfg.IngressDepth);
+  a_ingress_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) acc_fire |-> !ingress_full);
+  a_credit_fatal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fatal_q |-> !req_credit_o);
+  a_fatal_sticky :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fatal_q |=> fatal_q);
+
+  // Response credits and switch commitments
+  a_match_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sw_match_i |-> sw_open_o);
+  a_commit_covered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !fatal_q |-> commit_q <= rsp_credit_q);
+  a_credit_max :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(rsp_credit_q) <= Cfg.RspCreditMax);
+  a_rsp_committed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sw_rsp_valid_i |-> commit_q != '0);
+  a_local_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !local_empty && !fatal_q |-> !sw_open_q);
+  a_one_response :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(sw_deliver && local_send));
+  a_rsp_has_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_d |-> rsp_credit_q != '0);
+  a_no_rsp_fatal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fatal_q |-> !rsp_valid_d);
+
+  // Tag table invariants
+  a_pend_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (tag_pend_q & ~tag_busy_q) == '0);
+  a_bound_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (tag_bound_q & (~tag_busy_q | tag_pend_q)) == '0);
+  a_send_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      local_pop && !fatal_q |-> tag_busy_q[local_head.tag] && tag_pend_q[local_head.tag]);
+  a_deliver_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sw_deliver |-> (sw_rsp_i.kind == HF_RSP_CPL) == tag_write_q[sw_rsp_i.tag]);
+  // Entries are freed exactly for switch responses
+  a_free_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sw_rsp_valid_i |=> trk_free_valid_o && trk_free_entry_o == $past(
+      sw_rsp_i.entry
+  ));
+  a_port_rst_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !port_rst_done_o);
+
+  a_ctrl_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {
+        req_valid_i,
+        rsp_credit_i,
+        sw_match_i,
+        sw_rsp_valid_i,
+        bind_valid_i,
+        err_valid_i,
+        pipe_ready_i,
+        enable_i
+      }
+  ));
+`endif
+
+endmodule
