@@ -1,0 +1,34 @@
+# Subchannel scheduler unit test
+
+SCHED_F := rtl/subch/sched.f
+SCHED_BUILD := $(BUILD)/sched
+SCHED_ENC_SV := rtl/subch/hf_ecc_tables_pkg.sv rtl/subch/hf_ecc_enc.sv
+SCHED_TB := dv/unit/sched/hf_sched_tb_pkg.sv dv/unit/sched/tb_hf_sched.sv
+SCHED_SRCS := rtl/pkg/hf_pkg.sv $(shell cat $(PRIM_F)) $(SCHED_ENC_SV) $(shell cat $(SCHED_F))
+SCHED_VFLAGS := --binary --timing --assert -Wall -j $(JOBS) --x-assign unique --x-initial unique -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+SCHED_RUN_FLAGS := +verilator+seed+3 +verilator+rand+reset+2
+
+$(SCHED_BUILD)/Vtb_hf_sched: $(SCHED_SRCS) $(SCHED_TB) $(SCHED_F) dv/unit/sched/hf_sched_lint.vlt
+	@echo "sched: building testbench"
+	@mkdir -p $(SCHED_BUILD)
+	$(VERILATOR) $(SCHED_VFLAGS) --Mdir $(SCHED_BUILD) --top-module tb_hf_sched -o Vtb_hf_sched \
+	  dv/unit/sched/hf_sched_lint.vlt $(SCHED_SRCS) $(SCHED_TB) > $(SCHED_BUILD)/build.log 2>&1 \
+	  || { tail -40 $(SCHED_BUILD)/build.log; exit 1; }
+
+.PHONY: test-sched lint-sched
+test-sched: $(SCHED_BUILD)/Vtb_hf_sched
+	@echo "sched: running"
+	@$(SCHED_BUILD)/Vtb_hf_sched $(SCHED_RUN_FLAGS) > $(SCHED_BUILD)/run.log 2>&1; \
+	  rc=$$?; \
+	  grep -E "^sched" $(SCHED_BUILD)/run.log; \
+	  if [ $$rc -ne 0 ]; then echo "sched: exited with status $$rc"; tail -20 $(SCHED_BUILD)/run.log; exit 1; fi
+
+# Lint the default build and the two-host build
+lint-sched:
+	$(VERILATOR) --lint-only -Wall dv/unit/sched/hf_sched_lint.vlt $(SCHED_SRCS) --top-module hf_sched
+	$(VERILATOR) --lint-only -Wall dv/unit/sched/hf_sched_lint.vlt $(SCHED_SRCS) \
+	  dv/unit/sched/hf_sched_lint_top.sv --top-module hf_sched_lint_top
+	$(SLANG) -q $(SCHED_SRCS) --top hf_sched
+	$(SLANG) -q $(SCHED_SRCS) dv/unit/sched/hf_sched_lint_top.sv --top hf_sched_lint_top
+
+TEST_TARGETS += test-sched

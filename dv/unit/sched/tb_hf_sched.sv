@@ -1,0 +1,1263 @@
+// Scheduler testbench
+
+module tb_hf_sched;
+  import hf_pkg::*;
+  import hf_sched_tb_pkg::*;
+
+  localparam hf_cfg_t Cfg = HF_CFG_DEFAULT;
+  localparam int Hosts = int'(Cfg.NumHosts);
+  localparam int RdCtx = int'(Cfg.RdCtx);
+  localparam int WrCtx = int'(Cfg.WrCtx);
+  localparam int RdLimit = int'(Cfg.RdCtx - Cfg.RdCtxRsv);
+  localparam int WrLimit = int'(Cfg.WrCtx - Cfg.WrCtxRsv);
+  localparam int Entries = int'(Cfg.TrkEntries);
+  localparam int unsigned Seed = 17;
+  localparam int MaxReports = 20;
+  localparam int WatchdogCycles = 400000;
+
+  typedef enum int {
+    ScenRandom,
+    ScenDr3,
+    ScenDr2,
+    ScenWithhold,
+    ScenWeights,
+    ScenRate8,
+    ScenRate1
+  } scen_e;
+
+  typedef struct {
+    int                       host;
+    hf_opcode_e               op;
+    logic [HF_SUB_LINE_W-1:0] line;
+    int                       entry;
+    logic                     poison;
+    logic [HF_TAG_W-1:0]      tag;
+    logic [HF_GEN_W-1:0]      gen;
+    logic [HF_DATA_W-1:0]     data;
+    logic [HF_MASK_W-1:0]     mask;
+    logic [HF_DATA_W-1:0]     wdata;
+    hf_layout_t               layout;
+    int                       rctx;
+    int                       wctx;
+    bit                       issued;
+    bit                       fetched;
+    bit                       axi_done;
+    bit                       wbk_sent;
+    bit                       wbk_aw;
+    bit                       completed;
+    int                       push_cycle;
+    int                       axi_cycle;
+  } desc_t;
+
+  typedef struct {
+    int due;
+    int id;
+  } event_t;
+
+  typedef struct {
+    int                   due;
+    int                   seq;
+    logic [HF_DATA_W-1:0] data;
+  } fetch_t;
+
+  typedef struct {
+    int      due;
+    int      seq;
+    hf_wbk_t wbk;
+  } wbk_item_t;
+
+  typedef struct {
+    logic [HF_DATA_W-1:0]  data;
+    logic [HF_CHECK_W-1:0] user;
+    logic [HF_MASK_W-1:0]  strb;
+    logic                  last;
+  } wbeat_t;
+
+  // DUT connections
+  logic clk;
+  logic rst_n;
+  hf_rt_cfg_t rt_cfg;
+  hf_rank_state_t [HF_RANKS-1:0] rank;
+  logic [Hosts-1:0] q_push;
+  hf_desc_t [Hosts-1:0] q_desc;
+  logic [Hosts-1:0] q_ready;
+  logic wb_rd_req;
+  logic [HF_ENTRY_W-1:0] wb_rd_entry;
+  logic wb_rd_gnt;
+  logic wb_rd_valid;
+  logic [HF_DATA_W-1:0] wb_rd_data;
+  logic wbk_valid;
+  hf_wbk_t wbk;
+  logic wbk_ready;
+  logic rd_issue_valid;
+  logic [HF_RCTX_W-1:0] rd_issue_ctx;
+  hf_rd_meta_t rd_issue_meta;
+  logic wr_issue_valid;
+  logic [HF_WCTX_W-1:0] wr_issue_ctx;
+  hf_wr_meta_t wr_issue_meta;
+  logic rctx_unmatch_valid;
+  logic [HF_RCTX_W-1:0] rctx_unmatch_id;
+  logic rctx_free_valid;
+  logic [HF_RCTX_W-1:0] rctx_free_id;
+  logic wctx_unmatch_valid;
+  logic [HF_WCTX_W-1:0] wctx_unmatch_id;
+  logic wctx_free_valid;
+  logic [HF_WCTX_W-1:0] wctx_free_id;
+  logic ar_valid;
+  hf_axi_ax_t ar;
+  logic ar_ready;
+  logic aw_valid;
+  hf_axi_ax_t aw;
+  logic aw_ready;
+  logic w_valid;
+  hf_axi_w_t w;
+  logic w_ready;
+
+  hf_sched #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .rt_cfg_i            (rt_cfg),
+      .rank_i              (rank),
+      .q_push_i            (q_push),
+      .q_desc_i            (q_desc),
+      .q_ready_o           (q_ready),
+      .wb_rd_req_o         (wb_rd_req),
+      .wb_rd_entry_o       (wb_rd_entry),
+      .wb_rd_gnt_i         (wb_rd_gnt),
+      .wb_rd_valid_i       (wb_rd_valid),
+      .wb_rd_data_i        (wb_rd_data),
+      .wbk_valid_i         (wbk_valid),
+      .wbk_i               (wbk),
+      .wbk_ready_o         (wbk_ready),
+      .rd_issue_valid_o    (rd_issue_valid),
+      .rd_issue_ctx_o      (rd_issue_ctx),
+      .rd_issue_meta_o     (rd_issue_meta),
+      .wr_issue_valid_o    (wr_issue_valid),
+      .wr_issue_ctx_o      (wr_issue_ctx),
+      .wr_issue_meta_o     (wr_issue_meta),
+      .rctx_unmatch_valid_i(rctx_unmatch_valid),
+      .rctx_unmatch_id_i   (rctx_unmatch_id),
+      .rctx_free_valid_i   (rctx_free_valid),
+      .rctx_free_id_i      (rctx_free_id),
+      .wctx_unmatch_valid_i(wctx_unmatch_valid),
+      .wctx_unmatch_id_i   (wctx_unmatch_id),
+      .wctx_free_valid_i   (wctx_free_valid),
+      .wctx_free_id_i      (wctx_free_id),
+      .ar_valid_o          (ar_valid),
+      .ar_o                (ar),
+      .ar_ready_i          (ar_ready),
+      .aw_valid_o          (aw_valid),
+      .aw_o                (aw),
+      .aw_ready_i          (aw_ready),
+      .w_valid_o           (w_valid),
+      .w_o                 (w),
+      .w_ready_i           (w_ready)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Scoreboard state
+  int cycle;
+  int passed;
+  int failed;
+  int scen_failed;
+  scen_e scen;
+  string scen_name;
+
+  desc_t descs[int];
+  int next_seq;
+  int pending_q[Hosts][$];
+  int live_q[Hosts][$];
+  int entry_seq[Entries];
+  int free_entries[$];
+  logic [HF_TAG_W-1:0] next_tag[Hosts];
+
+  int rctx_seq[RdCtx];
+  bit rctx_busy[RdCtx];
+  bit rctx_match[RdCtx];
+  int wctx_seq[WrCtx];
+  bit wctx_busy[WrCtx];
+  bit wctx_match[WrCtx];
+  int rd_busy[Hosts];
+  int wr_busy[Hosts];
+  int rd_busy_max[Hosts];
+  int wr_busy_max[Hosts];
+  int rd_total;
+  int wr_total;
+  int rd_total_max;
+  int wr_total_max;
+
+  int line_lock[logic [HF_SUB_LINE_W-1:0]];
+  logic [HF_DATA_W-1:0] memory[logic [HF_SUB_LINE_W-1:0]];
+
+  event_t land_q[$];
+  event_t bresp_q[$];
+  event_t merge_q[$];
+  event_t unmatch_r_q[$];
+  event_t free_r_q[$];
+  event_t unmatch_w_q[$];
+  event_t free_w_q[$];
+  fetch_t fetch_q[$];
+  wbk_item_t wbk_q[$];
+  bit wbk_active;
+  wbk_item_t wbk_cur;
+  int aw_order[$];
+  wbeat_t w_order[$];
+
+  // Scenario knobs
+  bit gen_on[Hosts];
+  bit withhold[Hosts];
+  int gen_budget[Hosts];
+  int pct_ar_ready;
+  int pct_aw_ready;
+  int pct_w_ready;
+  int pct_gnt;
+  int land_min;
+  int land_max;
+  int unmatch_max;
+  int free_min;
+  int free_max;
+  int merge_max;
+  int bresp_max;
+  logic [HF_SUB_LINE_W-1:0] line_set[$];
+  int pct_rd;
+  int pct_wr;
+
+  // Measurements
+  int issue_count[Hosts];
+  int axi_cmds;
+  int measure_on;
+  int line_readers_max;
+  logic [HF_SUB_LINE_W-1:0] watch_line;
+
+  function automatic int rnd(int lo, int hi);
+    if (hi <= lo) return lo;
+    return lo + int'($urandom % unsigned'(hi - lo + 1));
+  endfunction
+
+  function automatic bit chance(int pct);
+    return int'($urandom % 100) < pct;
+  endfunction
+
+  function automatic void fail(string msg);
+    failed++;
+    scen_failed++;
+    if (failed <= MaxReports) $display("sched: FAIL [%s] cycle %0d: %s", scen_name, cycle, msg);
+  endfunction
+
+  function automatic void check(bit cond, string msg);
+    if (cond) passed++;
+    else fail(msg);
+  endfunction
+
+  function automatic bit write_class(hf_opcode_e op);
+    return op != HF_OP_RD;
+  endfunction
+
+  // Check the reference model against a reedsolo-made codeword
+  function automatic void rs_selftest();
+    logic [HF_DATA_W-1:0] data;
+    for (int i = 0; i < 64; i++) data[8*i+:8] = 8'(i);
+    check(rs_check(data) == 128'h58_8c_61_04_dc_ef_0b_a3_c9_ae_91_2f_99_08_60_02,
+          "reference RS model disagrees with reedsolo vector 1");
+    for (int i = 0; i < 64; i++) data[8*i+:8] = 8'((i * 37 + 11) & 255);
+    check(rs_check(data) == 128'h06_29_63_15_c0_e8_ff_3c_d5_0f_5f_a5_a0_31_f0_33,
+          "reference RS model disagrees with reedsolo vector 2");
+  endfunction
+
+  // Any matching context that conflicts with a command on this line
+  function automatic bit conflict_on(logic [HF_SUB_LINE_W-1:0] line, bit wclass, int own_r,
+                                     int own_w);
+    for (int ctx = 0; ctx < RdCtx; ctx++) begin
+      if (ctx != own_r && rctx_match[ctx] && descs[rctx_seq[ctx]].line == line &&
+          (wclass || descs[rctx_seq[ctx]].op == HF_OP_WR_PTL)) begin
+        return 1'b1;
+      end
+    end
+    for (int ctx = 0; ctx < WrCtx; ctx++) begin
+      if (ctx != own_w && wctx_match[ctx] && descs[wctx_seq[ctx]].line == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int count_readers(logic [HF_SUB_LINE_W-1:0] line);
+    int count;
+    count = 0;
+    for (int ctx = 0; ctx < RdCtx; ctx++) begin
+      if (rctx_match[ctx] && descs[rctx_seq[ctx]].line == line) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic void clear_model();
+    descs.delete();
+    for (int host = 0; host < Hosts; host++) begin
+      pending_q[host].delete();
+      live_q[host].delete();
+      rd_busy[host] = 0;
+      wr_busy[host] = 0;
+    end
+    free_entries.delete();
+    for (int entry = 0; entry < Entries; entry++) begin
+      entry_seq[entry] = -1;
+      free_entries.push_back(entry);
+    end
+    for (int ctx = 0; ctx < RdCtx; ctx++) begin
+      rctx_seq[ctx]   = -1;
+      rctx_busy[ctx]  = 1'b0;
+      rctx_match[ctx] = 1'b0;
+    end
+    for (int ctx = 0; ctx < WrCtx; ctx++) begin
+      wctx_seq[ctx]   = -1;
+      wctx_busy[ctx]  = 1'b0;
+      wctx_match[ctx] = 1'b0;
+    end
+    rd_total = 0;
+    wr_total = 0;
+    line_lock.delete();
+    land_q.delete();
+    bresp_q.delete();
+    merge_q.delete();
+    unmatch_r_q.delete();
+    free_r_q.delete();
+    unmatch_w_q.delete();
+    free_w_q.delete();
+    fetch_q.delete();
+    wbk_q.delete();
+    wbk_active = 1'b0;
+    aw_order.delete();
+    w_order.delete();
+  endfunction
+
+  function automatic void drive_idle();
+    q_push             = '0;
+    q_desc             = '0;
+    wb_rd_gnt          = 1'b0;
+    wb_rd_valid        = 1'b0;
+    wb_rd_data         = '0;
+    wbk_valid          = 1'b0;
+    wbk                = '0;
+    rctx_unmatch_valid = 1'b0;
+    rctx_unmatch_id    = '0;
+    rctx_free_valid    = 1'b0;
+    rctx_free_id       = '0;
+    wctx_unmatch_valid = 1'b0;
+    wctx_unmatch_id    = '0;
+    wctx_free_valid    = 1'b0;
+    wctx_free_id       = '0;
+    ar_ready           = 1'b0;
+    aw_ready           = 1'b0;
+    w_ready            = 1'b0;
+  endfunction
+
+  // Create one descriptor for a host
+  function automatic void create(int host, hf_opcode_e op, logic [HF_SUB_LINE_W-1:0] line);
+    desc_t desc;
+    int seq;
+    if (free_entries.size() == 0) return;
+    seq = next_seq++;
+    desc.issued = 1'b0;
+    desc.fetched = 1'b0;
+    desc.axi_done = 1'b0;
+    desc.wbk_sent = 1'b0;
+    desc.wbk_aw = 1'b0;
+    desc.completed = 1'b0;
+    desc.push_cycle = -1;
+    desc.axi_cycle = 0;
+    desc.host = host;
+    desc.op = op;
+    desc.line = line;
+    desc.entry = free_entries.pop_front();
+    desc.poison = chance(5);
+    desc.tag = next_tag[host]++;
+    desc.gen = HF_GEN_W'($urandom);
+    for (int word = 0; word < HF_DATA_W / 32; word++) desc.data[32*word+:32] = $urandom;
+    desc.mask = {$urandom, $urandom};
+    desc.wdata = desc.data;
+    desc.layout = expected_layout(rank[line[HF_SUB_LINE_W-1-:HF_RANK_W]], line);
+    desc.rctx = -1;
+    desc.wctx = -1;
+    entry_seq[desc.entry] = seq;
+    descs[seq] = desc;
+    pending_q[host].push_back(seq);
+  endfunction
+
+  function automatic hf_opcode_e random_op();
+    int pick;
+    pick = int'($urandom % 100);
+    if (pick < pct_rd) return HF_OP_RD;
+    if (pick < pct_rd + pct_wr) return HF_OP_WR;
+    return HF_OP_WR_PTL;
+  endfunction
+
+  // Feed the host queues of the current scenario
+  function automatic void generate_traffic();
+    for (int host = 0; host < Hosts; host++) begin
+      if (!gen_on[host] || gen_budget[host] == 0 || pending_q[host].size() >= 2) continue;
+      case (scen)
+        ScenDr2: create(host, HF_OP_RD, watch_line);
+        ScenWeights: create(host, HF_OP_RD, line_set[host*4+rnd(0, 3)]);
+        default: create(host, random_op(), line_set[rnd(0, line_set.size()-1)]);
+      endcase
+      if (gen_budget[host] > 0) gen_budget[host]--;
+    end
+  endfunction
+
+  // Check a context record against the descriptor it names
+  function automatic void take_records();
+    int seq;
+    if (rd_issue_valid) begin
+      seq = entry_seq[rd_issue_meta.entry];
+      if (seq < 0 || !descs.exists(seq)) begin
+        fail($sformatf("read record for unknown entry %0d", rd_issue_meta.entry));
+      end else begin
+        desc_t desc;
+        desc = descs[seq];
+        check(!desc.issued && desc.op != HF_OP_WR, $sformatf("read record for seq %0d", seq));
+        check(
+            rd_issue_meta.host == HF_HOST_W'(desc.host) && rd_issue_meta.tag == desc.tag &&
+              rd_issue_meta.gen == desc.gen && rd_issue_meta.poison == desc.poison &&
+              rd_issue_meta.line == desc.line,
+            $sformatf("read record fields of seq %0d", seq));
+        check(rd_issue_meta.layout == desc.layout, $sformatf(
+              "layout %p for line %h, expected %p", rd_issue_meta.layout, desc.line, desc.layout));
+        check(rd_issue_meta.kind == (desc.op == HF_OP_WR_PTL ? HF_KIND_RMW : HF_KIND_HOST),
+              "read record kind");
+        check(!rctx_busy[rd_issue_ctx], $sformatf("read context %0d allocated twice", rd_issue_ctx
+              ));
+        if (desc.op == HF_OP_WR_PTL) begin
+          check(
+              wr_issue_valid && rd_issue_meta.wctx == wr_issue_ctx &&
+                wr_issue_meta.kind == HF_KIND_RMW && int'(wr_issue_meta.entry) == desc.entry &&
+                wr_issue_meta.tag == desc.tag,
+              "partial write records");
+        end
+        check(!conflict_on(desc.line, write_class(desc.op), -1, -1), $sformatf(
+              "seq %0d issued on line %h while a conflicting context matches", seq, desc.line));
+        rctx_busy[rd_issue_ctx]  = 1'b1;
+        rctx_match[rd_issue_ctx] = 1'b1;
+        rctx_seq[rd_issue_ctx]   = seq;
+        rd_busy[desc.host]++;
+        rd_total++;
+        desc.rctx   = int'(rd_issue_ctx);
+        desc.issued = 1'b1;
+        if (measure_on != 0) issue_count[desc.host]++;
+        descs[seq] = desc;
+      end
+    end
+
+    if (wr_issue_valid) begin
+      seq = entry_seq[wr_issue_meta.entry];
+      if (seq < 0 || !descs.exists(seq)) begin
+        fail($sformatf("write record for unknown entry %0d", wr_issue_meta.entry));
+      end else begin
+        desc_t desc;
+        desc = descs[seq];
+        check(desc.op != HF_OP_RD && (desc.op == HF_OP_WR_PTL ? rd_issue_valid : !desc.issued),
+              $sformatf("write record for seq %0d", seq));
+        check(
+            wr_issue_meta.host == HF_HOST_W'(desc.host) && wr_issue_meta.tag == desc.tag &&
+              wr_issue_meta.gen == desc.gen && wr_issue_meta.kind ==
+              (desc.op == HF_OP_WR_PTL ? HF_KIND_RMW : HF_KIND_HOST),
+            $sformatf("write record fields of seq %0d", seq));
+        check(!wctx_busy[wr_issue_ctx], $sformatf("write context %0d allocated twice", wr_issue_ctx
+              ));
+        if (desc.op == HF_OP_WR) begin
+          check(
+              !conflict_on(desc.line, 1'b1, -1, -1), $sformatf(
+              "write seq %0d issued on line %h while a conflicting context matches", seq, desc.line
+              ));
+          desc.issued = 1'b1;
+          if (measure_on != 0) issue_count[desc.host]++;
+        end
+        wctx_busy[wr_issue_ctx]  = 1'b1;
+        wctx_match[wr_issue_ctx] = 1'b1;
+        wctx_seq[wr_issue_ctx]   = seq;
+        wr_busy[desc.host]++;
+        wr_total++;
+        desc.wctx  = int'(wr_issue_ctx);
+        descs[seq] = desc;
+      end
+    end
+
+    // Caps and the reserve
+    for (int host = 0; host < Hosts; host++) begin
+      if (rd_busy[host] > rd_busy_max[host]) rd_busy_max[host] = rd_busy[host];
+      if (wr_busy[host] > wr_busy_max[host]) wr_busy_max[host] = wr_busy[host];
+      if (rd_busy[host] > int'(rt_cfg.rd_ctx_cap) || wr_busy[host] > int'(rt_cfg.wr_ctx_cap)) begin
+        fail($sformatf(
+             "host %0d holds %0d read and %0d write contexts", host, rd_busy[host], wr_busy[host]));
+      end
+    end
+    if (rd_total > rd_total_max) rd_total_max = rd_total;
+    if (wr_total > wr_total_max) wr_total_max = wr_total;
+    if (rd_total > RdLimit || wr_total > WrLimit) begin
+      fail($sformatf("hosts hold %0d read and %0d write contexts", rd_total, wr_total));
+    end
+  endfunction
+
+  // Serve write buffer reads, data two cycles after the grant
+  function automatic void serve_fetch();
+    wb_rd_gnt = wb_rd_req && chance(pct_gnt);
+    if (wb_rd_req && wb_rd_gnt) begin
+      int seq;
+      seq = entry_seq[wb_rd_entry];
+      if (seq < 0 || descs[seq].op != HF_OP_WR || !descs[seq].issued || descs[seq].fetched) begin
+        fail($sformatf("write buffer read of entry %0d", wb_rd_entry));
+      end else begin
+        descs[seq].fetched = 1'b1;
+        fetch_q.push_back('{due: cycle + 2, seq: seq, data: descs[seq].data});
+        entry_seq[wb_rd_entry] = -1;
+        free_entries.push_back(int'(wb_rd_entry));
+      end
+    end
+    wb_rd_valid = 1'b0;
+    wb_rd_data  = '0;
+    if (fetch_q.size() != 0 && fetch_q[0].due == cycle) begin
+      fetch_t item;
+      item        = fetch_q.pop_front();
+      wb_rd_valid = 1'b1;
+      wb_rd_data  = item.data;
+    end
+  endfunction
+
+  // Checks common to every command reaching AXI
+  function automatic void axi_command(int seq, int own_r, int own_w);
+    desc_t desc;
+    int pos;
+    desc = descs[seq];
+    check(!conflict_on(desc.line, write_class(desc.op), own_r, own_w), $sformatf(
+          "AXI command of seq %0d while a conflicting context matches", seq));
+    check(!line_lock.exists(desc.line), $sformatf(
+          "AXI command of seq %0d inside a partial write", seq));
+    pos = -1;
+    foreach (live_q[desc.host][idx]) begin
+      if (live_q[desc.host][idx] == seq) begin
+        pos = idx;
+        break;
+      end
+    end
+    if (pos < 0) begin
+      fail($sformatf("AXI command of seq %0d that was never queued", seq));
+      return;
+    end
+    for (int idx = 0; idx < pos; idx++) begin
+      desc_t older;
+      older = descs[live_q[desc.host][idx]];
+      if (older.line == desc.line && (write_class(older.op) || write_class(desc.op))) begin
+        fail($sformatf(
+             "host %0d seq %0d passed older seq %0d on line %h",
+             desc.host,
+             seq,
+             live_q[desc.host][idx],
+             desc.line
+             ));
+      end
+    end
+    passed++;
+    live_q[desc.host].delete(pos);
+    desc.axi_done  = 1'b1;
+    desc.axi_cycle = cycle;
+    descs[seq]     = desc;
+    if (measure_on != 0) axi_cmds++;
+  endfunction
+
+  // Accept AXI beats and pair write data with commands
+  function automatic void serve_axi();
+    ar_ready = chance(pct_ar_ready);
+    aw_ready = chance(pct_aw_ready);
+    w_ready  = chance(pct_w_ready);
+
+    if (ar_valid && ar_ready) begin
+      int ctx;
+      int seq;
+      ctx = int'(ar.id[HF_RCTX_W-1:0]);
+      seq = rctx_seq[ctx];
+      check(ar.id[HF_AXI_ID_W-1:HF_RCTX_W] == '0 && rctx_busy[ctx] && seq >= 0, "ARID");
+      if (seq >= 0) begin
+        check(
+            ar.addr == {descs[seq].line, 6'b0} && ar.len == 0 && ar.size == HF_AXI_SIZE_64B &&
+              ar.burst == HF_AXI_BURST_INCR,
+            $sformatf("AR fields of seq %0d", seq));
+        axi_command(seq, ctx, descs[seq].wctx);
+        if (descs[seq].op == HF_OP_WR_PTL) line_lock[descs[seq].line] = seq;
+        land_q.push_back('{due: cycle + rnd(land_min, land_max), id: ctx});
+      end
+    end
+
+    if (aw_valid && aw_ready) begin
+      int ctx;
+      int seq;
+      ctx = int'(aw.id[HF_WCTX_W-1:0]);
+      seq = wctx_seq[ctx];
+      check(aw.id[HF_AXI_ID_W-1:HF_WCTX_W] == '0 && wctx_busy[ctx] && seq >= 0, "AWID");
+      if (seq >= 0) begin
+        check(
+            aw.addr == {descs[seq].line, 6'b0} && aw.len == 0 && aw.size == HF_AXI_SIZE_64B &&
+              aw.burst == HF_AXI_BURST_INCR,
+            $sformatf("AW fields of seq %0d", seq));
+        if (descs[seq].op == HF_OP_WR) begin
+          check(descs[seq].fetched, $sformatf("AW of seq %0d host1_before its data was read", seq));
+          axi_command(seq, -1, ctx);
+        end else begin
+          check(descs[seq].wbk_sent && !descs[seq].wbk_aw && line_lock.exists(descs[seq].line
+                ) && line_lock[descs[seq].line] == seq, $sformatf("write-back AW of seq %0d", seq));
+          check(!conflict_on(descs[seq].line, 1'b1, descs[seq].rctx, ctx), $sformatf(
+                "write-back of seq %0d while a conflicting context matches", seq));
+          descs[seq].wbk_aw = 1'b1;
+          if (measure_on != 0) axi_cmds++;
+        end
+        aw_order.push_back(ctx);
+      end
+    end
+
+    if (w_valid && w_ready) begin
+      w_order.push_back('{data: w.data, user: w.user, strb: w.strb, last: w.last});
+    end
+
+    // Write data follows the command order
+    while (aw_order.size() != 0 && w_order.size() != 0) begin
+      int ctx;
+      int seq;
+      wbeat_t beat;
+      ctx  = aw_order.pop_front();
+      beat = w_order.pop_front();
+      seq  = wctx_seq[ctx];
+      check(beat.strb == '1 && beat.last, "WSTRB or WLAST");
+      check(beat.data == descs[seq].wdata, $sformatf("WDATA of seq %0d", seq));
+      check(beat.user == expected_user(descs[seq].wdata, descs[seq].poison, descs[seq].layout),
+            $sformatf(
+            "WUSER of seq %0d (layout %p poison %0d)", seq, descs[seq].layout, descs[seq].poison));
+      bresp_q.push_back('{due: cycle + rnd(1, bresp_max), id: ctx});
+    end
+  endfunction
+
+  // Pop the first due event of a list
+  function automatic bit take_due(ref event_t list[$], output int id);
+    foreach (list[idx]) begin
+      if (list[idx].due <= cycle) begin
+        id = list[idx].id;
+        list.delete(idx);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Memory model completions
+  function automatic void memory_events();
+    int id;
+    while (take_due(
+        land_q, id
+    )) begin
+      unmatch_r_q.push_back('{due: cycle + rnd(0, unmatch_max), id: id});
+    end
+    while (take_due(
+        bresp_q, id
+    )) begin
+      int seq;
+      seq = wctx_seq[id];
+      memory[descs[seq].line] = descs[seq].wdata;
+      if (descs[seq].op == HF_OP_WR_PTL) line_lock.delete(descs[seq].line);
+      unmatch_w_q.push_back('{due: cycle + rnd(0, unmatch_max), id: id});
+    end
+    while (take_due(
+        merge_q, id
+    )) begin
+      int seq;
+      logic [HF_DATA_W-1:0] old_line;
+      logic [HF_DATA_W-1:0] merged;
+      seq = rctx_seq[id];
+      old_line = memory.exists(descs[seq].line) ? memory[descs[seq].line] : '0;
+      for (int idx = 0; idx < HF_MASK_W; idx++) begin
+        merged[8*idx+:8] = descs[seq].mask[idx] ? descs[seq].data[8*idx+:8] : old_line[8*idx+:8];
+      end
+      descs[seq].wdata = merged;
+      wbk_q.push_back(
+          '{due: cycle + rnd(0, 3), seq: seq,
+          wbk: '{wctx: HF_WCTX_W'(descs[seq].wctx), poison: descs[seq].poison, data: merged}});
+      free_r_q.push_back('{due: cycle, id: id});
+    end
+  endfunction
+
+  // Drive at most one pulse on each retirement port
+  function automatic void retire();
+    int id;
+    rctx_unmatch_valid = 1'b0;
+    rctx_free_valid    = 1'b0;
+    wctx_unmatch_valid = 1'b0;
+    wctx_free_valid    = 1'b0;
+
+    if (take_due(unmatch_r_q, id)) begin
+      int seq;
+      seq                = rctx_seq[id];
+      rctx_unmatch_valid = 1'b1;
+      rctx_unmatch_id    = HF_RCTX_W'(id);
+      rctx_match[id]     = 1'b0;
+      if (descs[seq].op == HF_OP_WR_PTL) begin
+        merge_q.push_back('{due: cycle + rnd(1, merge_max), id: id});
+      end else begin
+        descs[seq].completed = 1'b1;
+        if (!withhold[descs[seq].host]) begin
+          free_r_q.push_back('{due: cycle + rnd(free_min, free_max), id: id});
+        end
+      end
+    end
+
+    if (take_due(free_r_q, id)) begin
+      rctx_free_valid = 1'b1;
+      rctx_free_id    = HF_RCTX_W'(id);
+      rctx_busy[id]   = 1'b0;
+      rd_busy[descs[rctx_seq[id]].host]--;
+      rd_total--;
+    end
+
+    if (take_due(unmatch_w_q, id)) begin
+      int seq;
+      seq                  = wctx_seq[id];
+      wctx_unmatch_valid   = 1'b1;
+      wctx_unmatch_id      = HF_WCTX_W'(id);
+      wctx_match[id]       = 1'b0;
+      descs[seq].completed = 1'b1;
+      if (!withhold[descs[seq].host]) begin
+        free_w_q.push_back('{due: cycle + rnd(free_min, free_max), id: id});
+      end
+    end
+
+    if (take_due(free_w_q, id)) begin
+      wctx_free_valid = 1'b1;
+      wctx_free_id    = HF_WCTX_W'(id);
+      wctx_busy[id]   = 1'b0;
+      wr_busy[descs[wctx_seq[id]].host]--;
+      wr_total--;
+    end
+  endfunction
+
+  // Offer merged lines, holding each until taken
+  function automatic void drive_wbk();
+    if (!wbk_active && wbk_q.size() != 0 && wbk_q[0].due <= cycle) begin
+      wbk_cur    = wbk_q.pop_front();
+      wbk_active = 1'b1;
+    end
+    wbk_valid = wbk_active;
+    wbk       = wbk_active ? wbk_cur.wbk : '0;
+    if (wbk_active && wbk_ready) begin
+      descs[wbk_cur.seq].wbk_sent = 1'b1;
+      wbk_active = 1'b0;
+    end
+  endfunction
+
+  // Push queued descriptors when the queue has room
+  function automatic void drive_pushes();
+    for (int host = 0; host < Hosts; host++) begin
+      q_push[host] = 1'b0;
+      q_desc[host] = '0;
+      if (pending_q[host].size() != 0 && q_ready[host]) begin
+        int seq;
+        desc_t desc;
+        seq                   = pending_q[host].pop_front();
+        desc                  = descs[seq];
+        q_push[host]          = 1'b1;
+        q_desc[host].opcode   = desc.op;
+        q_desc[host].host     = HF_HOST_W'(desc.host);
+        q_desc[host].tag      = desc.tag;
+        q_desc[host].gen      = desc.gen;
+        q_desc[host].entry    = HF_ENTRY_W'(desc.entry);
+        q_desc[host].line     = desc.line;
+        q_desc[host].poison   = desc.poison;
+        descs[seq].push_cycle = cycle;
+        live_q[host].push_back(seq);
+      end
+    end
+  endfunction
+
+  // One cycle of the environment, run at the falling edge
+  bit env_on;
+  int reset_left;
+
+  // Release reset at a falling edge and serve the first cycle after it
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      check(
+          q_ready == '0 && !wbk_ready && !ar_valid && !aw_valid && !w_valid && !wb_rd_req &&
+            !rd_issue_valid && !wr_issue_valid,
+          "a port is open during reset");
+    end
+    if (reset_left > 0) begin
+      reset_left--;
+      if (reset_left == 0) begin
+        rst_n  = 1'b1;
+        env_on = 1'b1;
+      end
+    end
+    if (env_on) step();
+  end
+
+  function automatic void step();
+    cycle++;
+    if (cycle > WatchdogCycles) begin
+      $display("sched: FAIL watchdog expired in %s", scen_name);
+      $display("sched: %0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+    take_records();
+    release_entries_recent();
+    serve_fetch();
+    serve_axi();
+    memory_events();
+    retire();
+    drive_wbk();
+    generate_traffic();
+    drive_pushes();
+    if (scen == ScenDr3) begin
+      int readers;
+      readers = count_readers(watch_line);
+      if (readers > line_readers_max) line_readers_max = readers;
+    end
+  endfunction
+
+  // Free the entries of reads and partial writes as their records arrive
+  function automatic void release_entries_recent();
+    if (rd_issue_valid) begin
+      int entry;
+      entry = int'(rd_issue_meta.entry);
+      if (entry_seq[entry] >= 0) begin
+        descs[entry_seq[entry]].entry = -1;
+        entry_seq[entry] = -1;
+        free_entries.push_back(entry);
+      end
+    end
+  endfunction
+
+  // Reset the DUT and the environment together
+  // Scenario code runs at the rising edge, between environment steps
+  task automatic apply_reset(int cycles);
+    @(posedge clk);
+    env_on = 1'b0;
+    rst_n  = 1'b0;
+    drive_idle();
+    clear_model();
+    reset_left = cycles;
+    wait (env_on);
+  endtask
+
+  function automatic void set_defaults();
+    for (int host = 0; host < Hosts; host++) begin
+      gen_on[host]      = 1'b0;
+      withhold[host]    = 1'b0;
+      gen_budget[host]  = -1;
+      issue_count[host] = 0;
+      rd_busy_max[host] = 0;
+      wr_busy_max[host] = 0;
+    end
+    rt_cfg           = hf_default_rt_cfg(Cfg);
+    pct_ar_ready     = 70;
+    pct_aw_ready     = 70;
+    pct_w_ready      = 70;
+    pct_gnt          = 80;
+    land_min         = 5;
+    land_max         = 60;
+    unmatch_max      = 4;
+    free_min         = 0;
+    free_max         = 30;
+    merge_max        = 10;
+    bresp_max        = 20;
+    pct_rd           = 50;
+    pct_wr           = 30;
+    axi_cmds         = 0;
+    measure_on       = 0;
+    line_readers_max = 0;
+    rd_total_max     = 0;
+    wr_total_max     = 0;
+    scen_failed      = 0;
+    line_set.delete();
+  endfunction
+
+  // Ranks: normal, degraded, spared, and one half spared below its watermark
+  function automatic void set_ranks();
+    rank = '0;
+    rank[1].failed = 1'b1;
+    rank[1].dev = 4'd3;
+    rank[2].failed = 1'b1;
+    rank[2].dev = 4'd8;
+    rank[2].spared = 1'b1;
+    rank[3].failed = 1'b1;
+    rank[3].dev = 4'd5;
+    rank[3].watermark = HF_RANK_LINE_W'(32'h100);
+  endfunction
+
+  function automatic logic [HF_SUB_LINE_W-1:0] make_line(int rank_idx, int offset);
+    return {HF_RANK_W'(rank_idx), HF_RANK_LINE_W'(offset)};
+  endfunction
+
+  // Run until every queued descriptor has finished its memory access
+  task automatic drain(int limit, bit allow_stuck);
+    int start;
+    bit busy;
+    for (int host = 0; host < Hosts; host++) gen_on[host] = 1'b0;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      busy = 1'b0;
+      foreach (descs[seq]) begin
+        if (withhold[descs[seq].host] && !descs[seq].issued) continue;
+        if (!descs[seq].completed) busy = 1'b1;
+      end
+      for (int host = 0; host < Hosts; host++) begin
+        if (!withhold[host] && pending_q[host].size() != 0) busy = 1'b1;
+      end
+    end while (busy && cycle - start < limit);
+    if (busy) begin
+      int shown;
+      shown = 0;
+      fail($sformatf("traffic did not drain within %0d cycles", limit));
+      foreach (descs[seq]) begin
+        if (!descs[seq].completed && shown < 5 && !(withhold[descs[seq].host] &&
+                                                  !descs[seq].issued)) begin
+          $display("sched:   stuck seq %0d host %0d op %0d line %h issued %0d axi %0d", seq,
+                   descs[seq].host, descs[seq].op, descs[seq].line, descs[seq].issued,
+                   descs[seq].axi_done);
+          shown++;
+        end
+      end
+    end else begin
+      passed++;
+    end
+    if (!allow_stuck) begin
+      foreach (descs[seq]) begin
+        if (!descs[seq].issued) fail($sformatf("seq %0d never issued", seq));
+      end
+    end
+    repeat (50) @(posedge clk);
+  endtask
+
+  task automatic finish_scenario();
+    $display("sched: %s done, %0d failures", scen_name, scen_failed);
+  endtask
+
+  // Random traffic over a few lines with a reset in the middle
+  task automatic run_random();
+    int reset_end;
+    int first_push;
+    scen = ScenRandom;
+    scen_name = "random";
+    set_defaults();
+    set_ranks();
+    for (int idx = 0; idx < 4; idx++) line_set.push_back(make_line(0, idx));
+    for (int idx = 0; idx < 3; idx++) line_set.push_back(make_line(1, 16 + idx));
+    for (int idx = 0; idx < 3; idx++) line_set.push_back(make_line(2, 32 + idx));
+    line_set.push_back(make_line(3, 'h10));
+    line_set.push_back(make_line(3, 'h180));
+    apply_reset(5);
+    for (int host = 0; host < Hosts; host++) gen_on[host] = 1'b1;
+    $display("sched: random traffic, 8 hosts over %0d lines", line_set.size());
+    repeat (6000) @(posedge clk);
+    $display("sched: reset in mid-traffic at cycle %0d, %0d descriptors in flight", cycle,
+             count_open());
+    apply_reset(4);
+    reset_end = cycle;
+    for (int host = 0; host < Hosts; host++) gen_on[host] = 1'b1;
+    repeat (6000) @(posedge clk);
+    first_push = cycle;
+    foreach (descs[seq]) begin
+      if (descs[seq].push_cycle >= 0 && descs[seq].push_cycle < first_push) begin
+        first_push = descs[seq].push_cycle;
+      end
+    end
+    $display("sched: first push %0d cycles after reset ended", first_push - reset_end);
+    check(first_push - reset_end <= 2, "queues not ready right after reset");
+    drain(3000, 1'b0);
+    finish_scenario();
+  endtask
+
+  // More than 64 reads on one line, then writes
+  task automatic run_dr3();
+    bit all_out;
+    scen = ScenDr3;
+    scen_name = "dr3";
+    set_defaults();
+    set_ranks();
+    pct_ar_ready = 100;
+    pct_aw_ready = 100;
+    pct_w_ready = 100;
+    land_min = 200;
+    land_max = 260;
+    watch_line = make_line(0, 'h77);
+    apply_reset(5);
+    for (int host = 0; host < 4; host++) begin
+      for (int idx = 0; idx < 18; idx++) create(host, HF_OP_RD, watch_line);
+    end
+    create(0, HF_OP_WR, watch_line);
+    do begin
+      @(posedge clk);
+      all_out = 1'b1;
+      foreach (descs[seq]) if (descs[seq].op == HF_OP_RD && !descs[seq].axi_done) all_out = 1'b0;
+    end while (!all_out && cycle < WatchdogCycles);
+    create(4, HF_OP_WR, watch_line);
+    create(5, HF_OP_WR_PTL, watch_line);
+    drain(2000, 1'b0);
+    $display("sched: dr3 saw %0d reads matching on one line", line_readers_max);
+    check(line_readers_max > 64, $sformatf("only %0d reads in flight on the line", line_readers_max
+          ));
+    finish_scenario();
+  endtask
+
+  // Read storm from two hosts with a write and a partial write of others
+  task automatic run_dr2();
+    int write_seq;
+    int ptl_seq;
+    int write_wait;
+    int ptl_wait;
+    scen = ScenDr2;
+    scen_name = "dr2";
+    set_defaults();
+    set_ranks();
+    pct_ar_ready = 90;
+    pct_aw_ready = 90;
+    pct_w_ready = 90;
+    land_min = 20;
+    land_max = 60;
+    free_max = 5;
+    watch_line = make_line(1, 'h5);
+    apply_reset(5);
+    gen_on[0] = 1'b1;
+    gen_on[1] = 1'b1;
+    repeat (300) @(posedge clk);
+    write_seq = next_seq;
+    create(2, HF_OP_WR, watch_line);
+    repeat (400) @(posedge clk);
+    ptl_seq = next_seq;
+    create(3, HF_OP_WR_PTL, watch_line);
+    repeat (1500) @(posedge clk);
+    write_wait = descs[write_seq].axi_done ? descs[write_seq].axi_cycle - descs[write_seq].push_cycle : -1;
+    ptl_wait = descs[ptl_seq].axi_done ? descs[ptl_seq].axi_cycle - descs[ptl_seq].push_cycle : -1;
+    $display("sched: dr2 write waited %0d cycles, partial write %0d cycles, readers issued %0d",
+             write_wait, ptl_wait, live_count_done(0) + live_count_done(1));
+    check(write_wait >= 0 && write_wait <= 400, "write starved by the read storm");
+    check(ptl_wait >= 0 && ptl_wait <= 400, "partial write starved by the read storm");
+    drain(3000, 1'b0);
+    finish_scenario();
+  endtask
+
+  function automatic int count_open();
+    int count;
+    count = 0;
+    foreach (descs[seq]) if (!descs[seq].completed) count++;
+    return count;
+  endfunction
+
+  function automatic int live_count_done(int host);
+    int count;
+    count = 0;
+    foreach (descs[seq]) if (descs[seq].host == host && descs[seq].axi_done) count++;
+    return count;
+  endfunction
+
+  // One pass of two hosts on shared lines, host 0 optionally taking no responses
+  task automatic withhold_pass(bit hold, output int issued, output int max_wait);
+    int host1_before;
+    scen = ScenWithhold;
+    scen_name = hold ? "withhold" : "withhold-baseline";
+    set_defaults();
+    set_ranks();
+    for (int idx = 0; idx < 6; idx++) line_set.push_back(make_line(idx % 4, 'h40 + idx));
+    apply_reset(5);
+    withhold[0] = hold;
+    gen_on[0]   = 1'b1;
+    gen_on[1]   = 1'b1;
+    repeat (1500) @(posedge clk);
+    host1_before = live_count_done(1);
+    repeat (2500) @(posedge clk);
+    issued = live_count_done(1) - host1_before;
+    $display("sched: %s host 0 peaks at %0d read and %0d write contexts, host 1 issued %0d",
+             scen_name, rd_busy_max[0], wr_busy_max[0], issued);
+    if (hold) begin
+      check(rd_busy_max[0] == int'(rt_cfg.rd_ctx_cap) || wr_busy_max[0] == int'(rt_cfg.wr_ctx_cap),
+            "withheld host never reached a cap");
+    end
+    drain(3000, hold);
+    max_wait = 0;
+    foreach (descs[seq]) begin
+      if (descs[seq].host == 1 && descs[seq].axi_done &&
+          descs[seq].axi_cycle - descs[seq].push_cycle > max_wait) begin
+        max_wait = descs[seq].axi_cycle - descs[seq].push_cycle;
+      end
+    end
+    $display("sched: %s host 1 waited at most %0d cycles from queue to AXI", scen_name, max_wait);
+    finish_scenario();
+  endtask
+
+  // Host 1 must do as well as when host 0 behaves
+  task automatic run_withhold();
+    int base_issued;
+    int base_wait;
+    int held_issued;
+    int held_wait;
+    withhold_pass(1'b0, base_issued, base_wait);
+    withhold_pass(1'b1, held_issued, held_wait);
+    check(held_issued * 10 >= base_issued * 8, $sformatf(
+          "host 1 issued %0d with host 0 withholding, %0d without", held_issued, base_issued));
+    check(
+        held_wait <= base_wait + base_wait / 2 + 50, $sformatf(
+        "host 1 waited up to %0d cycles with host 0 withholding, %0d without", held_wait, base_wait
+        ));
+  endtask
+
+  // Hosts that take no responses fill their caps and the host share of the pool
+  task automatic run_caps();
+    scen = ScenWithhold;
+    scen_name = "caps";
+    set_defaults();
+    set_ranks();
+    pct_ar_ready = 100;
+    pct_aw_ready = 100;
+    pct_w_ready  = 100;
+    apply_reset(5);
+    // Three hosts of each kind reach their caps, the fourth takes the rest of the pool
+    for (int host = 0; host < Hosts; host++) withhold[host] = 1'b1;
+    for (int host = 0; host < Hosts; host++) begin
+      if (host % 4 == 3) continue;
+      for (int idx = 0; idx < 40; idx++) begin
+        create(host, (host < 4) ? HF_OP_RD : HF_OP_WR, make_line(host % 4, host * 64 + idx));
+      end
+    end
+    repeat (300) @(posedge clk);
+    for (int idx = 0; idx < 40; idx++) begin
+      create(3, HF_OP_RD, make_line(3, 3 * 64 + idx));
+      create(7, HF_OP_WR, make_line(3, 7 * 64 + idx));
+    end
+    repeat (1500) @(posedge clk);
+    $display("sched: caps peak at %0d read and %0d write contexts, %0d and %0d for one host",
+             rd_total_max, wr_total_max, max_of(rd_busy_max), max_of(wr_busy_max));
+    check(rd_total_max == RdLimit, $sformatf("read contexts peaked at %0d", rd_total_max));
+    check(wr_total_max == WrLimit, $sformatf("write contexts peaked at %0d", wr_total_max));
+    check(max_of(rd_busy_max) == int'(rt_cfg.rd_ctx_cap), "no host reached its read cap");
+    check(max_of(wr_busy_max) == int'(rt_cfg.wr_ctx_cap), "no host reached its write cap");
+    drain(2000, 1'b1);
+    finish_scenario();
+  endtask
+
+  function automatic int max_of(int values[Hosts]);
+    int result;
+    result = 0;
+    foreach (values[idx]) if (values[idx] > result) result = values[idx];
+    return result;
+  endfunction
+
+  // Grant shares by QoS class under saturation
+  task automatic run_weights();
+    int total;
+    int class_total[HF_QOS_CLASSES];
+    int weight_sum;
+    scen = ScenWeights;
+    scen_name = "weights";
+    set_defaults();
+    set_ranks();
+    pct_ar_ready = 100;
+    pct_gnt = 100;
+    land_min = 10;
+    land_max = 20;
+    unmatch_max = 0;
+    free_max = 2;
+    for (int host = 0; host < Hosts; host++) begin
+      rt_cfg.qos_class[host] = HF_QOS_W'(host / 2);
+      for (int idx = 0; idx < 4; idx++) line_set.push_back(make_line(0, host * 64 + idx));
+    end
+    apply_reset(5);
+    for (int host = 0; host < Hosts; host++) gen_on[host] = 1'b1;
+    repeat (300) @(posedge clk);
+    measure_on = 1;
+    repeat (4000) @(posedge clk);
+    measure_on = 0;
+    total = 0;
+    weight_sum = 0;
+    foreach (class_total[cls]) class_total[cls] = 0;
+    for (int host = 0; host < Hosts; host++) begin
+      total += issue_count[host];
+      class_total[host/2] += issue_count[host];
+      weight_sum += int'(rt_cfg.class_weight[rt_cfg.qos_class[host]]);
+    end
+    for (int cls = 0; cls < HF_QOS_CLASSES; cls++) begin
+      real share;
+      real expected;
+      share = real'(class_total[cls]) / real'(total);
+      expected = 2.0 * real'(rt_cfg.class_weight[cls]) / real'(weight_sum);
+      $display("sched: class %0d weight %0d share %.3f expected %.3f", cls,
+               rt_cfg.class_weight[cls], share, expected);
+      check(share > expected * 0.85 - 0.01 && share < expected * 1.15 + 0.01, $sformatf(
+            "class %0d share %.3f, expected %.3f", cls, share, expected));
+    end
+    drain(2000, 1'b0);
+    finish_scenario();
+  endtask
+
+  // Commands per cycle with saturating hosts on random lines
+  task automatic run_rate(int hosts, real floor);
+    real rate;
+    scen = (hosts == 1) ? ScenRate1 : ScenRate8;
+    scen_name = (hosts == 1) ? "rate1" : "rate8";
+    set_defaults();
+    set_ranks();
+    pct_ar_ready = 100;
+    pct_aw_ready = 100;
+    pct_w_ready = 100;
+    pct_gnt = 100;
+    land_min = 10;
+    land_max = 30;
+    unmatch_max = 0;
+    free_max = 4;
+    bresp_max = 10;
+    pct_rd = 67;
+    pct_wr = 33;
+    for (int idx = 0; idx < 4096; idx++) line_set.push_back(make_line(idx % 4, idx * 7));
+    apply_reset(5);
+    for (int host = 0; host < hosts; host++) gen_on[host] = 1'b1;
+    repeat (300) @(posedge clk);
+    measure_on = 1;
+    repeat (4000) @(posedge clk);
+    measure_on = 0;
+    rate = real'(axi_cmds) / 4000.0;
+    $display("sched: %0d host(s) saturating: %.3f commands per cycle", hosts, rate);
+    check(rate >= floor, $sformatf("issue rate %.3f below %.2f", rate, floor));
+    drain(2000, 1'b0);
+    finish_scenario();
+  endtask
+
+  initial begin
+    void'($urandom(Seed));
+    rs_init();
+    cycle = 0;
+    passed = 0;
+    failed = 0;
+    next_seq = 0;
+    for (int host = 0; host < Hosts; host++) next_tag[host] = '0;
+    rst_n = 1'b0;
+    env_on = 1'b0;
+    reset_left = 0;
+    rt_cfg = hf_default_rt_cfg(Cfg);
+    rank = '0;
+    drive_idle();
+    clear_model();
+    @(negedge clk);
+    rs_selftest();
+
+    run_random();
+    run_dr3();
+    run_dr2();
+    run_withhold();
+    run_caps();
+    run_weights();
+    run_rate(8, 0.95);
+    run_rate(1, 0.90);
+
+    $display("sched: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "sched: failures");
+    $finish;
+  end
+
+endmodule

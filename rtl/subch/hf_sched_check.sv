@@ -1,0 +1,453 @@
+// Scheduler line-order check
+
+module hf_sched_check
+  import hf_pkg::*;
+#(
+    parameter hf_cfg_t Cfg = HF_CFG_DEFAULT
+) (
+    input logic clk_i,
+    // Reset is both the flop reset and the assertion disable
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input hf_rank_state_t [HF_RANKS-1:0] rank_i,
+
+    // Check stage registers
+    input logic                     b_valid_i,
+    input logic                     b_wbk_i,
+    input logic                     b_squash_i,
+    input logic     [HF_HOST_W-1:0] b_host_i,
+    input hf_desc_t                 b_desc_i,
+
+    // Context tables
+    input logic [Cfg.RdCtx-1:0][HF_SUB_LINE_W-1:0] rd_line_i,
+    input logic [Cfg.RdCtx-1:0]                    rd_match_i,
+    input logic [Cfg.RdCtx-1:0]                    rd_lock_i,
+    input logic [Cfg.WrCtx-1:0][HF_SUB_LINE_W-1:0] wr_line_i,
+    input logic [Cfg.WrCtx-1:0]                    wr_match_i,
+
+    // Resources
+    input logic [   HF_RCTX_W-1:0] rd_free_idx_i,
+    input logic [   HF_WCTX_W-1:0] wr_free_idx_i,
+    input logic [Cfg.NumHosts-1:0] rd_ok_i,
+    input logic [Cfg.NumHosts-1:0] wr_ok_i,
+    input logic [Cfg.NumHosts-1:0] rd_cap_ok_i,
+    input logic [Cfg.NumHosts-1:0] wr_cap_ok_i,
+    input logic                    ar_ok_i,
+    input logic                    wq_ok_i,
+
+    // Decision
+    output logic                    issue_o,
+    output logic [Cfg.NumHosts-1:0] pop_o,
+    output logic                    alloc_rd_o,
+    output logic                    alloc_wr_o,
+    output logic                    use_ar_o,
+    output logic                    use_wq_o,
+    output logic [Cfg.NumHosts-1:0] parked_o,
+
+    // Issue stage registers
+    output logic                       c_valid_o,
+    output logic                       c_read_o,
+    output logic                       c_write_o,
+    output logic                       c_rmw_o,
+    output logic       [HF_HOST_W-1:0] c_host_o,
+    output hf_desc_t                   c_desc_o,
+    output logic       [HF_RCTX_W-1:0] c_rctx_o,
+    output logic       [HF_WCTX_W-1:0] c_wctx_o,
+    output hf_layout_t                 c_layout_o
+);
+
+  localparam int unsigned Pending = Cfg.PendingDepth;
+  localparam int unsigned PendIdxW = (Pending > 1) ? $clog2(Pending) : 1;
+  localparam int unsigned RdIdxW = (Cfg.RdCtx > 1) ? $clog2(Cfg.RdCtx) : 1;
+  localparam int unsigned WrIdxW = (Cfg.WrCtx > 1) ? $clog2(Cfg.WrCtx) : 1;
+  localparam int unsigned TargetW = HF_RCTX_W;
+  localparam int unsigned HostIdxW = (Cfg.NumHosts > 1) ? $clog2(Cfg.NumHosts) : 1;
+
+  typedef enum logic [1:0] {
+    TargetRead,
+    TargetWrite,
+    TargetPending
+  } target_e;
+
+  // Decision terms
+  logic [HostIdxW-1:0] host_idx;
+  logic host_cmd;
+  logic write_class;
+  logic need_rd;
+  logic need_wr;
+  logic full_wr;
+  logic [Cfg.RdCtx-1:0] rd_hit;
+  logic [Cfg.WrCtx-1:0] wr_hit;
+  logic prev_hit;
+  logic [Pending-1:0] pend_hit;
+  logic conflict;
+  logic hold;
+  logic res_ok;
+  logic host_issue;
+  logic park;
+  hf_layout_t layout;
+  hf_rank_state_t rank;
+
+  // Issue stage
+  logic c_valid_q;
+  logic c_read_q;
+  logic c_write_q;
+  logic c_rmw_q;
+  logic [HF_HOST_W-1:0] c_host_q;
+  hf_desc_t c_desc_q;
+  logic [HF_RCTX_W-1:0] c_rctx_q;
+  logic [HF_WCTX_W-1:0] c_wctx_q;
+  hf_layout_t c_layout_q;
+
+  // Park stage
+  logic park_valid_q;
+  logic [HostIdxW-1:0] park_host_q;
+  logic [Cfg.RdCtx-1:0] park_rd_hit_d;
+  logic [Cfg.RdCtx-1:0] park_rd_hit_q;
+  logic [Cfg.WrCtx-1:0] park_wr_hit_d;
+  logic [Cfg.WrCtx-1:0] park_wr_hit_q;
+  logic [Pending-1:0] park_pend_hit_q;
+  logic [Cfg.RdCtx-1:0] rd_live;
+  logic [Cfg.WrCtx-1:0] wr_live;
+  logic [Pending-1:0] pend_live;
+  logic rd_live_any;
+  logic wr_live_any;
+  logic pend_live_any;
+  logic [RdIdxW-1:0] rd_live_idx;
+  logic [WrIdxW-1:0] wr_live_idx;
+  logic [PendIdxW-1:0] pend_live_idx;
+
+  // Parked hosts
+  logic [Cfg.NumHosts-1:0] parked_d;
+  logic [Cfg.NumHosts-1:0] parked_q;
+  logic [Cfg.NumHosts-1:0] armed_d;
+  logic [Cfg.NumHosts-1:0] armed_q;
+  target_e [Cfg.NumHosts-1:0] target_kind_d;
+  target_e [Cfg.NumHosts-1:0] target_kind_q;
+  logic [Cfg.NumHosts-1:0][TargetW-1:0] target_idx_d;
+  logic [Cfg.NumHosts-1:0][TargetW-1:0] target_idx_q;
+  logic [Cfg.NumHosts-1:0] target_active;
+
+  // Pending list of parked write-class heads
+  logic [Pending-1:0] pend_valid_d;
+  logic [Pending-1:0] pend_valid_q;
+  logic [Pending-1:0][HF_SUB_LINE_W-1:0] pend_line_q;
+  logic [Cfg.NumHosts-1:0] host_pend_d;
+  logic [Cfg.NumHosts-1:0] host_pend_q;
+  logic [Cfg.NumHosts-1:0][PendIdxW-1:0] host_pend_idx_d;
+  logic [Cfg.NumHosts-1:0][PendIdxW-1:0] host_pend_idx_q;
+  logic pend_free_any;
+  logic [PendIdxW-1:0] pend_free_idx;
+  logic [Pending-1:0] pend_free_onehot;
+  logic pend_insert;
+  logic pend_remove;
+
+  // Classify the command
+  assign host_idx    = HostIdxW'(b_host_i);
+  assign host_cmd    = b_valid_i && !b_wbk_i && !b_squash_i;
+  assign need_rd     = b_desc_i.opcode inside {HF_OP_RD, HF_OP_WR_PTL};
+  assign need_wr     = b_desc_i.opcode inside {HF_OP_WR, HF_OP_WR_PTL};
+  assign full_wr     = b_desc_i.opcode == HF_OP_WR;
+  assign write_class = need_wr;
+
+  // Compare the line with every matching context
+  always_comb begin
+    for (int unsigned ctx = 0; ctx < Cfg.RdCtx; ctx++) begin
+      rd_hit[ctx] = (rd_line_i[ctx] == b_desc_i.line) &&
+                    (write_class ? rd_match_i[ctx] : rd_lock_i[ctx]);
+    end
+    for (int unsigned ctx = 0; ctx < Cfg.WrCtx; ctx++) begin
+      wr_hit[ctx] = (wr_line_i[ctx] == b_desc_i.line) && wr_match_i[ctx];
+    end
+    for (int unsigned idx = 0; idx < Pending; idx++) begin
+      pend_hit[idx] = pend_valid_q[idx] && (pend_line_q[idx] == b_desc_i.line) && !write_class;
+    end
+  end
+
+  // The command issued last cycle is not in the tables yet
+  assign prev_hit = c_valid_q && (c_desc_q.line == b_desc_i.line) &&
+                    (write_class || c_write_q || c_rmw_q);
+
+  assign conflict = (|rd_hit) || (|wr_hit) || prev_hit;
+  assign hold = |pend_hit;
+
+  // Check resources under caps, reserve and output space
+  assign res_ok = (!need_rd || (rd_ok_i[host_idx] && ar_ok_i)) &&
+                  (!need_wr || wr_ok_i[host_idx]) && (!full_wr || wq_ok_i);
+
+  // Decide
+  assign host_issue = host_cmd && !conflict && !hold && res_ok;
+  assign park = host_cmd && (conflict || hold);
+  assign issue_o = host_issue || (b_valid_i && b_wbk_i);
+  assign alloc_rd_o = host_issue && need_rd;
+  assign alloc_wr_o = host_issue && need_wr;
+  assign use_ar_o = host_issue && need_rd;
+  assign use_wq_o = host_issue && full_wr;
+
+  always_comb begin
+    for (int unsigned host = 0; host < Cfg.NumHosts; host++) begin
+      pop_o[host] = host_issue && (b_host_i == HF_HOST_W'(host));
+    end
+  end
+
+  // Choose the layout from the rank state
+  assign rank = rank_i[b_desc_i.line[HF_SUB_LINE_W-1-:HF_RANK_W]];
+
+  always_comb begin
+    layout = '0;
+    if (rank.failed) begin
+      layout.dev = rank.dev;
+      if (rank.spared || (b_desc_i.line[HF_RANK_LINE_W-1:0] < rank.watermark)) begin
+        layout.mode = HF_LAYOUT_SPARED;
+      end else begin
+        layout.mode = HF_LAYOUT_DEGRADED;
+      end
+    end
+  end
+
+  // Load the issue stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_valid_q <= 1'b0;
+      c_read_q  <= 1'b0;
+      c_write_q <= 1'b0;
+      c_rmw_q   <= 1'b0;
+    end else begin
+      c_valid_q <= host_issue;
+      c_read_q  <= host_issue && b_desc_i.opcode == HF_OP_RD;
+      c_write_q <= host_issue && full_wr;
+      c_rmw_q   <= host_issue && b_desc_i.opcode == HF_OP_WR_PTL;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (host_issue) begin
+      c_host_q   <= b_host_i;
+      c_desc_q   <= b_desc_i;
+      c_rctx_q   <= rd_free_idx_i;
+      c_wctx_q   <= wr_free_idx_i;
+      c_layout_q <= layout;
+    end
+  end
+
+  assign c_valid_o  = c_valid_q;
+  assign c_read_o   = c_read_q;
+  assign c_write_o  = c_write_q;
+  assign c_rmw_o    = c_rmw_q;
+  assign c_host_o   = c_host_q;
+  assign c_desc_o   = c_desc_q;
+  assign c_rctx_o   = c_rctx_q;
+  assign c_wctx_o   = c_wctx_q;
+  assign c_layout_o = c_layout_q;
+
+  // Remember what the parked head matched, the last command included
+  always_comb begin
+    park_rd_hit_d = rd_hit;
+    park_wr_hit_d = wr_hit;
+    if (prev_hit && c_read_q) park_rd_hit_d[c_rctx_q] = 1'b1;
+    if (prev_hit && (c_write_q || c_rmw_q)) park_wr_hit_d[c_wctx_q] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_valid_q <= 1'b0;
+      park_host_q  <= '0;
+    end else begin
+      park_valid_q <= park;
+      park_host_q  <= host_idx;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (park) begin
+      park_rd_hit_q   <= park_rd_hit_d;
+      park_wr_hit_q   <= park_wr_hit_d;
+      park_pend_hit_q <= pend_hit;
+    end
+  end
+
+  // Pick a target that still holds the line, lock holders first
+  assign rd_live   = park_rd_hit_q & rd_match_i;
+  assign wr_live   = park_wr_hit_q & wr_match_i;
+  assign pend_live = park_pend_hit_q & pend_valid_q;
+
+  // Only the lowest index is needed from these searches
+  /* verilator lint_off PINCONNECTEMPTY */
+  hf_ffs #(
+      .W(Cfg.RdCtx)
+  ) u_rd_live_ffs (
+      .in_i    (rd_live),
+      .valid_o (rd_live_any),
+      .idx_o   (rd_live_idx),
+      .onehot_o()
+  );
+
+  hf_ffs #(
+      .W(Cfg.WrCtx)
+  ) u_wr_live_ffs (
+      .in_i    (wr_live),
+      .valid_o (wr_live_any),
+      .idx_o   (wr_live_idx),
+      .onehot_o()
+  );
+
+  hf_ffs #(
+      .W(Pending)
+  ) u_pend_live_ffs (
+      .in_i    (pend_live),
+      .valid_o (pend_live_any),
+      .idx_o   (pend_live_idx),
+      .onehot_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Watch each target until it stops holding the line
+  always_comb begin
+    for (int unsigned host = 0; host < Cfg.NumHosts; host++) begin
+      unique case (target_kind_q[host])
+        TargetWrite: target_active[host] = wr_match_i[WrIdxW'(target_idx_q[host])];
+        TargetPending: target_active[host] = pend_valid_q[PendIdxW'(target_idx_q[host])];
+        default: target_active[host] = rd_match_i[RdIdxW'(target_idx_q[host])];
+      endcase
+    end
+  end
+
+  // Park and unpark hosts
+  always_comb begin
+    parked_d      = parked_q;
+    armed_d       = armed_q;
+    target_kind_d = target_kind_q;
+    target_idx_d  = target_idx_q;
+
+    for (int unsigned host = 0; host < Cfg.NumHosts; host++) begin
+      if (armed_q[host] && !target_active[host]) begin
+        parked_d[host] = 1'b0;
+        armed_d[host]  = 1'b0;
+      end
+    end
+
+    if (park_valid_q) begin
+      if (wr_live_any) begin
+        armed_d[park_host_q]       = 1'b1;
+        target_kind_d[park_host_q] = TargetWrite;
+        target_idx_d[park_host_q]  = TargetW'(wr_live_idx);
+      end else if (rd_live_any) begin
+        armed_d[park_host_q]       = 1'b1;
+        target_kind_d[park_host_q] = TargetRead;
+        target_idx_d[park_host_q]  = TargetW'(rd_live_idx);
+      end else if (pend_live_any) begin
+        armed_d[park_host_q]       = 1'b1;
+        target_kind_d[park_host_q] = TargetPending;
+        target_idx_d[park_host_q]  = TargetW'(pend_live_idx);
+      end else begin
+        parked_d[park_host_q] = 1'b0;
+      end
+    end
+
+    if (park) begin
+      parked_d[host_idx] = 1'b1;
+      armed_d[host_idx]  = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parked_q      <= '0;
+      armed_q       <= '0;
+      target_kind_q <= {Cfg.NumHosts{TargetRead}};
+      target_idx_q  <= '0;
+    end else begin
+      parked_q      <= parked_d;
+      armed_q       <= armed_d;
+      target_kind_q <= target_kind_d;
+      target_idx_q  <= target_idx_d;
+    end
+  end
+
+  assign parked_o = parked_q;
+
+  // Enter a parked write-class head in the pending list
+  // Only a head within its own caps enters, because reads held behind a head
+  // that its own host keeps from issuing would wait on that host.
+  hf_ffs #(
+      .W(Pending)
+  ) u_pend_free_ffs (
+      .in_i    (~pend_valid_q),
+      .valid_o (pend_free_any),
+      .idx_o   (pend_free_idx),
+      .onehot_o(pend_free_onehot)
+  );
+
+  assign pend_insert = park && write_class && !host_pend_q[host_idx] && pend_free_any &&
+                       (!need_rd || rd_cap_ok_i[host_idx]) && wr_cap_ok_i[host_idx];
+  assign pend_remove = host_issue && host_pend_q[host_idx];
+
+  always_comb begin
+    pend_valid_d    = pend_valid_q;
+    host_pend_d     = host_pend_q;
+    host_pend_idx_d = host_pend_idx_q;
+    if (pend_insert) begin
+      pend_valid_d              = pend_valid_q | pend_free_onehot;
+      host_pend_d[host_idx]     = 1'b1;
+      host_pend_idx_d[host_idx] = pend_free_idx;
+    end
+    if (pend_remove) begin
+      pend_valid_d[host_pend_idx_q[host_idx]] = 1'b0;
+      host_pend_d[host_idx] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_valid_q    <= '0;
+      host_pend_q     <= '0;
+      host_pend_idx_q <= '0;
+    end else begin
+      pend_valid_q    <= pend_valid_d;
+      host_pend_q     <= host_pend_d;
+      host_pend_idx_q <= host_pend_idx_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned idx = 0; idx < Pending; idx++) begin
+      if (pend_insert && pend_free_onehot[idx]) pend_line_q[idx] <= b_desc_i.line;
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [Pending:0] pend_owners;
+  always_comb begin
+    pend_owners = '0;
+    for (int unsigned host = 0; host < Cfg.NumHosts; host++) begin
+      if (host_pend_q[host]) pend_owners += (Pending + 1)'(1);
+    end
+  end
+
+  a_pop_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pop_o));
+  a_issue_not_parked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) host_cmd |-> !parked_q[host_idx]);
+  a_issue_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) host_issue |-> !conflict && !hold);
+  a_issue_kind_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {c_read_q, c_write_q, c_rmw_q}
+  ) && (c_valid_q == (c_read_q || c_write_q || c_rmw_q)));
+  a_armed_parked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (armed_q & ~parked_q) == '0);
+  a_pend_owners :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pend_owners == (Pending + 1)'($countones(
+      pend_valid_q
+  )));
+  a_pend_owner_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pend_remove |-> pend_valid_q[host_pend_idx_q[host_idx]]);
+  a_legal_opcode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_cmd |-> b_desc_i.opcode inside {HF_OP_RD, HF_OP_WR, HF_OP_WR_PTL});
+`endif
+
+endmodule

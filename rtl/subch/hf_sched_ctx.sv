@@ -1,0 +1,361 @@
+// Scheduler context tables
+
+module hf_sched_ctx
+  import hf_pkg::*;
+#(
+    parameter hf_cfg_t Cfg = HF_CFG_DEFAULT
+) (
+    input logic clk_i,
+    // Reset is both the flop reset and the assertion disable
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Only the context caps are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hf_rt_cfg_t rt_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Allocation by the check stage
+    input  logic                    alloc_rd_i,
+    input  logic                    alloc_wr_i,
+    input  logic [   HF_HOST_W-1:0] alloc_host_i,
+    output logic [   HF_RCTX_W-1:0] rd_free_idx_o,
+    output logic [   HF_WCTX_W-1:0] wr_free_idx_o,
+    output logic [Cfg.NumHosts-1:0] rd_ok_o,
+    output logic [Cfg.NumHosts-1:0] wr_ok_o,
+    output logic [Cfg.NumHosts-1:0] rd_cap_ok_o,
+    output logic [Cfg.NumHosts-1:0] wr_cap_ok_o,
+
+    // Context records one cycle after allocation
+    input logic                           rec_rd_i,
+    input logic                           rec_rd_lock_i,
+    input logic                           rec_wr_i,
+    input logic       [    HF_RCTX_W-1:0] rec_rctx_i,
+    input logic       [    HF_WCTX_W-1:0] rec_wctx_i,
+    input logic       [HF_SUB_LINE_W-1:0] rec_line_i,
+    input hf_layout_t                     rec_layout_i,
+    input logic       [    HF_HOST_W-1:0] rec_host_i,
+
+    // Retirement
+    input logic                 rctx_unmatch_valid_i,
+    input logic [HF_RCTX_W-1:0] rctx_unmatch_id_i,
+    input logic                 rctx_free_valid_i,
+    input logic [HF_RCTX_W-1:0] rctx_free_id_i,
+    input logic                 wctx_unmatch_valid_i,
+    input logic [HF_WCTX_W-1:0] wctx_unmatch_id_i,
+    input logic                 wctx_free_valid_i,
+    input logic [HF_WCTX_W-1:0] wctx_free_id_i,
+
+    // Line tables for the check stage
+    output logic [Cfg.RdCtx-1:0][HF_SUB_LINE_W-1:0] rd_line_o,
+    output logic [Cfg.RdCtx-1:0]                    rd_match_o,
+    output logic [Cfg.RdCtx-1:0]                    rd_lock_o,
+    output logic [Cfg.WrCtx-1:0][HF_SUB_LINE_W-1:0] wr_line_o,
+    output logic [Cfg.WrCtx-1:0]                    wr_match_o,
+
+    // Write-back lookup
+    input  logic       [    HF_WCTX_W-1:0] wbk_wctx_i,
+    output logic       [HF_SUB_LINE_W-1:0] wbk_line_o,
+    output hf_layout_t                     wbk_layout_o
+);
+
+  localparam int unsigned HostIdxW = (Cfg.NumHosts > 1) ? $clog2(Cfg.NumHosts) : 1;
+  localparam int unsigned RdCntW = $clog2(Cfg.RdCtx + 1);
+  localparam int unsigned WrCntW = $clog2(Cfg.WrCtx + 1);
+  localparam int unsigned RdFfsW = (Cfg.RdCtx > 1) ? $clog2(Cfg.RdCtx) : 1;
+  localparam int unsigned WrFfsW = (Cfg.WrCtx > 1) ? $clog2(Cfg.WrCtx) : 1;
+  localparam logic [RdCntW-1:0] RdLimit = RdCntW'(Cfg.RdCtx - Cfg.RdCtxRsv);
+  localparam logic [WrCntW-1:0] WrLimit = WrCntW'(Cfg.WrCtx - Cfg.WrCtxRsv);
+
+  // Flags and records
+  logic [Cfg.RdCtx-1:0] rd_busy_d;
+  logic [Cfg.RdCtx-1:0] rd_busy_q;
+  logic [Cfg.RdCtx-1:0] rd_match_d;
+  logic [Cfg.RdCtx-1:0] rd_match_q;
+  logic [Cfg.RdCtx-1:0] rd_lock_q;
+  logic [Cfg.RdCtx-1:0][HF_SUB_LINE_W-1:0] rd_line_q;
+  logic [Cfg.RdCtx-1:0][HF_HOST_W-1:0] rd_host_q;
+
+  logic [Cfg.WrCtx-1:0] wr_busy_d;
+  logic [Cfg.WrCtx-1:0] wr_busy_q;
+  logic [Cfg.WrCtx-1:0] wr_match_d;
+  logic [Cfg.WrCtx-1:0] wr_match_q;
+  logic [Cfg.WrCtx-1:0][HF_SUB_LINE_W-1:0] wr_line_q;
+  hf_layout_t [Cfg.WrCtx-1:0] wr_layout_q;
+  logic [Cfg.WrCtx-1:0][HF_HOST_W-1:0] wr_host_q;
+
+  // Frees are applied one cycle late to keep the host lookup off the counters
+  logic rd_free_q;
+  logic [HF_RCTX_W-1:0] rd_free_id_q;
+  logic wr_free_q;
+  logic [HF_WCTX_W-1:0] wr_free_id_q;
+  logic [HF_HOST_W-1:0] rd_free_host;
+  logic [HF_HOST_W-1:0] wr_free_host;
+
+  logic [Cfg.NumHosts-1:0][RdCntW-1:0] rd_count_d;
+  logic [Cfg.NumHosts-1:0][RdCntW-1:0] rd_count_q;
+  logic [Cfg.NumHosts-1:0][WrCntW-1:0] wr_count_d;
+  logic [Cfg.NumHosts-1:0][WrCntW-1:0] wr_count_q;
+  logic [RdCntW-1:0] rd_total_d;
+  logic [RdCntW-1:0] rd_total_q;
+  logic [WrCntW-1:0] wr_total_d;
+  logic [WrCntW-1:0] wr_total_q;
+
+  logic rd_free_valid;
+  logic wr_free_valid;
+  logic [Cfg.NumHosts-1:0] rd_cap_ok_d;
+  logic [Cfg.NumHosts-1:0] rd_cap_ok_q;
+  logic [Cfg.NumHosts-1:0] wr_cap_ok_d;
+  logic [Cfg.NumHosts-1:0] wr_cap_ok_q;
+  logic rd_pool_ok_d;
+  logic rd_pool_ok_q;
+  logic wr_pool_ok_d;
+  logic wr_pool_ok_q;
+  logic [Cfg.RdCtx-1:0] rd_alloc_onehot;
+  logic [Cfg.WrCtx-1:0] wr_alloc_onehot;
+  logic [RdFfsW-1:0] rd_alloc_idx;
+  logic [WrFfsW-1:0] wr_alloc_idx;
+
+  // Find free contexts
+  hf_ffs #(
+      .W(Cfg.RdCtx)
+  ) u_rd_ffs (
+      .in_i    (~rd_busy_q),
+      .valid_o (rd_free_valid),
+      .idx_o   (rd_alloc_idx),
+      .onehot_o(rd_alloc_onehot)
+  );
+
+  hf_ffs #(
+      .W(Cfg.WrCtx)
+  ) u_wr_ffs (
+      .in_i    (~wr_busy_q),
+      .valid_o (wr_free_valid),
+      .idx_o   (wr_alloc_idx),
+      .onehot_o(wr_alloc_onehot)
+  );
+
+  assign rd_free_idx_o = HF_RCTX_W'(rd_alloc_idx);
+  assign wr_free_idx_o = HF_WCTX_W'(wr_alloc_idx);
+
+  // Check caps and the host share of the pool for the next cycle
+  // Both outcomes of this cycle's allocation are compared ahead of it, so the
+  // late decision only selects one. The pool count equals the busy count, so a
+  // pool below its limit always has a free context.
+  always_comb begin
+    logic [RdCntW:0] rd_total_stay;
+    logic [WrCntW:0] wr_total_stay;
+    rd_total_stay = {1'b0, rd_total_q} - (RdCntW + 1)'(rd_free_q);
+    wr_total_stay = {1'b0, wr_total_q} - (WrCntW + 1)'(wr_free_q);
+    rd_pool_ok_d = alloc_rd_i ? (rd_total_stay + (RdCntW + 1)'(1) < {1'b0, RdLimit}) :
+                                (rd_total_stay < {1'b0, RdLimit});
+    wr_pool_ok_d = alloc_wr_i ? (wr_total_stay + (WrCntW + 1)'(1) < {1'b0, WrLimit}) :
+                                (wr_total_stay < {1'b0, WrLimit});
+
+    for (int unsigned host = 0; host < Cfg.NumHosts; host++) begin
+      logic [RdCntW:0] rd_stay;
+      logic [WrCntW:0] wr_stay;
+      logic [RdCntW:0] rd_cap;
+      logic [WrCntW:0] wr_cap;
+      logic own;
+      own = alloc_host_i == HF_HOST_W'(host);
+      rd_cap = (RdCntW + 1)'(rt_cfg_i.rd_ctx_cap);
+      wr_cap = (WrCntW + 1)'(rt_cfg_i.wr_ctx_cap);
+      rd_stay = {1'b0, rd_count_q[host]} -
+                (RdCntW + 1)'(rd_free_q && (rd_free_host == HF_HOST_W'(host)));
+      wr_stay = {1'b0, wr_count_q[host]} -
+                (WrCntW + 1)'(wr_free_q && (wr_free_host == HF_HOST_W'(host)));
+      rd_cap_ok_d[host] = (alloc_rd_i && own) ? (rd_stay + (RdCntW + 1)'(1) < rd_cap) :
+                                                (rd_stay < rd_cap);
+      wr_cap_ok_d[host] = (alloc_wr_i && own) ? (wr_stay + (WrCntW + 1)'(1) < wr_cap) :
+                                                (wr_stay < wr_cap);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_cap_ok_q  <= '0;
+      wr_cap_ok_q  <= '0;
+      rd_pool_ok_q <= 1'b0;
+      wr_pool_ok_q <= 1'b0;
+    end else begin
+      rd_cap_ok_q  <= rd_cap_ok_d;
+      wr_cap_ok_q  <= wr_cap_ok_d;
+      rd_pool_ok_q <= rd_pool_ok_d;
+      wr_pool_ok_q <= wr_pool_ok_d;
+    end
+  end
+
+  assign rd_cap_ok_o = rd_cap_ok_q;
+  assign wr_cap_ok_o = wr_cap_ok_q;
+  assign rd_ok_o     = rd_cap_ok_q & {Cfg.NumHosts{rd_pool_ok_q}};
+  assign wr_ok_o     = wr_cap_ok_q & {Cfg.NumHosts{wr_pool_ok_q}};
+
+  // Update busy flags
+  always_comb begin
+    rd_busy_d = rd_busy_q;
+    wr_busy_d = wr_busy_q;
+    if (rd_free_q) rd_busy_d[rd_free_id_q] = 1'b0;
+    if (wr_free_q) wr_busy_d[wr_free_id_q] = 1'b0;
+    if (alloc_rd_i) rd_busy_d = rd_busy_d | rd_alloc_onehot;
+    if (alloc_wr_i) wr_busy_d = wr_busy_d | wr_alloc_onehot;
+  end
+
+  // Update match flags
+  always_comb begin
+    rd_match_d = rd_match_q;
+    wr_match_d = wr_match_q;
+    if (rctx_unmatch_valid_i) rd_match_d[rctx_unmatch_id_i] = 1'b0;
+    if (wctx_unmatch_valid_i) wr_match_d[wctx_unmatch_id_i] = 1'b0;
+    if (rec_rd_i) rd_match_d[rec_rctx_i] = 1'b1;
+    if (rec_wr_i) wr_match_d[rec_wctx_i] = 1'b1;
+  end
+
+  // Update per-host and pool counts
+  assign rd_free_host = rd_host_q[rd_free_id_q];
+  assign wr_free_host = wr_host_q[wr_free_id_q];
+
+  always_comb begin
+    rd_total_d = rd_total_q;
+    wr_total_d = wr_total_q;
+    if (alloc_rd_i && !rd_free_q) rd_total_d = rd_total_q + RdCntW'(1);
+    else if (!alloc_rd_i && rd_free_q) rd_total_d = rd_total_q - RdCntW'(1);
+    if (alloc_wr_i && !wr_free_q) wr_total_d = wr_total_q + WrCntW'(1);
+    else if (!alloc_wr_i && wr_free_q) wr_total_d = wr_total_q - WrCntW'(1);
+
+    for (int unsigned host = 0; host < Cfg.NumHosts; host++) begin
+      logic rd_inc;
+      logic rd_dec;
+      logic wr_inc;
+      logic wr_dec;
+      rd_inc = alloc_rd_i && (alloc_host_i == HF_HOST_W'(host));
+      rd_dec = rd_free_q && (rd_free_host == HF_HOST_W'(host));
+      wr_inc = alloc_wr_i && (alloc_host_i == HF_HOST_W'(host));
+      wr_dec = wr_free_q && (wr_free_host == HF_HOST_W'(host));
+      rd_count_d[host] = rd_count_q[host];
+      wr_count_d[host] = wr_count_q[host];
+      if (rd_inc && !rd_dec) rd_count_d[host] = rd_count_q[host] + RdCntW'(1);
+      else if (!rd_inc && rd_dec) rd_count_d[host] = rd_count_q[host] - RdCntW'(1);
+      if (wr_inc && !wr_dec) wr_count_d[host] = wr_count_q[host] + WrCntW'(1);
+      else if (!wr_inc && wr_dec) wr_count_d[host] = wr_count_q[host] - WrCntW'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_busy_q    <= '0;
+      wr_busy_q    <= '0;
+      rd_match_q   <= '0;
+      wr_match_q   <= '0;
+      rd_free_q    <= 1'b0;
+      rd_free_id_q <= '0;
+      wr_free_q    <= 1'b0;
+      wr_free_id_q <= '0;
+      rd_count_q   <= '0;
+      wr_count_q   <= '0;
+      rd_total_q   <= '0;
+      wr_total_q   <= '0;
+    end else begin
+      rd_busy_q    <= rd_busy_d;
+      wr_busy_q    <= wr_busy_d;
+      rd_match_q   <= rd_match_d;
+      wr_match_q   <= wr_match_d;
+      rd_free_q    <= rctx_free_valid_i;
+      rd_free_id_q <= rctx_free_id_i;
+      wr_free_q    <= wctx_free_valid_i;
+      wr_free_id_q <= wctx_free_id_i;
+      rd_count_q   <= rd_count_d;
+      wr_count_q   <= wr_count_d;
+      rd_total_q   <= rd_total_d;
+      wr_total_q   <= wr_total_d;
+    end
+  end
+
+  // Write context records
+  always_ff @(posedge clk_i) begin
+    if (rec_rd_i) begin
+      rd_line_q[rec_rctx_i] <= rec_line_i;
+      rd_lock_q[rec_rctx_i] <= rec_rd_lock_i;
+      rd_host_q[rec_rctx_i] <= rec_host_i;
+    end
+    if (rec_wr_i) begin
+      wr_line_q[rec_wctx_i]   <= rec_line_i;
+      wr_layout_q[rec_wctx_i] <= rec_layout_i;
+      wr_host_q[rec_wctx_i]   <= rec_host_i;
+    end
+  end
+
+  assign rd_line_o    = rd_line_q;
+  assign rd_match_o   = rd_match_q;
+  assign rd_lock_o    = rd_match_q & rd_lock_q;
+  assign wr_line_o    = wr_line_q;
+  assign wr_match_o   = wr_match_q;
+  assign wbk_line_o   = wr_line_q[wbk_wctx_i];
+  assign wbk_layout_o = wr_layout_q[wbk_wctx_i];
+
+`ifndef SYNTHESIS
+  // Same-line conflict of a new record with any context still matching
+  logic order_violation;
+  always_comb begin
+    order_violation = 1'b0;
+    for (int unsigned ctx = 0; ctx < Cfg.RdCtx; ctx++) begin
+      if (rd_match_q[ctx] && rd_line_q[ctx] == rec_line_i) begin
+        if (rec_wr_i || (rec_rd_i && (rec_rd_lock_i || rd_lock_q[ctx]))) order_violation = 1'b1;
+      end
+    end
+    for (int unsigned ctx = 0; ctx < Cfg.WrCtx; ctx++) begin
+      if (wr_match_q[ctx] && wr_line_q[ctx] == rec_line_i && (rec_rd_i || rec_wr_i)) begin
+        order_violation = 1'b1;
+      end
+    end
+  end
+
+  a_line_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !order_violation);
+  a_rd_alloc_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_rd_i |-> rd_free_valid);
+  a_wr_alloc_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_wr_i |-> wr_free_valid);
+  a_rd_alloc_ok :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_rd_i |-> rd_ok_o[HostIdxW'(alloc_host_i)]);
+  a_wr_alloc_ok :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_wr_i |-> wr_ok_o[HostIdxW'(alloc_host_i)]);
+  a_rd_free_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rctx_free_valid_i |-> rd_busy_q[rctx_free_id_i] && !(rd_free_q && rd_free_id_q == rctx_free_id_i));
+  a_wr_free_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wctx_free_valid_i |-> wr_busy_q[wctx_free_id_i] && !(wr_free_q && wr_free_id_q == wctx_free_id_i));
+  a_rd_free_unmatched :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rctx_free_valid_i |-> !rd_match_q[rctx_free_id_i] ||
+                            (rctx_unmatch_valid_i && rctx_unmatch_id_i == rctx_free_id_i));
+  a_wr_free_unmatched :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wctx_free_valid_i |-> !wr_match_q[wctx_free_id_i] ||
+                            (wctx_unmatch_valid_i && wctx_unmatch_id_i == wctx_free_id_i));
+  a_rd_unmatch_matching :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rctx_unmatch_valid_i |-> rd_match_q[rctx_unmatch_id_i]);
+  a_wr_unmatch_matching :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wctx_unmatch_valid_i |-> wr_match_q[wctx_unmatch_id_i]);
+  a_rd_record_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_rd_i |-> rd_busy_q[rec_rctx_i] && !rd_match_q[rec_rctx_i]);
+  a_wr_record_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_wr_i |-> wr_busy_q[rec_wctx_i] && !wr_match_q[rec_wctx_i]);
+  a_rd_match_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_match_q & ~rd_busy_q) == '0);
+  a_wr_match_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (wr_match_q & ~wr_busy_q) == '0);
+  a_rd_pool :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_total_q <= RdLimit);
+  a_wr_pool :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_total_q <= WrLimit);
+
+`endif
+
+endmodule
