@@ -176,3 +176,48 @@ host with one register stage.
 The host port sends at most one response per cycle. Switch responses cannot
 be refused, so the host port closes ``sw_open_o`` for a cycle when it needs a
 free output cycle for an error or timeout response.
+
+Latency budget
+--------------
+
+An unloaded read with a zero remainder must reach its first response beat
+within 20 cycles of acceptance, not counting the time the memory takes. The
+planned stages are:
+
+======================================== ======
+Stage                                    Cycles
+======================================== ======
+Accept into the ingress FIFO, tag check  1
+Ingress FIFO to the decoder              1
+Window decode                            1
+Permission read and tag lookup           1
+Check, allocation and queue push         1
+Arbitration                              1
+Line-order check and issue               1
+AR output queue                          1
+R capture and slot record lookup         1
+Remainder, two stages                    2
+Slot write and in-order release          1
+Ready list to switch request             1
+Match and slot read                      2
+Switch routing register                  1
+Host port response register              1
+======================================== ======
+
+That is 17 cycles. The testbench measures the figure (``test-top``,
+latency test).
+
+Units still to be built
+-----------------------
+
+The corrector takes a line at least every 4 cycles and adds at most 48
+cycles. Two Berlekamp-Massey units take lines in turn, and two Chien and
+Forney units also take lines in turn, because one Chien search over 80
+positions at 10 a cycle needs 8 cycles.
+
+The sparing engine keeps several lines of a rank in flight. Its watermark
+advances only over a contiguous run of lines whose write-backs have
+completed with OKAY. A line that completes early keeps its line lock until
+the watermark has passed it, so every access uses the layout that is
+actually stored. An error response leaves the watermark in place and the
+line is retried.

@@ -23,12 +23,12 @@ module hf_host
     output logic port_rst_done_o,
 
     // Settings
-    input logic                            enable_i,
-    input hf_window_t [HF_WINDOWS-1:0]     window_i,
-    input logic       [HF_TIMEOUT_W-1:0]   timeout_prescale_i,
-    input logic       [HF_TIMEOUT_W-1:0]   timeout_ticks_i,
-    input logic                            port_rst_req_i,
-    input logic                            port_rst_drain_i,
+    input logic                          enable_i,
+    input hf_window_t [  HF_WINDOWS-1:0] window_i,
+    input logic       [HF_TIMEOUT_W-1:0] timeout_prescale_i,
+    input logic       [HF_TIMEOUT_W-1:0] timeout_ticks_i,
+    input logic                          port_rst_req_i,
+    input logic                          port_rst_drain_i,
 
     // Permission copy updates
     input logic                      perm_wr_valid_i,
@@ -36,7 +36,7 @@ module hf_host
     input logic [HF_PERM_WORD_W-1:0] perm_wr_data_i,
     input logic [HF_PERM_WORD_W-1:0] perm_wr_mask_i,
     input logic                      revoke_valid_i,
-    input logic [     HF_EXT_W-1:0]  revoke_ext_i,
+    input logic [      HF_EXT_W-1:0] revoke_ext_i,
 
     // Tracker
     input  logic                  trk_offer_valid_i,
@@ -48,10 +48,10 @@ module hf_host
     output logic [HF_ENTRY_W-1:0] trk_free_entry_o,
 
     // Subchannel queues
-    input  logic [Cfg.NumSubch-1:0] q_ready_i,
-    output logic                    q_push_o,
-    output logic [  HF_SUBCH_W-1:0] q_subch_o,
-    output hf_desc_t                q_desc_o,
+    input  logic     [Cfg.NumSubch-1:0] q_ready_i,
+    output logic                        q_push_o,
+    output logic     [  HF_SUBCH_W-1:0] q_subch_o,
+    output hf_desc_t                    q_desc_o,
 
     // Response switch
     output logic        sw_open_o,

@@ -180,10 +180,10 @@ package hf_pkg;
   } hf_host_req_t;
 
   typedef struct packed {
-    hf_rsp_kind_e        kind;
-    logic [HF_TAG_W-1:0] tag;
-    hf_status_e          status;
-    logic                poison;
+    hf_rsp_kind_e         kind;
+    logic [HF_TAG_W-1:0]  tag;
+    hf_status_e           status;
+    logic                 poison;
     logic [HF_DATA_W-1:0] data;
   } hf_host_rsp_t;
 
@@ -199,15 +199,15 @@ package hf_pkg;
   } hf_window_t;
 
   typedef struct packed {
-    hf_window_t [HF_MAX_HOSTS-1:0][HF_WINDOWS-1:0]  window;
-    logic [HF_MAX_HOSTS-1:0][HF_QOS_W-1:0]          qos_class;
-    logic [HF_QOS_CLASSES-1:0][HF_WEIGHT_W-1:0]     class_weight;
-    logic [HF_RCTX_W:0]                             rd_ctx_cap;
-    logic [HF_WCTX_W:0]                             wr_ctx_cap;
-    logic [HF_TIMEOUT_W-1:0]                        timeout_prescale;
-    logic [HF_TIMEOUT_W-1:0]                        timeout_ticks;
-    logic [HF_MAX_HOSTS-1:0]                        port_rst_req;
-    logic [HF_MAX_HOSTS-1:0]                        port_rst_drain;
+    hf_window_t [HF_MAX_HOSTS-1:0][HF_WINDOWS-1:0] window;
+    logic [HF_MAX_HOSTS-1:0][HF_QOS_W-1:0]         qos_class;
+    logic [HF_QOS_CLASSES-1:0][HF_WEIGHT_W-1:0]    class_weight;
+    logic [HF_RCTX_W:0]                            rd_ctx_cap;
+    logic [HF_WCTX_W:0]                            wr_ctx_cap;
+    logic [HF_TIMEOUT_W-1:0]                       timeout_prescale;
+    logic [HF_TIMEOUT_W-1:0]                       timeout_ticks;
+    logic [HF_MAX_HOSTS-1:0]                       port_rst_req;
+    logic [HF_MAX_HOSTS-1:0]                       port_rst_drain;
   } hf_rt_cfg_t;
 
   // Line layout chosen at issue
@@ -377,15 +377,15 @@ package hf_pkg;
 
   function automatic hf_window_t hf_default_window(int unsigned host, int unsigned num_subch);
     hf_window_t window;
-    window             = '0;
-    window.valid       = 1'b1;
-    window.base        = '0;
-    window.size        = HF_WIN_UNIT_W'(HF_DEFAULT_SLOTS * num_subch);
+    window = '0;
+    window.valid = 1'b1;
+    window.base = '0;
+    window.size = HF_WIN_UNIT_W'(HF_DEFAULT_SLOTS * num_subch);
     window.ways_log2   = (num_subch >= 8) ? 2'd3 : (num_subch >= 4) ? 2'd2 :
                          (num_subch >= 2) ? 2'd1 : 2'd0;
-    window.gran_4k     = 1'b1;
+    window.gran_4k = 1'b1;
     window.first_subch = '0;
-    window.local_base  = HF_EXT_SLOT_W'(host * HF_DEFAULT_SLOTS);
+    window.local_base = HF_EXT_SLOT_W'(host * HF_DEFAULT_SLOTS);
     return window;
   endfunction
 
@@ -407,7 +407,7 @@ package hf_pkg;
 
   // Static partition: owner of an extent slot, or none
   function automatic logic [HF_HOST_W:0] hf_default_owner(hf_cfg_t cfg,
-                                                           logic [HF_EXT_SLOT_W-1:0] slot);
+                                                          logic [HF_EXT_SLOT_W-1:0] slot);
     logic [HF_EXT_SLOT_W-HF_DEFAULT_SLOT_W-1:0] group;
     group = slot[HF_EXT_SLOT_W-1:HF_DEFAULT_SLOT_W];
     if (int'(group) < int'(cfg.NumHosts)) return {1'b1, HF_HOST_W'(group)};

@@ -1,0 +1,156 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it and reported only faults they could
+show. A second review of the plan added five cases (R2-1 to R2-5). The table
+keeps each case, its severity, the fix and the test or run that covers it.
+Tests are named by make target and test name. A case whose unit is not built
+yet names the rule that the specification now holds and says the test is
+still to come.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-1
+     - A hashed line-order table under full load keeps unrelated lines
+       locked, so write heads wait behind false conflicts and throughput
+       falls to 0.56 to 0.70 of line rate.
+     - high
+     - The arbitration winner is compared with the full 32-bit line of
+       every matching context and parks on the context it matched.
+     - ``test-top`` throughput and same_line; ``test-sched`` line-order
+       checker.
+   * - DR-2
+     - Readers of a hot shared line never leave a reader-free moment, so a
+       parked write, scrub or sparing sequence waits forever.
+     - high
+     - A parked write-class head enters the pending list, and matching
+       reads wait behind it.
+     - ``test-sched`` read storm with a parked write (bounded progress).
+       Scrub and sparing passes are not built yet.
+   * - DR-3
+     - A saturating reader count reaches zero with reads outstanding or
+       never returns to zero.
+     - high
+     - No counter. Busy contexts are compared directly.
+     - ``test-top`` same_line (more than 64 reads of one line, then a
+       write); ``test-sched`` directed burst.
+   * - DR-4
+     - A host that returns no response credits fills all 64 write contexts
+       of a subchannel, and every host stalls.
+     - high
+     - Per-host caps of 32 read and 16 write contexts per subchannel, and 8
+       of each kept for internal sequences.
+     - ``test-top`` withhold (seven hosts measured with and without the
+       silent host); ``test-sched`` caps check.
+   * - DR-5
+     - With R held behind the corrector, each corrected line costs its
+       full latency, a port reset misses its budget and one dead device
+       drops every host to 12% of line rate.
+     - high
+     - Every line is written into its slot on arrival and released in R
+       order by a pointer.
+     - ``test-retpath`` rdbuf release order. The corrector and the port
+       reset with 200 reads behind it are not built yet.
+   * - DR-6
+     - A request times out in the ingress FIFO, its tag is reused, and the
+       old request later binds the tag and answers the new one.
+     - high
+     - Tag generations travel with the request. A stale request is dropped
+       before allocation, and a bind or response of an old generation is
+       ignored.
+     - ``test-host`` host_port timeout and reuse cases.
+   * - DR-7
+     - A port reset during an RMW either merges uncorrected bytes or strands
+       the line lock.
+     - high
+     - An RMW that has issued its read always runs to the B of its
+       write-back.
+     - Port reset is not built yet.
+   * - DR-8
+     - A write reads its permission, stalls, and lands after the extent has
+       been released and given to another host.
+     - high
+     - A revoke clears the permission held by requests between the
+       permission read and allocation.
+     - ``test-host`` firewall revoke cases; ``make model`` extent model.
+       The release command itself is not built yet.
+   * - DR-9
+     - A release snapshot of every live entry is held up by an unrelated
+       host that takes no responses.
+     - medium
+     - The snapshot covers only hosts with permission, and an entry leaves
+       it when its memory access completes.
+     - ``test-tracker`` snapshot cases; ``make model`` extent model.
+   * - DR-10
+     - A sparing write-back error moves the watermark over a line still
+       stored degraded.
+     - medium
+     - The watermark moves only on OKAY, see R2-3.
+     - Sparing is not built yet.
+   * - DR-11
+     - In drain mode a low-weight host's reads wait behind the corrector
+       and the reset misses 2,048 cycles.
+     - medium
+     - Drain mode issues queued writes and removes queued reads.
+     - Port reset is not built yet.
+   * - DR-12
+     - The two-host, two-subchannel layout build is far above one flat run.
+     - high
+     - ``make synth`` reports every unit's cells before the layout flow is
+       chosen.
+     - ``make synth``, see :doc:`synthesis`.
+   * - DR-13
+     - Write buffer bank conflicts cost throughput.
+     - medium
+     - Counted in the throughput budget.
+     - ``test-top`` throughput; ``test-tracker`` grant rate.
+   * - R2-1
+     - A host that takes no responses keeps its finished write contexts
+       in line matching. Another host's reads park on them by false or
+       real matches and its pipeline stalls for good.
+     - high
+     - A write context leaves matching at its B and a plain read context
+       when its data is in the slot. The context stays allocated until its
+       response leaves.
+     - ``test-sched`` withheld-responses case; ``test-top`` withhold;
+       ``make model`` pipeline model.
+   * - R2-2
+     - A one-bit generation wraps after two timeouts, and a stale read in
+       the ingress FIFO binds the tag and answers the newest request.
+     - high
+     - Five-bit generations, and the tag's bound entry is invalidated at
+       each acceptance.
+     - ``test-host`` host_port two-timeouts case.
+   * - R2-3
+     - One sparing watermark with write-backs completing out of order gives
+       some line the wrong layout.
+     - high
+     - The watermark advances only over a contiguous run of lines with OKAY
+       responses, and a line that completes early keeps its lock until the
+       watermark passes it.
+     - Sparing is not built yet. The rule is in :doc:`microarchitecture`.
+   * - R2-4
+     - A port reset ends before its old transactions drain, or never ends
+       when started from the register.
+     - high
+     - Either request is latched. The port leaves reset only when the input
+       is low, the register request is clear and the last old entry is
+       freed.
+     - Port reset is not built yet. The rule is in :doc:`interface`.
+   * - R2-5
+     - The Chien search covers 10 positions a cycle, so the corrector takes
+       a line only every 8 cycles and one dead device overloads a
+       subchannel.
+     - high
+     - Two Chien and Forney units take lines in turn, giving one line every
+       4 cycles.
+     - The corrector is not built yet. The rate is in
+       :doc:`microarchitecture`.
