@@ -1,0 +1,89 @@
+# Unit synthesis and timing at full size, outside CI
+
+SYNTH_BUILD := $(BUILD)/synth
+SYNTH_F ?= $(RTL_F)
+SYNTH_JOBS ?= 8
+SYNTH_TIMEOUT ?= 2700
+STA ?= sta
+OPENROAD ?= openroad
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_WC_LIBS := asap7sc7p5t_AO_RVT_SS_nldm_211120 asap7sc7p5t_INVBUF_RVT_SS_nldm_220122 \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120 asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120
+
+SYNTH_UNITS := hf_ecc_enc hf_ecc_check hf_rdbuf hf_rmw hf_rsp_switch hf_tracker hf_sched \
+  hf_host_port hf_addr_decode hf_firewall hf_pool_map hf_host hf_subch
+SYNTH_TOPS := hf_pmc_pnr_top
+SYNTH_FULL_COUNTS := hf_host=8 hf_subch=8 hf_pool_map=1 hf_tracker=1 hf_rsp_switch=1
+SYNTH_DEPS := $(wildcard $(shell cat $(SYNTH_F))) $(SYNTH_F) syn/synth_unit.tcl syn/sta_unit.tcl \
+  $(SYNTH_BUILD)/lib/done
+
+# Unpack the WC corner libraries once
+$(SYNTH_BUILD)/lib/done:
+	@echo "synth: unpacking WC libraries"
+	@mkdir -p $(@D)
+	@for lib in $(SYNTH_WC_LIBS); do gunzip -c $(ASAP7_LIB_DIR)/$$lib.lib.gz > $(@D)/$$lib.lib; done
+	@cp $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $(@D)/
+	@touch $@
+
+# Synthesize and time one unit, and record a failure instead of stopping
+define SYNTH_RUN
+	@echo "synth: $(1) ($(2))"
+	@mkdir -p $(@D)
+	@rm -f $(@D)/netlist.v $(@D)/stat.json $(@D)/sta.txt $(@D)/memories.txt
+	@TMPDIR=/tmp timeout $(SYNTH_TIMEOUT) $(YOSYS) -q -l $(@D)/synth.log -c syn/synth_unit.tcl -- \
+	  $(1) $(@D) $(SYNTH_BUILD)/lib $(2) $(SYNTH_F) $(3) > /dev/null 2>&1; \
+	rc=$$?; \
+	if [ $$rc -eq 124 ]; then \
+	  echo "FAILED synthesis timeout" > $@; \
+	elif [ $$rc -ne 0 ] && grep -qE ":[0-9]+:[0-9]+: error:" $(@D)/synth.log; then \
+	  echo "FAILED elaboration" > $@; \
+	elif [ $$rc -ne 0 ]; then \
+	  echo "FAILED synthesis" > $@; \
+	elif ! STA_TOP=$(1) STA_DIR=$(@D) STA_LIB_DIR=$(SYNTH_BUILD)/lib \
+	    timeout 900 $(STA) -no_init -exit syn/sta_unit.tcl > $(@D)/sta.log 2>&1 \
+	    || ! grep -q "^slack" $(@D)/sta.txt; then \
+	  echo "FAILED timing" > $@; \
+	else \
+	  echo ok > $@; \
+	fi
+	@echo "synth: $(1) $$(cat $@)"
+endef
+
+$(SYNTH_BUILD)/%/status: $(SYNTH_DEPS)
+	$(call SYNTH_RUN,$*,flat,)
+
+# Time again after buffering high fanout nets, which synthesis leaves alone
+$(SYNTH_BUILD)/%/buffered: $(SYNTH_BUILD)/%/status syn/sta_buffered.tcl
+	@rm -f $(@D)/sta_buffered.txt
+	@if grep -q ok $<; then \
+	  echo "synth: $* buffered timing"; \
+	  STA_TOP=$* STA_DIR=$(@D) STA_LIB_DIR=$(SYNTH_BUILD)/lib \
+	    timeout 900 $(OPENROAD) -no_init -exit syn/sta_buffered.tcl > $(@D)/sta_buffered.log 2>&1; \
+	fi
+	@if grep -qs "^slack" $(@D)/sta_buffered.txt; then echo ok > $@; else echo FAILED > $@; fi
+
+$(SYNTH_BUILD)/hf_pmc_pnr_top/status: $(SYNTH_DEPS) syn/pnr/hf_pmc_pnr_top.sv
+	$(call SYNTH_RUN,hf_pmc_pnr_top,hier,syn/pnr/hf_pmc_pnr_top.sv)
+
+.PHONY: synth synth-runs
+synth-runs: $(foreach unit,$(SYNTH_UNITS) $(SYNTH_TOPS),$(SYNTH_BUILD)/$(unit)/buffered)
+
+# Retry failed units, run the rest in parallel, then print the table
+synth:
+	@mkdir -p $(SYNTH_BUILD)
+	@for status in $(wildcard $(SYNTH_BUILD)/*/status $(SYNTH_BUILD)/*/buffered); do \
+	  if grep -q FAILED $$status; then rm -f $$status; fi; \
+	done
+	@$(MAKE) --no-print-directory -j $(SYNTH_JOBS) synth-runs
+	@$(PYTHON) syn/synth_report.py $(SYNTH_BUILD) "$(SYNTH_UNITS)" "$(SYNTH_TOPS)" "$(SYNTH_FULL_COUNTS)"
+
+# Layout of the two-host two-subchannel build with the OpenROAD flow
+PNR_BUILD := $(BUILD)/pnr
+PNR_TARGET ?= finish
+
+.PHONY: pnr
+pnr:
+	@echo "pnr: running the flow to $(PNR_TARGET) in $(PNR_BUILD)"
+	@mkdir -p $(PNR_BUILD)
+	cd $(PNR_BUILD) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	  HF_ROOT=$(CURDIR) NUM_CORES=$$(nproc) $(PNR_TARGET)
