@@ -10,7 +10,7 @@ HOST_VFLAGS := --binary --timing --assert -Wall -j $(JOBS) --x-assign unique --x
 HOST_RUN_FLAGS := +verilator+seed+1 +verilator+rand+reset+2
 
 HOST_RTL_addr_decode := rtl/host/hf_addr_decode.sv
-HOST_RTL_host_port := rtl/host/hf_host_port.sv
+HOST_RTL_host_port := rtl/host/hf_ingress_fifo.sv rtl/host/hf_host_port.sv
 HOST_RTL_firewall := rtl/core/hf_pool_map.sv rtl/host/hf_firewall.sv
 
 define HOST_TEST_RULE

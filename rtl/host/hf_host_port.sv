@@ -203,13 +203,12 @@ module hf_host_port
     ingress_in.data   = req_i.data;
   end
 
-  hf_fifo #(
+  hf_ingress_fifo #(
       .T    (ingress_t),
       .Depth(Cfg.IngressDepth)
   ) u_ingress (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
       .push_i     (acc_fire),
       .push_data_i(ingress_in),
       .full_o     (ingress_full),
