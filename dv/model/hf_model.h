@@ -1,0 +1,89 @@
+/* Top-level reference model */
+
+#ifndef HF_MODEL_H
+#define HF_MODEL_H
+
+#include <stdint.h>
+
+#include "svdpi.h"
+
+/* Corrector switch; +corrector=N on the command line overrides it */
+#define HF_MODEL_CORRECTOR_DEFAULT 0
+
+/* Status and kind codes of the host port */
+#define HF_MODEL_ST_OK 0
+#define HF_MODEL_ST_DECODE_ERR 1
+#define HF_MODEL_ST_PERM_ERR 2
+#define HF_MODEL_ST_TIMEOUT 3
+#define HF_MODEL_ST_MEM_ERR 4
+
+#define HF_MODEL_OP_RD 0
+#define HF_MODEL_OP_WR 1
+#define HF_MODEL_OP_WR_PTL 2
+
+/* Fields of the word returned by hf_model_request */
+#define HF_EXP_STATUS_MASK 0x7
+#define HF_EXP_KIND (1 << 3)
+#define HF_EXP_POISON (1 << 4)
+#define HF_EXP_DATA (1 << 5)
+#define HF_EXP_POISON_OK (1 << 6)
+#define HF_EXP_UNKNOWN (1 << 7)
+#define HF_EXP_CORRECTED (1 << 8)
+#define HF_EXP_MISCORRECT (1 << 9)
+
+/* Counters read with hf_model_stat */
+#define HF_STAT_READS 0
+#define HF_STAT_CLEAN 1
+#define HF_STAT_CORRECTED 2
+#define HF_STAT_POISON 3
+#define HF_STAT_UNCORR 4
+#define HF_STAT_AXI_ERR 5
+#define HF_STAT_MISCORRECT 6
+#define HF_STAT_UNKNOWN 7
+#define HF_STAT_WRITES 8
+#define HF_STAT_PARTIAL 9
+#define HF_STAT_DECODE_ERR 10
+#define HF_STAT_PERM_ERR 11
+#define HF_STAT_MEM_ERR 12
+#define HF_STAT_COUNT 13
+
+/* Device fault modes */
+#define HF_FAULT_XOR 0
+#define HF_FAULT_STUCK 1
+
+#define HF_AXI_RESP_OKAY 0
+#define HF_AXI_RESP_SLVERR 2
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Setup */
+void hf_model_init(int num_hosts, int num_subch, int corrector);
+int hf_model_corrector(void);
+
+/* Host requests */
+int hf_model_request(int host, int opcode, long long addr, long long mask, int poison,
+                     const svBitVecVal *data, int *subch, long long *line, svBitVecVal *exp_data);
+void hf_model_line_lost(int subch, long long line);
+int hf_model_decode(int host, long long addr, int *subch, long long *line);
+
+/* Memory as seen on the subchannel ports */
+int hf_mem_read(int subch, long long line, svBitVecVal *data, svBitVecVal *user);
+int hf_mem_write(int subch, long long line, const svBitVecVal *data, const svBitVecVal *user);
+
+/* Error injection */
+void hf_model_set_fault(int subch, int rank, int device, int mode, long long pattern);
+void hf_model_clear_faults(void);
+void hf_model_set_resp_err(int subch, long long line, int rresp, int bresp);
+
+/* End-of-test checks and counters */
+int hf_model_check_memory(int *checked);
+int hf_model_stat(int which);
+void hf_model_finish(int status);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,397 @@
+// Host link model and scoreboard of one host port
+
+module hf_tb_host
+  import hf_pkg::*;
+  import hf_tb_pkg::*;
+#(
+    parameter int unsigned Host = 0
+) (
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  int unsigned  seed_i,
+    output logic         req_valid_o,
+    output hf_host_req_t req_o,
+    input  logic         req_credit_i,
+    input  logic         rsp_valid_i,
+    input  hf_host_rsp_t rsp_i,
+    output logic         rsp_credit_o,
+    input  logic         fatal_i
+);
+
+  localparam int NumTags = HF_TAGS;
+  localparam longint ScanPeriod = 1024;
+  localparam longint NoResponseLimit = TimeoutCycles + 2 * Cfg.TimeoutPrescale + 1000;
+  localparam longint LateLimit = TimeoutCycles + 2 * Cfg.TimeoutPrescale;
+  localparam longint EarlyTimeout = (longint'(Cfg.TimeoutTicks) - 1) * Cfg.TimeoutPrescale;
+
+  // Outstanding request as the scoreboard keeps it
+  typedef struct {
+    logic [2:0]                opcode;
+    logic [HF_HOST_LINE_W-1:0] addr;
+    int                        subch;
+    longint                    line;
+    int                        flags;
+    line_data_t                data;
+    longint                    sent;
+  } exp_t;
+
+  logic [63:0] rng = 64'h1;
+  bit busy[NumTags] = '{default: 1'b0};
+  exp_t expect_q[NumTags];
+  int free_tags[$];
+  bit in_reset = 1'b0;
+  longint since_reset = 0;
+  bit rsp_credit_q = 1'b0;
+  int last_tag = 0;
+
+  assign rsp_credit_o = rsp_credit_q;
+
+  function automatic string host_name();
+    return $sformatf("host %0d", Host);
+  endfunction
+
+  // Forget every outstanding request; a write may or may not have landed
+  function automatic void drop_outstanding();
+    for (int t = 0; t < NumTags; t++) begin
+      if (busy[t] && expect_q[t].opcode != HF_OP_RD &&
+          (expect_q[t].flags & ExpStatusMask) == int'(HF_ST_OK)) begin
+        hf_model_line_lost(expect_q[t].subch, expect_q[t].line);
+      end
+      busy[t] = 1'b0;
+    end
+    free_tags.delete();
+    for (int t = 0; t < NumTags; t++) free_tags.push_back(t);
+    outstanding[Host] = 0;
+  endfunction
+
+  function automatic int take_tag();
+    int tag;
+    if (rng_below(rng, 2) == 0) tag = free_tags.pop_back();
+    else tag = free_tags.pop_front();
+    return tag;
+  endfunction
+
+  function automatic logic [HF_MASK_W-1:0] random_mask();
+    logic [HF_MASK_W-1:0] mask;
+    int unsigned first;
+    int unsigned count;
+    case (rng_below(
+        rng, 4
+    ))
+      0: mask = HF_MASK_W'(1) << rng_below(rng, HF_MASK_W);
+      1: mask = rng_next(rng);
+      2: begin
+        first = rng_below(rng, HF_MASK_W);
+        count = 1 + rng_below(rng, HF_MASK_W - first);
+        mask  = ((HF_MASK_W'(1) << count) - 1) << first;
+        if (count == HF_MASK_W) mask = '1;
+      end
+      default: mask = ~(HF_MASK_W'(1) << rng_below(rng, HF_MASK_W));
+    endcase
+    if (mask == '0) mask = HF_MASK_W'(1);
+    return mask;
+  endfunction
+
+  function automatic logic [HF_HOST_LINE_W-1:0] random_addr();
+    logic [HF_HOST_LINE_W-1:0] addr;
+    int unsigned subch;
+    if (rng_below(rng, 100) < miss_pct[Host]) begin
+      addr = HF_HOST_LINE_W'(rng_next(rng));
+      if (addr[39:22] < 18'(NumSubch * HF_DEFAULT_SLOTS)) addr[39] = 1'b1;
+      return addr;
+    end
+    if (hot_lines[Host].size() > 0 && rng_below(rng, 100) < hot_pct[Host]) begin
+      return hot_lines[Host][rng_below(rng, hot_lines[Host].size())];
+    end
+    do subch = rng_below(rng, NumSubch); while (!subch_mask[Host][subch]);
+    return host_addr(subch, longint'(rng_next(rng) & 64'h1fff_ffff));
+  endfunction
+
+  // Build the next request, or return 0 when there is none
+  function automatic bit next_request(output hf_host_req_t req, output dir_req_t dir);
+    bit have_credit = credits_held[Host] > 0;
+    bit can_track = free_tags.size() > 0 && outstanding[Host] < max_outstanding[Host];
+    int unsigned draw;
+    dir = '{default: '0};
+    req = '0;
+    if (fatal_seen[Host]) return 1'b0;
+
+    // Queued test requests go first
+    if (dir_q[Host].size() > 0) begin
+      dir = dir_q[Host][0];
+      if (dir.wait_idle && outstanding[Host] > 0) return 1'b0;
+      if (!have_credit && !dir.ignore_credit) return 1'b0;
+      if (!dir.violation && !can_track) return 1'b0;
+      void'(dir_q[Host].pop_front());
+      req.opcode = hf_opcode_e'(dir.opcode);
+      req.addr   = dir.addr;
+      req.mask   = dir.mask;
+      req.poison = dir.poison;
+      req.data   = dir.data;
+      if (dir.tag >= 0) req.tag = HF_TAG_W'(dir.tag);
+      else if (dir.tag == ReuseTag) req.tag = HF_TAG_W'(last_tag);
+      else req.tag = HF_TAG_W'(take_tag());
+      last_tag = int'(req.tag);
+      return 1'b1;
+    end
+
+    // Random traffic
+    if (!gen_en[Host] || !have_credit || !can_track) return 1'b0;
+    if (rng_below(rng, 100) >= issue_pct[Host]) return 1'b0;
+    draw = rng_below(rng, 100);
+    if (draw < rd_pct[Host]) req.opcode = HF_OP_RD;
+    else if (rng_below(rng, 100) < ptl_pct[Host]) req.opcode = HF_OP_WR_PTL;
+    else req.opcode = HF_OP_WR;
+    req.addr = random_addr();
+    req.data = rng_line(rng);
+    req.mask = (req.opcode == HF_OP_WR_PTL) ? random_mask() :
+               (req.opcode == HF_OP_WR) ? '1 : HF_MASK_W'(rng_next(rng));
+    req.poison = (req.opcode != HF_OP_RD) && (rng_below(rng, 100) < poison_pct[Host]);
+    req.tag = HF_TAG_W'(take_tag());
+    return 1'b1;
+  endfunction
+
+  // Ask the model for the outcome and keep it under the tag
+  function automatic void record(hf_host_req_t req);
+    exp_t entry;
+    int subch;
+    longint line;
+    bit [HF_DATA_W-1:0] data;
+    entry.opcode = req.opcode;
+    entry.addr = req.addr;
+    entry.flags = hf_model_request(
+        int'(Host),
+        int'(req.opcode),
+        longint'(req.addr),
+        longint'(req.mask),
+        int'(req.poison),
+        req.data,
+        subch,
+        line,
+        data
+    );
+    entry.subch = subch;
+    entry.line = line;
+    entry.data = data;
+    entry.sent = cycle;
+    expect_q[req.tag] = entry;
+    busy[req.tag] = 1'b1;
+    outstanding[Host]++;
+  endfunction
+
+  // Compare one response with the model
+  function automatic void check_response(hf_host_rsp_t rsp);
+    exp_t entry;
+    int status;
+    string where;
+    longint age;
+    if (!busy[rsp.tag]) begin
+      tb_error($sformatf("%s: response with tag %0d that is not outstanding", host_name(), rsp.tag
+               ));
+      return;
+    end
+    entry = expect_q[rsp.tag];
+    busy[rsp.tag] = 1'b0;
+    free_tags.push_back(int'(rsp.tag));
+    outstanding[Host]--;
+    rsp_count[Host]++;
+    age = cycle - entry.sent;
+    status = entry.flags & ExpStatusMask;
+    where = $sformatf(
+        "%s tag %0d op %0d addr 0x%010x (subch %0d line 0x%08x)",
+        host_name(),
+        rsp.tag,
+        entry.opcode,
+        entry.addr,
+        entry.subch,
+        entry.line
+    );
+
+    if (rsp.kind != ((entry.flags & ExpKind) != 0 ? HF_RSP_CPL : HF_RSP_DATA)) begin
+      tb_error($sformatf("%s: kind %0d", where, rsp.kind));
+      return;
+    end
+
+    // Timeouts are legal only where the test allows them
+    if (rsp.status == HF_ST_TIMEOUT) begin
+      timeout_count[Host]++;
+      if (!timeout_ok[Host] || age < EarlyTimeout) begin
+        tb_error($sformatf("%s: timeout after %0d cycles", where, age));
+      end else begin
+        tb_pass();
+      end
+      if (entry.opcode != HF_OP_RD && status == int'(HF_ST_OK)) begin
+        hf_model_line_lost(entry.subch, entry.line);
+      end
+      return;
+    end
+    if (age > LateLimit) begin
+      tb_error($sformatf("%s: answered %0d cycles after it was sent, past its timeout", where, age
+               ));
+      return;
+    end
+    if (int'(rsp.status) != status) begin
+      tb_error($sformatf("%s: status %0d, expected %0d", where, rsp.status, status));
+      return;
+    end
+
+    // Error responses carry nothing
+    if (status != int'(HF_ST_OK)) begin
+      if (rsp.poison || rsp.data != '0) begin
+        tb_error($sformatf("%s: error response with poison %0d or nonzero data", where, rsp.poison
+                 ));
+      end else begin
+        tb_pass();
+      end
+      return;
+    end
+    if (rsp.kind == HF_RSP_CPL) begin
+      if (rsp.poison) tb_error($sformatf("%s: completion with poison", where));
+      else tb_pass();
+      return;
+    end
+
+    if (entry.opcode == HF_OP_RD) begin
+      rd_lat_sum[Host] += age;
+      rd_lat_count[Host]++;
+      last_latency[Host] = int'(age);
+    end
+    if ((entry.flags & ExpUnknown) != 0) begin
+      tb_pass();
+      return;
+    end
+    if ((entry.flags & ExpPoison) != 0) begin
+      if (!rsp.poison) begin
+        tb_error($sformatf("%s: expected poison, got data %0x", where, rsp.data[63:0]));
+      end else begin
+        tb_pass();
+      end
+      return;
+    end
+    if (rsp.poison) begin
+      if ((entry.flags & ExpPoisonOk) == 0) begin
+        tb_error($sformatf("%s: unexpected poison", where));
+      end else begin
+        tb_pass();
+      end
+      return;
+    end
+    if (rsp.data != entry.data) begin
+      tb_error($sformatf("%s: data mismatch\n  got  %0x\n  want %0x", where, rsp.data, entry.data));
+    end else begin
+      tb_pass();
+    end
+  endfunction
+
+  // Report requests that never got a response
+  function automatic void scan_ages();
+    for (int t = 0; t < NumTags; t++) begin
+      if (busy[t] && cycle - expect_q[t].sent > NoResponseLimit) begin
+        tb_error($sformatf(
+                 "%s tag %0d addr 0x%010x: no response after %0d cycles",
+                 host_name(),
+                 t,
+                 expect_q[t].addr,
+                 cycle - expect_q[t].sent
+                 ));
+        busy[t] = 1'b0;
+        free_tags.push_back(t);
+        outstanding[Host]--;
+      end
+    end
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    hf_host_req_t req;
+    dir_req_t dir;
+    bit send;
+    if (!rst_ni) begin
+      // Check the port stays quiet, from the first clock edge in reset on
+      if (in_reset && (req_credit_i || rsp_valid_i)) begin
+        tb_error($sformatf("host %0d: credit or response in reset", Host));
+      end
+
+      // Drop all state on entry
+      if (!in_reset) begin
+        in_reset = 1'b1;
+        rng = rng_seed(seed_i + 32'(reset_count) * 7919, Host);
+        drop_outstanding();
+        credits_held[Host] = 0;
+        rsp_given[Host] = 0;
+        fatal_seen[Host] = 1'b0;
+        since_reset = 0;
+      end
+      req_valid_o <= 1'b0;
+      req_o <= '0;
+      rsp_credit_q <= 1'b0;
+    end else begin
+      in_reset = 1'b0;
+      since_reset++;
+
+      // Take request credits
+      if (req_credit_i) begin
+        note_progress();
+        if (since_reset < PartitionLoadCycles) begin
+          tb_error($sformatf(
+                   "host %0d: credit %0d cycles after reset, before the partition load",
+                   Host,
+                   since_reset
+                   ));
+        end
+        if (fatal_seen[Host]) tb_error($sformatf("host %0d: credit after fatal", Host));
+        credits_held[Host]++;
+        if (credits_held[Host] > IngressDepth) begin
+          tb_error($sformatf("host %0d: %0d request credits held", Host, credits_held[Host]));
+        end
+      end
+
+      // Check a response
+      if (rsp_valid_i) begin
+        note_progress();
+        if (rsp_given[Host] == 0) tb_error($sformatf("host %0d: response without credit", Host));
+        else rsp_given[Host]--;
+        if (fatal_seen[Host]) tb_error($sformatf("host %0d: response after fatal", Host));
+        else check_response(rsp_i);
+      end
+
+      // Note the fatal state
+      if (fatal_i && !fatal_seen[Host]) begin
+        fatal_seen[Host]  = 1'b1;
+        fatal_cycle[Host] = cycle;
+        if (!expect_fatal[Host]) tb_error($sformatf("host %0d: unexpected fatal", Host));
+        else $display("[%0d] host %0d fatal", cycle, Host);
+        drop_outstanding();
+      end else if (!fatal_i && fatal_seen[Host]) begin
+        tb_error($sformatf("host %0d: fatal dropped without a port reset", Host));
+        fatal_seen[Host] = 1'b0;
+      end
+
+      if (cycle % ScanPeriod == 0) scan_ages();
+
+      // Drive the next request
+      send = next_request(req, dir);
+      if (send) begin
+        if (!dir.violation) record(req);
+        else violation_cycle[Host] = cycle;
+        if (credits_held[Host] > 0) credits_held[Host]--;
+      end
+      req_valid_o <= send;
+      req_o <= send ? req : '0;
+
+      // Return a response credit
+      if (!credit_hold[Host] && rsp_given[Host] < RspCreditMax && rng_below(
+              rng, 100
+          ) < credit_pct[Host]) begin
+        rsp_given[Host]++;
+        rsp_credit_q <= 1'b1;
+      end else if (credit_extra[Host] && rsp_given[Host] == RspCreditMax) begin
+        credit_extra[Host] = 1'b0;
+        violation_cycle[Host] = cycle;
+        rsp_credit_q <= 1'b1;
+      end else begin
+        rsp_credit_q <= 1'b0;
+      end
+    end
+  end
+
+endmodule

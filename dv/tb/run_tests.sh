@@ -1,0 +1,47 @@
+#!/usr/bin/env bash
+# Run the top-level tests of one build and summarize them
+set -u
+
+binary=$1
+list=$2
+known=$3
+build=$4
+jobs=${5:-4}
+dir=$(dirname "$binary")
+
+# Pick the tests of this build
+jobs_file="$dir/tests.txt"
+grep -v '^#' "$list" | awk -v build="$build" 'NF >= 3 { for (i = 3; i <= NF; i++) if ($i == build) print $1, $2 }' > "$jobs_file"
+echo "top ($build): running $(wc -l < "$jobs_file") tests, $jobs at a time"
+
+# Run them in parallel, one log per test
+run_one() {
+  local log="$dir/$1.$2.log"
+  local start=$SECONDS
+  "$binary" +test="$1" +seed="$2" +verilator+seed+"$2" +verilator+rand+reset+2 > "$log" 2>&1
+  echo $? > "$log.rc"
+  echo "top ($build): $1 seed $2 finished in $((SECONDS - start)) s"
+}
+export -f run_one
+export binary dir build
+xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"' < "$jobs_file"
+
+# Summarize
+status=0
+while read -r name seed; do
+  log="$dir/$name.$seed.log"
+  rc=$(cat "$log.rc" 2>/dev/null || echo missing)
+  summary=$(grep -E "^$name: [0-9]+ passed, [0-9]+ failed" "$log" | tail -1)
+  [ -n "$summary" ] || summary="$name: no summary line"
+  if [ "$rc" = 0 ] && ! grep -q -E "^$name: [0-9]+ passed, 0 failed" "$log"; then rc=bad; fi
+  if [ "$rc" = 0 ]; then
+    echo "PASS  $summary"
+  elif grep -q -E "^$name( |$)" "$known" 2>/dev/null; then
+    echo "KNOWN $summary (exit $rc, see $log)"
+  else
+    echo "FAIL  $summary (exit $rc, see $log)"
+    grep -m 5 -E "ERROR|%Error|%Fatal|Assertion" "$log" | sed 's/^/      /'
+    status=1
+  fi
+done < "$jobs_file"
+exit $status
