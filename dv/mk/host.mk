@@ -9,6 +9,10 @@ HOST_VLT := dv/unit/host/host.vlt
 HOST_VFLAGS := --binary --timing --assert -Wall -j $(JOBS) --x-assign unique --x-initial unique
 HOST_RUN_FLAGS := +verilator+seed+1 +verilator+rand+reset+2
 
+# The host port test runs on its built-in seed and on two more
+HOST_PORT_SEEDS := default deadbeefcafef00d 2468ace013579bdf
+HOST_RUNS := addr_decode $(addprefix host_port:,$(HOST_PORT_SEEDS)) firewall
+
 HOST_RTL_addr_decode := rtl/host/hf_addr_decode.sv
 HOST_RTL_host_port := rtl/host/hf_ingress_fifo.sv rtl/host/hf_host_port.sv
 HOST_RTL_firewall := rtl/core/hf_pool_map.sv rtl/host/hf_firewall.sv
@@ -28,15 +32,27 @@ $(foreach test,$(HOST_TESTS),$(eval $(call HOST_TEST_RULE,$(test))))
 .PHONY: test-host
 test-host: $(foreach test,$(HOST_TESTS),$(HOST_BUILD)/$(test)/Vtb)
 	@status=0; \
-	for test in $(HOST_TESTS); do \
-	  echo "host: running $$test"; \
-	  $(HOST_BUILD)/$$test/Vtb $(HOST_RUN_FLAGS) > $(HOST_BUILD)/$$test/run.log 2>&1; \
+	for run in $(HOST_RUNS); do \
+	  test=$${run%%:*}; \
+	  seed=$${run#*:}; \
+	  log=$(HOST_BUILD)/$$test/run.log; \
+	  flags=""; \
+	  if [ "$$seed" = "$$run" ]; then \
+	    echo "host: running $$test"; \
+	  elif [ "$$seed" = default ]; then \
+	    echo "host: running $$test on its default seed"; \
+	  else \
+	    log=$(HOST_BUILD)/$$test/run_$$seed.log; \
+	    flags=+seed=$$seed; \
+	    echo "host: running $$test with seed $$seed"; \
+	  fi; \
+	  $(HOST_BUILD)/$$test/Vtb $(HOST_RUN_FLAGS) $$flags > $$log 2>&1; \
 	  rc=$$?; \
-	  grep -E "^(addr_decode|host_port|firewall): [0-9]+ passed" $(HOST_BUILD)/$$test/run.log \
+	  grep -E "^(addr_decode|host_port|firewall): [0-9]+ passed" $$log \
 	    || echo "host: $$test printed no result line"; \
-	  if [ $$rc -ne 0 ] || ! grep -qE ": [0-9]+ passed, 0 failed" $(HOST_BUILD)/$$test/run.log; then \
-	    echo "host: $$test failed with status $$rc"; \
-	    tail -20 $(HOST_BUILD)/$$test/run.log; \
+	  if [ $$rc -ne 0 ] || ! grep -qE ": [0-9]+ passed, 0 failed" $$log; then \
+	    echo "host: $$run failed with status $$rc"; \
+	    tail -20 $$log; \
 	    status=1; \
 	  fi; \
 	done; \

@@ -6,7 +6,10 @@ module tb_hf_host_port;
   localparam hf_cfg_t Cfg = HF_CFG_DEFAULT;
   localparam int unsigned Depth = Cfg.IngressDepth;
   localparam int unsigned CreditMax = Cfg.RspCreditMax;
-  localparam int unsigned RandomCycles = 30000;
+  localparam int unsigned RandomCycles = 40000;
+  localparam int unsigned WindowCycles = 1000;
+  localparam int unsigned WindowsPerRound = RandomCycles / 2 / WindowCycles;
+  localparam int unsigned FreeWindows = WindowsPerRound * 2 / 5;
   localparam int unsigned CycleLimit = 200000;
 
   // Backend plans for a request that leaves the ingress queue
@@ -19,6 +22,19 @@ module tb_hf_host_port;
     PLAN_STALE_BIND,
     PLAN_STALE_ERR
   } plan_e;
+
+  // Stimulus modes of one random traffic window
+  typedef enum int {
+    MODE_FREE,
+    MODE_WITHHOLD,
+    MODE_PIPE_HOLD,
+    MODE_TRICKLE
+  } mode_e;
+
+  typedef struct {
+    mode_e mode;
+    int    span;
+  } window_t;
 
   typedef enum int {
     FATAL_NO_CREDIT,
@@ -116,6 +132,7 @@ module tb_hf_host_port;
   int port_credits;
   int last_arrival;
   int last_sw_inst;
+  hf_int_rsp_t last_sw_rsp;
   bit last_sw_valid;
   bit withhold;
   bit pipe_hold;
@@ -125,6 +142,10 @@ module tb_hf_host_port;
   int force_fresh;
   int force_stale;
   int force_tag;
+  int force_opcode;
+  int force_bind_delay;
+  int force_fresh_delay;
+  int force_stale_delay;
   bit err_taken;
   bit fatal_grace;
   bit trickle;
@@ -277,6 +298,10 @@ module tb_hf_host_port;
       HF_ST_OK, HF_ST_MEM_ERR: begin
         check(last_sw_valid && last_sw_inst == id, $sformatf(
               "tag %0d: switch response of another request delivered", rsp.tag));
+        check(
+            rsp.status == last_sw_rsp.status && rsp.poison == last_sw_rsp.poison &&
+              rsp.data == (rsp.kind == HF_RSP_DATA ? last_sw_rsp.data : '0),
+            $sformatf("tag %0d: delivered payload differs from the switch response", rsp.tag));
         n_data++;
       end
       HF_ST_TIMEOUT: begin
@@ -361,6 +386,9 @@ module tb_hf_host_port;
       PLAN_ALLOC, PLAN_STALE_BIND: begin
         act.due = cycle + rand_range(1, 6);
         act.rsp_delay = rand_range(4, 80);
+        if (force_bind_delay >= 0) act.due = cycle + force_bind_delay;
+        if (stale && force_stale_delay >= 0) act.rsp_delay = force_stale_delay;
+        if (!stale && force_fresh_delay >= 0) act.rsp_delay = force_fresh_delay;
         actions.push_back(act);
       end
       PLAN_LATE_RSP: begin
@@ -406,6 +434,7 @@ module tb_hf_host_port;
         inst_t item;
         item.tag = HF_TAG_W'(tag);
         item.opcode = hf_opcode_e'(next_rand() % 3);
+        if (force_opcode >= 0) item.opcode = hf_opcode_e'(force_opcode);
         item.gen = model_gen[tag];
         item.req = '0;
         item.req.opcode = item.opcode;
@@ -512,6 +541,7 @@ module tb_hf_host_port;
       sw_rsp = item.rsp;
       last_sw_valid = 1'b1;
       last_sw_inst = item.inst;
+      last_sw_rsp = item.rsp;
       frees.push_back('{due: cycle + 1, entry: item.rsp.entry});
     end
   endtask
@@ -611,38 +641,88 @@ module tb_hf_host_port;
     check(insts[id].tag == HF_TAG_W'(tag), "directed tag not drawn");
   endtask
 
-  // Timeout in the ingress queue followed by reuse of the tag
-  task automatic directed_reuse(int timeouts);
+  // Time a tag out in the ingress queue and reuse it at once. Bind and
+  // response delays are fixed so that the stale answers reach the port either
+  // while the new request is bound or after it has been answered, whatever the
+  // seed.
+  task automatic directed_reuse(int tag, int timeouts, bit stale_first, hf_opcode_e opcode);
     int ids[$];
     int id;
-    $display("host_port: tag reuse after %0d timeouts in the ingress queue", timeouts);
-    pipe_hold   = 1'b1;
+    int data_before;
+    int discards_before;
+    $display("host_port: %s tag %0d reused after %0d timeouts, stale answers %s", opcode.name(),
+             tag, timeouts, stale_first ? "first" : "last");
+    pipe_hold = 1'b1;
+    force_opcode = int'(opcode);
     force_stale = PLAN_STALE_BIND;
     force_fresh = PLAN_ALLOC;
+    force_bind_delay = 1;
+    force_stale_delay = stale_first ? 4 : 200;
+    force_fresh_delay = stale_first ? 120 : 4;
     for (int i = 0; i < timeouts; i++) begin
-      send_one(5 + timeouts, id);
+      send_one(tag, id);
       ids.push_back(id);
       wait_done(id, 4 * int'(prescale) * int'(ticks));
       check(insts[id].done && insts[id].gen == model_gen[insts[id].tag] - 1'b1,
             "first request did not time out");
     end
-    send_one(5 + timeouts, id);
+    send_one(tag, id);
     ids.push_back(id);
     check(model_gen[insts[id].tag] == insts[ids[0]].gen + HF_GEN_W'(timeouts),
           "generation did not advance per timeout");
+
+    // Release the queue and wait for the new request
+    data_before = n_data;
+    discards_before = n_discards;
     pipe_hold = 1'b0;
     wait_done(id, 2000);
-    check(insts[id].done && n_discards > 0, "reused tag not answered by its own data");
+    check(n_data - data_before == 1, "reused tag not answered by its own data");
+    if (stale_first) begin
+      check(n_discards - discards_before == timeouts, $sformatf(
+            "%0d of %0d stale answers discarded before the new one",
+            n_discards - discards_before,
+            timeouts
+            ));
+    end
+    force_opcode = -1;
     force_stale = -1;
     force_fresh = -1;
+    force_bind_delay = -1;
+    force_stale_delay = -1;
+    force_fresh_delay = -1;
     drain(4000);
+    check(n_discards - discards_before == timeouts, $sformatf(
+          "%0d of %0d stale answers discarded", n_discards - discards_before, timeouts));
+    check(n_data - data_before == 1, "stale answer delivered");
+  endtask
+
+  // Shuffle a fixed mix of windows, so that every seed gets the same amount
+  // of free traffic and of each stress mode. Two in five windows are free,
+  // and every mode runs with both tag spans.
+  task automatic plan_windows(output window_t windows[$]);
+    windows.delete();
+    for (int i = 0; i < WindowsPerRound; i++) begin
+      window_t window;
+      window.span = i % 2 == 0 ? 16 : 256;
+      if (i < FreeWindows) window.mode = MODE_FREE;
+      else window.mode = mode_e'(1 + (i - FreeWindows) % 3);
+      windows.push_back(window);
+    end
+    for (int i = windows.size() - 1; i > 0; i--) begin
+      int other;
+      window_t swap;
+      other = rand_range(0, i);
+      swap = windows[i];
+      windows[i] = windows[other];
+      windows[other] = swap;
+    end
   endtask
 
   // Put the port into the fatal state one way
   task automatic directed_fatal(fatal_e kind);
     int start;
     int busy_tag;
-    $display("host_port: fatal case %s", kind.name());
+    $display("host_port: fatal case %s at cycle %0d", kind.name(), cycle);
     apply_reset(3);
     tag_span  = 64;
     withhold  = 1'b0;
@@ -662,13 +742,25 @@ module tb_hf_host_port;
     sending  = 1'b0;
     withhold = 1'b1;
     repeat (3) step();
-    busy_tag = -1;
-    for (int t = 0; t < HF_TAGS; t++) if (outstanding[t] >= 0 && busy_tag < 0) busy_tag = t;
 
     @(negedge clk);
     cycle++;
     observe_outputs();
     drive_inputs();
+
+    // Pick a tag that stays busy through the coming edge. A tag whose switch
+    // response, error or timeout can go out at that edge is free again when
+    // the request is checked, so it is passed over.
+    busy_tag = -1;
+    for (int t = 0; t < HF_TAGS; t++) begin
+      int id;
+      id = outstanding[t];
+      if (busy_tag < 0 && id >= 0 && !insts[id].err_sent &&
+          cycle - insts[id].accept_cycle < min_timeout() - 2 &&
+          !(sw_rsp_valid && sw_rsp.tag == HF_TAG_W'(t))) begin
+        busy_tag = t;
+      end
+    end
     req = '0;
     req.tag = HF_TAG_W'(255);
     req.opcode = HF_OP_RD;
@@ -720,7 +812,10 @@ module tb_hf_host_port;
   endtask
 
   initial begin
+    // Take the seed from +seed and keep the generator off zero
     rng = 64'h1357_9bdf_0246_8ace;
+    void'($value$plusargs("seed=%h", rng));
+    if (rng == '0) rng = 64'h1357_9bdf_0246_8ace;
     passed = 0;
     failed = 0;
     cycle = 0;
@@ -749,32 +844,40 @@ module tb_hf_host_port;
     force_fresh = -1;
     force_stale = -1;
     force_tag = -1;
+    force_opcode = -1;
+    force_bind_delay = -1;
+    force_fresh_delay = -1;
+    force_stale_delay = -1;
     n_fatal_frees = 0;
     tag_span = 16;
-    $display("host_port: start");
+    $display("host_port: start with seed %h", rng);
 
-    // Directed tag reuse after timeouts, for one and two timeouts
+    // Directed tag reuse after timeouts, stale answers first and last
     apply_reset(5);
     ticks = 16'd2;
-    directed_reuse(1);
-    directed_reuse(2);
+    directed_reuse(6, 1, 1'b1, HF_OP_RD);
+    directed_reuse(7, 2, 1'b1, HF_OP_WR);
+    directed_reuse(8, 1, 1'b0, HF_OP_WR_PTL);
+    directed_reuse(9, 2, 1'b0, HF_OP_RD);
     ticks = 16'd3;
 
     // Random traffic with withheld credits and a reset in mid-traffic
     for (int round = 0; round < 2; round++) begin
       int start;
+      window_t windows[$];
       apply_reset(round == 0 ? 4 : 17);
+      plan_windows(windows);
       $display("host_port: random traffic round %0d at cycle %0d", round, cycle);
       start   = cycle;
       sending = 1'b1;
       while (cycle - start < RandomCycles / 2) begin
-        if ((cycle - start) % 1000 == 0) begin
-          int pick;
-          pick = rand_range(0, 9);
-          withhold = pick < 2;
-          pipe_hold = pick == 2 || pick == 3;
-          trickle = pick == 4 || pick == 5;
-          tag_span = next_rand() % 2 == 0 ? 16 : 256;
+        if ((cycle - start) % WindowCycles == 0) begin
+          window_t window;
+          window = windows[(cycle-start)/WindowCycles];
+          withhold = window.mode == MODE_WITHHOLD;
+          pipe_hold = window.mode == MODE_PIPE_HOLD;
+          trickle = window.mode == MODE_TRICKLE;
+          tag_span = window.span;
         end
         step();
         if (round == 0 && cycle - start == RandomCycles / 4) begin
@@ -804,6 +907,8 @@ module tb_hf_host_port;
         n_timeouts > 50 && n_errors > 500 && n_data > 2000 && n_discards > 50 &&
           n_stale_pops > 20 && n_stale_err > 5,
         "traffic mix too thin");
+    $display("host_port: %0d accepted, %0d data, %0d errors, %0d timeouts, %0d discarded",
+             n_accepted, n_data, n_errors, n_timeouts, n_discards);
     $display("host_port: %0d stale pops, %0d stale errors dropped", n_stale_pops, n_stale_err);
     $display("host_port: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "host_port failed");
