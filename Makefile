@@ -21,7 +21,7 @@ include $(sort $(wildcard dv/mk/*.mk))
 
 all: lint elab test
 
-ci: lint elab test
+ci: lint elab test mutants-ci
 
 # Lint both shipped builds with Verilator and slang
 lint: lint-default lint-minimal

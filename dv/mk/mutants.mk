@@ -1,9 +1,9 @@
 # RTL mutant runs
 
 # Units whose mutants run in CI, comma separated
-MUTANT_CI_UNITS := prim
+MUTANT_CI_UNITS := prim,ecc,host,tracker,sched,retpath
 
-MUTANT_JOBS ?= 2
+MUTANT_JOBS ?= 4
 MUTANT_BUILD_JOBS ?= 2
 MUTANT_FLAGS := --build $(abspath $(BUILD))/mutants run --jobs $(MUTANT_JOBS) \
                 --build-jobs $(MUTANT_BUILD_JOBS)
