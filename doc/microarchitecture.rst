@@ -174,8 +174,14 @@ registered request and open flags from them. Responses are routed to their
 host with one register stage.
 
 The host port sends at most one response per cycle. Switch responses cannot
-be refused, so the host port closes ``sw_open_o`` for a cycle when it needs a
-free output cycle for an error or timeout response.
+be refused, so the host port keeps ``sw_open_o`` low while an error or
+timeout response waits for a credit and a free output cycle.
+
+A request times out at its deadline whether or not the host holds response
+credits. The tag moves to its next generation at once, so its real response
+can no longer be delivered, and the tag waits in a pending vector until its
+timeout response leaves. Error responses leave ahead of waiting timeouts, and
+waiting timeouts leave lowest tag first.
 
 Latency budget
 --------------

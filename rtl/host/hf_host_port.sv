@@ -69,6 +69,7 @@ module hf_host_port
   localparam int unsigned IngressCntW = $clog2(Cfg.IngressDepth + 1);
   localparam int unsigned RspCntW = $clog2(Cfg.RspCreditMax + 1);
   localparam int unsigned LocalCntW = $clog2(Cfg.ErrRspDepth + 1);
+  localparam int unsigned TimeoutCntW = HF_TAG_W + 1;
 
   typedef struct packed {
     hf_opcode_e                opcode;
@@ -139,16 +140,26 @@ module hf_host_port
   logic       [HF_TIMEOUT_W-1:0]                 now_q;
   logic                                          tick;
   logic       [    HF_TAG_W-1:0]                 sweep_ptr_q;
-  logic       [    HF_TAG_W-1:0]                 sweep_ptr_d;
   logic       [    HF_TAG_W-1:0]                 sweep_tag_q;
   logic                                          sweep_valid_q;
-  logic                                          sweep_valid_d;
   logic                                          sweep_skip_q;
   logic       [HF_TIMEOUT_W-1:0]                 sweep_stamp;
   logic       [HF_TIMEOUT_W-1:0]                 sweep_age;
   logic                                          sweep_due;
-  logic                                          sweep_blocked;
   logic                                          timeout_push;
+
+  // Timed-out tags waiting for their response
+  logic       [     HF_TAGS-1:0]                 timeout_wait_q;
+  logic       [ TimeoutCntW-1:0]                 timeout_count_q;
+  logic       [ TimeoutCntW-1:0]                 timeout_count_d;
+  logic                                          timeout_pick_valid;
+  logic       [    HF_TAG_W-1:0]                 timeout_pick_tag;
+  logic       [     HF_TAGS-1:0]                 timeout_pick_onehot;
+  logic                                          timeout_load;
+  logic                                          timeout_head_valid_q;
+  local_rsp_t                                    timeout_head_q;
+  logic                                          timeout_send;
+  logic                                          timeout_pop;
 
   // Local responses
   local_rsp_t                                    local_in;
@@ -159,6 +170,8 @@ module hf_host_port
   logic                                          local_empty;
   logic       [   LocalCntW-1:0]                 local_count;
   logic       [   LocalCntW-1:0]                 local_count_d;
+  logic                                          rsp_gap;
+  logic                                          err_send;
   logic                                          local_send;
 
   // Response credits
@@ -258,9 +271,11 @@ module hf_host_port
 
   assign err_ready_o = !local_full || fatal_q;
   assign err_fire = err_valid_i && err_ready_o;
+  // A timeout in the same cycle wins, and the error is dropped as stale
   assign err_push = err_fire && !fatal_q && tag_busy_q[err_i.tag] && !tag_pend_q[err_i.tag] &&
                     !tag_bound_q[err_i.tag] && tag_gen_q[err_i.tag] == err_i.gen &&
-                    !(bind_ok && bind_tag_i == err_i.tag);
+                    !(bind_ok && bind_tag_i == err_i.tag) &&
+                    !(timeout_push && sweep_tag_q == err_i.tag);
 
   // Match a switch response against its tag
   assign sw_deliver = sw_rsp_valid_i && !fatal_q && tag_busy_q[sw_rsp_i.tag] &&
@@ -299,23 +314,13 @@ module hf_host_port
   );
 
   // Sweep one tag per cycle. A stamp written in the cycle of its read comes
-  // back stale, so that visit is skipped. A blocked timeout reads its tag
-  // again because the table may change while it waits.
+  // back stale, so that visit is skipped. A due tag times out whatever waits
+  // for the output, unless its switch response is delivered in that cycle.
   assign sweep_age = now_q - sweep_stamp;
   assign sweep_due = sweep_valid_q && !sweep_skip_q && !fatal_q && timeout_ticks_i != '0 &&
                      tag_busy_q[sweep_tag_q] && !tag_pend_q[sweep_tag_q] &&
                      sweep_age >= timeout_ticks_i;
-  assign sweep_blocked = local_full || err_push || (sw_deliver && sw_rsp_i.tag == sweep_tag_q);
-  assign timeout_push = sweep_due && !sweep_blocked;
-
-  always_comb begin
-    sweep_ptr_d   = sweep_ptr_q + 1'b1;
-    sweep_valid_d = 1'b1;
-    if (sweep_due && sweep_blocked) begin
-      sweep_ptr_d   = sweep_tag_q;
-      sweep_valid_d = 1'b0;
-    end
-  end
+  assign timeout_push = sweep_due && !(sw_deliver && sw_rsp_i.tag == sweep_tag_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -324,12 +329,44 @@ module hf_host_port
       sweep_valid_q <= 1'b0;
       sweep_skip_q  <= 1'b0;
     end else begin
-      sweep_ptr_q   <= sweep_ptr_d;
+      sweep_ptr_q   <= sweep_ptr_q + 1'b1;
       sweep_tag_q   <= sweep_ptr_q;
-      sweep_valid_q <= sweep_valid_d;
+      sweep_valid_q <= 1'b1;
       sweep_skip_q  <= acc_fire && req_i.tag == sweep_ptr_q;
     end
   end
+
+  // Stage the lowest waiting timed-out tag for the output
+  hf_ffs #(
+      .W(HF_TAGS)
+  ) u_timeout_pick (
+      .in_i    (timeout_wait_q),
+      .valid_o (timeout_pick_valid),
+      .idx_o   (timeout_pick_tag),
+      .onehot_o(timeout_pick_onehot)
+  );
+
+  assign timeout_load = timeout_pick_valid && (!timeout_head_valid_q || timeout_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timeout_head_valid_q <= 1'b0;
+      timeout_count_q      <= '0;
+    end else begin
+      timeout_head_valid_q <= timeout_load || (timeout_head_valid_q && !timeout_pop);
+      timeout_count_q      <= timeout_count_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (timeout_load) begin
+      timeout_head_q.kind   <= (timeout_pick_onehot & tag_write_q) != '0 ? HF_RSP_CPL : HF_RSP_DATA;
+      timeout_head_q.tag    <= timeout_pick_tag;
+      timeout_head_q.status <= HF_ST_TIMEOUT;
+    end
+  end
+
+  assign timeout_count_d = timeout_count_q + TimeoutCntW'(timeout_push) - TimeoutCntW'(timeout_pop);
 
   // Update the tag table
   for (genvar t = 0; t < HF_TAGS; t++) begin : gen_tag
@@ -345,14 +382,16 @@ module hf_host_port
     assign deliver_hit = sw_deliver && sw_rsp_i.tag == HF_TAG_W'(t);
     assign err_hit = err_push && err_i.tag == HF_TAG_W'(t);
     assign timeout_hit = timeout_push && sweep_tag_q == HF_TAG_W'(t);
-    assign send_hit = local_pop && local_head.tag == HF_TAG_W'(t);
+    assign send_hit = (local_pop && local_head.tag == HF_TAG_W'(t)) ||
+                      (timeout_pop && timeout_head_q.tag == HF_TAG_W'(t));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        tag_busy_q[t]  <= 1'b0;
-        tag_pend_q[t]  <= 1'b0;
+        tag_busy_q[t] <= 1'b0;
+        tag_pend_q[t] <= 1'b0;
         tag_bound_q[t] <= 1'b0;
-        tag_gen_q[t]   <= '0;
+        tag_gen_q[t] <= '0;
+        timeout_wait_q[t] <= 1'b0;
       end else begin
         if (accept_hit) begin
           tag_busy_q[t]  <= 1'b1;
@@ -369,9 +408,13 @@ module hf_host_port
           tag_pend_q[t] <= 1'b1;
         end
         if (timeout_hit) begin
-          tag_pend_q[t]  <= 1'b1;
+          tag_pend_q[t] <= 1'b1;
           tag_bound_q[t] <= 1'b0;
-          tag_gen_q[t]   <= tag_gen_q[t] + 1'b1;
+          tag_gen_q[t] <= tag_gen_q[t] + 1'b1;
+          timeout_wait_q[t] <= 1'b1;
+        end
+        if (timeout_load && timeout_pick_onehot[t]) begin
+          timeout_wait_q[t] <= 1'b0;
         end
         if (send_hit) begin
           tag_busy_q[t] <= 1'b0;
@@ -391,20 +434,14 @@ module hf_host_port
     end
   end
 
-  // Queue error and timeout responses, errors first
-  assign local_push = err_push || timeout_push;
+  // Queue error responses
+  assign local_push = err_push;
 
   always_comb begin
-    local_in = '0;
-    if (err_push) begin
-      local_in.kind   = tag_write_q[err_i.tag] ? HF_RSP_CPL : HF_RSP_DATA;
-      local_in.tag    = err_i.tag;
-      local_in.status = err_i.status;
-    end else begin
-      local_in.kind   = tag_write_q[sweep_tag_q] ? HF_RSP_CPL : HF_RSP_DATA;
-      local_in.tag    = sweep_tag_q;
-      local_in.status = HF_ST_TIMEOUT;
-    end
+    local_in        = '0;
+    local_in.kind   = tag_write_q[err_i.tag] ? HF_RSP_CPL : HF_RSP_DATA;
+    local_in.tag    = err_i.tag;
+    local_in.status = err_i.status;
   end
 
   hf_fifo #(
@@ -423,12 +460,17 @@ module hf_host_port
       .count_o    (local_count)
   );
 
-  // Send a local response in a cycle without a switch response. The port is
-  // closed to the switch from the cycle after the push, so no match can take
-  // the credit that the local response uses.
+  // Send a local response in a cycle without a switch response, errors
+  // ahead of timeouts. The port is closed to the switch from the cycle after
+  // an error push or a timeout, so no match can take the credit that the
+  // local response uses. The fatal state discards local responses.
   assign uncommitted_q = {1'b0, rsp_credit_q} - {1'b0, commit_q};
-  assign local_send = !local_empty && !fatal_q && !sw_rsp_valid_i && uncommitted_q != '0;
-  assign local_pop = local_send || (!local_empty && fatal_q);
+  assign rsp_gap = !fatal_q && !sw_rsp_valid_i && uncommitted_q != '0;
+  assign err_send = !local_empty && rsp_gap;
+  assign timeout_send = timeout_head_valid_q && local_empty && rsp_gap;
+  assign local_send = err_send || timeout_send;
+  assign local_pop = err_send || (!local_empty && fatal_q);
+  assign timeout_pop = timeout_send || (timeout_head_valid_q && fatal_q);
   assign local_count_d = local_count + LocalCntW'(local_push) - LocalCntW'(local_pop);
 
   // Track response credits and the credits committed to switch matches
@@ -443,7 +485,8 @@ module hf_host_port
   // late here, which only delays the next match.
   assign uncommitted_next = {1'b0, uncommitted_q} + (RspCntW + 2)'(rsp_credit_i) -
                             (RspCntW + 2)'(sw_match_i) - (RspCntW + 2)'(local_send);
-  assign sw_open_d = fatal_d || (uncommitted_next != '0 && local_count_d == '0);
+  assign sw_open_d = fatal_d ||
+                     (uncommitted_next != '0 && local_count_d == '0 && timeout_count_d == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -482,10 +525,14 @@ module hf_host_port
       rsp_d.status = sw_rsp_i.status;
       rsp_d.poison = sw_rsp_i.poison;
       rsp_d.data   = (sw_rsp_i.kind == HF_RSP_DATA) ? sw_rsp_i.data : '0;
-    end else begin
+    end else if (err_send) begin
       rsp_d.kind   = local_head.kind;
       rsp_d.tag    = local_head.tag;
       rsp_d.status = local_head.status;
+    end else begin
+      rsp_d.kind   = timeout_head_q.kind;
+      rsp_d.tag    = timeout_head_q.tag;
+      rsp_d.status = timeout_head_q.status;
     end
   end
 
@@ -537,8 +584,13 @@ module hf_host_port
   assert property (@(posedge clk_i) disable iff (!rst_ni) sw_rsp_valid_i |-> commit_q != '0);
   a_local_closed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !local_empty && !fatal_q |-> !sw_open_q);
+  a_timeout_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      timeout_count_q != '0 && !fatal_q |-> !sw_open_q);
   a_one_response :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(sw_deliver && local_send));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {sw_deliver, err_send, timeout_send}
+  ));
   a_rsp_has_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_d |-> rsp_credit_q != '0);
   a_no_rsp_fatal :
@@ -553,6 +605,30 @@ module hf_host_port
   a_send_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       local_pop && !fatal_q |-> tag_busy_q[local_head.tag] && tag_pend_q[local_head.tag]);
+  a_timeout_send_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      timeout_head_valid_q |-> tag_busy_q[timeout_head_q.tag] && tag_pend_q[timeout_head_q.tag] &&
+      !timeout_wait_q[timeout_head_q.tag]);
+
+  // Timed-out tags
+  a_timeout_wait_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (timeout_wait_q & ~(tag_busy_q & tag_pend_q)) == '0);
+  a_timeout_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(timeout_count_q) == $countones(
+      timeout_wait_q
+  ) + 32'(timeout_head_valid_q));
+  a_timeout_no_deliver :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sw_deliver |-> !timeout_wait_q[sw_rsp_i.tag] &&
+      !(timeout_head_valid_q && timeout_head_q.tag == sw_rsp_i.tag));
+  a_timeout_not_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      err_push |-> !(timeout_push && sweep_tag_q == err_i.tag));
+  a_timeout_head_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      timeout_head_valid_q |-> (timeout_head_q.kind == HF_RSP_CPL) ==
+      tag_write_q[timeout_head_q.tag] && timeout_head_q.status == HF_ST_TIMEOUT);
   a_deliver_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sw_deliver |-> (sw_rsp_i.kind == HF_RSP_CPL) == tag_write_q[sw_rsp_i.tag]);

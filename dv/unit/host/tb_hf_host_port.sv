@@ -55,6 +55,7 @@ module tb_hf_host_port;
     bit                  done;
     bit                  err_sent;
     hf_status_e          err_status;
+    hf_status_e          rsp_status;
   } inst_t;
 
   typedef struct {
@@ -160,6 +161,7 @@ module tb_hf_host_port;
   int n_discards;
   int n_stale_pops;
   int n_stale_err;
+  int n_deadline_probes;
 
   hf_host_port #(
       .Cfg  (Cfg),
@@ -232,6 +234,12 @@ module tb_hf_host_port;
 
   function automatic int min_timeout();
     return (int'(ticks) - 1) * int'(prescale);
+  endfunction
+
+  // The sweep visits every tag once per HF_TAGS cycles, plus two cycles to
+  // read the stamp and margin for the edge the request was driven on
+  function automatic int max_timeout();
+    return int'(ticks) * int'(prescale) + HF_TAGS + 4;
   endfunction
 
   // Forget everything across a reset
@@ -320,6 +328,7 @@ module tb_hf_host_port;
       default: check(1'b0, $sformatf("tag %0d: bad status %0d", rsp.tag, rsp.status));
     endcase
     insts[id].done = 1'b1;
+    insts[id].rsp_status = rsp.status;
     outstanding[rsp.tag] = -1;
     n_responses++;
   endtask
@@ -448,6 +457,7 @@ module tb_hf_host_port;
         item.done = 1'b0;
         item.err_sent = 1'b0;
         item.err_status = HF_ST_OK;
+        item.rsp_status = HF_ST_OK;
         insts.push_back(item);
         outstanding[tag] = insts.size() - 1;
         accepted.push_back(insts.size() - 1);
@@ -589,12 +599,29 @@ module tb_hf_host_port;
     end
   endtask
 
+  // Probe one tag per cycle through the stale lookup. A request past its
+  // deadline must no longer look live, whether or not its answer can leave.
+  task automatic probe_deadline();
+    int tag;
+    int id;
+    if (expect_fatal || ticks == '0) return;
+    tag = cycle % HF_TAGS;
+    id  = outstanding[tag];
+    if (id < 0 || insts[id].done || cycle - insts[id].accept_cycle <= max_timeout()) return;
+    chk_tag = HF_TAG_W'(tag);
+    #1;
+    check(!chk_busy || chk_gen != insts[id].gen, $sformatf(
+          "tag %0d: still live %0d cycles after acceptance", tag, cycle - insts[id].accept_cycle));
+    n_deadline_probes++;
+  endtask
+
   task automatic step();
     @(negedge clk);
     cycle++;
     observe_outputs();
     drive_inputs();
     settle_transfers();
+    probe_deadline();
   endtask
 
   // Run until every request is answered and every entry is back
@@ -694,6 +721,85 @@ module tb_hf_host_port;
     check(n_discards - discards_before == timeouts, $sformatf(
           "%0d of %0d stale answers discarded", n_discards - discards_before, timeouts));
     check(n_data - data_before == 1, "stale answer delivered");
+  endtask
+
+  // Time out more tags than the local response queue holds while the host
+  // withholds response credits, then return the credits. Every request must
+  // be answered by a timeout, and its late switch response discarded.
+  task automatic directed_withheld(int count);
+    int ids[$];
+    int tags[$];
+    int id;
+    int start;
+    int data_before;
+    int timeouts_before;
+    int discards_before;
+    int responses_before;
+    int last_accept;
+    $display("host_port: %0d timeouts with response credits withheld at cycle %0d", count, cycle);
+    apply_reset(3);
+    withhold = 1'b1;
+    force_fresh = PLAN_ALLOC;
+
+    // Spend the credit returned after reset
+    send_one(255, id);
+    wait_done(id, 2000);
+    check(insts[id].rsp_status == HF_ST_OK || insts[id].rsp_status == HF_ST_MEM_ERR,
+          "first request not answered by its data");
+    check(port_credits == 0, "port still holds a response credit");
+
+    // Accept the requests on distinct tags in a shuffled order
+    for (int t = 0; t < 255; t++) tags.push_back(t);
+    for (int i = tags.size() - 1; i > 0; i--) begin
+      int other;
+      int swap;
+      other = rand_range(0, i);
+      swap = tags[i];
+      tags[i] = tags[other];
+      tags[other] = swap;
+    end
+    responses_before = n_responses;
+    for (int i = 0; i < count; i++) begin
+      send_one(tags[i], id);
+      ids.push_back(id);
+    end
+    last_accept = insts[ids[count-1]].accept_cycle;
+
+    // Hold the credits until every deadline has passed
+    while (cycle - last_accept <= max_timeout() + HF_TAGS) step();
+    check(n_responses == responses_before, "response sent without a credit");
+    check(sw_ready.size() + sw_flight.size() == count, $sformatf(
+          "%0d of %0d switch responses waiting", sw_ready.size() + sw_flight.size(), count));
+    foreach (ids[i]) begin
+      chk_tag = insts[ids[i]].tag;
+      #1;
+      check(!chk_busy && chk_gen == insts[ids[i]].gen + 1'b1, $sformatf(
+            "tag %0d: not timed out at its deadline", insts[ids[i]].tag));
+    end
+
+    // Return the credits and collect the answers
+    data_before = n_data;
+    timeouts_before = n_timeouts;
+    discards_before = n_discards;
+    withhold = 1'b0;
+    start = cycle;
+    foreach (ids[i]) wait_done(ids[i], 4000 - (cycle - start));
+    foreach (ids[i]) begin
+      check(insts[ids[i]].rsp_status == HF_ST_TIMEOUT, $sformatf(
+            "tag %0d: answered with status %0d instead of a timeout",
+            insts[ids[i]].tag,
+            insts[ids[i]].rsp_status
+            ));
+    end
+    check(n_timeouts - timeouts_before == count, $sformatf(
+          "%0d of %0d requests timed out", n_timeouts - timeouts_before, count));
+    force_fresh = -1;
+    drain(6000);
+    check(n_data == data_before, "late switch response delivered");
+    check(n_discards - discards_before == count, $sformatf(
+          "%0d of %0d late switch responses discarded", n_discards - discards_before, count));
+    $display("host_port: %0d timeouts sent in %0d cycles after the credits returned", count,
+             cycle - start);
   endtask
 
   // Shuffle a fixed mix of windows, so that every seed gets the same amount
@@ -827,6 +933,7 @@ module tb_hf_host_port;
     n_discards = 0;
     n_stale_pops = 0;
     n_stale_err = 0;
+    n_deadline_probes = 0;
     req = '0;
     err = '0;
     sw_rsp = '0;
@@ -860,6 +967,10 @@ module tb_hf_host_port;
     directed_reuse(8, 1, 1'b0, HF_OP_WR_PTL);
     directed_reuse(9, 2, 1'b0, HF_OP_RD);
     ticks = 16'd3;
+
+    // Timeouts while the host takes no responses
+    directed_withheld(40);
+    directed_withheld(200);
 
     // Random traffic with withheld credits and a reset in mid-traffic
     for (int round = 0; round < 2; round++) begin
@@ -905,11 +1016,12 @@ module tb_hf_host_port;
 
     check(
         n_timeouts > 50 && n_errors > 500 && n_data > 2000 && n_discards > 50 &&
-          n_stale_pops > 20 && n_stale_err > 5,
+          n_stale_pops > 20 && n_stale_err > 5 && n_deadline_probes > 20,
         "traffic mix too thin");
     $display("host_port: %0d accepted, %0d data, %0d errors, %0d timeouts, %0d discarded",
              n_accepted, n_data, n_errors, n_timeouts, n_discards);
     $display("host_port: %0d stale pops, %0d stale errors dropped", n_stale_pops, n_stale_err);
+    $display("host_port: %0d requests probed past their deadline", n_deadline_probes);
     $display("host_port: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "host_port failed");
     $finish;

@@ -87,7 +87,6 @@ reedsolo.
 |---|---|
 | Corrector, port reset, error manager, scrubber, sparing engine, extent manager and register block | Not built yet (see Features). Lines needing correction are returned poisoned. |
 | `test-top` perm_err fails | With the default map a host reaches only its own extents, and only the register block can change the map, so `HF_ST_PERM_ERR` cannot be produced at the ports yet. The firewall's unit test covers it. |
-| `test-top` timeout fails | A timeout is not taken while the port's local response queue is full, so requests whose responses wait for credits can be answered late with their data instead of `HF_ST_TIMEOUT`. |
 | Size | `make synth` gives about 95,000 cells per host slice and 182,000 per subchannel slice, about 2.2 M for the full block against the plan's 0.8 M. The two-host, two-subchannel layout build is far beyond what one layout run handles here, and `make pnr` has not been run. |
 | Tracker and full top synthesis | `hf_tracker` and the two-host, two-subchannel top did not finish synthesis in the time given, so they have no cell or timing figure. |
 | Timing margin | Unit slacks are measured after buffering without wires. The deepest paths are the scheduler's arbitration and the host port's tag lookups. |
