@@ -91,6 +91,9 @@ Each row ends with one result.
    * - survived
      - The target passed with the fault in place
      - failed
+   * - equivalent
+     - Survived, and the row's eqy proof passed on the mutated copy
+     - passed
    * - waived
      - Survived, and the row is listed in the waivers file
      - neither
@@ -242,14 +245,67 @@ Survivors and waivers
 A survivor must be answered in the landing that finds it. Usually you write a
 new test in the unit's own target that fails with the fault in place, and you
 check it with ``run --ids <id>``. If you believe the fault cannot change any
-output, prove it with eqy (the original against the mutated module) or with
-mcy, and keep the proof's script in the repository.
+output, prove it with eqy and list it in ``dv/mutants/equivalent.tsv``.
 
-At most two survivors can be waived, and only with a proof. A waiver is a line
-in ``dv/mutants/waivers.tsv`` with the columns id, reason and proof, where the
-proof names the command that shows the equivalence. The run refuses a waivers
-file with more than two lines or with an empty reason or proof, and it reports
-a waiver whose mutant is now killed so that you can remove it.
+At most two survivors can be waived, each with a written reason. A waiver is
+a line in ``dv/mutants/waivers.tsv`` with the columns id, reason and proof.
+The proof column names the command that shows the equivalence, or says
+plainly that no proof was run. The run refuses a waivers file with more than
+two lines or with an empty reason or proof column, and it reports a waiver
+whose mutant is now killed so that you can remove it.
+
+Equivalence proofs
+------------------
+
+Each line of ``dv/mutants/equivalent.tsv`` holds the columns id, eqy and note,
+where eqy names the proof's configuration in ``dv/mutants/eqy/``. The
+configuration reads the unit twice with ``read_slang -DSYNTHESIS`` and the
+unit's module as top, once from ``gold/`` (the unmodified tree) and once from
+``gate/`` (the mutated copy). The mutated RTL is never committed. The script
+makes both paths as links in the proof's folder and runs eqy there.
+
+When a listed row survives its test, ``run`` runs the proof in the mutant's
+copy before the copy is deleted. The row becomes ``equivalent`` only if eqy
+reports PASS. A failed or unfinished proof, a missing eqy and a timeout (the
+``--timeout`` value, or 1800 s) leave the row a survivor. The log is kept in
+``build/mutants/<id>/eqy/eqy.log``.
+
+You can run the proofs alone, without the unit tests::
+
+    python3 scripts/mutants.py --build build/eqy prove --ids M016,M022
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Unit and module
+     - Run time
+     - Scope
+   * - M016
+     - tracker, ``hf_tracker``
+     - about 19 min
+     - 2 hosts, 2 banks, 16 entries, one subchannel, RAM macros as black
+       boxes
+   * - M022
+     - sched, ``hf_sched_arb``
+     - about 1 min
+     - default configuration
+   * - M030
+     - retpath, ``hf_rmw``
+     - about 2 min
+     - default configuration
+
+The eqy partition step grows with the square of the number of data bits, and
+the full tracker did not finish it within 15 minutes. M016 is therefore proved
+on a configuration given with ``-G`` that keeps the 512-bit write buffer but
+has two hosts and two banks. The mutated line sets the index of a bank that no
+host is offered, and it is read only where that bank has no take, so the
+argument does not depend on the host count. The RAM macros are black boxes,
+so the proof also shows that their ports see identical values. The nets from
+the bank's host map to its write enable and write address are left unmatched,
+because eqy would otherwise cut them apart and find a bank index that is read
+in a cycle where no host is offered the bank. The run times were measured with
+two eqy jobs on a shared machine.
 
 Run time
 --------

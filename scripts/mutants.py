@@ -37,8 +37,11 @@ UNITS = {
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.tsv"
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "target"]
 WAIVER_COLUMNS = ["id", "reason", "proof"]
+EQUIVALENT_COLUMNS = ["id", "eqy", "note"]
+PROVE_TIMEOUT = 1800
 MAX_WAIVERS = 2
 
 # Operators in their fixed order
@@ -496,6 +499,23 @@ def read_waivers(path):
     return waivers
 
 
+def read_equivalent(path):
+    if not path.exists():
+        return {}
+    lines = path.read_text().splitlines()
+    if not lines or lines[0].split("\t") != EQUIVALENT_COLUMNS:
+        sys.exit(f"mutants: {path} does not start with the header {' '.join(EQUIVALENT_COLUMNS)}")
+    proofs = {}
+    for text in lines[1:]:
+        if not text.strip():
+            continue
+        fields = text.split("\t")
+        if len(fields) != 3 or not all(f.strip() for f in fields):
+            sys.exit(f"mutants: equivalence row needs an id, an eqy file and a note: {text[:60]}")
+        proofs[fields[0]] = fields[1]
+    return proofs
+
+
 # Draw
 
 def random_source(seed, label, folder):
@@ -708,6 +728,48 @@ def run_target(copy, target, log, mark, wrapper, timeout, build_jobs):
     return ("survived" if status == 0 else "killed"), elapsed
 
 
+def prove(config, gold, gate, folder, timeout, jobs):
+    # Run eqy with the unmutated tree as gold and the mutated copy as gate
+    if shutil.which("eqy") is None:
+        return False, "eqy is not on PATH"
+    if not (gold / config).is_file():
+        return False, f"{config} is missing"
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    (folder / "gold").symlink_to(gold, target_is_directory=True)
+    (folder / "gate").symlink_to(gate, target_is_directory=True)
+    command = ["eqy", "-f", "-j", str(jobs), "-d", "run", str(Path("gold") / config)]
+    with (folder / "eqy.log").open("w") as handle:
+        process = subprocess.Popen(
+            command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
+            start_new_session=True,
+        )
+        try:
+            status = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGTERM)
+            try:
+                process.wait(timeout=10)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+            return False, f"eqy timed out after {timeout} s"
+    if status == 0 and (folder / "run" / "PASS").exists():
+        return True, "eqy PASS"
+    return False, f"eqy exited with {status}, see {folder / 'eqy.log'}"
+
+
+def apply_row(path, row):
+    # Replace the row's line in place and return its number, or None
+    lines = path.read_text().splitlines(keepends=True) if path.exists() else []
+    number = locate([text.rstrip("\n") for text in lines], row)
+    if number is not None:
+        lines[number - 1] = row["new"] + "\n"
+        path.write_text("".join(lines))
+    return number
+
+
 def locate(lines, row):
     # Take the recorded line, or the old text where it now sits alone
     number = row["line"]
@@ -725,6 +787,7 @@ def command_run(args):
     build = Path(args.build).resolve()
     rows = read_table(Path(args.table))
     waivers = read_waivers(Path(args.waivers))
+    proofs = read_equivalent(Path(args.equivalent))
     if args.ids:
         wanted = set(args.ids.split(","))
         rows = [r for r in rows if r["id"] in wanted]
@@ -785,14 +848,10 @@ def command_run(args):
         folder = build / row["id"]
         source = folder / "src"
         copy_tree(files, snapshot, source)
-        path = source / row["file"]
-        lines = path.read_text().splitlines(keepends=True) if path.exists() else []
-        number = locate([text.rstrip("\n") for text in lines], row)
+        number = apply_row(source / row["file"], row)
         if number is None:
             outcome, elapsed = "line-gone", 0.0
         else:
-            lines[number - 1] = row["new"] + "\n"
-            path.write_text("".join(lines))
             mark = folder / "build.fail"
             mark.unlink(missing_ok=True)
             timeout = args.timeout or max(600, 4 * baseline_time.get(row["unit"], 300))
@@ -800,6 +859,19 @@ def command_run(args):
                 source, row["target"], folder / "run.log", mark, wrapper, timeout,
                 args.build_jobs,
             )
+
+            # Run the equivalence proof of a listed survivor on this copy
+            if outcome == "survived" and row["id"] in proofs:
+                print(f"mutants: {row['id']} survived, running {proofs[row['id']]}", flush=True)
+                started = time.monotonic()
+                proved, message = prove(
+                    proofs[row["id"]], snapshot, source, folder / "eqy",
+                    args.timeout or PROVE_TIMEOUT, args.build_jobs,
+                )
+                elapsed += time.monotonic() - started
+                print(f"mutants: {row['id']} {message}", flush=True)
+                if proved:
+                    outcome = "equivalent"
         if not args.keep:
             shutil.rmtree(source, ignore_errors=True)
         with lock:
@@ -849,20 +921,54 @@ def command_run(args):
     for name in waivers:
         if name in results and results[name][0] != "waived":
             print(f"mutants: waiver {name} is not needed, the mutant is {results[name][0]}")
+    for name in proofs:
+        if name in results and results[name][0] == "killed":
+            print(f"mutants: equivalence row {name} is not needed, the mutant is killed")
     for outcome in ("survived", "timeout", "baseline-failed"):
         names = [r["id"] for r in rows if results[r["id"]][0] == outcome]
         if names:
             print(f"mutants: {outcome}: {' '.join(names)}")
 
-    passed = counts.get("killed", 0)
+    passed = counts.get("killed", 0) + counts.get("equivalent", 0)
     failed = sum(counts.get(o, 0) for o in ("survived", "timeout", "baseline-failed"))
     print(
-        f"mutants: {passed} killed, {counts.get('survived', 0)} survived, "
+        f"mutants: {counts.get('killed', 0)} killed, "
+        f"{counts.get('equivalent', 0)} equivalent, {counts.get('survived', 0)} survived, "
         f"{counts.get('waived', 0)} waived, {counts.get('timeout', 0)} timed out, "
         f"{counts.get('no-build', 0)} no-build, {counts.get('line-gone', 0)} line gone"
     )
     print(f"results in {build / 'results.tsv'}")
     print(f"mutants: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def command_prove(args):
+    # Prove listed rows against a mutated copy of the work tree's RTL
+    build = Path(args.build).resolve()
+    rows = {r["id"]: r for r in read_table(Path(args.table))}
+    proofs = read_equivalent(Path(args.equivalent))
+    wanted = args.ids.split(",") if args.ids else list(proofs)
+    failed = 0
+    for name in wanted:
+        if name not in rows or name not in proofs:
+            print(f"mutants: {name} has no row or no equivalence entry")
+            failed += 1
+            continue
+        row = rows[name]
+        gate = build / name / "gate"
+        copy_tree([f for f in tree_files() if f.startswith("rtl/")], ROOT, gate)
+        if apply_row(gate / row["file"], row) is None:
+            print(f"mutants: {name} line gone in {row['file']}")
+            failed += 1
+            continue
+        print(f"mutants: {name} running {proofs[name]}", flush=True)
+        started = time.monotonic()
+        proved, message = prove(
+            proofs[name], ROOT, gate, build / name / "eqy", args.timeout, args.jobs
+        )
+        print(f"mutants: {name} {message} in {format_time(time.monotonic() - started)}")
+        failed += 0 if proved else 1
+    print(f"mutants: {len(wanted) - failed} proved, {failed} failed")
     return 1 if failed else 0
 
 
@@ -872,6 +978,7 @@ def main():
     parser = argparse.ArgumentParser(description="RTL mutant draw and run")
     parser.add_argument("--table", default=str(TABLE))
     parser.add_argument("--waivers", default=str(WAIVERS))
+    parser.add_argument("--equivalent", default=str(EQUIVALENT))
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     commands = parser.add_subparsers(dest="command", required=True)
 
@@ -885,14 +992,23 @@ def main():
     run.add_argument("--units")
     run.add_argument("--jobs", type=int, default=2)
     run.add_argument("--build-jobs", type=int, default=2)
-    run.add_argument("--timeout", type=int, help="seconds; default four baseline runs")
+    run.add_argument(
+        "--timeout", type=int, help="seconds; default four baseline runs, and 1800 for a proof"
+    )
     run.add_argument("--keep", action="store_true", help="keep each mutant's copy")
     run.add_argument("--no-baseline", action="store_true")
+
+    proof = commands.add_parser("prove", help="run the eqy proofs of listed rows")
+    proof.add_argument("--ids")
+    proof.add_argument("--jobs", type=int, default=2)
+    proof.add_argument("--timeout", type=int, default=PROVE_TIMEOUT)
 
     args = parser.parse_args()
     os.chdir(ROOT)
     if args.command == "draw":
         return command_draw(args)
+    if args.command == "prove":
+        return command_prove(args)
     return command_run(args)
 
 

@@ -1027,9 +1027,9 @@ module tb_hf_host_port;
     $finish;
   end
 
-  // Stop a hung run
+  // Stop a hung run after twice the cycle budget
   initial begin
-    #5ms;
+    repeat (2 * CycleLimit) @(posedge clk);
     $display("host_port: %0d passed, %0d failed", passed, failed + 1);
     $fatal(1, "host_port watchdog expired");
   end
