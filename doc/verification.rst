@@ -239,17 +239,16 @@ throughput, the figure the requirements set for a port reset.
 Known failures
 --------------
 
-The ``timeout`` test fails on the current design. A response that waits in
-the host port for a response credit does not age, so a host that withholds
-its credits past the timeout later receives ordinary responses instead of
-``HF_ST_TIMEOUT`` (19 of 40 requests with seed 25, 23 of 40 with seed 26).
+The ``perm_err`` test fails on the current design for the reason given under
+Limits. The ``timeout`` test failed before the host port took each timeout at
+its deadline, and it passes now.
 
 Limits
 ------
 
 The register block is not built, so no window or extent can be changed and
 no host can reach a foreign extent. The ``perm_err`` test therefore fails and
-is listed in ``dv/tests/known_issues.txt``. Port reset, the corrector, the error manager, the
-scrubber and the sparing engine are not built either, so their tests at the
+is listed in ``dv/tests/known_issues.txt``. Port reset, the corrector, the
+error manager, the scrubber and the sparing engine are not built either, so their tests at the
 top level wait for them. The model already predicts corrected data with
 ``+corrector=1`` and accepts a stored line rewritten with the poison marking.
