@@ -39,18 +39,20 @@ ASAP7.
 
 The default build and the minimal build (without scrubber, sparing engine
 and extent manager) have the same ports. Select the minimal build with the
-define `HF_BUILD_MINIMAL`.
+define `HF_BUILD_MINIMAL`. Because the three optional units are not built
+yet, the two builds differ only in their configuration struct for now.
 
 ## Running
 
 ```
-make ci        # lint, elab and test, as run by .ci/run
+make ci        # lint, elab, test and the landed units' mutants, as run by .ci/run
 make lint      # Verilator -Wall and slang on the default and minimal builds
 make elab      # Yosys elaboration: no latches, loops, undriven or multiply driven nets
 make test      # unit and top-level tests
 make model     # Murphi models under Rumur (outside CI)
 make synth     # per-unit synthesis and timing on ASAP7 (outside CI)
-make mutants   # all mutants (CI runs the landed units' rows)
+make mutants   # every mutant row
+make pnr       # layout of the two-host, two-subchannel build (outside CI, not yet run)
 ```
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, gcc and
