@@ -12,7 +12,7 @@ TOP_SRCS := $(shell cat $(TOP_RTL_F)) $(TOP_TB_FILES) $(TOP_C_FILES) dv/model/hf
             dv/model/hf_model.h
 # Design warnings are reported by make lint, so only errors stop this build. Code that runs
 # once at start-up is compiled without optimization to save build time.
-TOP_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
+TOP_VFLAGS := +incdir+$(CURDIR)/dv/tb --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
               -Wno-lint -Wno-style --timescale 1ns/1ps --top-module hf_tb_top -j $(JOBS) \
               -CFLAGS -I$(CURDIR)/dv/model -MAKEFLAGS VM_PARALLEL_BUILDS=1 \
               -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2

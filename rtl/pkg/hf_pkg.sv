@@ -11,6 +11,7 @@ package hf_pkg;
   localparam int unsigned HF_DEVICES = 10;
   localparam int unsigned HF_DEV_W = 4;
   localparam int unsigned HF_DEV_BYTES = 8;
+  localparam int unsigned HF_DEV_CNT_W = 4;
   localparam int unsigned HF_RANKS = 4;
   localparam int unsigned HF_RANK_W = 2;
 
@@ -60,6 +61,12 @@ package hf_pkg;
   localparam int unsigned HF_APB_DATA_W = 32;
   localparam int unsigned HF_MSI_DATA_W = 32;
 
+  // Error manager, scrubber and extent manager settings
+  localparam int unsigned HF_BUCKET_W = 16;
+  localparam int unsigned HF_PERIOD_W = 24;
+  localparam int unsigned HF_INJ_W = 8 * HF_DEV_BYTES;
+  localparam int unsigned HF_EVENT_INFO_W = HF_SUB_LINE_W;
+
   // Poison marking XORed into the check bytes of a poisoned line
   localparam logic [HF_CHECK_W-1:0] HF_POISON_MARK = {16{8'h5a}};
 
@@ -85,6 +92,9 @@ package hf_pkg;
     int unsigned CplDepth;
     int unsigned TimeoutPrescale;
     int unsigned TimeoutTicks;
+    int unsigned EventDepth;
+    int unsigned PoisonDepth;
+    int unsigned SpareInFlight;
     bit ScrubEn;
     bit SparingEn;
     bit ExtentMgrEn;
@@ -111,6 +121,9 @@ package hf_pkg;
       CplDepth: 16,
       TimeoutPrescale: 256,
       TimeoutTicks: 255,
+      EventDepth: 64,
+      PoisonDepth: 256,
+      SpareInFlight: 8,
       ScrubEn: 1'b1,
       SparingEn: 1'b1,
       ExtentMgrEn: 1'b1
@@ -137,6 +150,9 @@ package hf_pkg;
       CplDepth: 16,
       TimeoutPrescale: 256,
       TimeoutTicks: 255,
+      EventDepth: 64,
+      PoisonDepth: 256,
+      SpareInFlight: 8,
       ScrubEn: 1'b0,
       SparingEn: 1'b0,
       ExtentMgrEn: 1'b0
@@ -198,6 +214,16 @@ package hf_pkg;
     logic [HF_EXT_SLOT_W-1:0] local_base;
   } hf_window_t;
 
+  // Error injection into the encoded line of matching writes
+  typedef struct packed {
+    logic                  en;
+    logic                  once;
+    logic [HF_SUBCH_W-1:0] subch;
+    logic [HF_RANK_W-1:0]  rank;
+    logic [HF_DEV_W-1:0]   dev;
+    logic [HF_INJ_W-1:0]   pattern;
+  } hf_inj_t;
+
   typedef struct packed {
     hf_window_t [HF_MAX_HOSTS-1:0][HF_WINDOWS-1:0] window;
     logic [HF_MAX_HOSTS-1:0][HF_QOS_W-1:0]         qos_class;
@@ -208,6 +234,15 @@ package hf_pkg;
     logic [HF_TIMEOUT_W-1:0]                       timeout_ticks;
     logic [HF_MAX_HOSTS-1:0]                       port_rst_req;
     logic [HF_MAX_HOSTS-1:0]                       port_rst_drain;
+    logic [HF_BUCKET_W-1:0]                        bucket_threshold;
+    logic [HF_PERIOD_W-1:0]                        leak_period;
+    logic                                          scrub_en;
+    logic [HF_PERIOD_W-1:0]                        scrub_interval;
+    logic                                          spare_en;
+    logic [HF_PERIOD_W-1:0]                        release_timeout;
+    hf_inj_t                                       inj;
+    logic                                          msi_en;
+    logic [HF_MSI_DATA_W-1:0]                      msi_data;
   } hf_rt_cfg_t;
 
   // Line layout chosen at issue
@@ -370,6 +405,98 @@ package hf_pkg;
     logic                   last;
   } hf_axi_r_t;
 
+  // Record of a line that needed correction, from a subchannel's corrector.
+  // The subchannel is given by the port it arrives on.
+  typedef struct packed {
+    hf_kind_e                                     kind;
+    logic [HF_HOST_W-1:0]                         host;
+    logic [HF_SUB_LINE_W-1:0]                     line;
+    logic                                         uncorr;
+    logic                                         axi_err;
+    logic [HF_DEVICES-1:0][HF_DEV_CNT_W-1:0]      dev_count;
+    logic                                         failed_only;
+  } hf_corr_rec_t;
+
+  // Background read issued by the scrubber or the sparing engine
+  typedef struct packed {
+    hf_kind_e                 kind;
+    logic [HF_SUB_LINE_W-1:0] line;
+  } hf_bg_req_t;
+
+  // End of a background sequence, after its write-back B or when no
+  // write-back was needed
+  typedef struct packed {
+    hf_kind_e                 kind;
+    logic [HF_SUB_LINE_W-1:0] line;
+    logic                     written;
+    logic                     err;
+  } hf_bg_done_t;
+
+  // Sparing start for one rank
+  typedef struct packed {
+    logic [HF_SUBCH_W-1:0] subch;
+    logic [HF_RANK_W-1:0]  rank;
+    logic [HF_DEV_W-1:0]   dev;
+  } hf_spare_req_t;
+
+  // Extent commands and status
+  typedef enum logic [1:0] {
+    HF_EXT_ADD     = 2'd0,
+    HF_EXT_SHARE   = 2'd1,
+    HF_EXT_RELEASE = 2'd2
+  } hf_ext_op_e;
+
+  typedef struct packed {
+    hf_ext_op_e              op;
+    logic [HF_EXT_W-1:0]     ext;
+    logic [HF_HOST_W-1:0]    owner;
+    logic [HF_MAX_HOSTS-1:0] share;
+  } hf_ext_cmd_t;
+
+  typedef struct packed {
+    logic                    busy;
+    logic                    done;
+    logic                    error;
+    logic                    timeout;
+    logic [HF_MAX_HOSTS-1:0] holders;
+  } hf_ext_status_t;
+
+  // Firewall violation
+  typedef struct packed {
+    logic                     write;
+    logic [HF_SUBCH_W-1:0]    subch;
+    logic [HF_SUB_LINE_W-1:0] line;
+  } hf_viol_t;
+
+  // Event queue record
+  typedef enum logic [3:0] {
+    HF_EV_CORRECTED   = 4'd0,
+    HF_EV_UNCORR      = 4'd1,
+    HF_EV_RD_ERR      = 4'd2,
+    HF_EV_WR_ERR      = 4'd3,
+    HF_EV_FIREWALL    = 4'd4,
+    HF_EV_DEV_FAILED  = 4'd5,
+    HF_EV_DEV_REFUSED = 4'd6,
+    HF_EV_SPARE_DONE  = 4'd7,
+    HF_EV_SPARE_ERR   = 4'd8,
+    HF_EV_EXT_DONE    = 4'd9,
+    HF_EV_EXT_ERR     = 4'd10,
+    HF_EV_EXT_TIMEOUT = 4'd11,
+    HF_EV_POISON_FULL = 4'd12,
+    HF_EV_OVERFLOW    = 4'd15
+  } hf_event_e;
+
+  localparam int unsigned HF_EVENT_TYPES = 16;
+
+  typedef struct packed {
+    hf_event_e                  kind;
+    logic [HF_SUBCH_W-1:0]      subch;
+    logic [HF_RANK_W-1:0]       rank;
+    logic [HF_DEV_W-1:0]        dev;
+    logic [HF_MAX_HOSTS-1:0]    hosts;
+    logic [HF_EVENT_INFO_W-1:0] info;
+  } hf_event_t;
+
   // Default decoder map: host h owns slots h*128 to h*128+127 on every
   // subchannel, seen as one 256 GB window interleaved 8 ways at 4 KB.
   localparam int unsigned HF_DEFAULT_SLOT_W = 7;
@@ -402,6 +529,13 @@ package hf_pkg;
     rt.wr_ctx_cap       = (HF_WCTX_W + 1)'(cfg.WrCtxHostCap);
     rt.timeout_prescale = HF_TIMEOUT_W'(cfg.TimeoutPrescale);
     rt.timeout_ticks    = HF_TIMEOUT_W'(cfg.TimeoutTicks);
+    rt.bucket_threshold = HF_BUCKET_W'(64);
+    rt.leak_period      = HF_PERIOD_W'(4096);
+    rt.scrub_en         = 1'b0;
+    rt.scrub_interval   = HF_PERIOD_W'(65536);
+    rt.spare_en         = 1'b1;
+    rt.release_timeout  = HF_PERIOD_W'(65536);
+    rt.msi_en           = 1'b1;
     return rt;
   endfunction
 

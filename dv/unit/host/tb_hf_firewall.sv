@@ -25,6 +25,9 @@ module tb_hf_firewall;
       CplDepth: 16,
       TimeoutPrescale: 256,
       TimeoutTicks: 255,
+      EventDepth: 64,
+      PoisonDepth: 256,
+      SpareInFlight: 8,
       ScrubEn: 1'b0,
       SparingEn: 1'b0,
       ExtentMgrEn: 1'b0

@@ -24,6 +24,9 @@ module hf_sched_lint_top
         CplDepth: 16,
         TimeoutPrescale: 256,
         TimeoutTicks: 255,
+        EventDepth: 64,
+        PoisonDepth: 256,
+        SpareInFlight: 8,
         ScrubEn: 1'b0,
         SparingEn: 1'b0,
         ExtentMgrEn: 1'b0

@@ -25,6 +25,9 @@ module tb_tracker;
       CplDepth: HF_CFG_DEFAULT.CplDepth,
       TimeoutPrescale: HF_CFG_DEFAULT.TimeoutPrescale,
       TimeoutTicks: HF_CFG_DEFAULT.TimeoutTicks,
+      EventDepth: 64,
+      PoisonDepth: 256,
+      SpareInFlight: 8,
       ScrubEn: HF_CFG_DEFAULT.ScrubEn,
       SparingEn: HF_CFG_DEFAULT.SparingEn,
       ExtentMgrEn: HF_CFG_DEFAULT.ExtentMgrEn
