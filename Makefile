@@ -17,11 +17,52 @@ TEST_TARGETS :=
 
 include $(sort $(wildcard dv/mk/*.mk))
 
-.PHONY: all ci lint lint-default lint-minimal elab elab-default elab-minimal test
+.PHONY: all ci ci-stages lint lint-default lint-minimal elab elab-default elab-minimal test
 
 all: lint elab test
 
-ci: lint elab test mutants-ci
+# CI runs every stage side by side under one job server of CI_JOBS slots. Verilator, the
+# mutant runner and the top-level test runner take their slots from it, so a two-core
+# machine runs two compiles at a time, however many stages are open.
+CI_JOBS ?= $(shell nproc)
+CI_LOG := $(BUILD)/ci
+CI_TESTS := $(filter-out test-top,$(TEST_TARGETS)) test-top-default test-top-minimal
+CI_FIRST := test-top-default test-top-minimal
+CI_STAGES := $(CI_FIRST) $(filter-out $(CI_FIRST),$(CI_TESTS)) mutants-ci lint-default \
+             lint-minimal elab-default elab-minimal
+
+# Reuse object files across testbench and mutant builds when ccache is installed
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export OBJCACHE
+ifneq ($(OBJCACHE),)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR := true
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
+ci:
+	@rm -rf $(CI_LOG)
+	@mkdir -p $(CI_LOG)
+	@echo "ci: $(CI_JOBS) job slots, object cache: $(or $(OBJCACHE),none)"
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k -j $(CI_JOBS) JOBS=2 TOP_RUN_JOBS=$(CI_JOBS) MUTANT_JOBS=$(CI_JOBS) ci-stages \
+	  || status=1; \
+	echo "ci: stage times"; \
+	sort -k2 -n -r $(CI_LOG)/times.txt | awk '{ printf "  %-20s %6d s  %s\n", $$1, $$2, $$3 }'; \
+	for stage in $(CI_STAGES); do \
+	  grep -q "^$$stage " $(CI_LOG)/times.txt || { echo "ci: stage $$stage did not run"; status=1; }; \
+	done; \
+	echo "ci: total $$(($$(date +%s) - start)) s on $(CI_JOBS) job slots"; \
+	exit $$status
+
+# Mutant baselines reuse the unit testbench objects, so they start after the unit tests
+ci-stages: $(addprefix ci-stage-,$(CI_STAGES))
+
+ci-stage-mutants-ci: $(addprefix ci-stage-,$(filter-out $(CI_FIRST) test-rs,$(CI_TESTS)))
+
+ci-stage-%:
+	+@scripts/ci_stage.sh $* $(CI_LOG) $(MAKE) --no-print-directory $*
 
 # Lint both shipped builds with Verilator and slang
 lint: lint-default lint-minimal

@@ -70,7 +70,15 @@ target is run with ``make -C <copy> BUILD=<copy>/build <target>``. The log is
 kept in ``build/mutants/<id>/run.log`` and the copy is deleted afterwards
 unless you pass ``--keep``. The options ``--jobs`` (mutants in parallel) and
 ``--build-jobs`` (the ``JOBS`` value of each build) share the machine between
-them. Keep their product at 4 or below.
+them. Keep their product at 4 or below when you call the script by hand.
+
+Under ``make -j`` the script takes one slot of the make job server for every
+mutant it runs, and each mutant's build takes its compile slots from the same
+server, so ``--jobs`` then only bounds the number of open copies. Rows with an
+equivalence proof and rows of the slowest units start first, so that no long
+run is left to the end. Because every copy builds the same testbenches, an
+object cache (``ccache``, see Continuous integration in the verification
+guide) turns most of each mutant's C++ compile into cache hits.
 
 If the old text is no longer on its recorded line but appears exactly once in
 the file, the mutant is applied there and the run reports the new line number.

@@ -236,6 +236,51 @@ cycles                                              host 0 withholding
 The withhold test fails when the other hosts lose more than 10% of their
 throughput, the figure the requirements set for a port reset.
 
+Continuous integration
+----------------------
+
+CI calls ``.ci/run`` on a clean checkout with an empty home folder. The script
+installs make, gcc, g++, Python 3 and ccache from Debian where they are
+missing (one ``apt-get update``, then one install), checks that Verilator,
+slang, Yosys and eqy are on the path, and runs::
+
+    make CI_JOBS=$(nproc) ci
+
+``make ci`` runs the stages below side by side under one make job server of
+``CI_JOBS`` slots (the core count by default). Every Verilator build joins
+that job server instead of using its own ``-j``, and the top-level test runner
+and the mutant runner take one slot for each simulation they start. A
+two-core machine therefore runs two compiles or simulations at a time however
+many stages are open, and an eight-core machine keeps all eight busy. The two
+top-level builds start first because they are the longest. The mutant stage
+waits for the unit tests, so its baseline builds reuse their objects.
+
+======================== =====================================================
+Stage                    Contents
+======================== =====================================================
+``lint-default``,        Verilator ``-Wall`` and slang on one build
+``lint-minimal``
+``elab-default``,        Yosys elaboration checks on one build
+``elab-minimal``
+``test-UNIT``            One unit's testbenches, every seed
+``test-top-default``,    Top-level build and every listed test of that build
+``test-top-minimal``
+``mutants-ci``           Baselines and mutant rows of the CI units, with the
+                         equivalence proofs of listed survivors
+======================== =====================================================
+
+Every stage prints ``stage NAME: started`` and ``stage NAME: N s`` in the log,
+and each of its lines is tagged with ``[NAME]``. At the end ``make ci`` prints
+the stages sorted by time and the total, and it fails when any stage failed or
+did not run. Because stages overlap, their times add up to more than the
+total.
+
+When ccache is installed, the C++ objects of every Verilator build are cached
+in ``build/ccache``. A mutant changes one line, so only the few generated
+files that hold that line are compiled again, and the unit baselines of the
+mutant stage hit the objects of the unit tests. Nothing else is cached
+between CI runs, and the equivalence proofs run in full every time.
+
 Known failures
 --------------
 

@@ -779,6 +779,37 @@ def locate(lines, row):
     return matches[0] if len(matches) == 1 else None
 
 
+class JobSlots:
+    """Slots of the calling make's job server, or unlimited without one."""
+
+    def __init__(self):
+        self.fifo = None
+        self.own_free = True
+        self.lock = threading.Lock()
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if match and Path(match.group(1)).exists():
+            self.fifo = os.open(match.group(1), os.O_RDWR)
+
+    def take(self):
+        # The first run uses the slot this script was started in
+        if self.fifo is None:
+            return None
+        with self.lock:
+            if self.own_free:
+                self.own_free = False
+                return b""
+        return os.read(self.fifo, 1)
+
+    def give(self, token):
+        if token is None:
+            return
+        if token == b"":
+            with self.lock:
+                self.own_free = True
+        else:
+            os.write(self.fifo, token)
+
+
 def format_time(seconds):
     return f"{int(seconds) // 60}m{int(seconds) % 60:02d}s"
 
@@ -809,6 +840,7 @@ def command_run(args):
 
     lock = threading.Lock()
     results = {}
+    slots = JobSlots()
 
     # Run each unit's target unmutated first
     baseline_time = {}
@@ -821,11 +853,15 @@ def command_run(args):
             copy_tree(files, snapshot, folder / "src")
             mark = folder / "build.fail"
             mark.unlink(missing_ok=True)
+            token = slots.take()
             print(f"mutants: baseline {unit}: make {target}", flush=True)
-            outcome, elapsed = run_target(
-                folder / "src", target, folder / "run.log", mark, wrapper,
-                args.timeout or 3600, args.build_jobs,
-            )
+            try:
+                outcome, elapsed = run_target(
+                    folder / "src", target, folder / "run.log", mark, wrapper,
+                    args.timeout or 3600, args.build_jobs,
+                )
+            finally:
+                slots.give(token)
             if not args.keep:
                 shutil.rmtree(folder / "src", ignore_errors=True)
             verdict = "passed" if outcome == "survived" else outcome
@@ -841,10 +877,19 @@ def command_run(args):
                         if row["unit"] == unit:
                             results[row["id"]] = ("baseline-failed", 0.0, row["line"])
 
+    # Start rows with a proof and the slowest units first, so no long run is left for the end
     pending = [r for r in rows if r["id"] not in results]
+    pending.sort(key=lambda r: (r["id"] not in proofs, -baseline_time.get(r["unit"], 0)))
     done = [len(results)]
 
     def mutant(row):
+        token = slots.take()
+        try:
+            return run_mutant(row)
+        finally:
+            slots.give(token)
+
+    def run_mutant(row):
         folder = build / row["id"]
         source = folder / "src"
         copy_tree(files, snapshot, source)

@@ -8,6 +8,7 @@ TOP_TB_FILES := dv/tb/hf_tb.vlt dv/tb/hf_tb_pkg.sv dv/tb/hf_tb_host.sv dv/tb/hf_
 TOP_C_FILES := dv/model/hf_rs.c dv/model/hf_model.c
 TOP_LIST := dv/tests/top_tests.txt
 TOP_KNOWN := dv/tests/known_issues.txt
+TOP_RUN_JOBS ?= $(JOBS)
 TOP_SRCS := $(shell cat $(TOP_RTL_F)) $(TOP_TB_FILES) $(TOP_C_FILES) dv/model/hf_rs.h \
             dv/model/hf_model.h
 # Design warnings are reported by make lint, so only errors stop this build. Code that runs
@@ -34,15 +35,15 @@ $(TOP_MIN_DIR)/Vhf_tb_top: $(TOP_SRCS) dv/mk/top.mk
 	  $(TOP_TB_FILES) $(TOP_C_FILES) > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 test-top-default: $(TOP_DIR)/Vhf_tb_top
-	dv/tb/run_tests.sh $< $(TOP_LIST) $(TOP_KNOWN) default $(JOBS)
+	dv/tb/run_tests.sh $< $(TOP_LIST) $(TOP_KNOWN) default $(TOP_RUN_JOBS)
 
 test-top-minimal: $(TOP_MIN_DIR)/Vhf_tb_top
-	dv/tb/run_tests.sh $< $(TOP_LIST) $(TOP_KNOWN) minimal $(JOBS)
+	dv/tb/run_tests.sh $< $(TOP_LIST) $(TOP_KNOWN) minimal $(TOP_RUN_JOBS)
 
 # Build both binaries side by side, then run the tests
 test-top:
 	+$(MAKE) -j2 --no-print-directory $(TOP_DIR)/Vhf_tb_top $(TOP_MIN_DIR)/Vhf_tb_top
 	@status=0; \
-	dv/tb/run_tests.sh $(TOP_DIR)/Vhf_tb_top $(TOP_LIST) $(TOP_KNOWN) default $(JOBS) || status=1; \
-	dv/tb/run_tests.sh $(TOP_MIN_DIR)/Vhf_tb_top $(TOP_LIST) $(TOP_KNOWN) minimal $(JOBS) || status=1; \
+	dv/tb/run_tests.sh $(TOP_DIR)/Vhf_tb_top $(TOP_LIST) $(TOP_KNOWN) default $(TOP_RUN_JOBS) || status=1; \
+	dv/tb/run_tests.sh $(TOP_MIN_DIR)/Vhf_tb_top $(TOP_LIST) $(TOP_KNOWN) minimal $(TOP_RUN_JOBS) || status=1; \
 	exit $$status

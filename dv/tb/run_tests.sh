@@ -13,17 +13,42 @@ dir=$(dirname "$binary")
 jobs_file="$dir/tests.txt"
 grep -v '^#' "$list" | awk -v build="$build" 'NF >= 3 { for (i = 3; i <= NF; i++) if ($i == build) print $1, $2 }' > "$jobs_file"
 echo "top ($build): running $(wc -l < "$jobs_file") tests, $jobs at a time"
+rmdir "$dir/own_slot" 2> /dev/null
+
+# Under a make job server every run holds one of its slots
+jobserver=""
+if [[ "${MAKEFLAGS:-}" =~ --jobserver-auth=fifo:([^ ]+) ]] && [ -p "${BASH_REMATCH[1]}" ]; then
+  jobserver=${BASH_REMATCH[1]}
+fi
 
 # Run them in parallel, one log per test
 run_one() {
   local log="$dir/$1.$2.log"
+  local token=""
+  local own_slot=""
+
+  # Use the slot of this script first, then take one from the job server
+  if [ -n "$jobserver" ]; then
+    if mkdir "$dir/own_slot" 2> /dev/null; then
+      own_slot=yes
+    else
+      exec 3<> "$jobserver"
+      read -r -n 1 -u 3 token
+    fi
+  fi
   local start=$SECONDS
   "$binary" +test="$1" +seed="$2" +verilator+seed+"$2" +verilator+rand+reset+2 > "$log" 2>&1
   echo $? > "$log.rc"
+  if [ -n "$own_slot" ]; then
+    rmdir "$dir/own_slot"
+  elif [ -n "$jobserver" ]; then
+    printf '%s' "$token" >&3
+    exec 3>&-
+  fi
   echo "top ($build): $1 seed $2 finished in $((SECONDS - start)) s"
 }
 export -f run_one
-export binary dir build
+export binary dir build jobserver
 xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"' < "$jobs_file"
 
 # Summarize
