@@ -17,6 +17,13 @@ Run it from the repository root::
 
     make synth
 
+The units are listed in ``syn/units.txt``, one line each, with the module
+name, the number of instances that the full-size sum takes of it (0 for a unit
+that a slice already contains) and its mapping. To add a unit, for example the
+corrector inside ``hf_subch``, you add one line::
+
+    hf_corrector    0  flat
+
 Each unit is elaborated from ``rtl/hf_pmc.f`` with ``SYNTHESIS`` defined and
 its assertions left out, flattened and mapped by ABC against the WC corner
 Liberty files (RVT, SS, 0.63 V, 100 C) with a 2,353 ps delay target. The RAM
@@ -67,6 +74,12 @@ A unit that is missing, does not elaborate, runs out of time or cannot be
 timed is listed as FAILED and the target exits with an error. A failed unit
 is run again on the next ``make synth``, and a unit that passed is run again
 once a source or script changes.
+
+A unit marked ``hier`` keeps its submodules and is mapped one module at a
+time, as the layout flow maps with ``SYNTH_HIERARCHICAL``. ``hf_tracker`` is
+mapped this way because its flat netlist (about 306,000 generic cells before
+mapping) did not finish in ABC within ``SYNTH_TIMEOUT``. Its write buffer,
+release snapshot, find-first-set and arbiters are then mapped on their own.
 
 The full-size top is not synthesized in one piece. Its size is the sum of
 eight ``hf_host`` slices, eight ``hf_subch`` slices, ``hf_pool_map``,

@@ -10,12 +10,17 @@ ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_WC_LIBS := asap7sc7p5t_AO_RVT_SS_nldm_211120 asap7sc7p5t_INVBUF_RVT_SS_nldm_220122 \
   asap7sc7p5t_OA_RVT_SS_nldm_211120 asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120
 
-SYNTH_UNITS := hf_ecc_enc hf_ecc_check hf_rdbuf hf_rmw hf_rsp_switch hf_tracker hf_sched \
-  hf_host_port hf_addr_decode hf_firewall hf_pool_map hf_host hf_subch
+# Read the unit table, one line per unit
+SYNTH_TABLE := syn/units.txt
+SYNTH_ROWS := $(shell awk '!/^\#/ && NF == 3 { print $$1 ":" $$2 ":" $$3 }' $(SYNTH_TABLE))
+SYNTH_UNITS := $(foreach row,$(SYNTH_ROWS),$(word 1,$(subst :, ,$(row))))
+SYNTH_FULL_COUNTS := $(foreach row,$(filter-out %:0:flat %:0:hier,$(SYNTH_ROWS)), \
+  $(word 1,$(subst :, ,$(row)))=$(word 2,$(subst :, ,$(row))))
+$(foreach row,$(SYNTH_ROWS),$(eval SYNTH_MODE_$(word 1,$(subst :, ,$(row))) := \
+  $(word 3,$(subst :, ,$(row)))))
 SYNTH_TOPS := hf_pmc_pnr_top
-SYNTH_FULL_COUNTS := hf_host=8 hf_subch=8 hf_pool_map=1 hf_tracker=1 hf_rsp_switch=1
 SYNTH_DEPS := $(wildcard $(shell cat $(SYNTH_F))) $(SYNTH_F) syn/synth_unit.tcl syn/sta_unit.tcl \
-  $(SYNTH_BUILD)/lib/done
+  $(SYNTH_TABLE) $(SYNTH_BUILD)/lib/done
 
 # Unpack the WC corner libraries once
 $(SYNTH_BUILD)/lib/done:
@@ -50,7 +55,7 @@ define SYNTH_RUN
 endef
 
 $(SYNTH_BUILD)/%/status: $(SYNTH_DEPS)
-	$(call SYNTH_RUN,$*,flat,)
+	$(call SYNTH_RUN,$*,$(or $(SYNTH_MODE_$*),flat),)
 
 # Time again after buffering high fanout nets, which synthesis leaves alone
 $(SYNTH_BUILD)/%/buffered: $(SYNTH_BUILD)/%/status syn/sta_buffered.tcl
@@ -87,3 +92,16 @@ pnr:
 	@mkdir -p $(PNR_BUILD)
 	cd $(PNR_BUILD) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	  HF_ROOT=$(CURDIR) NUM_CORES=$$(nproc) $(PNR_TARGET)
+
+# Generic cells of every part of the full-size sum by kind, before mapping
+.PHONY: synth-kinds
+synth-kinds:
+	@mkdir -p $(SYNTH_BUILD)/kinds
+	@status=0; \
+	for unit in $(foreach count,$(SYNTH_FULL_COUNTS),$(word 1,$(subst =, ,$(count)))); do \
+	  echo "synth-kinds: elaborating $$unit"; \
+	  TMPDIR=/tmp $(YOSYS) -q -l $(SYNTH_BUILD)/kinds/$$unit.log -c syn/cell_kinds.tcl -- \
+	    $$unit $(SYNTH_BUILD)/kinds/$$unit.txt $(SYNTH_F) > /dev/null 2>&1 || status=1; \
+	  $(PYTHON) syn/cell_kinds.py $$unit $(SYNTH_BUILD)/kinds/$$unit.txt || status=1; \
+	done; \
+	exit $$status
