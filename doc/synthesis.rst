@@ -181,6 +181,128 @@ fails by 3 to 83 ns. Every such path that was inspected runs through a net with
 540 to 2,800 loads. The deepest path seen has 24 gates after its launching
 flop, in ``hf_host``.
 
+Where the cells go
+------------------
+
+``make synth-kinds`` elaborates every part of the full-size sum without
+mapping and counts its generic cells by kind, one bit each (a flop bit, a
+two-input multiplexer, one bit of a comparator or of an XOR gate). These
+counts are not mapped cells, but they show which kind of logic a slice is made
+of.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Bit cells
+     - XOR networks
+     - Multiplexers
+     - Flops
+     - Comparators
+     - AND/OR and adders
+   * - ``hf_subch`` slice
+     - 186,220
+     - 131,456
+     - 21,174
+     - 15,874
+     - 7,722
+     - 9,994
+   * - ``hf_host`` slice
+     - 54,831
+     - 0
+     - 18,537
+     - 10,374
+     - 12,939
+     - 12,981
+
+In the subchannel slice the two constant XOR networks of the RS(80,64) code
+(the encoder in ``hf_sched`` and the fast check in ``hf_rdbuf``) are the
+largest block. They map to about 36,600 cells together, 20% of the slice, and
+they are set by the code, so no size setting changes them. The rest of the
+slice is the line-order check (192 line signatures of 32 bits in flops, each
+compared with the arbitration winner every cycle), the eight host queues, the
+FIFOs of ``hf_rdbuf`` and the 512-bit merge of ``hf_rmw``. Note that ASAP7 has
+no flop with an enable, so every flop of a table that is written in place also
+costs a two-input multiplexer.
+
+In the host slice the 256-entry tag table dominates. Its generation and state
+bits are read at five or six places per cycle (request, check, bind, error
+response, switch response and timeout sweep), each read is a 256-input
+multiplexer, and each per-tag update is a tag decoder. The address decoder and
+the firewall are small.
+
+The 2.2 million cells against the 0.8 million of the plan are therefore mostly
+the ECC networks (about 290,000 cells for eight subchannels), flop tables that
+are read at a few places per cycle, and the crossbars between hosts, tracker
+banks and subchannels (``hf_rsp_switch`` and the read and write steering of the
+tracker's write buffer). The crossbars and the ECC networks follow from the
+architecture. The tables below can shrink.
+
+Proposed reductions
+-------------------
+
+Each row names a table or network, the file that holds it and the change. A
+row is marked done only when its change is in the RTL and its unit and
+top-level tests pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Finding
+     - Proposed change
+     - State
+   * - ``rtl/subch/hf_rdbuf.sv``
+     - ``wr_rec_q`` holds 64 write records in flops and is read at two places
+       (``b_rec`` and ``s1_wr_rec``), both at an address that is registered one
+       cycle before use.
+     - Two ``fakeregfile_64x64`` macros behind ``hf_ram_1r1w``, each read one
+       cycle early from the value that feeds the address register. A record
+       is written only at issue and read only while its context is busy, so a
+       read never meets a write of the same context. Latency and throughput
+       stay the same, and about 2,000 flops and their 64-input multiplexers go
+       per subchannel. ``hf_ram_1r1w`` keeps arrays of up to 4,096 bits in
+       flops today, so it needs a parameter that selects the macro for a
+       smaller array.
+     - proposed
+   * - ``rtl/subch/hf_rdbuf.sv``
+     - The order FIFO (128 x 11 bits), the merge FIFO (128 x 7 bits), the
+       background free FIFO (64 x 6 bits) and the per-host ready and
+       completion FIFOs are ``hf_fifo`` instances in flops, each with one push
+       and one pop per cycle.
+     - A FIFO primitive in ``rtl/prim`` that keeps its body in a macro behind
+       ``hf_ram_1r1w`` and its head in a register, with a bypass for a push
+       into an empty FIFO so that the latency does not change. The order and
+       merge FIFOs (2,300 flops per subchannel) fit one 128-word macro each.
+       The per-host FIFOs are too small for a macro and stay in flops.
+     - proposed
+   * - ``rtl/subch/hf_sched_ctx.sv``
+     - Every read and write context keeps its full 32-bit line address for the
+       line-order check (6,144 flops and 192 comparators of 32 bits per
+       subchannel).
+     - Keep a 16-bit signature, which the architecture allows (false matches
+       stay below 1% at full load). This halves the flops and comparators of
+       the check. A false match only parks a command until the context frees.
+     - proposed
+   * - ``rtl/host/hf_host_port.sv``
+     - ``tag_gen_q`` (256 x 5 bits) is read at five places per cycle
+       (request, check, bind, error response and switch response), and the
+       busy, pending and bound bits at up to six. ``tag_entry_q`` (256 x 10
+       bits) is read only at the switch response.
+     - Not moved. A RAM read adds a cycle on the request and response paths,
+       and the unloaded read latency is 17 of its 20 cycles. ``tag_entry_q``
+       could move to a ``fakeregfile_64x64`` pair if the switch response is
+       looked up one cycle earlier from the switch grant.
+     - proposed
+   * - ``rtl/core/hf_tracker.sv``
+     - The write data of each bank is an AND-OR over all eight hosts, although
+       bank b is offered only to host b minus ``rot_q``.
+     - Steer the take data with a rotation by ``rot_q`` (three multiplexer
+       levels per bit instead of an eight-input AND-OR). This removes roughly
+       30,000 generic cells.
+     - proposed, not applied because the tracker's equivalence proof and the
+       top-level tests could not be rerun in the time given
+
 Layout
 ------
 
@@ -226,6 +348,23 @@ small while it runs. The results of a layout run are written to
 routed, no router DRC violation, no negative setup or hold slack at either
 corner) are read from those reports.
 
-No layout run has been made. Note that at the unit sizes above the
-two-host two-subchannel build has several hundred thousand cells, which is
-far more than these machines can lay out in one run.
+The layout build reduces only the host and subchannel counts. Every other
+size (tags, tracker entries, contexts, queue depths) is the shipped one. No
+reduction of those sizes would make the build fit, because the two ECC
+networks of one subchannel alone map to 36,567 cells (``hf_ecc_enc`` and
+``hf_ecc_check`` in the table above), so two subchannels need 73,000 cells
+before any other logic.
+
+Does it fit one layout run? No. About 30,000 cells route in an hour on these
+machines, and 60,000 cells on ASAP7 take about 18 GB of the 24 GB. From the
+slices measured by ``make synth``, the two-host two-subchannel build holds
+about 2 x 95,669 + 2 x 182,143 cells plus the tracker and the response switch,
+well over 550,000 cells. The layout must therefore run unit by unit, which
+the requirements allow past 40,000 cells, and units over 60,000 cells
+(``hf_sched``, ``hf_rdbuf``, ``hf_host_port``) need the reductions listed
+above or a split along their own submodules first.
+
+The layout flow's own synthesis of the two-host two-subchannel build
+(``make pnr PNR_TARGET=synth``) was started but had not finished after more
+than an hour on a loaded machine, so it gives no cell count yet. No layout
+run has been made.
