@@ -49,7 +49,9 @@ ci:
 	$(MAKE) --no-print-directory -k -j $(CI_JOBS) JOBS=2 TOP_RUN_JOBS=$(CI_JOBS) MUTANT_JOBS=$(CI_JOBS) ci-stages \
 	  || status=1; \
 	echo "ci: stage times"; \
-	sort -k2 -n -r $(CI_LOG)/times.txt | awk '{ printf "  %-20s %6d s  %s\n", $$1, $$2, $$3 }'; \
+	sort -k2 -n -r $(CI_LOG)/times.txt | \
+	  awk '{ cpu += $$4; printf "  %-20s %6d s  processor %6d s  %s\n", $$1, $$2, $$4, $$3 } \
+	       END { printf "  processor time of all stages: %d s\n", cpu }'; \
 	for stage in $(CI_STAGES); do \
 	  grep -q "^$$stage " $(CI_LOG)/times.txt || { echo "ci: stage $$stage did not run"; status=1; }; \
 	done; \

@@ -14,12 +14,20 @@ start=$(date +%s)
 status=$?
 elapsed=$(($(date +%s) - start))
 
-# Record the time for the summary
+# Sum the processor time of every process the stage waited for
+times > "$log_dir/$name.times"
+cpu=$(awk 'NR == 2 {
+  total = 0
+  for (i = 1; i <= 2; i++) { split($i, part, /[ms]/); total += part[1] * 60 + part[2] }
+  printf "%d", total + 0.5
+}' "$log_dir/$name.times")
+
+# Record the times for the summary
 if [ $status -eq 0 ]; then
-  echo "stage $name: $elapsed s"
-  echo "$name $elapsed ok" >> "$log_dir/times.txt"
+  echo "stage $name: $elapsed s (processor $cpu s)"
+  echo "$name $elapsed ok $cpu" >> "$log_dir/times.txt"
 else
-  echo "stage $name: $elapsed s, failed with status $status"
-  echo "$name $elapsed failed" >> "$log_dir/times.txt"
+  echo "stage $name: $elapsed s (processor $cpu s), failed with status $status"
+  echo "$name $elapsed failed $cpu" >> "$log_dir/times.txt"
 fi
 exit $status
