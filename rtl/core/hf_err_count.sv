@@ -36,6 +36,7 @@ module hf_err_count
     output logic [31:0] stat_data_o,
 
     // Marking events, one per cycle at most
+    output logic      mark_busy_o,
     output logic      mark_valid_o,
     output hf_event_t mark_event_o,
 
@@ -338,6 +339,8 @@ module hf_err_count
     end
   end
 
+  // A marking event can still follow an update in flight
+  assign mark_busy_o  = (u1_valid_q && u1_q.op == OpCorr) || u2_valid_q || mark_valid_q;
   assign mark_valid_o = mark_valid_q;
   assign mark_event_o = mark_event_q;
   assign failed_o     = failed_q;

@@ -21,6 +21,7 @@ module hf_err_evq
     input hf_event_t               push_event_i,
     input logic      [NumLoss-1:0] loss_i,
     input hf_event_e [NumLoss-1:0] loss_kind_i,
+    input logic                    idle_i,
 
     input  logic              pop_i,
     output logic              valid_o,
@@ -50,6 +51,8 @@ module hf_err_evq
 
   logic open_q;
   logic open_eff;
+  logic tally_q;
+  logic tally_eff;
   logic pop_any;
   logic pop_open;
   logic push_lost;
@@ -133,23 +136,31 @@ module hf_err_evq
     end
   end
 
-  // Start a fresh record after the old one is popped
+  // Losses before the queue are tallied while stored records still come.
+  // The tally becomes the overflow record when a push finds no room, or
+  // once the unit is idle, so a storm fills the queue before it overflows.
+  assign tally_eff = tally_q && !pop_open;
+
   always_comb begin
     for (int unsigned g = 0; g < Groups; g++) begin
-      group_count_d[g] = sat_group(open_eff ? group_count_q[g] : '0, group_add[g]);
+      group_count_d[g] = sat_group(tally_eff ? group_count_q[g] : '0, group_add[g]);
     end
-    total_d = sat_total(open_eff ? total_q : '0, total_add);
+    total_d = sat_total(tally_eff ? total_q : '0, total_add);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q        <= 1'b0;
+      tally_q       <= 1'b0;
       group_count_q <= '0;
       total_q       <= '0;
-    end else if (total_add != '0 || pop_open) begin
-      open_q        <= open_eff || total_add != '0;
-      group_count_q <= group_count_d;
-      total_q       <= total_d;
+    end else begin
+      open_q <= open_eff || push_lost || (tally_eff && idle_i);
+      if (total_add != '0 || pop_open) begin
+        tally_q       <= tally_eff || total_add != '0;
+        group_count_q <= group_count_d;
+        total_q       <= total_d;
+      end
     end
   end
 
@@ -183,7 +194,7 @@ module hf_err_evq
   assign msi_request = valid_o && (was_empty_q || popped_q);
 
   // A request while a message waits for ready is covered by that message
-  assign msi_issue = !msi_valid_o && msi_en_i && (msi_pending_q || msi_request);
+  assign msi_issue = !msi_valid_o && msi_en_i && valid_o && (msi_pending_q || msi_request);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -208,8 +219,12 @@ module hf_err_evq
   assert property (@(posedge clk_i) disable iff (!rst_ni) overflow_o |-> count_o == CountW'(1));
   a_no_store_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni) open_q && !pop_open |-> !store_push);
-  a_open_on_loss :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) total_add != '0 |=> open_q);
+  a_open_on_lost_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_lost |=> open_q);
+  a_open_tallied :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_q |-> tally_q);
+  a_tally_opens :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tally_eff && idle_i |=> open_q);
   a_msi_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    msi_valid_o && !msi_ready_i |=> msi_valid_o && $stable(msi_data_o));

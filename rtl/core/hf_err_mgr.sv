@@ -131,8 +131,10 @@ module hf_err_mgr
   hf_event_t full_event;
 
   // Units
+  logic mark_busy;
   logic mark_valid;
   hf_event_t mark_event;
+  logic idle;
   logic evq_push;
   hf_event_t evq_push_event;
   logic [EvqCountW-1:0] evq_count;
@@ -436,6 +438,7 @@ module hf_err_mgr
       .stat_uncorr_i     (stat_sel_i[0]),
       .stat_idx_i        (stat_idx_i),
       .stat_data_o       (count_stat_data),
+      .mark_busy_o       (mark_busy),
       .mark_valid_o      (mark_valid),
       .mark_event_o      (mark_event),
       .failed_o          (failed_o),
@@ -466,6 +469,7 @@ module hf_err_mgr
   assign poison_count_o = 9'(poison_count);
 
   // Event queue
+  assign idle = src_empty == '1 && loss_q == '0 && !cur_valid_q && !mark_busy;
   assign evq_push = mark_valid || push_rec_ev || push_full_ev;
   assign evq_push_event = mark_valid ? mark_event : push_rec_ev ? rec_event : full_event;
 
@@ -481,6 +485,7 @@ module hf_err_mgr
       .push_event_i(evq_push_event),
       .loss_i      (loss_q),
       .loss_kind_i (loss_kind_q),
+      .idle_i      (idle),
       .pop_i       (evq_pop_i),
       .valid_o     (evq_valid_o),
       .head_o      (evq_head_o),
