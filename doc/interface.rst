@@ -276,6 +276,183 @@ data bytes and devices 8 and 9 the check bytes. The rank is
 the poison marking, 16 bytes of ``0x5a``. The code, the remainder and the
 layouts of a failed or spared device are defined in :doc:`ecc`.
 
+Error reporting
+---------------
+
+The error manager counts errors per DRAM device, marks a failing device, keeps
+a list of poisoned lines and reports events through a queue and the MSI port.
+You read its state through the register block (``DEV_CORR``, ``DEV_UNCORR``,
+``RANK_STATE``, ``POISON_*`` and ``EVQ_*``). The error manager is built and
+unit-tested but not yet connected to the top level.
+
+Devices and counts
+~~~~~~~~~~~~~~~~~~
+
+Device ``d`` of rank ``r`` on subchannel ``s`` has the index ``40 s + 10 r +
+d``, 320 devices in the default build. Each device has three 16-bit counts
+that saturate at 65,535 and are cleared only by ``rst_ni``.
+
+========================== ======================================================
+Line reported              Effect on the counts
+========================== ======================================================
+Corrected                  Each device with corrected symbols adds them to its
+                           corrected count and to its bucket.
+Corrected, all corrections The corrected counts grow as above, and no bucket
+on the failed device's     grows.
+group
+Uncorrectable              Every device of the rank adds one to its uncorrectable
+                           count, because a failed decode cannot say which
+                           devices hold the errors. No bucket grows.
+AXI read error             No count changes.
+========================== ======================================================
+
+Every ``leak_period`` cycles each nonzero bucket is lowered by one. A
+``leak_period`` of zero turns the leak off. The timer restarts from zero when
+``leak_period`` changes from zero. The buckets are lowered by a sweep that
+completes within 640 cycles plus two cycles for each indirect read of the
+counts during the sweep, so you see a leak in full only after that time. A
+tick that arrives while a sweep runs starts another sweep at its end, and
+further ticks in that time are lost.
+
+Failed devices
+~~~~~~~~~~~~~~
+
+After any update that raises a bucket, the error manager compares the bucket
+with ``bucket_threshold``.
+
+* If the bucket is above the threshold and the rank has no failed device,
+  the device is marked failed, ``HF_EV_DEV_FAILED`` is raised and, if
+  ``spare_en`` is set at that moment, sparing of the rank is requested.
+* If the rank already has a different failed device and this update takes
+  the bucket from at or below the threshold to above it, the device is not
+  marked and ``HF_EV_DEV_REFUSED`` is raised. A bucket that stays above the
+  threshold raises no further refusal until it has leaked back to the
+  threshold.
+* A raise of the failed device's own bucket has no effect on the marking.
+
+A lowered threshold therefore takes effect at the next correction of a
+device. A threshold of 65,535 turns marking off. A marking is cleared only by
+``rst_ni``. From the cycle after the marking the failed-device table shows the
+device (``RANK_STATE``), and new reads of the rank use the degraded layout.
+
+Poison list
+~~~~~~~~~~~
+
+Each uncorrectable line and each line read with an AXI error is entered in the
+poison list with its subchannel, in the order the error manager takes the
+records. A line equal (subchannel and line address) to the most recently
+entered one is not entered again. An older entry for the same line is not
+searched for, so the list can hold duplicates.
+
+The list holds 256 entries and is cleared only by ``rst_ni``. The entry that
+fills it raises ``HF_EV_POISON_FULL`` once (``info`` is 256). From then on
+``poison_full_o`` (``POISON_STATUS`` bit 16) stays set and new lines are not
+entered, while their events are still raised.
+
+Events
+~~~~~~
+
+An event record is an ``hf_pkg::hf_event_t``. Fields that a kind does not use
+are zero, and ``dev`` is 15 where no device applies.
+
+===================== ======= ======= =============== ============ =============
+Kind                  subch   rank    dev             hosts        info
+===================== ======= ======= =============== ============ =============
+``HF_EV_CORRECTED``   s       line    most corrected  requester    line address
+                              31:30   symbols [#]_    [#]_
+``HF_EV_UNCORR``      s       line    15              requester    line address
+                              31:30
+``HF_EV_RD_ERR``      s       line    15              requester    line address
+                              31:30
+``HF_EV_WR_ERR``      s       0       0               requester    0
+``HF_EV_FIREWALL``    target  line    1 for a write,  violating    line address
+                              31:30   0 for a read    host
+``HF_EV_DEV_FAILED``  s       r       marked device   0            bucket
+``HF_EV_DEV_REFUSED`` s       r       refused device  0            bucket
+``HF_EV_POISON_FULL`` 0       0       15              0            256
+``HF_EV_OVERFLOW``    0       0       0               lost events  group counts
+other kinds           as given by the reporting unit
+===================== ======= ======= =============== ============ =============
+
+.. [#] The lowest device on a tie, 15 when no device has a count (for example
+   a corrected line of a spared rank whose corrections lie on the dropped
+   group).
+.. [#] One bit per host, the host of the request for host reads and
+   read-modify-writes, zero for scrub and sparing reads.
+
+Every correction record, write error, violation and unit event gives one
+event. A record's own event is queued before any marking event it causes, and
+``HF_EV_POISON_FULL`` follows the event of the line that filled the list.
+Events from different sources have no order.
+
+Event queue and overflow
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The queue holds 64 records: up to 63 stored events and, behind them, an
+overflow record. ``evq_count_o`` (``EVQ_STATUS``) counts both, and
+``evq_overflow_o`` is set while the overflow record is at the head. A pop of
+an empty queue is ignored.
+
+An event is lost when it finds 63 stored events, or when its source's input
+queue is full. The error manager takes one item a cycle and one cycle per
+device update, and each subchannel has room for four waiting records and
+every other source for two. Counts of a record lost at the input are lost as
+well. Lost events are counted as follows:
+
+* An event that finds 63 stored events opens the overflow record and is
+  counted in it.
+* Events lost at the input are counted at once. They open the overflow record
+  at the next event that finds the queue full, or when the error manager has
+  nothing left to process, whichever comes first. Stored events keep arriving
+  until then.
+* While the overflow record is open, every new event is counted in it and
+  none is stored, so the stored records and the overflow record stay in the
+  order of the losses.
+* When you pop the overflow record, which is always last, the counts restart
+  from zero and new events are stored again. An event in the same cycle as
+  that pop is stored. Otherwise a pop does not make room for an event of the
+  same cycle.
+
+The overflow record has kind ``HF_EV_OVERFLOW``, ``hosts`` holds the number of
+lost events (saturating at 255) and ``info[4g+3:4g]`` the number lost in group
+``g`` (saturating at 15).
+
+===== ==============================================================
+Group Kinds
+===== ==============================================================
+0     ``HF_EV_CORRECTED``
+1     ``HF_EV_UNCORR``
+2     ``HF_EV_RD_ERR``
+3     ``HF_EV_WR_ERR``
+4     ``HF_EV_FIREWALL``
+5     ``HF_EV_DEV_FAILED``, ``HF_EV_DEV_REFUSED``, ``HF_EV_POISON_FULL``
+6     ``HF_EV_SPARE_DONE``, ``HF_EV_SPARE_ERR``
+7     ``HF_EV_EXT_DONE``, ``HF_EV_EXT_ERR``, ``HF_EV_EXT_TIMEOUT`` and
+      every other kind
+===== ==============================================================
+
+Indirect reads
+~~~~~~~~~~~~~~
+
+The register block reads counts and poison entries with ``stat_rd_i``,
+``stat_sel_i`` and ``stat_idx_i`` in the APB setup phase, and
+``stat_data_o`` holds the word in the next cycle.
+
+========== ===================== ==============================================
+stat_sel_i Register              Word
+========== ===================== ==============================================
+0          ``DEV_CORR[i]``       ``[15:0]`` corrected symbols
+1          ``DEV_UNCORR[i]``     ``[15:0]`` uncorrectable lines, ``[31:16]``
+                                 bucket
+2          ``POISON_LINE[i]``    line address of entry ``i``
+3          ``POISON_INFO[i]``    ``[2:0]`` subchannel, ``[31]`` valid
+========== ===================== ==============================================
+
+An index past the last device or at or above the poison entry count reads
+zero. A count read returns every update written before the setup cycle. During
+the 320 cycles after ``rst_ni`` in which the counts are cleared, count reads
+return zero, and records wait in the input queues.
+
 Register port
 -------------
 
@@ -289,5 +466,20 @@ Interrupt port
 --------------
 
 The MSI port (``msi_valid_o``, ``msi_data_o``, ``msi_ready_i``) carries one
-message per valid and ready handshake. The error manager that drives it is
-not built yet, and ``msi_valid_o`` stays low.
+message per valid and ready handshake. ``msi_data_o`` is ``msi_data`` as it
+was in the cycle the message was raised, and ``msi_valid_o`` and
+``msi_data_o`` hold until ``msi_ready_i``, whatever happens to ``msi_en`` in
+the meantime.
+
+A message is requested in every cycle in which the event queue is not empty
+and either was empty in the previous cycle or had a record popped in the
+previous cycle. So you get one message when the queue turns non-empty and
+another after each pop that leaves records behind.
+
+* A request while a message waits for ``msi_ready_i``, or in the cycle of its
+  handshake, is covered by that message and sends no other.
+* A request while ``msi_en`` is low is kept as long as the queue is not
+  empty, and its message is raised once ``msi_en`` is set. A queue that you
+  drain in the meantime cancels it.
+* A message is raised only while the queue is not empty, in the cycle after
+  the request at the earliest.

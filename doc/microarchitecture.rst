@@ -183,6 +183,135 @@ can no longer be delivered, and the tag waits in a pending vector until its
 timeout response leaves. Error responses leave ahead of waiting timeouts, and
 waiting timeouts leave lowest tag first.
 
+Error manager
+-------------
+
+``hf_err_mgr`` collects the correction records of the subchannels, AXI write
+errors, firewall violations and the events of other units, keeps per-device
+counts and leaky buckets, marks failed devices, keeps the poison list and the
+event queue, and raises the MSI. It is split into four files.
+
+===================== ========================================================
+Module                Contents
+===================== ========================================================
+``hf_err_mgr``        Input queues, round-robin arbiter, dispatcher, read mux
+``hf_err_count``      Counter SRAM, update pipeline, leak sweep, failed-device
+                      table, sparing requests
+``hf_err_poison``     Poison list SRAM, duplicate filter, list reads
+``hf_err_evq``        Event queue, overflow record, MSI
+===================== ========================================================
+
+Input queues and dispatcher
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every source has its own first-word fall-through queue in flops: four records
+per subchannel and two entries for each write-error, violation and event
+source. The inputs are pulses and cannot be held back, so a pulse that meets a
+full queue is dropped and its event kind is registered for the overflow
+record. A round-robin arbiter over all queues (26 in the default build) loads
+one item into the dispatcher register whenever the register is empty or its
+item finishes in the same cycle.
+
+The dispatcher spends one cycle per device update. It pushes the item's own
+event first (or with the first update), enters uncorrectable and AXI-error
+lines into the poison list in the item's first cycle, and then issues one
+update per cycle for each device with a nonzero count, lowest device first.
+An uncorrectable record issues ten updates, one per device of its rank. A
+single-device record therefore takes one cycle, and a steady stream of them
+runs at one record per cycle. Marking events have priority on the event
+queue's push port, and the dispatcher holds its own event for that cycle.
+
+Counter pipeline
+~~~~~~~~~~~~~~~~
+
+The counts live in one 1R1W SRAM word per device, 48 bits wide
+(``{bucket, uncorr, corr}``, 16 bits each), at address ``40 s + 10 r + d``.
+The address is formed with shifts and adds.
+
+============ ================================================================
+Stage        Work
+============ ================================================================
+U0           Choose the operation: clear after reset, leak step, indirect read
+             or dispatcher update. Issue the SRAM read.
+U1           Take the read word, or the word written in the previous cycle if
+             the address matches, apply the 16-bit saturating add or the leak
+             step, and write the word back.
+U2           Compare the new and old bucket with ``bucket_threshold`` and read
+             the rank's failed-device entry.
+U3           Register the marking event and update the failed-device table
+             and the sparing request vector.
+============ ================================================================
+
+The RAM wrapper returns the old word for a read in the cycle of a write to
+the same address, so U1 forwards the word written one cycle earlier. Older
+writes are returned by the wrapper itself.
+
+An indirect read of ``DEV_CORR`` or ``DEV_UNCORR`` takes the SRAM read port
+in its setup cycle, and no update is issued in that cycle. The data leaves the
+SRAM output register in the access cycle through a small mux.
+
+After reset the pipeline writes zero to every word, one per cycle (320 cycles
+in the default build). Updates wait until the clear is done, and indirect reads
+of the counts return zero meanwhile.
+
+Leak sweep
+~~~~~~~~~~
+
+A 24-bit counter raises a leak tick every ``leak_period`` cycles. A tick starts
+a sweep over every word, which issues one leak step per update slot. The sweep
+takes a slot whenever the dispatcher has no update for it, and takes the slot
+in any case if it did not step in the previous cycle. A storm of records can
+therefore slow a sweep to half rate but never stop it. A sweep finishes within
+640 cycles plus the cycles taken by indirect reads. One tick that arrives
+during a sweep is remembered and starts the next sweep at once.
+
+Failed-device table and sparing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table holds a failed flag and a device number for each of the 32 ranks
+in flops, so the schedulers read it without a port. A marking also sets the
+rank's bit in a sparing request vector when ``spare_en`` is set. The request
+register is loaded from the lowest pending rank whenever it is empty or
+accepted, so its payload is stable while ``spare_valid_o`` waits for
+``spare_ready_i``.
+
+Poison list
+~~~~~~~~~~~
+
+The list is a 256 by 35-bit 1R1W SRAM written at the entry count. Its read
+port serves only indirect reads. A repeat of the most recently entered line
+is recognized with one register compare, because a search of the list would
+need a read of every entry.
+
+Event queue and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Stored records sit in a 63-entry FIFO of ``hf_event_t`` in flops (3,339
+bits, below the size that needs the RAM wrapper). The overflow record is
+kept in separate flops as eight 4-bit group counts, an 8-bit total and an
+open flag, and it is shown at the head once the FIFO is empty. The losses of
+one cycle (the lost push and the registered input drops) are counted per
+group by an adder tree before they reach the saturating counters.
+
+Storage
+~~~~~~~
+
+============================ ============== =================================
+Array                        Size           Implementation
+============================ ============== =================================
+Device counters              320 x 48 bits  ``hf_ram_1r1w``, three
+                                            ``fakeregfile_128x64`` macros
+Poison list                  256 x 35 bits  ``hf_ram_1r1w``, two
+                                            ``fakeregfile_128x64`` macros
+Event FIFO                   63 x 53 bits   flops
+Input queues                 about 3,400    flops
+                             bits
+============================ ============== =================================
+
+The unit elaborates alone in Yosys (``make elab-errmgr``) and lints alone and
+at two hosts and two subchannels (``make lint-errmgr``). It is not yet
+instantiated in ``hf_pmc_top``.
+
 Latency budget
 --------------
 

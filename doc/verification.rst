@@ -236,6 +236,59 @@ cycles                                              host 0 withholding
 The withhold test fails when the other hosts lose more than 10% of their
 throughput, the figure the requirements set for a port reset.
 
+Error manager unit test
+-----------------------
+
+``make test-errmgr`` drives ``hf_err_mgr`` alone and checks it against a
+reference model in ``dv/unit/errmgr/errmgr_model_pkg.sv``, written from the
+error reporting rules of the interface specification. The model keeps the
+device counts and buckets, the failed-device table, the poison list, the
+expected events and the expected sparing requests. A software process in the
+testbench pops the event queue at a programmable rate and matches every
+popped record with the model's events, in order in the directed tests and in
+any order where several sources race. Counts and poison entries are read
+through the indirect read port, two cycles apart as the register block
+issues them. The MSI port is checked every cycle against a cycle-level copy
+of the re-send rule, and the sparing port against the model's requests with
+random backpressure.
+
+Whenever the queue is drained, the events the model expected but no popped
+record matched must equal the overflow records' counts, group by group and
+in total. A count of 15 (or a total of 255) only bounds the missing events
+from below.
+
+================ ==============================================================
+Test             Stimulus and checks
+================ ==============================================================
+reset_access     A record and a count read in the first cycle after reset
+counts           Every event kind and field, ties between devices, failed-only
+                 corrections, 8,200 back-to-back records from one subchannel
+                 up to saturation of the counts
+marking          Bucket crossing and marking, refusal of a second device,
+                 ``spare_en`` low, six sparing requests queued behind a busy
+                 sparing engine, a lowered threshold, uncorrectable lines
+leak             Three sweeps of an idle unit and two while failed-only records
+                 keep the dispatcher busy, checked between sweeps
+poison           Repeats of the last line, the same line on another
+                 subchannel, filling the list past 256, every entry read back
+overflow         100 events without pops, the 63 stored ones in order and the
+                 overflow record's group counts, one saturated, then a normal
+                 record after the drain
+storm4, storm40  Every source pulses every cycle for 4 and 40 cycles, input
+                 queues and the event queue overflow
+msi              Enable low with a waiting request, a drain while disabled,
+                 20,000 cycles of random events, pops, ``msi_ready_i`` and
+                 settings
+random           Two runs of 30,000 cycles with every source at random, marking
+                 and sparing, checked counts, poison list and events
+reset_mid        ``rst_ni`` under traffic, then reset_access
+================ ==============================================================
+
+The target runs seeds 1, 2 and 3 and prints one result line per seed and
+their sum. Record rates in the random tests stay low enough that no input
+queue fills, because the model cannot tell which records a full input queue
+dropped.
+
 Known failures
 --------------
 

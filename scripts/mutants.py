@@ -32,6 +32,7 @@ UNITS = {
         ["rtl/subch/hf_rdbuf*.sv", "rtl/subch/hf_rmw.sv", "rtl/core/hf_rsp_switch.sv"],
         "test-retpath",
     ),
+    "errmgr": (["rtl/core/hf_err_*.sv"], "test-errmgr"),
 }
 
 ROOT = Path(__file__).resolve().parent.parent

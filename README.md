@@ -33,7 +33,7 @@ ASAP7.
 | Read-modify-write for byte-masked writes | built |
 | Return buffers with in-order release and a response switch (one iSLIP iteration) | built |
 | Corrector (Berlekamp-Massey, Chien, Forney, erasure mode) | not built: lines needing correction are returned poisoned |
-| Error manager, event queue and MSI | not built: `msi_valid_o` stays low |
+| Error manager: per-device counts and leaky buckets, failed-device marking, 256-entry poison list, 64-record event queue with overflow record, MSI | built and unit-tested (`make test-errmgr`), not yet connected at the top level, so `msi_valid_o` stays low |
 | Patrol and demand scrubber, sparing engine | not built |
 | Register block and C register header | not built: every APB access completes with PSLVERR |
 
@@ -87,7 +87,9 @@ reedsolo.
 
 | Item | Reason |
 |---|---|
-| Corrector, port reset, error manager, scrubber, sparing engine, extent manager and register block | Not built yet (see Features). Lines needing correction are returned poisoned. |
+| Corrector, port reset, scrubber, sparing engine, extent manager and register block | Not built yet (see Features). Lines needing correction are returned poisoned. |
+| Error manager at the top level | Built and unit-tested, but not instantiated in `hf_pmc_top` until the corrector's record port and the register block are in. |
+| Error manager input queues | A record storm beyond one device update per cycle overflows the per-source input queues (four records per subchannel). The lost events are counted in the overflow record, but the counts and poison entries of the lost records are lost too. |
 | `test-top` perm_err fails | With the default map a host reaches only its own extents, and only the register block can change the map, so `HF_ST_PERM_ERR` cannot be produced at the ports yet. The firewall's unit test covers it. |
 | Size | `make synth` gives about 95,000 cells per host slice and 182,000 per subchannel slice, about 2.2 M for the full block against the plan's 0.8 M. The two-host, two-subchannel layout build is far beyond what one layout run handles here, and `make pnr` has not been run. |
 | Tracker and full top synthesis | `hf_tracker` and the two-host, two-subchannel top did not finish synthesis in the time given, so they have no cell or timing figure. |
