@@ -265,7 +265,7 @@ module hf_err_count
     u1_new    = u1_old;
     u1_raised = 1'b0;
     case (u1_q.op)
-      OpClear: u1_new = '0;
+      OpClear:  u1_new = '0;
       OpCorr: begin
         u1_new.corr = add_sat(u1_old.corr, u1_q.count);
         if (!u1_q.no_bucket) begin
@@ -391,6 +391,9 @@ module hf_err_count
   end
 
 `ifndef SYNTHESIS
+  logic [RankIdxW-1:0] mark_rank_idx;
+  assign mark_rank_idx = RankIdxW'({mark_event_q.subch, mark_event_q.rank});
+
   a_upd_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_valid_i |-> upd_ready_o);
   a_upd_addr :
@@ -411,16 +414,18 @@ module hf_err_count
   assert property (@(posedge clk_i) disable iff (!rst_ni) u2_mark |-> !u2_refuse);
   a_failed_dev :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   u2_mark |=> failed_q[$past(u2_rank_idx)] &&
-                   failed_dev_q[$past(u2_rank_idx)] == $past(u2_dev_q));
+                   u2_mark |=> failed_q[mark_rank_idx] && failed_dev_q[mark_rank_idx] == mark_event_q.dev);
   a_failed_sticky :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ($past(failed_q) & ~failed_q) == '0);
   a_spare_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   spare_valid_o && !spare_ready_i |=> spare_valid_o && $stable(spare_o));
+                   spare_valid_o && !spare_ready_i |=> spare_valid_o && $stable(
+      spare_o
+  ));
   a_spare_failed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   spare_valid_o |-> failed_q[RankIdxW'({spare_o.subch, spare_o.rank})]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spare_valid_o |-> failed_q[RankIdxW'({
+    spare_o.subch, spare_o.rank
+  })]);
 `endif
 
 endmodule

@@ -23,11 +23,11 @@ module hf_err_evq
     input hf_event_e [NumLoss-1:0] loss_kind_i,
     input logic                    idle_i,
 
-    input  logic              pop_i,
-    output logic              valid_o,
-    output hf_event_t         head_o,
-    output logic              overflow_o,
-    output logic [CountW-1:0] count_o,
+    input  logic                   pop_i,
+    output logic                   valid_o,
+    output hf_event_t              head_o,
+    output logic                   overflow_o,
+    output logic      [CountW-1:0] count_o,
 
     output logic                     msi_valid_o,
     output logic [HF_MSI_DATA_W-1:0] msi_data_o,
@@ -41,6 +41,7 @@ module hf_err_evq
   localparam int unsigned GroupW = 4;
   localparam int unsigned TotalW = HF_MAX_HOSTS;
   localparam int unsigned AddW = $clog2(NumLoss + 2);
+  localparam int unsigned LeafW = 32;
 
   logic store_full;
   logic store_empty;
@@ -56,6 +57,7 @@ module hf_err_evq
   logic pop_any;
   logic pop_open;
   logic push_lost;
+  logic [Groups-1:0][LeafW-1:0] group_hit;
   logic [Groups-1:0][AddW-1:0] group_add;
   logic [AddW-1:0] total_add;
   logic [Groups-1:0][GroupW-1:0] group_count_q;
@@ -81,6 +83,16 @@ module hf_err_evq
       HF_EV_SPARE_DONE, HF_EV_SPARE_ERR: return 3'd6;
       default: return 3'd7;
     endcase
+  endfunction
+
+  // Count set bits with an adder tree
+  function automatic logic [AddW-1:0] count_ones(logic [LeafW-1:0] bits);
+    logic [LeafW-1:0][AddW-1:0] sum;
+    for (int unsigned i = 0; i < LeafW; i++) sum[i] = AddW'(bits[i]);
+    for (int unsigned span = 1; span < LeafW; span = span * 2) begin
+      for (int unsigned i = 0; i + span < LeafW; i = i + 2 * span) sum[i] = sum[i] + sum[i+span];
+    end
+    return sum[0];
   endfunction
 
   function automatic logic [GroupW-1:0] sat_group(logic [GroupW-1:0] value, logic [AddW-1:0] inc);
@@ -113,27 +125,27 @@ module hf_err_evq
   );
 
   // Pop the head, the overflow record last
-  assign pop_any   = pop_i && valid_o;
+  assign pop_any = pop_i && valid_o;
   assign store_pop = pop_i && !store_empty;
-  assign pop_open  = pop_i && store_empty && open_q;
-  assign open_eff  = open_q && !pop_open;
+  assign pop_open = pop_i && store_empty && open_q;
+  assign open_eff = open_q && !pop_open;
 
   // Store an event only while no overflow record is open. A pop in the same
   // cycle does not make room.
   assign store_push = push_i && !open_eff && !store_full;
   assign push_lost = push_i && !store_push;
 
-  // Count the losses of this cycle by group
+  // Count the losses of this cycle by group, the lost push in the last leaf
   always_comb begin
-    group_add = '0;
-    total_add = AddW'(push_lost);
-    if (push_lost) group_add[kind_group(push_event_i.kind)] = AddW'(1);
-    for (int unsigned i = 0; i < NumLoss; i++) begin
-      if (loss_i[i]) begin
-        group_add[kind_group(loss_kind_i[i])] = group_add[kind_group(loss_kind_i[i])] + AddW'(1);
-        total_add = total_add + AddW'(1);
+    for (int unsigned g = 0; g < Groups; g++) begin
+      group_hit[g] = '0;
+      for (int unsigned i = 0; i < NumLoss; i++) begin
+        group_hit[g][i] = loss_i[i] && kind_group(loss_kind_i[i]) == 3'(g);
       end
+      group_hit[g][LeafW-1] = push_lost && kind_group(push_event_i.kind) == 3'(g);
+      group_add[g] = count_ones(group_hit[g]);
     end
+    total_add = count_ones({push_lost, (LeafW - 1)'(loss_i)});
   end
 
   // Losses before the queue are tallied while stored records still come.
@@ -194,7 +206,7 @@ module hf_err_evq
   assign msi_request = valid_o && (was_empty_q || popped_q);
 
   // A request while a message waits for ready is covered by that message
-  assign msi_issue = !msi_valid_o && msi_en_i && valid_o && (msi_pending_q || msi_request);
+  assign msi_issue   = !msi_valid_o && msi_en_i && valid_o && (msi_pending_q || msi_request);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -213,6 +225,11 @@ module hf_err_evq
   end
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (NumLoss < LeafW)
+    else $fatal(1, "hf_err_evq counts at most %0d losses a cycle", LeafW - 1);
+  end
+
   a_count_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_o <= CountW'(Cfg.EventDepth));
   a_open_last :
@@ -227,7 +244,9 @@ module hf_err_evq
   assert property (@(posedge clk_i) disable iff (!rst_ni) tally_eff && idle_i |=> open_q);
   a_msi_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   msi_valid_o && !msi_ready_i |=> msi_valid_o && $stable(msi_data_o));
+                   msi_valid_o && !msi_ready_i |=> msi_valid_o && $stable(
+      msi_data_o
+  ));
   a_msi_nonempty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) msi_issue |-> valid_o);
 `endif

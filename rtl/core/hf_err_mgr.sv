@@ -208,7 +208,8 @@ module hf_err_mgr
       src_item[s].uncorr = rec_head[s].uncorr && !rec_head[s].axi_err;
       src_item[s].poison = rec_head[s].uncorr || rec_head[s].axi_err;
       src_item[s].failed_only = rec_head[s].failed_only;
-      src_item[s].dev_count = rec_head[s].axi_err ? '0 : rec_head[s].dev_count;
+      if (!rec_head[s].axi_err && !rec_head[s].uncorr)
+        src_item[s].dev_count = rec_head[s].dev_count;
     end
   end
 
@@ -343,7 +344,7 @@ module hf_err_mgr
   end
 
   assign arb_take = arb_valid && (!cur_valid_q || cur_done);
-  assign src_pop  = arb_take ? arb_gnt : '0;
+  assign src_pop = arb_take ? arb_gnt : '0;
 
   // Marking events go first, the dispatcher waits for a free cycle
   assign ev_port_free = !mark_valid;
@@ -409,10 +410,10 @@ module hf_err_mgr
   end
 
   always_comb begin
-    full_event       = '0;
-    full_event.kind  = HF_EV_POISON_FULL;
-    full_event.dev   = NoDevice;
-    full_event.info  = HF_EVENT_INFO_W'(Cfg.PoisonDepth);
+    full_event      = '0;
+    full_event.kind = HF_EV_POISON_FULL;
+    full_event.dev  = NoDevice;
+    full_event.info = HF_EVENT_INFO_W'(Cfg.PoisonDepth);
   end
 
   // Counters
@@ -503,8 +504,9 @@ module hf_err_mgr
 
 `ifndef SYNTHESIS
   a_one_push :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   $onehot0({mark_valid, push_rec_ev, push_full_ev}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {mark_valid, push_rec_ev, push_full_ev}
+  ));
   a_pop_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(src_pop));
   a_pop_nonempty :

@@ -43,7 +43,7 @@ module hf_err_poison
   logic stat_info_q;
   logic [EntryW-1:0] rdata;
 
-  assign full_o  = count_q == CountW'(Depth);
+  assign full_o = count_q == CountW'(Depth);
   assign count_o = count_q;
 
   // Drop a repeat of the line entered last, the only check without a search
@@ -112,8 +112,11 @@ module hf_err_poison
   a_fill_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_o |=> full_o && !fill_o);
   a_count_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   count_q == $past(count_q) + CountW'($past(write)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == $past(
+      count_q
+  ) + CountW'($past(
+      write
+  )));
 `endif
 
 endmodule

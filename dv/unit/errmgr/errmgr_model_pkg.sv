@@ -40,8 +40,15 @@ package errmgr_model_pkg;
   endfunction
 
   function automatic string event_text(hf_event_t ev);
-    return $sformatf("%s s%0d r%0d d%0d hosts %02h info %08h", ev.kind.name(), ev.subch, ev.rank,
-                     ev.dev, ev.hosts, ev.info);
+    return $sformatf(
+        "%s s%0d r%0d d%0d hosts %02h info %08h",
+        ev.kind.name(),
+        ev.subch,
+        ev.rank,
+        ev.dev,
+        ev.hosts,
+        ev.info
+    );
   endfunction
 
   class errmgr_model;
@@ -79,7 +86,7 @@ package errmgr_model_pkg;
       events.delete();
       spares.delete();
       threshold = 64;
-      spare_en = 1;
+      spare_en  = 1;
     endfunction
 
     function automatic int add_sat(int value, int inc);
@@ -143,8 +150,8 @@ package errmgr_model_pkg;
         if (spare_en) begin
           spare_t spare;
           spare.subch = HF_SUBCH_W'(subch);
-          spare.rank = HF_RANK_W'(rank);
-          spare.dev = HF_DEV_W'(dev);
+          spare.rank  = HF_RANK_W'(rank);
+          spare.dev   = HF_DEV_W'(dev);
           spares.push_back(spare);
         end
       end else if (bucket[index] > threshold && old <= threshold && failed[rank_index] &&
@@ -163,7 +170,7 @@ package errmgr_model_pkg;
       ev.kind = rec.axi_err ? HF_EV_RD_ERR : rec.uncorr ? HF_EV_UNCORR : HF_EV_CORRECTED;
       ev.subch = HF_SUBCH_W'(subch);
       ev.rank = HF_RANK_W'(rank);
-      ev.dev = rec.axi_err ? NoDevice : top_device(rec);
+      ev.dev = (rec.axi_err || rec.uncorr) ? NoDevice : top_device(rec);
       if (rec.kind == HF_KIND_HOST || rec.kind == HF_KIND_RMW) ev.hosts = 8'(1) << rec.host;
       ev.info = rec.line;
       events.push_back(ev);

@@ -187,8 +187,15 @@ module tb_hf_err_mgr;
       model.events.delete(found);
       check(1, "");
     end else begin
-      check(0, $sformatf("unexpected event %s (expected first %s)", event_text(head),
-                         model.events.size() > 0 ? event_text(model.events[0]) : "none"));
+      check(0, $sformatf(
+            "unexpected event %s (expected first %s)",
+            event_text(
+                head
+            ),
+            model.events.size() > 0 ? event_text(
+                model.events[0]
+            ) : "none"
+            ));
     end
   endfunction
 
@@ -199,7 +206,7 @@ module tb_hf_err_mgr;
     bit request;
     bit issue;
     request = cyc_valid && (!prev_valid || prev_popped);
-    issue = !ref_msi_valid && rt_cfg.msi_en && cyc_valid && (ref_msi_pending || request);
+    issue   = !ref_msi_valid && rt_cfg.msi_en && cyc_valid && (ref_msi_pending || request);
     if (ref_msi_valid && cyc_msi_ready) msi_count++;
     ref_msi_pending = !ref_msi_valid && !issue && cyc_valid && (ref_msi_pending || request);
     if (issue) begin
@@ -210,11 +217,11 @@ module tb_hf_err_mgr;
     end
     prev_popped = cyc_pop && cyc_valid;
     prev_valid  = cyc_valid;
-    check(msi_valid == ref_msi_valid, $sformatf("msi_valid_o %0d, expected %0d", msi_valid,
-                                                ref_msi_valid));
+    check(msi_valid == ref_msi_valid, $sformatf(
+          "msi_valid_o %0d, expected %0d", msi_valid, ref_msi_valid));
     if (ref_msi_valid) begin
-      check(msi_data == ref_msi_data, $sformatf("msi_data_o %08h, expected %08h", msi_data,
-                                                ref_msi_data));
+      check(msi_data == ref_msi_data, $sformatf(
+            "msi_data_o %08h, expected %08h", msi_data, ref_msi_data));
     end
   endfunction
 
@@ -231,8 +238,10 @@ module tb_hf_err_mgr;
           break;
         end
       end
-      check(found >= 0, $sformatf("unexpected spare request s%0d r%0d d%0d", cyc_spare.subch,
-                                  cyc_spare.rank, cyc_spare.dev));
+      check(
+          found >= 0, $sformatf(
+          "unexpected spare request s%0d r%0d d%0d", cyc_spare.subch, cyc_spare.rank, cyc_spare.dev
+          ));
       if (found >= 0) model.spares.delete(found);
     end else if (cyc_spare_valid) begin
       check(spare_valid && spare == cyc_spare, "spare request changed before ready");
@@ -299,7 +308,7 @@ module tb_hf_err_mgr;
 
   task automatic send_wr_err(int subch, int host);
     wr_err_valid[subch] = 1'b1;
-    wr_err_host[subch] = HF_HOST_W'(host);
+    wr_err_host[subch]  = HF_HOST_W'(host);
     model.write_error(subch, host);
   endtask
 
@@ -307,7 +316,7 @@ module tb_hf_err_mgr;
     viol_valid[host] = 1'b1;
     viol[host].write = write;
     viol[host].subch = HF_SUBCH_W'(subch);
-    viol[host].line = line;
+    viol[host].line  = line;
     model.violation(host, viol[host]);
   endtask
 
@@ -345,7 +354,7 @@ module tb_hf_err_mgr;
 
   // Indirect read, one every second cycle as the register block issues them
   task automatic stat_read(int sel, int index, output logic [31:0] data);
-    stat_rd = 1'b1;
+    stat_rd  = 1'b1;
     stat_sel = 2'(sel);
     stat_idx = 9'(index);
     tick();
@@ -366,8 +375,14 @@ module tb_hf_err_mgr;
       stat_read(1, d, data);
       if (data != {16'(model.bucket[d]), 16'(model.uncorr[d])}) begin
         errors++;
-        check(0, $sformatf("DEV_UNCORR[%0d] bucket %0d uncorr %0d, expected %0d %0d", d,
-                           data[31:16], data[15:0], model.bucket[d], model.uncorr[d]));
+        check(0, $sformatf(
+              "DEV_UNCORR[%0d] bucket %0d uncorr %0d, expected %0d %0d",
+              d,
+              data[31:16],
+              data[15:0],
+              model.bucket[d],
+              model.uncorr[d]
+              ));
       end
     end
     check(errors == 0, "device counters");
@@ -375,8 +390,11 @@ module tb_hf_err_mgr;
       check(failed[r/4][r%4] == model.failed[r], $sformatf("failed_o of rank %0d", r));
       if (model.failed[r]) begin
         check(int'(failed_dev[r/4][r%4]) == model.failed_dev[r], $sformatf(
-              "failed_dev_o of rank %0d is %0d, expected %0d", r, failed_dev[r/4][r%4],
-              model.failed_dev[r]));
+              "failed_dev_o of rank %0d is %0d, expected %0d",
+              r,
+              failed_dev[r/4][r%4],
+              model.failed_dev[r]
+              ));
       end
     end
   endtask
@@ -386,19 +404,25 @@ module tb_hf_err_mgr;
     logic [31:0] info;
     poison_entry_t expected[$];
     expected = model.poison;
-    check(int'(poison_count) == model.poison.size(), $sformatf("poison_count_o %0d, expected %0d",
-                                                                poison_count, model.poison.size()));
+    check(int'(poison_count) == model.poison.size(), $sformatf(
+          "poison_count_o %0d, expected %0d", poison_count, model.poison.size()));
     check(poison_full == (model.poison.size() == PoisonDepth), "poison_full_o");
     for (int i = 0; i < PoisonDepth + 4; i++) begin
       stat_read(2, i, line);
       stat_read(3, i, info);
       if (i >= model.poison.size()) begin
-        check(line == 0 && info == 0, $sformatf("poison entry %0d beyond the count reads %h %h", i,
-                                                line, info));
+        check(line == 0 && info == 0, $sformatf(
+              "poison entry %0d beyond the count reads %h %h", i, line, info));
       end else if (!as_set) begin
         check(info == {1'b1, 28'h0, model.poison[i].subch} && line == model.poison[i].line,
-              $sformatf("poison entry %0d reads %h %h, expected s%0d %h", i, line, info,
-                        model.poison[i].subch, model.poison[i].line));
+              $sformatf(
+              "poison entry %0d reads %h %h, expected s%0d %h",
+              i,
+              line,
+              info,
+              model.poison[i].subch,
+              model.poison[i].line
+              ));
       end else begin
         int found;
         found = -1;
@@ -439,19 +463,25 @@ module tb_hf_err_mgr;
     for (int g = 0; g < Groups; g++) begin
       if (lost_saturated[g]) begin
         check(remaining[g] >= lost_group[g], $sformatf(
-              "group %0d: %0d events missing, overflow counts at least %0d", g, remaining[g],
-              lost_group[g]));
+              "group %0d: %0d events missing, overflow counts at least %0d",
+              g,
+              remaining[g],
+              lost_group[g]
+              ));
       end else begin
         check(remaining[g] == lost_group[g], $sformatf(
-              "group %0d: %0d events missing, overflow records count %0d", g, remaining[g],
-              lost_group[g]));
+              "group %0d: %0d events missing, overflow records count %0d",
+              g,
+              remaining[g],
+              lost_group[g]
+              ));
       end
     end
     if (lost_total_saturated) begin
       check(remaining_total >= lost_total, "total of lost events");
     end else begin
-      check(remaining_total == lost_total, $sformatf("%0d events missing, overflow totals %0d",
-                                                     remaining_total, lost_total));
+      check(remaining_total == lost_total, $sformatf(
+            "%0d events missing, overflow totals %0d", remaining_total, lost_total));
     end
     if (remaining_total > 0) begin
       $display("errmgr: [%s] %0d events lost and counted in %0d overflow records", test_name,
@@ -487,7 +517,7 @@ module tb_hf_err_mgr;
 
   function automatic void set_spare_en(bit value);
     rt_cfg.spare_en = value;
-    model.spare_en = value;
+    model.spare_en  = value;
   endfunction
 
   task automatic apply_reset();
@@ -535,7 +565,7 @@ module tb_hf_err_mgr;
     begin_test("reset_access");
     apply_reset();
     send_corr(7, 3, 9, 5);
-    stat_rd = 1'b1;
+    stat_rd  = 1'b1;
     stat_sel = 2'd1;
     stat_idx = 9'(DevTotal - 1);
     tick();
@@ -748,7 +778,7 @@ module tb_hf_err_mgr;
     ticks(14);
     send_rec(1, value);
     ticks(14);
-    value.uncorr = 1'b0;
+    value.uncorr  = 1'b0;
     value.axi_err = 1'b1;
     send_rec(1, value);
     ticks(14);
@@ -757,7 +787,8 @@ module tb_hf_err_mgr;
     send_rec(1, value);
     ticks(14);
     settle();
-    check(int'(poison_count) == 3, $sformatf("%0d entries after repeats, expected 3", poison_count));
+    check(int'(poison_count) == 3, $sformatf("%0d entries after repeats, expected 3", poison_count
+          ));
     check_poison(0);
 
     // Fill the list and go past it
@@ -817,8 +848,8 @@ module tb_hf_err_mgr;
       expected_group[kind_group(model.events[i].kind)]++;
       expected_total++;
     end
-    check(int'(evq_count) == EventDepth, $sformatf("evq_count_o %0d, expected %0d", evq_count,
-                                                    EventDepth));
+    check(int'(evq_count) == EventDepth, $sformatf(
+          "evq_count_o %0d, expected %0d", evq_count, EventDepth));
     check(!evq_overflow, "head is a stored record");
     pop_pct = 100;
     while (evq_valid && !evq_overflow) tick();
@@ -830,8 +861,8 @@ module tb_hf_err_mgr;
       check(int'(evq_head.info[4*g+:4]) == expected, $sformatf(
             "overflow group %0d counts %0d, expected %0d", g, evq_head.info[4*g+:4], expected));
     end
-    check(int'(evq_head.hosts) == expected_total, $sformatf("overflow total %0d, expected %0d",
-                                                            evq_head.hosts, expected_total));
+    check(int'(evq_head.hosts) == expected_total, $sformatf(
+          "overflow total %0d, expected %0d", evq_head.hosts, expected_total));
     $display("errmgr: [%s] overflow record info %08h total %0d", test_name, evq_head.info,
              evq_head.hosts);
     drain_and_account();
