@@ -297,6 +297,10 @@ You can run the proofs alone, without the unit tests::
      - retpath, ``hf_rmw``
      - about 2 min
      - default configuration
+   * - M035
+     - errmgr, ``hf_err_evq``
+     - about 1 min
+     - default configuration, event FIFO mapped to flops
 
 The eqy partition step grows with the square of the number of data bits, and
 the full tracker did not finish it within 15 minutes. M016 is therefore proved
