@@ -292,19 +292,20 @@ Device ``d`` of rank ``r`` on subchannel ``s`` has the index ``40 s + 10 r +
 d``, 320 devices in the default build. Each device has three 16-bit counts
 that saturate at 65,535 and are cleared only by ``rst_ni``.
 
-========================== ======================================================
-Line reported              Effect on the counts
-========================== ======================================================
-Corrected                  Each device with corrected symbols adds them to its
-                           corrected count and to its bucket.
-Corrected, all corrections The corrected counts grow as above, and no bucket
-on the failed device's     grows.
-group
-Uncorrectable              Every device of the rank adds one to its uncorrectable
-                           count, because a failed decode cannot say which
-                           devices hold the errors. No bucket grows.
-AXI read error             No count changes.
-========================== ======================================================
+============================= ===================================================
+Line reported                 Effect on the counts
+============================= ===================================================
+Corrected                     Each device with corrected symbols adds them to
+                              its corrected count and to its bucket.
+Corrected, failed group only  The corrected counts grow as above, and no bucket
+                              grows. This is a line whose corrections all lie
+                              on the failed device's group.
+Uncorrectable                 Every device of the rank adds one to its
+                              uncorrectable count, because a failed decode
+                              cannot say which devices hold the errors. No
+                              bucket grows.
+AXI read error                No count changes.
+============================= ===================================================
 
 Every ``leak_period`` cycles each nonzero bucket is lowered by one. A
 ``leak_period`` of zero turns the leak off. The timer restarts from zero when
@@ -371,8 +372,9 @@ Kind                  subch   rank    dev             hosts        info
 ``HF_EV_DEV_REFUSED`` s       r       refused device  0            bucket
 ``HF_EV_POISON_FULL`` 0       0       15              0            256
 ``HF_EV_OVERFLOW``    0       0       0               lost events  group counts
-other kinds           as given by the reporting unit
 ===================== ======= ======= =============== ============ =============
+
+Events of other units keep the fields that the reporting unit gives them.
 
 .. [#] The lowest device on a tie, 15 when no device has a count (for example
    a corrected line of a spared rank whose corrections lie on the dropped

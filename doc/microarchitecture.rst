@@ -236,10 +236,10 @@ U0           Choose the operation: clear after reset, leak step, indirect read
 U1           Take the read word, or the word written in the previous cycle if
              the address matches, apply the 16-bit saturating add or the leak
              step, and write the word back.
-U2           Compare the new and old bucket with ``bucket_threshold`` and read
-             the rank's failed-device entry.
-U3           Register the marking event and update the failed-device table
-             and the sparing request vector.
+U2           Compare the new and old bucket with ``bucket_threshold``, read the
+             rank's failed-device entry, and update the table and the sparing
+             request vector.
+U3           Push the registered marking event into the event queue.
 ============ ================================================================
 
 The RAM wrapper returns the old word for a read in the cycle of a write to
