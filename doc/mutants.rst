@@ -45,6 +45,9 @@ can edit when files move.
    * - retpath
      - ``hf_rdbuf*.sv``, ``hf_rmw.sv``, ``hf_rsp_switch.sv``
      - ``test-retpath``
+   * - errmgr
+     - ``hf_err_*.sv``
+     - ``test-errmgr``
 
 A unit's rows join CI in the landing where its own tests first pass. You add
 the unit to ``MUTANT_CI_UNITS`` in ``dv/mk/mutants.mk`` in that landing.
@@ -302,6 +305,10 @@ You can run the proofs alone, without the unit tests::
      - retpath, ``hf_rmw``
      - about 2 min
      - default configuration
+   * - M035
+     - errmgr, ``hf_err_evq``
+     - about 1 min
+     - default configuration, event FIFO mapped to flops
 
 The eqy partition step grows with the square of the number of data bits, and
 the full tracker did not finish it within 15 minutes. M016 is therefore proved
