@@ -337,6 +337,119 @@ def decode_vectors(stream, codewords):
     return lines, counts
 
 
+def fast_check_passes(word, layout):
+    # The fast check keeps clean and poison-marked lines, over group 8 only when spared
+    rem = remainder(word)
+    span = DEVICE_BYTES if layout == "S" else CHECK_BYTES
+    return not any(rem[:span]) or rem[:span] == POISON_MARK[:span]
+
+
+def corrector_vectors(stream, codewords):
+    lines = []
+    counts = {}
+
+    def add(kind, layout, failed, sent, phys):
+        # Read the devices back the way the fast check delivers a line of this layout
+        received = list(phys)
+        if layout == "S" and failed != DEVICES - 1:
+            stored = phys[DEVICE_BYTES * (DEVICES - 1):]
+            received[DEVICE_BYTES * failed:DEVICE_BYTES * failed + DEVICE_BYTES] = stored
+        if fast_check_passes(received, layout):
+            return None
+        erased = None if layout == "N" else failed if layout == "D" else DEVICES - 1
+        result = decode(received, erased)
+        dev_count = [0] * DEVICES
+        failed_only = 0
+        if result is None:
+            out = "FAIL"
+            outcome = "fail"
+        else:
+            changed = [i for i in range(CODE_BYTES) if result[i] != received[i]]
+            for i in changed:
+                group = i // DEVICE_BYTES
+                if layout == "S" and group == DEVICES - 1:
+                    continue
+                dev_count[DEVICES - 1 if layout == "S" and group == failed else group] += 1
+            failed_only = int(layout != "N" and bool(changed) and all(i // DEVICE_BYTES == erased for i in changed))
+            out = bus_hex(result[:DATA_BYTES])
+            outcome = "decoded" if result[:DATA_BYTES] == sent[:DATA_BYTES] else "miscorrect"
+        lines.append(
+            f"{layout} {failed} {bus_hex(received[:DATA_BYTES])} {bus_hex(received[DATA_BYTES:])} "
+            f"{out} {''.join(str(c) for c in dev_count)} {failed_only}"
+        )
+        counts[(kind, outcome)] = counts.get((kind, outcome), 0) + 1
+        return outcome
+
+    def pick():
+        return codewords[stream.below(len(codewords))]
+
+    def spared_store(word, failed):
+        # Put group f on device 9 and leave garbage on the failed device
+        phys = list(word)
+        phys[DEVICE_BYTES * (DEVICES - 1):] = word[DEVICE_BYTES * failed:DEVICE_BYTES * failed + DEVICE_BYTES]
+        return garble_device(phys, failed, stream)
+
+    def others(failed):
+        return [i for i in range(CODE_BYTES) if i // DEVICE_BYTES != failed]
+
+    # Normal layout within and beyond capability
+    lines.append("# normal layout")
+    for device in range(DEVICES):
+        for _ in range(10):
+            word = pick()
+            if add("normal", "N", 0, word, garble_device(word, device, stream)) not in (None, "decoded"):
+                fail("a single-device error was not corrected")
+    for _ in range(30):
+        word = pick()
+        add("normal", "N", 0, word, flip_symbols(word, stream.sample(range(CODE_BYTES), 1 + stream.below(8)), stream))
+    for _ in range(30):
+        word = pick()
+        first, second = stream.sample(range(DEVICES), 2)
+        add("normal beyond", "N", 0, word, garble_device(garble_device(word, first, stream), second, stream))
+    for _ in range(20):
+        word = pick()
+        add("normal beyond", "N", 0, word, flip_symbols(word, stream.sample(range(CODE_BYTES), 9 + stream.below(8)), stream))
+    for _ in range(10):
+        word = pick()
+        start = stream.below(CODE_BYTES - CHECK_BYTES)
+        neighbour = neighbour_codeword(word, start)
+        moved = stream.sample(range(start, start + CHECK_BYTES + 1), 9)
+        received = [neighbour[i] if i in moved else word[i] for i in range(CODE_BYTES)]
+        if add("normal beyond", "N", 0, word, received) != "miscorrect":
+            fail("a constructed miscorrection was not decoded to the neighbour")
+
+    # Degraded layout with the failed device erased
+    lines.append("# degraded layout, failed device erased")
+    for device in range(DEVICES):
+        for extra in range(5):
+            for _ in range(2):
+                word = pick()
+                phys = flip_symbols(garble_device(word, device, stream), stream.sample(others(device), extra), stream)
+                if add("degraded", "D", device, word, phys) not in (None, "decoded"):
+                    fail("a degraded line within capability was not corrected")
+        for _ in range(3):
+            word = pick()
+            second = stream.sample([d for d in range(DEVICES) if d != device], 1)[0]
+            add("degraded beyond", "D", device, word, garble_device(garble_device(word, device, stream), second, stream))
+
+    # Spared layout with group f on device 9
+    lines.append("# spared layout, group f read from device 9 and group 9 erased")
+    for device in range(DEVICES):
+        skip = [i for i in range(CODE_BYTES) if i // DEVICE_BYTES != device]
+        for extra in range(1, 5):
+            for _ in range(2):
+                word = pick()
+                phys = flip_symbols(spared_store(word, device), stream.sample(skip, extra), stream)
+                if add("spared", "S", device, word, phys) not in (None, "decoded"):
+                    fail("a spared line within capability was not corrected")
+        for _ in range(2):
+            word = pick()
+            second = stream.sample([d for d in range(DEVICES) if d != device], 1)[0]
+            add("spared beyond", "S", device, word, garble_device(spared_store(word, device), second, stream))
+
+    return lines, counts
+
+
 def write(path, header, lines):
     with open(path, "w", encoding="ascii") as out:
         out.write(f"# Generated by {GENERATOR} (seed {SEED:#x}); regenerate with make ecc-vectors\n")
@@ -378,6 +491,22 @@ def main():
     )
     for (kind, outcome), count in sorted(counts.items()):
         print(f"gen_ecc_vectors:   {kind:12s} {outcome:10s} {count}")
+    print(f"gen_ecc_vectors: wrote {sum(counts.values())} vectors to {path}")
+
+    print("gen_ecc_vectors: corrector lines in every layout")
+    lines, counts = corrector_vectors(stream, codewords)
+    path = os.path.join(args.out, "corr_vectors.txt")
+    write(
+        path,
+        [
+            "<layout N, D or S> <failed device> <in_data_i> <in_check_i> <out_data_o or FAIL> "
+            "<out_dev_count_o, device 0 first> <out_failed_only_o>",
+            "A spared line carries group f read from device 9 and a copy of it in check bytes 8 to 15",
+        ],
+        lines,
+    )
+    for (kind, outcome), count in sorted(counts.items()):
+        print(f"gen_ecc_vectors:   {kind:15s} {outcome:10s} {count}")
     print(f"gen_ecc_vectors: wrote {sum(counts.values())} vectors to {path}")
 
 

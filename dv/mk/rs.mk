@@ -4,7 +4,8 @@ RS_BUILD := $(BUILD)/rs
 RS_CC ?= gcc
 RS_CFLAGS ?= -std=c99 -O2 -Wall -Wextra
 RS_SOURCES := dv/model/hf_rs.c dv/unit/rs/rs_test.c
-RS_VECTORS := dv/tests/cases/ecc_vectors.txt dv/tests/cases/ecc_decode_vectors.txt
+RS_VECTORS := dv/tests/cases/ecc_vectors.txt dv/tests/cases/ecc_decode_vectors.txt \
+              dv/tests/cases/corr_vectors.txt
 
 TEST_TARGETS += test-rs
 

@@ -265,6 +265,52 @@ int hf_rs_decode(uint8_t cw[HF_RS_CODE_BYTES], int erasure_dev, int *num_correct
     return 0;
 }
 
+int hf_rs_correct_line(const uint8_t data[HF_RS_DATA_BYTES], const uint8_t check[HF_RS_CHECK_BYTES],
+                       int mode, int failed_dev, uint8_t out[HF_RS_DATA_BYTES],
+                       int dev_count[HF_RS_DEVICES], int *failed_only)
+{
+    uint8_t cw[HF_RS_CODE_BYTES];
+    int erased = -1;
+
+    memcpy(out, data, HF_RS_DATA_BYTES);
+    memset(dev_count, 0, sizeof(int) * HF_RS_DEVICES);
+    *failed_only = 0;
+    if (mode == HF_RS_LAYOUT_DEGRADED)
+        erased = failed_dev;
+    else if (mode == HF_RS_LAYOUT_SPARED)
+        erased = HF_RS_DEVICES - 1;
+    else if (mode != HF_RS_LAYOUT_NORMAL)
+        return -1;
+
+    hf_rs_from_bus(data, check, cw);
+    if (hf_rs_decode(cw, erased, NULL) != 0)
+        return -1;
+
+    /* Attribute every changed symbol to the physical device that stored it */
+    int outside = 0;
+    int changed = 0;
+    for (int i = 0; i < HF_RS_CODE_BYTES; i++) {
+        int group = i / HF_RS_DEVICE_BYTES;
+        int device = group;
+        if (i < HF_RS_DATA_BYTES ? cw[i] == data[i] : cw[i] == check[i - HF_RS_DATA_BYTES])
+            continue;
+        changed++;
+        if (group != erased)
+            outside++;
+        if (mode == HF_RS_LAYOUT_SPARED) {
+            if (group == HF_RS_DEVICES - 1)
+                device = -1;
+            else if (group == failed_dev)
+                device = HF_RS_DEVICES - 1;
+        }
+        if (device >= 0)
+            dev_count[device]++;
+    }
+    memcpy(out, cw, HF_RS_DATA_BYTES);
+    *failed_only = mode != HF_RS_LAYOUT_NORMAL && changed > 0 && outside == 0;
+    return 0;
+}
+
 void hf_rs_from_bus(const uint8_t wdata[HF_RS_DATA_BYTES],
                     const uint8_t wuser[HF_RS_CHECK_BYTES], uint8_t cw[HF_RS_CODE_BYTES])
 {

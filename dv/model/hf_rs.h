@@ -33,6 +33,20 @@ void hf_rs_poison(uint8_t cw[HF_RS_CODE_BYTES]);
 /* Decode in place, erasure_dev -1 for none; 0 on success, -1 with the word unchanged */
 int hf_rs_decode(uint8_t cw[HF_RS_CODE_BYTES], int erasure_dev, int *num_corrected);
 
+/* Line layouts of the corrector */
+#define HF_RS_LAYOUT_NORMAL 0
+#define HF_RS_LAYOUT_DEGRADED 1
+#define HF_RS_LAYOUT_SPARED 2
+
+/*
+ * Correct one line as the corrector sees it: data and check as delivered by the fast check, in
+ * the given layout. 0 with the corrected data, changed symbols per physical device and the
+ * failed-group flag, or -1 with the data unchanged, zero counts and the flag low.
+ */
+int hf_rs_correct_line(const uint8_t data[HF_RS_DATA_BYTES], const uint8_t check[HF_RS_CHECK_BYTES],
+                       int mode, int failed_dev, uint8_t out[HF_RS_DATA_BYTES],
+                       int dev_count[HF_RS_DEVICES], int *failed_only);
+
 /* Bus layout: data byte i in wdata[i], check byte j in wuser[j] */
 void hf_rs_from_bus(const uint8_t wdata[HF_RS_DATA_BYTES],
                     const uint8_t wuser[HF_RS_CHECK_BYTES], uint8_t cw[HF_RS_CODE_BYTES]);

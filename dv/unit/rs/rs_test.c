@@ -276,6 +276,72 @@ static void run_decode_vectors(const char *path)
           "decode vector file has every outcome", index);
 }
 
+/* Check the line-level decode of every layout against the corrector vectors */
+static void run_corrector_vectors(const char *path)
+{
+    FILE *file = fopen(path, "r");
+    char line[LINE_MAX_CHARS];
+    long index = 0;
+    long decoded = 0;
+    long expected_fail = 0;
+    long by_layout[3] = {0, 0, 0};
+
+    printf("rs: corrector vectors from %s\n", path);
+    if (!file) {
+        check(0, "cannot open corrector vector file", 0);
+        return;
+    }
+    while (fgets(line, sizeof line, file)) {
+        char *fields[8];
+        uint8_t data[HF_RS_DATA_BYTES];
+        uint8_t check_bytes[HF_RS_CHECK_BYTES];
+        uint8_t expected[HF_RS_DATA_BYTES];
+        uint8_t out[HF_RS_DATA_BYTES];
+        int count[HF_RS_DEVICES];
+        int failed_only;
+        int mode;
+
+        if (line[0] == '#' || line[0] == '\n')
+            continue;
+        index++;
+        if (split(line, fields, 8) != 7 || strlen(fields[0]) != 1 || strlen(fields[5]) != 10 ||
+            parse_bus(fields[2], data, HF_RS_DATA_BYTES) ||
+            parse_bus(fields[3], check_bytes, HF_RS_CHECK_BYTES)) {
+            check(0, "malformed corrector vector", index);
+            continue;
+        }
+        mode = fields[0][0] == 'N' ? HF_RS_LAYOUT_NORMAL
+               : fields[0][0] == 'D' ? HF_RS_LAYOUT_DEGRADED
+                                     : HF_RS_LAYOUT_SPARED;
+        by_layout[mode]++;
+        int expect_fail = strcmp(fields[4], "FAIL") == 0;
+        if (expect_fail)
+            memcpy(expected, data, sizeof expected);
+        else if (parse_bus(fields[4], expected, HF_RS_DATA_BYTES)) {
+            check(0, "malformed corrector vector output", index);
+            continue;
+        }
+
+        /* Decode and compare data, counts and the failed-group flag */
+        int status = hf_rs_correct_line(data, check_bytes, mode, atoi(fields[1]), out, count,
+                                        &failed_only);
+        int same = (status != 0) == expect_fail && memcmp(out, expected, sizeof out) == 0 &&
+                   failed_only == atoi(fields[6]);
+        for (int d = 0; d < HF_RS_DEVICES; d++)
+            same &= count[d] == fields[5][d] - '0';
+        check(same, "corrector vector", index);
+        if (expect_fail)
+            expected_fail++;
+        else
+            decoded++;
+    }
+    fclose(file);
+    printf("rs:   %ld vectors (%ld normal, %ld degraded, %ld spared): %ld decoded, %ld failed\n",
+           index, by_layout[0], by_layout[1], by_layout[2], decoded, expected_fail);
+    check(index > 0 && expected_fail > 0 && by_layout[2] > 0,
+          "corrector vector file has every layout and outcome", index);
+}
+
 static void expect_correction(const uint8_t original[HF_RS_CODE_BYTES],
                               const uint8_t received[HF_RS_CODE_BYTES], int erasure_dev,
                               const char *what, long index)
@@ -404,13 +470,15 @@ static void run_rate(int failed_device_mode)
 
 int main(int argc, char **argv)
 {
-    if (argc != 3) {
-        fprintf(stderr, "usage: %s ecc_vectors.txt ecc_decode_vectors.txt\n", argv[0]);
+    if (argc != 4) {
+        fprintf(stderr, "usage: %s ecc_vectors.txt ecc_decode_vectors.txt corr_vectors.txt\n",
+                argv[0]);
         return 2;
     }
 
     run_check_vectors(argv[1]);
     run_decode_vectors(argv[2]);
+    run_corrector_vectors(argv[3]);
     run_random_corrections();
     run_rate(0);
     run_rate(1);
