@@ -32,6 +32,7 @@ UNITS = {
         ["rtl/subch/hf_rdbuf*.sv", "rtl/subch/hf_rmw.sv", "rtl/core/hf_rsp_switch.sv"],
         "test-retpath",
     ),
+    "corr": (["rtl/subch/hf_corr*.sv"], "test-corr"),
 }
 
 ROOT = Path(__file__).resolve().parent.parent
