@@ -96,6 +96,7 @@ static struct table errors = {0, 0, 0, 0, sizeof(struct err_rec)};
 static struct fault faults[MAX_FAULTS];
 static int num_faults;
 static int stats[HF_STAT_COUNT];
+static int subch_stats[MAX_SUBCH][HF_SUBCH_STAT_COUNT];
 
 static uint64_t mix(uint64_t x)
 {
@@ -206,6 +207,7 @@ void hf_model_init(int hosts, int subch, int corrector_present)
     table_clear(&errors);
     num_faults = 0;
     memset(stats, 0, sizeof stats);
+    memset(subch_stats, 0, sizeof subch_stats);
 
     /* Default windows */
     int ways_log2 = num_subch >= 8 ? 3 : num_subch >= 4 ? 2 : num_subch >= 2 ? 1 : 0;
@@ -289,8 +291,17 @@ static void apply_faults(int subch, uint32_t line, uint8_t cw[HF_RS_CODE_BYTES])
         if (f->subch != subch || f->rank != rank)
             continue;
         uint8_t *bytes = cw + HF_RS_DEVICE_BYTES * f->device;
-        for (int b = 0; b < HF_RS_DEVICE_BYTES; b++)
-            bytes[b] = f->mode == HF_FAULT_STUCK ? f->pattern[b] : (uint8_t)(bytes[b] ^ f->pattern[b]);
+        uint64_t garbage;
+        memcpy(&garbage, f->pattern, sizeof garbage);
+        garbage = mix(garbage ^ line_key(subch, line) ^ ((uint64_t)f->device << 56));
+        for (int b = 0; b < HF_RS_DEVICE_BYTES; b++) {
+            if (f->mode == HF_FAULT_STUCK)
+                bytes[b] = f->pattern[b];
+            else if (f->mode == HF_FAULT_GARBAGE)
+                bytes[b] = (uint8_t)(garbage >> (8 * b));
+            else
+                bytes[b] ^= f->pattern[b];
+        }
     }
 }
 
@@ -349,6 +360,19 @@ static int classify(int subch, uint32_t line, uint8_t out[HF_RS_DATA_BYTES])
     return memcmp(rx, cw, sizeof rx) == 0 ? CLS_CORRECTED : CLS_MISCORRECT;
 }
 
+/* Count what the subchannel's corrector reports for one line read */
+static void count_subch(int subch, int cls)
+{
+    if (cls == CLS_CORRECTED || cls == CLS_MISCORRECT)
+        subch_stats[subch][HF_SUBCH_CORRECTED]++;
+    else if (cls == CLS_UNCORR)
+        subch_stats[subch][HF_SUBCH_UNCORR]++;
+    else if (cls == CLS_AXI_ERR)
+        subch_stats[subch][HF_SUBCH_AXI_ERR]++;
+    else if (cls == CLS_UNKNOWN)
+        subch_stats[subch][HF_SUBCH_UNKNOWN]++;
+}
+
 static void count_class(int cls)
 {
     static const int stat_of[] = {HF_STAT_CLEAN,   HF_STAT_CORRECTED, HF_STAT_POISON,
@@ -389,6 +413,7 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
         stats[HF_STAT_READS]++;
         int cls = classify(s, l, out);
         count_class(cls);
+        count_subch(s, cls);
         const struct line_rec *known = (const struct line_rec *)table_find(&lines, line_key(s, l));
         int maybe = known && known->maybe_poison;
         switch (cls) {
@@ -432,6 +457,7 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
 
     /* Merge a partial write with what its read returns */
     int cls = classify(s, l, out);
+    count_subch(s, cls);
     struct line_rec *rec = line_get(s, l);
     switch (cls) {
     case CLS_CLEAN:
@@ -596,6 +622,13 @@ int hf_model_check_memory(int *checked)
 int hf_model_stat(int which)
 {
     return which >= 0 && which < HF_STAT_COUNT ? stats[which] : 0;
+}
+
+int hf_model_subch_stat(int subch, int which)
+{
+    if (subch < 0 || subch >= MAX_SUBCH || which < 0 || which >= HF_SUBCH_STAT_COUNT)
+        return 0;
+    return subch_stats[subch][which];
 }
 
 /* Leave the simulation with a status the make target can see */

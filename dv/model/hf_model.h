@@ -8,7 +8,7 @@
 #include "svdpi.h"
 
 /* Corrector switch; +corrector=N on the command line overrides it */
-#define HF_MODEL_CORRECTOR_DEFAULT 0
+#define HF_MODEL_CORRECTOR_DEFAULT 1
 
 /* Status and kind codes of the host port */
 #define HF_MODEL_ST_OK 0
@@ -50,6 +50,14 @@
 /* Device fault modes */
 #define HF_FAULT_XOR 0
 #define HF_FAULT_STUCK 1
+#define HF_FAULT_GARBAGE 2
+
+/* Per-subchannel counters read with hf_model_subch_stat */
+#define HF_SUBCH_CORRECTED 0
+#define HF_SUBCH_UNCORR 1
+#define HF_SUBCH_AXI_ERR 2
+#define HF_SUBCH_UNKNOWN 3
+#define HF_SUBCH_STAT_COUNT 4
 
 #define HF_AXI_RESP_OKAY 0
 #define HF_AXI_RESP_SLVERR 2
@@ -80,6 +88,7 @@ void hf_model_set_resp_err(int subch, long long line, int rresp, int bresp);
 /* End-of-test checks and counters */
 int hf_model_check_memory(int *checked);
 int hf_model_stat(int which);
+int hf_model_subch_stat(int subch, int which);
 void hf_model_finish(int status);
 
 #ifdef __cplusplus

@@ -409,6 +409,8 @@ module hf_tb_top;
     end
   endfunction
 
+  `include "hf_tb_tests_corr.svh"
+
   // Directed tests
 
   task automatic test_rd_basic();
@@ -628,15 +630,19 @@ module hf_tb_top;
 
   task automatic test_dev_fault();
     logic [HF_HOST_LINE_W-1:0] addr;
-    int faulty[5] = '{1, 2, 5, 6, 4};
+    int faulty[6] = '{1, 2, 5, 6, 4, 7};
     hf_model_set_fault(1, 0, 3, FaultXor, 64'h01);
     hf_model_set_fault(2, 1, 8, FaultXor, longint'(rng_next(rng) | 64'h1));
     hf_model_set_fault(5, 2, 9, FaultStuck, longint'(rng_next(rng)));
     hf_model_set_fault(6, 3, 0, FaultXor, longint'(rng_next(rng) | 64'h1));
     hf_model_set_fault(6, 3, 7, FaultXor, longint'(rng_next(rng) | 64'h1));
     hf_model_set_fault(4, 0, 6, FaultXor, 64'h0000_5a00_0c00_0f03);
+    for (int rank = 0; rank < HF_RANKS; rank++) begin
+      hf_model_set_fault(7, rank, 2 + rank, FaultGarbage, longint'(rng_next(rng)));
+    end
     $display("[%0d] dev_fault: corrector %0s in the model", cycle,
              hf_model_corrector() != 0 ? "present" : "absent");
+    if (hf_model_corrector() == 0) tb_error("dev_fault: single-device faults need the corrector");
     for (int h = 0; h < NumHosts; h++) begin
       foreach (faulty[f]) begin
         for (int i = 0; i < 4; i++) begin
@@ -652,6 +658,7 @@ module hf_tb_top;
       push(h, HF_OP_RD, any_line(0));
     end
     wait_idle();
+    check_corr_records();
   endtask
 
   task automatic test_random();
@@ -1049,6 +1056,8 @@ module hf_tb_top;
       "timeout": test_timeout();
       "port_reset": test_port_reset();
       "apb": test_apb();
+      "corr_latency": test_corr_latency();
+      "throughput_dead": test_throughput_dead();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     drain();
