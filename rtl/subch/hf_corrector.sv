@@ -42,7 +42,7 @@ module hf_corrector
   localparam int unsigned Lines = 16;
   localparam int unsigned IdW = $clog2(Lines);
   localparam int unsigned LineCountW = $clog2(Lines + 1);
-  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueDepth = 2;
   localparam int unsigned Units = 4;
   localparam int unsigned UnitW = $clog2(Units);
   localparam int unsigned MetaW = $bits(meta_t);
