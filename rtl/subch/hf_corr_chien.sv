@@ -95,8 +95,8 @@ module hf_corr_chien
   assign load = in_valid_i && in_ready_o;
 
   // Evaluate lambda and omega at 20 positions
-  always_comb begin
-    for (int unsigned p = 0; p < CORR_LANES; p++) begin
+  for (genvar p = 0; p < CORR_LANES; p++) begin : g_lane
+    always_comb begin
       lane_even[p]  = '0;
       lane_odd[p]   = '0;
       lane_omega[p] = '0;

@@ -33,7 +33,7 @@ package hf_corr_pkg;
     gf_t result;
     product = '0;
     for (int unsigned k = 0; k < GF_W; k++) begin
-      for (int unsigned l = 0; l < GF_W; l++) product[k+l] ^= a[k] & b[l];
+      product ^= (2 * GF_W - 1)'({GF_W{a[k]}} & b) << k;
     end
     result = product[GF_W-1:0];
     for (int unsigned m = GF_W; m < 2 * GF_W - 1; m++) begin

@@ -74,8 +74,8 @@ module hf_corr_syn
   // Evaluate the remainder at alpha^0 to alpha^15, byte j weighs x^(15-j)
   assign remainder_bytes = head.remainder;
 
-  always_comb begin
-    for (int unsigned j = 0; j < CORR_SYMS; j++) begin
+  for (genvar j = 0; j < CORR_SYMS; j++) begin : g_syn
+    always_comb begin
       out_syn_o[j] = '0;
       for (int unsigned i = 0; i < CORR_SYMS; i++) begin
         out_syn_o[j] ^= gf_mul_flat(remainder_bytes[i], gf_alpha(j * (CORR_SYMS - 1 - i)));
