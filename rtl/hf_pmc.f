@@ -1,6 +1,7 @@
 rtl/pkg/hf_pkg.sv
 rtl/prim/hf_gf_pkg.sv
 rtl/subch/hf_ecc_tables_pkg.sv
+rtl/subch/hf_corr_pkg.sv
 rtl/prim/hf_ffs.sv
 rtl/prim/hf_fifo.sv
 rtl/prim/hf_rr_arb.sv
@@ -32,6 +33,11 @@ rtl/subch/hf_sched_check.sv
 rtl/subch/hf_sched_ctx.sv
 rtl/subch/hf_sched_issue.sv
 rtl/subch/hf_sched.sv
+rtl/subch/hf_corr_syn.sv
+rtl/subch/hf_corr_bm.sv
+rtl/subch/hf_corr_omega.sv
+rtl/subch/hf_corr_chien.sv
+rtl/subch/hf_corrector.sv
 rtl/subch/hf_rdbuf.sv
 rtl/subch/hf_rmw.sv
 rtl/subch/hf_subch.sv

@@ -51,7 +51,11 @@ module hf_rdbuf
     // Merge path
     output logic         rmw_valid_o,
     output hf_rmw_item_t rmw_o,
-    input  logic         rmw_ready_i
+    input  logic         rmw_ready_i,
+
+    // Corrected, uncorrectable and AXI error lines
+    output logic         rec_valid_o,
+    output hf_corr_rec_t rec_o
 );
 
   localparam int unsigned NumHosts = Cfg.NumHosts;
@@ -61,6 +65,9 @@ module hf_rdbuf
   localparam int unsigned CplDepth = Cfg.WrCtxHostCap;
   localparam int unsigned MergeDepth = Cfg.RdCtx;
   localparam int unsigned SkidDepth = 2;
+  localparam int unsigned ArrivalDepth = 4;
+  localparam int unsigned ArrivalCountW = $clog2(ArrivalDepth + 1);
+  localparam int unsigned FlightW = 2;
   localparam int unsigned ReadyCountW = $clog2(ReadyDepth + 1);
   localparam int unsigned CplCountW = $clog2(CplDepth + 1);
   localparam int unsigned MergeCountW = $clog2(MergeDepth + 1);
@@ -92,6 +99,14 @@ module hf_rdbuf
     logic                 mem_err;
   } cpl_t;
 
+  // Checked line on its way into the slot
+  typedef struct packed {
+    chk_meta_t             meta;
+    hf_chk_e               result;
+    logic [HF_DATA_W-1:0]  data;
+    logic [HF_CHECK_W-1:0] remainder;
+  } arrival_t;
+
   // R capture and record lookup
   logic r_valid_q;
   logic [HF_RCTX_W-1:0] r_slot_q;
@@ -101,19 +116,53 @@ module hf_rdbuf
   hf_rd_meta_t rec_meta;
   chk_meta_t chk_in_meta;
 
-  // Check output and slot write
+  // Check output
   logic chk_valid;
   logic [HF_DATA_W-1:0] chk_data;
   hf_chk_e chk_result;
-  // Received check bytes and remainder feed the corrector, which is not yet built
+  // The corrector returns data bytes only
   /* verilator lint_off UNUSEDSIGNAL */
   logic [HF_CHECK_W-1:0] chk_check;
-  logic [HF_CHECK_W-1:0] chk_remainder;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [HF_CHECK_W-1:0] chk_remainder;
   chk_meta_t chk_meta;
+  logic chk_mid_valid_q;
+  logic [FlightW:0] r_in_flight;
+
+  // Arrival queue, used while the slot write port is taken
+  arrival_t chk_arrival;
+  arrival_t arrival;
+  arrival_t arrival_head;
+  logic arrival_valid;
+  logic arrival_push;
+  logic arrival_pop;
+  logic arrival_full;
+  logic arrival_empty;
+  logic [ArrivalCountW-1:0] arrival_count;
+  logic arrival_to_corr;
+  logic arrival_write;
+
+  // Corrector
+  logic corr_in_valid;
+  logic corr_in_ready;
+  logic corr_out_valid;
+  logic [HF_DATA_W-1:0] corr_out_data;
+  logic corr_out_uncorr;
+  logic [HF_DEVICES-1:0][HF_DEV_CNT_W-1:0] corr_out_dev_count;
+  logic corr_out_failed_only;
+  chk_meta_t corr_out_meta;
+
+  // Slot write
   hf_line_st_e line_state;
+  logic slot_we;
+  logic [HF_RCTX_W-1:0] slot_waddr;
   slot_word_t slot_wdata;
   hf_line_st_e slot_state_q[NumSlots];
+  logic [NumSlots-1:0] slot_wait_q;
+
+  // Line records
+  logic rec_valid_q;
+  hf_corr_rec_t rec_q;
 
   // Arrival order and release
   order_t order_push_data;
@@ -214,7 +263,6 @@ module hf_rdbuf
   logic [HF_ENTRY_W-1:0] s2_entry_q;
   logic s2_mem_err_q;
 
-  assign r_ready_o = 1'b1;
   assign b_ready_o = 1'b1;
 
   // R path
@@ -229,19 +277,30 @@ module hf_rdbuf
       .waddr_i(rd_issue_ctx_i),
       .wdata_i(rd_issue_meta_i),
       .wmask_i('1),
-      .re_i   (r_valid_i),
+      .re_i   (r_valid_i && r_ready_o),
       .raddr_i(r_i.id[HF_RCTX_W-1:0]),
       .rdata_o(rec_meta)
   );
 
+  // Take R only when the arrival queue can hold every beat already in the check
+  assign r_in_flight = (FlightW + 1)'(r_valid_q) + (FlightW + 1)'(chk_mid_valid_q) +
+                       (FlightW + 1)'(chk_valid);
+  assign r_ready_o = (ArrivalCountW + 1)'(arrival_count) + (ArrivalCountW + 1)'(r_in_flight) <
+                     (ArrivalCountW + 1)'(ArrivalDepth);
+
   // Capture R beside the record read
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) r_valid_q <= 1'b0;
-    else r_valid_q <= r_valid_i;
+    if (!rst_ni) begin
+      r_valid_q       <= 1'b0;
+      chk_mid_valid_q <= 1'b0;
+    end else begin
+      r_valid_q       <= r_valid_i && r_ready_o;
+      chk_mid_valid_q <= r_valid_q;
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    if (r_valid_i) begin
+    if (r_valid_i && r_ready_o) begin
       r_slot_q <= r_i.id[HF_RCTX_W-1:0];
       r_data_q <= r_i.data;
       r_user_q <= r_i.user;
@@ -272,27 +331,118 @@ module hf_rdbuf
       .out_meta_o     (chk_meta)
   );
 
-  // Map the verdict to the line state. The corrector attaches here: a line
-  // that needs correction is delivered uncorrectable until it exists.
+  // Write every line into its slot on arrival, through the queue when the port is taken
+  assign chk_arrival.meta = chk_meta;
+  assign chk_arrival.result = chk_result;
+  assign chk_arrival.data = chk_data;
+  assign chk_arrival.remainder = chk_remainder;
+
+  assign arrival_valid = chk_valid || !arrival_empty;
+  assign arrival = arrival_empty ? chk_arrival : arrival_head;
+
+  // Decide whether the line needs the corrector
+  assign arrival_to_corr = arrival.result == HF_CHK_CORRECT;
+
+  assign corr_in_valid = arrival_valid && arrival_to_corr && !corr_out_valid;
+  assign arrival_write = arrival_valid && !corr_out_valid && (!arrival_to_corr || corr_in_ready);
+  assign arrival_pop = arrival_write && !arrival_empty;
+  assign arrival_push = chk_valid && !(arrival_write && arrival_empty);
+
+  hf_fifo #(
+      .T    (arrival_t),
+      .Depth(ArrivalDepth)
+  ) u_arrival (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .push_i     (arrival_push),
+      .push_data_i(chk_arrival),
+      .full_o     (arrival_full),
+      .pop_i      (arrival_pop),
+      .pop_data_o (arrival_head),
+      .empty_o    (arrival_empty),
+      .count_o    (arrival_count)
+  );
+
+  // Correct lines in arrival order
+  hf_corrector #(
+      .Cfg   (Cfg),
+      .meta_t(chk_meta_t)
+  ) u_corrector (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .in_valid_i       (corr_in_valid),
+      .in_ready_o       (corr_in_ready),
+      .in_data_i        (arrival.data),
+      .in_check_i       ('0),
+      .in_remainder_i   (arrival.remainder),
+      .in_layout_i      (arrival.meta.meta.layout),
+      .in_meta_i        (arrival.meta),
+      .out_valid_o      (corr_out_valid),
+      .out_ready_i      (1'b1),
+      .out_data_o       (corr_out_data),
+      .out_uncorr_o     (corr_out_uncorr),
+      .out_dev_count_o  (corr_out_dev_count),
+      .out_failed_only_o(corr_out_failed_only),
+      .out_meta_o       (corr_out_meta)
+  );
+
+  // Map the verdict to the line state, a corrector line is final only when it returns
   always_comb begin
-    unique case (chk_result)
+    unique case (arrival.result)
       HF_CHK_CLEAN:  line_state = HF_LINE_CLEAN;
       HF_CHK_POISON: line_state = HF_LINE_POISON;
       default:       line_state = HF_LINE_UNCORR;
     endcase
   end
 
-  // Write the line into its slot
-  assign slot_wdata.meta = chk_meta.meta;
-  assign slot_wdata.data = chk_data;
+  // Give the corrected line the write port first
+  assign slot_we = corr_out_valid || arrival_write;
+  assign slot_waddr = corr_out_valid ? corr_out_meta.slot : arrival.meta.slot;
+  assign slot_wdata.meta = corr_out_valid ? corr_out_meta.meta : arrival.meta.meta;
+  assign slot_wdata.data = corr_out_valid ? corr_out_data : arrival.data;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned i = 0; i < NumSlots; i++) slot_state_q[i] <= HF_LINE_CLEAN;
-    end else if (chk_valid) begin
-      slot_state_q[chk_meta.slot] <= line_state;
+      slot_wait_q <= '0;
+    end else if (corr_out_valid) begin
+      slot_state_q[corr_out_meta.slot] <= corr_out_uncorr ? HF_LINE_UNCORR : HF_LINE_CORRECTED;
+      slot_wait_q[corr_out_meta.slot]  <= 1'b0;
+    end else if (arrival_write) begin
+      slot_state_q[arrival.meta.slot] <= line_state;
+      slot_wait_q[arrival.meta.slot]  <= arrival_to_corr;
     end
   end
+
+  // Record corrector results and AXI read errors as they are written
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rec_valid_q <= 1'b0;
+    else rec_valid_q <= corr_out_valid || (arrival_write && arrival.result == HF_CHK_AXI_ERR);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (corr_out_valid) begin
+      rec_q.kind        <= corr_out_meta.meta.kind;
+      rec_q.host        <= corr_out_meta.meta.host;
+      rec_q.line        <= corr_out_meta.meta.line;
+      rec_q.uncorr      <= corr_out_uncorr;
+      rec_q.axi_err     <= 1'b0;
+      rec_q.dev_count   <= corr_out_dev_count;
+      rec_q.failed_only <= corr_out_failed_only;
+    end else if (arrival_write) begin
+      rec_q.kind        <= arrival.meta.meta.kind;
+      rec_q.host        <= arrival.meta.meta.host;
+      rec_q.line        <= arrival.meta.meta.line;
+      rec_q.uncorr      <= 1'b1;
+      rec_q.axi_err     <= 1'b1;
+      rec_q.dev_count   <= '0;
+      rec_q.failed_only <= 1'b0;
+    end
+  end
+
+  assign rec_valid_o = rec_valid_q;
+  assign rec_o = rec_q;
 
   // Leave line matching and report the access done
   assign rctx_unmatch_valid_o = chk_valid;
@@ -303,9 +453,9 @@ module hf_rdbuf
   // Arrival order and release
 
   // Queue slots in R arrival order
-  assign order_push_data.merge = chk_meta.meta.kind != HF_KIND_HOST;
-  assign order_push_data.host = chk_meta.meta.host;
-  assign order_push_data.slot = chk_meta.slot;
+  assign order_push_data.merge = arrival.meta.meta.kind != HF_KIND_HOST;
+  assign order_push_data.host = arrival.meta.meta.host;
+  assign order_push_data.slot = arrival.meta.slot;
 
   hf_fifo #(
       .T    (order_t),
@@ -314,7 +464,7 @@ module hf_rdbuf
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .push_i     (chk_valid),
+      .push_i     (arrival_write),
       .push_data_i(order_push_data),
       .full_o     (order_full),
       .pop_i      (release_valid),
@@ -323,8 +473,8 @@ module hf_rdbuf
       .count_o    (order_count)
   );
 
-  // Release the oldest slot, every line is final once written
-  assign release_valid = !order_empty;
+  // Release the oldest slot once the corrector has returned it
+  assign release_valid = !order_empty && !slot_wait_q[order_head.slot];
   assign merge_push = release_valid && order_head.merge;
 
   for (genvar h = 0; h < NumHosts; h++) begin : gen_host
@@ -495,8 +645,8 @@ module hf_rdbuf
       .Width($bits(slot_word_t))
   ) u_slot_ram (
       .clk_i  (clk_i),
-      .we_i   (chk_valid),
-      .waddr_i(chk_meta.slot),
+      .we_i   (slot_we),
+      .waddr_i(slot_waddr),
       .wdata_i(slot_wdata),
       .wmask_i('1),
       .re_i   (slot_re),
@@ -677,7 +827,25 @@ module hf_rdbuf
 
   // Queues never overflow because of the context caps
   a_order_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_valid |-> !order_full);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arrival_write |-> !order_full);
+  a_arrival_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arrival_push |-> !arrival_full);
+  a_r_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   r_valid_i && !r_ready_o |=> r_valid_i && $stable(
+      r_i
+  ));
+
+  // Corrected lines return to slots that wait for them, one result per line
+  a_corr_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   corr_out_valid |-> slot_wait_q[corr_out_meta.slot]);
+  a_corr_enter :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   corr_in_valid && corr_in_ready |-> !slot_wait_q[arrival.meta.slot]);
+  a_release_final :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   release_valid |-> slot_filled_q[order_head.slot]);
   a_ready_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (ready_push & ready_full) == '0);
   a_cpl_room :

@@ -52,7 +52,11 @@ module hf_subch
     input  logic       axi_ar_ready_i,
     input  logic       axi_r_valid_i,
     input  hf_axi_r_t  axi_r_i,
-    output logic       axi_r_ready_o
+    output logic       axi_r_ready_o,
+
+    // Corrected, uncorrectable and AXI error lines
+    output logic         rec_valid_o,
+    output hf_corr_rec_t rec_o
 );
 
   localparam int unsigned SrcSched = 0;
@@ -165,7 +169,9 @@ module hf_subch
       .sw_rsp_o            (sw_rsp_o),
       .rmw_valid_o         (rmw_valid),
       .rmw_o               (rmw_item),
-      .rmw_ready_i         (rmw_ready)
+      .rmw_ready_i         (rmw_ready),
+      .rec_valid_o         (rec_valid_o),
+      .rec_o               (rec_o)
   );
 
   hf_rmw #(

@@ -211,7 +211,15 @@ module hf_pmc_top
   logic [NumSubch-1:0] sw_rsp_valid;
   hf_int_rsp_t [NumSubch-1:0] sw_rsp;
 
+  localparam int unsigned RecCountW = 32;
+
+  logic [NumSubch-1:0] corr_rec_valid;
+  hf_corr_rec_t [NumSubch-1:0] corr_rec;
+
   for (genvar s = 0; s < NumSubch; s++) begin : g_subch
+    logic [RecCountW-1:0] corr_lines_q;
+    logic [RecCountW-1:0] uncorr_lines_q;
+
     for (genvar h = 0; h < NumHosts; h++) begin : g_q
       assign subch_q_push[s][h] = q_push[h] && (q_subch[h] == HF_SUBCH_W'(s));
       assign host_q_ready[h][s] = subch_q_ready[s][h];
@@ -255,8 +263,21 @@ module hf_pmc_top
         .axi_ar_ready_i(axi_ar_ready_i[s]),
         .axi_r_valid_i (axi_r_valid_i[s]),
         .axi_r_i       (axi_r_i[s]),
-        .axi_r_ready_o (axi_r_ready_o[s])
+        .axi_r_ready_o (axi_r_ready_o[s]),
+        .rec_valid_o   (corr_rec_valid[s]),
+        .rec_o         (corr_rec[s])
     );
+
+    // Count line records until the error manager takes them
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        corr_lines_q   <= '0;
+        uncorr_lines_q <= '0;
+      end else if (corr_rec_valid[s]) begin
+        if (corr_rec[s].uncorr) uncorr_lines_q <= uncorr_lines_q + RecCountW'(1);
+        else corr_lines_q <= corr_lines_q + RecCountW'(1);
+      end
+    end
   end
 
   // Response switch
@@ -288,6 +309,16 @@ module hf_pmc_top
   // Inputs consumed by units not built yet
   logic unused_inputs;
   assign unused_inputs = ^{violation, apb_pwrite_i, apb_paddr_i, apb_pwdata_i, msi_ready_i};
+
+  // Record fields read by the error manager once it is built
+  logic unused_records;
+  always_comb begin
+    unused_records = 1'b0;
+    for (int unsigned s = 0; s < NumSubch; s++) begin
+      unused_records ^= ^{corr_rec[s].kind, corr_rec[s].host, corr_rec[s].line,
+                          corr_rec[s].axi_err, corr_rec[s].dev_count, corr_rec[s].failed_only};
+    end
+  end
 
 `ifndef SYNTHESIS
   // Assertions

@@ -126,7 +126,8 @@ package retpath_tb_pkg;
       LineClean:  line.state = HF_LINE_CLEAN;
       LinePoison: line.state = HF_LINE_POISON;
       LineCorrupt: begin
-        line.state = HF_LINE_UNCORR;
+        // At most four symbol errors besides any erased group, so the corrector fixes them
+        line.state = HF_LINE_CORRECTED;
         flips = 1 + rng_below(rng, 4);
         used = '0;
         for (int i = 0; i < int'(flips); i++) begin

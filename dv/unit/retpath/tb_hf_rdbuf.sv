@@ -94,6 +94,8 @@ module tb_hf_rdbuf;
   logic rmw_valid;
   hf_rmw_item_t rmw_item;
   logic rmw_ready;
+  logic rec_valid;
+  hf_corr_rec_t rec;
 
   hf_rdbuf #(
       .Cfg(Cfg)
@@ -129,7 +131,9 @@ module tb_hf_rdbuf;
       .sw_rsp_o            (sw_rsp),
       .rmw_valid_o         (rmw_valid),
       .rmw_o               (rmw_item),
-      .rmw_ready_i         (rmw_ready)
+      .rmw_ready_i         (rmw_ready),
+      .rec_valid_o         (rec_valid),
+      .rec_o               (rec)
   );
 
   // Model state
@@ -153,6 +157,11 @@ module tb_hf_rdbuf;
   int responses;
   int merges;
   int lines_by_state[4];
+  int records;
+  int r_stall_cycles;
+  // R beat waiting for r_ready, booked when it is taken
+  bit r_held;
+  expect_t r_pending;
   logic [HF_TAG_W-1:0] next_tag;
   logic [HF_ENTRY_W-1:0] next_entry;
   bit traffic_on;
@@ -188,6 +197,7 @@ module tb_hf_rdbuf;
     gnt_hist[1] = -1;
     last_rfree  = -1;
     last_wfree  = -1;
+    r_held      = 1'b0;
   endfunction
 
   function automatic hf_layout_t pick_layout();
@@ -214,6 +224,8 @@ module tb_hf_rdbuf;
     pick      = force_issue ? 0 : rng_below(rng, 100);
     meta.kind = pick < 78 ? HF_KIND_HOST : pick < 92 ? HF_KIND_RMW : HF_KIND_SCRUB;
     meta.host = HF_HOST_W'(rng_below(rng, NumHosts));
+    // Favour the stalled host so that it reaches its context cap while corrected lines hold slots
+    if (stall_host && rng_chance(rng, 30)) meta.host = HF_HOST_W'(StalledHost);
     if (meta.kind == HF_KIND_HOST && host_reads[meta.host] >= Cfg.RdCtxHostCap) return;
     meta.tag    = next_tag;
     meta.gen    = HF_GEN_W'(rng_below(rng, 32));
@@ -265,6 +277,7 @@ module tb_hf_rdbuf;
     int unsigned pick;
     line_class_e kind;
     expect_t item;
+    if (r_held) return;
     r_valid = 1'b0;
     r       = '0;
     if (!rng_chance(rng, 70)) return;
@@ -287,8 +300,7 @@ module tb_hf_rdbuf;
     r.user  = rctx[ctx].line.wire_user;
     r.resp  = rctx[ctx].line.resp;
     r.last  = 1'b1;
-    exp_runmatch.push_back('{ctx: ctx, due: cycle + 3});
-    item = '{
+    r_pending = '{
         ctx: ctx,
         rd_meta: rctx[ctx].meta,
         wr_meta: '0,
@@ -296,6 +308,18 @@ module tb_hf_rdbuf;
         err: 1'b0,
         freed: 1'b0
     };
+  endtask
+
+  // Book an R beat in the cycle the buffer takes it
+  task automatic take_r();
+    expect_t item;
+    int ctx;
+    r_held = r_valid && !r_ready;
+    if (r_held) r_stall_cycles++;
+    if (!r_valid || !r_ready) return;
+    item = r_pending;
+    ctx  = item.ctx;
+    exp_runmatch.push_back('{ctx: ctx, due: cycle + 3});
     if (rctx[ctx].meta.kind == HF_KIND_HOST) begin
       exp_read[rctx[ctx].meta.host].push_back(item);
       avail[rctx[ctx].meta.host]++;
@@ -423,9 +447,9 @@ module tb_hf_rdbuf;
                 sw_rsp.entry == item.rd_meta.entry,
               $sformatf("host %0d read out of order or wrong id (ctx %0d)", host, ctx));
           check(sw_rsp.status == HF_ST_OK, "read status");
-          check(sw_rsp.poison == (item.line.state != HF_LINE_CLEAN), $sformatf(
-                "poison of ctx %0d state %0d", ctx, item.line.state));
-          if (item.line.state inside {HF_LINE_CLEAN, HF_LINE_POISON}) begin
+          check(sw_rsp.poison == (item.line.state inside {HF_LINE_POISON, HF_LINE_UNCORR}),
+                $sformatf("poison of ctx %0d state %0d", ctx, item.line.state));
+          if (item.line.state != HF_LINE_UNCORR) begin
             check(sw_rsp.data == item.line.data, $sformatf("data of ctx %0d", ctx));
           end
           responses++;
@@ -496,14 +520,25 @@ module tb_hf_rdbuf;
         check(item.freed, $sformatf("merge slot %0d not freed when read", ctx));
         check(rmw_item.meta == item.rd_meta, $sformatf("merge meta of ctx %0d", ctx));
         check(rmw_item.state == item.line.state, $sformatf("merge state of ctx %0d", ctx));
-        if (item.line.state inside {HF_LINE_CLEAN, HF_LINE_POISON}) begin
+        if (item.line.state != HF_LINE_UNCORR) begin
           check(rmw_item.data == item.line.data, $sformatf("merge data of ctx %0d", ctx));
         end
         merges++;
       end
     end
 
-    check(r_ready && b_ready, "R and B always ready");
+    check(b_ready, "B always ready");
+
+    // One record per corrected line or AXI read error
+    if (rec_valid) begin
+      int changed;
+      changed = 0;
+      for (int d = 0; d < HF_DEVICES; d++) changed += int'(rec.dev_count[d]);
+      check(rec.uncorr == rec.axi_err, "only AXI errors are uncorrectable here");
+      check(rec.uncorr ? changed == 0 : changed > 0 && changed <= 12, $sformatf(
+            "record counts %0d symbols", changed));
+      records++;
+    end
 
     // Advance the grant history
     gnt_hist[1] = gnt_hist[0];
@@ -543,6 +578,7 @@ module tb_hf_rdbuf;
     drive_grant();
     rmw_ready = rng_chance(rng, 60);
     #1;
+    take_r();
     observe();
     cycle++;
   endtask
@@ -568,6 +604,8 @@ module tb_hf_rdbuf;
     stall_host    = 1'b0;
     ready_peak    = 0;
     for (int i = 0; i < 4; i++) lines_by_state[i] = 0;
+    records        = 0;
+    r_stall_cycles = 0;
     model_reset();
     idle_inputs();
 
@@ -582,7 +620,8 @@ module tb_hf_rdbuf;
 
     for (int i = 0; i < RunCycles; i++) begin
       if (i == ResetAt) begin
-        $display("tb_hf_rdbuf: host %0d peaked at %0d queued reads", StalledHost, ready_peak);
+        $display("tb_hf_rdbuf: host %0d peaked at %0d queued reads, holds %0d read contexts",
+                 StalledHost, ready_peak, host_reads[StalledHost]);
         check(ready_peak >= Cfg.RdCtxHostCap - 2, "stalled host filled its ready list");
         // Reset in mid-traffic, then start again at once
         $display("tb_hf_rdbuf: reset with %0d contexts busy at cycle %0d", busy_contexts(), cycle);
@@ -628,12 +667,15 @@ module tb_hf_rdbuf;
     check(exp_merge.size() == 0, "merge items left");
     check(
         lines_by_state[HF_LINE_CLEAN] > 100 && lines_by_state[HF_LINE_POISON] > 50 &&
-          lines_by_state[HF_LINE_UNCORR] > 100,
+          lines_by_state[HF_LINE_CORRECTED] > 100 && lines_by_state[HF_LINE_UNCORR] > 100,
         "line mix covered");
+    check(records > 200, $sformatf("%0d line records", records));
 
-    $display("tb_hf_rdbuf: lines clean %0d poison %0d uncorrectable %0d, %0d responses, %0d merges",
+    $display("tb_hf_rdbuf: lines clean %0d poison %0d corrected %0d uncorrectable %0d",
              lines_by_state[HF_LINE_CLEAN], lines_by_state[HF_LINE_POISON],
-             lines_by_state[HF_LINE_UNCORR], responses, merges);
+             lines_by_state[HF_LINE_CORRECTED], lines_by_state[HF_LINE_UNCORR]);
+    $display("tb_hf_rdbuf: %0d responses, %0d merges, %0d records, R held %0d cycles", responses,
+             merges, records, r_stall_cycles);
     $display("tb_hf_rdbuf: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_hf_rdbuf failed");
     $finish;
