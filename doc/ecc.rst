@@ -88,11 +88,88 @@ Line layouts
 The spared layout is the same codeword with group 9 dropped. The decoder
 therefore sees a spared line as a degraded line whose erased device is 9.
 
-The decoder computes the syndromes, runs Berlekamp-Massey initialized with the
-erasure locator of the erased group, searches the 80 stored positions (Chien)
-and computes the error values (Forney). The decode fails when the number of
-roots found among the 80 positions differs from the locator length, or when
-2 * errors + erasures exceeds 16.
+Decoder
+-------
+
+Each subchannel has one decoder (``hf_corrector``). It receives every line
+whose remainder is neither zero nor the poison marking, together with the
+line layout. A NORMAL line is decoded for errors only. A DEGRADED line with
+device f failed has group f as its eight erasures, and a SPARED line has
+group 9 as its erasures, because the fast check has already moved the stored
+group f back into place. The decoder returns the 64 data bytes, so the check
+bytes that arrive with the line are not used.
+
+Syndromes
+~~~~~~~~~
+
+The syndromes are a constant map of the remainder,
+S_j = R(alpha^j) for j = 0 to 15, with remainder byte i weighted by
+alpha^(j(15-i)).
+
+Locator
+~~~~~~~
+
+The errata locator Lambda(x) is found with an inversion-free
+Berlekamp-Massey algorithm. It keeps the locator Lambda, a correction
+polynomial B, a scale gamma and the register length L. In erasure mode it
+starts from the erasure locator of the erased group, the product of
+(1 + X x) over its eight positions X = alpha^(79-i), with B equal to that
+product, L = 8 and the first step r = 8. In normal mode it starts with
+Lambda = B = 1, L = 0 and r = 0. With e the number of erasures (8 or 0),
+each step r up to 15 computes::
+
+    delta      = sum over i of Lambda_i * S_(r-i)
+    Lambda_new = gamma * Lambda + delta * x * B
+    if delta != 0 and 2L <= r + e:   B = Lambda,  gamma = delta,  L = r + 1 + e - L
+    otherwise:                        B = x * B
+
+Lambda is the locator of the C codec scaled by a nonzero constant, so it has
+the same roots and gives the same error values. The hardware keeps 13
+coefficients of Lambda and B (degree 12). This loses nothing on any line
+that can decode, because L never decreases and a locator of degree above
+12 fails anyway.
+
+Evaluator and error values
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The evaluator is Omega(x) = S(x) Lambda(x) mod x^16. For a decodable line
+its degree is below L, so coefficients 0 to 11 are formed. The Chien search
+evaluates Lambda at X^-1 = alpha^(i-79) for every byte i from 0 to 79, with
+its even and odd parts kept apart. Byte i is a root when the two parts are
+equal. With first consecutive root 0 the Forney value
+X Omega(X^-1) / Lambda'(X^-1) reduces to::
+
+    e_i = Omega(X^-1) / Lambda_odd(X^-1)
+
+and the inverse comes from a constant 256-entry table.
+
+Failure rules and results
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A decode fails when L exceeds 8 in normal mode or 12 in erasure mode, or
+when the number of roots among the 80 positions differs from L. A failed
+line is returned as received and is reported uncorrectable. A decoded line
+is returned with every e_i added to its data bytes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Decoded line
+     - Failed line
+   * - Data
+     - corrected data bytes
+     - data as received
+   * - Changed symbols per device
+     - count of positions with a nonzero e_i, by physical device
+     - 0
+   * - Failed group only
+     - every changed symbol lies in the erased group (never in normal mode)
+     - 0
+
+For the count, group g is device g, except in the SPARED layout with
+failed device f, where group f is counted on device 9 and group 9 is counted
+nowhere because it is not stored.
 
 Reference codec
 ---------------

@@ -229,16 +229,21 @@ Write with ``poison`` set                 Later reads return ``poison``
 Partial write to a poisoned or            The line stays poisoned
 uncorrectable line
 Full write to a poisoned line             Later reads return the new data
-Read of a line with a correctable error   Not built yet, see below
+Read of a line with a correctable error   ``HF_ST_OK`` with the corrected
+                                          data, ``poison`` low
 Read of an uncorrectable line             ``HF_ST_OK`` with ``poison``
 AXI read error response                   ``HF_ST_OK`` with ``poison``
 AXI write error response                  ``HF_ST_MEM_ERR``, line contents
                                           unspecified
 ========================================= ===================================
 
-Until the corrector is built, every line whose remainder is neither zero nor
-the poison marking is returned poisoned, so single-device errors are
-reported as poison rather than corrected.
+A line is correctable when the decoder of :doc:`ecc` decodes it: up to 8
+wrong symbols anywhere in a rank without a failed device, which covers every
+pattern on one x4 device, and with a failed device up to 4 wrong symbols
+besides that device. Any other line is returned with ``poison``, never with a
+partial correction. A corrected read returns at most 48 cycles later than a
+clean one, and responses to one host from one subchannel keep their R
+arrival order.
 
 Subchannel ports
 ----------------
@@ -262,7 +267,10 @@ WUSER, RUSER    The 16 check bytes, check byte ``j`` in bits ``8j+7`` to ``8j``
 BRESP, RRESP    OKAY, or an error as described above
 =============== ===========================================================
 
-The block keeps ``axi_b_ready_o`` and ``axi_r_ready_o`` high. It may have up
+The block keeps ``axi_b_ready_o`` high. ``axi_r_ready_o`` can drop for a
+few cycles while lines that need correction are returned, and for longer
+when they arrive faster than one every 4 cycles. The memory must then hold R
+as AXI requires. It may have up
 to 128 reads and 64 writes outstanding on one port, and the memory may
 answer them in any order. Requests with different IDs have no order; the
 block never has two commands outstanding on one line when one of them is a

@@ -149,9 +149,27 @@ Return path
 ``hf_rdbuf`` looks up the slot record written at issue, runs ``hf_ecc_check``
 and writes every line into its slot on arrival, with its state. Slots are
 released strictly in R arrival order. A released host read joins its host's
-ready list, and a released merge read goes to ``hf_rmw``. Lines that need
-correction are released as ``HF_LINE_UNCORR`` until the corrector is built.
-An AXI error response also gives ``HF_LINE_UNCORR``.
+ready list, and a released merge read goes to ``hf_rmw``. An AXI error
+response gives ``HF_LINE_UNCORR``.
+
+A line whose fast check gives ``HF_CHK_CORRECT`` is also handed to the
+corrector in the cycle it is written, and its slot is marked waiting. The
+order pointer stops at a waiting slot, so responses still leave in R arrival
+order. The corrector's result is written into the slot as
+``HF_LINE_CORRECTED`` or ``HF_LINE_UNCORR`` and clears the mark. The result
+has priority on the slot write port. A checked line that finds the port taken,
+or the corrector unable to accept, waits in a 4-entry arrival queue, and later
+lines queue behind it to keep the order. ``r_ready_o`` is low while that
+queue and the beats already inside the fast check (at most three) could fill
+it. Clean and poisoned lines take no extra cycle when the queue is empty.
+Which lines enter the corrector is decided by one expression
+(``arrival_to_corr``).
+
+Every corrector result and every AXI read error leaves ``hf_subch`` as one
+``hf_corr_rec_t`` on ``rec_valid_o``, registered after the slot write. Until
+the error manager is built, ``hf_pmc_top`` counts them per subchannel in
+``corr_lines_q`` (decoded) and ``uncorr_lines_q`` (uncorrectable or AXI
+error).
 
 B looks up the write record. A host write or merge write-back gives a
 completion, queued per host, with ``HF_ST_MEM_ERR`` for a BRESP other than
@@ -213,17 +231,64 @@ Host port response register              1
 That is 17 cycles. The testbench measures the figure (``test-top``,
 latency test).
 
-Units still to be built
------------------------
+Corrector
+---------
 
-The corrector takes a line at least every 4 cycles and adds at most 48
-cycles. Two Berlekamp-Massey units take lines in turn, and two Chien and
-Forney units also take lines in turn, because one Chien search over 80
-positions at 10 a cycle needs 8 cycles.
+``hf_corrector`` decodes one line at a time in each stage and keeps its
+lines in order from input to output. A line is accepted when its 16-entry
+line store and its 2-entry input queue both have room. The data and the
+metadata are written to the line store (``hf_ram_1r1w``), and the remainder
+and layout enter the input queue (``hf_corr_syn``), whose head feeds the
+constant syndrome map. The queue is kept short on purpose. A line accepted
+behind a full queue and four busy locator units still leaves within 48
+cycles, so ``in_ready_o`` drops before the latency limit could be broken.
+
+Four Berlekamp-Massey units (``hf_corr_bm``) take lines in turn and run one
+step per cycle. A normal line needs 16 steps. The first is done while the
+unit loads, because it needs no multiplier, so a unit is busy for 16 cycles
+including the load and the four units accept a line every 4 cycles. An
+erasure line starts at step 8 and needs 9 cycles. Results are collected in
+the same turn, so a short erasure line waits behind an earlier normal line.
+
+The evaluator (``hf_corr_omega``) forms the 12 coefficients of Omega in
+three passes of 26 multipliers. The search (``hf_corr_chien``) evaluates
+Lambda and Omega at 20 positions a cycle, so the 80 positions take 4 cycles,
+and the next line loads during the last of them. Two more stages invert the
+odd part of Lambda through the table and multiply. The output stage reads the
+line store one cycle ahead, adds the error values and registers the result.
+When ``out_ready_i`` is low the search and output stages hold as a whole.
+
+Stage budget
+~~~~~~~~~~~~
+
+The budget counts cycles from the fast check's result to the slot write of
+the corrected line, with the corrector empty.
+
+======================================== ======
+Stage                                    Cycles
+======================================== ======
+Input queue write                        1
+Syndrome map and locator unit load       1
+Berlekamp-Massey, steps 1 to 15          15
+Evaluator load and three passes          4
+Search load and four chunks              5
+Inverse table, multiply and placement    2
+Line store read, error add, output       1
+Slot write                               1
+======================================== ======
+
+That is 30 cycles against the limit of 48. The deepest logic per stage is one
+locator step: a 13-term discrepancy (a multiplier and a 13-input XOR tree)
+followed by a multiplier and an XOR, about 20 gate levels. Every other
+stage holds at most one general multiplier, or constant multipliers and an
+XOR tree of up to 13 terms.
+
+Sparing engine
+--------------
 
 The sparing engine keeps several lines of a rank in flight. Its watermark
 advances only over a contiguous run of lines whose write-backs have
 completed with OKAY. A line that completes early keeps its line lock until
 the watermark has passed it, so every access uses the layout that is
 actually stored. An error response leaves the watermark in place and the
-line is retried.
+line is retried. It is not built yet.

@@ -106,6 +106,11 @@ figures.
      - 0
      - 3,167
      - +1,074
+   * - ``hf_corrector``
+     - 69,365
+     - 9
+     - 11,949
+     - +1,134
    * - ``hf_rdbuf``
      - 67,466
      - 12
@@ -156,6 +161,12 @@ figures.
      - 12
      - 31,942
      - +1,050
+
+The ``hf_corrector`` figure was measured alone. The ``hf_rdbuf`` and
+``hf_subch`` figures above predate it and do not yet include it. Its worst
+path is one Berlekamp-Massey step, from the locator register through the
+discrepancy and the update back to the register. Its cells are mostly XOR
+networks (24,000 XNOR2 and 3,200 XOR2) and 5,800 flops.
 
 ``hf_tracker`` was not measured, because its mapping did not finish within the
 time limit (it has about 306,000 generic cells before mapping). The full-size

@@ -10,7 +10,7 @@ ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_WC_LIBS := asap7sc7p5t_AO_RVT_SS_nldm_211120 asap7sc7p5t_INVBUF_RVT_SS_nldm_220122 \
   asap7sc7p5t_OA_RVT_SS_nldm_211120 asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120
 
-SYNTH_UNITS := hf_ecc_enc hf_ecc_check hf_rdbuf hf_rmw hf_rsp_switch hf_tracker hf_sched \
+SYNTH_UNITS := hf_ecc_enc hf_ecc_check hf_corrector hf_rdbuf hf_rmw hf_rsp_switch hf_tracker hf_sched \
   hf_host_port hf_addr_decode hf_firewall hf_pool_map hf_host hf_subch
 SYNTH_TOPS := hf_pmc_pnr_top
 SYNTH_FULL_COUNTS := hf_host=8 hf_subch=8 hf_pool_map=1 hf_tracker=1 hf_rsp_switch=1

@@ -12,7 +12,7 @@ ASAP7.
  req -> host port -> decode -> firewall+alloc -> queue[h] -> scheduler s -> ECC encode -> AXI AW/W
                                     |                                  +-------------------> AXI AR
                                tracker (entries, 64 KB write buffer)
- rsp <- host port <- response switch <- return buffer s <- fast check s <------------------ AXI R
+ rsp <- host port <- response switch <- return buffer s <- check, corrector s <------------ AXI R
                                      <- completions s  <----------------------------------- AXI B
                                         merge s (partial writes) -> scheduler s
 ```
@@ -32,7 +32,7 @@ ASAP7.
 | RS(80,64) encoder and fast check, poison marking, normal, degraded and spared layouts | built (the failed-device table stays empty until the error manager exists) |
 | Read-modify-write for byte-masked writes | built |
 | Return buffers with in-order release and a response switch (one iSLIP iteration) | built |
-| Corrector (Berlekamp-Massey, Chien, Forney, erasure mode) | not built: lines needing correction are returned poisoned |
+| Corrector in every subchannel: syndromes, four inversion-free Berlekamp-Massey units, Chien search at 20 positions a cycle with Forney beside it, erasure mode for a failed or spared device, one line every 4 cycles | built (records are counted per subchannel until the error manager takes them) |
 | Error manager, event queue and MSI | not built: `msi_valid_o` stays low |
 | Patrol and demand scrubber, sparing engine | not built |
 | Register block and C register header | not built: every APB access completes with PSLVERR |
@@ -80,14 +80,18 @@ reedsolo.
 | Unloaded read with a zero remainder, accept to first response beat, memory time excluded | at most 20 cycles | 17 cycles | `make test-top` (latency) |
 | Responses per cycle of hosts 1 to 7 while host 0 withholds its response credits | no more than 10% below the run without host 0 | 5.85 without, 6.18 with | `make test-top` (withhold) |
 | Two-device miscorrection rate, theory against 500,000 trials with one erased device plus one garbled device | agreement within statistics | 2.36e-4 theory, 2.28e-4 measured | `make test-rs` |
-| Corrected read latency, port reset retirement time | 48 cycles, 2,048 cycles | not measured: corrector and port reset not built | |
+| Corrector latency at one line every 4 cycles, input handshake to output valid | at most 48 cycles | 29 cycles (normal layout), 22 (erasure) | `make test-corr` |
+| Corrector accept rate with lines offered every cycle | at least one line every 4 cycles | 0.250 lines per cycle | `make test-corr` |
+| Two-device miscorrections, corrector against theory, 500,000 trials each | agreement within statistics | normal layout 0 (theory 1.5e-9), erased device plus one garbled device 120 (117.9 expected) | `make test-corr` |
+| Port reset retirement time | 2,048 cycles | not measured: port reset not built | |
 | Cells and slack per unit at 425 MHz on ASAP7 | slack at least 0 | see `doc/synthesis.rst` | `make synth` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Corrector, port reset, error manager, scrubber, sparing engine, extent manager and register block | Not built yet (see Features). Lines needing correction are returned poisoned. |
+| Port reset, error manager, scrubber, sparing engine, extent manager and register block | Not built yet (see Features). |
+| Corrector size | `make synth` gives 69,365 cells (9 register-file macros) for one `hf_corrector`, against about 25,000 in the plan. Most of it is the four locator units (39 multipliers each) and the 20 search lanes with their inverse tables. |
 | `test-top` perm_err fails | With the default map a host reaches only its own extents, and only the register block can change the map, so `HF_ST_PERM_ERR` cannot be produced at the ports yet. The firewall's unit test covers it. |
 | Size | `make synth` gives about 95,000 cells per host slice and 182,000 per subchannel slice, about 2.2 M for the full block against the plan's 0.8 M. The two-host, two-subchannel layout build is far beyond what one layout run handles here, and `make pnr` has not been run. |
 | Tracker and full top synthesis | `hf_tracker` and the two-host, two-subchannel top did not finish synthesis in the time given, so they have no cell or timing figure. |
