@@ -470,7 +470,7 @@ module tb_hf_corrector;
       expect_all_corrected("spared", CatSpared);
 
       // Lines offered every cycle
-      run_phase("saturated", CatMixed, 0, 1, 20000, 1, 0, 100, 1'b0);
+      run_phase("saturated", CatMixed, 0, 1, 20000, 1, 0, 100);
       check(real'(accepted_lines - 1) / real'(last_accept - first_accept) >= RateTarget,
             "saturated accept rate below one line every 4 cycles");
 
