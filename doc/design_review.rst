@@ -57,8 +57,11 @@ still to come.
      - high
      - Every line is written into its slot on arrival and released in R
        order by a pointer.
-     - ``test-retpath`` rdbuf release order. The corrector and the port
-       reset with 200 reads behind it are not built yet.
+     - ``test-retpath`` rdbuf release order; ``test-top`` throughput_dead
+       (one dead device in one rank of every subchannel) and corr_latency;
+       ``test-corr`` accept rate and latency at one line every 4 cycles.
+       The port reset with 200 reads behind the corrector belongs to the
+       containment work and is still pending there.
    * - DR-6
      - A request times out in the ingress FIFO, its tag is reused, and the
        old request later binds the tag and answers the new one.
@@ -152,5 +155,5 @@ still to come.
      - high
      - Two Chien and Forney units take lines in turn, giving one line every
        4 cycles.
-     - The corrector is not built yet. The rate is in
-       :doc:`microarchitecture`.
+     - ``test-corr`` saturated phase (accept rate) and the phases at one
+       line every 4 cycles; ``test-top`` throughput_dead.

@@ -57,7 +57,8 @@ and responses to different IDs are reordered at random. AR, AW and W ready
 are driven low at random. A line can be set to answer every read with
 SLVERR on RRESP or every write with SLVERR on BRESP, and the write is then
 not stored. A stuck fault table per subchannel, rank and device either XORs
-a pattern into the device's eight bytes or replaces them, on every read.
+a pattern into the device's eight bytes, replaces them with a fixed pattern,
+or replaces them with garbage that differs from line to line, on every read.
 This covers a single bad symbol up to a device that returns garbage.
 
 The model checks the manager side of the port: valid and payload are held
@@ -88,13 +89,22 @@ poisoned or uncorrectable line leaves it poisoned and a full write clears it.
 A read is classified by passing the stored codeword, with the injected
 device faults applied, through the codec. A zero remainder gives the data, a
 remainder equal to the poison marking gives poison and an AXI read error
-gives poison. For any other remainder the outcome depends on one switch,
-``HF_MODEL_CORRECTOR_DEFAULT`` in ``dv/model/hf_model.h``, which you can
-override with ``+corrector=1``. Without the corrector the line is expected
-poisoned, as the interface specification states for the current design.
-With it, a decodable line is expected with the corrected data and any other
-line poisoned, and a decode to a wrong codeword is counted as a
-miscorrection, for which either the decoded data or poison is accepted.
+gives poison. Any other remainder is decoded in the normal layout. A
+decodable line is expected with the corrected data and any other line
+poisoned, and a decode to a wrong codeword is counted as a miscorrection, for
+which either the decoded data or poison is accepted. The switch
+``HF_MODEL_CORRECTOR_DEFAULT`` in ``dv/model/hf_model.h`` is 1. You can set
+``+corrector=0`` to expect poison for every line that needs correction, as
+the design behaved before the corrector was built.
+
+The model also counts, per subchannel, the line reads (host reads and the
+reads of partial writes) that the corrector corrects and those that are
+uncorrectable or answered with an AXI read error. Until the error manager is
+built, the top level counts the correction records of each subchannel in two
+status counters (``g_subch[s].corr_lines_q`` and ``g_subch[s].uncorr_lines_q``
+in ``hf_pmc_top``). The corrector tests and dev_fault compare them with the
+model after the last response. A subchannel with reads of lines that the
+model cannot predict is skipped, and the log says so.
 
 Timed-out writes, writes answered with an AXI error and writes in flight at a
 reset or at a fatal error leave their line unknown. A read of an unknown line
@@ -154,8 +164,11 @@ same_line          Per host, write then read, read then write, two writes,
 ptl_poisoned       Partial writes to a poisoned line and to a line with two
                    failed devices, which must read poisoned even after the
                    devices recover
-dev_fault          Stuck faults from one symbol to a whole device and two
-                   devices, on data and check devices, read and written
+dev_fault          Faults from one symbol to a whole device on data and check
+                   devices, one device returning garbage on every line of
+                   every rank of subchannel 7, and two failed devices. Every
+                   single-device fault must return corrected data, the two
+                   devices poison, and the record counts must match the model
 random             All hosts with mixed traffic, backpressure on every
                    channel, a device fault, AXI error lines, decode misses,
                    random response credits and APB accesses
@@ -178,6 +191,13 @@ apb                APB reads and writes under traffic
 timeout            Host 0 withholds its response credits past the timeout, then
                    every held request must end with ``HF_ST_TIMEOUT`` and its
                    tags are reused at once
+corr_latency       Forty unloaded reads from host 0 over every subchannel,
+                   first clean and then with one device of the line's rank
+                   garbled (each device in turn). The cycles added by
+                   correction, memory time excluded, must be at most 48
+throughput_dead    The throughput test with one device garbled in rank 0 of
+                   every subchannel, so that a quarter of all reads need
+                   correction
 ================== ============================================================
 
 In every protocol test the chosen host must turn fatal within 64 cycles and
@@ -206,7 +226,7 @@ To run one test, call the binary with the test name and a seed::
 
     build/top/Vhf_tb_top +test=same_line +seed=9 +verilator+seed+9 +verilator+rand+reset+2
 
-Add ``+corrector=1`` to expect corrected data for correctable lines. Each
+Add ``+corrector=0`` to expect poison for every line that needs correction. Each
 test prints its progress and ends with a line ``NAME: N passed, M failed``,
 where N counts the checked responses, handshakes and stored lines, and the
 binary exits with a nonzero status on any failure.
@@ -248,7 +268,116 @@ Limits
 
 The register block is not built, so no window or extent can be changed and
 no host can reach a foreign extent. The ``perm_err`` test therefore fails and
-is listed in ``dv/tests/known_issues.txt``. Port reset, the corrector, the
-error manager, the scrubber and the sparing engine are not built either, so their tests at the
-top level wait for them. The model already predicts corrected data with
-``+corrector=1`` and accepts a stored line rewritten with the poison marking.
+is listed in ``dv/tests/known_issues.txt``. Port reset, the error manager,
+the scrubber and the sparing engine are not built either, so their tests at
+the top level wait for them. Without the error manager no device is ever
+marked failed, so every line at the top level is read in the normal layout,
+and the degraded and spared layouts are covered only by the corrector unit
+testbench. The model accepts a stored line rewritten with the poison
+marking.
+
+Corrector unit testbench
+========================
+
+``hf_corrector`` has its own testbench, because its outcomes cannot all be
+reached through the top level. ``dv/unit/corrector/tb_hf_corrector.sv``
+drives the corrector at its ports, and ``dv/unit/corrector/corr_dpi.c``
+builds every line and predicts every result with the C codec, so no expected
+value comes from the design.
+
+Stimulus and reference
+----------------------
+
+Each line starts as a random codeword. The C side places its groups on the
+ten physical devices of the layout, corrupts the devices and reads them back
+the way the fast check hands the line on. In the spared layout group f is
+read from device 9, check bytes 8 to 15 carry a copy of it and the failed
+device is not read. The remainder is computed from the delivered bytes with
+the C encoder. A line that the fast check would pass as clean or poisoned is
+drawn again, so spared lines always carry at least one further error.
+
+``hf_rs_correct_line`` in ``dv/model/hf_rs.c`` predicts the output. A line
+that decodes returns the corrected data, the number of changed symbols per
+physical device and the failed-group flag. In the spared layout the symbols
+of group f count against device 9 and those of group 9 against no device.
+The flag is set only in an erasure layout when every changed symbol lies in
+the erased group. A failed decode returns the received data, zero counts and
+a low flag.
+
+The testbench checks every output against this prediction, exactly and in
+order by ``out_meta_o``. It also checks that the output is held while
+``out_ready_i`` is low, that nothing is lost, and that no output appears
+during or after a reset with lines in flight. Lines within the capability
+must also come back equal to the data sent, which checks the C codec as
+well.
+
+Phases
+------
+
+============== ========= ==========================================================
+Phase          Lines     Stimulus
+============== ========= ==========================================================
+vectors        420       ``dv/tests/cases/corr_vectors.txt`` from galois and
+                         reedsolo, every layout, decoded, failed and miscorrected
+single         20,400    every nonzero value at every one of the 80 positions
+device         100,000   each device in turn, 1 to 8 of its symbols or whole-device
+                         garbage (one line in eight)
+scatter        20,000    1 to 8 symbol errors at random positions
+degraded       50,000    every failed device with 0 to 4 further symbol errors
+spared         40,000    every failed device with 1 to 4 further symbol errors
+saturated      20,000    random layouts and 0 to 16 errors, offered every cycle
+paced stalls   20,000    one line every 4 cycles with gaps and ``out_ready_i`` low
+                         30% of the time
+stalls         30,000    offered in 40% of cycles, ``out_ready_i`` low 30%
+reset          600 cyc.  reset with lines in flight, then 5,000 lines
+rate_normal    500,000   two whole devices garbled, normal layout
+rate_erasure   500,000   one failed device erased and a second device garbled
+============== ========= ==========================================================
+
+In every phase with ``out_ready_i`` held high (vectors to saturated, and
+both rate phases) every line must leave within 48 cycles of its input
+handshake, whatever the offered rate. In the phases with output stalls the
+latency is only printed, because lines wait behind the stalled output.
+
+Miscorrection rate
+------------------
+
+In the two rate phases a line is counted as miscorrected when
+``out_uncorr_o`` is low and the data differ from the data sent. The count is
+compared with the rate from theory that the C model computes (see
+:doc:`ecc`, section Miscorrection rate), and the phase fails when either
+Poisson tail probability of the count is below 1e-6. The number of lines
+reported uncorrectable must also equal the number the C codec fails, and
+each line is compared with the C codec as in every phase.
+
+Running the test
+----------------
+
+You run the corrector test with::
+
+    make test-corr
+
+It builds ``build/corr/Vtb`` and runs three shards side by side on seed 5:
+``main`` (every phase up to reset), ``rate_normal`` and ``rate_erasure``.
+Each writes ``build/corr/SHARD.log`` and ends with a line
+``corr_SHARD: N passed, M failed``. The target fails when a shard exits
+with an error or its summary line is missing or shows a failure. Each shard
+takes under half a minute of processor time on an idle machine. ``make test-rs`` also
+checks the C codec alone against the three vector files.
+
+Results
+-------
+
+============================================== ============= ====================
+Figure (``make test-corr``)                    Target        Measured
+============================================== ============= ====================
+Accept rate, lines offered every cycle         at least 0.25 0.250
+Worst latency at one line every 4 cycles,      at most 48    29 normal, 22 erasure
+cycles
+Worst latency, lines offered every cycle       at most 48    44
+Two devices, normal layout, miscorrections     theory        0 (0.0008 expected)
+in 500,000
+Failed device and a second device,             theory        120 (117.9 expected)
+miscorrections in 500,000
+============================================== ============= ====================
+
