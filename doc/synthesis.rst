@@ -111,11 +111,11 @@ figures.
      - 9
      - 11,949
      - +1,134
-   * - ``hf_rdbuf``
-     - 67,466
-     - 12
-     - 13,961
-     - +1,229
+   * - ``hf_rdbuf`` (with ``hf_corrector``)
+     - 148,796
+     - 22
+     - 28,168
+     - +1,075
    * - ``hf_rmw``
      - 12,609
      - 0
@@ -162,8 +162,8 @@ figures.
      - 31,942
      - +1,050
 
-The ``hf_corrector`` figure was measured alone. The ``hf_rdbuf`` and
-``hf_subch`` figures above predate it and do not yet include it. Its worst
+The ``hf_corrector`` figure was measured alone, and ``hf_rdbuf`` contains
+it. The ``hf_subch`` figure above predates the corrector. The corrector's worst
 path is one Berlekamp-Massey step, from the locator register through the
 discrepancy and the update back to the register. Its cells are mostly XOR
 networks (24,000 XNOR2 and 3,200 XOR2) and 5,800 flops.
