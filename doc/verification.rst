@@ -251,7 +251,19 @@ Hosts 1 to 7, responses per cycle,    no loss       5.85 baseline, 6.18 with
 host 0 withholding credits                          host 0 withholding
 Hosts 1 to 7, mean read latency,      none set      205 baseline, 166 with
 cycles                                              host 0 withholding
+Cycles added by correction to an      at most 48    29 (every read)
+unloaded read (corr_latency)
+AXI commands per cycle per port with  at least 0.85 0.875 (26,354 of 105,912
+one dead device in rank 0 of every    (planned 85%) reads corrected)
+subchannel (throughput_dead)
 ===================================== ============= =========================
+
+The corrector figures were measured with corr_latency seed 26 and
+throughput_dead seed 27. corr_latency reads each line once clean and once
+with one device of its rank garbled, and subtracts the clean latency from
+the corrected one, memory time excluded in both. throughput_dead runs the
+throughput test with one device returning garbage in rank 0 of every
+subchannel, so the reads of hosts 0 and 1 need correction.
 
 The withhold test fails when the other hosts lose more than 10% of their
 throughput, the figure the requirements set for a port reset.
