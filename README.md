@@ -80,6 +80,8 @@ reedsolo.
 | Unloaded read with a zero remainder, accept to first response beat, memory time excluded | at most 20 cycles | 17 cycles | `make test-top` (latency) |
 | Responses per cycle of hosts 1 to 7 while host 0 withholds its response credits | no more than 10% below the run without host 0 | 5.85 without, 6.18 with | `make test-top` (withhold) |
 | Two-device miscorrection rate, theory against 500,000 trials with one erased device plus one garbled device | agreement within statistics | 2.36e-4 theory, 2.28e-4 measured | `make test-rs` |
+| Cycles added to a corrected read at an unloaded port | at most 48 cycles | 29 cycles | `make test-top` (corr_latency) |
+| Throughput as above with one device returning garbage in one rank of every subchannel | 0.85 of line rate, as planned | 0.875 AXI commands per cycle per port, a quarter of the reads corrected | `make test-top` (throughput_dead) |
 | Corrector latency, input handshake to output valid | at most 48 cycles | 29 cycles (normal layout) and 22 (erasure) at one line every 4 cycles, 44 with lines offered every cycle | `make test-corr` |
 | Corrector accept rate with lines offered every cycle | at least one line every 4 cycles | 0.250 lines per cycle | `make test-corr` |
 | Two-device miscorrections, corrector against theory, 500,000 trials each | agreement within statistics | normal layout 0 (theory 1.5e-9), erased device plus one garbled device 120 (117.9 expected) | `make test-corr` |
