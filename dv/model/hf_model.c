@@ -17,6 +17,9 @@
 #define HOST_ADDR_MASK ((1ULL << 40) - 1)
 #define MAX_FAULTS 64
 #define MAX_REPORTS 10
+#define MAX_CAND 8
+#define MAX_PENDING 4096
+#define SNAP_SLOTS 65536
 
 #define PERM_R 1
 #define PERM_W 2
@@ -49,12 +52,51 @@ struct extent {
     uint8_t share_mask;
 };
 
-/* Line as the owning host sees it */
-struct line_rec {
+/* One value a line may hold */
+struct version {
     uint8_t data[HF_RS_DATA_BYTES];
     uint8_t poison;
+};
+
+/*
+ * Line as the owning host sees it. A write whose port was reset may or may not have landed, so
+ * the line holds one of several candidate versions until a full write settles it. Pending
+ * writes keep the version they replaced, and indices into the pending pool are stored plus one
+ * so that a zeroed record has none.
+ */
+struct line_rec {
     uint8_t unknown;
     uint8_t maybe_poison;
+    uint8_t count;
+    int32_t first;
+    int32_t last;
+    struct version cand[MAX_CAND];
+};
+
+/* Write accepted but not yet answered, with the versions it replaced */
+struct pending {
+    int used;
+    int host;
+    int subch;
+    uint32_t line;
+    long long seq;
+    int32_t next;
+    uint8_t unknown;
+    uint8_t count;
+    struct version cand[MAX_CAND];
+};
+
+/* Outcomes a read may see when its line holds several versions */
+struct outcome {
+    uint8_t data[HF_RS_DATA_BYTES];
+    uint8_t poison;
+    uint8_t poison_ok;
+};
+
+struct snapshot {
+    long long seq;
+    int count;
+    struct outcome out[MAX_CAND];
 };
 
 /* Line as stored behind a subchannel port */
@@ -96,6 +138,11 @@ static struct table errors = {0, 0, 0, 0, sizeof(struct err_rec)};
 static struct fault faults[MAX_FAULTS];
 static int num_faults;
 static int stats[HF_STAT_COUNT];
+static struct pending pend[MAX_PENDING];
+static int32_t pend_stack[MAX_PENDING];
+static int pend_top;
+static struct snapshot *snaps[SNAP_SLOTS];
+static long long next_seq;
 
 static uint64_t mix(uint64_t x)
 {
@@ -186,9 +233,123 @@ static struct line_rec *line_get(int subch, uint32_t line)
 {
     int created;
     struct line_rec *rec = (struct line_rec *)table_slot(&lines, line_key(subch, line), &created);
-    if (created)
-        preload(subch, line, rec->data);
+    if (created) {
+        preload(subch, line, rec->cand[0].data);
+        rec->count = 1;
+    }
     return rec;
+}
+
+/* Record of a line, or a preloaded copy for a line never written */
+static const struct line_rec *line_view(int subch, uint32_t line, struct line_rec *spare)
+{
+    const struct line_rec *rec = (const struct line_rec *)table_find(&lines, line_key(subch, line));
+    if (rec)
+        return rec;
+    memset(spare, 0, sizeof *spare);
+    preload(subch, line, spare->cand[0].data);
+    spare->count = 1;
+    return spare;
+}
+
+static int version_equal(const struct version *a, const struct version *b)
+{
+    if (a->poison || b->poison)
+        return a->poison == b->poison;
+    return memcmp(a->data, b->data, sizeof a->data) == 0;
+}
+
+/* Add a candidate; past MAX_CAND the line becomes unknown */
+static void add_version(struct line_rec *rec, const struct version *v)
+{
+    if (rec->unknown)
+        return;
+    for (int i = 0; i < rec->count; i++)
+        if (version_equal(&rec->cand[i], v))
+            return;
+    if (rec->count == MAX_CAND) {
+        rec->unknown = 1;
+        return;
+    }
+    rec->cand[rec->count++] = *v;
+}
+
+/* Pending writes */
+static void pend_reset(void)
+{
+    memset(pend, 0, sizeof pend);
+    for (int i = 0; i < MAX_PENDING; i++)
+        pend_stack[i] = MAX_PENDING - 1 - i;
+    pend_top = MAX_PENDING;
+}
+
+static void pend_release(int32_t index)
+{
+    pend[index].used = 0;
+    pend_stack[pend_top++] = index;
+}
+
+static void pend_push(int host, int subch, uint32_t line, struct line_rec *rec)
+{
+    if (pend_top == 0) {
+        fprintf(stderr, "hf_model: pending-write pool full, line 0x%08x marked unknown\n", line);
+        rec->unknown = 1;
+        return;
+    }
+    int32_t index = pend_stack[--pend_top];
+    struct pending *p = &pend[index];
+    p->used = 1;
+    p->host = host;
+    p->subch = subch;
+    p->line = line;
+    p->seq = next_seq;
+    p->next = 0;
+    p->unknown = rec->unknown;
+    p->count = rec->count;
+    memcpy(p->cand, rec->cand, sizeof p->cand);
+    if (rec->last)
+        pend[rec->last - 1].next = index + 1;
+    else
+        rec->first = index + 1;
+    rec->last = index + 1;
+}
+
+/* Drop every pending write of a line, keeping the versions each may have left behind */
+static void pend_spread(struct line_rec *rec)
+{
+    int32_t index = rec->first;
+    while (index) {
+        struct pending *p = &pend[index - 1];
+        int32_t next = p->next;
+        if (p->unknown)
+            rec->unknown = 1;
+        for (int i = 0; i < p->count; i++)
+            add_version(rec, &p->cand[i]);
+        pend_release(index - 1);
+        index = next;
+    }
+    rec->first = 0;
+    rec->last = 0;
+}
+
+static void pend_drop(struct line_rec *rec)
+{
+    int32_t index = rec->first;
+    while (index) {
+        int32_t next = pend[index - 1].next;
+        pend_release(index - 1);
+        index = next;
+    }
+    rec->first = 0;
+    rec->last = 0;
+}
+
+static void snap_reset(void)
+{
+    for (int i = 0; i < SNAP_SLOTS; i++) {
+        free(snaps[i]);
+        snaps[i] = NULL;
+    }
 }
 
 static const struct err_rec *err_find(int subch, uint32_t line)
@@ -206,6 +367,9 @@ void hf_model_init(int hosts, int subch, int corrector_present)
     table_clear(&errors);
     num_faults = 0;
     memset(stats, 0, sizeof stats);
+    pend_reset();
+    snap_reset();
+    next_seq = 0;
 
     /* Default windows */
     int ways_log2 = num_subch >= 8 ? 3 : num_subch >= 4 ? 2 : num_subch >= 2 ? 1 : 0;
@@ -294,20 +458,13 @@ static void apply_faults(int subch, uint32_t line, uint8_t cw[HF_RS_CODE_BYTES])
     }
 }
 
-/* Word the model expects in memory; -1 when the line is unknown */
-static int expected_word(int subch, uint32_t line, uint8_t cw[HF_RS_CODE_BYTES])
+/* Word the model expects in memory for one version */
+static void expected_word(const struct version *v, uint8_t cw[HF_RS_CODE_BYTES])
 {
-    const struct line_rec *rec = (const struct line_rec *)table_find(&lines, line_key(subch, line));
-    if (rec && rec->unknown)
-        return -1;
-    if (rec)
-        memcpy(cw, rec->data, HF_RS_DATA_BYTES);
-    else
-        preload(subch, line, cw);
+    memcpy(cw, v->data, HF_RS_DATA_BYTES);
     hf_rs_encode(cw, cw + HF_RS_DATA_BYTES);
-    if (rec && rec->poison)
+    if (v->poison)
         hf_rs_poison(cw);
-    return 0;
 }
 
 static int is_zero(const uint8_t *bytes, int count)
@@ -318,16 +475,16 @@ static int is_zero(const uint8_t *bytes, int count)
     return 1;
 }
 
-/* Outcome of reading a line through the faults and the check path */
-static int classify(int subch, uint32_t line, uint8_t out[HF_RS_DATA_BYTES])
+/* Outcome of reading one version of a line through the faults and the check path */
+static int classify(int subch, uint32_t line, const struct version *v,
+                    uint8_t out[HF_RS_DATA_BYTES])
 {
     uint8_t cw[HF_RS_CODE_BYTES];
     uint8_t rx[HF_RS_CODE_BYTES];
     uint8_t rem[HF_RS_CHECK_BYTES];
     int changed;
 
-    if (expected_word(subch, line, cw) < 0)
-        return CLS_UNKNOWN;
+    expected_word(v, cw);
     const struct err_rec *err = err_find(subch, line);
     if (err && err->rresp)
         return CLS_AXI_ERR;
@@ -357,6 +514,83 @@ static void count_class(int cls)
     stats[stat_of[cls]]++;
 }
 
+/* Outcome of a read of one version */
+static void read_outcome(int subch, uint32_t line, const struct version *v, int maybe,
+                         struct outcome *o, int *cls_out)
+{
+    uint8_t out[HF_RS_DATA_BYTES];
+    memset(o, 0, sizeof *o);
+    memset(out, 0, sizeof out);
+    int cls = classify(subch, line, v, out);
+    *cls_out = cls;
+    switch (cls) {
+    case CLS_CLEAN:
+    case CLS_CORRECTED:
+        memcpy(o->data, out, sizeof out);
+        o->poison_ok = (uint8_t)maybe;
+        break;
+    case CLS_MISCORRECT:
+        memcpy(o->data, out, sizeof out);
+        o->poison_ok = 1;
+        break;
+    default:
+        o->poison = 1;
+        break;
+    }
+}
+
+static int predict_read(int s, uint32_t l, svBitVecVal *exp_data)
+{
+    struct line_rec spare;
+    struct outcome out[MAX_CAND];
+    int cls[MAX_CAND] = {CLS_UNKNOWN};
+    const struct line_rec *rec = line_view(s, l, &spare);
+    int differ = 0;
+
+    stats[HF_STAT_READS]++;
+    if (rec->unknown) {
+        count_class(CLS_UNKNOWN);
+        return HF_MODEL_ST_OK | HF_EXP_UNKNOWN;
+    }
+    for (int c = 0; c < rec->count; c++) {
+        read_outcome(s, l, &rec->cand[c], rec->maybe_poison, &out[c], &cls[c]);
+        if (c > 0 && memcmp(&out[c], &out[0], sizeof out[0]) != 0)
+            differ = 1;
+    }
+    count_class(cls[0]);
+
+    /* The scrubber may rewrite an uncorrectable line with the poison marking */
+    for (int c = 0; c < rec->count; c++) {
+        if (cls[c] == CLS_UNCORR || cls[c] == CLS_AXI_ERR) {
+            line_get(s, l)->maybe_poison = 1;
+            break;
+        }
+    }
+
+    /* Several versions: the testbench checks the response against all of them */
+    if (differ) {
+        struct snapshot *snap = (struct snapshot *)malloc(sizeof *snap);
+        if (!snap) {
+            fprintf(stderr, "hf_model: out of memory\n");
+            exit(2);
+        }
+        snap->seq = next_seq;
+        snap->count = rec->count;
+        memcpy(snap->out, out, sizeof snap->out[0] * (size_t)rec->count);
+        free(snaps[next_seq % SNAP_SLOTS]);
+        snaps[next_seq % SNAP_SLOTS] = snap;
+        memcpy(exp_data, out[0].data, HF_RS_DATA_BYTES);
+        return HF_MODEL_ST_OK | HF_EXP_VERSIONS;
+    }
+
+    memcpy(exp_data, out[0].data, HF_RS_DATA_BYTES);
+    if (out[0].poison)
+        return HF_MODEL_ST_OK | HF_EXP_POISON;
+    return HF_MODEL_ST_OK | HF_EXP_DATA | (out[0].poison_ok ? HF_EXP_POISON_OK : 0) |
+           (cls[0] == CLS_CORRECTED ? HF_EXP_CORRECTED : 0) |
+           (cls[0] == CLS_MISCORRECT ? HF_EXP_MISCORRECT : 0);
+}
+
 int hf_model_request(int host, int opcode, long long addr, long long mask, int poison,
                      const svBitVecVal *data, int *subch, long long *line, svBitVecVal *exp_data)
 {
@@ -366,6 +600,7 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
     int s = 0;
     uint32_t l = 0;
 
+    next_seq++;
     memcpy(wdata, data, sizeof wdata);
     memset(out, 0, sizeof out);
     memset(exp_data, 0, HF_RS_DATA_BYTES);
@@ -385,78 +620,123 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
     }
 
     /* Predict a read */
-    if (opcode == HF_MODEL_OP_RD) {
-        stats[HF_STAT_READS]++;
-        int cls = classify(s, l, out);
-        count_class(cls);
-        const struct line_rec *known = (const struct line_rec *)table_find(&lines, line_key(s, l));
-        int maybe = known && known->maybe_poison;
-        switch (cls) {
-        case CLS_CLEAN:
-            memcpy(exp_data, out, sizeof out);
-            return HF_MODEL_ST_OK | HF_EXP_DATA | (maybe ? HF_EXP_POISON_OK : 0);
-        case CLS_CORRECTED:
-            memcpy(exp_data, out, sizeof out);
-            return HF_MODEL_ST_OK | HF_EXP_DATA | HF_EXP_CORRECTED | (maybe ? HF_EXP_POISON_OK : 0);
-        case CLS_MISCORRECT:
-            memcpy(exp_data, out, sizeof out);
-            return HF_MODEL_ST_OK | HF_EXP_DATA | HF_EXP_POISON_OK | HF_EXP_MISCORRECT;
-        case CLS_UNCORR:
-        case CLS_AXI_ERR:
-            /* The scrubber may rewrite the line with the poison marking */
-            line_get(s, l)->maybe_poison = 1;
-            return HF_MODEL_ST_OK | HF_EXP_POISON;
-        case CLS_POISON:
-            return HF_MODEL_ST_OK | HF_EXP_POISON;
-        default:
-            return HF_MODEL_ST_OK | HF_EXP_UNKNOWN;
-        }
-    }
+    if (opcode == HF_MODEL_OP_RD)
+        return predict_read(s, l, exp_data);
 
     /* Apply a write */
     stats[opcode == HF_MODEL_OP_WR ? HF_STAT_WRITES : HF_STAT_PARTIAL]++;
     const struct err_rec *err = err_find(s, l);
+    struct line_rec *rec = line_get(s, l);
     if (err && err->bresp) {
         stats[HF_STAT_MEM_ERR]++;
-        line_get(s, l)->unknown = 1;
+        rec->unknown = 1;
         return HF_MODEL_ST_MEM_ERR | kind;
     }
+    pend_push(host, s, l, rec);
     if (opcode == HF_MODEL_OP_WR) {
-        struct line_rec *rec = line_get(s, l);
-        memcpy(rec->data, wdata, sizeof wdata);
-        rec->poison = (uint8_t)(poison != 0);
+        memcpy(rec->cand[0].data, wdata, sizeof wdata);
+        rec->cand[0].poison = (uint8_t)(poison != 0);
+        rec->count = 1;
         rec->unknown = 0;
         rec->maybe_poison = 0;
         return HF_MODEL_ST_OK | kind;
     }
 
-    /* Merge a partial write with what its read returns */
-    int cls = classify(s, l, out);
-    struct line_rec *rec = line_get(s, l);
-    switch (cls) {
-    case CLS_CLEAN:
-    case CLS_CORRECTED:
-        for (int i = 0; i < HF_RS_DATA_BYTES; i++)
-            if ((mask >> i) & 1)
-                out[i] = wdata[i];
-        memcpy(rec->data, out, sizeof out);
-        rec->poison = (uint8_t)(poison != 0);
-        break;
-    case CLS_POISON:
-    case CLS_UNCORR:
-    case CLS_AXI_ERR:
-        rec->poison = 1;
-        break;
-    default:
-        rec->unknown = 1;
-        break;
+    /* Merge a partial write into every version of the line */
+    if (rec->unknown)
+        return HF_MODEL_ST_OK | kind;
+    struct version merged[MAX_CAND];
+    int count = rec->count;
+    for (int c = 0; c < count; c++) {
+        int cls = classify(s, l, &rec->cand[c], out);
+        memset(&merged[c], 0, sizeof merged[c]);
+        switch (cls) {
+        case CLS_CLEAN:
+        case CLS_CORRECTED:
+            for (int i = 0; i < HF_RS_DATA_BYTES; i++)
+                if ((mask >> i) & 1)
+                    out[i] = wdata[i];
+            memcpy(merged[c].data, out, sizeof out);
+            merged[c].poison = (uint8_t)(poison != 0);
+            break;
+        case CLS_POISON:
+        case CLS_UNCORR:
+        case CLS_AXI_ERR:
+            memcpy(merged[c].data, rec->cand[c].data, sizeof out);
+            merged[c].poison = 1;
+            break;
+        default:
+            rec->unknown = 1;
+            return HF_MODEL_ST_OK | kind;
+        }
     }
+    rec->count = 0;
+    for (int c = 0; c < count; c++)
+        add_version(rec, &merged[c]);
     return HF_MODEL_ST_OK | kind;
+}
+
+long long hf_model_last_seq(void)
+{
+    return next_seq;
+}
+
+void hf_model_write_done(int subch, long long line, long long seq)
+{
+    struct line_rec *rec = (struct line_rec *)table_find(&lines, line_key(subch, (uint32_t)line));
+    if (!rec)
+        return;
+    while (rec->first && pend[rec->first - 1].seq <= seq) {
+        int32_t index = rec->first - 1;
+        rec->first = pend[index].next;
+        pend_release(index);
+    }
+    if (!rec->first)
+        rec->last = 0;
+}
+
+void hf_model_host_lost(int host)
+{
+    for (int i = 0; i < MAX_PENDING; i++) {
+        if (!pend[i].used || pend[i].host != host)
+            continue;
+        struct line_rec *rec = line_get(pend[i].subch, pend[i].line);
+        pend_spread(rec);
+    }
+}
+
+int hf_model_read_check(long long seq, const svBitVecVal *data, int poison)
+{
+    struct snapshot *snap = snaps[seq % SNAP_SLOTS];
+    if (!snap || snap->seq != seq)
+        return -1;
+    int match = 0;
+    for (int i = 0; i < snap->count && !match; i++) {
+        const struct outcome *o = &snap->out[i];
+        if (o->poison)
+            match = poison != 0;
+        else if (poison)
+            match = o->poison_ok;
+        else
+            match = memcmp(o->data, data, HF_RS_DATA_BYTES) == 0;
+    }
+    free(snap);
+    snaps[seq % SNAP_SLOTS] = NULL;
+    return match;
+}
+
+int hf_model_versions(int subch, long long line)
+{
+    struct line_rec spare;
+    const struct line_rec *rec = line_view(subch, (uint32_t)line, &spare);
+    return rec->unknown ? 0 : rec->count;
 }
 
 void hf_model_line_lost(int subch, long long line)
 {
-    line_get(subch, (uint32_t)line)->unknown = 1;
+    struct line_rec *rec = line_get(subch, (uint32_t)line);
+    pend_drop(rec);
+    rec->unknown = 1;
 }
 
 int hf_model_decode(int host, long long addr, int *subch, long long *line)
@@ -530,33 +810,40 @@ static int check_line(int subch, uint32_t line, int *checked, int *reported)
     uint8_t got[HF_RS_CODE_BYTES];
     uint8_t rem[HF_RS_CHECK_BYTES];
     uint8_t out[HF_RS_DATA_BYTES];
+    struct line_rec spare;
 
     const struct err_rec *err = err_find(subch, line);
     if (err && err->bresp)
         return 0;
-    if (expected_word(subch, line, want) < 0)
+    const struct line_rec *rec = line_view(subch, line, &spare);
+    if (rec->unknown)
         return 0;
     stored_word(subch, line, got);
     (*checked)++;
-
-    const struct line_rec *rec = (const struct line_rec *)table_find(&lines, line_key(subch, line));
     hf_rs_remainder(got, rem);
     int stored_poison = hf_rs_is_poison(rem);
-    if (rec && rec->poison && stored_poison)
-        return 0;
-    if (!(rec && rec->poison) && memcmp(want, got, sizeof want) == 0)
-        return 0;
 
-    /* Accept the poison marking where a scrub may have written it */
-    if (stored_poison && !(rec && rec->poison)) {
-        int cls = classify(subch, line, out);
-        if ((rec && rec->maybe_poison) || cls == CLS_UNCORR || cls == CLS_AXI_ERR)
+    /* Accept any version the line may hold */
+    for (int c = 0; c < rec->count; c++) {
+        const struct version *v = &rec->cand[c];
+        if (v->poison && stored_poison)
             return 0;
+        expected_word(v, want);
+        if (!v->poison && memcmp(want, got, sizeof want) == 0)
+            return 0;
+
+        /* Accept the poison marking where a scrub may have written it */
+        if (stored_poison && !v->poison) {
+            int cls = classify(subch, line, v, out);
+            if (rec->maybe_poison || cls == CLS_UNCORR || cls == CLS_AXI_ERR)
+                return 0;
+        }
     }
 
     if ((*reported)++ < MAX_REPORTS) {
-        printf("hf_model: memory mismatch subch %d line 0x%08x%s: stored", subch, line,
-               rec && rec->poison ? " (poisoned)" : "");
+        expected_word(&rec->cand[0], want);
+        printf("hf_model: memory mismatch subch %d line 0x%08x (%d versions%s): stored", subch,
+               line, rec->count, rec->cand[0].poison ? ", first poisoned" : "");
         for (int i = HF_RS_CODE_BYTES - 1; i >= 0; i--)
             printf("%02x", got[i]);
         printf(" expected ");

@@ -30,6 +30,7 @@
 #define HF_EXP_UNKNOWN (1 << 7)
 #define HF_EXP_CORRECTED (1 << 8)
 #define HF_EXP_MISCORRECT (1 << 9)
+#define HF_EXP_VERSIONS (1 << 10)
 
 /* Counters read with hf_model_stat */
 #define HF_STAT_READS 0
@@ -66,6 +67,11 @@ int hf_model_corrector(void);
 int hf_model_request(int host, int opcode, long long addr, long long mask, int poison,
                      const svBitVecVal *data, int *subch, long long *line, svBitVecVal *exp_data);
 void hf_model_line_lost(int subch, long long line);
+long long hf_model_last_seq(void);
+void hf_model_write_done(int subch, long long line, long long seq);
+void hf_model_host_lost(int host);
+int hf_model_read_check(long long seq, const svBitVecVal *data, int poison);
+int hf_model_versions(int subch, long long line);
 int hf_model_decode(int host, long long addr, int *subch, long long *line);
 
 /* Memory as seen on the subchannel ports */
