@@ -28,19 +28,46 @@ module hf_tb_apb
   apb_op_t op;
   int waited = 0;
 
+  // Every access ends in its first access phase. Without the register block it ends with an
+  // error and zero data; with it the ID register and configuration writes must succeed.
+  function automatic bit access_ok();
+    if (waited != 0) return 1'b0;
+    if (!RegsBuilt) return pslverr_i && prdata_i == '0;
+    case (op.check)
+      ApbReadId: return !pslverr_i && prdata_i == IdValue;
+      ApbCfgWrite: return !pslverr_i;
+      default: return 1'b1;
+    endcase
+  endfunction
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state = ApbIdle;
-      psel_o <= 1'b0;
-      penable_o <= 1'b0;
-      pwrite_o <= 1'b0;
-      paddr_o <= '0;
-      pwdata_o <= '0;
+      // Keep an access launched for the release; its setup phase is the first cycle after it
+      if (!(state == ApbSetup && apb_busy)) begin
+        state = ApbIdle;
+        apb_busy = 1'b0;
+        psel_o <= 1'b0;
+        penable_o <= 1'b0;
+        pwrite_o <= 1'b0;
+        paddr_o <= '0;
+        pwdata_o <= '0;
+        if (apb_at_release && apb_q.size() > 0) begin
+          op = apb_q.pop_front();
+          apb_at_release = 1'b0;
+          apb_busy = 1'b1;
+          psel_o <= 1'b1;
+          pwrite_o <= op.write;
+          paddr_o <= op.addr;
+          pwdata_o <= op.data;
+          state = ApbSetup;
+        end
+      end
     end else begin
       case (state)
         ApbIdle: begin
           if (apb_q.size() > 0) begin
             op = apb_q.pop_front();
+            apb_busy = 1'b1;
             psel_o <= 1'b1;
             penable_o <= 1'b0;
             pwrite_o <= op.write;
@@ -50,14 +77,14 @@ module hf_tb_apb
           end
         end
         ApbSetup: begin
+          apb_setup_cycle = cycle;
           penable_o <= 1'b1;
           waited = 0;
           state  = ApbAccess;
         end
         default: begin
-          // Without a register block every access ends at once with an error
           if (pready_i) begin
-            if (waited != 0 || !pslverr_i || prdata_i != '0) begin
+            if (!access_ok()) begin
               tb_error($sformatf(
                        "apb %s 0x%04x: waited %0d, pslverr %0d, prdata 0x%08x",
                        op.write ? "write" : "read",
@@ -69,7 +96,12 @@ module hf_tb_apb
             end else begin
               tb_pass();
             end
+
+            // Tell the host link that a register-started port reset request changed
+            if (op.rst_host >= 0) reg_rst[op.rst_host] = op.rst_value;
             note_progress();
+            apb_completed++;
+            apb_busy = 1'b0;
             psel_o <= 1'b0;
             penable_o <= 1'b0;
             state = ApbIdle;
@@ -77,6 +109,7 @@ module hf_tb_apb
             tb_error($sformatf("apb 0x%04x: no pready after %0d cycles", op.addr, waited));
             psel_o <= 1'b0;
             penable_o <= 1'b0;
+            apb_busy = 1'b0;
             state = ApbIdle;
           end
         end

@@ -15,7 +15,9 @@ module hf_tb_host
     input  logic         rsp_valid_i,
     input  hf_host_rsp_t rsp_i,
     output logic         rsp_credit_o,
-    input  logic         fatal_i
+    input  logic         fatal_i,
+    input  logic         port_rst_i,
+    input  logic         port_rst_done_i
 );
 
   localparam int NumTags = HF_TAGS;
@@ -33,6 +35,7 @@ module hf_tb_host
     int                        flags;
     line_data_t                data;
     longint                    sent;
+    longint                    seq;
   } exp_t;
 
   logic [63:0] rng = 64'h1;
@@ -43,6 +46,8 @@ module hf_tb_host
   longint since_reset = 0;
   bit rsp_credit_q = 1'b0;
   int last_tag = 0;
+  bit rst_low_prev = 1'b1;
+  bit done_armed = 1'b0;
 
   assign rsp_credit_o = rsp_credit_q;
 
@@ -50,13 +55,12 @@ module hf_tb_host
     return $sformatf("host %0d", Host);
   endfunction
 
-  // Forget every outstanding request; a write may or may not have landed
+  // Forget every outstanding request; any prefix of each line's writes may have landed
   function automatic void drop_outstanding();
+    hf_model_host_lost(int'(Host));
+    old_tags[Host].delete();
     for (int t = 0; t < NumTags; t++) begin
-      if (busy[t] && expect_q[t].opcode != HF_OP_RD &&
-          (expect_q[t].flags & ExpStatusMask) == int'(HF_ST_OK)) begin
-        hf_model_line_lost(expect_q[t].subch, expect_q[t].line);
-      end
+      if (busy[t]) old_tags[Host].push_back(t);
       busy[t] = 1'b0;
     end
     free_tags.delete();
@@ -122,6 +126,14 @@ module hf_tb_host
       if (dir.wait_idle && outstanding[Host] > 0) return 1'b0;
       if (!have_credit && !dir.ignore_credit) return 1'b0;
       if (!dir.violation && !can_track) return 1'b0;
+
+      // Take a fixed tag out of the free list, waiting while it is still in use
+      if (dir.tag >= 0 && !dir.violation) begin
+        int found[$];
+        if (busy[dir.tag]) return 1'b0;
+        found = free_tags.find_first_index(x) with (x == dir.tag);
+        if (found.size() > 0) free_tags.delete(found[0]);
+      end
       void'(dir_q[Host].pop_front());
       req.opcode = hf_opcode_e'(dir.opcode);
       req.addr   = dir.addr;
@@ -174,6 +186,7 @@ module hf_tb_host
     entry.line = line;
     entry.data = data;
     entry.sent = cycle;
+    entry.seq = hf_model_last_seq();
     expect_q[req.tag] = entry;
     busy[req.tag] = 1'b1;
     outstanding[Host]++;
@@ -246,6 +259,7 @@ module hf_tb_host
       return;
     end
     if (rsp.kind == HF_RSP_CPL) begin
+      hf_model_write_done(entry.subch, entry.line, entry.seq);
       if (rsp.poison) tb_error($sformatf("%s: completion with poison", where));
       else tb_pass();
       return;
@@ -255,6 +269,17 @@ module hf_tb_host
       rd_lat_sum[Host] += age;
       rd_lat_count[Host]++;
       last_latency[Host] = int'(age);
+    end
+    if ((entry.flags & ExpVersions) != 0) begin
+      case (hf_model_read_check(entry.seq, rsp.data, int'(rsp.poison)))
+        1: tb_pass();
+        0: begin
+          tb_error($sformatf("%s: poison %0d data %0x matches none of the line's versions", where,
+                             rsp.poison, rsp.data[63:0]));
+        end
+        default: tb_error($sformatf("%s: the model lost the read's versions", where));
+      endcase
+      return;
     end
     if ((entry.flags & ExpUnknown) != 0) begin
       tb_pass();
@@ -301,6 +326,42 @@ module hf_tb_host
     end
   endfunction
 
+  // Every outstanding request becomes old: none may be answered from now on
+  function automatic void enter_port_reset();
+    prst_active[Host] = 1'b1;
+    prst_ever[Host] = 1'b1;
+    prst_req_cycle[Host] = cycle;
+    prst_done_cycle[Host] = -1;
+    prst_exit_cycle[Host] = -1;
+    first_credit_cycle[Host] = -1;
+    first_req_cycle[Host] = -1;
+    prst_old[Host] = outstanding[Host];
+    done_armed = !port_rst_done_i;
+    $display("[%0d] host %0d port reset requested with %0d requests outstanding%0s", cycle, Host,
+             outstanding[Host], fatal_seen[Host] ? " in the fatal state" : "");
+    if (!fatal_seen[Host]) drop_outstanding();
+    credits_held[Host] = 0;
+    rsp_given[Host] = 0;
+  endfunction
+
+  // The first credit after the reset request must follow done and a low request
+  function automatic void leave_port_reset();
+    if (prst_done_cycle[Host] < 0) begin
+      tb_error($sformatf("host %0d: credit during port reset before done", Host));
+    end
+    if (!rst_low_prev) begin
+      tb_error($sformatf("host %0d: credit while the port reset request is still high", Host));
+    end
+    if (fatal_i) tb_error($sformatf("host %0d: fatal still high after the port reset", Host));
+    prst_active[Host] = 1'b0;
+    prst_exit_cycle[Host] = cycle;
+    prst_count[Host]++;
+    fatal_seen[Host] = 1'b0;
+    credits_held[Host] = 0;
+    $display("[%0d] host %0d port reset over, first credit %0d cycles after the request", cycle,
+             Host, cycle - prst_req_cycle[Host]);
+  endfunction
+
   always @(posedge clk_i or negedge rst_ni) begin
     hf_host_req_t req;
     dir_req_t dir;
@@ -319,6 +380,10 @@ module hf_tb_host
         credits_held[Host] = 0;
         rsp_given[Host] = 0;
         fatal_seen[Host] = 1'b0;
+        prst_active[Host] = 1'b0;
+        prst_ever[Host] = 1'b0;
+        first_credit_cycle[Host] = -1;
+        first_req_cycle[Host] = -1;
         since_reset = 0;
       end
       req_valid_o <= 1'b0;
@@ -328,7 +393,7 @@ module hf_tb_host
       in_reset = 1'b0;
       since_reset++;
 
-      // Take request credits
+      // Take request credits; the first one after a port reset ends it
       if (req_credit_i) begin
         note_progress();
         if (since_reset < PartitionLoadCycles) begin
@@ -338,7 +403,9 @@ module hf_tb_host
                    since_reset
                    ));
         end
-        if (fatal_seen[Host]) tb_error($sformatf("host %0d: credit after fatal", Host));
+        if (prst_active[Host] && cycle > prst_req_cycle[Host]) leave_port_reset();
+        if (first_credit_cycle[Host] < 0) first_credit_cycle[Host] = cycle;
+        else if (fatal_seen[Host]) tb_error($sformatf("host %0d: credit after fatal", Host));
         credits_held[Host]++;
         if (credits_held[Host] > IngressDepth) begin
           tb_error($sformatf("host %0d: %0d request credits held", Host, credits_held[Host]));
@@ -350,18 +417,39 @@ module hf_tb_host
         note_progress();
         if (rsp_given[Host] == 0) tb_error($sformatf("host %0d: response without credit", Host));
         else rsp_given[Host]--;
-        if (fatal_seen[Host]) tb_error($sformatf("host %0d: response after fatal", Host));
-        else check_response(rsp_i);
+        if (prst_active[Host] && cycle > prst_req_cycle[Host]) begin
+          tb_error($sformatf("host %0d: response with tag %0d during port reset", Host, rsp_i.tag));
+        end else if (fatal_seen[Host]) begin
+          tb_error($sformatf("host %0d: response after fatal", Host));
+        end else begin
+          check_response(rsp_i);
+        end
       end
 
+      // Note when the port reports its old work retired
+      if (!port_rst_done_i) done_armed = 1'b1;
+      if (port_rst_done_i) begin
+        if (!prst_ever[Host]) begin
+          tb_error($sformatf("host %0d: port reset done without a port reset", Host));
+        end else if (prst_active[Host] && done_armed && prst_done_cycle[Host] < 0) begin
+          prst_done_cycle[Host] = cycle;
+          $display("[%0d] host %0d port reset done, %0d cycles after the request", cycle, Host,
+                   cycle - prst_req_cycle[Host]);
+        end
+      end
+
+      // Start a port reset
+      if (port_rst_i && !prst_active[Host]) enter_port_reset();
+      rst_low_prev = !port_rst_i;
+
       // Note the fatal state
-      if (fatal_i && !fatal_seen[Host]) begin
+      if (fatal_i && !fatal_seen[Host] && !prst_active[Host]) begin
         fatal_seen[Host]  = 1'b1;
         fatal_cycle[Host] = cycle;
         if (!expect_fatal[Host]) tb_error($sformatf("host %0d: unexpected fatal", Host));
         else $display("[%0d] host %0d fatal", cycle, Host);
         drop_outstanding();
-      end else if (!fatal_i && fatal_seen[Host]) begin
+      end else if (!fatal_i && fatal_seen[Host] && !prst_active[Host]) begin
         tb_error($sformatf("host %0d: fatal dropped without a port reset", Host));
         fatal_seen[Host] = 1'b0;
       end
@@ -369,17 +457,20 @@ module hf_tb_host
       if (cycle % ScanPeriod == 0) scan_ages();
 
       // Drive the next request
-      send = next_request(req, dir);
+      send = !prst_active[Host] && next_request(req, dir);
       if (send) begin
         if (!dir.violation) record(req);
         else violation_cycle[Host] = cycle;
         if (credits_held[Host] > 0) credits_held[Host]--;
+        if (first_req_cycle[Host] < 0) first_req_cycle[Host] = cycle;
       end
       req_valid_o <= send;
       req_o <= send ? req : '0;
 
-      // Return a response credit
-      if (!credit_hold[Host] && rsp_given[Host] < RspCreditMax && rng_below(
+      // Return a response credit, none while the port is in reset
+      if (prst_active[Host]) begin
+        rsp_credit_q <= 1'b0;
+      end else if (!credit_hold[Host] && rsp_given[Host] < RspCreditMax && rng_below(
               rng, 100
           ) < credit_pct[Host]) begin
         rsp_given[Host]++;

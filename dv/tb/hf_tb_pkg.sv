@@ -18,6 +18,7 @@ package hf_tb_pkg;
   localparam int ExpPoison = 1 << 4;
   localparam int ExpPoisonOk = 1 << 6;
   localparam int ExpUnknown = 1 << 7;
+  localparam int ExpVersions = 1 << 10;
 
   // Model counters
   localparam int StatReads = 0;
@@ -59,6 +60,22 @@ package hf_tb_pkg;
     output bit [HF_DATA_W-1:0] exp_data
   );
   import "DPI-C" function void hf_model_line_lost(
+    input int subch,
+    input longint line
+  );
+  import "DPI-C" function longint hf_model_last_seq();
+  import "DPI-C" function void hf_model_write_done(
+    input int subch,
+    input longint line,
+    input longint seq
+  );
+  import "DPI-C" function void hf_model_host_lost(input int host);
+  import "DPI-C" function int hf_model_read_check(
+    input longint seq,
+    input bit [HF_DATA_W-1:0] data,
+    input int poison
+  );
+  import "DPI-C" function int hf_model_versions(
     input int subch,
     input longint line
   );
@@ -115,11 +132,33 @@ package hf_tb_pkg;
     bit                        wait_idle;
   } dir_req_t;
 
+  // Set once the register block is in the build; APB answers PSLVERR without it
+  localparam bit RegsBuilt = 1'b0;
+
+  // Registers the tests use
+  localparam logic [HF_APB_ADDR_W-1:0] RegId = 16'h0000;
+  localparam logic [HF_APB_ADDR_W-1:0] RegCommit = 16'h0008;
+  localparam logic [HF_APB_ADDR_W-1:0] RegHostCtrl = 16'h1080;
+  localparam logic [HF_APB_ADDR_W-1:0] RegHostStride = 16'h0100;
+  localparam logic [HF_APB_DATA_W-1:0] IdValue = 32'h4846_5043;
+  localparam int HostCtrlRst = 8;
+  localparam int HostCtrlDrain = 9;
+
+  // What the APB checker expects of an access besides its timing
+  typedef enum int {
+    ApbRandom,
+    ApbReadId,
+    ApbCfgWrite
+  } apb_check_e;
+
   // APB access queued by a test
   typedef struct {
     bit                       write;
     logic [HF_APB_ADDR_W-1:0] addr;
     logic [HF_APB_DATA_W-1:0] data;
+    apb_check_e               check;
+    int                       rst_host;
+    bit                       rst_value;
   } apb_op_t;
 
   // Run state, initialized here because the testbench also starts from random values
@@ -176,7 +215,24 @@ package hf_tb_pkg;
   longint last_ar_cycle[NumSubch];
   longint last_r_cycle[NumSubch];
 
+  // Port reset as each host link sees it
+  bit reg_rst[NumHosts];
+  bit prst_active[NumHosts];
+  bit prst_ever[NumHosts];
+  int prst_count[NumHosts];
+  int prst_old[NumHosts];
+  longint prst_req_cycle[NumHosts];
+  longint prst_done_cycle[NumHosts];
+  longint prst_exit_cycle[NumHosts];
+  longint first_credit_cycle[NumHosts];
+  longint first_req_cycle[NumHosts];
+  int old_tags[NumHosts][$];
+
   apb_op_t apb_q[$];
+  bit apb_busy = 1'b0;
+  bit apb_at_release = 1'b0;
+  longint apb_setup_cycle = -1;
+  int apb_completed = 0;
 
   function automatic void tb_error(string msg);
     failed++;

@@ -123,8 +123,10 @@ module hf_tb_top;
         .req_credit_i(host_req_credit[h]),
         .rsp_valid_i (host_rsp_valid[h]),
         .rsp_i       (host_rsp[h]),
-        .rsp_credit_o(host_rsp_credit[h]),
-        .fatal_i     (host_fatal[h])
+        .rsp_credit_o   (host_rsp_credit[h]),
+        .fatal_i        (host_fatal[h]),
+        .port_rst_i     (port_rst[h] || reg_rst[h]),
+        .port_rst_done_i(host_port_rst_done[h])
     );
   end
 
@@ -166,14 +168,9 @@ module hf_tb_top;
       .pslverr_i(apb_pslverr)
   );
 
-  // Check the ports that are not built yet
+  // Check the port that is not built yet
   always @(posedge clk) begin
     if (msi_valid) tb_error("msi_valid_o high while the error manager is not built");
-    if (host_port_rst_done != '0) begin
-      tb_error($sformatf(
-               "host_port_rst_done_o 0x%02x high while port reset is not built", host_port_rst_done
-               ));
-    end
   end
 
   // Watch for a stall and for the cycle budget
@@ -255,6 +252,17 @@ module hf_tb_top;
       rd_lat_sum[h] = 0;
       rd_lat_count[h] = 0;
       last_latency[h] = 0;
+      reg_rst[h] = 1'b0;
+      prst_active[h] = 1'b0;
+      prst_ever[h] = 1'b0;
+      prst_count[h] = 0;
+      prst_old[h] = 0;
+      prst_req_cycle[h] = -1;
+      prst_done_cycle[h] = -1;
+      prst_exit_cycle[h] = -1;
+      first_credit_cycle[h] = -1;
+      first_req_cycle[h] = -1;
+      old_tags[h].delete();
     end
     for (int s = 0; s < NumSubch; s++) begin
       rd_latency[s] = 20;
@@ -405,6 +413,9 @@ module hf_tb_top;
       op.write = rng_below(rng, 2) == 1;
       op.addr  = HF_APB_ADDR_W'(rng_next(rng)) & ~HF_APB_ADDR_W'(3);
       op.data  = HF_APB_DATA_W'(rng_next(rng));
+      op.check = ApbRandom;
+      op.rst_host = -1;
+      op.rst_value = 1'b0;
       apb_q.push_back(op);
     end
   endfunction
@@ -980,20 +991,6 @@ module hf_tb_top;
     drain();
   endtask
 
-  task automatic test_port_reset();
-    int victim = rng_below(rng, NumHosts);
-    random_memory(70);
-    for (int h = 0; h < NumHosts; h++) random_traffic(h);
-    run_cycles(1500);
-    $display("[%0d] port_reset: host_port_rst_i[%0d] raised (ignored until port reset is built)",
-             cycle, victim);
-    port_rst[victim] = 1'b1;
-    run_cycles(300);
-    port_rst[victim] = 1'b0;
-    run_cycles(1500);
-    drain();
-  endtask
-
   task automatic test_apb();
     random_apb(16);
     for (int h = 0; h < NumHosts; h++) begin
@@ -1006,6 +1003,8 @@ module hf_tb_top;
     run_cycles(20);
     drain();
   endtask
+
+  `include "hf_tb_tests_contain.svh"
 
   initial begin
     int corrector;
@@ -1049,6 +1048,23 @@ module hf_tb_top;
       "timeout": test_timeout();
       "port_reset": test_port_reset();
       "apb": test_apb();
+      "rst_first": test_rst_first();
+      "prst_abort": test_prst_each(1'b0);
+      "prst_drain": test_prst_each(1'b1);
+      "prst_pulse": test_prst_pulse();
+      "prst_reg": test_prst_reg();
+      "prst_rmw_abort": test_prst_rmw(RmwAbort);
+      "prst_rmw_drain": test_prst_rmw(RmwDrain);
+      "prst_rmw_fatal": test_prst_rmw(RmwFatal);
+      "fatal_tag": test_fatal_reset(ProtoTag);
+      "fatal_opcode": test_fatal_reset(ProtoOpcode);
+      "fatal_mask": test_fatal_reset(ProtoMask);
+      "fatal_credit": test_fatal_reset(ProtoCredit);
+      "fatal_rsp_credit": test_fatal_reset(ProtoRspCredit);
+      "prst_target_abort": test_prst_target(TargetAbort);
+      "prst_target_drain": test_prst_target(TargetDrain);
+      "prst_target_low": test_prst_target(TargetLowWeight);
+      "prst_corrector": test_prst_corrector();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     drain();

@@ -1,0 +1,683 @@
+// Containment tests: port reset, fatal state and rst_ni in mid-traffic
+
+  localparam longint RetireTarget = 2048;
+  localparam real ResetDropLimit = 0.10;
+  localparam longint BackLimit = 20000;
+  localparam longint TargetWarmup = 3000;
+  localparam longint TargetSpan = 5000;
+  localparam int TargetResetBase = 1000;
+  localparam int CorrectorReads = 200;
+
+  typedef enum int {
+    RmwAbort,
+    RmwDrain,
+    RmwFatal
+  } rmw_case_e;
+
+  typedef enum int {
+    ProtoTag,
+    ProtoOpcode,
+    ProtoMask,
+    ProtoCredit,
+    ProtoRspCredit
+  } proto_case_e;
+
+  typedef enum int {
+    TargetAbort,
+    TargetDrain,
+    TargetLowWeight
+  } target_case_e;
+
+  hf_rt_cfg_t rt_settings = hf_default_rt_cfg(Cfg);
+
+  // Runtime settings
+
+  task automatic wait_apb_idle();
+    longint start = cycle;
+    while ((apb_q.size() > 0 || apb_busy) && cycle - start < 1000) run_cycles(1);
+    if (apb_q.size() > 0 || apb_busy) tb_error("apb queue not empty after 1000 cycles");
+  endtask
+
+  function automatic void apb_write(logic [HF_APB_ADDR_W-1:0] addr, logic [HF_APB_DATA_W-1:0] data,
+                                    int rst_host = -1, bit rst_value = 1'b0);
+    apb_op_t op;
+    op.write = 1'b1;
+    op.addr = addr;
+    op.data = data;
+    op.check = ApbCfgWrite;
+    op.rst_host = rst_host;
+    op.rst_value = rst_value;
+    apb_q.push_back(op);
+  endfunction
+
+  function automatic logic [HF_APB_ADDR_W-1:0] host_ctrl_addr(int host);
+    return RegHostCtrl + HF_APB_ADDR_W'(host) * RegHostStride;
+  endfunction
+
+  function automatic logic [HF_APB_DATA_W-1:0] host_ctrl_value(int host, bit rst_req);
+    logic [HF_APB_DATA_W-1:0] value = '0;
+    value[HF_QOS_W-1:0] = rt_settings.qos_class[host];
+    value[HostCtrlRst] = rst_req;
+    value[HostCtrlDrain] = rt_settings.port_rst_drain[host];
+    return value;
+  endfunction
+
+  // Write QoS class and reset mode of every host. Until the register block is built they can
+  // only be set by forcing the top level's runtime settings, which the testbench does then.
+  task automatic apply_settings();
+    if (RegsBuilt) begin
+      for (int h = 0; h < NumHosts; h++) apb_write(host_ctrl_addr(h), host_ctrl_value(h, 1'b0));
+      apb_write(RegCommit, 32'h1);
+      wait_apb_idle();
+    end else begin
+      force u_dut.rt_cfg = rt_settings;
+    end
+    $display("[%0d] settings: drain mode 0x%02x, QoS classes %p", cycle,
+             rt_settings.port_rst_drain[NumHosts-1:0], rt_settings.qos_class[NumHosts-1:0]);
+  endtask
+
+  task automatic set_mode_all(bit drain_mode);
+    for (int h = 0; h < NumHosts; h++) rt_settings.port_rst_drain[h] = drain_mode;
+    apply_settings();
+  endtask
+
+  // Port reset by the input
+
+  task automatic raise_port_reset(int host);
+    @(negedge clk);
+    port_rst[host] = 1'b1;
+    while (!prst_active[host]) @(negedge clk);
+  endtask
+
+  task automatic lower_port_reset(int host, longint hold);
+    longint start = cycle;
+    while (cycle - start < hold) @(negedge clk);
+    port_rst[host] = 1'b0;
+  endtask
+
+  // Hold the input until the port reports done, or give up after the limit
+  task automatic hold_until_done(int host, longint limit = 4 * RetireTarget);
+    longint start = cycle;
+    while (prst_done_cycle[host] < 0 && cycle - start < limit) @(negedge clk);
+    port_rst[host] = 1'b0;
+  endtask
+
+  task automatic wait_port_back(int host, longint limit = BackLimit);
+    longint start = cycle;
+    while (prst_active[host] && cycle - start < limit) run_cycles(1);
+    if (prst_active[host]) begin
+      tb_error($sformatf("host %0d still in port reset %0d cycles after the request (done %0s)",
+                         host, cycle - prst_req_cycle[host],
+                         prst_done_cycle[host] < 0 ? "not seen" : "seen"));
+    end
+  endtask
+
+  function automatic longint retire_cycles(int host);
+    if (prst_done_cycle[host] < 0) return -1;
+    return prst_done_cycle[host] - prst_req_cycle[host];
+  endfunction
+
+  function automatic void check_retire(int host, string label);
+    longint retire = retire_cycles(host);
+    if (retire < 0) begin
+      tb_error($sformatf("%s: host %0d never reported done", label, host));
+    end else if (retire > RetireTarget) begin
+      tb_error($sformatf("%s: host %0d retired its %0d requests in %0d cycles, target %0d", label,
+                         host, prst_old[host], retire, RetireTarget));
+    end else begin
+      tb_pass();
+    end
+  endfunction
+
+  // The host sends a queued request in the cycle it sees the first credit
+  function automatic void check_first_request(int host, string label);
+    if (first_credit_cycle[host] < 0) begin
+      tb_error($sformatf("%s: host %0d got no credit", label, host));
+    end else if (first_req_cycle[host] != first_credit_cycle[host]) begin
+      tb_error($sformatf("%s: host %0d first request at cycle %0d, first credit at cycle %0d",
+                         label, host, first_req_cycle[host], first_credit_cycle[host]));
+    end else begin
+      tb_pass();
+    end
+  endfunction
+
+  function automatic longint others_responses(int host);
+    longint sum = 0;
+    for (int h = 0; h < NumHosts; h++) if (h != host) sum += rsp_count[h];
+    return sum;
+  endfunction
+
+  function automatic void push_tag(int host, hf_opcode_e opcode, logic [HF_HOST_LINE_W-1:0] addr,
+                                   int tag);
+    dir_req_t req;
+    req = '{default: '0};
+    req.opcode = opcode;
+    req.addr = addr;
+    req.mask = (opcode == HF_OP_WR_PTL) ? (rng_next(rng) | 64'h1) : '1;
+    req.data = rng_line(rng);
+    req.tag = tag;
+    dir_q[host].push_back(req);
+  endfunction
+
+  // Reuse every tag that was outstanding at the reset, reads first so a stale answer shows
+  function automatic void reuse_old_tags(int host);
+    int count = 0;
+    foreach (old_tags[host][i]) begin
+      case (i % 3)
+        0: push_tag(host, HF_OP_RD, any_addr(), old_tags[host][i]);
+        1: push_tag(host, HF_OP_WR, any_addr(), old_tags[host][i]);
+        default: push_tag(host, HF_OP_WR_PTL, any_addr(), old_tags[host][i]);
+      endcase
+      count++;
+    end
+    $display("[%0d] host %0d reuses %0d old tags", cycle, host, count);
+  endfunction
+
+  // Requests waiting for the first credit after a reset
+  function automatic void push_first(int host);
+    logic [HF_HOST_LINE_W-1:0] addr = any_addr();
+    push(host, HF_OP_RD, addr);
+    push(host, HF_OP_WR, addr);
+    push(host, HF_OP_RD, addr);
+    push(host, HF_OP_WR_PTL, addr, rng_next(rng) | 64'h1);
+    push(host, HF_OP_RD, addr);
+  endfunction
+
+  // Tests
+
+  // Three resets of different hosts: input held 300 cycles, a one-cycle pulse, input held to done
+  task automatic test_port_reset();
+    int victim = rng_below(rng, NumHosts);
+    longint others;
+    random_memory(70);
+    for (int h = 0; h < NumHosts; h++) random_traffic(h);
+    run_cycles(1500);
+    for (int round = 0; round < 3; round++) begin
+      others = others_responses(victim);
+      $display("[%0d] port_reset: round %0d, host %0d", cycle, round, victim);
+      raise_port_reset(victim);
+      if (round == 0) lower_port_reset(victim, 300);
+      else if (round == 1) lower_port_reset(victim, 0);
+      else hold_until_done(victim);
+      wait_port_back(victim);
+      check_retire(victim, "port_reset");
+      if (others_responses(victim) == others) begin
+        tb_error($sformatf("port_reset: other hosts made no progress while host %0d reset", victim));
+      end
+      run_cycles(1500);
+      victim = (victim + 3) % NumHosts;
+    end
+    drain();
+  endtask
+
+  // rst_ni in mid-traffic with a request and an APB access in the first cycle after release
+  task automatic test_rst_first();
+    apb_op_t op;
+    longint first_edge;
+    random_memory(60);
+    for (int h = 0; h < NumHosts; h++) random_traffic(h);
+    for (int round = 0; round < 2; round++) begin
+      run_cycles(2000 + longint'(rng_below(rng, 500)));
+      $display("[%0d] rst_first: asserting rst_ni with %0d requests outstanding", cycle,
+               total_outstanding());
+      @(negedge clk);
+      reset_count++;
+      rst_ni = 1'b0;
+      @(negedge clk);
+      for (int h = 0; h < NumHosts; h++) push_first(h);
+      op.write = 1'b0;
+      op.addr = RegId;
+      op.data = '0;
+      op.check = ApbReadId;
+      op.rst_host = -1;
+      op.rst_value = 1'b0;
+      apb_q.delete();
+      apb_q.push_back(op);
+      apb_at_release = 1'b1;
+      repeat (3 + rng_below(rng, 20)) @(negedge clk);
+      rst_ni = 1'b1;
+      @(posedge clk);
+      first_edge = cycle;
+      $display("[%0d] rst_first: released", cycle);
+      run_cycles(4);
+      if (apb_setup_cycle != first_edge || apb_busy) begin
+        tb_error($sformatf("rst_first: APB setup at cycle %0d, release edge %0d, busy %0d",
+                           apb_setup_cycle, first_edge, apb_busy));
+      end else begin
+        tb_pass();
+      end
+      run_cycles(PartitionLoadCycles + 200);
+      for (int h = 0; h < NumHosts; h++) check_first_request(h, "rst_first");
+    end
+    drain();
+  endtask
+
+  // Reset every port in turn in one mode under random traffic
+  task automatic test_prst_each(bit drain_mode);
+    longint others;
+    string label = drain_mode ? "prst_drain" : "prst_abort";
+    random_memory(70);
+    for (int h = 0; h < NumHosts; h++) random_traffic(h);
+    set_mode_all(drain_mode);
+    run_cycles(1500);
+    for (int h = 0; h < NumHosts; h++) begin
+      others = others_responses(h);
+      raise_port_reset(h);
+      push_first(h);
+      lower_port_reset(h, 1 + rng_below(rng, 60));
+      wait_port_back(h);
+      check_retire(h, label);
+      check_first_request(h, label);
+      if (others_responses(h) == others) begin
+        tb_error($sformatf("%s: other hosts made no progress while host %0d reset", label, h));
+      end
+      run_cycles(800 + rng_below(rng, 400));
+    end
+    drain();
+  endtask
+
+  // A 20-cycle pulse under slow memory, so old work is still at AXI when the pulse ends, then
+  // every old tag reused at once
+  task automatic test_prst_pulse();
+    int victim = rng_below(rng, NumHosts);
+    for (int s = 0; s < NumSubch; s++) begin
+      rd_latency[s] = 150;
+      wr_latency[s] = 60;
+      latency_jitter[s] = 60;
+    end
+    for (int h = 0; h < NumHosts; h++) random_traffic(h);
+    issue_pct[victim] = 100;
+    credit_pct[victim] = 100;
+    miss_pct[victim] = 0;
+    run_cycles(2000);
+    for (int round = 0; round < 2; round++) begin
+      raise_port_reset(victim);
+      gen_en[victim] = 1'b0;
+      if (prst_old[victim] == 0) tb_error("prst_pulse: nothing outstanding at the reset");
+      reuse_old_tags(victim);
+      lower_port_reset(victim, 19);
+      wait_port_back(victim);
+      check_retire(victim, "prst_pulse");
+      check_first_request(victim, "prst_pulse");
+      wait_host_idle(victim);
+      gen_en[victim] = 1'b1;
+      run_cycles(1500);
+    end
+    drain();
+  endtask
+
+  // Port reset started through HOST_CTRL, which needs the register block
+  task automatic test_prst_reg();
+    int victim = rng_below(rng, NumHosts);
+    longint start;
+    for (int s = 0; s < NumSubch; s++) begin
+      rd_latency[s] = 120;
+      latency_jitter[s] = 40;
+    end
+    for (int h = 0; h < NumHosts; h++) random_traffic(h);
+    issue_pct[victim] = 100;
+    credit_pct[victim] = 100;
+    run_cycles(PartitionLoadCycles + 1500);
+    if (!RegsBuilt) begin
+      tb_error("prst_reg: HOST_CTRL needs the register block, which is not in this build");
+      return;
+    end
+
+    // Request the reset and clear the request before it is done
+    $display("[%0d] prst_reg: HOST_CTRL[%0d] reset request", cycle, victim);
+    apb_write(host_ctrl_addr(victim), host_ctrl_value(victim, 1'b1));
+    apb_write(RegCommit, 32'h1, victim, 1'b1);
+    wait_apb_idle();
+    gen_en[victim] = 1'b0;
+    reuse_old_tags(victim);
+    run_cycles(20);
+    apb_write(host_ctrl_addr(victim), host_ctrl_value(victim, 1'b0));
+    apb_write(RegCommit, 32'h1, victim, 1'b0);
+    wait_apb_idle();
+    start = cycle;
+    while (prst_done_cycle[victim] < 0 && cycle - start < 4 * RetireTarget) run_cycles(1);
+    if (!prst_active[victim]) begin
+      tb_error("prst_reg: the register did not start a port reset");
+    end else begin
+      wait_port_back(victim);
+      check_retire(victim, "prst_reg");
+      check_first_request(victim, "prst_reg");
+    end
+    wait_host_idle(victim);
+    drain();
+  endtask
+
+  // Partial writes in flight on lines with a correctable error and on clean lines when the port
+  // is reset or turns fatal. Afterwards every line must read as one of the versions the model
+  // allows (old or merged), new writes to it must complete, and at the end the stored words
+  // must match. A merge of an uncorrected line under a valid code matches neither version once
+  // the fault is removed. A degraded rank needs a device marked failed, which only the error
+  // manager can do, so this covers lines with a correctable error only. Until the corrector is
+  // built those lines read poisoned and their merges are written poisoned.
+  task automatic test_prst_rmw(rmw_case_e kind);
+    int victim = rng_below(rng, NumHosts);
+    int rank = victim / 2;
+    logic [HF_HOST_LINE_W-1:0] lines[$];
+    string label = kind == RmwAbort ? "prst_rmw_abort" :
+                   kind == RmwDrain ? "prst_rmw_drain" : "prst_rmw_fatal";
+    int multi = 0;
+    int subch;
+    longint sub_line_index;
+
+    // Correctable lines on subchannels 1 and 5, clean lines on subchannel 2
+    hf_model_set_fault(1, rank, 3, FaultXor, longint'(rng_next(rng) | 64'h1));
+    hf_model_set_fault(5, rank, 8, FaultXor, longint'(rng_next(rng) | 64'h1));
+    for (int i = 0; i < 24; i++) lines.push_back(any_line(1));
+    for (int i = 0; i < 24; i++) lines.push_back(any_line(5));
+    for (int i = 0; i < 16; i++) lines.push_back(any_line(2));
+    for (int s = 0; s < NumSubch; s++) begin
+      rd_latency[s] = 120;
+      wr_latency[s] = 40;
+      latency_jitter[s] = 40;
+    end
+    rt_settings.port_rst_drain[victim] = kind == RmwDrain;
+    apply_settings();
+    for (int h = 0; h < NumHosts; h++) begin
+      if (h != victim) begin
+        random_traffic(h);
+        issue_pct[h] = 30;
+      end
+    end
+    credit_pct[victim] = 100;
+    run_cycles(PartitionLoadCycles + 200);
+
+    // Give half the lines known contents first
+    foreach (lines[i]) if (i % 2 == 0) push(victim, HF_OP_WR, lines[i]);
+    wait_host_idle(victim);
+
+    // Partial writes, some lines twice
+    foreach (lines[i]) begin
+      push(victim, HF_OP_WR_PTL, lines[i], rng_next(rng) | 64'h1);
+      if (i % 3 == 0) push(victim, HF_OP_WR_PTL, lines[i], rng_next(rng) | 64'h1);
+    end
+    while (outstanding[victim] < 32 && dir_q[victim].size() > 0) run_cycles(1);
+    run_cycles(rng_below(rng, 40));
+    $display("[%0d] %s: host %0d has %0d requests outstanding", cycle, label, victim,
+             outstanding[victim]);
+
+    // Reset the port, or turn it fatal first
+    if (kind == RmwFatal) begin
+      expect_fatal[victim] = 1'b1;
+      push_violation(victim, 3'(3 + rng_below(rng, 5)), lines[0], '1, AnyTag, 1'b1, 1'b1);
+      while (!fatal_seen[victim] && dir_q[victim].size() > 0) run_cycles(1);
+      run_cycles(FatalLimit);
+      if (!fatal_seen[victim]) tb_error($sformatf("%s: host %0d not fatal", label, victim));
+      dir_q[victim].delete();
+      run_cycles(rng_below(rng, 100));
+    end
+    raise_port_reset(victim);
+    dir_q[victim].delete();
+    expect_fatal[victim] = 1'b0;
+    lower_port_reset(victim, 10);
+    wait_port_back(victim);
+    check_retire(victim, label);
+    foreach (lines[i]) begin
+      void'(hf_model_decode(victim, longint'(lines[i]), subch, sub_line_index));
+      if (hf_model_versions(subch, sub_line_index) > 1) multi++;
+    end
+    $display("[%0d] %s: %0d of %0d lines may hold either of two or more versions", cycle, label,
+             multi, lines.size());
+
+    // Read back, merge again and read, so a stranded line lock shows as a hang
+    foreach (lines[i]) begin
+      push(victim, HF_OP_RD, lines[i]);
+      push(victim, HF_OP_WR_PTL, lines[i], rng_next(rng) | 64'h1);
+      push(victim, HF_OP_RD, lines[i]);
+    end
+    wait_host_idle(victim);
+
+    // Remove the faults so old and merged contents can be told apart
+    hf_model_clear_faults();
+    foreach (lines[i]) push(victim, HF_OP_RD, lines[i]);
+    wait_host_idle(victim);
+    drain();
+  endtask
+
+  // Each protocol error under traffic, then a port reset and checked traffic on that port
+  task automatic test_fatal_reset(proto_case_e kind);
+    int victim = rng_below(rng, NumHosts);
+    int zero_run = 0;
+    longint start;
+    longint count_before;
+    proto_start(victim);
+    case (kind)
+      ProtoTag: begin
+        wait_host_idle(victim);
+        for (int s = 0; s < NumSubch; s++) rd_latency[s] = 200;
+        push(victim, HF_OP_RD, any_addr());
+        push_violation(victim, HF_OP_RD, any_addr(), '0, ReuseTag, 1'b0, 1'b0);
+      end
+      ProtoOpcode: begin
+        push_violation(victim, 3'(3 + rng_below(rng, 5)), any_addr(), '1, AnyTag, 1'b0, 1'b0);
+      end
+      ProtoMask: begin
+        push_violation(victim, HF_OP_WR, any_addr(), rng_next(rng) & ~64'h1, AnyTag, 1'b0, 1'b0);
+      end
+      ProtoCredit: begin
+        for (int h = 0; h < NumHosts; h++) subch_mask[h] = '1 << 1;
+        wait_host_idle(victim);
+        ar_ready_pct[0] = 0;
+        for (int i = 0; i < 64; i++) push(victim, HF_OP_RD, any_line(0));
+        start = cycle;
+        while (zero_run < 50 && cycle - start < 5000) begin
+          run_cycles(1);
+          zero_run = (credits_held[victim] == 0) ? zero_run + 1 : 0;
+        end
+        push_violation(victim, HF_OP_RD, any_line(1), '0, AnyTag, 1'b1, 1'b1);
+      end
+      default: begin
+        credit_pct[victim] = 100;
+        start = cycle;
+        while (rsp_given[victim] < RspCreditMax && cycle - start < 5000) run_cycles(1);
+        credit_extra[victim] = 1'b1;
+      end
+    endcase
+
+    // Wait for the fatal state and let the others run on
+    start = cycle;
+    while (!fatal_seen[victim] && cycle - start < 5000) run_cycles(1);
+    if (!fatal_seen[victim]) begin
+      tb_error($sformatf("host %0d not fatal after the violation", victim));
+    end else begin
+      $display("[%0d] host %0d fatal %0d cycles after the violation", cycle, victim,
+               fatal_cycle[victim] - violation_cycle[victim]);
+      tb_pass();
+    end
+    dir_q[victim].delete();
+    credit_extra[victim] = 1'b0;
+    random_memory(70);
+    for (int h = 0; h < NumHosts; h++) subch_mask[h] = '1;
+    run_cycles(1000);
+    if (!host_fatal[victim]) tb_error($sformatf("host %0d left the fatal state on its own", victim));
+
+    // Leave the fatal state through a port reset
+    raise_port_reset(victim);
+    expect_fatal[victim] = 1'b0;
+    push_first(victim);
+    lower_port_reset(victim, 10 + rng_below(rng, 40));
+    wait_port_back(victim);
+    check_retire(victim, "fatal");
+    check_first_request(victim, "fatal");
+    if (host_fatal[victim]) tb_error($sformatf("host %0d still fatal after its port reset", victim));
+
+    // Normal traffic on the port again
+    count_before = rsp_count[victim];
+    random_traffic(victim);
+    miss_pct[victim] = 0;
+    credit_pct[victim] = 100;
+    run_cycles(3000);
+    drain();
+    if (rsp_count[victim] - count_before < 100) begin
+      tb_error($sformatf("host %0d got only %0d responses after its port reset", victim,
+                         rsp_count[victim] - count_before));
+    end else begin
+      $display("[%0d] host %0d: %0d checked responses after its port reset", cycle, victim,
+               rsp_count[victim] - count_before);
+      tb_pass();
+    end
+  endtask
+
+  // Full traffic as in the throughput test
+  function automatic void full_traffic();
+    for (int s = 0; s < NumSubch; s++) begin
+      rd_latency[s] = 80;
+      wr_latency[s] = 20;
+      latency_jitter[s] = 0;
+      ar_ready_pct[s] = 100;
+      aw_ready_pct[s] = 100;
+      w_ready_pct[s] = 100;
+    end
+    for (int h = 0; h < NumHosts; h++) begin
+      gen_en[h] = 1'b1;
+      issue_pct[h] = 100;
+      rd_pct[h] = 67;
+      ptl_pct[h] = 0;
+      poison_pct[h] = 0;
+      miss_pct[h] = 0;
+      hot_pct[h] = 0;
+      credit_pct[h] = 100;
+      credit_hold[h] = 1'b0;
+    end
+  endfunction
+
+  // One pass from rst_ni on with the same seeds every time, recording each host's response
+  // count per cycle. With the reset the victim's input is raised after the warm-up and held
+  // until done.
+  task automatic target_pass(int victim, bit with_reset, ref longint curve[NumHosts][$],
+                             output longint start);
+    drain();
+    full_traffic();
+    reset_count = TargetResetBase;
+    apply_reset(ResetCycles);
+    @(posedge clk);
+    start = cycle;
+    for (int h = 0; h < NumHosts; h++) curve[h].delete();
+    for (longint i = 0; i < TargetWarmup + TargetSpan; i++) begin
+      for (int h = 0; h < NumHosts; h++) curve[h].push_back(rsp_count[h]);
+      if (i == TargetWarmup && with_reset) begin
+        @(negedge clk);
+        port_rst[victim] = 1'b1;
+      end
+      if (with_reset && port_rst[victim] &&
+          (prst_done_cycle[victim] >= 0 || i > TargetWarmup + 2 * RetireTarget)) begin
+        @(negedge clk);
+        port_rst[victim] = 1'b0;
+      end
+      run_cycles(1);
+    end
+    if (with_reset) wait_port_back(victim);
+  endtask
+
+  // Retirement time and the other hosts' throughput during the reset against the same window
+  // of a pass without it
+  task automatic test_prst_target(target_case_e kind);
+    int victim = rng_below(rng, NumHosts);
+    string label = kind == TargetAbort ? "prst_target_abort" :
+                   kind == TargetDrain ? "prst_target_drain" : "prst_target_low";
+    longint curve_ref[NumHosts][$];
+    longint curve_rst[NumHosts][$];
+    longint start_ref;
+    longint start_rst;
+    longint first;
+    longint last;
+    longint retire;
+    longint sum_ref = 0;
+    longint sum_rst = 0;
+    real tput_ref;
+    real tput_rst;
+    real drop;
+
+    // The lowest-weight host resets in drain mode while its rank has a garbled device
+    rt_settings.port_rst_drain[victim] = kind != TargetAbort;
+    if (kind == TargetLowWeight) begin
+      for (int h = 0; h < NumHosts; h++) rt_settings.qos_class[h] = (h == victim) ? 2'd0 : 2'd3;
+      for (int s = 0; s < NumSubch; s++) begin
+        hf_model_set_fault(s, victim / 2, 1 + s % 8, FaultXor, longint'(rng_next(rng) | 64'h1));
+      end
+    end
+    apply_settings();
+    $display("[%0d] %s: host %0d, %0s mode", cycle, label, victim,
+             kind == TargetAbort ? "abort" : "drain");
+
+    target_pass(victim, 1'b0, curve_ref, start_ref);
+    $display("[%0d] %s: reference pass done", cycle, label);
+    target_pass(victim, 1'b1, curve_rst, start_rst);
+
+    // Window from the request to done, or the target's length if done never came
+    retire = retire_cycles(victim);
+    first = prst_req_cycle[victim] - start_rst;
+    last = first + ((retire >= 0) ? retire : RetireTarget);
+    if (first < 0 || last >= TargetWarmup + TargetSpan || last <= first) begin
+      tb_error($sformatf("%s: reset window %0d to %0d outside the recorded pass", label, first, last
+               ));
+    end else begin
+      for (int h = 0; h < NumHosts; h++) begin
+        if (h == victim) continue;
+        sum_ref += curve_ref[h][last] - curve_ref[h][first];
+        sum_rst += curve_rst[h][last] - curve_rst[h][first];
+      end
+      tput_ref = real'(sum_ref) / real'(last - first);
+      tput_rst = real'(sum_rst) / real'(last - first);
+      drop = (tput_ref > 0.0) ? 1.0 - tput_rst / tput_ref : 1.0;
+      $display("%s: host %0d retired %0d outstanding requests in %0d cycles (target %0d), make test-top",
+               label, victim, prst_old[victim], retire, RetireTarget);
+      $display("%s: other hosts %.3f responses per cycle without the reset, %.3f with it, drop %.1f%% (limit %.0f%%), make test-top",
+               label, tput_ref, tput_rst, 100.0 * drop, 100.0 * ResetDropLimit);
+      if (drop > ResetDropLimit) begin
+        tb_error($sformatf("%s: other hosts lost %.1f%% of their throughput", label, 100.0 * drop));
+      end else begin
+        tb_pass();
+      end
+    end
+    check_retire(victim, label);
+    check_first_request(victim, label);
+    drain();
+  endtask
+
+  // The requirements' corner case: a port reset while 200 of the port's reads need correction.
+  // Every line of the victim's rank has a garbled device, so with the corrector built each of
+  // these reads queues for it, and the reset must retire them within the target with no old
+  // read answered afterwards. Until the corrector is built the fast check returns those lines
+  // poisoned, so this runs the retirement path without the corrector's queue.
+  task automatic test_prst_corrector();
+    int victim = rng_below(rng, NumHosts);
+    longint start;
+    int most = 0;
+    full_traffic();
+    for (int s = 0; s < NumSubch; s++) begin
+      rd_latency[s] = 200;
+      latency_jitter[s] = 20;
+      hf_model_set_fault(s, victim / 2, 5, FaultXor, longint'(rng_next(rng) | 64'h1));
+    end
+    for (int h = 0; h < NumHosts; h++) issue_pct[h] = (h == victim) ? 100 : 50;
+    rd_pct[victim] = 100;
+    set_mode_all(1'b0);
+    run_cycles(PartitionLoadCycles + 500);
+
+    // Reset once the victim has enough reads outstanding
+    start = cycle;
+    while (outstanding[victim] < CorrectorReads && cycle - start < 5000) begin
+      run_cycles(1);
+      if (outstanding[victim] > most) most = outstanding[victim];
+    end
+    if (outstanding[victim] < CorrectorReads) begin
+      tb_error($sformatf("prst_corrector: host %0d reached only %0d reads outstanding", victim, most
+               ));
+    end
+    raise_port_reset(victim);
+    gen_en[victim] = 1'b0;
+    reuse_old_tags(victim);
+    hold_until_done(victim);
+    wait_port_back(victim);
+    $display("prst_corrector: host %0d retired %0d reads in %0d cycles (target %0d), make test-top",
+             victim, prst_old[victim], retire_cycles(victim), RetireTarget);
+    check_retire(victim, "prst_corrector");
+    check_first_request(victim, "prst_corrector");
+    wait_host_idle(victim);
+    drain();
+  endtask
