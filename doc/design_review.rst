@@ -66,14 +66,18 @@ still to come.
      - Tag generations travel with the request. A stale request is dropped
        before allocation, and a bind or response of an old generation is
        ignored.
-     - ``test-host`` host_port timeout and reuse cases.
+     - ``test-host`` host_port timeout and reuse cases; ``test-top``
+       timeout, and prst_pulse, prst_reg and prst_corrector, which reuse
+       every tag outstanding at a port reset at once.
    * - DR-7
      - A port reset during an RMW either merges uncorrected bytes or strands
        the line lock.
      - high
      - An RMW that has issued its read always runs to the B of its
        write-back.
-     - Port reset is not built yet.
+     - ``test-top`` prst_rmw_abort, prst_rmw_drain and prst_rmw_fatal on
+       lines with a correctable error. Degraded ranks wait for the error
+       manager, which marks failed devices.
    * - DR-8
      - A write reads its permission, stalls, and lands after the extent has
        been released and given to another host.
@@ -100,7 +104,8 @@ still to come.
        and the reset misses 2,048 cycles.
      - medium
      - Drain mode issues queued writes and removes queued reads.
-     - Port reset is not built yet.
+     - ``test-top`` prst_target_low, with prst_target_abort and
+       prst_target_drain for the two modes.
    * - DR-12
      - The two-host, two-subchannel layout build is far above one flat run.
      - high
@@ -144,7 +149,8 @@ still to come.
      - Either request is latched. The port leaves reset only when the input
        is low, the register request is clear and the last old entry is
        freed.
-     - Port reset is not built yet. The rule is in :doc:`interface`.
+     - ``test-top`` prst_pulse (a 20-cycle pulse) and prst_reg (register
+       request), each followed by reuse of every old tag.
    * - R2-5
      - The Chien search covers 10 positions a cycle, so the corrector takes
        a line only every 8 cycles and one dead device overloads a

@@ -96,10 +96,19 @@ With it, a decodable line is expected with the corrected data and any other
 line poisoned, and a decode to a wrong codeword is counted as a
 miscorrection, for which either the decoded data or poison is accepted.
 
-Timed-out writes, writes answered with an AXI error and writes in flight at a
-reset or at a fatal error leave their line unknown. A read of an unknown line
-is checked for its status only, until a full write makes the line known
-again.
+A write in flight at a port reset, at a fatal error or at ``rst_ni`` may or
+may not land. Because one host's writes to one line take effect in order, the
+writes that land are always the oldest ones, so the line then holds one of a
+few versions: its contents before the first lost write, or after any one of
+them. The model keeps every write until its completion as a pending write
+with the versions it replaced, and at a reset it turns the pending writes of
+the port into the set of versions of each line. A later read must match one
+of them, a partial write is merged into each of them, and a full write
+leaves one. A line with more than eight versions becomes unknown.
+
+Timed-out writes and writes answered with an AXI error leave their line
+unknown. A read of an unknown line is checked for its status only, until a
+full write makes the line known again.
 
 At the end of every test the model compares every stored line with the
 codeword it expects. A line that may have been rewritten by a scrub with the
@@ -127,6 +136,19 @@ requirements:
 
 A watchdog fails the test when requests are outstanding and nothing moves
 for 5,000 cycles, and every test has a cycle budget.
+
+Port reset adds these checks in the host model. The reset window opens at the
+clock edge where the host link first sees its port's reset request (the
+input, or the commit of a register request). From the next edge on, a
+response or a request credit is an error until the port leaves reset. The
+port has left reset at its first request credit, which must come after
+``host_port_rst_done_o`` has been seen and after a cycle with the request
+low, and with ``host_fatal_o`` low. Every request outstanding at the
+reset is dropped from the scoreboard, so an old request answered after the
+reset shows as a response to a tag that is not outstanding or as a mismatch
+against the new request that reuses the tag. ``host_port_rst_done_o`` high
+before any port reset is an error. The host link returns no response
+credits during a port reset and starts again from zero after it.
 
 Tests
 -----
@@ -173,21 +195,86 @@ proto_mask         ``HF_OP_WR`` without a full mask or ``HF_OP_WR_PTL`` with a
 proto_credit       A request without a credit, while the host's reads back up
                    behind a stalled subchannel
 proto_rsp_credit   One response credit above ``RspCreditMax``
-port_reset         ``host_port_rst_i`` pulsed under traffic
 apb                APB reads and writes under traffic
 timeout            Host 0 withholds its response credits past the timeout, then
                    every held request must end with ``HF_ST_TIMEOUT`` and its
                    tags are reused at once
 ================== ============================================================
 
+Containment tests
+~~~~~~~~~~~~~~~~~
+
+Every containment test runs under traffic of the other hosts and checks the
+retirement time of each port reset against 2,048 cycles.
+
+================== ============================================================
+Test               Stimulus and checks
+================== ============================================================
+port_reset         Three port resets of different hosts under random traffic:
+                   the input held for 300 cycles, for one cycle, and until
+                   done
+rst_first          ``rst_ni`` in mid-traffic, twice. An ID read has its setup
+                   phase in the first cycle after release and must end in its
+                   first access phase, and every host sends a request in the
+                   cycle of its first credit
+prst_abort         Every port in turn reset in abort mode under random
+                   traffic, with a request in the cycle of the first credit
+                   and progress of the other hosts during the reset
+prst_drain         The same in drain mode
+prst_pulse         A 20-cycle pulse on the reset input with slow memory, then
+                   every tag that was outstanding reused at once, twice
+prst_reg           A reset requested through ``HOST_CTRL`` and cleared before
+                   it is done, then every old tag reused
+prst_rmw_abort     Partial writes in flight to lines with a correctable error
+                   and to clean lines at a port reset in abort mode. The lines
+                   are read, merged and read again after the reset, and read
+                   once more with the faults removed
+prst_rmw_drain     The same in drain mode
+prst_rmw_fatal     The same with the port turned fatal by an illegal opcode
+                   before its reset
+fatal_tag          Each protocol error of the ``proto_*`` tests under traffic,
+fatal_opcode       then a port reset, then 3,000 cycles of random traffic on
+fatal_mask         the port with every response checked
+fatal_credit
+fatal_rsp_credit
+prst_target_abort  The containment target in abort mode (see below)
+prst_target_drain  The containment target in drain mode
+prst_target_low    The containment target in drain mode for the lowest-weight
+                   host, with a garbled device in its rank on every
+                   subchannel
+prst_corrector     A port reset while the host has 200 reads outstanding to
+                   lines with a garbled device
+================== ============================================================
+
+The target tests run the traffic of the throughput test twice from
+``rst_ni`` with the same seeds, once without and once with a port reset
+after 3,000 cycles of warm-up, with the input held until done. The
+retirement time is taken from the request to ``host_port_rst_done_o``. The
+other seven hosts' responses in that window are compared with the same window
+of the run without the reset, and a drop above 10% fails.
+
+Drain mode and the QoS classes are runtime settings. Until the register
+block is built, the testbench sets them by forcing ``rt_cfg`` in
+``hf_pmc_top``; once ``RegsBuilt`` is set in ``hf_tb_pkg`` it writes
+``HOST_CTRL`` and ``COMMIT`` instead. Without the register block every APB
+access must end in its first access phase with ``apb_pslverr_o`` high and
+zero data, and with it the ID read of ``rst_first`` must return
+``0x48465043``.
+
+The partial-write tests cover lines with a correctable error only. A
+degraded rank needs a device marked failed, which only the error manager
+does. Until the corrector is built the lines with a correctable error read
+poisoned and their merges are written poisoned, so the memory check at the
+end and the reads after the faults are removed are what show a merge of
+uncorrected data. In ``prst_corrector`` and ``prst_target_low`` the garbled
+lines come back poisoned from the fast check, so the corrector's queue is
+not yet part of the retirement.
+
 In every protocol test the chosen host must turn fatal within 64 cycles and
 then get no credit and no response, while the other hosts keep running and
-finish all their requests. Until they are built, the port reset, the register
-block and the MSI port are checked only as the interface specification
-states: ``host_port_rst_done_o`` and ``msi_valid_o`` stay low, and every APB
-access ends in its access phase with ``apb_pslverr_o`` high and zero read
-data. The model's counters and the end-of-test memory check are printed in
-every log.
+finish all their requests. Until it is built, the MSI port is checked only
+as the interface specification states: ``msi_valid_o`` stays low. The
+model's counters and the end-of-test memory check are printed in every log.
 
 Running the tests
 -----------------
