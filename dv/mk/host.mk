@@ -14,7 +14,7 @@ HOST_PORT_SEEDS := default deadbeefcafef00d 2468ace013579bdf
 HOST_RUNS := addr_decode $(addprefix host_port:,$(HOST_PORT_SEEDS)) firewall
 
 HOST_RTL_addr_decode := rtl/host/hf_addr_decode.sv
-HOST_RTL_host_port := rtl/host/hf_ingress_fifo.sv rtl/host/hf_host_port.sv
+HOST_RTL_host_port := rtl/host/hf_ingress_fifo.sv rtl/host/hf_host_contain.sv rtl/host/hf_host_port.sv
 HOST_RTL_firewall := rtl/core/hf_pool_map.sv rtl/host/hf_firewall.sv
 
 define HOST_TEST_RULE

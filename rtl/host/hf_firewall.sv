@@ -17,6 +17,10 @@ module hf_firewall
     input  hf_pipe_t in_i,
     output logic     in_ready_o,
 
+    // Port retiring its work, and requests held here
+    input  logic flush_i,
+    output logic busy_o,
+
     // Permission copy updates from the pool map
     input logic                      perm_wr_valid_i,
     input logic [HF_PERM_ADDR_W-1:0] perm_wr_addr_i,
@@ -92,6 +96,7 @@ module hf_firewall
   hf_pipe_t s2_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic s2_stale_q;
+  logic s2_stale;
   logic [HF_EXT_W-1:0] s2_ext;
   logic s2_revoke_hit;
   logic [1:0] s2_perm;
@@ -212,15 +217,18 @@ module hf_firewall
   assign s2_is_write = s2_q.opcode == HF_OP_WR || s2_q.opcode == HF_OP_WR_PTL;
   assign s2_allowed = s2_is_write ? s2_perm == HF_PERM_RW :
                                     (s2_perm == HF_PERM_RO || s2_perm == HF_PERM_RW);
-  assign s2_error = s2_valid_q && !s2_stale_q && (s2_q.dec_err || !s2_allowed);
+  assign s2_stale = s2_stale_q || flush_i;
+  assign s2_error = s2_valid_q && !s2_stale && (s2_q.dec_err || !s2_allowed);
   assign s2_status = s2_q.dec_err ? HF_ST_DECODE_ERR : HF_ST_PERM_ERR;
 
   // Allocate only when the entry and the queue slot are both there
   assign q_ready_all = HF_MAX_SUBCH'(q_ready_i);
   assign s2_q_ready = q_ready_all[s2_q.subch];
-  assign s2_alloc = s2_valid_q && !s2_stale_q && !s2_q.dec_err && s2_allowed &&
+  assign s2_alloc = s2_valid_q && !s2_stale && !s2_q.dec_err && s2_allowed &&
                     trk_offer_valid_i && s2_q_ready;
-  assign s2_done = s2_valid_q && (s2_stale_q || (s2_error && err_ready_i) || s2_alloc);
+  assign s2_done = s2_valid_q && (s2_stale || (s2_error && err_ready_i) || s2_alloc);
+
+  assign busy_o = s1_valid_q || s2_valid_q;
 
   assign trk_take_o = s2_alloc;
   assign trk_take_data_o = s2_q.data;
@@ -260,9 +268,9 @@ module hf_firewall
 `ifndef SYNTHESIS
   a_err_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      err_valid_o && !err_ready_i |=> err_valid_o && $stable(
+      err_valid_o && !err_ready_i |=> flush_i || (err_valid_o && $stable(
       err_o
-  ));
+  )));
   a_one_outcome :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(err_valid_o && s2_alloc));
   a_alloc_offer :
@@ -273,7 +281,9 @@ module hf_firewall
       s2_valid_q && !s2_q.dec_err |-> 32'(s2_q.subch) < Cfg.NumSubch);
   a_no_data_on_error :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      trk_take_o |-> s2_allowed && !s2_q.dec_err && !s2_stale_q);
+      trk_take_o |-> s2_allowed && !s2_q.dec_err && !s2_stale);
+  a_flush_no_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |-> !trk_take_o && !err_valid_o);
   a_write_needs_rw :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       trk_take_o && s2_is_write |-> s2_perm == HF_PERM_RW);
@@ -282,7 +292,7 @@ module hf_firewall
       revoke_valid_i && s2_valid_q && revoke_ext_i == s2_ext |-> !trk_take_o);
   a_ctrl_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {in_valid_i, perm_wr_valid_i, revoke_valid_i, trk_offer_valid_i, err_ready_i}
+      {in_valid_i, flush_i, perm_wr_valid_i, revoke_valid_i, trk_offer_valid_i, err_ready_i}
   ));
 `endif
 

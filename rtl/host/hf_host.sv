@@ -22,6 +22,11 @@ module hf_host
     input  logic port_rst_i,
     output logic port_rst_done_o,
 
+    // Containment state
+    output logic port_rst_active_o,
+    output logic retire_o,
+    output logic drain_o,
+
     // Settings
     input logic                          enable_i,
     input hf_window_t [  HF_WINDOWS-1:0] window_i,
@@ -83,6 +88,13 @@ module hf_host
   hf_err_rsp_t err;
   logic err_ready;
 
+  logic retire;
+  logic fw_busy;
+  logic pipe_idle;
+
+  assign pipe_idle = !dec_valid && !fw_busy;
+  assign retire_o  = retire;
+
   hf_host_port #(
       .Cfg  (Cfg),
       .req_t(req_t),
@@ -99,6 +111,9 @@ module hf_host
       .fatal_o           (fatal_o),
       .port_rst_i        (port_rst_i),
       .port_rst_done_o   (port_rst_done_o),
+      .port_rst_active_o (port_rst_active_o),
+      .retire_o          (retire),
+      .drain_o           (drain_o),
       .enable_i          (enable_i),
       .timeout_prescale_i(timeout_prescale_i),
       .timeout_ticks_i   (timeout_ticks_i),
@@ -107,6 +122,7 @@ module hf_host
       .pipe_valid_o      (pipe_valid),
       .pipe_o            (pipe),
       .pipe_ready_i      (pipe_ready),
+      .pipe_idle_i       (pipe_idle),
       .chk_tag_i         (chk_tag),
       .chk_gen_o         (chk_gen),
       .chk_busy_o        (chk_busy),
@@ -148,6 +164,8 @@ module hf_host
       .in_valid_i       (dec_valid),
       .in_i             (dec),
       .in_ready_o       (dec_ready),
+      .flush_i          (retire),
+      .busy_o           (fw_busy),
       .perm_wr_valid_i  (perm_wr_valid_i),
       .perm_wr_addr_i   (perm_wr_addr_i),
       .perm_wr_data_i   (perm_wr_data_i),

@@ -24,6 +24,11 @@ module hf_host_port
     input  logic port_rst_i,
     output logic port_rst_done_o,
 
+    // Containment state
+    output logic port_rst_active_o,
+    output logic retire_o,
+    output logic drain_o,
+
     // Settings
     input logic                    enable_i,
     input logic [HF_TIMEOUT_W-1:0] timeout_prescale_i,
@@ -35,6 +40,7 @@ module hf_host_port
     output logic     pipe_valid_o,
     output hf_pipe_t pipe_o,
     input  logic     pipe_ready_i,
+    input  logic     pipe_idle_i,
 
     // Tag lookup for the stale check
     input  logic [HF_TAG_W-1:0] chk_tag_i,
@@ -87,16 +93,18 @@ module hf_host_port
     hf_status_e          status;
   } local_rsp_t;
 
-  // Port reset and abort are not built yet, so the port never reports done
-  // and its reset settings have no effect.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic port_rst_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign port_rst_unused = port_rst_i ^ port_rst_req_i ^ port_rst_drain_i;
-  assign port_rst_done_o = 1'b0;
-
+  // Containment
+  logic                                          rst_request;
+  logic                                          rst_enter;
+  logic                                          rst_active_q;
+  logic                                          rst_active_d;
   logic                                          fatal_d;
   logic                                          fatal_q;
+  logic                                          retire_q;
+  logic                                          retire_d;
+  logic                                          quiet;
+  logic                                          proto_err;
+  logic                                          port_idle;
 
   // Tag table
   logic       [     HF_TAGS-1:0]                 tag_busy_q;
@@ -123,7 +131,9 @@ module hf_host_port
   logic       [ IngressCntW-1:0]                 ingress_count;
   logic                                          pipe_pop;
   logic       [ IngressCntW-1:0]                 credit_owed_q;
+  logic       [ IngressCntW-1:0]                 credit_owed_d;
   logic       [ IngressCntW-1:0]                 host_credit_q;
+  logic       [ IngressCntW-1:0]                 host_credit_d;
   logic                                          credit_q;
   logic                                          credit_d;
 
@@ -177,6 +187,7 @@ module hf_host_port
   // Response credits
   logic       [     RspCntW-1:0]                 rsp_credit_q;
   logic       [     RspCntW-1:0]                 rsp_credit_d;
+  logic                                          rsp_credit_in;
   logic       [     RspCntW-1:0]                 commit_q;
   logic       [     RspCntW-1:0]                 commit_d;
   logic       [       RspCntW:0]                 uncommitted_q;
@@ -193,8 +204,42 @@ module hf_host_port
   logic                                          trk_free_valid_q;
   logic       [  HF_ENTRY_W-1:0]                 trk_free_entry_q;
 
+  // Run the containment state
+  hf_host_contain #(
+      .Cfg(Cfg)
+  ) u_contain (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .port_rst_i      (port_rst_i),
+      .port_rst_req_i  (port_rst_req_i),
+      .port_rst_drain_i(port_rst_drain_i),
+      .proto_err_i     (proto_err),
+      .take_i          (bind_valid_i),
+      .free_i          (trk_free_valid_q),
+      .idle_i          (port_idle),
+      .request_o       (rst_request),
+      .enter_o         (rst_enter),
+      .fatal_o         (fatal_q),
+      .fatal_d_o       (fatal_d),
+      .active_o        (rst_active_q),
+      .active_d_o      (rst_active_d),
+      .retire_o        (retire_q),
+      .drain_o         (drain_o),
+      .done_o          (port_rst_done_o)
+  );
+
+  // Requests and responses stop in the cycle a reset is requested, a cycle
+  // before the state changes, so that no old work slips out in between.
+  assign retire_d = fatal_d || rst_active_d;
+  assign quiet = retire_q || rst_request;
+  assign proto_err = req_error || rsp_credit_overflow;
+  assign port_idle = pipe_idle_i && ingress_empty && commit_q == '0;
+
+  assign port_rst_active_o = rst_active_q;
+  assign retire_o = retire_q;
+
   // Check the request
-  assign req_seen = req_valid_i && !fatal_q;
+  assign req_seen = req_valid_i && !quiet;
   assign req_no_credit = host_credit_q == '0;
   assign req_bad_opcode = !(req_i.opcode == HF_OP_RD || req_i.opcode == HF_OP_WR ||
                             req_i.opcode == HF_OP_WR_PTL);
@@ -246,7 +291,17 @@ module hf_host_port
   end
 
   // Return one request credit per cycle for every freed ingress slot
-  assign credit_d = enable_i && !fatal_d && credit_owed_q != '0;
+  assign credit_d = enable_i && !retire_d && credit_owed_q != '0;
+
+  // Take back the credits the host held when a reset starts
+  always_comb begin
+    credit_owed_d = credit_owed_q - IngressCntW'(credit_d) + IngressCntW'(pipe_pop);
+    host_credit_d = host_credit_q + IngressCntW'(credit_q) - IngressCntW'(acc_fire);
+    if (rst_enter) begin
+      credit_owed_d = credit_owed_d + host_credit_d;
+      host_credit_d = '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -254,8 +309,8 @@ module hf_host_port
       host_credit_q <= '0;
       credit_q      <= 1'b0;
     end else begin
-      credit_owed_q <= credit_owed_q - IngressCntW'(credit_d) + IngressCntW'(pipe_pop);
-      host_credit_q <= host_credit_q + IngressCntW'(credit_q) - IngressCntW'(acc_fire);
+      credit_owed_q <= credit_owed_d;
+      host_credit_q <= host_credit_d;
       credit_q      <= credit_d;
     end
   end
@@ -269,16 +324,16 @@ module hf_host_port
   assign bind_ok = bind_valid_i && tag_busy_q[bind_tag_i] && !tag_pend_q[bind_tag_i] &&
                    tag_gen_q[bind_tag_i] == bind_gen_i;
 
-  assign err_ready_o = !local_full || fatal_q;
+  assign err_ready_o = !local_full || retire_q;
   assign err_fire = err_valid_i && err_ready_o;
   // A timeout in the same cycle wins, and the error is dropped as stale
-  assign err_push = err_fire && !fatal_q && tag_busy_q[err_i.tag] && !tag_pend_q[err_i.tag] &&
+  assign err_push = err_fire && !quiet && tag_busy_q[err_i.tag] && !tag_pend_q[err_i.tag] &&
                     !tag_bound_q[err_i.tag] && tag_gen_q[err_i.tag] == err_i.gen &&
                     !(bind_ok && bind_tag_i == err_i.tag) &&
                     !(timeout_push && sweep_tag_q == err_i.tag);
 
   // Match a switch response against its tag
-  assign sw_deliver = sw_rsp_valid_i && !fatal_q && tag_busy_q[sw_rsp_i.tag] &&
+  assign sw_deliver = sw_rsp_valid_i && !quiet && tag_busy_q[sw_rsp_i.tag] &&
                       !tag_pend_q[sw_rsp_i.tag] && tag_bound_q[sw_rsp_i.tag] &&
                       tag_gen_q[sw_rsp_i.tag] == sw_rsp_i.gen &&
                       tag_entry_q[sw_rsp_i.tag] == sw_rsp_i.entry;
@@ -317,7 +372,7 @@ module hf_host_port
   // back stale, so that visit is skipped. A due tag times out whatever waits
   // for the output, unless its switch response is delivered in that cycle.
   assign sweep_age = now_q - sweep_stamp;
-  assign sweep_due = sweep_valid_q && !sweep_skip_q && !fatal_q && timeout_ticks_i != '0 &&
+  assign sweep_due = sweep_valid_q && !sweep_skip_q && !quiet && timeout_ticks_i != '0 &&
                      tag_busy_q[sweep_tag_q] && !tag_pend_q[sweep_tag_q] &&
                      sweep_age >= timeout_ticks_i;
   assign timeout_push = sweep_due && !(sw_deliver && sw_rsp_i.tag == sweep_tag_q);
@@ -350,6 +405,9 @@ module hf_host_port
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      timeout_head_valid_q <= 1'b0;
+      timeout_count_q      <= '0;
+    end else if (rst_enter) begin
       timeout_head_valid_q <= 1'b0;
       timeout_count_q      <= '0;
     end else begin
@@ -420,6 +478,13 @@ module hf_host_port
           tag_busy_q[t] <= 1'b0;
           tag_pend_q[t] <= 1'b0;
         end
+        if (rst_enter) begin
+          tag_busy_q[t] <= 1'b0;
+          tag_pend_q[t] <= 1'b0;
+          tag_bound_q[t] <= 1'b0;
+          tag_gen_q[t] <= tag_gen_q[t] + 1'b1;
+          timeout_wait_q[t] <= 1'b0;
+        end
       end
     end
 
@@ -450,7 +515,7 @@ module hf_host_port
   ) u_local (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
+      .flush_i    (rst_enter),
       .push_i     (local_push),
       .push_data_i(local_in),
       .full_o     (local_full),
@@ -463,29 +528,31 @@ module hf_host_port
   // Send a local response in a cycle without a switch response, errors
   // ahead of timeouts. The port is closed to the switch from the cycle after
   // an error push or a timeout, so no match can take the credit that the
-  // local response uses. The fatal state discards local responses.
+  // local response uses. A retiring port discards local responses.
   assign uncommitted_q = {1'b0, rsp_credit_q} - {1'b0, commit_q};
-  assign rsp_gap = !fatal_q && !sw_rsp_valid_i && uncommitted_q != '0;
+  assign rsp_gap = !quiet && !sw_rsp_valid_i && uncommitted_q != '0;
   assign err_send = !local_empty && rsp_gap;
   assign timeout_send = timeout_head_valid_q && local_empty && rsp_gap;
   assign local_send = err_send || timeout_send;
-  assign local_pop = err_send || (!local_empty && fatal_q);
-  assign timeout_pop = timeout_send || (timeout_head_valid_q && fatal_q);
+  assign local_pop = err_send || (!local_empty && retire_q);
+  assign timeout_pop = timeout_send || (timeout_head_valid_q && retire_q);
   assign local_count_d = local_count + LocalCntW'(local_push) - LocalCntW'(local_pop);
 
-  // Track response credits and the credits committed to switch matches
-  assign rsp_credit_overflow = rsp_credit_i && !fatal_q &&
-                               rsp_credit_q == RspCntW'(Cfg.RspCreditMax);
-  assign rsp_credit_d = rsp_credit_q + RspCntW'(rsp_credit_i && !fatal_d) -
+  // Track response credits and the credits committed to switch matches. A
+  // reset drops the credits the host gave, and those given while it runs.
+  assign rsp_credit_overflow = rsp_credit_i && !quiet && rsp_credit_q == RspCntW'(Cfg.RspCreditMax);
+  assign rsp_credit_in = rsp_credit_i && !quiet && !fatal_d;
+  assign rsp_credit_d = rst_enter ? '0 :
+                        rsp_credit_q + RspCntW'(rsp_credit_in) -
                         RspCntW'(sw_deliver) - RspCntW'(local_send);
   assign commit_d = commit_q + RspCntW'(sw_match_i) - RspCntW'(sw_rsp_valid_i);
 
   // Open to the switch while an uncommitted credit is left and no local
   // response waits. A discarded switch response frees its credit one cycle
   // late here, which only delays the next match.
-  assign uncommitted_next = {1'b0, uncommitted_q} + (RspCntW + 2)'(rsp_credit_i) -
+  assign uncommitted_next = {1'b0, uncommitted_q} + (RspCntW + 2)'(rsp_credit_in) -
                             (RspCntW + 2)'(sw_match_i) - (RspCntW + 2)'(local_send);
-  assign sw_open_d = fatal_d ||
+  assign sw_open_d = retire_d ||
                      (uncommitted_next != '0 && local_count_d == '0 && timeout_count_d == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -502,18 +569,7 @@ module hf_host_port
 
   assign sw_open_o = sw_open_q;
 
-  // Enter the fatal state on any protocol error
-  assign fatal_d   = fatal_q || req_error || rsp_credit_overflow;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fatal_q <= 1'b0;
-    end else begin
-      fatal_q <= fatal_d;
-    end
-  end
-
-  assign fatal_o = fatal_q;
+  assign fatal_o   = fatal_q;
 
   // Select the response of this cycle
   always_comb begin
@@ -568,33 +624,37 @@ module hf_host_port
       Cfg.IngressDepth);
   a_ingress_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) acc_fire |-> !ingress_full);
-  a_credit_fatal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fatal_q |-> !req_credit_o);
-  a_fatal_sticky :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fatal_q |=> fatal_q);
+  a_credit_retire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire_q |-> !req_credit_o);
+  a_accept_running :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) acc_fire |-> !retire_q && !rst_request);
 
   // Response credits and switch commitments
   a_match_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sw_match_i |-> sw_open_o);
   a_commit_covered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !fatal_q |-> commit_q <= rsp_credit_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !retire_q |-> commit_q <= rsp_credit_q);
   a_credit_max :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(rsp_credit_q) <= Cfg.RspCreditMax);
   a_rsp_committed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sw_rsp_valid_i |-> commit_q != '0);
   a_local_closed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !local_empty && !fatal_q |-> !sw_open_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !local_empty && !retire_q |-> !sw_open_q);
   a_timeout_closed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      timeout_count_q != '0 && !fatal_q |-> !sw_open_q);
+      timeout_count_q != '0 && !retire_q |-> !sw_open_q);
   a_one_response :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {sw_deliver, err_send, timeout_send}
   ));
   a_rsp_has_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_d |-> rsp_credit_q != '0);
-  a_no_rsp_fatal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fatal_q |-> !rsp_valid_d);
+  a_no_rsp_retire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet |-> !rsp_valid_d);
+  a_no_rsp_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_active_q |-> !rsp_valid_o);
+  a_retire_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire_q |-> sw_open_o);
 
   // Tag table invariants
   a_pend_busy :
@@ -604,7 +664,7 @@ module hf_host_port
       (tag_bound_q & (~tag_busy_q | tag_pend_q)) == '0);
   a_send_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      local_pop && !fatal_q |-> tag_busy_q[local_head.tag] && tag_pend_q[local_head.tag]);
+      local_pop && !retire_q |-> tag_busy_q[local_head.tag] && tag_pend_q[local_head.tag]);
   a_timeout_send_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       timeout_head_valid_q |-> tag_busy_q[timeout_head_q.tag] && tag_pend_q[timeout_head_q.tag] &&
@@ -638,8 +698,23 @@ module hf_host_port
       sw_rsp_valid_i |=> trk_free_valid_o && trk_free_entry_o == $past(
       sw_rsp_i.entry
   ));
-  a_port_rst_done :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !port_rst_done_o);
+
+  // Port reset starts from a free tag table and empty local queues
+  a_reset_tags_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_active_q |-> tag_busy_q == '0);
+  a_reset_local_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rst_active_q |-> local_empty && timeout_count_q == '0 && rsp_credit_q == '0);
+  a_reset_no_host_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_active_q |-> host_credit_q == '0);
+  a_drain_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drain_o |-> rst_active_q);
+  for (genvar t = 0; t < HF_TAGS; t++) begin : gen_tag_sva
+    a_gen_step :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rst_enter |=> tag_gen_q[t] == $past(
+        tag_gen_q[t]
+    ) + 1'b1);
+  end
 
   a_ctrl_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
@@ -651,6 +726,9 @@ module hf_host_port
         bind_valid_i,
         err_valid_i,
         pipe_ready_i,
+        pipe_idle_i,
+        port_rst_i,
+        port_rst_req_i,
         enable_i
       }
   ));

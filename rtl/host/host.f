@@ -2,4 +2,5 @@ rtl/core/hf_pool_map.sv
 rtl/host/hf_addr_decode.sv
 rtl/host/hf_firewall.sv
 rtl/host/hf_ingress_fifo.sv
+rtl/host/hf_host_contain.sv
 rtl/host/hf_host_port.sv

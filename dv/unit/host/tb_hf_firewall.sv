@@ -69,6 +69,8 @@ module tb_hf_firewall;
   logic in_valid;
   hf_pipe_t in_req;
   logic in_ready;
+  logic flush;
+  logic busy;
   logic perm_wr_valid;
   logic [HF_PERM_ADDR_W-1:0] perm_wr_addr;
   logic [HF_PERM_WORD_W-1:0] perm_wr_data;
@@ -173,6 +175,8 @@ module tb_hf_firewall;
       .in_valid_i       (in_valid),
       .in_i             (in_req),
       .in_ready_o       (in_ready),
+      .flush_i          (flush),
+      .busy_o           (busy),
       .perm_wr_valid_i  (perm_wr_valid),
       .perm_wr_addr_i   (perm_wr_addr),
       .perm_wr_data_i   (perm_wr_data),
@@ -607,6 +611,53 @@ module tb_hf_firewall;
     check(perm_errs == 5, $sformatf("directed cases gave %0d violations, want 5", perm_errs));
   endtask
 
+  // Flush requests held in both stages, as a retiring port does. They leave
+  // without allocation, error or violation.
+  task automatic directed_flush();
+    bit stale;
+    int held;
+    $display("firewall: directed flush at cycle %0d", cycle);
+    offer_valid = 1'b1;
+    err_ready = 1'b0;
+    q_ready = '0;
+    for (int i = 0; i < 2; i++) begin
+      @(negedge clk);
+      cycle++;
+      do in_req = draw_request(stale); while (stale);
+      in_req.dec_err = i == 1;
+      in_valid = 1'b1;
+      inflight.push_back('{req: in_req, stale: 1'b0});
+      observe();
+    end
+    @(negedge clk);
+    cycle++;
+    in_valid = 1'b0;
+    repeat (3) begin
+      observe();
+      @(negedge clk);
+      cycle++;
+    end
+    check(busy && u_dut.s1_valid_q && u_dut.s2_valid_q, "flush requests not held in both stages");
+    held = inflight.size();
+    flush = 1'b1;
+    q_ready = '1;
+    err_ready = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      #1;
+      check(!take && !err_valid && !violation, "flushed request allocated or answered");
+      @(negedge clk);
+      cycle++;
+    end
+    check(!busy, "firewall still busy after the flush");
+    check(held == 2, $sformatf("%0d requests held for the flush", held));
+    while (inflight.size() != 0) begin
+      tag_used[inflight[0].req.tag] = 1'b0;
+      tag_busy[inflight[0].req.tag] = 1'b0;
+      void'(inflight.pop_front());
+    end
+    flush = 1'b0;
+  endtask
+
   initial begin
     int reset_at;
     rng = 64'h0f1e_2d3c_4b5a_6978;
@@ -633,6 +684,7 @@ module tb_hf_firewall;
     offer_entry = '0;
     q_ready = '0;
     err_ready = 1'b0;
+    flush = 1'b0;
     for (int t = 0; t < HF_TAGS; t++) tag_gen[t] = HF_GEN_W'(next_rand());
     for (int i = 0; i < HotExtents; i++) begin
       hot[i] = HF_EXT_W'((next_rand() % 8) * 1024 + (i % 2 == 0 ? HostId : next_rand() % 8) * 128 +
@@ -641,6 +693,7 @@ module tb_hf_firewall;
     $display("firewall: start, host %0d, %0d requests", HostId, Requests);
     reset_and_load();
     directed_revoke();
+    directed_flush();
 
     // Random traffic with a reset in the middle
     reset_at = Requests / 2;

@@ -90,6 +90,13 @@ module tb_hf_host_port;
   logic rsp_credit;
   logic fatal;
   logic port_rst_done;
+  logic port_rst;
+  logic rst_req;
+  logic rst_drain;
+  logic rst_active;
+  logic retire;
+  logic drain_mode;
+  logic pipe_idle;
   logic enable;
   logic [HF_TIMEOUT_W-1:0] prescale;
   logic [HF_TIMEOUT_W-1:0] ticks;
@@ -152,6 +159,23 @@ module tb_hf_host_port;
   bit trickle;
   int n_fatal_frees;
 
+  // Port reset plan and model
+  bit rst_in_plan;
+  bit rst_req_plan;
+  bit rst_drain_plan;
+  bit in_reset;
+  bit drain_latched;
+  bit done_model;
+  bit junk_in_reset;
+  int rst_cycle;
+  int retired_cycle;
+  int leave_cycle;
+  int done_cycle;
+  int n_resets;
+  int n_junk;
+  int worst_retire;
+  bit leave_credit;
+
   // Counters for the summary
   int n_accepted;
   int n_responses;
@@ -177,16 +201,20 @@ module tb_hf_host_port;
       .rsp_o             (rsp),
       .rsp_credit_i      (rsp_credit),
       .fatal_o           (fatal),
-      .port_rst_i        (1'b0),
+      .port_rst_i        (port_rst),
       .port_rst_done_o   (port_rst_done),
+      .port_rst_active_o (rst_active),
+      .retire_o          (retire),
+      .drain_o           (drain_mode),
       .enable_i          (enable),
       .timeout_prescale_i(prescale),
       .timeout_ticks_i   (ticks),
-      .port_rst_req_i    (1'b0),
-      .port_rst_drain_i  (1'b0),
+      .port_rst_req_i    (rst_req),
+      .port_rst_drain_i  (rst_drain),
       .pipe_valid_o      (pipe_valid),
       .pipe_o            (pipe),
       .pipe_ready_i      (pipe_ready),
+      .pipe_idle_i       (pipe_idle),
       .chk_tag_i         (chk_tag),
       .chk_gen_o         (chk_gen),
       .chk_busy_o        (chk_busy),
@@ -262,6 +290,89 @@ module tb_hf_host_port;
     last_arrival  = 0;
     last_sw_valid = 1'b0;
     expect_fatal  = 1'b0;
+    rst_in_plan   = 1'b0;
+    rst_req_plan  = 1'b0;
+    in_reset      = 1'b0;
+    done_model    = 1'b0;
+    retired_cycle = -1;
+  endtask
+
+  // Forget what a port reset takes away: old requests are never answered,
+  // tags step their generation, credits on both sides restart from zero and
+  // requests between the permission read and allocation are dropped
+  task automatic start_reset_model();
+    for (int t = 0; t < HF_TAGS; t++) begin
+      if (outstanding[t] >= 0) insts[outstanding[t]].done = 1'b1;
+      outstanding[t] = -1;
+      model_gen[t]   = model_gen[t] + 1'b1;
+    end
+    actions.delete();
+    host_credits  = 0;
+    port_credits  = 0;
+    expect_fatal  = 1'b0;
+    in_reset      = 1'b1;
+    drain_latched = rst_drain;
+    rst_cycle     = cycle;
+    retired_cycle = -1;
+    n_resets++;
+  endtask
+
+  // Everything the port took from the tracker is back and nothing is queued
+  function automatic bit model_retired();
+    return free_pool.size() == 1024 && sw_ready.size() == 0 && sw_flight.size() == 0 &&
+           frees.size() == 0 && accepted.size() == 0 && actions.size() == 0 &&
+           err_pending.size() == 0 && !err_valid;
+  endfunction
+
+  // Check the containment outputs of the last edge
+  task automatic observe_reset();
+    if (in_reset && cycle > rst_cycle) begin
+      if (cycle == rst_cycle + 1) begin
+        check(rst_active, "port reset not active after the request");
+        check(!port_rst_done, "done still high at the start of a reset");
+        done_model = 1'b0;
+        probe_tags();
+      end
+      if (retired_cycle < 0 && model_retired()) retired_cycle = cycle;
+      if (port_rst_done && !done_model) begin
+        check(model_retired(), "done with old work outstanding");
+        done_model = 1'b1;
+        done_cycle = cycle;
+        if (cycle - rst_cycle > worst_retire) worst_retire = cycle - rst_cycle;
+      end
+      if (retired_cycle >= 0 && !done_model) begin
+        check(cycle - retired_cycle < 8, "done late after the last entry came back");
+      end
+      if (!rst_active) begin
+        check(done_model, "port left reset before done");
+        check(!rst_in_plan && !rst_req_plan, "port left reset with a request still high");
+        in_reset = 1'b0;
+        leave_cycle = cycle;
+        leave_credit = req_credit;
+      end else begin
+        check(!req_credit, "request credit during port reset");
+        check(!rsp_valid, "response during port reset");
+        check(!fatal, "fatal during port reset");
+        check(sw_open, "resetting port closed to the switch");
+        check(retire, "resetting port not retiring");
+        check(drain_mode == drain_latched, "drain mode not held from the request");
+      end
+    end else if (!in_reset) begin
+      check(!rst_active, "port reset active without a request");
+      check(!drain_mode, "drain mode outside a reset");
+      check(retire == expect_fatal, "retire differs from the fatal state");
+      check(port_rst_done == done_model, "done changed outside a reset");
+    end
+  endtask
+
+  // Every tag is free with a stepped generation after the reset starts
+  task automatic probe_tags();
+    for (int t = 0; t < HF_TAGS; t += 17) begin
+      chk_tag = HF_TAG_W'(t);
+      #1;
+      check(!chk_busy && chk_gen == model_gen[t], $sformatf(
+            "tag %0d: generation %0d after port reset, expected %0d", t, chk_gen, model_gen[t]));
+    end
   endtask
 
   task automatic apply_reset(int enable_delay);
@@ -355,7 +466,9 @@ module tb_hf_host_port;
     end else begin
       check(!free_valid, "tracker entry freed without a response");
     end
-    if (expect_fatal) begin
+    if (in_reset) begin
+      // Checked by observe_reset
+    end else if (expect_fatal) begin
       check(fatal, "fatal not raised");
       check(!req_credit, "credit in the fatal state");
       check(!rsp_valid || fatal_grace, "response in the fatal state");
@@ -363,7 +476,7 @@ module tb_hf_host_port;
     end else begin
       check(!fatal, "unexpected fatal");
     end
-    check(!port_rst_done, "port reset done without a reset");
+    observe_reset();
   endtask
 
   // Plan what the firewall and memory do with a request
@@ -430,8 +543,21 @@ module tb_hf_host_port;
     sw_rsp_valid = 1'b0;
     seen_credit = req_credit ? 1 : 0;
 
-    // Send a request on a credit received before this cycle
-    if (sending && !expect_fatal && host_credits > 0 && next_rand() % 3 != 0) begin
+    // Raise the reset requests as planned
+    port_rst = rst_in_plan;
+    rst_req = rst_req_plan;
+    rst_drain = rst_drain_plan;
+
+    // A beat while the reset is requested or active is discarded
+    if (in_reset || port_rst || rst_req) begin
+      if (junk_in_reset && next_rand() % 4 == 0) begin
+        req_valid = 1'b1;
+        req = '0;
+        req.opcode = hf_opcode_e'(next_rand() % 8);
+        req.tag = HF_TAG_W'(next_rand());
+        n_junk++;
+      end
+    end else if (sending && !expect_fatal && host_credits > 0 && next_rand() % 3 != 0) begin
       int tag;
       int tries;
       tries = 0;
@@ -470,8 +596,12 @@ module tb_hf_host_port;
     host_credits += seen_credit;
     check(host_credits + accepted.size() <= Depth, "host holds more credits than slots");
 
-    // Return response credits unless withheld
-    if (!withhold && port_credits < CreditMax && next_rand() % (trickle ? 16 : 2) == 0) begin
+    // Return response credits unless withheld. Those given while the reset
+    // is requested or active are dropped by the port.
+    if (in_reset || port_rst || rst_req) begin
+      rsp_credit = next_rand() % 3 == 0;
+    end else if (!withhold && port_credits < CreditMax &&
+                 next_rand() % (trickle ? 16 : 2) == 0) begin
       rsp_credit = 1'b1;
       port_credits++;
     end
@@ -554,6 +684,9 @@ module tb_hf_host_port;
       last_sw_rsp = item.rsp;
       frees.push_back('{due: cycle + 1, entry: item.rsp.entry});
     end
+
+    if ((port_rst || rst_req) && !in_reset) start_reset_model();
+    pipe_idle = actions.size() == 0 && err_pending.size() == 0 && !err_valid;
   endtask
 
   // Model the transfers of the coming edge
@@ -575,13 +708,13 @@ module tb_hf_host_port;
         chk_tag = pipe.tag;
         #1;
         stale = !chk_busy || chk_gen != pipe.gen;
-        if (insts[id].done) begin
+        if (insts[id].done && !(in_reset && cycle == rst_cycle)) begin
           check(stale, $sformatf("tag %0d: answered request still looks live", insts[id].tag));
         end else if (cycle - insts[id].accept_cycle < min_timeout()) begin
           check(!stale, $sformatf("tag %0d: live request looks stale", insts[id].tag));
         end
         if (stale) n_stale_pops++;
-        if (!expect_fatal) plan_request(id, stale);
+        if (!expect_fatal && !in_reset) plan_request(id, stale);
       end
     end
     if (err_valid && err_ready) begin
@@ -604,7 +737,7 @@ module tb_hf_host_port;
   task automatic probe_deadline();
     int tag;
     int id;
-    if (expect_fatal || ticks == '0) return;
+    if (expect_fatal || in_reset || ticks == '0) return;
     tag = cycle % HF_TAGS;
     id  = outstanding[tag];
     if (id < 0 || insts[id].done || cycle - insts[id].accept_cycle <= max_timeout()) return;
@@ -917,6 +1050,58 @@ module tb_hf_host_port;
     sending = 1'b0;
   endtask
 
+  // Run a port reset under traffic. The request is held for the given number
+  // of cycles by the input or by the register bit, and traffic restarts on
+  // the fresh credits once the port has left.
+  task automatic directed_port_reset(string what, bit by_register, bit drain_mode_req, int hold,
+                                     int pipe_hold_cycles, bit withhold_before);
+    int start;
+    int credits_after;
+    $display("host_port: port reset %s at cycle %0d", what, cycle);
+    sending  = 1'b1;
+    withhold = withhold_before;
+    repeat (400) step();
+    withhold = 1'b0;
+
+    // Request the reset, optionally with the pipeline held
+    rst_drain_plan = drain_mode_req;
+    if (by_register) rst_req_plan = 1'b1;
+    else rst_in_plan = 1'b1;
+    pipe_hold = pipe_hold_cycles > 0;
+    junk_in_reset = 1'b1;
+    start = cycle;
+    for (int i = 0; i < hold; i++) begin
+      step();
+      if (i == pipe_hold_cycles) pipe_hold = 1'b0;
+      if (i == 2) rst_drain_plan = !drain_mode_req;
+    end
+    pipe_hold = 1'b0;
+    rst_in_plan = 1'b0;
+    rst_req_plan = 1'b0;
+    while (in_reset && cycle - start < 4000) step();
+    check(!in_reset, "port never left reset");
+    check(done_cycle - start <= 2048, $sformatf("retired in %0d cycles", done_cycle - start));
+    $display("host_port: %s retired in %0d cycles, left reset after %0d", what, done_cycle - start,
+             leave_cycle - start);
+    junk_in_reset = 1'b0;
+
+    // Count the fresh credits, the first one in the cycle the port has left
+    sending = 1'b0;
+    check(leave_credit, "no fresh credit in the first cycle out of reset");
+    credits_after = leave_credit ? 1 : 0;
+    for (int i = 0; i < 3 * Depth; i++) begin
+      step();
+      if (req_credit) credits_after++;
+    end
+    check(credits_after == Depth, $sformatf("%0d fresh credits after port reset", credits_after));
+
+    // Reuse the old tags at once
+    tag_span = 16;
+    sending  = 1'b1;
+    repeat (1500) step();
+    drain(6000);
+  endtask
+
   initial begin
     // Take the seed from +seed and keep the generator off zero
     rng = 64'h1357_9bdf_0246_8ace;
@@ -942,6 +1127,10 @@ module tb_hf_host_port;
     bind_entry = '0;
     chk_tag = '0;
     pipe_ready = 1'b0;
+    port_rst = 1'b0;
+    rst_req = 1'b0;
+    rst_drain = 1'b0;
+    pipe_idle = 1'b1;
     prescale = 16'd256;
     ticks = 16'd3;
     withhold = 1'b0;
@@ -956,6 +1145,11 @@ module tb_hf_host_port;
     force_fresh_delay = -1;
     force_stale_delay = -1;
     n_fatal_frees = 0;
+    n_resets = 0;
+    n_junk = 0;
+    worst_retire = 0;
+    junk_in_reset = 1'b0;
+    rst_drain_plan = 1'b0;
     tag_span = 16;
     $display("host_port: start with seed %h", rng);
 
@@ -1003,10 +1197,27 @@ module tb_hf_host_port;
                n_accepted, n_data, n_errors, n_timeouts, n_discards);
     end
 
-    // Every protocol error puts the port into the fatal state
-    for (int kind = 0; kind <= FATAL_RSP_CREDIT; kind++) directed_fatal(fatal_e'(kind));
+    // Port resets in both modes, by input and register, pulsed and held
+    apply_reset(3);
+    tag_span = 64;
+    directed_port_reset("pulse of 20 cycles, abort", 1'b0, 1'b0, 20, 0, 1'b0);
+    directed_port_reset("register held 600 cycles, drain", 1'b1, 1'b1, 600, 0, 1'b0);
+    directed_port_reset("with the pipeline held 150 cycles", 1'b0, 1'b0, 200, 150, 1'b0);
+    directed_port_reset("after withheld response credits", 1'b1, 1'b0, 1, 0, 1'b1);
+    tag_span = 256;
+    directed_port_reset("one cycle, 256 tags", 1'b0, 1'b1, 1, 0, 1'b0);
+    $display("host_port: %0d port resets, %0d beats discarded, worst retire %0d cycles", n_resets,
+             n_junk, worst_retire);
+
+    // Every protocol error puts the port into the fatal state, and a port
+    // reset brings it back
+    for (int kind = 0; kind <= FATAL_RSP_CREDIT; kind++) begin
+      directed_fatal(fatal_e'(kind));
+      directed_port_reset("out of the fatal state", kind % 2 == 1, 1'b0, 5, 0, 1'b0);
+    end
 
     check(n_fatal_frees > 0, "no entry freed in the fatal state");
+    check(n_resets == 11, $sformatf("%0d port resets run", n_resets));
 
     // Traffic right after the last fatal case is reset away
     apply_reset(3);
