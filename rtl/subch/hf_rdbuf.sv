@@ -41,6 +41,15 @@ module hf_rdbuf
     output logic [1:0]                 done_valid_o,
     output logic [1:0][HF_ENTRY_W-1:0] done_entry_o,
 
+    // Heads removed from the queues of retiring hosts
+    input  logic                        disc_valid_i,
+    // Only the entry, tag and kind of a removed head are kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hf_desc_t                    disc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic     [Cfg.NumHosts-1:0] disc_ready_o,
+    input  logic     [Cfg.NumHosts-1:0] host_retire_i,
+
     // Response switch
     output logic        [Cfg.NumHosts-1:0] sw_req_o,
     input  logic                           sw_gnt_valid_i,
@@ -67,6 +76,8 @@ module hf_rdbuf
   localparam int unsigned SkidCountW = $clog2(SkidDepth + 1);
   localparam int unsigned OrderCountW = $clog2(NumSlots + 1);
   localparam int unsigned BgFreeCountW = $clog2(NumWctx + 1);
+  localparam int unsigned DiscDepth = 2;
+  localparam int unsigned DiscCountW = $clog2(DiscDepth + 1);
 
   // Record travelling through the fast check
   typedef struct packed {
@@ -91,6 +102,13 @@ module hf_rdbuf
     logic [HF_WCTX_W-1:0] wctx;
     logic                 mem_err;
   } cpl_t;
+
+  typedef struct packed {
+    logic                  write;
+    logic [HF_TAG_W-1:0]   tag;
+    logic [HF_GEN_W-1:0]   gen;
+    logic [HF_ENTRY_W-1:0] entry;
+  } disc_t;
 
   // R capture and record lookup
   logic r_valid_q;
@@ -145,6 +163,15 @@ module hf_rdbuf
   logic [NumHosts-1:0] cpl_next;
   cpl_t cpl_push_data;
 
+  logic [NumHosts-1:0] disc_push;
+  logic [NumHosts-1:0] disc_pop;
+  logic [NumHosts-1:0] disc_full;
+  logic [NumHosts-1:0] disc_empty;
+  disc_t [NumHosts-1:0] disc_head;
+  logic [NumHosts-1:0][DiscCountW-1:0] disc_count;
+  logic [NumHosts-1:0] disc_next;
+  disc_t disc_push_data;
+
   // Merge queue and skid buffer
   logic merge_push;
   logic merge_pop;
@@ -183,17 +210,21 @@ module hf_rdbuf
   // Grant stage
   logic [NumHosts-1:0] gnt_onehot;
   logic gnt_pick_cpl;
+  logic gnt_pick_disc;
   logic [HF_RCTX_W-1:0] gnt_slot;
   cpl_t gnt_cpl;
+  disc_t gnt_disc;
   logic [NumHosts-1:0] prefer_cpl_q;
   logic [NumHosts-1:0] sw_req_q;
 
   // Slot read stage
   logic s1_valid_q;
   logic s1_cpl_q;
+  logic s1_disc_q;
   logic [HF_HOST_W-1:0] s1_host_q;
   logic [HF_RCTX_W-1:0] s1_slot_q;
   cpl_t s1_cpl_data_q;
+  disc_t s1_disc_data_q;
   logic s1_read;
   logic slot_re;
   logic [HF_RCTX_W-1:0] slot_raddr;
@@ -206,6 +237,8 @@ module hf_rdbuf
   // Response stage
   logic s2_valid_q;
   logic s2_cpl_q;
+  logic s2_disc_q;
+  logic s2_disc_write_q;
   logic s2_merge_q;
   logic [HF_HOST_W-1:0] s2_host_q;
   hf_line_st_e s2_state_q;
@@ -364,11 +397,41 @@ module hf_rdbuf
         .count_o    (cpl_count[h])
     );
 
+    assign disc_push[h] = disc_valid_i && disc_i.host == HF_HOST_W'(h);
+    assign disc_ready_o[h] = !disc_full[h];
+
+    hf_fifo #(
+        .T    (disc_t),
+        .Depth(DiscDepth)
+    ) u_disc (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .push_i     (disc_push[h]),
+        .push_data_i(disc_push_data),
+        .full_o     (disc_full[h]),
+        .pop_i      (disc_pop[h]),
+        .pop_data_o (disc_head[h]),
+        .empty_o    (disc_empty[h]),
+        .count_o    (disc_count[h])
+    );
+
     // Look ahead one cycle so that a host is never granted more than it holds
     assign ready_next[h] = ready_push[h] || ready_count[h] > ReadyCountW'(1) ||
                            (!ready_empty[h] && !ready_pop[h]);
     assign cpl_next[h] = cpl_push[h] || cpl_count[h] > CplCountW'(1) ||
                          (!cpl_empty[h] && !cpl_pop[h]);
+    assign disc_next[h] = disc_push[h] || disc_count[h] > DiscCountW'(1) ||
+                          (!disc_empty[h] && !disc_pop[h]);
+  end
+
+  // Keep the entry of a removed head, which goes to its port to be freed
+  always_comb begin
+    disc_push_data       = '0;
+    disc_push_data.write = disc_i.opcode != HF_OP_RD;
+    disc_push_data.tag   = disc_i.tag;
+    disc_push_data.gen   = disc_i.gen;
+    disc_push_data.entry = disc_i.entry;
   end
 
   // B path
@@ -421,31 +484,39 @@ module hf_rdbuf
 
   // Grant stage
 
-  // Pick the read or the completion of the granted host, alternating
+  // Pick a removed head first, then the read or the completion of the
+  // granted host, alternating
   always_comb begin
-    gnt_onehot   = '0;
-    gnt_pick_cpl = 1'b0;
-    gnt_slot     = '0;
-    gnt_cpl      = '0;
+    gnt_onehot    = '0;
+    gnt_pick_cpl  = 1'b0;
+    gnt_pick_disc = 1'b0;
+    gnt_slot      = '0;
+    gnt_cpl       = '0;
+    gnt_disc      = '0;
     for (int unsigned h = 0; h < NumHosts; h++) begin
       if (sw_gnt_valid_i && sw_gnt_host_i == HF_HOST_W'(h)) begin
         gnt_onehot[h] = 1'b1;
-        gnt_pick_cpl  = !cpl_empty[h] && (ready_empty[h] || prefer_cpl_q[h]);
+        gnt_pick_disc = !disc_empty[h];
+        gnt_pick_cpl  = disc_empty[h] && !cpl_empty[h] && (ready_empty[h] || prefer_cpl_q[h]);
         gnt_slot      = ready_head[h];
         gnt_cpl       = cpl_head[h];
+        gnt_disc      = disc_head[h];
       end
     end
   end
 
-  assign ready_pop = gnt_onehot & {NumHosts{!gnt_pick_cpl}};
+  assign ready_pop = gnt_onehot & {NumHosts{!gnt_pick_cpl && !gnt_pick_disc}};
   assign cpl_pop   = gnt_onehot & {NumHosts{gnt_pick_cpl}};
+  assign disc_pop  = gnt_onehot & {NumHosts{gnt_pick_disc}};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prefer_cpl_q <= '0;
     end else begin
       for (int unsigned h = 0; h < NumHosts; h++) begin
-        if (gnt_onehot[h] && !ready_empty[h] && !cpl_empty[h]) prefer_cpl_q[h] <= !gnt_pick_cpl;
+        if (gnt_onehot[h] && !gnt_pick_disc && !ready_empty[h] && !cpl_empty[h]) begin
+          prefer_cpl_q[h] <= !gnt_pick_cpl;
+        end
       end
     end
   end
@@ -460,7 +531,7 @@ module hf_rdbuf
       sw_req_q     <= '0;
     end else begin
       merge_hold_q <= merge_hold_d;
-      sw_req_q     <= (ready_next | cpl_next) & {NumHosts{!merge_hold_d}};
+      sw_req_q     <= (ready_next | cpl_next | disc_next) & {NumHosts{!merge_hold_d}};
     end
   end
 
@@ -473,17 +544,19 @@ module hf_rdbuf
 
   always_ff @(posedge clk_i) begin
     if (sw_gnt_valid_i) begin
-      s1_cpl_q      <= gnt_pick_cpl;
-      s1_host_q     <= sw_gnt_host_i;
-      s1_slot_q     <= gnt_slot;
-      s1_cpl_data_q <= gnt_cpl;
+      s1_cpl_q       <= gnt_pick_cpl;
+      s1_disc_q      <= gnt_pick_disc;
+      s1_host_q      <= sw_gnt_host_i;
+      s1_slot_q      <= gnt_slot;
+      s1_cpl_data_q  <= gnt_cpl;
+      s1_disc_data_q <= gnt_disc;
     end
   end
 
   // Slot read stage
 
   // Share the read port, a granted response first
-  assign s1_read = s1_valid_q && !s1_cpl_q;
+  assign s1_read = s1_valid_q && !s1_cpl_q && !s1_disc_q;
   assign merge_go = !s1_valid_q && !merge_empty &&
                     (skid_count + SkidCountW'(s2_merge_q)) < SkidCountW'(SkidDepth);
   assign merge_pop = merge_go;
@@ -543,12 +616,14 @@ module hf_rdbuf
   always_ff @(posedge clk_i) begin
     if (slot_re) s2_state_q <= slot_state_q[slot_raddr];
     if (s1_valid_q) begin
-      s2_cpl_q     <= s1_cpl_q;
-      s2_host_q    <= s1_host_q;
-      s2_tag_q     <= s1_wr_rec.tag;
-      s2_gen_q     <= s1_wr_rec.gen;
-      s2_entry_q   <= s1_wr_rec.entry;
-      s2_mem_err_q <= s1_cpl_data_q.mem_err;
+      s2_cpl_q        <= s1_cpl_q;
+      s2_disc_q       <= s1_disc_q;
+      s2_disc_write_q <= s1_disc_data_q.write;
+      s2_host_q       <= s1_host_q;
+      s2_tag_q        <= s1_disc_q ? s1_disc_data_q.tag : s1_wr_rec.tag;
+      s2_gen_q        <= s1_disc_q ? s1_disc_data_q.gen : s1_wr_rec.gen;
+      s2_entry_q      <= s1_disc_q ? s1_disc_data_q.entry : s1_wr_rec.entry;
+      s2_mem_err_q    <= s1_cpl_data_q.mem_err;
     end
   end
 
@@ -558,7 +633,12 @@ module hf_rdbuf
   always_comb begin
     sw_rsp_o = '0;
     sw_rsp_o.host = s2_host_q;
-    if (s2_cpl_q) begin
+    if (s2_disc_q) begin
+      sw_rsp_o.kind  = s2_disc_write_q ? HF_RSP_CPL : HF_RSP_DATA;
+      sw_rsp_o.tag   = s2_tag_q;
+      sw_rsp_o.gen   = s2_gen_q;
+      sw_rsp_o.entry = s2_entry_q;
+    end else if (s2_cpl_q) begin
       sw_rsp_o.kind   = HF_RSP_CPL;
       sw_rsp_o.tag    = s2_tag_q;
       sw_rsp_o.gen    = s2_gen_q;
@@ -640,7 +720,15 @@ module hf_rdbuf
   // Known controls
   a_ctrl_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {r_valid_i, b_valid_i, rd_issue_valid_i, wr_issue_valid_i, sw_gnt_valid_i, rmw_ready_i}
+      {
+        r_valid_i,
+        b_valid_i,
+        rd_issue_valid_i,
+        wr_issue_valid_i,
+        disc_valid_i,
+        sw_gnt_valid_i,
+        rmw_ready_i
+      }
   ));
 
   // AXI identifiers name live contexts
@@ -701,8 +789,18 @@ module hf_rdbuf
                    sw_gnt_valid_i |-> gnt_onehot != '0 && (gnt_onehot & ~sw_req_o) == '0);
   a_gnt_item :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   sw_gnt_valid_i |-> (ready_pop | cpl_pop) != '0 &&
-                                      ((ready_pop & ready_empty) | (cpl_pop & cpl_empty)) == '0);
+                   sw_gnt_valid_i |-> (ready_pop | cpl_pop | disc_pop) != '0 &&
+                                      ((ready_pop & ready_empty) | (cpl_pop & cpl_empty) |
+                                       (disc_pop & disc_empty)) == '0);
+
+  // Removed heads come only from retiring hosts and fit their queue
+  a_disc_retiring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   disc_valid_i |-> 32'(disc_i.host) < NumHosts && host_retire_i[disc_i.host]);
+  a_disc_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (disc_push & disc_full) == '0);
+  a_disc_for_retiring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (~disc_empty & ~host_retire_i) == '0);
   a_rsp_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sw_gnt_valid_i |-> ##2 sw_rsp_valid_o);
   a_rsp_no_extra :

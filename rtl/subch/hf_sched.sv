@@ -20,6 +20,13 @@ module hf_sched
     input  hf_desc_t [Cfg.NumHosts-1:0] q_desc_i,
     output logic     [Cfg.NumHosts-1:0] q_ready_o,
 
+    // Retiring hosts and their removed heads
+    input  logic     [Cfg.NumHosts-1:0] host_retire_i,
+    input  logic     [Cfg.NumHosts-1:0] host_drain_i,
+    output logic                        disc_valid_o,
+    output hf_desc_t                    disc_o,
+    input  logic     [Cfg.NumHosts-1:0] disc_ready_i,
+
     // Write buffer reads for full-line writes
     output logic                  wb_rd_req_o,
     output logic [HF_ENTRY_W-1:0] wb_rd_entry_o,
@@ -66,6 +73,8 @@ module hf_sched
   logic [Cfg.NumHosts-1:0][1:0] front_valid;
   hf_desc_t [Cfg.NumHosts-1:0][1:0] front;
   logic [Cfg.NumHosts-1:0] pop;
+  logic [Cfg.NumHosts-1:0] hold;
+  logic [Cfg.NumHosts-1:0] drop;
 
   // Check stage
   logic b_valid;
@@ -123,7 +132,14 @@ module hf_sched
       .ready_o      (q_ready_o),
       .pop_i        (pop),
       .front_valid_o(front_valid),
-      .front_o      (front)
+      .front_o      (front),
+      .retire_i     (host_retire_i),
+      .drain_i      (host_drain_i),
+      .hold_i       (hold),
+      .drop_o       (drop),
+      .disc_valid_o (disc_valid_o),
+      .disc_o       (disc_o),
+      .disc_ready_i (disc_ready_i)
   );
 
   hf_sched_arb #(
@@ -181,6 +197,8 @@ module hf_sched
       .use_ar_o     (use_ar),
       .use_wq_o     (use_wq),
       .parked_o     (parked),
+      .hold_o       (hold),
+      .drop_i       (drop),
       .c_valid_o    (c_valid),
       .c_read_o     (c_read),
       .c_write_o    (c_write),

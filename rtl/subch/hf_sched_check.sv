@@ -46,6 +46,10 @@ module hf_sched_check
     output logic                    use_wq_o,
     output logic [Cfg.NumHosts-1:0] parked_o,
 
+    // Hosts with a command in the check or park stage, and removed heads
+    output logic [Cfg.NumHosts-1:0] hold_o,
+    input  logic [Cfg.NumHosts-1:0] drop_i,
+
     // Issue stage registers
     output logic                       c_valid_o,
     output logic                       c_read_o,
@@ -350,6 +354,9 @@ module hf_sched_check
       parked_d[host_idx] = 1'b1;
       armed_d[host_idx]  = 1'b0;
     end
+
+    parked_d = parked_d & ~drop_i;
+    armed_d  = armed_d & ~drop_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -367,6 +374,14 @@ module hf_sched_check
   end
 
   assign parked_o = parked_q;
+
+  // Report the hosts whose head is still being decided here
+  always_comb begin
+    for (int unsigned host = 0; host < Cfg.NumHosts; host++) begin
+      hold_o[host] = (host_cmd && host_idx == HostIdxW'(host)) ||
+                     (park_valid_q && park_host_q == HostIdxW'(host));
+    end
+  end
 
   // Enter a parked write-class head in the pending list
   // Only a head within its own caps enters, because reads held behind a head
@@ -396,6 +411,14 @@ module hf_sched_check
     if (pend_remove) begin
       pend_valid_d[host_pend_idx_q[host_idx]] = 1'b0;
       host_pend_d[host_idx] = 1'b0;
+    end
+
+    // Free the pending place of a removed head
+    for (int unsigned host = 0; host < Cfg.NumHosts; host++) begin
+      if (drop_i[host] && host_pend_q[host]) begin
+        pend_valid_d[host_pend_idx_q[host]] = 1'b0;
+        host_pend_d[host] = 1'b0;
+      end
     end
   end
 
@@ -445,6 +468,10 @@ module hf_sched_check
   a_pend_owner_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pend_remove |-> pend_valid_q[host_pend_idx_q[host_idx]]);
+  a_drop_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (drop_i & hold_o) == '0);
+  a_drop_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(drop_i));
   a_legal_opcode :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       host_cmd |-> b_desc_i.opcode inside {HF_OP_RD, HF_OP_WR, HF_OP_WR_PTL});

@@ -17,7 +17,16 @@ module hf_sched_queues
 
     input  logic     [Cfg.NumHosts-1:0]      pop_i,
     output logic     [Cfg.NumHosts-1:0][1:0] front_valid_o,
-    output hf_desc_t [Cfg.NumHosts-1:0][1:0] front_o
+    output hf_desc_t [Cfg.NumHosts-1:0][1:0] front_o,
+
+    // Retiring hosts and heads removed without issue
+    input  logic     [Cfg.NumHosts-1:0] retire_i,
+    input  logic     [Cfg.NumHosts-1:0] drain_i,
+    input  logic     [Cfg.NumHosts-1:0] hold_i,
+    output logic     [Cfg.NumHosts-1:0] drop_o,
+    output logic                        disc_valid_o,
+    output hf_desc_t                    disc_o,
+    input  logic     [Cfg.NumHosts-1:0] disc_ready_i
 );
 
   // Two front registers let the arbiter see the entry behind the head
@@ -25,6 +34,8 @@ module hf_sched_queues
   localparam int unsigned BackDepth = Cfg.HostQDepth - FrontDepth;
   localparam int unsigned CountW = $clog2(Cfg.HostQDepth + 1);
   localparam int unsigned BackCountW = $clog2(BackDepth + 1);
+
+  logic [Cfg.NumHosts-1:0] drop_req;
 
   for (genvar host = 0; host < Cfg.NumHosts; host++) begin : gen_host
     logic back_push;
@@ -46,6 +57,18 @@ module hf_sched_queues
     logic [CountW-1:0] total_d;
     logic [CountW-1:0] total_q;
     logic ready_q;
+    logic remove;
+    logic [FrontDepth-1:0] doomed;
+
+    // Mark heads that a retiring host must not issue. Drain mode still
+    // issues writes, partial writes included.
+    for (genvar k = 0; k < FrontDepth; k++) begin : gen_doomed
+      assign doomed[k] = retire_i[host] && (!drain_i[host] || front_q[k].opcode == HF_OP_RD);
+    end
+
+    // Remove a marked head once the check stages are clear of its host
+    assign drop_req[host] = front_valid_q[0] && doomed[0] && !hold_i[host] && disc_ready_i[host];
+    assign remove = pop_i[host] || drop_o[host];
 
     hf_fifo #(
         .T    (hf_desc_t),
@@ -67,7 +90,7 @@ module hf_sched_queues
     always_comb begin
       shifted_valid = front_valid_q;
       shifted       = front_q;
-      if (pop_i[host]) begin
+      if (remove) begin
         shifted_valid = {1'b0, front_valid_q[1]};
         shifted[0]    = front_q[1];
       end
@@ -98,8 +121,8 @@ module hf_sched_queues
     // Count the whole queue for the registered ready
     always_comb begin
       total_d = total_q;
-      if (push_i[host] && !pop_i[host]) total_d = total_q + CountW'(1);
-      else if (!push_i[host] && pop_i[host]) total_d = total_q - CountW'(1);
+      if (push_i[host] && !remove) total_d = total_q + CountW'(1);
+      else if (!push_i[host] && remove) total_d = total_q - CountW'(1);
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -119,7 +142,7 @@ module hf_sched_queues
     end
 
     assign ready_o[host]       = ready_q;
-    assign front_valid_o[host] = front_valid_q;
+    assign front_valid_o[host] = front_valid_q & ~doomed;
     assign front_o[host]       = front_q;
 
 `ifndef SYNTHESIS
@@ -136,10 +159,34 @@ module hf_sched_queues
         total_q == CountW'(back_count) + CountW'(front_valid_q[0]) + CountW'(front_valid_q[1]));
     a_back_no_overflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni) back_push |-> !back_full);
+    a_drop_not_pop :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(drop_o[host] && pop_i[host]));
+    a_no_doomed_issue :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        drop_o[host] |-> front_valid_q[0] && doomed[0] && !hold_i[host]);
 `endif
   end
 
+  // Hand one removed head per cycle to the return path, lowest host first
+  always_comb begin
+    drop_o = '0;
+    disc_o = '0;
+    for (int unsigned host = 0; host < Cfg.NumHosts; host++) begin
+      if (drop_req[host] && drop_o == '0) begin
+        drop_o[host] = 1'b1;
+        disc_o       = front_o[host][0];
+      end
+    end
+  end
+
+  assign disc_valid_o = drop_o != '0;
+
 `ifndef SYNTHESIS
+  a_drop_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(drop_o));
+  a_disc_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (drop_o & ~disc_ready_i) == '0);
+
   initial begin
     assert (Cfg.HostQDepth > FrontDepth)
     else $fatal(1, "hf_sched_queues needs HostQDepth above %0d", FrontDepth);

@@ -17,6 +17,10 @@ module hf_subch
     input  hf_desc_t [Cfg.NumHosts-1:0] q_desc_i,
     output logic     [Cfg.NumHosts-1:0] q_ready_o,
 
+    // Hosts retiring their work, in port reset or fatal
+    input logic [Cfg.NumHosts-1:0] host_retire_i,
+    input logic [Cfg.NumHosts-1:0] host_drain_i,
+
     // Write buffer port
     output logic [          1:0]                 wb_rd_req_o,
     output logic [          1:0][HF_ENTRY_W-1:0] wb_rd_entry_o,
@@ -81,6 +85,10 @@ module hf_subch
   hf_wbk_t wbk;
   logic wbk_ready;
 
+  logic disc_valid;
+  hf_desc_t disc;
+  logic [Cfg.NumHosts-1:0] disc_ready;
+
   // Split write buffer returns by source
   logic sched_wb_valid;
   logic merge_wb_valid;
@@ -98,6 +106,11 @@ module hf_subch
       .q_push_i            (q_push_i),
       .q_desc_i            (q_desc_i),
       .q_ready_o           (q_ready_o),
+      .host_retire_i       (host_retire_i),
+      .host_drain_i        (host_drain_i),
+      .disc_valid_o        (disc_valid),
+      .disc_o              (disc),
+      .disc_ready_i        (disc_ready),
       .wb_rd_req_o         (wb_rd_req_o[SrcSched]),
       .wb_rd_entry_o       (wb_rd_entry_o[SrcSched]),
       .wb_rd_gnt_i         (wb_rd_gnt_i[SrcSched]),
@@ -158,6 +171,10 @@ module hf_subch
       .wctx_free_id_o      (wctx_free_id),
       .done_valid_o        (done_valid_o),
       .done_entry_o        (done_entry_o),
+      .disc_valid_i        (disc_valid),
+      .disc_i              (disc),
+      .disc_ready_o        (disc_ready),
+      .host_retire_i       (host_retire_i),
       .sw_req_o            (sw_req_o),
       .sw_gnt_valid_i      (sw_gnt_valid_i),
       .sw_gnt_host_i       (sw_gnt_host_i),

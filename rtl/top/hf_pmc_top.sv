@@ -152,6 +152,11 @@ module hf_pmc_top
   logic [NumHosts-1:0] sw_host_rsp_valid;
   hf_int_rsp_t [NumHosts-1:0] sw_host_rsp;
   logic [NumHosts-1:0] violation;
+  logic [NumHosts-1:0] host_retire;
+  logic [NumHosts-1:0] host_drain;
+
+  // Port state for the register block (HOST_STATUS)
+  logic [NumHosts-1:0] host_rst_active;
 
   for (genvar h = 0; h < NumHosts; h++) begin : g_host
     hf_host #(
@@ -171,6 +176,9 @@ module hf_pmc_top
         .fatal_o           (host_fatal_o[h]),
         .port_rst_i        (host_port_rst_i[h]),
         .port_rst_done_o   (host_port_rst_done_o[h]),
+        .port_rst_active_o (host_rst_active[h]),
+        .retire_o          (host_retire[h]),
+        .drain_o           (host_drain[h]),
         .enable_i          (pool_ready),
         .window_i          (rt_cfg.window[h]),
         .timeout_prescale_i(rt_cfg.timeout_prescale),
@@ -227,6 +235,8 @@ module hf_pmc_top
         .q_push_i      (subch_q_push[s]),
         .q_desc_i      (q_desc),
         .q_ready_o     (subch_q_ready[s]),
+        .host_retire_i (host_retire),
+        .host_drain_i  (host_drain),
         .wb_rd_req_o   (wb_rd_req[s]),
         .wb_rd_entry_o (wb_rd_entry[s]),
         .wb_rd_gnt_i   (wb_rd_gnt[s]),
@@ -287,13 +297,21 @@ module hf_pmc_top
 
   // Inputs consumed by units not built yet
   logic unused_inputs;
-  assign unused_inputs = ^{violation, apb_pwrite_i, apb_paddr_i, apb_pwdata_i, msi_ready_i};
+  assign unused_inputs = ^{
+    violation, host_rst_active, apb_pwrite_i, apb_paddr_i, apb_pwdata_i, msi_ready_i
+  };
 
 `ifndef SYNTHESIS
   // Assertions
   for (genvar h = 0; h < NumHosts; h++) begin : g_host_assert
     a_no_credit_in_reset :
     assert property (@(posedge clk_i) !rst_ni |-> !host_req_credit_o[h]);
+    a_no_credit_in_port_reset :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        host_rst_active[h] |-> !host_req_credit_o[h] && !host_rsp_valid_o[h]);
+    a_no_rsp_fatal :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        host_fatal_o[h] |-> !host_req_credit_o[h]);
   end
   a_apb_access_completes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -76,6 +76,10 @@ module retpath_lint_top
   };
 
   logic [1:0][1:0] sw_req;
+  // The removed-head inputs are tied off, so their ready is not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0][1:0] disc_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0] gnt_valid;
   logic [1:0][HF_HOST_W-1:0] gnt_host;
   logic [1:0] rsp_valid;
@@ -113,6 +117,10 @@ module retpath_lint_top
         .wctx_free_id_o      (wctx_free_id_o[s]),
         .done_valid_o        (done_valid_o[s]),
         .done_entry_o        (done_entry_o[s]),
+        .disc_valid_i        (1'b0),
+        .disc_i              ('0),
+        .disc_ready_o        (disc_ready[s]),
+        .host_retire_i       ('0),
         .sw_req_o            (sw_req[s]),
         .sw_gnt_valid_i      (gnt_valid[s]),
         .sw_gnt_host_i       (gnt_host[s]),

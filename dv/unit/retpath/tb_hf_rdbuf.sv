@@ -15,6 +15,15 @@ module tb_hf_rdbuf;
   localparam int SlowFrom = 1000;
   localparam int SlowTo = 4000;
   localparam int StalledHost = 2;
+  localparam int DiscFrom = 5000;
+  localparam int DiscTo = 8000;
+  localparam int DiscHostA = 3;
+  localparam int DiscHostB = 6;
+
+  typedef struct {
+    hf_desc_t desc;
+    int       push_cycle;
+  } disc_item_t;
 
   typedef enum int {
     CtxFree,
@@ -87,6 +96,10 @@ module tb_hf_rdbuf;
   logic [1:0] done_valid;
   logic [1:0][HF_ENTRY_W-1:0] done_entry;
   logic [NumHosts-1:0] sw_req;
+  logic disc_valid;
+  hf_desc_t disc;
+  logic [NumHosts-1:0] disc_ready;
+  logic [NumHosts-1:0] host_retire;
   logic sw_gnt_valid;
   logic [HF_HOST_W-1:0] sw_gnt_host;
   logic sw_rsp_valid;
@@ -122,6 +135,10 @@ module tb_hf_rdbuf;
       .wctx_free_id_o      (wctx_free_id),
       .done_valid_o        (done_valid),
       .done_entry_o        (done_entry),
+      .disc_valid_i        (disc_valid),
+      .disc_i              (disc),
+      .disc_ready_o        (disc_ready),
+      .host_retire_i       (host_retire),
       .sw_req_o            (sw_req),
       .sw_gnt_valid_i      (sw_gnt_valid),
       .sw_gnt_host_i       (sw_gnt_host),
@@ -160,6 +177,12 @@ module tb_hf_rdbuf;
   int unsigned grant_percent;
   bit stall_host;
   int ready_peak;
+  bit disc_on;
+  disc_item_t exp_disc[NumHosts][$];
+  bit disc_hist[2];
+  int discs_sent;
+  int discs_back;
+  int disc_full_seen;
 
   function automatic void fail(string msg);
     failed++;
@@ -184,10 +207,13 @@ module tb_hf_rdbuf;
     exp_merge.delete();
     exp_runmatch.delete();
     exp_wunmatch.delete();
-    gnt_hist[0] = -1;
-    gnt_hist[1] = -1;
-    last_rfree  = -1;
-    last_wfree  = -1;
+    gnt_hist[0]  = -1;
+    gnt_hist[1]  = -1;
+    disc_hist[0] = 1'b0;
+    disc_hist[1] = 1'b0;
+    for (int h = 0; h < NumHosts; h++) exp_disc[h].delete();
+    last_rfree = -1;
+    last_wfree = -1;
   endfunction
 
   function automatic hf_layout_t pick_layout();
@@ -332,6 +358,35 @@ module tb_hf_rdbuf;
     end
   endtask
 
+  // Hand removed queue heads of two retiring hosts to the buffer
+  task automatic drive_disc();
+    int host;
+    disc_valid = 1'b0;
+    disc = '0;
+    for (int h = 0; h < NumHosts; h++) host_retire[h] = exp_disc[h].size() != 0;
+    host_retire[DiscHostA] = host_retire[DiscHostA] || disc_on;
+    host_retire[DiscHostB] = host_retire[DiscHostB] || disc_on;
+    if (!disc_on || !rng_chance(rng, 30)) return;
+    host = rng_chance(rng, 50) ? DiscHostA : DiscHostB;
+    if (!disc_ready[host]) begin
+      disc_full_seen++;
+      return;
+    end
+    disc.opcode = hf_opcode_e'(rng_below(rng, 3));
+    disc.host   = HF_HOST_W'(host);
+    disc.tag    = next_tag;
+    disc.gen    = HF_GEN_W'(rng_below(rng, 32));
+    disc.entry  = next_entry;
+    disc.line   = 32'(rng_next(rng));
+    disc.poison = rng_chance(rng, 10);
+    next_tag++;
+    next_entry++;
+    disc_valid = 1'b1;
+    exp_disc[host].push_back('{desc: disc, push_cycle: cycle});
+    avail[host]++;
+    discs_sent++;
+  endtask
+
   // Act as the switch: grant one requesting host
   task automatic drive_grant();
     int hosts[$];
@@ -351,6 +406,11 @@ module tb_hf_rdbuf;
     sw_gnt_host  = HF_HOST_W'(host);
     avail[host]--;
   endtask
+
+  // A removed head queued before the grant goes out first
+  function automatic bit disc_due(int host);
+    return exp_disc[host].size() != 0 && exp_disc[host][0].push_cycle < cycle;
+  endfunction
 
   // Check everything the buffer shows in this cycle
   task automatic observe();
@@ -409,7 +469,17 @@ module tb_hf_rdbuf;
       int host;
       host = grant_now;
       check(int'(sw_rsp.host) == host, "response host");
-      if (sw_rsp.kind == HF_RSP_DATA) begin
+      if (disc_hist[1]) begin
+        disc_item_t item;
+        item = exp_disc[host].pop_front();
+        check(
+            sw_rsp.tag == item.desc.tag && sw_rsp.gen == item.desc.gen &&
+              sw_rsp.entry == item.desc.entry &&
+              sw_rsp.kind == (item.desc.opcode == HF_OP_RD ? HF_RSP_DATA : HF_RSP_CPL),
+            $sformatf("host %0d removed head out of order or wrong id", host));
+        check(!rctx_free_valid && !wctx_free_valid, "removed head freed a context");
+        discs_back++;
+      end else if (sw_rsp.kind == HF_RSP_DATA) begin
         if (exp_read[host].size() == 0) begin
           fail($sformatf("data response for host %0d with no read", host));
         end else begin
@@ -506,8 +576,10 @@ module tb_hf_rdbuf;
     check(r_ready && b_ready, "R and B always ready");
 
     // Advance the grant history
-    gnt_hist[1] = gnt_hist[0];
-    gnt_hist[0] = sw_gnt_valid ? int'(sw_gnt_host) : -1;
+    gnt_hist[1]  = gnt_hist[0];
+    gnt_hist[0]  = sw_gnt_valid ? int'(sw_gnt_host) : -1;
+    disc_hist[1] = disc_hist[0];
+    disc_hist[0] = sw_gnt_valid && disc_due(int'(sw_gnt_host));
   endtask
 
   function automatic int busy_contexts();
@@ -532,6 +604,9 @@ module tb_hf_rdbuf;
     sw_gnt_valid   = 1'b0;
     sw_gnt_host    = '0;
     rmw_ready      = 1'b0;
+    disc_valid     = 1'b0;
+    disc           = '0;
+    host_retire    = '0;
   endtask
 
   // One cycle of stimulus and checks
@@ -540,6 +615,7 @@ module tb_hf_rdbuf;
     drive_wr_issue();
     drive_r();
     drive_b();
+    drive_disc();
     drive_grant();
     rmw_ready = rng_chance(rng, 60);
     #1;
@@ -554,19 +630,26 @@ module tb_hf_rdbuf;
 
   initial begin
     logic [HF_DATA_W-1:0] ramp;
-    rst_ni        = 1'b0;
-    rng.state     = 64'h5eed_0f4d_b0f0_0001;
-    passed        = 0;
-    failed        = 0;
-    cycle         = 0;
-    responses     = 0;
-    merges        = 0;
-    next_tag      = '0;
-    next_entry    = '0;
-    force_issue   = 1'b0;
-    grant_percent = 80;
-    stall_host    = 1'b0;
-    ready_peak    = 0;
+    rst_ni         = 1'b0;
+    rng.state      = 64'h5eed_0f4d_b0f0_0001;
+    passed         = 0;
+    failed         = 0;
+    cycle          = 0;
+    responses      = 0;
+    merges         = 0;
+    next_tag       = '0;
+    next_entry     = '0;
+    force_issue    = 1'b0;
+    grant_percent  = 80;
+    stall_host     = 1'b0;
+    ready_peak     = 0;
+    disc_valid     = 1'b0;
+    disc           = '0;
+    host_retire    = '0;
+    disc_on        = 1'b0;
+    discs_sent     = 0;
+    discs_back     = 0;
+    disc_full_seen = 0;
     for (int i = 0; i < 4; i++) lines_by_state[i] = 0;
     model_reset();
     idle_inputs();
@@ -607,6 +690,12 @@ module tb_hf_rdbuf;
         grant_percent = 80;
         stall_host = 1'b0;
       end
+      // Two hosts retire and their removed heads mix with their responses
+      if (i == DiscFrom) begin
+        $display("tb_hf_rdbuf: hosts %0d and %0d retire at cycle %0d", DiscHostA, DiscHostB, cycle);
+        disc_on = 1'b1;
+      end
+      if (i == DiscTo) disc_on = 1'b0;
       step();
       if (exp_read[StalledHost].size() > ready_peak) ready_peak = exp_read[StalledHost].size();
       if (i % 2000 == 0) begin
@@ -626,6 +715,11 @@ module tb_hf_rdbuf;
             "host %0d still has responses queued", h));
     end
     check(exp_merge.size() == 0, "merge items left");
+    for (int h = 0; h < NumHosts; h++) check(exp_disc[h].size() == 0, "removed heads left");
+    $display("tb_hf_rdbuf: %0d removed heads sent, %0d returned, queue full %0d times", discs_sent,
+             discs_back, disc_full_seen);
+    check(discs_sent > 300 && discs_back == discs_sent && disc_full_seen > 10,
+          "removed heads too few or lost");
     check(
         lines_by_state[HF_LINE_CLEAN] > 100 && lines_by_state[HF_LINE_POISON] > 50 &&
           lines_by_state[HF_LINE_UNCORR] > 100,

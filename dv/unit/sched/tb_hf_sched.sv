@@ -22,7 +22,8 @@ module tb_hf_sched;
     ScenWithhold,
     ScenWeights,
     ScenRate8,
-    ScenRate1
+    ScenRate1,
+    ScenRetire
   } scen_e;
 
   typedef struct {
@@ -81,6 +82,11 @@ module tb_hf_sched;
   logic [Hosts-1:0] q_push;
   hf_desc_t [Hosts-1:0] q_desc;
   logic [Hosts-1:0] q_ready;
+  logic [Hosts-1:0] host_retire;
+  logic [Hosts-1:0] host_drain;
+  logic disc_valid;
+  hf_desc_t disc;
+  logic [Hosts-1:0] disc_ready;
   logic wb_rd_req;
   logic [HF_ENTRY_W-1:0] wb_rd_entry;
   logic wb_rd_gnt;
@@ -123,6 +129,11 @@ module tb_hf_sched;
       .q_push_i            (q_push),
       .q_desc_i            (q_desc),
       .q_ready_o           (q_ready),
+      .host_retire_i       (host_retire),
+      .host_drain_i        (host_drain),
+      .disc_valid_o        (disc_valid),
+      .disc_o              (disc),
+      .disc_ready_i        (disc_ready),
       .wb_rd_req_o         (wb_rd_req),
       .wb_rd_entry_o       (wb_rd_entry),
       .wb_rd_gnt_i         (wb_rd_gnt),
@@ -234,6 +245,17 @@ module tb_hf_sched;
   int measure_on;
   int line_readers_max;
   logic [HF_SUB_LINE_W-1:0] watch_line;
+
+  // Retiring hosts and the heads they drop
+  bit retire_plan[Hosts];
+  bit drain_plan[Hosts];
+  int retire_since[Hosts];
+  int pct_disc_ready;
+  int discarded[Hosts];
+  int discarded_writes[Hosts];
+  int late_issue[Hosts];
+  int parked_drops;
+  int pending_drops;
 
   function automatic int rnd(int lo, int hi);
     if (hi <= lo) return lo;
@@ -430,6 +452,7 @@ module tb_hf_sched;
               "read record kind");
         check(!rctx_busy[rd_issue_ctx], $sformatf("read context %0d allocated twice", rd_issue_ctx
               ));
+        check_retired_issue(desc);
         if (desc.op == HF_OP_WR_PTL) begin
           check(
               wr_issue_valid && rd_issue_meta.wctx == wr_issue_ctx &&
@@ -468,6 +491,7 @@ module tb_hf_sched;
         check(!wctx_busy[wr_issue_ctx], $sformatf("write context %0d allocated twice", wr_issue_ctx
               ));
         if (desc.op == HF_OP_WR) begin
+          check_retired_issue(desc);
           check(
               !conflict_on(desc.line, 1'b1, -1, -1), $sformatf(
               "write seq %0d issued on line %h while a conflicting context matches", seq, desc.line
@@ -499,6 +523,55 @@ module tb_hf_sched;
     if (rd_total > RdLimit || wr_total > WrLimit) begin
       fail($sformatf("hosts hold %0d read and %0d write contexts", rd_total, wr_total));
     end
+  endfunction
+
+  // A retiring host issues only what was already being checked, and in drain
+  // mode its writes
+  function automatic void check_retired_issue(desc_t desc);
+    if (retire_since[desc.host] >= 0 && cycle - retire_since[desc.host] > 3 &&
+        (!drain_plan[desc.host] || desc.op == HF_OP_RD)) begin
+      late_issue[desc.host]++;
+      fail($sformatf("retiring host %0d issued op %0d", desc.host, desc.op));
+    end
+  endfunction
+
+  // Check a removed head and give its entry back
+  function automatic void take_discard();
+    int host;
+    int seq;
+    int pos;
+    if (!disc_valid) return;
+    host = int'(disc.host);
+    seq  = entry_seq[disc.entry];
+    if (host >= Hosts || seq < 0 || !descs.exists(seq)) begin
+      fail($sformatf("removed head for unknown entry %0d", disc.entry));
+      return;
+    end
+    check(
+        descs[seq].host == host && disc.tag == descs[seq].tag && disc.gen == descs[seq].gen &&
+          disc.opcode == descs[seq].op && disc.line == descs[seq].line,
+        $sformatf("removed head fields of seq %0d", seq));
+    check(host_retire[host], $sformatf("head removed for running host %0d", host));
+    check(!drain_plan[host] || descs[seq].op == HF_OP_RD, $sformatf(
+          "host %0d lost a write in drain mode", host));
+    pos = -1;
+    foreach (live_q[host][idx]) begin
+      if (pos < 0 && !descs[live_q[host][idx]].issued) pos = idx;
+    end
+    if (pos < 0 || live_q[host][pos] != seq) begin
+      fail($sformatf("host %0d removed seq %0d ahead of an older head", host, seq));
+      return;
+    end
+    passed++;
+    if (u_dut.u_check.parked_q[host]) parked_drops++;
+    if (u_dut.u_check.host_pend_q[host]) pending_drops++;
+    live_q[host].delete(pos);
+    descs[seq].issued    = 1'b1;
+    descs[seq].completed = 1'b1;
+    entry_seq[disc.entry] = -1;
+    free_entries.push_back(int'(disc.entry));
+    discarded[host]++;
+    if (descs[seq].op != HF_OP_RD) discarded_writes[host]++;
   endfunction
 
   // Serve write buffer reads, data two cycles after the grant
@@ -798,8 +871,21 @@ module tb_hf_sched;
     if (env_on) step();
   end
 
+  // Sample removed heads once this cycle's inputs have settled
+  always @(negedge clk) begin
+    #1;
+    if (env_on) take_discard();
+  end
+
   function automatic void step();
     cycle++;
+    for (int host = 0; host < Hosts; host++) begin
+      if (retire_plan[host] && !host_retire[host]) retire_since[host] = cycle;
+      if (!retire_plan[host]) retire_since[host] = -1;
+      host_retire[host] = retire_plan[host];
+      host_drain[host]  = retire_plan[host] && drain_plan[host];
+      disc_ready[host]  = chance(pct_disc_ready);
+    end
     if (cycle > WatchdogCycles) begin
       $display("sched: FAIL watchdog expired in %s", scen_name);
       $display("sched: %0d passed, %0d failed", passed, failed + 1);
@@ -839,7 +925,9 @@ module tb_hf_sched;
   task automatic apply_reset(int cycles);
     @(posedge clk);
     env_on = 1'b0;
-    rst_n  = 1'b0;
+    rst_n = 1'b0;
+    host_retire = '0;
+    host_drain = '0;
     drive_idle();
     clear_model();
     reset_left = cycles;
@@ -848,12 +936,18 @@ module tb_hf_sched;
 
   function automatic void set_defaults();
     for (int host = 0; host < Hosts; host++) begin
-      gen_on[host]      = 1'b0;
-      withhold[host]    = 1'b0;
-      gen_budget[host]  = -1;
-      issue_count[host] = 0;
-      rd_busy_max[host] = 0;
-      wr_busy_max[host] = 0;
+      retire_plan[host]      = 1'b0;
+      drain_plan[host]       = 1'b0;
+      retire_since[host]     = -1;
+      discarded[host]        = 0;
+      discarded_writes[host] = 0;
+      late_issue[host]       = 0;
+      gen_on[host]           = 1'b0;
+      withhold[host]         = 1'b0;
+      gen_budget[host]       = -1;
+      issue_count[host]      = 0;
+      rd_busy_max[host]      = 0;
+      wr_busy_max[host]      = 0;
     end
     rt_cfg           = hf_default_rt_cfg(Cfg);
     pct_ar_ready     = 70;
@@ -875,6 +969,7 @@ module tb_hf_sched;
     rd_total_max     = 0;
     wr_total_max     = 0;
     scen_failed      = 0;
+    pct_disc_ready   = 100;
     line_set.delete();
   endfunction
 
@@ -1142,6 +1237,65 @@ module tb_hf_sched;
     finish_scenario();
   endtask
 
+  // Retire one host in abort mode and one in drain mode under random traffic
+  // on a few hot lines, so that parked heads and pending places are removed
+  task automatic run_retire(int abort_host, int drain_host);
+    int start;
+    int emptied;
+    bit busy;
+    scen = ScenRetire;
+    scen_name = "retire";
+    set_defaults();
+    set_ranks();
+    pct_disc_ready = 60;
+    pct_rd = 40;
+    pct_wr = 35;
+    land_min = 20;
+    land_max = 90;
+    for (int idx = 0; idx < 3; idx++) line_set.push_back(make_line(0, idx));
+    for (int idx = 0; idx < 3; idx++) line_set.push_back(make_line(1, 40 + idx));
+    apply_reset(5);
+    for (int host = 0; host < Hosts; host++) gen_on[host] = 1'b1;
+    repeat (3000) @(posedge clk);
+    $display("sched: retire host %0d in abort mode and host %0d in drain mode at cycle %0d",
+             abort_host, drain_host, cycle);
+    drain_plan[drain_host] = 1'b1;
+    retire_plan[abort_host] = 1'b1;
+    retire_plan[drain_host] = 1'b1;
+    gen_on[abort_host] = 1'b0;
+    gen_on[drain_host] = 1'b0;
+    start = cycle;
+
+    // Wait until neither host has a descriptor left in its queue
+    emptied = -1;
+    while (emptied < 0 && cycle - start < 3000) begin
+      @(posedge clk);
+      busy = 1'b0;
+      foreach (live_q[abort_host][idx]) if (!descs[live_q[abort_host][idx]].issued) busy = 1'b1;
+      foreach (live_q[drain_host][idx]) if (!descs[live_q[drain_host][idx]].issued) busy = 1'b1;
+      if (pending_q[abort_host].size() != 0 || pending_q[drain_host].size() != 0) busy = 1'b1;
+      if (!busy) emptied = cycle;
+    end
+    check(emptied >= 0, "retiring queues never emptied");
+    $display("sched: queues empty after %0d cycles, removed %0d (%0d writes) and %0d (%0d writes)",
+             emptied - start, discarded[abort_host], discarded_writes[abort_host],
+             discarded[drain_host], discarded_writes[drain_host]);
+    check(discarded[abort_host] > 0 && discarded_writes[abort_host] > 0, "abort removed no writes");
+    check(discarded[drain_host] > 0 && discarded_writes[drain_host] == 0,
+          "drain mode removed writes or nothing");
+
+    // The other hosts run on, then the two ports come back
+    repeat (1000) @(posedge clk);
+    retire_plan[abort_host] = 1'b0;
+    retire_plan[drain_host] = 1'b0;
+    drain_plan[drain_host] = 1'b0;
+    gen_on[abort_host] = 1'b1;
+    gen_on[drain_host] = 1'b1;
+    repeat (1500) @(posedge clk);
+    drain(4000, 1'b0);
+    finish_scenario();
+  endtask
+
   function automatic int max_of(int values[Hosts]);
     int result;
     result = 0;
@@ -1241,6 +1395,9 @@ module tb_hf_sched;
     reset_left = 0;
     rt_cfg = hf_default_rt_cfg(Cfg);
     rank = '0;
+    host_retire = '0;
+    host_drain = '0;
+    disc_ready = '1;
     drive_idle();
     clear_model();
     @(negedge clk);
@@ -1251,6 +1408,13 @@ module tb_hf_sched;
     run_dr2();
     run_withhold();
     run_caps();
+    parked_drops  = 0;
+    pending_drops = 0;
+    run_retire(2, 5);
+    run_retire(7, 0);
+    $display("sched: %0d removed heads were parked, %0d held a pending place", parked_drops,
+             pending_drops);
+    check(parked_drops > 0 && pending_drops > 0, "no parked or pending head removed");
     run_weights();
     run_rate(8, 0.95);
     run_rate(1, 0.90);
