@@ -18,8 +18,17 @@ While ``rst_ni`` is low, every output valid is low, no host credit is
 granted and every ready is low except ``axi_b_ready_o`` and
 ``axi_r_ready_o``, which are don't-care. After ``rst_ni`` rises, the pool
 map loads the static partition into the permission copies, which takes 512
-cycles. Only then do the host ports begin to grant request credits. A host
-port reset is not a reset of flops and is described with the host port.
+cycles. Only then do the host ports begin to grant request credits, so no
+port accepts a transfer while the logic behind it is in reset or still
+loading.
+
+A block reset ends every transaction. Requests outstanding when ``rst_ni``
+falls are never answered, and AXI commands still outstanding are forgotten,
+so you must also reset the memory side or let it finish before ``rst_ni``
+rises. Every host must drop its credits, treat all its tags as free and give
+fresh response credits after the reset. The fatal state, port resets in
+progress and ``host_port_rst_done_o`` are cleared. A host port reset is not
+a reset of flops and is described with the host port.
 
 Configuration
 -------------
@@ -147,9 +156,15 @@ The following are host protocol errors:
 * a response credit that would raise the block's count above
   ``RspCreditMax``.
 
-A protocol error puts the port into the fatal state. The port raises
-``host_fatal_o``, stops granting credits, discards further requests and
-sends no more responses until a port reset. The other ports keep running.
+A protocol error puts the port into the fatal state. From the next cycle the
+port raises ``host_fatal_o``, grants no credits, discards request beats and
+response credits without further checks and sends no responses. A response
+chosen in the cycle of the error can still leave in the first cycle of
+``host_fatal_o``. The port retires its outstanding work as an abort-mode port
+reset does (see below), but keeps every tag busy and answers none of them.
+Only a port reset leaves the fatal state. ``host_fatal_o`` falls in the
+cycle after the reset is requested, and the reset then runs as described
+below. The other ports keep running.
 
 Timeouts
 ~~~~~~~~
@@ -164,18 +179,70 @@ effect.
 Port reset
 ~~~~~~~~~~
 
-A port reset is requested by ``host_port_rst_i`` or by the port's reset
-register. The request is latched. While it is active the port accepts no
-request and sends no response, and its outstanding transactions are retired:
-queued descriptors are removed, transactions already at AXI complete and
-their data and completions are discarded. ``host_port_rst_done_o`` rises
-when the last old entry is freed. The port leaves the reset state and grants
-fresh credits only when ``host_port_rst_i`` is low, the register request is
-clear and the old entries are freed. The tags restart free with new
-generations, so no old response can match a new request.
+A port reset retires everything the port has accepted and brings the port
+back with free tags and fresh credits, while the other ports keep running.
+You request it with ``host_port_rst_i`` or with the port reset bit of the
+port's ``HOST_CTRL`` register. Either request is latched, so a request of one
+cycle runs the whole reset. Let ``t`` be the first cycle in which either
+request is high. Every request accepted before ``t`` is an old request.
 
-Port reset is specified here but not built yet. Until it is,
-``host_port_rst_i`` is ignored and ``host_port_rst_done_o`` stays low.
+============================= ==============================================
+Cycle                         Port
+============================= ==============================================
+``t``                         Outputs are still those decided before ``t``.
+                              A request beat or response credit given in
+                              ``t`` is discarded.
+``t + 1`` until the port      No request credit and no response. Request
+leaves                        beats are discarded without protocol checks,
+                              response credits are ignored and
+                              ``host_port_rst_done_o`` is low.
+After the last old            ``host_port_rst_done_o`` rises and stays high
+transaction is retired        until the next port reset is requested.
+First cycle with both         The port leaves reset at the end of this cycle
+requests low and done         if done has risen, else at the end of the cycle
+                              in which it rises.
+After leaving                 The first fresh request credit is granted in
+                              the first cycle out of reset, then one per
+                              cycle up to ``IngressDepth``.
+============================= ==============================================
+
+Old requests are never answered, neither during the reset nor after it. The
+port steps the generation of every tag at ``t + 1``, so an old response can
+never match a new request that reuses the tag. When the port has left, you
+may reuse every tag at once. You must drop the request credits you held at
+``t``, including a credit pulse in ``t``. The block holds no response credit
+after ``t``, so you give fresh response credits from the cycle in which the
+first fresh request credit arrives. ``host_port_rst_done_o`` and the
+``HOST_STATUS`` bits (fatal, port reset active, port reset done) follow the
+same timing.
+
+The mode is the drain bit of ``HOST_CTRL``, sampled in cycle ``t``. In abort
+mode the port's descriptors queued at the subchannel schedulers are removed
+without being issued. In drain mode its queued writes, partial writes
+included, are still issued and only its queued reads are removed. In both
+modes requests that have not yet been queued are dropped, and commands
+already issued to AXI complete with their data and completions discarded.
+A partial write whose read has been issued always completes its merge and
+write-back. The effect of old requests on memory is therefore:
+
+============================================ ========== ==========
+Old request                                  Abort      Drain
+============================================ ========== ==========
+Read                                         no effect  no effect
+Write not yet queued at its scheduler        not stored not stored
+Write queued, not yet issued                 not stored stored
+Write or partial write already issued        stored     stored
+============================================ ========== ==========
+
+You cannot see which old writes were queued or issued, so treat each old
+write as stored or not. Each one is stored whole or not at all, and if an old
+write to a line is stored, every older write of the port to that line is
+stored too. Every old write that is stored has landed by the time
+``host_port_rst_done_o`` rises, so a read after the reset returns the final
+contents. The targets under full traffic are that a port reset retires all
+old transactions within 2,048 cycles of ``t``, and that the other ports lose
+at most 10% of their throughput over that time. Both are measured by
+``make test-top``.
 
 Address map and extents
 -----------------------

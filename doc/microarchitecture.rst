@@ -183,6 +183,54 @@ can no longer be delivered, and the tag waits in a pending vector until its
 timeout response leaves. Error responses leave ahead of waiting timeouts, and
 waiting timeouts leave lowest tag first.
 
+Containment
+-----------
+
+``hf_host_contain`` holds the containment state of one port: the fatal flag,
+the latched port reset, the drain mode sampled at the request and a count of
+the tracker entries the port holds (allocations in, releases out). The port
+is retiring while it is fatal or in port reset. The reset is done, and may
+end, once the count is zero, the ingress FIFO, decoder and firewall stages
+hold no request of the port and no switch match is outstanding.
+
+A retiring port works like this:
+
+* The host port grants no credits, stops accepting requests and keeps
+  ``sw_open_o`` high. Every switch response it receives is dropped, and its
+  entry is released exactly as a sent response would be. Timeouts and error
+  responses are dropped.
+* The firewall treats every request in its two stages as stale, so the
+  ingress FIFO drains through the pipeline without allocating.
+* Each scheduler hides the port's doomed heads from arbitration (all of them
+  in abort mode, reads in drain mode). A doomed head is removed from
+  ``queue[h]`` once neither the check stage nor the park stage holds a
+  command of that host. The removal clears the host's park and its place in
+  the pending list. One head per cycle and subchannel is removed, lowest host
+  first, and passed to the return buffer.
+* ``hf_rdbuf`` keeps removed heads in a two-entry queue per host and offers
+  them to the switch ahead of that host's reads and completions. They reach
+  the port as responses without data, which the port drops and whose entries
+  it releases. A removed head never takes a context.
+* Commands already issued complete through the normal return path and are
+  dropped at the port. Return slots, completion queue places and write
+  contexts are therefore freed by their usual rules.
+
+At the start of a reset the port clears its tag table, steps every tag's
+generation, flushes its local response queues, drops its response credits
+and takes back the request credits the host held. When the reset ends, the
+ingress FIFO is empty and the port grants ``IngressDepth`` fresh credits.
+
+Because a port in reset is always open to the switch and takes one response
+per cycle, the return buffers never hold its lines for long, and the other
+hosts see only the switch slots that the port uses. A port holds at most
+``TrkHostMax`` entries, so the retirement is bounded by the memory latency of
+its last command plus one release per entry.
+
+The corrector will take every line that needs correction, except plain
+reads of a retiring host, which are released poisoned. A partial write whose
+read was issued is always corrected and merged. ``hf_subch`` receives the
+retiring flag of every host (``host_retire_i``) for this rule.
+
 Latency budget
 --------------
 

@@ -22,7 +22,7 @@ ASAP7.
 | Feature | State |
 |---|---|
 | Host ports: request and response credits, 256-entry tag table with 5-bit generations, opcode and mask checks, poison in and out, per-request timeout, fatal state on protocol errors | built |
-| Host port reset (drain and abort) | not built: the input is ignored and `host_port_rst_done_o` stays low |
+| Host port reset (drain and abort) and fatal-state retirement: latched request from the input or register, removal of queued descriptors at the scheduler queue heads, responses of issued commands dropped with their entries freed, tag generations stepped, fresh credits after the last old entry is freed | built (the register request and drain bit wait for the register block) |
 | Address decode: eight windows per host, 1-, 2-, 4- or 8-way interleave at 256 B or 4 KB | built |
 | Pool map: 8,192-entry extent table, static partition loaded after reset | built |
 | Dynamic extent add, release and quiesce | not built (the tracker's release snapshot is built and unit-tested) |
@@ -87,7 +87,7 @@ reedsolo.
 
 | Item | Reason |
 |---|---|
-| Corrector, port reset, error manager, scrubber, sparing engine, extent manager and register block | Not built yet (see Features). Lines needing correction are returned poisoned. |
+| Corrector, error manager, scrubber, sparing engine, extent manager and register block | Not built yet (see Features). Lines needing correction are returned poisoned. |
 | `test-top` perm_err fails | With the default map a host reaches only its own extents, and only the register block can change the map, so `HF_ST_PERM_ERR` cannot be produced at the ports yet. The firewall's unit test covers it. |
 | Size | `make synth` gives about 95,000 cells per host slice and 182,000 per subchannel slice, about 2.2 M for the full block against the plan's 0.8 M. The two-host, two-subchannel layout build is far beyond what one layout run handles here, and `make pnr` has not been run. |
 | Tracker and full top synthesis | `hf_tracker` and the two-host, two-subchannel top did not finish synthesis in the time given, so they have no cell or timing figure. |
