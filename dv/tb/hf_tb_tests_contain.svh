@@ -72,7 +72,7 @@
     end else begin
       force u_dut.rt_cfg = rt_settings;
     end
-    $display("[%0d] settings: drain mode 0x%02x, QoS classes %p", cycle,
+    $display("[%0d] settings: drain mode 0x%02x, QoS classes 0x%04x", cycle,
              rt_settings.port_rst_drain[NumHosts-1:0], rt_settings.qos_class[NumHosts-1:0]);
   endtask
 
@@ -431,11 +431,12 @@
     end
     wait_host_idle(victim);
 
-    // Remove the faults so old and merged contents can be told apart
+    // Remove the faults so old and merged contents can be told apart. Every host is idle
+    // first, because a read predicted with the faults must not reach memory without them.
+    drain();
     hf_model_clear_faults();
     foreach (lines[i]) push(victim, HF_OP_RD, lines[i]);
     wait_host_idle(victim);
-    drain();
   endtask
 
   // Each protocol error under traffic, then a port reset and checked traffic on that port
@@ -650,7 +651,7 @@
     int most = 0;
     full_traffic();
     for (int s = 0; s < NumSubch; s++) begin
-      rd_latency[s] = 200;
+      rd_latency[s] = 300;
       latency_jitter[s] = 20;
       hf_model_set_fault(s, victim / 2, 5, FaultXor, longint'(rng_next(rng) | 64'h1));
     end
