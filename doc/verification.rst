@@ -327,7 +327,9 @@ Known failures
 --------------
 
 The ``perm_err`` test fails on the current design for the reason given under
-Limits. The ``timeout`` test failed before the host port took each timeout at
+Limits. The ``prst_reg`` test fails until the register block is built,
+because only ``HOST_CTRL`` can request a port reset from a register; it
+reports that it cannot run rather than passing. The ``timeout`` test failed before the host port took each timeout at
 its deadline, and it passes now.
 
 Limits

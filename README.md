@@ -80,7 +80,8 @@ reedsolo.
 | Unloaded read with a zero remainder, accept to first response beat, memory time excluded | at most 20 cycles | 17 cycles | `make test-top` (latency) |
 | Responses per cycle of hosts 1 to 7 while host 0 withholds its response credits | no more than 10% below the run without host 0 | 5.85 without, 6.18 with | `make test-top` (withhold) |
 | Two-device miscorrection rate, theory against 500,000 trials with one erased device plus one garbled device | agreement within statistics | 2.36e-4 theory, 2.28e-4 measured | `make test-rs` |
-| Corrected read latency, port reset retirement time | 48 cycles, 2,048 cycles | not measured: corrector and port reset not built | |
+| Corrected read latency | at most 48 cycles | not measured: corrector not built | |
+| Port reset under full traffic: retirement time from request to done, and the other hosts' responses per cycle in that window against the same window without the reset, abort mode, drain mode, and drain mode for the lowest-weight host with a garbled device | at most 2,048 cycles, at most 10% lower | not yet measured on the port reset RTL | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
 | Cells and slack per unit at 425 MHz on ASAP7 | slack at least 0 | see `doc/synthesis.rst` | `make synth` |
 
 ## Known issues
@@ -88,6 +89,7 @@ reedsolo.
 | Item | Reason |
 |---|---|
 | Corrector, error manager, scrubber, sparing engine, extent manager and register block | Not built yet (see Features). Lines needing correction are returned poisoned. |
+| `test-top` prst_reg fails | A port reset requested through `HOST_CTRL` needs the register block, so the test reports that it cannot run. Until then drain mode and the QoS classes of the containment tests are set by forcing the top level's runtime settings in the testbench. |
 | `test-top` perm_err fails | With the default map a host reaches only its own extents, and only the register block can change the map, so `HF_ST_PERM_ERR` cannot be produced at the ports yet. The firewall's unit test covers it. |
 | Size | `make synth` gives about 95,000 cells per host slice and 182,000 per subchannel slice, about 2.2 M for the full block against the plan's 0.8 M. The two-host, two-subchannel layout build is far beyond what one layout run handles here, and `make pnr` has not been run. |
 | Tracker and full top synthesis | `hf_tracker` and the two-host, two-subchannel top did not finish synthesis in the time given, so they have no cell or timing figure. |
