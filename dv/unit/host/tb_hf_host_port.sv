@@ -331,7 +331,6 @@ module tb_hf_host_port;
         check(rst_active, "port reset not active after the request");
         check(!port_rst_done, "done still high at the start of a reset");
         done_model = 1'b0;
-        probe_tags();
       end
       if (retired_cycle < 0 && model_retired()) retired_cycle = cycle;
       if (port_rst_done && !done_model) begin
@@ -365,15 +364,6 @@ module tb_hf_host_port;
     end
   endtask
 
-  // Every tag is free with a stepped generation after the reset starts
-  task automatic probe_tags();
-    for (int t = 0; t < HF_TAGS; t += 17) begin
-      chk_tag = HF_TAG_W'(t);
-      #1;
-      check(!chk_busy && chk_gen == model_gen[t], $sformatf(
-            "tag %0d: generation %0d after port reset, expected %0d", t, chk_gen, model_gen[t]));
-    end
-  endtask
 
   task automatic apply_reset(int enable_delay);
     rst_n = 1'b0;
@@ -732,11 +722,24 @@ module tb_hf_host_port;
     end
   endtask
 
+  // Probe a tag through the stale lookup while the port is in reset. It must
+  // be free with its generation stepped.
+  task automatic probe_reset_tag(int tag);
+    chk_tag = HF_TAG_W'(tag);
+    #1;
+    check(!chk_busy && chk_gen == model_gen[tag], $sformatf(
+          "tag %0d: generation %0d in port reset, expected %0d", tag, chk_gen, model_gen[tag]));
+  endtask
+
   // Probe one tag per cycle through the stale lookup. A request past its
   // deadline must no longer look live, whether or not its answer can leave.
   task automatic probe_deadline();
     int tag;
     int id;
+    if (in_reset && cycle > rst_cycle && cycle - rst_cycle <= 64) begin
+      probe_reset_tag((cycle - rst_cycle - 1) * 4 + rst_cycle % 4);
+      return;
+    end
     if (expect_fatal || in_reset || ticks == '0) return;
     tag = cycle % HF_TAGS;
     id  = outstanding[tag];
