@@ -24,6 +24,7 @@ rtl/core/hf_trk_wbuf.sv
 rtl/core/hf_trk_snap.sv
 rtl/core/hf_tracker.sv
 rtl/core/hf_rsp_switch.sv
+rtl/core/hf_regs.sv
 rtl/subch/hf_ecc_enc.sv
 rtl/subch/hf_ecc_check.sv
 rtl/subch/hf_sched_queues.sv

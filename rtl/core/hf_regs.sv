@@ -1,0 +1,764 @@
+// Register block
+
+module hf_regs
+  import hf_pkg::*;
+#(
+    parameter hf_cfg_t Cfg = HF_CFG_DEFAULT,
+    // Status field widths fixed by the register map
+    localparam int unsigned EvqCountW = 7,
+    localparam int unsigned PoisonCountW = 9,
+    localparam int unsigned StatIdxW = 9
+) (
+    input logic clk_i,
+    // Reset is both the flop reset and the assertion disable
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // APB
+    input  logic                     psel_i,
+    input  logic                     penable_i,
+    input  logic                     pwrite_i,
+    input  logic [HF_APB_ADDR_W-1:0] paddr_i,
+    input  logic [HF_APB_DATA_W-1:0] pwdata_i,
+    output logic [HF_APB_DATA_W-1:0] prdata_o,
+    output logic                     pready_o,
+    output logic                     pslverr_o,
+
+    // Active settings
+    output hf_rt_cfg_t rt_cfg_o,
+    input  logic       inj_fired_i,
+
+    // Host ports
+    input logic [Cfg.NumHosts-1:0] host_fatal_i,
+    input logic [Cfg.NumHosts-1:0] host_rst_active_i,
+    input logic [Cfg.NumHosts-1:0] host_rst_done_i,
+
+    // Extent manager
+    output logic           ext_cmd_valid_o,
+    output hf_ext_cmd_t    ext_cmd_o,
+    input  hf_ext_status_t ext_status_i,
+
+    // Event queue
+    input  logic                      evq_valid_i,
+    input  hf_event_t                 evq_head_i,
+    input  logic                      evq_overflow_i,
+    input  logic      [EvqCountW-1:0] evq_count_i,
+    output logic                      evq_pop_o,
+
+    // Poison list
+    input logic [PoisonCountW-1:0] poison_count_i,
+    input logic                    poison_full_i,
+
+    // Correction records
+    input logic         [Cfg.NumSubch-1:0] corr_valid_i,
+    input hf_corr_rec_t [Cfg.NumSubch-1:0] corr_rec_i,
+
+    // Rank state and sparing
+    input hf_rank_state_t [Cfg.NumSubch-1:0][HF_RANKS-1:0] rank_i,
+    input logic           [Cfg.NumSubch-1:0][HF_RANKS-1:0] spare_busy_i,
+
+    // Indirect reads of counters and the poison list
+    output logic                     stat_rd_o,
+    output logic [              1:0] stat_sel_o,
+    output logic [     StatIdxW-1:0] stat_idx_o,
+    input  logic [HF_APB_DATA_W-1:0] stat_data_i
+);
+
+  localparam int unsigned NumHosts = Cfg.NumHosts;
+  localparam int unsigned NumSubch = Cfg.NumSubch;
+  localparam int unsigned NumDevices = NumSubch * HF_RANKS * HF_DEVICES;
+  localparam int unsigned DataW = HF_APB_DATA_W;
+  localparam int unsigned CountW = 32;
+  localparam hf_rt_cfg_t Defaults = hf_default_rt_cfg(Cfg);
+  localparam logic [DataW-1:0] IdValue = 32'h4846_5043;
+
+  // Indirect read sources
+  localparam logic [1:0] StatDevCorr = 2'd0;
+  localparam logic [1:0] StatDevUncorr = 2'd1;
+  localparam logic [1:0] StatPoisonLine = 2'd2;
+  localparam logic [1:0] StatPoisonInfo = 2'd3;
+
+  // Flat register offsets
+  localparam logic [HF_APB_ADDR_W-1:0] AddrId = 16'h0000;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrBuild = 16'h0004;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrCommit = 16'h0008;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrClassWeight = 16'h0010;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrCtxCap = 16'h0014;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrTimeoutPrescale = 16'h0018;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrTimeoutTicks = 16'h001C;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrBucketThreshold = 16'h0020;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrLeakPeriod = 16'h0024;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrScrubCtrl = 16'h0028;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrScrubInterval = 16'h002C;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrSpareCtrl = 16'h0030;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrReleaseTimeout = 16'h0034;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrMsiCtrl = 16'h0038;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrMsiData = 16'h003C;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrInjCtrl = 16'h0040;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrInjPatternLo = 16'h0044;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrInjPatternHi = 16'h0048;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrInjStatus = 16'h004C;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrExtTarget = 16'h0050;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrExtOwner = 16'h0054;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrExtCmd = 16'h0058;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrExtStatus = 16'h005C;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrEvqStatus = 16'h0060;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrEvqHead0 = 16'h0064;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrEvqHead1 = 16'h0068;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrEvqPop = 16'h006C;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrPoisonStatus = 16'h0070;
+
+  // Register array regions, selected by paddr[15:12]
+  localparam logic [3:0] RegionMisc = 4'h0;
+  localparam logic [3:0] RegionHost = 4'h1;
+  localparam logic [3:0] RegionDev = 4'h2;
+  localparam logic [3:0] RegionPoison = 4'h3;
+
+  typedef enum logic [1:0] {
+    AccessCfg,
+    AccessRo,
+    AccessWo
+  } access_e;
+
+  // Flat register writes
+  typedef struct packed {
+    logic commit;
+    logic class_weight;
+    logic ctx_cap;
+    logic timeout_prescale;
+    logic timeout_ticks;
+    logic bucket_threshold;
+    logic leak_period;
+    logic scrub_ctrl;
+    logic scrub_interval;
+    logic spare_ctrl;
+    logic release_timeout;
+    logic msi_ctrl;
+    logic msi_data;
+    logic inj_ctrl;
+    logic inj_pattern_lo;
+    logic inj_pattern_hi;
+    logic ext_target;
+    logic ext_owner;
+    logic ext_cmd;
+    logic evq_pop;
+  } flat_sel_t;
+
+  // Array register writes
+  typedef enum logic [1:0] {
+    WinBase,
+    WinSize,
+    WinCtrl,
+    WinNone
+  } win_reg_e;
+
+  // Address decode
+  logic [3:0] region;
+  logic [HF_HOST_W-1:0] dec_host;
+  logic [HF_WIN_W-1:0] dec_window;
+  win_reg_e dec_win_reg;
+  logic dec_host_ctrl;
+  logic dec_hit;
+  logic dec_present;
+  access_e dec_access;
+  logic dec_indirect;
+  flat_sel_t dec_flat;
+  logic [DataW-1:0] dec_word;
+  logic dec_error;
+
+  // Bus phases
+  logic setup;
+  logic access;
+  logic setup_seen_q;
+  logic error_q;
+  logic indirect_q;
+  logic [DataW-1:0] rdata_q;
+  logic write_en;
+  flat_sel_t write_flat;
+  logic write_window;
+  logic write_host_ctrl;
+  logic commit;
+
+  // Settings
+  hf_rt_cfg_t shadow_q;
+  hf_rt_cfg_t active_q;
+  logic inj_clear;
+  logic inj_status_q;
+
+  // Optional units
+  logic scrub_en_shadow;
+  logic scrub_en_active;
+  logic [HF_PERIOD_W-1:0] scrub_interval_shadow;
+  logic [HF_PERIOD_W-1:0] scrub_interval_active;
+  logic spare_en_shadow;
+  logic spare_en_active;
+  logic [HF_PERIOD_W-1:0] release_timeout_shadow;
+  logic [HF_PERIOD_W-1:0] release_timeout_active;
+  logic [HF_EXT_W-1:0] ext_target_shadow;
+  logic [HF_HOST_W-1:0] ext_owner_shadow;
+  logic [HF_MAX_HOSTS-1:0] ext_share_shadow;
+  hf_ext_op_e ext_op_shadow;
+  logic ext_go_shadow;
+
+  // Line counters
+  logic [NumSubch-1:0][CountW-1:0] corr_lines_q;
+  logic [NumSubch-1:0][CountW-1:0] uncorr_lines_q;
+
+  // Decode the address
+  assign region = paddr_i[15:12];
+  assign dec_host = paddr_i[8+:HF_HOST_W];
+  assign dec_window = paddr_i[4+:HF_WIN_W];
+
+  always_comb begin
+    logic [HF_SUBCH_W-1:0] subch;
+    logic [HF_RANK_W-1:0] rank;
+    hf_window_t window;
+    int index;
+
+    dec_hit = 1'b0;
+    dec_present = 1'b1;
+    dec_access = AccessRo;
+    dec_indirect = 1'b0;
+    dec_flat = '0;
+    dec_win_reg = WinNone;
+    dec_host_ctrl = 1'b0;
+    dec_word = '0;
+    stat_sel_o = StatDevCorr;
+    stat_idx_o = '0;
+    subch = '0;
+    rank = '0;
+    window = '0;
+    index = 0;
+
+    if (paddr_i[1:0] == 2'b00) begin
+      unique case (region)
+        RegionMisc: begin
+          dec_hit = 1'b1;
+          dec_access = AccessCfg;
+          unique case (paddr_i)
+            AddrId: begin
+              dec_access = AccessRo;
+              dec_word   = IdValue;
+            end
+            AddrBuild: begin
+              dec_access = AccessRo;
+              dec_word[0] = Cfg.ScrubEn;
+              dec_word[1] = Cfg.SparingEn;
+              dec_word[2] = Cfg.ExtentMgrEn;
+              dec_word[11:8] = 4'(NumHosts);
+              dec_word[19:16] = 4'(NumSubch);
+            end
+            AddrCommit: begin
+              dec_access = AccessWo;
+              dec_flat.commit = 1'b1;
+            end
+            AddrClassWeight: begin
+              dec_flat.class_weight = 1'b1;
+              dec_word[HF_QOS_CLASSES*HF_WEIGHT_W-1:0] = shadow_q.class_weight;
+            end
+            AddrCtxCap: begin
+              dec_flat.ctx_cap = 1'b1;
+              dec_word[HF_RCTX_W:0] = shadow_q.rd_ctx_cap;
+              dec_word[16+:HF_WCTX_W+1] = shadow_q.wr_ctx_cap;
+            end
+            AddrTimeoutPrescale: begin
+              dec_flat.timeout_prescale  = 1'b1;
+              dec_word[HF_TIMEOUT_W-1:0] = shadow_q.timeout_prescale;
+            end
+            AddrTimeoutTicks: begin
+              dec_flat.timeout_ticks = 1'b1;
+              dec_word[HF_TIMEOUT_W-1:0] = shadow_q.timeout_ticks;
+            end
+            AddrBucketThreshold: begin
+              dec_flat.bucket_threshold = 1'b1;
+              dec_word[HF_BUCKET_W-1:0] = shadow_q.bucket_threshold;
+            end
+            AddrLeakPeriod: begin
+              dec_flat.leak_period = 1'b1;
+              dec_word[HF_PERIOD_W-1:0] = shadow_q.leak_period;
+            end
+            AddrScrubCtrl: begin
+              dec_present = Cfg.ScrubEn;
+              dec_flat.scrub_ctrl = 1'b1;
+              dec_word[0] = scrub_en_shadow;
+            end
+            AddrScrubInterval: begin
+              dec_present = Cfg.ScrubEn;
+              dec_flat.scrub_interval = 1'b1;
+              dec_word[HF_PERIOD_W-1:0] = scrub_interval_shadow;
+            end
+            AddrSpareCtrl: begin
+              dec_present = Cfg.SparingEn;
+              dec_flat.spare_ctrl = 1'b1;
+              dec_word[0] = spare_en_shadow;
+            end
+            AddrReleaseTimeout: begin
+              dec_present = Cfg.ExtentMgrEn;
+              dec_flat.release_timeout = 1'b1;
+              dec_word[HF_PERIOD_W-1:0] = release_timeout_shadow;
+            end
+            AddrMsiCtrl: begin
+              dec_flat.msi_ctrl = 1'b1;
+              dec_word[0] = shadow_q.msi_en;
+            end
+            AddrMsiData: begin
+              dec_flat.msi_data = 1'b1;
+              dec_word = shadow_q.msi_data;
+            end
+            AddrInjCtrl: begin
+              dec_flat.inj_ctrl = 1'b1;
+              dec_word[0] = shadow_q.inj.en;
+              dec_word[1] = shadow_q.inj.once;
+              dec_word[4+:HF_SUBCH_W] = shadow_q.inj.subch;
+              dec_word[8+:HF_RANK_W] = shadow_q.inj.rank;
+              dec_word[12+:HF_DEV_W] = shadow_q.inj.dev;
+            end
+            AddrInjPatternLo: begin
+              dec_flat.inj_pattern_lo = 1'b1;
+              dec_word = shadow_q.inj.pattern[31:0];
+            end
+            AddrInjPatternHi: begin
+              dec_flat.inj_pattern_hi = 1'b1;
+              dec_word = shadow_q.inj.pattern[63:32];
+            end
+            AddrInjStatus: begin
+              dec_access  = AccessRo;
+              dec_word[0] = inj_status_q;
+            end
+            AddrExtTarget: begin
+              dec_present = Cfg.ExtentMgrEn;
+              dec_flat.ext_target = 1'b1;
+              dec_word[HF_EXT_W-1:0] = ext_target_shadow;
+            end
+            AddrExtOwner: begin
+              dec_present = Cfg.ExtentMgrEn;
+              dec_flat.ext_owner = 1'b1;
+              dec_word[HF_HOST_W-1:0] = ext_owner_shadow;
+              dec_word[8+:HF_MAX_HOSTS] = ext_share_shadow;
+            end
+            AddrExtCmd: begin
+              dec_present = Cfg.ExtentMgrEn;
+              dec_flat.ext_cmd = 1'b1;
+              dec_word[1:0] = ext_op_shadow;
+              dec_word[31] = ext_go_shadow;
+            end
+            AddrExtStatus: begin
+              dec_present = Cfg.ExtentMgrEn;
+              dec_access = AccessRo;
+              dec_word[0] = ext_status_i.busy;
+              dec_word[1] = ext_status_i.done;
+              dec_word[2] = ext_status_i.error;
+              dec_word[3] = ext_status_i.timeout;
+              dec_word[8+:HF_MAX_HOSTS] = ext_status_i.holders;
+            end
+            AddrEvqStatus: begin
+              dec_access = AccessRo;
+              dec_word[EvqCountW-1:0] = evq_count_i;
+              dec_word[8] = evq_overflow_i;
+            end
+            AddrEvqHead0: begin
+              dec_access = AccessRo;
+              dec_word   = evq_head_i.info;
+            end
+            AddrEvqHead1: begin
+              dec_access = AccessRo;
+              dec_word[3:0] = evq_head_i.kind;
+              dec_word[4+:HF_SUBCH_W] = evq_head_i.subch;
+              dec_word[8+:HF_RANK_W] = evq_head_i.rank;
+              dec_word[12+:HF_DEV_W] = evq_head_i.dev;
+              dec_word[16+:HF_MAX_HOSTS] = evq_head_i.hosts;
+              dec_word[31] = evq_valid_i;
+            end
+            AddrEvqPop: begin
+              dec_access = AccessWo;
+              dec_flat.evq_pop = 1'b1;
+            end
+            AddrPoisonStatus: begin
+              dec_access = AccessRo;
+              dec_word[PoisonCountW-1:0] = poison_count_i;
+              dec_word[16] = poison_full_i;
+            end
+            default: begin
+              dec_hit = 1'b0;
+              dec_access = AccessRo;
+              subch = paddr_i[2+:HF_SUBCH_W];
+              rank = paddr_i[2+:HF_RANK_W];
+
+              // Line counters
+              if (paddr_i[11:6] == 6'b0000_10 && int'(subch) < NumSubch) begin
+                dec_hit  = 1'b1;
+                dec_word = paddr_i[5] ? uncorr_lines_q[subch] : corr_lines_q[subch];
+              end
+
+              // Rank state and sparing watermarks
+              if (paddr_i[11:8] == 4'h4 && int'(paddr_i[6:4]) < NumSubch) begin
+                subch   = paddr_i[4+:HF_SUBCH_W];
+                dec_hit = 1'b1;
+                if (!paddr_i[7]) begin
+                  dec_word[0] = rank_i[subch][rank].failed;
+                  dec_word[4+:HF_DEV_W] = rank_i[subch][rank].dev;
+                  dec_word[8] = rank_i[subch][rank].spared;
+                  dec_word[9] = spare_busy_i[subch][rank];
+                end else begin
+                  dec_present = Cfg.SparingEn;
+                  dec_word[HF_RANK_LINE_W-1:0] = rank_i[subch][rank].watermark;
+                end
+              end
+            end
+          endcase
+        end
+
+        RegionHost: begin
+          if (!paddr_i[11] && int'(dec_host) < NumHosts) begin
+            if (!paddr_i[7] && paddr_i[3:2] != 2'd3) begin
+              dec_hit = 1'b1;
+              dec_access = AccessCfg;
+              dec_win_reg = win_reg_e'(paddr_i[3:2]);
+              window = shadow_q.window[dec_host][dec_window];
+              unique case (dec_win_reg)
+                WinBase: begin
+                  dec_word[HF_WIN_UNIT_W-1:0] = window.base;
+                  dec_word[31] = window.valid;
+                end
+                WinSize: dec_word[HF_WIN_UNIT_W-1:0] = window.size;
+                default: begin
+                  dec_word[1:0] = window.ways_log2;
+                  dec_word[4] = window.gran_4k;
+                  dec_word[8+:HF_SUBCH_W] = window.first_subch;
+                  dec_word[16+:HF_EXT_SLOT_W] = window.local_base;
+                end
+              endcase
+            end else if (paddr_i[7:2] == 6'b10_0000) begin
+              dec_hit = 1'b1;
+              dec_access = AccessCfg;
+              dec_host_ctrl = 1'b1;
+              dec_word[HF_QOS_W-1:0] = shadow_q.qos_class[dec_host];
+              dec_word[8] = shadow_q.port_rst_req[dec_host];
+              dec_word[9] = shadow_q.port_rst_drain[dec_host];
+            end else if (paddr_i[7:2] == 6'b10_0001) begin
+              dec_hit = 1'b1;
+              dec_word[0] = host_fatal_i[dec_host];
+              dec_word[1] = host_rst_active_i[dec_host];
+              dec_word[2] = host_rst_done_i[dec_host];
+            end
+          end
+        end
+
+        RegionDev: begin
+          index = int'(paddr_i[11:3]);
+          if (index < int'(NumDevices)) begin
+            dec_hit = 1'b1;
+            dec_indirect = 1'b1;
+            stat_sel_o = paddr_i[2] ? StatDevUncorr : StatDevCorr;
+            stat_idx_o = paddr_i[3+:StatIdxW];
+          end
+        end
+
+        RegionPoison: begin
+          index = int'(paddr_i[11:3]);
+          if (index < int'(Cfg.PoisonDepth)) begin
+            dec_hit = 1'b1;
+            dec_indirect = 1'b1;
+            stat_sel_o = paddr_i[2] ? StatPoisonInfo : StatPoisonLine;
+            stat_idx_o = paddr_i[3+:StatIdxW];
+          end
+        end
+
+        default: ;
+      endcase
+    end
+  end
+
+  // Refuse unmapped, absent and wrong-direction accesses
+  assign dec_error = !dec_hit || !dec_present || (pwrite_i && dec_access == AccessRo) ||
+                     (!pwrite_i && dec_access == AccessWo);
+
+  // Track the bus phases
+  assign setup = psel_i && !penable_i;
+  assign access = psel_i && penable_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup_seen_q <= 1'b0;
+      error_q      <= 1'b0;
+      indirect_q   <= 1'b0;
+      rdata_q      <= '0;
+    end else begin
+      setup_seen_q <= setup;
+      if (setup) begin
+        error_q    <= dec_error;
+        indirect_q <= dec_indirect && !dec_error;
+        rdata_q    <= (dec_error || pwrite_i) ? '0 : dec_word;
+      end
+    end
+  end
+
+  // An access phase without its setup phase (cut by rst_ni) is refused.
+  assign pready_o        = 1'b1;
+  assign pslverr_o       = access && (error_q || !setup_seen_q);
+  assign prdata_o        = indirect_q ? stat_data_i : rdata_q;
+  assign stat_rd_o       = setup && !pwrite_i && dec_indirect && !dec_error;
+
+  // Write strobes
+  assign write_en        = access && pwrite_i && setup_seen_q && !error_q;
+  assign write_flat      = write_en ? dec_flat : '0;
+  assign write_window    = write_en && dec_win_reg != WinNone;
+  assign write_host_ctrl = write_en && dec_host_ctrl;
+  assign commit          = write_flat.commit && pwdata_i[0];
+  assign evq_pop_o       = write_flat.evq_pop && pwdata_i[0];
+
+  // Shadow settings
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q <= Defaults;
+    end else begin
+      if (write_flat.class_weight)
+        shadow_q.class_weight <= pwdata_i[HF_QOS_CLASSES*HF_WEIGHT_W-1:0];
+      if (write_flat.ctx_cap) begin
+        shadow_q.rd_ctx_cap <= pwdata_i[HF_RCTX_W:0];
+        shadow_q.wr_ctx_cap <= pwdata_i[16+:HF_WCTX_W+1];
+      end
+      if (write_flat.timeout_prescale) shadow_q.timeout_prescale <= pwdata_i[HF_TIMEOUT_W-1:0];
+      if (write_flat.timeout_ticks) shadow_q.timeout_ticks <= pwdata_i[HF_TIMEOUT_W-1:0];
+      if (write_flat.bucket_threshold) shadow_q.bucket_threshold <= pwdata_i[HF_BUCKET_W-1:0];
+      if (write_flat.leak_period) shadow_q.leak_period <= pwdata_i[HF_PERIOD_W-1:0];
+      if (write_flat.msi_ctrl) shadow_q.msi_en <= pwdata_i[0];
+      if (write_flat.msi_data) shadow_q.msi_data <= pwdata_i;
+      if (write_flat.inj_ctrl) begin
+        shadow_q.inj.en    <= pwdata_i[0];
+        shadow_q.inj.once  <= pwdata_i[1];
+        shadow_q.inj.subch <= pwdata_i[4+:HF_SUBCH_W];
+        shadow_q.inj.rank  <= pwdata_i[8+:HF_RANK_W];
+        shadow_q.inj.dev   <= pwdata_i[12+:HF_DEV_W];
+      end
+      if (write_flat.inj_pattern_lo) shadow_q.inj.pattern[31:0] <= pwdata_i;
+      if (write_flat.inj_pattern_hi) shadow_q.inj.pattern[63:32] <= pwdata_i;
+      if (write_window) begin
+        unique case (dec_win_reg)
+          WinBase: begin
+            shadow_q.window[dec_host][dec_window].base  <= pwdata_i[HF_WIN_UNIT_W-1:0];
+            shadow_q.window[dec_host][dec_window].valid <= pwdata_i[31];
+          end
+          WinSize: shadow_q.window[dec_host][dec_window].size <= pwdata_i[HF_WIN_UNIT_W-1:0];
+          default: begin
+            shadow_q.window[dec_host][dec_window].ways_log2   <= pwdata_i[1:0];
+            shadow_q.window[dec_host][dec_window].gran_4k     <= pwdata_i[4];
+            shadow_q.window[dec_host][dec_window].first_subch <= pwdata_i[8+:HF_SUBCH_W];
+            shadow_q.window[dec_host][dec_window].local_base  <= pwdata_i[16+:HF_EXT_SLOT_W];
+          end
+        endcase
+      end
+      if (write_host_ctrl) begin
+        shadow_q.qos_class[dec_host]      <= pwdata_i[HF_QOS_W-1:0];
+        shadow_q.port_rst_req[dec_host]   <= pwdata_i[8];
+        shadow_q.port_rst_drain[dec_host] <= pwdata_i[9];
+      end
+    end
+  end
+
+  // Copy every shadow on commit
+  // A once-injection clears its own active enable and reports it until the next commit.
+  assign inj_clear = inj_fired_i && active_q.inj.en && active_q.inj.once;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q     <= Defaults;
+      inj_status_q <= 1'b0;
+    end else if (commit) begin
+      active_q     <= shadow_q;
+      inj_status_q <= 1'b0;
+    end else if (inj_clear) begin
+      active_q.inj.en <= 1'b0;
+      inj_status_q    <= 1'b1;
+    end
+  end
+
+  // Scrubber settings
+  if (Cfg.ScrubEn) begin : g_scrub
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        scrub_en_shadow       <= Defaults.scrub_en;
+        scrub_interval_shadow <= Defaults.scrub_interval;
+        scrub_en_active       <= Defaults.scrub_en;
+        scrub_interval_active <= Defaults.scrub_interval;
+      end else begin
+        if (write_flat.scrub_ctrl) scrub_en_shadow <= pwdata_i[0];
+        if (write_flat.scrub_interval) scrub_interval_shadow <= pwdata_i[HF_PERIOD_W-1:0];
+        if (commit) begin
+          scrub_en_active       <= scrub_en_shadow;
+          scrub_interval_active <= scrub_interval_shadow;
+        end
+      end
+    end
+  end else begin : g_no_scrub
+    logic unused_writes;
+    assign unused_writes         = write_flat.scrub_ctrl ^ write_flat.scrub_interval;
+    assign scrub_en_shadow       = Defaults.scrub_en;
+    assign scrub_interval_shadow = Defaults.scrub_interval;
+    assign scrub_en_active       = Defaults.scrub_en;
+    assign scrub_interval_active = Defaults.scrub_interval;
+  end
+
+  // Sparing settings
+  if (Cfg.SparingEn) begin : g_spare
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        spare_en_shadow <= Defaults.spare_en;
+        spare_en_active <= Defaults.spare_en;
+      end else begin
+        if (write_flat.spare_ctrl) spare_en_shadow <= pwdata_i[0];
+        if (commit) spare_en_active <= spare_en_shadow;
+      end
+    end
+  end else begin : g_no_spare
+    logic unused_writes;
+    assign unused_writes   = write_flat.spare_ctrl;
+    assign spare_en_shadow = Defaults.spare_en;
+    assign spare_en_active = Defaults.spare_en;
+  end
+
+  // Extent manager settings and command
+  // The command leaves one cycle after its commit, carrying the settings just made active.
+  if (Cfg.ExtentMgrEn) begin : g_ext
+    logic [HF_EXT_W-1:0] target_active_q;
+    logic [HF_HOST_W-1:0] owner_active_q;
+    logic [HF_MAX_HOSTS-1:0] share_active_q;
+    hf_ext_op_e op_active_q;
+    logic cmd_valid_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        release_timeout_shadow <= Defaults.release_timeout;
+        release_timeout_active <= Defaults.release_timeout;
+        ext_target_shadow      <= '0;
+        ext_owner_shadow       <= '0;
+        ext_share_shadow       <= '0;
+        ext_op_shadow          <= HF_EXT_ADD;
+        ext_go_shadow          <= 1'b0;
+        target_active_q        <= '0;
+        owner_active_q         <= '0;
+        share_active_q         <= '0;
+        op_active_q            <= HF_EXT_ADD;
+        cmd_valid_q            <= 1'b0;
+      end else begin
+        if (write_flat.release_timeout) release_timeout_shadow <= pwdata_i[HF_PERIOD_W-1:0];
+        if (write_flat.ext_target) ext_target_shadow <= pwdata_i[HF_EXT_W-1:0];
+        if (write_flat.ext_owner) begin
+          ext_owner_shadow <= pwdata_i[HF_HOST_W-1:0];
+          ext_share_shadow <= pwdata_i[8+:HF_MAX_HOSTS];
+        end
+        if (write_flat.ext_cmd) begin
+          ext_op_shadow <= hf_ext_op_e'(pwdata_i[1:0]);
+          ext_go_shadow <= pwdata_i[31];
+        end
+        cmd_valid_q <= commit && ext_go_shadow;
+        if (commit) begin
+          release_timeout_active <= release_timeout_shadow;
+          target_active_q        <= ext_target_shadow;
+          owner_active_q         <= ext_owner_shadow;
+          share_active_q         <= ext_share_shadow;
+          op_active_q            <= ext_op_shadow;
+          ext_go_shadow          <= 1'b0;
+        end
+      end
+    end
+
+    assign ext_cmd_valid_o = cmd_valid_q;
+    assign ext_cmd_o.op    = op_active_q;
+    assign ext_cmd_o.ext   = target_active_q;
+    assign ext_cmd_o.owner = owner_active_q;
+    assign ext_cmd_o.share = share_active_q;
+  end else begin : g_no_ext
+    logic unused_writes;
+    assign unused_writes = ^{write_flat.release_timeout, write_flat.ext_target,
+                             write_flat.ext_owner, write_flat.ext_cmd};
+    assign release_timeout_shadow = Defaults.release_timeout;
+    assign release_timeout_active = Defaults.release_timeout;
+    assign ext_target_shadow = '0;
+    assign ext_owner_shadow = '0;
+    assign ext_share_shadow = '0;
+    assign ext_op_shadow = HF_EXT_ADD;
+    assign ext_go_shadow = 1'b0;
+    assign ext_cmd_valid_o = 1'b0;
+    assign ext_cmd_o = '0;
+  end
+
+  // Drive the active settings
+  always_comb begin
+    rt_cfg_o                 = active_q;
+    rt_cfg_o.scrub_en        = scrub_en_active;
+    rt_cfg_o.scrub_interval  = scrub_interval_active;
+    rt_cfg_o.spare_en        = spare_en_active;
+    rt_cfg_o.release_timeout = release_timeout_active;
+  end
+
+  // Count corrected and uncorrectable lines
+  // Records of AXI errors are left out because no decode found the line uncorrectable.
+  for (genvar s = 0; s < NumSubch; s++) begin : g_count
+    logic corrected;
+    logic uncorrectable;
+
+    assign corrected     = corr_valid_i[s] && !corr_rec_i[s].axi_err && !corr_rec_i[s].uncorr;
+    assign uncorrectable = corr_valid_i[s] && !corr_rec_i[s].axi_err && corr_rec_i[s].uncorr;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        corr_lines_q[s]   <= '0;
+        uncorr_lines_q[s] <= '0;
+      end else begin
+        if (corrected && !(&corr_lines_q[s])) corr_lines_q[s] <= corr_lines_q[s] + CountW'(1);
+        if (uncorrectable && !(&uncorr_lines_q[s])) begin
+          uncorr_lines_q[s] <= uncorr_lines_q[s] + CountW'(1);
+        end
+      end
+    end
+  end
+
+  // Record fields that the error manager uses instead
+  logic unused_records;
+  assign unused_records = ^corr_rec_i;
+
+`ifndef SYNTHESIS
+  // APB protocol
+  a_access_after_setup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> $past(setup));
+  a_stable_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) setup |=> access && $stable(
+      paddr_i
+  ) && $stable(
+      pwrite_i
+  ) && $stable(
+      pwdata_i
+  ));
+  a_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> pready_o);
+  a_slverr_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> access);
+  a_stat_in_setup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stat_rd_o |-> setup && !pwrite_i);
+
+  // Active settings change only on commit or by a once-injection
+  hf_rt_cfg_t active_masked;
+  always_comb begin
+    active_masked        = active_q;
+    active_masked.inj.en = 1'b0;
+  end
+
+  a_commit_atomic :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !commit |=> $stable(active_masked));
+  a_inj_clear_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !commit && !inj_clear |=> $stable(
+      active_q.inj.en
+  ));
+  a_optional_atomic :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !commit |=> $stable(
+      {scrub_en_active, scrub_interval_active, spare_en_active, release_timeout_active}
+  ));
+  a_ext_cmd_on_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ext_cmd_valid_o |-> $past(commit));
+  a_pop_on_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) evq_pop_o |-> access && pwrite_i);
+`endif
+
+endmodule
