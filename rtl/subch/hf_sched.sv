@@ -59,7 +59,11 @@ module hf_sched
     input  logic       aw_ready_i,
     output logic       w_valid_o,
     output hf_axi_w_t  w_o,
-    input  logic       w_ready_i
+    input  logic       w_ready_i,
+
+    // Error injection
+    input  logic inj_hit_i,
+    output logic inj_fired_o
 );
 
   // Queue fronts
@@ -268,7 +272,10 @@ module hf_sched
       .aw_ready_i   (aw_ready_i),
       .w_valid_o    (w_valid_o),
       .w_o          (w_o),
-      .w_ready_i    (w_ready_i)
+      .w_ready_i    (w_ready_i),
+      .inj_hit_i    (inj_hit_i),
+      .inj_i        (rt_cfg_i.inj),
+      .inj_fired_o  (inj_fired_o)
   );
 
   assign wbk_ready_o = wbk_room;

@@ -56,7 +56,14 @@ module hf_sched_issue
     input  logic       aw_ready_i,
     output logic       w_valid_o,
     output hf_axi_w_t  w_o,
-    input  logic       w_ready_i
+    input  logic       w_ready_i,
+
+    // Error injection, with enable and subchannel already folded into inj_hit_i
+    input  logic    inj_hit_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hf_inj_t inj_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic    inj_fired_o
 );
 
   // Queue depths cover the credit loop of each path at one command a cycle
@@ -138,6 +145,8 @@ module hf_sched_issue
   logic [HF_DATA_W-1:0] enc_out_data;
   logic [HF_CHECK_W-1:0] enc_out_user;
   enc_meta_t enc_out_meta;
+  logic inj_match;
+  logic [HF_DATA_W+HF_CHECK_W-1:0] enc_in_inject;
 
   // Output queues
   logic [OutCntW-1:0] aw_credit_d;
@@ -312,6 +321,18 @@ module hf_sched_issue
     end
   end
 
+  // Inject the pattern into the stored bytes of the chosen device
+  assign inj_match = inj_hit_i && enc_in_valid &&
+                     enc_in_meta.line[HF_SUB_LINE_W-1-:HF_RANK_W] == inj_i.rank;
+  assign inj_fired_o = inj_match && inj_i.dev < HF_DEV_W'(HF_DEVICES);
+
+  always_comb begin
+    for (int unsigned d = 0; d < HF_DEVICES; d++) begin
+      enc_in_inject[HF_INJ_W*d+:HF_INJ_W] = (inj_match && inj_i.dev == HF_DEV_W'(d)) ?
+                                            inj_i.pattern : '0;
+    end
+  end
+
   hf_ecc_enc #(
       .meta_t(enc_meta_t)
   ) u_enc (
@@ -321,7 +342,7 @@ module hf_sched_issue
       .in_data_i  (enc_in_data),
       .in_poison_i(enc_in_poison),
       .in_layout_i(enc_in_layout),
-      .in_inject_i('0),
+      .in_inject_i(enc_in_inject),
       .in_meta_i  (enc_in_meta),
       .out_valid_o(enc_out_valid),
       .out_data_o (enc_out_data),

@@ -52,7 +52,11 @@ module hf_subch
     input  logic       axi_ar_ready_i,
     input  logic       axi_r_valid_i,
     input  hf_axi_r_t  axi_r_i,
-    output logic       axi_r_ready_o
+    output logic       axi_r_ready_o,
+
+    // Error injection aimed at this subchannel
+    input  logic inj_hit_i,
+    output logic inj_fired_o
 );
 
   localparam int unsigned SrcSched = 0;
@@ -128,7 +132,9 @@ module hf_subch
       .aw_ready_i          (axi_aw_ready_i),
       .w_valid_o           (axi_w_valid_o),
       .w_o                 (axi_w_o),
-      .w_ready_i           (axi_w_ready_i)
+      .w_ready_i           (axi_w_ready_i),
+      .inj_hit_i           (inj_hit_i),
+      .inj_fired_o         (inj_fired_o)
   );
 
   hf_rdbuf #(

@@ -57,16 +57,93 @@ module hf_pmc_top
   localparam int unsigned NumHosts = Cfg.NumHosts;
   localparam int unsigned NumSubch = Cfg.NumSubch;
 
-  // Settings held by the register block once it is built
-  localparam hf_rt_cfg_t RtCfgDefault = hf_default_rt_cfg(Cfg);
-
   hf_rt_cfg_t rt_cfg;
   hf_rank_state_t [HF_RANKS-1:0] rank_state[NumSubch];
+  hf_rank_state_t [NumSubch-1:0][HF_RANKS-1:0] rank_state_all;
+  logic [NumSubch-1:0] inj_hit;
+  logic [NumSubch-1:0] inj_fired;
 
-  assign rt_cfg = RtCfgDefault;
+  // Ties for status of units not built yet, replaced as each unit lands
+  logic [NumHosts-1:0] tie_host_rst_active;
+  hf_ext_status_t tie_ext_status;
+  logic tie_evq_valid;
+  hf_event_t tie_evq_head;
+  logic tie_evq_overflow;
+  logic [6:0] tie_evq_count;
+  logic [8:0] tie_poison_count;
+  logic tie_poison_full;
+  logic [NumSubch-1:0] tie_corr_valid;
+  hf_corr_rec_t [NumSubch-1:0] tie_corr_rec;
+  logic [NumSubch-1:0][HF_RANKS-1:0] tie_spare_busy;
+  logic [HF_APB_DATA_W-1:0] tie_stat_data;
+
+  assign tie_host_rst_active = '0;
+  assign tie_ext_status = '0;
+  assign tie_evq_valid = 1'b0;
+  assign tie_evq_head = '0;
+  assign tie_evq_overflow = 1'b0;
+  assign tie_evq_count = '0;
+  assign tie_poison_count = '0;
+  assign tie_poison_full = 1'b0;
+  assign tie_corr_valid = '0;
+  assign tie_corr_rec = '0;
+  assign tie_spare_busy = '0;
+  assign tie_stat_data = '0;
 
   for (genvar s = 0; s < NumSubch; s++) begin : g_rank
     assign rank_state[s] = '0;
+    assign rank_state_all[s] = rank_state[s];
+  end
+
+  // Register block
+  logic ext_cmd_valid;
+  hf_ext_cmd_t ext_cmd;
+  logic evq_pop;
+  logic stat_rd;
+  logic [1:0] stat_sel;
+  logic [8:0] stat_idx;
+
+  hf_regs #(
+      .Cfg(Cfg)
+  ) u_regs (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .psel_i           (apb_psel_i),
+      .penable_i        (apb_penable_i),
+      .pwrite_i         (apb_pwrite_i),
+      .paddr_i          (apb_paddr_i),
+      .pwdata_i         (apb_pwdata_i),
+      .prdata_o         (apb_prdata_o),
+      .pready_o         (apb_pready_o),
+      .pslverr_o        (apb_pslverr_o),
+      .rt_cfg_o         (rt_cfg),
+      .inj_fired_i      (|inj_fired),
+      .host_fatal_i     (host_fatal_o),
+      .host_rst_active_i(tie_host_rst_active),
+      .host_rst_done_i  (host_port_rst_done_o),
+      .ext_cmd_valid_o  (ext_cmd_valid),
+      .ext_cmd_o        (ext_cmd),
+      .ext_status_i     (tie_ext_status),
+      .evq_valid_i      (tie_evq_valid),
+      .evq_head_i       (tie_evq_head),
+      .evq_overflow_i   (tie_evq_overflow),
+      .evq_count_i      (tie_evq_count),
+      .evq_pop_o        (evq_pop),
+      .poison_count_i   (tie_poison_count),
+      .poison_full_i    (tie_poison_full),
+      .corr_valid_i     (tie_corr_valid),
+      .corr_rec_i       (tie_corr_rec),
+      .rank_i           (rank_state_all),
+      .spare_busy_i     (tie_spare_busy),
+      .stat_rd_o        (stat_rd),
+      .stat_sel_o       (stat_sel),
+      .stat_idx_o       (stat_idx),
+      .stat_data_i      (tie_stat_data)
+  );
+
+  // Aim the injection at one subchannel so that the slices stay identical
+  for (genvar s = 0; s < NumSubch; s++) begin : g_inj
+    assign inj_hit[s] = rt_cfg.inj.en && (rt_cfg.inj.subch == HF_SUBCH_W'(s));
   end
 
   // Pool map
@@ -255,7 +332,9 @@ module hf_pmc_top
         .axi_ar_ready_i(axi_ar_ready_i[s]),
         .axi_r_valid_i (axi_r_valid_i[s]),
         .axi_r_i       (axi_r_i[s]),
-        .axi_r_ready_o (axi_r_ready_o[s])
+        .axi_r_ready_o (axi_r_ready_o[s]),
+        .inj_hit_i     (inj_hit[s]),
+        .inj_fired_o   (inj_fired[s])
     );
   end
 
@@ -276,18 +355,14 @@ module hf_pmc_top
       .host_rsp_o      (sw_host_rsp)
   );
 
-  // Register port until the register block is built
-  assign apb_pready_o = apb_psel_i && apb_penable_i;
-  assign apb_pslverr_o = apb_psel_i && apb_penable_i;
-  assign apb_prdata_o = '0;
-
   // Interrupt port until the error manager is built
   assign msi_valid_o = 1'b0;
-  assign msi_data_o = '0;
+  assign msi_data_o  = '0;
 
-  // Inputs consumed by units not built yet
+  // Outputs and inputs for units not built yet
   logic unused_inputs;
-  assign unused_inputs = ^{violation, apb_pwrite_i, apb_paddr_i, apb_pwdata_i, msi_ready_i};
+  assign unused_inputs = ^{violation, msi_ready_i, ext_cmd_valid, ext_cmd, evq_pop, stat_rd,
+                           stat_sel, stat_idx};
 
 `ifndef SYNTHESIS
   // Assertions
