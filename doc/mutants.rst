@@ -45,6 +45,9 @@ can edit when files move.
    * - retpath
      - ``hf_rdbuf*.sv``, ``hf_rmw.sv``, ``hf_rsp_switch.sv``
      - ``test-retpath``
+   * - regs
+     - ``hf_regs.sv``
+     - ``test-regs``
 
 A unit's rows join CI in the landing where its own tests first pass. You add
 the unit to ``MUTANT_CI_UNITS`` in ``dv/mk/mutants.mk`` in that landing.

@@ -32,6 +32,7 @@ UNITS = {
         ["rtl/subch/hf_rdbuf*.sv", "rtl/subch/hf_rmw.sv", "rtl/core/hf_rsp_switch.sv"],
         "test-retpath",
     ),
+    "regs": (["rtl/core/hf_regs.sv"], "test-regs"),
 }
 
 ROOT = Path(__file__).resolve().parent.parent

@@ -21,7 +21,7 @@ module tb_hf_regs;
   // Register map from the C header
   import "DPI-C" function int hf_regs_count();
   import "DPI-C" function int hf_regs_entry(
-    input int index,
+    input  int index,
     output int offset,
     output int kind,
     output int unit,
@@ -189,9 +189,9 @@ module tb_hf_regs;
   endfunction
 
   // Expected settings from the active register words, decoded with the header fields
-  int win_base_at[NumHosts][HF_WINDOWS];
-  int win_size_at[NumHosts][HF_WINDOWS];
-  int win_ctrl_at[NumHosts][HF_WINDOWS];
+  int win_base_at [NumHosts] [HF_WINDOWS];
+  int win_size_at [NumHosts] [HF_WINDOWS];
+  int win_ctrl_at [NumHosts] [HF_WINDOWS];
   int host_ctrl_at[NumHosts];
 
   function automatic hf_rt_cfg_t expected_cfg();
@@ -201,41 +201,36 @@ module tb_hf_regs;
     for (int h = 0; h < NumHosts; h++) begin
       for (int w = 0; w < HF_WINDOWS; w++) begin
         word = active[win_base_at[h][w]];
-        cfg.window[h][w].base = HF_WIN_UNIT_W'(field(
-            word, "HF_PMC_WIN_BASE_BASE_MASK", "HF_PMC_WIN_BASE_BASE_SHIFT"
-        ));
+        cfg.window[h][w].base =
+            HF_WIN_UNIT_W'(field(word, "HF_PMC_WIN_BASE_BASE_MASK", "HF_PMC_WIN_BASE_BASE_SHIFT"));
         cfg.window[h][w].valid = (word & hconst("HF_PMC_WIN_BASE_VALID")) != 0;
         word = active[win_size_at[h][w]];
         cfg.window[h][w].size = HF_WIN_UNIT_W'(word & hconst("HF_PMC_WIN_SIZE_MASK"));
         word = active[win_ctrl_at[h][w]];
-        cfg.window[h][w].ways_log2 = 2'(field(
-            word, "HF_PMC_WIN_CTRL_WAYS_MASK", "HF_PMC_WIN_CTRL_WAYS_SHIFT"
-        ));
+        cfg.window[h][w].ways_log2 =
+            2'(field(word, "HF_PMC_WIN_CTRL_WAYS_MASK", "HF_PMC_WIN_CTRL_WAYS_SHIFT"));
         cfg.window[h][w].gran_4k = (word & hconst("HF_PMC_WIN_CTRL_GRAN_4K")) != 0;
-        cfg.window[h][w].first_subch = HF_SUBCH_W'(field(
-            word, "HF_PMC_WIN_CTRL_FIRST_MASK", "HF_PMC_WIN_CTRL_FIRST_SHIFT"
-        ));
-        cfg.window[h][w].local_base = HF_EXT_SLOT_W'(field(
-            word, "HF_PMC_WIN_CTRL_LOCAL_MASK", "HF_PMC_WIN_CTRL_LOCAL_SHIFT"
-        ));
+        cfg.window[h][w].first_subch =
+            HF_SUBCH_W'(field(word, "HF_PMC_WIN_CTRL_FIRST_MASK", "HF_PMC_WIN_CTRL_FIRST_SHIFT"));
+        cfg.window[h][w].local_base = HF_EXT_SLOT_W
+            '(field(word, "HF_PMC_WIN_CTRL_LOCAL_MASK", "HF_PMC_WIN_CTRL_LOCAL_SHIFT"));
       end
       word = active[host_ctrl_at[h]];
-      cfg.qos_class[h] = HF_QOS_W'(field(
-          word, "HF_PMC_HOST_CTRL_QOS_MASK", "HF_PMC_HOST_CTRL_QOS_SHIFT"
-      ));
+      cfg.qos_class[h] =
+          HF_QOS_W'(field(word, "HF_PMC_HOST_CTRL_QOS_MASK", "HF_PMC_HOST_CTRL_QOS_SHIFT"));
       cfg.port_rst_req[h] = (word & hconst("HF_PMC_HOST_CTRL_PORT_RST")) != 0;
       cfg.port_rst_drain[h] = (word & hconst("HF_PMC_HOST_CTRL_DRAIN")) != 0;
     end
     word = active[offset_of("CLASS_WEIGHT")];
     for (int c = 0; c < HF_QOS_CLASSES; c++) begin
-      cfg.class_weight[c] = HF_WEIGHT_W'((word >> (4 * c)) &
-                                         hconst("HF_PMC_CLASS_WEIGHT_FIELD_MASK"));
+      cfg.class_weight[c] =
+          HF_WEIGHT_W'((word >> (4 * c)) & hconst("HF_PMC_CLASS_WEIGHT_FIELD_MASK"));
     end
     word = active[offset_of("CTX_CAP")];
-    cfg.rd_ctx_cap = (HF_RCTX_W + 1)'(field(word, "HF_PMC_CTX_CAP_RD_MASK",
-                                            "HF_PMC_CTX_CAP_RD_SHIFT"));
-    cfg.wr_ctx_cap = (HF_WCTX_W + 1)'(field(word, "HF_PMC_CTX_CAP_WR_MASK",
-                                            "HF_PMC_CTX_CAP_WR_SHIFT"));
+    cfg.rd_ctx_cap = (HF_RCTX_W + 1)
+        '(field(word, "HF_PMC_CTX_CAP_RD_MASK", "HF_PMC_CTX_CAP_RD_SHIFT"));
+    cfg.wr_ctx_cap = (HF_WCTX_W + 1)
+        '(field(word, "HF_PMC_CTX_CAP_WR_MASK", "HF_PMC_CTX_CAP_WR_SHIFT"));
     cfg.timeout_prescale = HF_TIMEOUT_W'(active[offset_of("TIMEOUT_PRESCALE")]);
     cfg.timeout_ticks = HF_TIMEOUT_W'(active[offset_of("TIMEOUT_TICKS")]);
     cfg.bucket_threshold = HF_BUCKET_W'(active[offset_of("BUCKET_THRESHOLD")]);
@@ -247,10 +242,10 @@ module tb_hf_regs;
     word = active[offset_of("INJ_CTRL")];
     cfg.inj.en = (word & hconst("HF_PMC_INJ_CTRL_EN")) != 0;
     cfg.inj.once = (word & hconst("HF_PMC_INJ_CTRL_ONCE")) != 0;
-    cfg.inj.subch = HF_SUBCH_W'(field(
-        word, "HF_PMC_INJ_CTRL_SUBCH_MASK", "HF_PMC_INJ_CTRL_SUBCH_SHIFT"
-    ));
-    cfg.inj.rank = HF_RANK_W'(field(word, "HF_PMC_INJ_CTRL_RANK_MASK", "HF_PMC_INJ_CTRL_RANK_SHIFT"));
+    cfg.inj.subch =
+        HF_SUBCH_W'(field(word, "HF_PMC_INJ_CTRL_SUBCH_MASK", "HF_PMC_INJ_CTRL_SUBCH_SHIFT"));
+    cfg.inj.rank =
+        HF_RANK_W'(field(word, "HF_PMC_INJ_CTRL_RANK_MASK", "HF_PMC_INJ_CTRL_RANK_SHIFT"));
     cfg.inj.dev = HF_DEV_W'(field(word, "HF_PMC_INJ_CTRL_DEV_MASK", "HF_PMC_INJ_CTRL_DEV_SHIFT"));
     cfg.inj.pattern = {active[offset_of("INJ_PATTERN_HI")], active[offset_of("INJ_PATTERN_LO")]};
     cfg.msi_en = (active[offset_of("MSI_CTRL")] & hconst("HF_PMC_MSI_CTRL_EN")) != 0;
@@ -353,15 +348,15 @@ module tb_hf_regs;
     logic [31:0] rdata;
     bit err;
     apb(1'b1, addr, data, rdata, err);
-    check(err == expect_err, $sformatf("write 0x%04x: pslverr %0d, expected %0d", addr, err,
-                                       expect_err));
+    check(err == expect_err, $sformatf(
+          "write 0x%04x: pslverr %0d, expected %0d", addr, err, expect_err));
   endtask
 
   task automatic read_reg(int addr, output logic [31:0] data, input bit expect_err = 1'b0);
     bit err;
     apb(1'b0, addr, '0, data, err);
-    check(err == expect_err, $sformatf("read 0x%04x: pslverr %0d, expected %0d", addr, err,
-                                       expect_err));
+    check(err == expect_err, $sformatf(
+          "read 0x%04x: pslverr %0d, expected %0d", addr, err, expect_err));
     if (err) check(data == '0, $sformatf("read 0x%04x refused with data 0x%08x", addr, data));
   endtask
 
@@ -373,8 +368,8 @@ module tb_hf_regs;
     absent = !present(entry.unit);
     apb(1'b0, entry.offset, '0, data, err);
     if (absent || entry.kind == KindWo) begin
-      check(err && data == '0, $sformatf("read %s: pslverr %0d data 0x%08x, expected refusal",
-                                         entry.name, err, data));
+      check(err && data == '0, $sformatf(
+            "read %s: pslverr %0d data 0x%08x, expected refusal", entry.name, err, data));
     end else begin
       check(!err, $sformatf("read %s refused", entry.name));
       case (entry.kind)
@@ -461,8 +456,8 @@ module tb_hf_regs;
   task automatic check_all(string phase);
     int start_failed = failed;
     foreach (entries[i]) check_entry(entries[i]);
-    $display("[%0t] %s: %s, %0d registers read, %0d failures", $time, Name, phase,
-             entries.size(), failed - start_failed);
+    $display("[%0t] %s: %s, %0d registers read, %0d failures", $time, Name, phase, entries.size(),
+             failed - start_failed);
   endtask
 
   // Settings follow the model's active words in every cycle
@@ -524,9 +519,32 @@ module tb_hf_regs;
   // Every refused write leaves every register and setting as it was
   task automatic test_refused();
     int holes[$];
-    holes = '{'h000C, 'h0074, 'h0078, 'h007C, 'h00C0, 'h00FC, 'h0100, 'h03FC, 'h0500, 'h0FFC,
-              'h100C, 'h107C, 'h1088, 'h10FC, 'h170C, 'h1800, 'h1FFC, 'h2A00, 'h2FFC, 'h3800,
-              'h3FFC, 'h4000, 'h8000, 'hFFFC};
+    holes = '{
+        'h000C,
+        'h0074,
+        'h0078,
+        'h007C,
+        'h00C0,
+        'h00FC,
+        'h0100,
+        'h03FC,
+        'h0500,
+        'h0FFC,
+        'h100C,
+        'h107C,
+        'h1088,
+        'h10FC,
+        'h170C,
+        'h1800,
+        'h1FFC,
+        'h2A00,
+        'h2FFC,
+        'h3800,
+        'h3FFC,
+        'h4000,
+        'h8000,
+        'hFFFC
+    };
     for (int i = 0; i < 40; i++) holes.push_back(('h4000 + ($urandom % 'hC000)) & ~3);
     foreach (entries[i]) begin
       if (i % 7 == 0) holes.push_back(entries[i].offset | (1 + i % 3));
@@ -585,9 +603,10 @@ module tb_hf_regs;
     repeat (2) @(negedge clk);
     if (Cfg.ExtentMgrEn) begin
       check(ext_cmds == start + 1, $sformatf("%0d extent commands after commit", ext_cmds - start));
-      check(last_ext_cmd.op == HF_EXT_RELEASE && last_ext_cmd.ext == 13'h1abc &&
+      check(
+          last_ext_cmd.op == HF_EXT_RELEASE && last_ext_cmd.ext == 13'h1abc &&
                 last_ext_cmd.owner == 3'd3 && last_ext_cmd.share == 8'h5a,
-            "extent command fields");
+          "extent command fields");
       read_reg(cmd, data);
       check(data == 32'h2, $sformatf("EXT_CMD reads 0x%08x after commit", data));
       write_reg(offset_of("COMMIT"), hconst("HF_PMC_COMMIT_GO"));
@@ -607,8 +626,11 @@ module tb_hf_regs;
     inj_fired = 1'b1;
     @(posedge clk);
     #1;
-    if ((active[ctrl] & hconst("HF_PMC_INJ_CTRL_EN")) != 0 &&
-        (active[ctrl] & hconst("HF_PMC_INJ_CTRL_ONCE")) != 0) begin
+    if ((active[ctrl] & hconst(
+            "HF_PMC_INJ_CTRL_EN"
+        )) != 0 && (active[ctrl] & hconst(
+            "HF_PMC_INJ_CTRL_ONCE"
+        )) != 0) begin
       active[ctrl] &= ~hconst("HF_PMC_INJ_CTRL_EN");
       inj_status = 1'b1;
     end
@@ -621,10 +643,9 @@ module tb_hf_regs;
     ctrl = offset_of("INJ_CTRL");
     write_reg(offset_of("INJ_PATTERN_LO"), 32'h0102_0408);
     write_reg(offset_of("INJ_PATTERN_HI"), 32'h1020_4080);
-    write_reg(ctrl, hconst("HF_PMC_INJ_CTRL_EN") | hconst("HF_PMC_INJ_CTRL_ONCE") |
-              (32'd5 << hconst("HF_PMC_INJ_CTRL_SUBCH_SHIFT")) |
-              (32'd2 << hconst("HF_PMC_INJ_CTRL_RANK_SHIFT")) |
-              (32'd9 << hconst("HF_PMC_INJ_CTRL_DEV_SHIFT")));
+    write_reg(ctrl, hconst("HF_PMC_INJ_CTRL_EN") | hconst("HF_PMC_INJ_CTRL_ONCE"
+              ) | (32'd5 << hconst("HF_PMC_INJ_CTRL_SUBCH_SHIFT")) | (32'd2 << hconst(
+              "HF_PMC_INJ_CTRL_RANK_SHIFT")) | (32'd9 << hconst("HF_PMC_INJ_CTRL_DEV_SHIFT")));
     write_reg(offset_of("COMMIT"), hconst("HF_PMC_COMMIT_GO"));
     check(rt_cfg.inj.en && rt_cfg.inj.once && rt_cfg.inj.subch == 5 && rt_cfg.inj.dev == 9,
           "injection not armed by commit");
@@ -724,13 +745,13 @@ module tb_hf_regs;
 
     // Reset during the access phase: the write is lost with the reset
     @(negedge clk);
-    psel = 1'b1;
+    psel   = 1'b1;
     pwrite = 1'b1;
-    paddr = HF_APB_ADDR_W'(addr);
+    paddr  = HF_APB_ADDR_W'(addr);
     pwdata = 32'hdead_beef;
     @(negedge clk);
     penable = 1'b1;
-    rst_n = 1'b0;
+    rst_n   = 1'b0;
     model_reset();
     repeat (3) @(negedge clk);
     psel = 1'b0;
@@ -742,20 +763,20 @@ module tb_hf_regs;
     read_reg(addr, data);
     check(data == 32'h0bad_f00d, $sformatf("first access after reset read 0x%08x", data));
 
-    // Reset during the setup phase: the access phase that follows is refused
+    // Reset during the setup phase of a read: the access phase that follows is refused
     @(negedge clk);
     psel = 1'b1;
     penable = 1'b0;
-    pwrite = 1'b1;
-    paddr = HF_APB_ADDR_W'(addr);
-    pwdata = 32'h5555_aaaa;
+    pwrite = 1'b0;
+    paddr = HF_APB_ADDR_W'(offset_of("ID"));
     rst_n = 1'b0;
     model_reset();
     repeat (2) @(negedge clk);
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
     penable = 1'b1;
     #1;
-    check(pslverr, "access phase without a seen setup phase was not refused");
+    check(pslverr && prdata == '0, $sformatf(
+          "access phase without a seen setup phase: pslverr %0d prdata 0x%08x", pslverr, prdata));
     @(posedge clk);
     #1;
     psel = 1'b0;
