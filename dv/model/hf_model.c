@@ -49,12 +49,25 @@ struct extent {
     uint8_t share_mask;
 };
 
-/* Line as the owning host sees it */
+/* Line as the owning host sees it, with any pattern injected when it was written */
 struct line_rec {
     uint8_t data[HF_RS_DATA_BYTES];
     uint8_t poison;
     uint8_t unknown;
     uint8_t maybe_poison;
+    uint8_t injected;
+    uint8_t inj_device;
+    uint8_t inj_pattern[HF_RS_DEVICE_BYTES];
+};
+
+struct inject {
+    int enable;
+    int once;
+    int subch;
+    int rank;
+    int device;
+    int fired;
+    uint8_t pattern[HF_RS_DEVICE_BYTES];
 };
 
 /* Line as stored behind a subchannel port */
@@ -94,6 +107,7 @@ static struct table lines = {0, 0, 0, 0, sizeof(struct line_rec)};
 static struct table memory = {0, 0, 0, 0, sizeof(struct mem_rec)};
 static struct table errors = {0, 0, 0, 0, sizeof(struct err_rec)};
 static struct fault faults[MAX_FAULTS];
+static struct inject inject;
 static int num_faults;
 static int stats[HF_STAT_COUNT];
 
@@ -196,18 +210,8 @@ static const struct err_rec *err_find(int subch, uint32_t line)
     return (const struct err_rec *)table_find(&errors, line_key(subch, line));
 }
 
-void hf_model_init(int hosts, int subch, int corrector_present)
+void hf_model_default_map(void)
 {
-    num_hosts = hosts > MAX_HOSTS ? MAX_HOSTS : hosts;
-    num_subch = subch > MAX_SUBCH ? MAX_SUBCH : subch;
-    corrector = corrector_present < 0 ? HF_MODEL_CORRECTOR_DEFAULT : corrector_present;
-    table_clear(&lines);
-    table_clear(&memory);
-    table_clear(&errors);
-    num_faults = 0;
-    memset(stats, 0, sizeof stats);
-
-    /* Default windows */
     int ways_log2 = num_subch >= 8 ? 3 : num_subch >= 4 ? 2 : num_subch >= 2 ? 1 : 0;
     memset(windows, 0, sizeof windows);
     for (int h = 0; h < num_hosts; h++) {
@@ -220,6 +224,36 @@ void hf_model_init(int hosts, int subch, int corrector_present)
         w->first_subch = 0;
         w->local_base = (uint32_t)(h * DEFAULT_SLOTS);
     }
+}
+
+void hf_model_set_window(int host, int index, int valid, long long base, long long size,
+                         int ways_log2, int gran_4k, int first_subch, int local_base)
+{
+    if (host < 0 || host >= MAX_HOSTS || index < 0 || index >= WINDOWS)
+        return;
+    struct window *w = &windows[host][index];
+    w->valid = valid != 0;
+    w->base = (uint64_t)base;
+    w->size = (uint64_t)size;
+    w->ways_log2 = ways_log2;
+    w->gran_4k = gran_4k != 0;
+    w->first_subch = first_subch;
+    w->local_base = (uint32_t)local_base;
+}
+
+void hf_model_init(int hosts, int subch, int corrector_present)
+{
+    num_hosts = hosts > MAX_HOSTS ? MAX_HOSTS : hosts;
+    num_subch = subch > MAX_SUBCH ? MAX_SUBCH : subch;
+    corrector = corrector_present < 0 ? HF_MODEL_CORRECTOR_DEFAULT : corrector_present;
+    table_clear(&lines);
+    table_clear(&memory);
+    table_clear(&errors);
+    num_faults = 0;
+    memset(stats, 0, sizeof stats);
+
+    memset(&inject, 0, sizeof inject);
+    hf_model_default_map();
 
     /* Static partition */
     memset(extents, 0, sizeof extents);
@@ -294,8 +328,18 @@ static void apply_faults(int subch, uint32_t line, uint8_t cw[HF_RS_CODE_BYTES])
     }
 }
 
-/* Word the model expects in memory; -1 when the line is unknown */
-static int expected_word(int subch, uint32_t line, uint8_t cw[HF_RS_CODE_BYTES])
+/* XOR the pattern injected when the line was written */
+static void apply_injection(const struct line_rec *rec, uint8_t cw[HF_RS_CODE_BYTES])
+{
+    if (!rec || !rec->injected)
+        return;
+    uint8_t *bytes = cw + HF_RS_DEVICE_BYTES * rec->inj_device;
+    for (int b = 0; b < HF_RS_DEVICE_BYTES; b++)
+        bytes[b] ^= rec->inj_pattern[b];
+}
+
+/* Codeword the host's data gives, before any injected error; -1 when the line is unknown */
+static int expected_codeword(int subch, uint32_t line, uint8_t cw[HF_RS_CODE_BYTES])
 {
     const struct line_rec *rec = (const struct line_rec *)table_find(&lines, line_key(subch, line));
     if (rec && rec->unknown)
@@ -308,6 +352,30 @@ static int expected_word(int subch, uint32_t line, uint8_t cw[HF_RS_CODE_BYTES])
     if (rec && rec->poison)
         hf_rs_poison(cw);
     return 0;
+}
+
+/* Word the model expects in memory, injected error included */
+static int expected_word(int subch, uint32_t line, uint8_t cw[HF_RS_CODE_BYTES])
+{
+    if (expected_codeword(subch, line, cw) < 0)
+        return -1;
+    apply_injection((const struct line_rec *)table_find(&lines, line_key(subch, line)), cw);
+    return 0;
+}
+
+/* Note the injection on a line that a write has just stored */
+static void inject_write(int subch, uint32_t line, struct line_rec *rec)
+{
+    rec->injected = 0;
+    if (!inject.enable || inject.subch != subch || inject.rank != (int)(line >> 30) ||
+        inject.device >= HF_RS_DEVICES)
+        return;
+    rec->injected = 1;
+    rec->inj_device = (uint8_t)inject.device;
+    memcpy(rec->inj_pattern, inject.pattern, sizeof rec->inj_pattern);
+    inject.fired = 1;
+    if (inject.once)
+        inject.enable = 0;
 }
 
 static int is_zero(const uint8_t *bytes, int count)
@@ -326,13 +394,15 @@ static int classify(int subch, uint32_t line, uint8_t out[HF_RS_DATA_BYTES])
     uint8_t rem[HF_RS_CHECK_BYTES];
     int changed;
 
-    if (expected_word(subch, line, cw) < 0)
+    if (expected_codeword(subch, line, cw) < 0)
         return CLS_UNKNOWN;
     const struct err_rec *err = err_find(subch, line);
     if (err && err->rresp)
         return CLS_AXI_ERR;
 
+    /* An injected pattern is an error on top of the codeword, like a device fault */
     memcpy(rx, cw, sizeof rx);
+    apply_injection((const struct line_rec *)table_find(&lines, line_key(subch, line)), rx);
     apply_faults(subch, line, rx);
     hf_rs_remainder(rx, rem);
     if (is_zero(rem, HF_RS_CHECK_BYTES)) {
@@ -427,6 +497,7 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
         rec->poison = (uint8_t)(poison != 0);
         rec->unknown = 0;
         rec->maybe_poison = 0;
+        inject_write(s, l, rec);
         return HF_MODEL_ST_OK | kind;
     }
 
@@ -451,7 +522,66 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
         rec->unknown = 1;
         break;
     }
+    inject_write(s, l, rec);
     return HF_MODEL_ST_OK | kind;
+}
+
+int hf_model_peek(int host, int opcode, long long addr, int *subch, long long *line,
+                  svBitVecVal *exp_data)
+{
+    uint8_t out[HF_RS_DATA_BYTES];
+    int kind = opcode == HF_MODEL_OP_RD ? 0 : HF_EXP_KIND;
+    int s = 0;
+    uint32_t l = 0;
+
+    memset(out, 0, sizeof out);
+    memset(exp_data, 0, HF_RS_DATA_BYTES);
+    int status = decode(host, (uint64_t)addr & HOST_ADDR_MASK, &s, &l);
+    *subch = s;
+    *line = l;
+    if (status == HF_MODEL_ST_OK) {
+        int need = opcode == HF_MODEL_OP_RD ? PERM_R : PERM_W;
+        if (!(permission(host, s, l) & need))
+            status = HF_MODEL_ST_PERM_ERR;
+    }
+    if (status != HF_MODEL_ST_OK || opcode != HF_MODEL_OP_RD)
+        return status | kind;
+
+    const struct line_rec *known = (const struct line_rec *)table_find(&lines, line_key(s, l));
+    int maybe = known && known->maybe_poison;
+    switch (classify(s, l, out)) {
+    case CLS_CLEAN:
+        memcpy(exp_data, out, sizeof out);
+        return HF_MODEL_ST_OK | HF_EXP_DATA | (maybe ? HF_EXP_POISON_OK : 0);
+    case CLS_CORRECTED:
+        memcpy(exp_data, out, sizeof out);
+        return HF_MODEL_ST_OK | HF_EXP_DATA | HF_EXP_CORRECTED | (maybe ? HF_EXP_POISON_OK : 0);
+    case CLS_MISCORRECT:
+        memcpy(exp_data, out, sizeof out);
+        return HF_MODEL_ST_OK | HF_EXP_DATA | HF_EXP_POISON_OK | HF_EXP_MISCORRECT;
+    case CLS_UNCORR:
+    case CLS_AXI_ERR:
+    case CLS_POISON:
+        return HF_MODEL_ST_OK | HF_EXP_POISON;
+    default:
+        return HF_MODEL_ST_OK | HF_EXP_UNKNOWN;
+    }
+}
+
+void hf_model_set_inject(int enable, int once, int subch, int rank, int device, long long pattern)
+{
+    inject.enable = enable != 0;
+    inject.once = once != 0;
+    inject.subch = subch;
+    inject.rank = rank;
+    inject.device = device;
+    inject.fired = 0;
+    memcpy(inject.pattern, &pattern, sizeof inject.pattern);
+}
+
+int hf_model_inject_fired(void)
+{
+    return inject.fired;
 }
 
 void hf_model_line_lost(int subch, long long line)

@@ -72,7 +72,20 @@ int hf_model_decode(int host, long long addr, int *subch, long long *line);
 int hf_mem_read(int subch, long long line, svBitVecVal *data, svBitVecVal *user);
 int hf_mem_write(int subch, long long line, const svBitVecVal *data, const svBitVecVal *user);
 
-/* Error injection */
+/* Decoder map changed by a register commit, and the default map after reset */
+void hf_model_set_window(int host, int index, int valid, long long base, long long size,
+                         int ways_log2, int gran_4k, int first_subch, int local_base);
+void hf_model_default_map(void);
+
+/* Outcome of a request under the current map, with no effect on the model */
+int hf_model_peek(int host, int opcode, long long addr, int *subch, long long *line,
+                  svBitVecVal *exp_data);
+
+/* Error injection by the register block into the encoded line of matching writes */
+void hf_model_set_inject(int enable, int once, int subch, int rank, int device, long long pattern);
+int hf_model_inject_fired(void);
+
+/* Device faults and AXI error responses of the memory */
 void hf_model_set_fault(int subch, int rank, int device, int mode, long long pattern);
 void hf_model_clear_faults(void);
 void hf_model_set_resp_err(int subch, long long line, int rresp, int bresp);

@@ -16,8 +16,6 @@ module hf_tb_apb
     input  logic                     pslverr_i
 );
 
-  localparam int WaitLimit = 16;
-
   typedef enum int {
     ApbIdle,
     ApbSetup,
@@ -26,10 +24,78 @@ module hf_tb_apb
 
   apb_state_e state = ApbIdle;
   apb_op_t op;
-  int waited = 0;
+  bit in_reset = 1'b0;
+
+  function automatic string describe(apb_op_t access);
+    string name;
+    name = reg_table.exists(int'(access.addr)) ? reg_table[int'(access.addr)].name : "unmapped";
+    return $sformatf("apb %s 0x%04x (%s)", access.write ? "write" : "read", access.addr, name);
+  endfunction
+
+  // Check one completed access against the register model
+  function automatic void check_access(apb_op_t access, logic [31:0] rdata, bit err);
+    bit refused;
+    int addr;
+    logic [31:0] want;
+    bit known;
+    addr = int'(access.addr);
+    refused = reg_refused(access.write, addr);
+    if (access.write) apb_writes++;
+    else apb_reads++;
+    if (refused) apb_refused++;
+    if (err != refused) begin
+      tb_error($sformatf("%s: pslverr %0d, expected %0d", describe(access), err, refused));
+      return;
+    end
+    if (!access.write) begin
+      apb_last_read = rdata;
+      apb_last_read_cycle = cycle;
+    end
+    apb_last_err = err;
+
+    // Follow the shadow words
+    if (access.write) begin
+      if (!refused && reg_table[addr].kind == RegCfg) begin
+        reg_shadow[addr] = access.data & reg_table[addr].mask;
+      end
+      tb_pass();
+      return;
+    end
+
+    // Refused reads return zero, configuration reads the shadow, constants their value
+    known = 1'b1;
+    if (refused) want = '0;
+    else if (reg_table[addr].kind == RegCfg) want = reg_shadow[addr];
+    else if (reg_table[addr].kind == RegRoConst) want = reg_table[addr].reset_value;
+    else known = 1'b0;
+    if (known && rdata != want) begin
+      tb_error($sformatf("%s: read 0x%08x, expected 0x%08x", describe(access), rdata, want));
+      return;
+    end
+    if (access.has_expect && (rdata & access.expect_mask) != access.expect_value) begin
+      tb_error($sformatf(
+               "%s: read 0x%08x, expected 0x%08x under mask 0x%08x",
+               describe(
+                   access
+               ),
+               rdata,
+               access.expect_value,
+               access.expect_mask
+               ));
+      return;
+    end
+    tb_pass();
+  endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      // Return the register model and the decoder map to their reset state
+      if (!in_reset) begin
+        in_reset = 1'b1;
+        reg_model_reset();
+        hf_model_default_map();
+        hf_model_set_inject(0, 0, 0, 0, 0, 0);
+      end
       state = ApbIdle;
       psel_o <= 1'b0;
       penable_o <= 1'b0;
@@ -37,6 +103,8 @@ module hf_tb_apb
       paddr_o <= '0;
       pwdata_o <= '0;
     end else begin
+      in_reset = 1'b0;
+      sync_commit();
       case (state)
         ApbIdle: begin
           if (apb_q.size() > 0) begin
@@ -47,38 +115,30 @@ module hf_tb_apb
             paddr_o <= op.addr;
             pwdata_o <= op.data;
             state = ApbSetup;
+
+            // The active copy changes at the end of the access phase, two edges on. Requests
+            // sent from the next edge on reach the decoder after it.
+            if (op.write && int'(op.addr) == reg_offset(
+                    "COMMIT"
+                ) && (op.data & reg_const(
+                    "HF_PMC_COMMIT_GO"
+                )) != 0) begin
+              commit_cycle = cycle + 1;
+            end
           end
         end
         ApbSetup: begin
           penable_o <= 1'b1;
-          waited = 0;
-          state  = ApbAccess;
+          state = ApbAccess;
         end
         default: begin
-          // Without a register block every access ends at once with an error
-          if (pready_i) begin
-            if (waited != 0 || !pslverr_i || prdata_i != '0) begin
-              tb_error($sformatf(
-                       "apb %s 0x%04x: waited %0d, pslverr %0d, prdata 0x%08x",
-                       op.write ? "write" : "read",
-                       op.addr,
-                       waited,
-                       pslverr_i,
-                       prdata_i
-                       ));
-            end else begin
-              tb_pass();
-            end
-            note_progress();
-            psel_o <= 1'b0;
-            penable_o <= 1'b0;
-            state = ApbIdle;
-          end else if (++waited > WaitLimit) begin
-            tb_error($sformatf("apb 0x%04x: no pready after %0d cycles", op.addr, waited));
-            psel_o <= 1'b0;
-            penable_o <= 1'b0;
-            state = ApbIdle;
-          end
+          // The block has no wait states
+          if (!pready_i) tb_error($sformatf("%s: pready low in the access phase", describe(op)));
+          check_access(op, prdata_i, pslverr_i);
+          note_progress();
+          psel_o <= 1'b0;
+          penable_o <= 1'b0;
+          state = ApbIdle;
         end
       endcase
     end

@@ -33,6 +33,11 @@ module hf_tb_host
     int                        flags;
     line_data_t                data;
     longint                    sent;
+    bit                        alt_valid;
+    int                        alt_subch;
+    longint                    alt_line;
+    int                        alt_flags;
+    line_data_t                alt_data;
   } exp_t;
 
   logic [63:0] rng = 64'h1;
@@ -43,6 +48,9 @@ module hf_tb_host
   longint since_reset = 0;
   bit rsp_credit_q = 1'b0;
   int last_tag = 0;
+  int seen_epoch = 0;
+  longint last_old_sent = -1;
+  longint first_new_sent = -1;
 
   assign rsp_credit_o = rsp_credit_q;
 
@@ -174,9 +182,83 @@ module hf_tb_host
     entry.line = line;
     entry.data = data;
     entry.sent = cycle;
+    entry.alt_valid = 1'b0;
     expect_q[req.tag] = entry;
     busy[req.tag] = 1'b1;
     outstanding[Host]++;
+  endfunction
+
+  // A commit has changed the map: each outstanding request may be decoded by either map
+  function automatic void rebase();
+    int subch;
+    longint line;
+    bit [HF_DATA_W-1:0] data;
+    int flags;
+    last_old_sent  = -1;
+    first_new_sent = -1;
+
+    // A write in flight may land on either line, so forget both before predicting reads
+    for (int t = 0; t < NumTags; t++) begin
+      if (!busy[t] || expect_q[t].opcode == HF_OP_RD) continue;
+      flags = hf_model_peek(int'(Host), int'(expect_q[t].opcode), longint'(expect_q[t].addr), subch,
+                            line, data);
+      if ((expect_q[t].flags & ExpStatusMask) == int'(HF_ST_OK)) begin
+        hf_model_line_lost(expect_q[t].subch, expect_q[t].line);
+      end
+      if ((flags & ExpStatusMask) == int'(HF_ST_OK)) hf_model_line_lost(subch, line);
+    end
+
+    for (int t = 0; t < NumTags; t++) begin
+      if (!busy[t]) continue;
+      flags = hf_model_peek(int'(Host), int'(expect_q[t].opcode), longint'(expect_q[t].addr), subch,
+                            line, data);
+      expect_q[t].alt_valid = 1'b1;
+      expect_q[t].alt_subch = subch;
+      expect_q[t].alt_line = line;
+      expect_q[t].alt_flags = flags;
+      expect_q[t].alt_data = data;
+    end
+  endfunction
+
+  // Why a response differs from one expectation, or an empty string
+  function automatic string mismatch(int flags, line_data_t data, hf_host_rsp_t rsp);
+    int status;
+    status = flags & ExpStatusMask;
+    if (int'(rsp.status) != status)
+      return $sformatf("status %0d, expected %0d", rsp.status, status);
+    if (status != int'(HF_ST_OK)) begin
+      if (rsp.poison || rsp.data != '0) return "error response with poison or nonzero data";
+      return "";
+    end
+    if (rsp.kind == HF_RSP_CPL) return rsp.poison ? "completion with poison" : "";
+    if ((flags & ExpUnknown) != 0) return "";
+    if ((flags & ExpPoison) != 0) begin
+      return rsp.poison ? "" : $sformatf("expected poison, got data %0x", rsp.data[63:0]);
+    end
+    if (rsp.poison) return ((flags & ExpPoisonOk) != 0) ? "" : "unexpected poison";
+    if (rsp.data != data) begin
+      return $sformatf("data mismatch\n  got  %0x\n  want %0x", rsp.data, data);
+    end
+    return "";
+  endfunction
+
+  // Requests of one host are decoded in order, so no later request may use the old map
+  function automatic void note_map(exp_t entry, bit old_ok, bit new_ok, string where);
+    if (old_ok && new_ok) map_either++;
+    else if (old_ok) map_old_only++;
+    else if (new_ok) map_new_only++;
+    if (old_ok && !new_ok && entry.sent > last_old_sent) last_old_sent = entry.sent;
+    if (new_ok && !old_ok && (first_new_sent < 0 || entry.sent < first_new_sent)) begin
+      first_new_sent = entry.sent;
+    end
+    if (last_old_sent >= 0 && first_new_sent >= 0 && last_old_sent > first_new_sent) begin
+      tb_error($sformatf(
+               "%s: request sent at %0d decoded by the old map after one sent at %0d by the new map",
+               where,
+               last_old_sent,
+               first_new_sent
+               ));
+    end
   endfunction
 
   // Compare one response with the model
@@ -184,6 +266,8 @@ module hf_tb_host
     exp_t entry;
     int status;
     string where;
+    string old_error;
+    string new_error;
     longint age;
     if (!busy[rsp.tag]) begin
       tb_error($sformatf("%s: response with tag %0d that is not outstanding", host_name(), rsp.tag
@@ -230,54 +314,28 @@ module hf_tb_host
                ));
       return;
     end
-    if (int'(rsp.status) != status) begin
-      tb_error($sformatf("%s: status %0d, expected %0d", where, rsp.status, status));
-      return;
-    end
-
-    // Error responses carry nothing
-    if (status != int'(HF_ST_OK)) begin
-      if (rsp.poison || rsp.data != '0) begin
-        tb_error($sformatf("%s: error response with poison %0d or nonzero data", where, rsp.poison
-                 ));
-      end else begin
-        tb_pass();
-      end
-      return;
-    end
-    if (rsp.kind == HF_RSP_CPL) begin
-      if (rsp.poison) tb_error($sformatf("%s: completion with poison", where));
-      else tb_pass();
-      return;
-    end
-
-    if (entry.opcode == HF_OP_RD) begin
+    if (entry.opcode == HF_OP_RD && rsp.status == HF_ST_OK) begin
       rd_lat_sum[Host] += age;
       rd_lat_count[Host]++;
       last_latency[Host] = int'(age);
     end
-    if ((entry.flags & ExpUnknown) != 0) begin
-      tb_pass();
+    old_error = mismatch(entry.flags, entry.data, rsp);
+    if (!entry.alt_valid) begin
+      if (old_error != "") tb_error($sformatf("%s: %s", where, old_error));
+      else tb_pass();
       return;
     end
-    if ((entry.flags & ExpPoison) != 0) begin
-      if (!rsp.poison) begin
-        tb_error($sformatf("%s: expected poison, got data %0x", where, rsp.data[63:0]));
-      end else begin
-        tb_pass();
-      end
-      return;
-    end
-    if (rsp.poison) begin
-      if ((entry.flags & ExpPoisonOk) == 0) begin
-        tb_error($sformatf("%s: unexpected poison", where));
-      end else begin
-        tb_pass();
-      end
-      return;
-    end
-    if (rsp.data != entry.data) begin
-      tb_error($sformatf("%s: data mismatch\n  got  %0x\n  want %0x", where, rsp.data, entry.data));
+    new_error = mismatch(entry.alt_flags, entry.alt_data, rsp);
+    note_map(entry, old_error == "", new_error == "", where);
+    if (old_error != "" && new_error != "") begin
+      tb_error($sformatf(
+               "%s: %s under the old map, and under the new map (subch %0d line 0x%08x) %s",
+               where,
+               old_error,
+               entry.alt_subch,
+               entry.alt_line,
+               new_error
+               ));
     end else begin
       tb_pass();
     end
@@ -327,6 +385,13 @@ module hf_tb_host
     end else begin
       in_reset = 1'b0;
       since_reset++;
+
+      // Follow a commit of the decoder map before anything is predicted
+      sync_commit();
+      if (commit_epoch != seen_epoch) begin
+        seen_epoch = commit_epoch;
+        rebase();
+      end
 
       // Take request credits
       if (req_credit_i) begin

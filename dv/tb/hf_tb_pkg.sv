@@ -94,9 +94,64 @@ package hf_tb_pkg;
     input int rresp,
     input int bresp
   );
+  import "DPI-C" function void hf_model_set_window(
+    input int host,
+    input int index,
+    input int valid,
+    input longint base,
+    input longint size,
+    input int ways_log2,
+    input int gran_4k,
+    input int first_subch,
+    input int local_base
+  );
+  import "DPI-C" function void hf_model_default_map();
+  import "DPI-C" function int hf_model_peek(
+    input int host,
+    input int opcode,
+    input longint addr,
+    output int subch,
+    output longint line,
+    output bit [HF_DATA_W-1:0] exp_data
+  );
+  import "DPI-C" function void hf_model_set_inject(
+    input int enable,
+    input int once,
+    input int subch,
+    input int rank,
+    input int device,
+    input longint pattern
+  );
+  import "DPI-C" function int hf_model_inject_fired();
   import "DPI-C" function int hf_model_check_memory(output int checked);
   import "DPI-C" function int hf_model_stat(input int which);
   import "DPI-C" function void hf_model_finish(input int status);
+
+  // Register map from the C register header
+  import "DPI-C" function int hf_regs_count();
+  import "DPI-C" function int hf_regs_entry(
+    input  int index,
+    output int offset,
+    output int kind,
+    output int unit,
+    output int mask,
+    output int reset_value
+  );
+  import "DPI-C" function string hf_regs_name(input int index);
+  import "DPI-C" function int hf_regs_offset(input string name);
+  import "DPI-C" function longint hf_regs_const(
+    input string name,
+    output int found
+  );
+
+  localparam int RegCfg = 0;
+  localparam int RegRoConst = 1;
+  localparam int RegRo = 2;
+  localparam int RegWo = 3;
+  localparam int RegIndirect = 4;
+  localparam int UnitScrub = 1;
+  localparam int UnitSparing = 2;
+  localparam int UnitExtent = 3;
 
   // Tag choices of a queued request besides a fixed tag
   localparam int AnyTag = -1;
@@ -120,7 +175,19 @@ package hf_tb_pkg;
     bit                       write;
     logic [HF_APB_ADDR_W-1:0] addr;
     logic [HF_APB_DATA_W-1:0] data;
+    bit                       has_expect;
+    logic [HF_APB_DATA_W-1:0] expect_value;
+    logic [HF_APB_DATA_W-1:0] expect_mask;
   } apb_op_t;
+
+  // Register of the map as the testbench keeps it
+  typedef struct {
+    string       name;
+    int          kind;
+    int          unit;
+    logic [31:0] mask;
+    logic [31:0] reset_value;
+  } reg_entry_t;
 
   // Run state, initialized here because the testbench also starts from random values
   longint cycle = 0;
@@ -178,6 +245,26 @@ package hf_tb_pkg;
 
   apb_op_t apb_q[$];
 
+  // Register model: shadow and active words of every configuration register
+  reg_entry_t reg_table[int];
+  logic [31:0] reg_shadow[int];
+  logic [31:0] reg_active[int];
+  logic [31:0] reg_const_cache[string];
+  longint apb_reads = 0;
+  longint apb_writes = 0;
+  longint apb_refused = 0;
+  longint apb_last_read_cycle = 0;
+  logic [31:0] apb_last_read = '0;
+  bit apb_last_err = 1'b0;
+
+  // Commit seen by the testbench: the cycle from which new requests use the new map
+  longint commit_cycle = -1;
+  int commit_epoch = 0;
+  longint commit_count = 0;
+  longint map_old_only = 0;
+  longint map_new_only = 0;
+  longint map_either = 0;
+
   function automatic void tb_error(string msg);
     failed++;
     if (printed < MaxPrinted) $display("[%0d] ERROR %s", cycle, msg);
@@ -232,6 +319,120 @@ package hf_tb_pkg;
     addr[8:6] = subch[2:0];
     addr[31:9] = index[28:6];
     return addr;
+  endfunction
+
+  function automatic logic [31:0] reg_const(string name);
+    int found;
+    longint value;
+    if (reg_const_cache.exists(name)) return reg_const_cache[name];
+    value = hf_regs_const(name, found);
+    if (found == 0) tb_error($sformatf("register header has no constant %s", name));
+    reg_const_cache[name] = 32'(value);
+    return 32'(value);
+  endfunction
+
+  function automatic int reg_offset(string name);
+    int offset;
+    offset = hf_regs_offset(name);
+    if (offset < 0) tb_error($sformatf("register header has no register %s", name));
+    return offset;
+  endfunction
+
+  function automatic bit reg_present(int unit);
+    case (unit)
+      UnitScrub: return Cfg.ScrubEn;
+      UnitSparing: return Cfg.SparingEn;
+      UnitExtent: return Cfg.ExtentMgrEn;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // Load the register table and return the model to its reset values
+  function automatic void reg_model_reset();
+    reg_entry_t entry;
+    int offset;
+    int kind;
+    int unit;
+    int mask;
+    int reset_value;
+    if (reg_table.size() == 0) begin
+      for (int i = 0; i < hf_regs_count(); i++) begin
+        void'(hf_regs_entry(i, offset, kind, unit, mask, reset_value));
+        entry.name = hf_regs_name(i);
+        entry.kind = kind;
+        entry.unit = unit;
+        entry.mask = mask;
+        entry.reset_value = reset_value;
+        if (entry.name == "BUILD" && !Cfg.ScrubEn) begin
+          entry.reset_value = reg_const("HF_PMC_BUILD_MINIMAL_VALUE");
+        end
+        reg_table[offset] = entry;
+      end
+    end
+    foreach (reg_table[offset]) begin
+      if (reg_table[offset].kind == RegCfg) begin
+        reg_shadow[offset] = reg_table[offset].reset_value;
+        reg_active[offset] = reg_table[offset].reset_value;
+      end
+    end
+    commit_cycle = -1;
+  endfunction
+
+  // Expected PSLVERR of an access
+  function automatic bit reg_refused(bit write, int addr);
+    if (!reg_table.exists(addr)) return 1'b1;
+    if (!reg_present(reg_table[addr].unit)) return 1'b1;
+    if (write) return reg_table[addr].kind inside {RegRo, RegRoConst, RegIndirect};
+    return reg_table[addr].kind == RegWo;
+  endfunction
+
+  // Copy the shadow words and give the model the new decoder map
+  function automatic void reg_apply_commit();
+    logic [31:0] base;
+    logic [31:0] size;
+    logic [31:0] ctrl;
+    int ext_cmd;
+    foreach (reg_shadow[offset]) reg_active[offset] = reg_shadow[offset];
+    if (Cfg.ExtentMgrEn) begin
+      ext_cmd = reg_offset("EXT_CMD");
+      reg_shadow[ext_cmd] &= ~reg_const("HF_PMC_EXT_CMD_GO");
+      reg_active[ext_cmd] &= ~reg_const("HF_PMC_EXT_CMD_GO");
+    end
+    for (int h = 0; h < NumHosts; h++) begin
+      for (int w = 0; w < HF_WINDOWS; w++) begin
+        base = reg_active[reg_offset($sformatf("WIN_BASE[%0d][%0d]", h, w))];
+        size = reg_active[reg_offset($sformatf("WIN_SIZE[%0d][%0d]", h, w))];
+        ctrl = reg_active[reg_offset($sformatf("WIN_CTRL[%0d][%0d]", h, w))];
+        hf_model_set_window(
+            h, w, int'((base & reg_const("HF_PMC_WIN_BASE_VALID")) != 0),
+            longint'((base & reg_const("HF_PMC_WIN_BASE_BASE_MASK")) >> reg_const(
+            "HF_PMC_WIN_BASE_BASE_SHIFT")), longint'(size & reg_const("HF_PMC_WIN_SIZE_MASK")),
+            int'((ctrl & reg_const("HF_PMC_WIN_CTRL_WAYS_MASK")) >> reg_const(
+            "HF_PMC_WIN_CTRL_WAYS_SHIFT")), int'((ctrl & reg_const("HF_PMC_WIN_CTRL_GRAN_4K"
+            )) != 0), int'((ctrl & reg_const("HF_PMC_WIN_CTRL_FIRST_MASK")) >> reg_const(
+            "HF_PMC_WIN_CTRL_FIRST_SHIFT")), int'((ctrl & reg_const("HF_PMC_WIN_CTRL_LOCAL_MASK"
+            )) >> reg_const("HF_PMC_WIN_CTRL_LOCAL_SHIFT")));
+      end
+    end
+    ctrl = reg_active[reg_offset("INJ_CTRL")];
+    hf_model_set_inject(
+        int'((ctrl & reg_const("HF_PMC_INJ_CTRL_EN")) != 0), int'((ctrl & reg_const(
+        "HF_PMC_INJ_CTRL_ONCE")) != 0), int'((ctrl & reg_const("HF_PMC_INJ_CTRL_SUBCH_MASK"
+        )) >> reg_const("HF_PMC_INJ_CTRL_SUBCH_SHIFT")), int'((ctrl & reg_const(
+        "HF_PMC_INJ_CTRL_RANK_MASK")) >> reg_const("HF_PMC_INJ_CTRL_RANK_SHIFT")),
+        int'((ctrl & reg_const("HF_PMC_INJ_CTRL_DEV_MASK")) >> reg_const("HF_PMC_INJ_CTRL_DEV_SHIFT"
+        )), longint'({
+        reg_active[reg_offset("INJ_PATTERN_HI")], reg_active[reg_offset("INJ_PATTERN_LO")]}));
+    commit_epoch++;
+    commit_count++;
+  endfunction
+
+  // Apply a pending commit once its cycle has come, whichever model gets there first
+  function automatic void sync_commit();
+    if (commit_cycle >= 0 && cycle >= commit_cycle) begin
+      commit_cycle = -1;
+      reg_apply_commit();
+    end
   endfunction
 
   function automatic int total_outstanding();

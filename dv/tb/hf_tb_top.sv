@@ -221,6 +221,8 @@ module hf_tb_top;
              StatUnknown), hf_model_stat(StatWrites), hf_model_stat(StatPartial));
     $display("[%0d] model: decode errors %0d permission errors %0d memory errors %0d", cycle,
              hf_model_stat(StatDecodeErr), hf_model_stat(StatPermErr), hf_model_stat(StatMemErr));
+    $display("[%0d] apb: %0d reads %0d writes %0d refused, %0d commits", cycle, apb_reads,
+             apb_writes, apb_refused, commit_count);
     if (passed == 0) tb_error("no check ran");
     $display("%s: %0d passed, %0d failed", test_name, passed, failed);
     hf_model_finish((failed != 0) ? 1 : 0);
@@ -399,12 +401,18 @@ module hf_tb_top;
     end
   endfunction
 
+  // Random accesses, half of them to mapped registers, never a commit
   function automatic void random_apb(int count);
     apb_op_t op;
+    int offsets[$];
+    foreach (reg_table[offset]) offsets.push_back(offset);
     for (int i = 0; i < count; i++) begin
+      op = '{default: '0};
       op.write = rng_below(rng, 2) == 1;
-      op.addr  = HF_APB_ADDR_W'(rng_next(rng)) & ~HF_APB_ADDR_W'(3);
-      op.data  = HF_APB_DATA_W'(rng_next(rng));
+      op.addr = HF_APB_ADDR_W'(rng_next(rng)) & ~HF_APB_ADDR_W'(3);
+      if (rng_below(rng, 2) == 0) op.addr = HF_APB_ADDR_W'(offsets[rng_below(rng, offsets.size())]);
+      op.data = HF_APB_DATA_W'(rng_next(rng));
+      if (op.write && int'(op.addr) == reg_offset("COMMIT")) op.data[0] = 1'b0;
       apb_q.push_back(op);
     end
   endfunction
@@ -508,10 +516,44 @@ module hf_tb_top;
     wait_idle();
   endtask
 
+  // Window 1 of every host points at the first extents of the next host
   task automatic test_perm_err();
-    // The default map reaches only the host's own extents, and the map can only be changed
-    // through the register block, so a foreign access cannot be set up yet
-    tb_error("perm_err: no foreign extent is reachable without the register block");
+    logic [HF_HOST_LINE_W-1:0] addr;
+    logic [31:0] base;
+    logic [31:0] ctrl;
+    int owner;
+    base = 32'(NumSubch * HF_DEFAULT_SLOTS);
+    for (int h = 0; h < NumHosts; h++) begin
+      owner = (h + 1) % NumHosts;
+      ctrl = (32'd3 << reg_const("HF_PMC_WIN_CTRL_WAYS_SHIFT")) |
+          reg_const("HF_PMC_WIN_CTRL_GRAN_4K") |
+          (32'(owner * HF_DEFAULT_SLOTS) << reg_const("HF_PMC_WIN_CTRL_LOCAL_SHIFT"));
+      apb_push(1'b1, reg_offset($sformatf("WIN_BASE[%0d][1]", h)), reg_const("HF_PMC_WIN_BASE_VALID"
+               ) | base);
+      apb_push(1'b1, reg_offset($sformatf("WIN_SIZE[%0d][1]", h)), 32'(NumSubch));
+      apb_push(1'b1, reg_offset($sformatf("WIN_CTRL[%0d][1]", h)), ctrl);
+    end
+    apb_commit();
+    apb_wait();
+    for (int h = 0; h < NumHosts; h++) begin
+      for (int i = 0; i < 8; i++) begin
+        addr = (HF_HOST_LINE_W'(base) << HF_EXT_LINE_W) +
+            HF_HOST_LINE_W'(rng_next(rng) & ((64'(NumSubch) << HF_EXT_LINE_W) - 1));
+        push(h, HF_OP_RD, addr);
+        push(h, HF_OP_WR, addr);
+        push(h, HF_OP_WR_PTL, addr, rng_next(rng) | 64'h1);
+        push(h, HF_OP_RD, any_addr());
+      end
+    end
+    wait_idle();
+    if (hf_model_stat(StatPermErr) == 0)
+      tb_error("perm_err: the model predicted no permission error");
+
+    // Close the windows again
+    for (int h = 0; h < NumHosts; h++)
+      apb_push(1'b1, reg_offset($sformatf("WIN_BASE[%0d][1]", h)), 0);
+    apb_commit();
+    apb_wait();
     test_rd_basic();
   endtask
 
@@ -994,6 +1036,8 @@ module hf_tb_top;
     drain();
   endtask
 
+  `include "hf_tb_tests_regs.svh"
+
   task automatic test_apb();
     random_apb(16);
     for (int h = 0; h < NumHosts; h++) begin
@@ -1049,6 +1093,11 @@ module hf_tb_top;
       "timeout": test_timeout();
       "port_reset": test_port_reset();
       "apb": test_apb();
+      "reg_map": test_reg_map();
+      "reg_commit": test_reg_commit();
+      "reg_reset": test_reg_reset();
+      "inject": test_inject(1'b1);
+      "inject_poison": test_inject(1'b0);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     drain();
