@@ -27,7 +27,8 @@ Configuration
 Sizes are set at build time by ``hf_pkg::hf_cfg_t``. Two builds ship: the
 default build (``HF_CFG_DEFAULT``) and the minimal build
 (``HF_CFG_MINIMAL``), which leaves out the scrubber, the sparing engine and
-the dynamic extent manager. Both builds have the same ports.
+the dynamic extent manager. Both builds have the same ports, and the minimal
+build leaves out the registers of the three units (see Register port).
 
 ============== ======= ==========================================
 Field          Default Meaning
@@ -164,8 +165,8 @@ effect.
 Port reset
 ~~~~~~~~~~
 
-A port reset is requested by ``host_port_rst_i`` or by the port's reset
-register. The request is latched. While it is active the port accepts no
+A port reset is requested by ``host_port_rst_i`` or by ``HOST_CTRL`` bit 8
+of the port. The request is latched. While it is active the port accepts no
 request and sends no response, and its outstanding transactions are retired:
 queued descriptors are removed, transactions already at AXI complete and
 their data and completions are discarded. ``host_port_rst_done_o`` rises
@@ -203,7 +204,8 @@ The default map gives host ``h`` one window: base 0, 256 GB, 8 ways at
 4 KB from subchannel 0, local extent base ``h * 128``. Its static partition
 gives host ``h`` the extent slots ``h * 128`` to ``h * 128 + 127`` on every
 subchannel with read and write permission, and no other host any permission
-on them. The block runs in this map without any register write.
+on them. The block runs in this map without any register write, and you
+change the windows through the ``WIN_*`` registers and a commit.
 
 An extent is free, owned by one host with read and write permission, shared
 read-only by a set of hosts, or releasing. A read needs read permission and a
@@ -281,9 +283,331 @@ Register port
 
 The APB port (``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``,
 ``apb_paddr_i``, ``apb_pwdata_i``, ``apb_prdata_o``, ``apb_pready_o``,
-``apb_pslverr_o``) follows APB3 with a 16-bit byte address and 32-bit data.
-The register block is not built yet: every access completes in its access
-phase with ``apb_pslverr_o`` high and ``apb_prdata_o`` zero.
+``apb_pslverr_o``) follows APB3 with a 16-bit byte address and 32-bit data on
+``clk_i``. Every access completes in its access phase, so ``apb_pready_o`` is
+high in every access phase. Every register is 32 bits wide at a 4-byte
+aligned offset. The C header ``sw/include/hf_pmc_regs.h`` gives every offset,
+field and reset value below, and software should take them from it.
+
+Access rules
+~~~~~~~~~~~~
+
+====================== ============================================= ============================
+Kind                   Write                                         Read
+====================== ============================================= ============================
+CFG                    Sets the shadow copy                          Returns the shadow copy
+RO                     ``PSLVERR``, no effect                        Live status
+WO                     Acts as the table states                      ``PSLVERR``, zero
+Unmapped               ``PSLVERR``, no effect                        ``PSLVERR``, zero
+Unit left out of build ``PSLVERR``, no effect                        ``PSLVERR``, zero
+====================== ============================================= ============================
+
+An address is unmapped when no register of the build sits there. This
+includes addresses that are not 4-byte aligned, hosts at or above
+``NumHosts``, subchannels at or above ``NumSubch``, devices at or above
+``40 * NumSubch`` and poison-list entries at or above 256. Bits that a
+register does not define read as zero and are ignored on write.
+
+Shadow, active copy and commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every CFG register has a shadow copy and an active copy, and only the active
+copy drives the block. You write the shadow copies in any order and then
+write 1 to ``COMMIT`` bit 0. At the end of that access phase every shadow is
+copied to its active copy in the same cycle. A write of 0 to ``COMMIT`` does
+nothing. After reset both copies hold the reset values in the table, which
+are the settings the block runs with when you never write a register.
+
+Traffic sees either every old or every new setting, never a mix. A request is
+decoded by the windows active in the cycle it reaches the decoder. A request
+that is accepted at a host port after the commit's access phase is decoded by
+the new windows. Requests still ahead of the decoder at the commit may use
+either map, but each one uses one map as a whole, and the requests of one
+host are decoded in the order they were accepted. Once one of them uses the
+new map, every later one does too. Commit a change of windows only between
+extents a host owns, because a request already decoded by the old map still
+completes on the old line.
+
+Two active bits change without a commit:
+
+* ``EXT_CMD`` go: a commit with go set starts the extent command with the
+  committed ``EXT_TARGET``, ``EXT_OWNER`` and ``EXT_CMD`` in the next cycle,
+  and clears go in both copies. Each such commit starts exactly one command.
+* ``INJ_CTRL`` enable with once set: the first matching write clears the
+  active enable and sets ``INJ_STATUS``. The shadow keeps its enable bit, so
+  the next commit arms the injection again unless you clear the bit first.
+  Every commit clears ``INJ_STATUS``, and a commit in the cycle of the
+  matching write wins over it.
+
+Registers
+~~~~~~~~~
+
+The offsets are byte addresses. ``s`` is a subchannel, ``r`` a rank, ``h`` a
+host, ``w`` a window, ``d`` a device numbered ``40 s + 10 r + device`` and
+``i`` a poison-list entry. Reset values are those of the shipped builds with
+eight hosts and eight subchannels. The minimal build leaves out the registers
+marked scrubber, sparing and extent manager.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 10 12 48
+
+   * - Offset
+     - Name
+     - Kind
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x48465043
+     -
+   * - 0x0004
+     - ``BUILD``
+     - RO
+     - 0x00080807 (minimal 0x00080800)
+     - [0] scrubber, [1] sparing engine, [2] extent manager, [11:8] hosts,
+       [19:16] subchannels
+   * - 0x0008
+     - ``COMMIT``
+     - WO
+     -
+     - [0] copy every shadow to its active copy
+   * - 0x0010
+     - ``CLASS_WEIGHT``
+     - CFG
+     - 0x00008421
+     - [4c+3:4c] weight of QoS class c
+   * - 0x0014
+     - ``CTX_CAP``
+     - CFG
+     - 0x00100020
+     - [7:0] read contexts per host per subchannel, [22:16] write contexts
+   * - 0x0018
+     - ``TIMEOUT_PRESCALE``
+     - CFG
+     - 0x00000100
+     - [15:0] cycles per timeout tick
+   * - 0x001C
+     - ``TIMEOUT_TICKS``
+     - CFG
+     - 0x000000FF
+     - [15:0] ticks before a request times out
+   * - 0x0020
+     - ``BUCKET_THRESHOLD``
+     - CFG
+     - 0x00000040
+     - [15:0] leaky-bucket level that marks a device failed
+   * - 0x0024
+     - ``LEAK_PERIOD``
+     - CFG
+     - 0x00001000
+     - [23:0] cycles per leak step
+   * - 0x0028
+     - ``SCRUB_CTRL``
+     - CFG, scrubber
+     - 0x00000000
+     - [0] patrol enable
+   * - 0x002C
+     - ``SCRUB_INTERVAL``
+     - CFG, scrubber
+     - 0x00010000
+     - [23:0] cycles between patrol reads per subchannel
+   * - 0x0030
+     - ``SPARE_CTRL``
+     - CFG, sparing
+     - 0x00000001
+     - [0] start sparing when a device is marked failed
+   * - 0x0034
+     - ``RELEASE_TIMEOUT``
+     - CFG, extent manager
+     - 0x00010000
+     - [23:0] cycles a release may take
+   * - 0x0038
+     - ``MSI_CTRL``
+     - CFG
+     - 0x00000001
+     - [0] enable
+   * - 0x003C
+     - ``MSI_DATA``
+     - CFG
+     - 0x00000000
+     - [31:0] message data
+   * - 0x0040
+     - ``INJ_CTRL``
+     - CFG
+     - 0x00000000
+     - [0] enable, [1] once, [6:4] subchannel, [9:8] rank, [15:12] device
+   * - 0x0044
+     - ``INJ_PATTERN_LO``
+     - CFG
+     - 0x00000000
+     - pattern [31:0]
+   * - 0x0048
+     - ``INJ_PATTERN_HI``
+     - CFG
+     - 0x00000000
+     - pattern [63:32]
+   * - 0x004C
+     - ``INJ_STATUS``
+     - RO
+     - 0x00000000
+     - [0] a once-injection has fired since the last commit
+   * - 0x0050
+     - ``EXT_TARGET``
+     - CFG, extent manager
+     - 0x00000000
+     - [12:0] extent index {subchannel, slot}
+   * - 0x0054
+     - ``EXT_OWNER``
+     - CFG, extent manager
+     - 0x00000000
+     - [2:0] owner, [15:8] share mask
+   * - 0x0058
+     - ``EXT_CMD``
+     - CFG, extent manager
+     - 0x00000000
+     - [1:0] operation (0 add, 1 share, 2 release), [31] go
+   * - 0x005C
+     - ``EXT_STATUS``
+     - RO, extent manager
+     -
+     - [0] busy, [1] done, [2] error, [3] timeout, [15:8] hosts holding the
+       extent
+   * - 0x0060
+     - ``EVQ_STATUS``
+     - RO
+     -
+     - [6:0] records queued, [8] the head is an overflow record
+   * - 0x0064
+     - ``EVQ_HEAD0``
+     - RO
+     -
+     - [31:0] information word of the head record
+   * - 0x0068
+     - ``EVQ_HEAD1``
+     - RO
+     -
+     - [3:0] kind, [6:4] subchannel, [9:8] rank, [15:12] device, [23:16]
+       hosts, [31] valid
+   * - 0x006C
+     - ``EVQ_POP``
+     - WO
+     -
+     - [0] remove the head record
+   * - 0x0070
+     - ``POISON_STATUS``
+     - RO
+     -
+     - [8:0] entries, [16] full
+   * - 0x0080 + 4s
+     - ``CORR_LINES[s]``
+     - RO
+     - 0
+     - lines corrected on subchannel s
+   * - 0x00A0 + 4s
+     - ``UNCORR_LINES[s]``
+     - RO
+     - 0
+     - lines found uncorrectable on subchannel s
+   * - 0x0400 + 4(4s+r)
+     - ``RANK_STATE[s][r]``
+     - RO
+     -
+     - [0] failed, [7:4] failed device, [8] spared, [9] sparing running
+   * - 0x0480 + 4(4s+r)
+     - ``SPARE_MARK[s][r]``
+     - RO, sparing
+     -
+     - [29:0] watermark, the lines of the rank below it are spared
+   * - 0x1000 + 0x100h + 0x10w
+     - ``WIN_BASE[h][w]``
+     - CFG
+     - window 0: 0x80000000
+     - [17:0] base in 256 MB units, [31] valid
+   * - 0x1004 + 0x100h + 0x10w
+     - ``WIN_SIZE[h][w]``
+     - CFG
+     - window 0: 0x00000400
+     - [17:0] size in 256 MB units
+   * - 0x1008 + 0x100h + 0x10w
+     - ``WIN_CTRL[h][w]``
+     - CFG
+     - window 0: 0x00000013 + (128h << 16)
+     - [1:0] log2 of the way count, [4] 4 KB granularity, [10:8] first
+       subchannel, [25:16] local extent base
+   * - 0x1080 + 0x100h
+     - ``HOST_CTRL[h]``
+     - CFG
+     - 0x00000000
+     - [1:0] QoS class, [8] port reset request, [9] drain mode (0 abort)
+   * - 0x1084 + 0x100h
+     - ``HOST_STATUS[h]``
+     - RO
+     -
+     - [0] fatal, [1] port reset active, [2] port reset done
+   * - 0x2000 + 8d
+     - ``DEV_CORR[d]``
+     - RO
+     -
+     - [15:0] symbols corrected on device d
+   * - 0x2004 + 8d
+     - ``DEV_UNCORR[d]``
+     - RO
+     -
+     - [15:0] uncorrectable lines touching device d, [31:16] leaky bucket
+   * - 0x3000 + 8i
+     - ``POISON_LINE[i]``
+     - RO
+     -
+     - [31:0] line address of poison-list entry i
+   * - 0x3004 + 8i
+     - ``POISON_INFO[i]``
+     - RO
+     -
+     - [2:0] subchannel, [31] valid
+
+Windows 1 to 7 of every host reset to zero. The window fields have the
+meaning given under Address map and extents. ``HOST_CTRL`` bit 8 is the
+register request for a port reset described under Port reset.
+
+``CORR_LINES`` and ``UNCORR_LINES`` count the corrector's records of host,
+merge, scrub and sparing reads. Records of AXI read errors are counted in
+neither. Both counters saturate at 0xFFFFFFFF and clear only at ``rst_ni``.
+The other 16-bit counts saturate as well.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+While the active ``INJ_CTRL`` enable is set, subchannel ``INJ_CTRL[6:4]``
+XORs the 64-bit pattern into the eight stored bytes of device
+``INJ_CTRL[15:12]`` of every line it writes to rank ``INJ_CTRL[9:8]``
+(``line[31:30]``). Pattern byte ``k`` (bits ``8k+7`` to ``8k``) goes into
+codeword byte ``8 * device + k``, which is WDATA for devices 0 to 7 and WUSER
+for devices 8 and 9. The pattern is applied after the check bytes and the
+spare placement are formed, so the device named is the physical device. Host
+writes, partial-write merges and scrub and sparing write-backs are all
+matched. The write completes normally, and later reads of the line see the
+error. A device number from 10 to 15 matches no write. With once set, only
+the first matching write after the commit is changed.
+
+Reset and the register port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rst_ni`` returns every register to its reset value. An access phase while
+``rst_ni`` is low completes with ``PSLVERR`` and has no effect, and so does an
+access phase whose setup phase was cut by ``rst_ni``. You start it again with
+a new setup phase. The setup phase of the next access may come in the first
+cycle after ``rst_ni`` rises.
+
+Status of units still to be built
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Until the error manager, the corrector's records, the sparing engine, the
+extent manager and port reset are wired to the register block, their status
+reads as zero: ``EXT_STATUS``, ``EVQ_*``, ``POISON_STATUS``, ``CORR_LINES``,
+``UNCORR_LINES``, ``RANK_STATE``, ``SPARE_MARK``, ``DEV_*``, ``POISON_*`` and
+``HOST_STATUS`` bit 1. A commit with ``EXT_CMD`` go set has no effect yet.
 
 Interrupt port
 --------------

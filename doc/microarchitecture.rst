@@ -21,8 +21,7 @@ their host through the response switch.
 Every unit uses the active-low asynchronous reset ``rst_ni`` and the single
 clock ``clk_i``. All configuration sizes come from ``hf_pkg::hf_cfg_t``.
 Programmable settings reach the units as ``hf_pkg::hf_rt_cfg_t``, which the
-register block drives. Until the register block is built, the top level drives
-it with ``hf_default_rt_cfg``.
+register block ``hf_regs`` drives from its active copies.
 
 Handshakes
 ----------
@@ -212,6 +211,47 @@ Host port response register              1
 
 That is 17 cycles. The testbench measures the figure (``test-top``,
 latency test).
+
+Register block
+--------------
+
+``hf_regs`` decodes the APB address in the setup phase and registers the read
+word and the error flag, so ``apb_prdata_o`` and ``apb_pslverr_o`` come from
+flops in the access phase. Writes take effect at the end of the access phase.
+A flag records that the setup phase was seen, and an access phase without it
+(cut by ``rst_ni``) is refused.
+
+The shadow and active copies of the core settings are two ``hf_rt_cfg_t``
+registers. The settings of the scrubber, the sparing engine and the extent
+manager sit in generate blocks that exist only when ``Cfg.ScrubEn``,
+``Cfg.SparingEn`` or ``Cfg.ExtentMgrEn`` is set. Otherwise their fields are
+constants at their reset values and their addresses are refused. A commit
+copies every shadow in one cycle. An extent command leaves as a one-cycle
+pulse ``ext_cmd_valid_o`` in the cycle after its commit, built from the
+active copies that the commit has just written.
+
+The per-subchannel line counters take ``hf_corr_rec_t`` records with a valid
+bit from every subchannel, one record per subchannel per cycle, and saturate.
+
+Counters and the poison list that live in the error manager's SRAM are read
+through an indirect port. In a read's setup phase ``stat_rd_o`` is high with
+``stat_sel_o`` (0 ``DEV_CORR``, 1 ``DEV_UNCORR``, 2 ``POISON_LINE``, 3
+``POISON_INFO``) and ``stat_idx_o`` (device or entry). The owning unit must
+present ``stat_data_i`` from a register in the next cycle, which is the access
+phase, and ``hf_regs`` passes it to ``apb_prdata_o`` unregistered.
+
+``EVQ_POP`` drives ``evq_pop_o`` for one cycle in the access phase of the
+write, so a read of ``EVQ_HEAD*`` that follows at once already sees the next
+record.
+
+Error injection is placed in the scheduler's issue path. The top level
+compares ``INJ_CTRL`` enable and subchannel and hands each slice one bit
+``inj_hit_i``, so the slices stay identical. ``hf_sched_issue`` compares the
+rank of each line entering the encoder and builds a 640-bit XOR mask from the
+pattern and the device, which ``hf_ecc_enc`` applies after it has taken the
+clean data. A match drives ``inj_fired_o``, which clears a once-injection in
+the register block at the next edge, before the next line can enter the
+encoder.
 
 Units still to be built
 -----------------------

@@ -10,21 +10,26 @@ the assertions inside the design are checked in every test.
 Structure
 ---------
 
-============================ ==================================================
-File                         Contents
-============================ ==================================================
-``dv/tb/hf_tb_top.sv``       Clock, reset, the design, the port models, the
-                             watchdog and every test
-``dv/tb/hf_tb_host.sv``      Host link model and scoreboard, one per host port
-``dv/tb/hf_tb_axi_mem.sv``   AXI memory model and protocol checker, one per
-                             subchannel port
-``dv/tb/hf_tb_apb.sv``       APB driver and checker
-``dv/tb/hf_tb_pkg.sv``       DPI imports, test knobs, counters, random generator
-``dv/model/hf_model.c``      Reference model and the stored memory contents
-``dv/model/hf_rs.c``         RS(80,64) codec used by the model
-``dv/tests/top_tests.txt``   Test list with seeds and builds
-``dv/tests/known_issues.txt`` Tests that fail because of the design, with reasons
-============================ ==================================================
+================================ ==================================================
+File                             Contents
+================================ ==================================================
+``dv/tb/hf_tb_top.sv``           Clock, reset, the design, the port models, the
+                                 watchdog and every test
+``dv/tb/hf_tb_host.sv``          Host link model and scoreboard, one per host port
+``dv/tb/hf_tb_axi_mem.sv``       AXI memory model and protocol checker, one per
+                                 subchannel port
+``dv/tb/hf_tb_apb.sv``           APB driver and register checker
+``dv/tb/hf_tb_tests_regs.svh``   Register block tests
+``dv/tb/hf_tb_regs.c``           Register table built from
+                                 ``sw/include/hf_pmc_regs.h``
+``dv/tb/hf_tb_pkg.sv``           DPI imports, test knobs, counters, random
+                                 generator, register model
+``dv/model/hf_model.c``          Reference model and the stored memory contents
+``dv/model/hf_rs.c``             RS(80,64) codec used by the model
+``dv/tests/top_tests.txt``       Test list with seeds and builds
+``dv/tests/known_issues.txt``    Tests that fail because of the design, with
+                                 reasons
+================================ ==================================================
 
 The testbench is synchronous. Each model samples the design's outputs on the
 rising clock edge and drives its inputs with nonblocking assignments, so a
@@ -66,6 +71,29 @@ aligned, WSTRB is all ones, WLAST is set, ARID is below 128 and AWID below
 64, no ID is reused while outstanding, and no command is issued to a line
 while a write to it is outstanding, or a write while any command to it is.
 
+APB driver and register model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The APB driver runs the accesses that tests queue, one setup and one access
+phase each, and checks every one. The register model behind it takes every
+offset, field mask, reset value and kind from the C register header through
+``dv/tb/hf_tb_regs.c``, which includes the header and lists every register
+of the map. Nothing of the map is typed again in SystemVerilog, so a header
+that differs from the design fails the register tests. The driver expects
+``PSLVERR`` exactly where the access rules of the interface specification
+give it, zero data with every refused read, the shadow word from a CFG read
+and the header's value from ``ID`` and ``BUILD``. Live status is checked
+where a test gives an expected value.
+
+A commit is followed in the model at the edge after its setup phase, from
+which requests that the hosts send reach the decoder after the active copy
+has changed. The model then takes the new windows and the new injection
+setting. Each host model predicts every request that is still outstanding a
+second time under the new map. A response must match one of the two
+predictions, and within one host no request may match only the old map after
+an earlier one has matched only the new map. A write in flight at the commit
+may land under either map, so both of its lines become unknown.
+
 Reference model
 ~~~~~~~~~~~~~~~
 
@@ -100,6 +128,12 @@ Timed-out writes, writes answered with an AXI error and writes in flight at a
 reset or at a fatal error leave their line unknown. A read of an unknown line
 is checked for its status only, until a full write makes the line known
 again.
+
+The model also follows the error injection of the register block. A write to
+the programmed subchannel and rank, made while the injection is active, is
+stored with the pattern XORed into the programmed device, and a once-injection
+disarms itself at its first write. Reads of such lines are classified like
+any other.
 
 At the end of every test the model compares every stored line with the
 codeword it expects. A line that may have been rewritten by a scrub with the
@@ -143,7 +177,9 @@ poison             Poisoned full and partial writes, partial writes to a
                    poisoned line, full writes that clear poison
 decode_miss        Every opcode beyond the window and at its last line,
                    ``HF_ST_DECODE_ERR`` with zero data
-perm_err           Foreign extent read and write, ``HF_ST_PERM_ERR``
+perm_err           A second window of every host committed onto the next host's
+                   extents, reads, full and partial writes there give
+                   ``HF_ST_PERM_ERR``
 axi_rresp          Lines that answer reads with SLVERR, read poisoned also
                    after full and partial writes
 axi_bresp          Lines that answer writes with SLVERR, ``HF_ST_MEM_ERR`` for
@@ -174,7 +210,26 @@ proto_credit       A request without a credit, while the host's reads back up
                    behind a stalled subchannel
 proto_rsp_credit   One response credit above ``RspCreditMax``
 port_reset         ``host_port_rst_i`` pulsed under traffic
-apb                APB reads and writes under traffic
+apb                Random APB reads and writes under traffic, half of them to
+                   mapped registers, each checked by the register model
+reg_map            Every register of the header read at reset, written with
+                   random data, read back, then restored and committed, all
+                   under light traffic, with writes to read-only registers and
+                   unmapped and misaligned addresses
+reg_commit         A second decoder map (half of each window at 256 B, half
+                   in a second window) committed under full random traffic,
+                   and the default map committed back
+reg_reset          ``rst_ni`` asserted in the setup phase and in the access
+                   phase of an APB write under traffic, with APB accesses
+                   queued for the first cycle after the release
+inject             Injection into a data device and a check device on every
+                   matching write, full and partial, with unmatched writes
+                   beside them, a memory fault that makes injected lines
+                   uncorrectable, and a once-injection with ``INJ_STATUS``.
+                   The model expects the corrector, and the line counters
+                   must match the model's corrected and uncorrectable reads
+inject_poison      The same with the model's default corrector setting and no
+                   counter check
 timeout            Host 0 withholds its response credits past the timeout, then
                    every held request must end with ``HF_ST_TIMEOUT`` and its
                    tags are reused at once
@@ -182,12 +237,41 @@ timeout            Host 0 withholds its response credits past the timeout, then
 
 In every protocol test the chosen host must turn fatal within 64 cycles and
 then get no credit and no response, while the other hosts keep running and
-finish all their requests. Until they are built, the port reset, the register
-block and the MSI port are checked only as the interface specification
-states: ``host_port_rst_done_o`` and ``msi_valid_o`` stay low, and every APB
-access ends in its access phase with ``apb_pslverr_o`` high and zero read
-data. The model's counters and the end-of-test memory check are printed in
-every log.
+finish all their requests. Until they are built, port reset and the MSI port
+are checked only as the interface specification states:
+``host_port_rst_done_o`` and ``msi_valid_o`` stay low. The model's counters,
+the APB counts and the end-of-test memory check are printed in every log.
+
+Register block unit test
+------------------------
+
+``make test-regs`` runs ``dv/unit/regs/tb_hf_regs.sv`` on ``hf_regs`` alone,
+once on each build. It reads the same register table from the C header as
+the top-level testbench and drives every status input of the block itself.
+A model of the shadow and active words predicts ``rt_cfg_o``, which is
+compared in every cycle, so a setting that moves before its commit or a
+commit that misses a field fails at once. The test covers:
+
+* the reset value and read-back of every register, and a check that the
+  header's reset values decode to ``hf_default_rt_cfg``;
+* writes to read-only registers and to unmapped and misaligned addresses,
+  which must be refused and change nothing;
+* four rounds of random shadow writes, a write of 0 to ``COMMIT`` that must
+  change nothing, and a commit that must move every setting at once;
+* the extent command with go, which must leave once with the committed
+  fields, and go clearing itself;
+* once and repeating injections against ``inj_fired_i``, with ``INJ_STATUS``;
+* every status input randomized six times and read back, and 3,000 cycles of
+  correction records on all subchannels against the line counters;
+* ``EVQ_POP`` pulses, and back-to-back indirect reads against a source that
+  answers in the next cycle and drives noise otherwise;
+* ``rst_ni`` in the access phase of a write and in the setup phase of a read,
+  with an access in the first cycle after each release.
+
+The minimal build runs the same test, and every register of a left-out unit
+must then be refused with zero data and no effect on ``rt_cfg_o``. Each run
+ends with ``regs: N passed, M failed`` or ``regs_minimal: N passed, M
+failed``.
 
 Running the tests
 -----------------
@@ -239,16 +323,19 @@ throughput, the figure the requirements set for a port reset.
 Known failures
 --------------
 
-The ``perm_err`` test fails on the current design for the reason given under
+The ``inject`` test fails on the current design for the reason given under
 Limits. The ``timeout`` test failed before the host port took each timeout at
-its deadline, and it passes now.
+its deadline, and the ``perm_err`` test before the register block could map
+a foreign extent. Both pass now.
 
 Limits
 ------
 
-The register block is not built, so no window or extent can be changed and
-no host can reach a foreign extent. The ``perm_err`` test therefore fails and
-is listed in ``dv/tests/known_issues.txt``. Port reset, the corrector, the
-error manager, the scrubber and the sparing engine are not built either, so their tests at the
-top level wait for them. The model already predicts corrected data with
+Port reset, the corrector, the error manager, the scrubber, the sparing
+engine and the extent manager are not built, so their tests at the top level
+wait for them. Their status registers read zero, so the register tests check
+live status only where it exists (``HOST_STATUS`` fatal, ``INJ_STATUS``). The
+``inject`` test expects corrected lines and line counters that follow the
+corrector's records, so it fails until both are in and is listed in
+``dv/tests/known_issues.txt``. The model already predicts corrected data with
 ``+corrector=1`` and accepts a stored line rewritten with the poison marking.

@@ -35,12 +35,15 @@ ASAP7.
 | Corrector (Berlekamp-Massey, Chien, Forney, erasure mode) | not built: lines needing correction are returned poisoned |
 | Error manager, event queue and MSI | not built: `msi_valid_o` stays low |
 | Patrol and demand scrubber, sparing engine | not built |
-| Register block and C register header | not built: every APB access completes with PSLVERR |
+| Register block: APB3 without wait states, shadow and active copy of every setting with one atomic commit, error injection into the encoded line of chosen writes, per-subchannel line counters | built (status of the units still to be built reads zero) |
+| C register header `sw/include/hf_pmc_regs.h` with offsets, fields and reset values | built, checked against the design by the register tests |
 
 The default build and the minimal build (without scrubber, sparing engine
 and extent manager) have the same ports. Select the minimal build with the
-define `HF_BUILD_MINIMAL`. Because the three optional units are not built
-yet, the two builds differ only in their configuration struct for now.
+define `HF_BUILD_MINIMAL`. The minimal build leaves out the registers of the
+three units, and an access to them completes with PSLVERR. The `BUILD`
+register tells software which build it runs on. The three units themselves
+are not built yet.
 
 ## Running
 
@@ -87,8 +90,8 @@ reedsolo.
 
 | Item | Reason |
 |---|---|
-| Corrector, port reset, error manager, scrubber, sparing engine, extent manager and register block | Not built yet (see Features). Lines needing correction are returned poisoned. |
-| `test-top` perm_err fails | With the default map a host reaches only its own extents, and only the register block can change the map, so `HF_ST_PERM_ERR` cannot be produced at the ports yet. The firewall's unit test covers it. |
+| Corrector, port reset, error manager, scrubber, sparing engine and extent manager | Not built yet (see Features). Lines needing correction are returned poisoned. Their status registers read zero, and a commit with `EXT_CMD` go set has no effect. |
+| `test-top` inject fails | The test expects injected lines to read back corrected and the line counters to follow the corrector's records. Until the corrector is built and its records reach the register block, the lines read poisoned and the counters stay at zero. `inject_poison` checks the same injections against today's behavior. |
 | Size | `make synth` gives about 95,000 cells per host slice and 182,000 per subchannel slice, about 2.2 M for the full block against the plan's 0.8 M. The two-host, two-subchannel layout build is far beyond what one layout run handles here, and `make pnr` has not been run. |
 | Tracker and full top synthesis | `hf_tracker` and the two-host, two-subchannel top did not finish synthesis in the time given, so they have no cell or timing figure. |
 | Timing margin | Unit slacks are measured after buffering without wires. The deepest paths are the scheduler's arbitration and the host port's tag lookups. |
