@@ -48,6 +48,9 @@ can edit when files move.
    * - errmgr
      - ``hf_err_*.sv``
      - ``test-errmgr``
+   * - regs
+     - ``hf_regs.sv``
+     - ``test-regs``
 
 A unit's rows join CI in the landing where its own tests first pass. You add
 the unit to ``MUTANT_CI_UNITS`` in ``dv/mk/mutants.mk`` in that landing.

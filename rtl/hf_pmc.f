@@ -30,6 +30,7 @@ rtl/core/hf_err_poison.sv
 rtl/core/hf_err_count.sv
 rtl/core/hf_err_evq.sv
 rtl/core/hf_err_mgr.sv
+rtl/core/hf_regs.sv
 rtl/subch/hf_ecc_enc.sv
 rtl/subch/hf_ecc_check.sv
 rtl/subch/hf_sched_queues.sv

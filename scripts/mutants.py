@@ -34,6 +34,7 @@ UNITS = {
     ),
     "errmgr": (["rtl/core/hf_err_*.sv"], "test-errmgr"),
     "corr": (["rtl/subch/hf_corr*.sv"], "test-corr"),
+    "regs": (["rtl/core/hf_regs.sv"], "test-regs"),
 }
 
 ROOT = Path(__file__).resolve().parent.parent

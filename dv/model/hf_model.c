@@ -136,6 +136,7 @@ static struct table lines = {0, 0, 0, 0, sizeof(struct line_rec)};
 static struct table memory = {0, 0, 0, 0, sizeof(struct mem_rec)};
 static struct table errors = {0, 0, 0, 0, sizeof(struct err_rec)};
 static struct fault faults[MAX_FAULTS];
+static struct inject inject;
 static int num_faults;
 static int stats[HF_STAT_COUNT];
 static int subch_stats[MAX_SUBCH][HF_SUBCH_STAT_COUNT];
@@ -358,7 +359,7 @@ static const struct err_rec *err_find(int subch, uint32_t line)
     return (const struct err_rec *)table_find(&errors, line_key(subch, line));
 }
 
-void hf_model_init(int hosts, int subch, int corrector_present)
+void hf_model_default_map(void)
 {
     num_hosts = hosts > MAX_HOSTS ? MAX_HOSTS : hosts;
     num_subch = subch > MAX_SUBCH ? MAX_SUBCH : subch;
@@ -386,6 +387,36 @@ void hf_model_init(int hosts, int subch, int corrector_present)
         w->first_subch = 0;
         w->local_base = (uint32_t)(h * DEFAULT_SLOTS);
     }
+}
+
+void hf_model_set_window(int host, int index, int valid, long long base, long long size,
+                         int ways_log2, int gran_4k, int first_subch, int local_base)
+{
+    if (host < 0 || host >= MAX_HOSTS || index < 0 || index >= WINDOWS)
+        return;
+    struct window *w = &windows[host][index];
+    w->valid = valid != 0;
+    w->base = (uint64_t)base;
+    w->size = (uint64_t)size;
+    w->ways_log2 = ways_log2;
+    w->gran_4k = gran_4k != 0;
+    w->first_subch = first_subch;
+    w->local_base = (uint32_t)local_base;
+}
+
+void hf_model_init(int hosts, int subch, int corrector_present)
+{
+    num_hosts = hosts > MAX_HOSTS ? MAX_HOSTS : hosts;
+    num_subch = subch > MAX_SUBCH ? MAX_SUBCH : subch;
+    corrector = corrector_present < 0 ? HF_MODEL_CORRECTOR_DEFAULT : corrector_present;
+    table_clear(&lines);
+    table_clear(&memory);
+    table_clear(&errors);
+    num_faults = 0;
+    memset(stats, 0, sizeof stats);
+
+    memset(&inject, 0, sizeof inject);
+    hf_model_default_map();
 
     /* Static partition */
     memset(extents, 0, sizeof extents);
@@ -478,6 +509,30 @@ static void expected_word(const struct version *v, uint8_t cw[HF_RS_CODE_BYTES])
         hf_rs_poison(cw);
 }
 
+/* Word the model expects in memory, injected error included */
+static int expected_word(int subch, uint32_t line, uint8_t cw[HF_RS_CODE_BYTES])
+{
+    if (expected_codeword(subch, line, cw) < 0)
+        return -1;
+    apply_injection((const struct line_rec *)table_find(&lines, line_key(subch, line)), cw);
+    return 0;
+}
+
+/* Note the injection on a line that a write has just stored */
+static void inject_write(int subch, uint32_t line, struct line_rec *rec)
+{
+    rec->injected = 0;
+    if (!inject.enable || inject.subch != subch || inject.rank != (int)(line >> 30) ||
+        inject.device >= HF_RS_DEVICES)
+        return;
+    rec->injected = 1;
+    rec->inj_device = (uint8_t)inject.device;
+    memcpy(rec->inj_pattern, inject.pattern, sizeof rec->inj_pattern);
+    inject.fired = 1;
+    if (inject.once)
+        inject.enable = 0;
+}
+
 static int is_zero(const uint8_t *bytes, int count)
 {
     for (int i = 0; i < count; i++)
@@ -500,7 +555,9 @@ static int classify(int subch, uint32_t line, const struct version *v,
     if (err && err->rresp)
         return CLS_AXI_ERR;
 
+    /* An injected pattern is an error on top of the codeword, like a device fault */
     memcpy(rx, cw, sizeof rx);
+    apply_injection((const struct line_rec *)table_find(&lines, line_key(subch, line)), rx);
     apply_faults(subch, line, rx);
     hf_rs_remainder(rx, rem);
     if (is_zero(rem, HF_RS_CHECK_BYTES)) {
@@ -674,6 +731,7 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
         rec->count = 1;
         rec->unknown = 0;
         rec->maybe_poison = 0;
+        inject_write(s, l, rec);
         return HF_MODEL_ST_OK | kind;
     }
 

@@ -60,7 +60,11 @@ module hf_subch
 
     // Corrected, uncorrectable and AXI error lines
     output logic         rec_valid_o,
-    output hf_corr_rec_t rec_o
+    output hf_corr_rec_t rec_o,
+
+    // Error injection aimed at this subchannel
+    input  logic inj_hit_i,
+    output logic inj_fired_o
 );
 
   localparam int unsigned SrcSched = 0;
@@ -145,7 +149,9 @@ module hf_subch
       .aw_ready_i          (axi_aw_ready_i),
       .w_valid_o           (axi_w_valid_o),
       .w_o                 (axi_w_o),
-      .w_ready_i           (axi_w_ready_i)
+      .w_ready_i           (axi_w_ready_i),
+      .inj_hit_i           (inj_hit_i),
+      .inj_fired_o         (inj_fired_o)
   );
 
   hf_rdbuf #(

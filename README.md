@@ -35,12 +35,15 @@ ASAP7.
 | Corrector in every subchannel: syndromes, four inversion-free Berlekamp-Massey units, Chien search at 20 positions a cycle with Forney beside it, erasure mode for a failed or spared device, one line every 4 cycles | built (records are counted per subchannel until the error manager takes them) |
 | Error manager: per-device counts and leaky buckets, failed-device marking, 256-entry poison list, 64-record event queue with overflow record, MSI | built and unit-tested (`make test-errmgr`), not yet connected at the top level, so `msi_valid_o` stays low |
 | Patrol and demand scrubber, sparing engine | not built |
-| Register block and C register header | not built: every APB access completes with PSLVERR |
+| Register block: APB3 without wait states, shadow and active copy of every setting with one atomic commit, error injection into the encoded line of chosen writes, per-subchannel line counters | built (status of the units still to be built reads zero) |
+| C register header `sw/include/hf_pmc_regs.h` with offsets, fields and reset values | built, checked against the design by the register tests |
 
 The default build and the minimal build (without scrubber, sparing engine
 and extent manager) have the same ports. Select the minimal build with the
-define `HF_BUILD_MINIMAL`. Because the three optional units are not built
-yet, the two builds differ only in their configuration struct for now.
+define `HF_BUILD_MINIMAL`. The minimal build leaves out the registers of the
+three units, and an access to them completes with PSLVERR. The `BUILD`
+register tells software which build it runs on. The three units themselves
+are not built yet.
 
 ## Running
 
