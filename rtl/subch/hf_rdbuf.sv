@@ -64,7 +64,11 @@ module hf_rdbuf
 
     // Corrected, uncorrectable and AXI error lines
     output logic         rec_valid_o,
-    output hf_corr_rec_t rec_o
+    output hf_corr_rec_t rec_o,
+
+    // Write error responses of host writes and merges
+    output logic                 wr_err_valid_o,
+    output logic [HF_HOST_W-1:0] wr_err_host_o
 );
 
   localparam int unsigned NumHosts = Cfg.NumHosts;
@@ -619,6 +623,8 @@ module hf_rdbuf
   assign wctx_unmatch_valid_o = b_valid_q;
   assign wctx_unmatch_id_o = b_wctx_q;
   assign done_valid_o[1] = b_valid_q && b_to_host;
+  assign wr_err_valid_o = b_valid_q && b_to_host && b_err_q;
+  assign wr_err_host_o = b_rec.host;
   assign done_entry_o[1] = b_rec.entry;
 
   hf_fifo #(

@@ -61,6 +61,8 @@ module hf_subch
     // Corrected, uncorrectable and AXI error lines
     output logic         rec_valid_o,
     output hf_corr_rec_t rec_o,
+    output logic                 wr_err_valid_o,
+    output logic [HF_HOST_W-1:0] wr_err_host_o,
 
     // Error injection aimed at this subchannel
     input  logic inj_hit_i,
@@ -194,7 +196,9 @@ module hf_subch
       .rmw_o               (rmw_item),
       .rmw_ready_i         (rmw_ready),
       .rec_valid_o         (rec_valid_o),
-      .rec_o               (rec_o)
+      .rec_o               (rec_o),
+      .wr_err_valid_o      (wr_err_valid_o),
+      .wr_err_host_o       (wr_err_host_o)
   );
 
   hf_rmw #(

@@ -63,35 +63,39 @@ module hf_pmc_top
   logic [NumSubch-1:0] inj_hit;
   logic [NumSubch-1:0] inj_fired;
 
-  // Ties for status of units not built yet, replaced as each unit lands
-  logic [NumHosts-1:0] tie_host_rst_active;
-  hf_ext_status_t tie_ext_status;
-  logic tie_evq_valid;
-  hf_event_t tie_evq_head;
-  logic tie_evq_overflow;
-  logic [6:0] tie_evq_count;
-  logic [8:0] tie_poison_count;
-  logic tie_poison_full;
-  logic [NumSubch-1:0] tie_corr_valid;
-  hf_corr_rec_t [NumSubch-1:0] tie_corr_rec;
-  logic [NumSubch-1:0][HF_RANKS-1:0] tie_spare_busy;
-  logic [HF_APB_DATA_W-1:0] tie_stat_data;
+  // Error manager state read through the register block
+  logic evq_valid;
+  hf_event_t evq_head;
+  logic evq_overflow;
+  logic [6:0] evq_count;
+  logic [8:0] poison_count;
+  logic poison_full;
+  logic [HF_APB_DATA_W-1:0] stat_data;
+  logic [NumSubch-1:0][HF_RANKS-1:0] failed;
+  logic [NumSubch-1:0][HF_RANKS-1:0][HF_DEV_W-1:0] failed_dev;
+  logic [NumSubch-1:0] corr_rec_valid;
+  hf_corr_rec_t [NumSubch-1:0] corr_rec;
+  logic [NumSubch-1:0] wr_err_valid;
+  logic [NumSubch-1:0][HF_HOST_W-1:0] wr_err_host;
+  logic [NumHosts-1:0] host_rst_active;
 
-  assign tie_host_rst_active = '0;
-  assign tie_ext_status = '0;
-  assign tie_evq_valid = 1'b0;
-  assign tie_evq_head = '0;
-  assign tie_evq_overflow = 1'b0;
-  assign tie_evq_count = '0;
-  assign tie_poison_count = '0;
-  assign tie_poison_full = 1'b0;
-  assign tie_corr_valid = '0;
-  assign tie_corr_rec = '0;
-  assign tie_spare_busy = '0;
-  assign tie_stat_data = '0;
+  // Sparing is not built in this release, so a failed rank stays degraded
+  logic [NumSubch-1:0][HF_RANKS-1:0] spare_busy;
+  assign spare_busy = '0;
 
+  // Event sources beside the records: the extent manager
+  localparam int unsigned ErrEvSrc = 1;
+  logic ext_event_valid;
+  hf_event_t ext_event;
+
+  // Lay out failed ranks in erasure mode
   for (genvar s = 0; s < NumSubch; s++) begin : g_rank
-    assign rank_state[s] = '0;
+    for (genvar r = 0; r < HF_RANKS; r++) begin : g_r
+      assign rank_state[s][r].failed    = failed[s][r];
+      assign rank_state[s][r].dev       = failed_dev[s][r];
+      assign rank_state[s][r].spared    = 1'b0;
+      assign rank_state[s][r].watermark = '0;
+    end
     assign rank_state_all[s] = rank_state[s];
   end
 
@@ -119,26 +123,26 @@ module hf_pmc_top
       .rt_cfg_o         (rt_cfg),
       .inj_fired_i      (|inj_fired),
       .host_fatal_i     (host_fatal_o),
-      .host_rst_active_i(tie_host_rst_active),
+      .host_rst_active_i(host_rst_active),
       .host_rst_done_i  (host_port_rst_done_o),
       .ext_cmd_valid_o  (ext_cmd_valid),
       .ext_cmd_o        (ext_cmd),
       .ext_status_i     (tie_ext_status),
-      .evq_valid_i      (tie_evq_valid),
-      .evq_head_i       (tie_evq_head),
-      .evq_overflow_i   (tie_evq_overflow),
-      .evq_count_i      (tie_evq_count),
+      .evq_valid_i      (evq_valid),
+      .evq_head_i       (evq_head),
+      .evq_overflow_i   (evq_overflow),
+      .evq_count_i      (evq_count),
       .evq_pop_o        (evq_pop),
-      .poison_count_i   (tie_poison_count),
-      .poison_full_i    (tie_poison_full),
-      .corr_valid_i     (tie_corr_valid),
-      .corr_rec_i       (tie_corr_rec),
+      .poison_count_i   (poison_count),
+      .poison_full_i    (poison_full),
+      .corr_valid_i     (corr_rec_valid),
+      .corr_rec_i       (corr_rec),
       .rank_i           (rank_state_all),
-      .spare_busy_i     (tie_spare_busy),
+      .spare_busy_i     (spare_busy),
       .stat_rd_o        (stat_rd),
       .stat_sel_o       (stat_sel),
       .stat_idx_o       (stat_idx),
-      .stat_data_i      (tie_stat_data)
+      .stat_data_i      (stat_data)
   );
 
   // Aim the injection at one subchannel so that the slices stay identical
@@ -232,8 +236,6 @@ module hf_pmc_top
   logic [NumHosts-1:0] host_retire;
   logic [NumHosts-1:0] host_drain;
 
-  // Port state for the register block (HOST_STATUS)
-  logic [NumHosts-1:0] host_rst_active;
 
   for (genvar h = 0; h < NumHosts; h++) begin : g_host
     hf_host #(
@@ -296,15 +298,7 @@ module hf_pmc_top
   logic [NumSubch-1:0] sw_rsp_valid;
   hf_int_rsp_t [NumSubch-1:0] sw_rsp;
 
-  localparam int unsigned RecCountW = 32;
-
-  logic [NumSubch-1:0] corr_rec_valid;
-  hf_corr_rec_t [NumSubch-1:0] corr_rec;
-
   for (genvar s = 0; s < NumSubch; s++) begin : g_subch
-    logic [RecCountW-1:0] corr_lines_q;
-    logic [RecCountW-1:0] uncorr_lines_q;
-
     for (genvar h = 0; h < NumHosts; h++) begin : g_q
       assign subch_q_push[s][h] = q_push[h] && (q_subch[h] == HF_SUBCH_W'(s));
       assign host_q_ready[h][s] = subch_q_ready[s][h];
@@ -353,20 +347,27 @@ module hf_pmc_top
         .axi_r_ready_o (axi_r_ready_o[s]),
         .rec_valid_o   (corr_rec_valid[s]),
         .rec_o         (corr_rec[s]),
+        .wr_err_valid_o(wr_err_valid[s]),
+        .wr_err_host_o (wr_err_host[s]),
         .inj_hit_i     (inj_hit[s]),
         .inj_fired_o   (inj_fired[s])
     );
 
-    // Count line records until the error manager takes them
+`ifndef SYNTHESIS
+    // Count line records for the testbench, which compares them with the model
+    logic [31:0] corr_lines_q;
+    logic [31:0] uncorr_lines_q;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         corr_lines_q   <= '0;
         uncorr_lines_q <= '0;
       end else if (corr_rec_valid[s]) begin
-        if (corr_rec[s].uncorr) uncorr_lines_q <= uncorr_lines_q + RecCountW'(1);
-        else corr_lines_q <= corr_lines_q + RecCountW'(1);
+        if (corr_rec[s].uncorr) uncorr_lines_q <= uncorr_lines_q + 32'd1;
+        else corr_lines_q <= corr_lines_q + 32'd1;
       end
     end
+`endif
   end
 
   // Response switch
@@ -386,14 +387,58 @@ module hf_pmc_top
       .host_rsp_o      (sw_host_rsp)
   );
 
-  // Interrupt port until the error manager is built
-  assign msi_valid_o = 1'b0;
-  assign msi_data_o  = '0;
+  // Error manager
+  logic [NumHosts-1:0] viol_valid;
+  hf_viol_t [NumHosts-1:0] viol;
+  logic [ErrEvSrc-1:0] ev_valid;
+  hf_event_t [ErrEvSrc-1:0] ev;
+  logic spare_valid;
+  hf_spare_req_t spare;
 
-  // Outputs and inputs for units not built yet
-  logic unused_inputs;
-  assign unused_inputs = ^{violation, msi_ready_i, ext_cmd_valid, ext_cmd, evq_pop, stat_rd,
-                           stat_sel, stat_idx};
+  assign viol_valid = violation;
+  assign viol = '0;
+  assign ev_valid = ext_event_valid;
+  assign ev = ext_event;
+
+  hf_err_mgr #(
+      .Cfg     (Cfg),
+      .NumEvSrc(ErrEvSrc)
+  ) u_err_mgr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rt_cfg_i      (rt_cfg),
+      .rec_valid_i   (corr_rec_valid),
+      .rec_i         (corr_rec),
+      .wr_err_valid_i(wr_err_valid),
+      .wr_err_host_i (wr_err_host),
+      .viol_valid_i  (viol_valid),
+      .viol_i        (viol),
+      .ev_valid_i    (ev_valid),
+      .ev_i          (ev),
+      .failed_o      (failed),
+      .failed_dev_o  (failed_dev),
+      .spare_valid_o (spare_valid),
+      .spare_o       (spare),
+      .spare_ready_i (1'b1),
+      .evq_pop_i     (evq_pop),
+      .evq_valid_o   (evq_valid),
+      .evq_head_o    (evq_head),
+      .evq_overflow_o(evq_overflow),
+      .evq_count_o   (evq_count),
+      .poison_count_o(poison_count),
+      .poison_full_o (poison_full),
+      .stat_rd_i     (stat_rd),
+      .stat_sel_i    (stat_sel),
+      .stat_idx_i    (stat_idx),
+      .stat_data_o   (stat_data),
+      .msi_valid_o   (msi_valid_o),
+      .msi_data_o    (msi_data_o),
+      .msi_ready_i   (msi_ready_i)
+  );
+
+  // Sparing requests have no taker in this release
+  logic unused_spare;
+  assign unused_spare = ^{spare_valid, spare};
 
 `ifndef SYNTHESIS
   // Assertions

@@ -39,6 +39,12 @@ module retpath_lint_top
     output hf_wbk_t     [1:0]                                 wbk_o,
     input  logic        [1:0]                                 wbk_ready_i,
 
+    // Line records and write errors
+    output logic         [1:0]                rec_valid_o,
+    output hf_corr_rec_t [1:0]                rec_o,
+    output logic         [1:0]                wr_err_valid_o,
+    output logic         [1:0][HF_HOST_W-1:0] wr_err_host_o,
+
     // Host side
     input  logic        [1:0] host_open_i,
     output logic        [1:0] match_o,
@@ -128,7 +134,11 @@ module retpath_lint_top
         .sw_rsp_o            (rsp[s]),
         .rmw_valid_o         (rmw_valid),
         .rmw_o               (rmw_item),
-        .rmw_ready_i         (rmw_ready)
+        .rmw_ready_i         (rmw_ready),
+        .rec_valid_o         (rec_valid_o[s]),
+        .rec_o               (rec_o[s]),
+        .wr_err_valid_o      (wr_err_valid_o[s]),
+        .wr_err_host_o       (wr_err_host_o[s])
     );
 
     hf_rmw #(

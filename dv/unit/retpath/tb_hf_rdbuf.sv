@@ -110,6 +110,10 @@ module tb_hf_rdbuf;
   logic rmw_ready;
   logic rec_valid;
   hf_corr_rec_t rec;
+  logic wr_err_valid;
+  logic [HF_HOST_W-1:0] wr_err_host;
+  int exp_wr_err[$];
+  int wr_errs;
 
   hf_rdbuf #(
       .Cfg(Cfg)
@@ -151,7 +155,9 @@ module tb_hf_rdbuf;
       .rmw_o               (rmw_item),
       .rmw_ready_i         (rmw_ready),
       .rec_valid_o         (rec_valid),
-      .rec_o               (rec)
+      .rec_o               (rec),
+      .wr_err_valid_o      (wr_err_valid),
+      .wr_err_host_o       (wr_err_host)
   );
 
   // Model state
@@ -338,7 +344,8 @@ module tb_hf_rdbuf;
         wr_meta: '0,
         line: rctx[ctx].line,
         err: 1'b0,
-        freed: 1'b0
+        freed: 1'b0,
+        retired: 1'b0
     };
   endtask
 
@@ -384,8 +391,10 @@ module tb_hf_rdbuf;
     exp_wunmatch.push_back('{ctx: ctx, due: cycle + 1});
     if (wctx[ctx].meta.kind != HF_KIND_SPARE) begin
       exp_cpl[wctx[ctx].meta.host].push_back('{ctx: ctx, rd_meta: '0, wr_meta: wctx[ctx].meta,
-                                             line: empty_line, err: wctx[ctx].err, freed: 1'b0});
+                                             line: empty_line, err: wctx[ctx].err, freed: 1'b0,
+                                             retired: 1'b0});
       avail[wctx[ctx].meta.host]++;
+      if (wctx[ctx].err) exp_wr_err.push_back(int'(wctx[ctx].meta.host));
     end
   endtask
 
@@ -622,6 +631,16 @@ module tb_hf_rdbuf;
 
     check(b_ready, "B always ready");
 
+    // One write error report per failed host write, in B order
+    if (wr_err_valid) begin
+      if (exp_wr_err.size() == 0) begin
+        fail("write error report with no failed write");
+      end else begin
+        check(int'(wr_err_host) == exp_wr_err.pop_front(), "write error host");
+        wr_errs++;
+      end
+    end
+
     // One record per corrected line or AXI read error
     if (rec_valid) begin
       int changed;
@@ -712,6 +731,7 @@ module tb_hf_rdbuf;
     disc_full_seen = 0;
     for (int i = 0; i < 4; i++) lines_by_state[i] = 0;
     records        = 0;
+    wr_errs        = 0;
     retired_skips  = 0;
     r_stall_cycles = 0;
     model_reset();
@@ -789,6 +809,7 @@ module tb_hf_rdbuf;
           lines_by_state[HF_LINE_CORRECTED] > 100 && lines_by_state[HF_LINE_UNCORR] > 100,
         "line mix covered");
     check(records > 200, $sformatf("%0d line records", records));
+    check(exp_wr_err.size() == 0 && wr_errs > 50, $sformatf("%0d write error reports", wr_errs));
 
     $display("tb_hf_rdbuf: lines clean %0d poison %0d corrected %0d uncorrectable %0d",
              lines_by_state[HF_LINE_CLEAN], lines_by_state[HF_LINE_POISON],
