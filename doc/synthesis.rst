@@ -214,6 +214,20 @@ of.
      - 10,374
      - 12,939
      - 12,981
+   * - ``hf_tracker``
+     - 265,023
+     - 0
+     - 112,856
+     - 21,372
+     - 875
+     - 129,920
+   * - ``hf_rsp_switch``
+     - 41,728
+     - 0
+     - 35,280
+     - 4,480
+     - 504
+     - 1,464
 
 In the subchannel slice the two constant XOR networks of the RS(80,64) code
 (the encoder in ``hf_sched`` and the fast check in ``hf_rdbuf``) are the
@@ -230,6 +244,12 @@ bits are read at five or six places per cycle (request, check, bind, error
 response, switch response and timeout sweep), each read is a 256-input
 multiplexer, and each per-tag update is a tag decoder. The address decoder and
 the firewall are small.
+
+The tracker is made of its steering. Each bank's write data is an AND-OR
+over the eight hosts' take data (576 bits each), each subchannel's read data
+is an eight-input multiplexer over the banks, and the pool keeps five
+1,024-bit vectors (free, offered and three owner planes) with their decoders.
+The response switch is a crossbar of eight return paths to eight hosts.
 
 The 2.2 million cells against the 0.8 million of the plan are therefore mostly
 the ECC networks (about 290,000 cells for eight subchannels), flop tables that
@@ -298,8 +318,8 @@ top-level tests pass.
      - The write data of each bank is an AND-OR over all eight hosts, although
        bank b is offered only to host b minus ``rot_q``.
      - Steer the take data with a rotation by ``rot_q`` (three multiplexer
-       levels per bit instead of an eight-input AND-OR). This removes roughly
-       30,000 generic cells.
+       levels per bit instead of an eight-input AND-OR). This replaces about
+       70,000 bit cells with about 14,000.
      - proposed, not applied because the tracker's equivalence proof and the
        top-level tests could not be rerun in the time given
 
