@@ -281,6 +281,42 @@ files that hold that line are compiled again, and the unit baselines of the
 mutant stage hit the objects of the unit tests. Nothing else is cached
 between CI runs, and the equivalence proofs run in full every time.
 
+The table gives the stage times measured so far. The first column was taken
+with the previous flow, one stage after the other at ``JOBS=8`` on a quiet
+eight-core machine. The second was taken with ``.ci/run`` from a clean copy
+with an empty home folder, on the same machine while other builds kept its
+load average near 30 and its memory full, so its times are several times
+longer than on a machine of its own. Mutant times include the build, the run
+and any proof.
+
+======================== ==================== ==================================
+Stage                    Previous flow (s)    ``make ci``, shared machine (s)
+======================== ==================== ==================================
+``lint-default``         30                   313
+``lint-minimal``         32                   284
+``elab-default``         57                   532
+``elab-minimal``         59                   563
+``test-ecc``             16                   360
+``test-host``            70                   887
+``test-prim``            29                   337
+``test-retpath``         31                   566
+``test-rs``              12                   86
+``test-sched``           32                   574
+``test-tracker``         40                   419
+Mutant baselines         not separate         8 to 42 each, from the cache
+Mutant rows              not measured         17 to 20 (prim, retpath),
+                                              50 to 80 (sched, tracker),
+                                              120 to 170 (host)
+======================== ==================== ==================================
+
+The two top-level builds had compiled about 10 of their 85 C++ files after 25
+minutes in the shared run, so their times, the total on eight cores and the
+total on two cores are not measured yet. On a machine of its own, run
+``.ci/run`` for the eight-core total and ``taskset -c 0,1 .ci/run`` for the
+two-core total. The stage lines then also give each stage's processor time,
+and the processor time of all stages divided by the core count is a lower
+bound on the total.
+
 Known failures
 --------------
 
