@@ -26,6 +26,7 @@ all: lint elab test
 # machine runs two compiles at a time, however many stages are open.
 CI_JOBS ?= $(shell nproc)
 CI_LOG := $(BUILD)/ci
+CI_PROOF_JOBS := $(shell echo $$(( $(CI_JOBS) > 3 ? $(CI_JOBS) / 2 : 1 )))
 CI_TESTS := $(filter-out test-top,$(TEST_TARGETS)) test-top-default test-top-minimal
 CI_FIRST := test-top-default test-top-minimal
 CI_STAGES := $(CI_FIRST) $(filter-out $(CI_FIRST),$(CI_TESTS)) mutants-ci lint-default \
@@ -46,7 +47,8 @@ ci:
 	@mkdir -p $(CI_LOG)
 	@echo "ci: $(CI_JOBS) job slots, object cache: $(or $(OBJCACHE),none)"
 	@start=$$(date +%s); status=0; \
-	$(MAKE) --no-print-directory -k -j $(CI_JOBS) JOBS=2 TOP_RUN_JOBS=$(CI_JOBS) MUTANT_JOBS=$(CI_JOBS) ci-stages \
+	$(MAKE) --no-print-directory -k -j $(CI_JOBS) JOBS=2 TOP_RUN_JOBS=$(CI_JOBS) MUTANT_JOBS=$(CI_JOBS) \
+	  MUTANT_PROOF_JOBS=$(CI_PROOF_JOBS) ci-stages \
 	  || status=1; \
 	echo "ci: stage times"; \
 	sort -k2 -n -r $(CI_LOG)/times.txt | \

@@ -76,7 +76,8 @@ Under ``make -j`` the script takes one slot of the make job server for every
 mutant it runs, and each mutant's build takes its compile slots from the same
 server, so ``--jobs`` then only bounds the number of open copies. Rows with an
 equivalence proof and rows of the slowest units start first, so that no long
-run is left to the end. Because every copy builds the same testbenches, an
+run is left to the end. An eqy proof runs ``--proof-jobs`` processes and holds
+a slot for each of them. ``make ci`` gives it half the slots. Because every copy builds the same testbenches, an
 object cache (``ccache``, see Continuous integration in the verification
 guide) turns most of each mutant's C++ compile into cache hits.
 

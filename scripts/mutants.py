@@ -800,6 +800,12 @@ class JobSlots:
                 return b""
         return os.read(self.fifo, 1)
 
+    def take_extra(self, count):
+        # A proof that runs several processes holds a slot for each of them
+        if self.fifo is None:
+            return []
+        return [os.read(self.fifo, 1) for _ in range(count)]
+
     def give(self, token):
         if token is None:
             return
@@ -909,10 +915,16 @@ def command_run(args):
             if outcome == "survived" and row["id"] in proofs:
                 print(f"mutants: {row['id']} survived, running {proofs[row['id']]}", flush=True)
                 started = time.monotonic()
-                proved, message = prove(
-                    proofs[row["id"]], snapshot, source, folder / "eqy",
-                    args.timeout or PROVE_TIMEOUT, args.build_jobs,
-                )
+                proof_jobs = args.proof_jobs or args.build_jobs
+                extra = slots.take_extra(proof_jobs - 1)
+                try:
+                    proved, message = prove(
+                        proofs[row["id"]], snapshot, source, folder / "eqy",
+                        args.timeout or PROVE_TIMEOUT, proof_jobs,
+                    )
+                finally:
+                    for token in extra:
+                        slots.give(token)
                 elapsed += time.monotonic() - started
                 print(f"mutants: {row['id']} {message}", flush=True)
                 if proved:
@@ -1040,6 +1052,7 @@ def main():
     run.add_argument(
         "--timeout", type=int, help="seconds; default four baseline runs, and 1800 for a proof"
     )
+    run.add_argument("--proof-jobs", type=int, help="eqy jobs; default the build jobs")
     run.add_argument("--keep", action="store_true", help="keep each mutant's copy")
     run.add_argument("--no-baseline", action="store_true")
 

@@ -5,8 +5,9 @@ MUTANT_CI_UNITS := prim,ecc,host,tracker,sched,retpath
 
 MUTANT_JOBS ?= 4
 MUTANT_BUILD_JOBS ?= 2
+MUTANT_PROOF_JOBS ?= $(MUTANT_BUILD_JOBS)
 MUTANT_FLAGS := --build $(abspath $(BUILD))/mutants run --jobs $(MUTANT_JOBS) \
-                --build-jobs $(MUTANT_BUILD_JOBS)
+                --build-jobs $(MUTANT_BUILD_JOBS) --proof-jobs $(MUTANT_PROOF_JOBS)
 
 .PHONY: mutants mutants-ci
 
