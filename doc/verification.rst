@@ -303,11 +303,23 @@ Stage                    Previous flow (s)    ``make ci``, shared machine (s)
 ``test-rs``              12                   86
 ``test-sched``           32                   574
 ``test-tracker``         40                   419
+``mutants-ci``           not measured         889 without the M016 proof
 Mutant baselines         not separate         8 to 42 each, from the cache
-Mutant rows              not measured         17 to 20 (prim, retpath),
-                                              50 to 80 (sched, tracker),
-                                              120 to 170 (host)
+Mutant rows              not measured         7 to 10 (ecc), 17 to 20 (prim),
+                                              17 to 38 (retpath),
+                                              42 to 103 (sched, tracker),
+                                              61 to 170 (host)
+Proofs of M022, M030     not measured         69 and 237 with their rows
 ======================== ==================== ==================================
+
+The M016 proof could not elaborate in that run, because its parameter list
+did not name the three fields that the configuration struct had just gained.
+The list names them now, but in that run the mutant stage failed and its time
+leaves that proof out. Run
+alone on the same shared machine with two eqy jobs, the proof splits the
+tracker into about 12,200 partitions and takes about 25 minutes, which makes
+it the longest single step of CI. It starts first in the mutant stage, so it
+runs beside the top-level builds.
 
 The two top-level builds had compiled about 10 of their 85 C++ files after 25
 minutes in the shared run, so their times, the total on eight cores and the

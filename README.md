@@ -97,5 +97,4 @@ reedsolo.
 | Bank conflicts | With every subchannel on one write buffer bank the round-robin wait reaches 7 cycles, not the single retry cycle the plan assumed. |
 | Mutants M002 and M010 | Waived with written reasons and no formal proof (see `dv/mutants/waivers.tsv`). M016 is proved equivalent only at a reduced tracker size. |
 | CI time | The last CI run of the previous flow took 3,338 s, mostly in the two top-level builds and one mutant's equivalence proof. `make ci` now runs its stages side by side under one make job server and reuses C++ objects through ccache, which brings most mutant runs down to 17 to 80 s. Its total on a quiet eight-core machine and on two cores has not been measured yet (see Continuous integration in `doc/verification.rst`). |
-| Mutant M016 | The `hf_pkg` configuration struct gained three fields, and the proof's parameter list had to name them. Until that fix its proof could not elaborate and M016 counted as a survivor. |
 | Murphi models | Cut to fit five minutes. Tag generations and port reset are in neither model (see `doc/models.rst`). |
