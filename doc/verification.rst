@@ -315,11 +315,12 @@ Proofs of M022, M030     not measured         69 and 237 with their rows
 The M016 proof could not elaborate in that run, because its parameter list
 did not name the three fields that the configuration struct had just gained.
 The list names them now, but in that run the mutant stage failed and its time
-leaves that proof out. Run
-alone on the same shared machine with two eqy jobs, the proof splits the
-tracker into about 12,200 partitions and takes about 25 minutes, which makes
-it the longest single step of CI. It starts first in the mutant stage, so it
-runs beside the top-level builds.
+leaves that proof out. Run alone on the same shared machine with two eqy jobs
+(``python3 scripts/mutants.py prove --ids M016``), the proof splits the
+tracker into 12,221 partitions, proves every one and takes 23 minutes, which
+makes it the longest single step of CI. It starts first in the mutant stage,
+so it runs beside the top-level builds, and on eight slots it gets four eqy
+jobs.
 
 The two top-level builds had compiled about 10 of their 85 C++ files after 25
 minutes in the shared run, so their times, the total on eight cores and the
