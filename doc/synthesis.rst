@@ -385,6 +385,10 @@ the requirements allow past 40,000 cells, and units over 60,000 cells
 above or a split along their own submodules first.
 
 The layout flow's own synthesis of the two-host two-subchannel build
-(``make pnr PNR_TARGET=synth``) was started but had not finished after more
-than an hour on a loaded machine, so it gives no cell count yet. No layout
-run has been made.
+(``make pnr PNR_TARGET=synth``) was stopped unfinished after two hours on a
+loaded machine, so it gives no cell count yet. It had reached the ABC mapping
+of the second ``hf_host_port``, and the first one alone had taken about an
+hour. Note that the flow names each slice instance as its own module (for
+example ``hf_host_port$hf_pmc_pnr_top.u_pmc.g_host[0].u_host.u_port``), so
+``SYNTH_HIERARCHICAL`` maps the two subchannel slices and the two host slices
+once each rather than once per kind. No layout run has been made.
