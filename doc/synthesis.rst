@@ -390,5 +390,5 @@ loaded machine, so it gives no cell count yet. It had reached the ABC mapping
 of the second ``hf_host_port``, and the first one alone had taken about an
 hour. Note that the flow names each slice instance as its own module (for
 example ``hf_host_port$hf_pmc_pnr_top.u_pmc.g_host[0].u_host.u_port``), so
-``SYNTH_HIERARCHICAL`` maps the two subchannel slices and the two host slices
-once each rather than once per kind. No layout run has been made.
+``SYNTH_HIERARCHICAL`` maps every slice instance on its own instead of once
+per kind of slice. No layout run has been made.
