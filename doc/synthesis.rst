@@ -170,9 +170,11 @@ figures.
      - 31,942
      - +1,050
 
-``hf_tracker`` was not measured, because its mapping did not finish within the
-time limit (it has about 306,000 generic cells before mapping). The full-size
-top and the two-host two-subchannel top were not measured either. Eight of
+``hf_tracker``, mapped module by module, has 218,176 cells with 72 macros, an
+area of 49,527 um^2 and a slack of +787 ps after buffering (its worst path
+runs from ``rd_req_i`` through a bank arbiter to ``rd_gnt_o``). Its flat
+mapping did not finish within the time limit. The full-size top and the
+two-host two-subchannel top were not measured. Eight of
 each slice alone come to about 2.2 million cells, well above the 0.8 million
 of the size budget.
 
@@ -314,6 +316,13 @@ top-level tests pass.
        could move to a ``fakeregfile_64x64`` pair if the switch response is
        looked up one cycle earlier from the switch grant.
      - proposed
+   * - ``rtl/prim/hf_ram_1r1w.sv``
+     - Each 128 x 576 write buffer bank of the tracker costs 8,686 cells
+       around its nine macros, 2,312 of them flops, so the eight banks add
+       about 69,000 cells of wrapper logic.
+     - Find which registers and multiplexers of the wrapper's tiling cause
+       this and remove those that the macro's own timing does not need.
+     - found by ``make synth`` on ``hf_tracker``, not yet examined
    * - ``rtl/core/hf_tracker.sv``
      - The write data of each bank is an AND-OR over all eight hosts, although
        bank b is offered only to host b minus ``rot_q``.

@@ -91,7 +91,7 @@ reedsolo.
 | Corrector, port reset, error manager, scrubber, sparing engine, extent manager and register block | Not built yet (see Features). Lines needing correction are returned poisoned. |
 | `test-top` perm_err fails | With the default map a host reaches only its own extents, and only the register block can change the map, so `HF_ST_PERM_ERR` cannot be produced at the ports yet. The firewall's unit test covers it. |
 | Size | `make synth` gives about 95,000 cells per host slice and 182,000 per subchannel slice, about 2.2 M for the full block against the plan's 0.8 M. `doc/synthesis.rst` names the largest consumers and the proposed reductions. The two-host, two-subchannel layout build reduces only the host and subchannel counts and does not fit one layout run here (its two subchannels' ECC networks alone map to 73,000 cells), so layout has to run unit by unit. `make pnr` has not been run. |
-| Tracker and full top synthesis | `hf_tracker` is now mapped module by module, and the two-host, two-subchannel top by the layout flow's own synthesis. Neither run had finished when this was written, so they have no cell or timing figure yet. |
+| Full top synthesis | `hf_tracker` is now mapped module by module (218,176 cells, +787 ps after buffering, `make synth`). The two-host, two-subchannel top was run through the layout flow's own synthesis, which did not finish in two hours, so it has no cell or timing figure yet. |
 | Timing margin | Unit slacks are measured after buffering without wires. The deepest paths are the scheduler's arbitration and the host port's tag lookups. |
 | Write contexts with several silent hosts | Four hosts that all withhold response credits can hold 64 write contexts of a subchannel, more than the 56 that host traffic may use, and then stall writes there for every host. One silent host cannot. |
 | Bank conflicts | With every subchannel on one write buffer bank the round-robin wait reaches 7 cycles, not the single retry cycle the plan assumed. |
