@@ -175,8 +175,9 @@ area of 49,527 um^2 and a slack of +787 ps after buffering (its worst path
 runs from ``rd_req_i`` through a bank arbiter to ``rd_gnt_o``). Its flat
 mapping did not finish within the time limit. The full-size top and the
 two-host two-subchannel top were not measured. Eight of
-each slice alone come to about 2.2 million cells, well above the 0.8 million
-of the size budget.
+each slice alone come to about 2.2 million cells, and with the tracker, the
+pool map and the response switch the sum is about 2.48 million, well above the
+0.8 million of the size budget.
 
 Without buffering, every unit except the two ECC networks and ``hf_pool_map``
 fails by 3 to 83 ns. Every such path that was inspected runs through a net with
