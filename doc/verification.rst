@@ -545,6 +545,55 @@ top-level builds start first because they are the longest. The mutant stage
 waits for the unit tests, so its baseline builds reuse their objects.
 
 ======================== ==============================================
+The table gives the stage times measured so far. The first column was taken
+with the previous flow, one stage after the other at ``JOBS=8`` on a quiet
+eight-core machine. The second was taken with ``.ci/run`` from a clean copy
+with an empty home folder, on the same machine while other builds kept its
+load average near 30 and its memory full, so its times are several times
+longer than on a machine of its own. Mutant times include the build, the run
+and any proof.
+
+======================== ==================== ==================================
+Stage                    Previous flow (s)    ``make ci``, shared machine (s)
+======================== ==================== ==================================
+``lint-default``         30                   313
+``lint-minimal``         32                   284
+``elab-default``         57                   532
+``elab-minimal``         59                   563
+``test-ecc``             16                   360
+``test-host``            70                   887
+``test-prim``            29                   337
+``test-retpath``         31                   566
+``test-rs``              12                   86
+``test-sched``           32                   574
+``test-tracker``         40                   419
+``mutants-ci``           not measured         889 without the M016 proof
+Mutant baselines         not separate         8 to 42 each, from the cache
+Mutant rows              not measured         7 to 10 (ecc), 17 to 20 (prim),
+                                              17 to 38 (retpath),
+                                              42 to 103 (sched, tracker),
+                                              61 to 170 (host)
+Proofs of M022, M030     not measured         69 and 237 with their rows
+======================== ==================== ==================================
+
+The M016 proof could not elaborate in that run, because its parameter list
+did not name the three fields that the configuration struct had just gained.
+The list names them now, but in that run the mutant stage failed and its time
+leaves that proof out. Run alone on the same shared machine with two eqy jobs
+(``python3 scripts/mutants.py prove --ids M016``), the proof splits the
+tracker into 12,221 partitions, proves every one and takes 23 minutes, which
+makes it the longest single step of CI. It starts first in the mutant stage,
+so it runs beside the top-level builds, and on eight slots it gets four eqy
+jobs.
+
+The two top-level builds had compiled about 10 of their 85 C++ files after 25
+minutes in the shared run, so their times, the total on eight cores and the
+total on two cores are not measured yet. On a machine of its own, run
+``.ci/run`` for the eight-core total and ``taskset -c 0,1 .ci/run`` for the
+two-core total. The stage lines then also give each stage's processor time,
+and the processor time of all stages divided by the core count is a lower
+bound on the total.
+
 Known failures
 --------------
 
