@@ -19,6 +19,7 @@ rtl/host/hf_host_port.sv
 rtl/host/hf_addr_decode.sv
 rtl/host/hf_firewall.sv
 rtl/host/hf_host.sv
+rtl/core/hf_ext_mgr.sv
 rtl/core/hf_pool_map.sv
 rtl/core/hf_trk_wbuf.sv
 rtl/core/hf_trk_snap.sv

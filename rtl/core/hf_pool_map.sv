@@ -22,29 +22,23 @@ module hf_pool_map
     output logic                                          revoke_valid_o,
     output logic [      HF_EXT_W-1:0]                     revoke_ext_o,
 
+    // Extent commands, status and events
+    input  logic                             cmd_valid_i,
+    input  hf_ext_cmd_t                      cmd_i,
+    input  logic           [HF_PERIOD_W-1:0] release_timeout_i,
+    output hf_ext_status_t                   status_o,
+    output logic                             event_valid_o,
+    output hf_event_t                        event_o,
+
     // Release snapshot
     output logic                    snap_start_o,
     output logic [Cfg.NumHosts-1:0] snap_hosts_o,
-    input  logic                    snap_empty_i
+    input  logic                    snap_empty_i,
+    input  logic [Cfg.NumHosts-1:0] snap_holders_i
 );
 
   localparam int unsigned SlotW = $clog2(HF_PERM_PER_WORD);
   localparam int unsigned Words = 1 << HF_PERM_ADDR_W;
-
-  typedef enum logic [1:0] {
-    EXT_FREE      = 2'd0,
-    EXT_OWNED     = 2'd1,
-    EXT_SHARED    = 2'd2,
-    EXT_RELEASING = 2'd3
-  } ext_state_e;
-
-  typedef struct packed {
-    ext_state_e              state;
-    logic [HF_HOST_W-1:0]    owner;
-    logic [Cfg.NumHosts-1:0] share;
-  } ext_entry_t;
-
-  localparam int unsigned EntryW = $bits(ext_entry_t);
 
   typedef enum logic {
     MAP_LOAD,
@@ -60,16 +54,13 @@ module hf_pool_map
   logic [HF_EXT_SLOT_W-1:0] word_slot;
   logic [HF_HOST_W:0] word_owner;
   logic word_owned;
-  ext_entry_t word_entry;
-  logic [HF_PERM_PER_WORD*EntryW-1:0] table_wdata;
+  logic load_valid;
+  logic [Cfg.NumHosts-1:0][HF_PERM_WORD_W-1:0] load_data;
 
-  // The extent manager is not built, so the table is written once and
-  // nothing reads it back yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [HF_PERM_PER_WORD*EntryW-1:0] table_rdata;
-  logic snap_empty_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign snap_empty_unused = snap_empty_i;
+  logic cmd_wr_valid;
+  logic [HF_PERM_ADDR_W-1:0] cmd_wr_addr;
+  logic [HF_PERM_WORD_W-1:0] cmd_wr_mask;
+  logic [Cfg.NumHosts-1:0][HF_PERM_WORD_W-1:0] cmd_wr_data;
 
   // Step through every permission word once after reset
   always_comb begin
@@ -101,60 +92,84 @@ module hf_pool_map
   assign word_owner = hf_default_owner(Cfg, word_slot);
   assign word_owned = word_owner[HF_HOST_W] && 32'(word_subch) < Cfg.NumSubch;
 
-  // Write the owner's copy with read-write and every other copy with none
-  assign perm_wr_valid_o = state_q == MAP_LOAD;
-  assign perm_wr_addr_o = word_q;
-  assign perm_wr_mask_o = '1;
+  // Give the owner read-write and every other host nothing
+  assign load_valid = state_q == MAP_LOAD;
 
   for (genvar h = 0; h < Cfg.NumHosts; h++) begin : gen_host
-    assign perm_wr_data_o[h] = (word_owned && word_owner[HF_HOST_W-1:0] == HF_HOST_W'(h)) ?
-                               {HF_PERM_PER_WORD{HF_PERM_RW}} : {HF_PERM_PER_WORD{HF_PERM_NONE}};
+    assign load_data[h] = (word_owned && word_owner[HF_HOST_W-1:0] == HF_HOST_W'(h)) ?
+                          {HF_PERM_PER_WORD{HF_PERM_RW}} : {HF_PERM_PER_WORD{HF_PERM_NONE}};
   end
 
-  // Load the authoritative table with the same partition
-  always_comb begin
-    word_entry       = '0;
-    word_entry.state = word_owned ? EXT_OWNED : EXT_FREE;
-    word_entry.owner = word_owned ? word_owner[HF_HOST_W-1:0] : '0;
+  // Write the copies from the sweep, then from the extent manager
+  assign perm_wr_valid_o = load_valid || cmd_wr_valid;
+  assign perm_wr_addr_o  = load_valid ? word_q : cmd_wr_addr;
+  assign perm_wr_mask_o  = load_valid ? '1 : cmd_wr_mask;
+  assign perm_wr_data_o  = load_valid ? load_data : cmd_wr_data;
+
+  if (Cfg.ExtentMgrEn) begin : gen_ext_mgr
+    hf_ext_mgr #(
+        .Cfg(Cfg)
+    ) u_ext_mgr (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .load_valid_i     (load_valid),
+        .load_addr_i      (word_q),
+        .load_owner_i     ({word_owned, word_owner[HF_HOST_W-1:0]}),
+        .ready_i          (ready_o),
+        .cmd_valid_i      (cmd_valid_i),
+        .cmd_i            (cmd_i),
+        .release_timeout_i(release_timeout_i),
+        .status_o         (status_o),
+        .event_valid_o    (event_valid_o),
+        .event_o          (event_o),
+        .perm_wr_valid_o  (cmd_wr_valid),
+        .perm_wr_addr_o   (cmd_wr_addr),
+        .perm_wr_mask_o   (cmd_wr_mask),
+        .perm_wr_data_o   (cmd_wr_data),
+        .revoke_valid_o   (revoke_valid_o),
+        .revoke_ext_o     (revoke_ext_o),
+        .snap_start_o     (snap_start_o),
+        .snap_hosts_o     (snap_hosts_o),
+        .snap_empty_i     (snap_empty_i),
+        .snap_holders_i   (snap_holders_i)
+    );
+  end else begin : gen_static
+    // Static partitions: commands are dropped and the status reads as zero
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_inputs;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_inputs = ^{cmd_valid_i, cmd_i, release_timeout_i, snap_empty_i, snap_holders_i};
+
+    assign status_o = '0;
+    assign event_valid_o = 1'b0;
+    assign event_o = '0;
+    assign cmd_wr_valid = 1'b0;
+    assign cmd_wr_addr = '0;
+    assign cmd_wr_mask = '0;
+    assign cmd_wr_data = '0;
+    assign revoke_valid_o = 1'b0;
+    assign revoke_ext_o = '0;
+    assign snap_start_o = 1'b0;
+    assign snap_hosts_o = '0;
   end
-
-  assign table_wdata = {HF_PERM_PER_WORD{word_entry}};
-
-  hf_ram_1p #(
-      .Depth(Words),
-      .Width(HF_PERM_PER_WORD * EntryW)
-  ) u_table (
-      .clk_i  (clk_i),
-      .req_i  (perm_wr_valid_o),
-      .we_i   (1'b1),
-      .addr_i (word_q),
-      .wdata_i(table_wdata),
-      .rdata_o(table_rdata)
-  );
-
-  // Releases and the snapshot belong to the extent manager
-  assign revoke_valid_o = 1'b0;
-  assign revoke_ext_o   = '0;
-  assign snap_start_o   = 1'b0;
-  assign snap_hosts_o   = '0;
 
 `ifndef SYNTHESIS
   a_ready_sticky :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ready_o |=> ready_o);
-  a_no_write_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_o |-> !perm_wr_valid_o);
+  a_no_cmd_write_in_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ready_o |-> !cmd_wr_valid);
+  a_no_event_in_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ready_o |-> !revoke_valid_o && !snap_start_o);
   logic [Cfg.NumHosts-1:0] host_granted;
   for (genvar h = 0; h < Cfg.NumHosts; h++) begin : gen_granted
     assign host_granted[h] = perm_wr_data_o[h] != '0;
   end
 
   a_one_owner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) perm_wr_valid_o |-> $onehot0(
-      host_granted
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_valid |-> $onehot0(host_granted));
   a_load_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) perm_wr_valid_o && word_q != '0 |-> $past(
-      perm_wr_valid_o
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_valid && word_q != '0 |-> $past(
+      load_valid
   ) && $past(
       word_q
   ) + 1'b1 == word_q);

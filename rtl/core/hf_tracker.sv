@@ -35,7 +35,8 @@ module hf_tracker
     // Release snapshot
     input  logic                    snap_start_i,
     input  logic [Cfg.NumHosts-1:0] snap_hosts_i,
-    output logic                    snap_empty_o
+    output logic                    snap_empty_o,
+    output logic [Cfg.NumHosts-1:0] snap_holders_o
 );
 
   localparam int unsigned NumHosts = Cfg.NumHosts;
@@ -296,17 +297,18 @@ module hf_tracker
   hf_trk_snap #(
       .Cfg(Cfg)
   ) u_snap (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .entry_live_i (~free_q | taken),
-      .entry_new_i  (taken),
-      .entry_free_i (freed),
-      .entry_owner_i(owner_d),
-      .done_valid_i (done_valid_i),
-      .done_entry_i (done_entry_i),
-      .snap_start_i (snap_start_i),
-      .snap_hosts_i (snap_hosts_i),
-      .snap_empty_o (snap_empty_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .entry_live_i  (~free_q | taken),
+      .entry_new_i   (taken),
+      .entry_free_i  (freed),
+      .entry_owner_i (owner_d),
+      .done_valid_i  (done_valid_i),
+      .done_entry_i  (done_entry_i),
+      .snap_start_i  (snap_start_i),
+      .snap_hosts_i  (snap_hosts_i),
+      .snap_empty_o  (snap_empty_o),
+      .snap_holders_o(snap_holders_o)
   );
 
 `ifndef SYNTHESIS

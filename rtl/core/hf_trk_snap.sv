@@ -23,7 +23,8 @@ module hf_trk_snap
     // Snapshot control
     input  logic                    snap_start_i,
     input  logic [Cfg.NumHosts-1:0] snap_hosts_i,
-    output logic                    snap_empty_o
+    output logic                    snap_empty_o,
+    output logic [Cfg.NumHosts-1:0] snap_holders_o
 );
 
   localparam int unsigned NumHosts = Cfg.NumHosts;
@@ -39,6 +40,7 @@ module hf_trk_snap
   logic [Entries-1:0] snap_d;
   logic [Entries-1:0] snap_q;
   logic snap_empty_q;
+  logic [NumHosts-1:0] holders_q;
 
   // Decode the done marks
   always_comb begin
@@ -83,11 +85,30 @@ module hf_trk_snap
 
   assign snap_empty_o = snap_empty_q;
 
+  // Name the hosts that still hold snapshot entries
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      holders_q <= '0;
+    end else begin
+      for (int unsigned h = 0; h < NumHosts; h++) holders_q[h] <= |(snap_d & host_match[h]);
+    end
+  end
+
+  assign snap_holders_o = holders_q;
+
 `ifndef SYNTHESIS
   a_snap_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (snap_q & ~entry_live_i) == '0);
   a_done_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (done_q & ~entry_live_i) == '0);
+  a_holders_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snap_empty_o == (snap_holders_o == '0));
+  a_snap_shrinks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      snap_start_i
+  ) |-> (snap_q & ~$past(
+      snap_q
+  )) == '0);
   a_empty_flag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) snap_empty_o == (snap_q == '0));
 

@@ -54,8 +54,9 @@ module hf_firewall
     output hf_err_rsp_t err_o,
     input  logic        err_ready_i,
 
-    // Violation event
-    output logic violation_o
+    // Violation record
+    output logic     viol_valid_o,
+    output hf_viol_t viol_o
 );
 
   localparam int unsigned SlotW = $clog2(HF_PERM_PER_WORD);
@@ -255,7 +256,11 @@ module hf_firewall
     err_o.status = s2_status;
   end
 
-  assign violation_o = s2_error && err_ready_i && !s2_q.dec_err;
+  // Log a violation as its error response leaves
+  assign viol_valid_o = s2_error && err_ready_i && !s2_q.dec_err;
+  assign viol_o.write = s2_is_write;
+  assign viol_o.subch = s2_q.subch;
+  assign viol_o.line  = s2_q.line;
 
 `ifndef SYNTHESIS
   a_err_stable :
@@ -280,6 +285,9 @@ module hf_firewall
   a_revoke_blocks :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       revoke_valid_i && s2_valid_q && revoke_ext_i == s2_ext |-> !trk_take_o);
+  a_viol_is_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      viol_valid_o |-> err_valid_o && err_o.status == HF_ST_PERM_ERR);
   a_ctrl_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {in_valid_i, perm_wr_valid_i, revoke_valid_i, trk_offer_valid_i, err_ready_i}

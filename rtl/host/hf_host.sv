@@ -59,8 +59,9 @@ module hf_host
     input  logic        sw_rsp_valid_i,
     input  hf_int_rsp_t sw_rsp_i,
 
-    // Events
-    output logic violation_o
+    // Firewall violations
+    output logic     viol_valid_o,
+    output hf_viol_t viol_o
 );
 
   logic pipe_valid;
@@ -173,7 +174,8 @@ module hf_host
       .err_valid_o      (err_valid),
       .err_o            (err),
       .err_ready_i      (err_ready),
-      .violation_o      (violation_o)
+      .viol_valid_o     (viol_valid_o),
+      .viol_o           (viol_o)
   );
 
 endmodule

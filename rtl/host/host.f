@@ -1,3 +1,4 @@
+rtl/core/hf_ext_mgr.sv
 rtl/core/hf_pool_map.sv
 rtl/host/hf_addr_decode.sv
 rtl/host/hf_firewall.sv

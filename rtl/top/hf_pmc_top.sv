@@ -80,22 +80,41 @@ module hf_pmc_top
   logic snap_start;
   logic [NumHosts-1:0] snap_hosts;
   logic snap_empty;
+  logic [NumHosts-1:0] snap_holders;
+
+  // Extent command port
+  logic ext_cmd_valid;
+  hf_ext_cmd_t ext_cmd;
+  hf_ext_status_t ext_status;
+  logic ext_event_valid;
+  hf_event_t ext_event;
+
+  // Tie off the extent commands until the register block drives them
+  assign ext_cmd_valid = 1'b0;
+  assign ext_cmd = '0;
 
   hf_pool_map #(
       .Cfg(Cfg)
   ) u_pool_map (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .ready_o        (pool_ready),
-      .perm_wr_valid_o(perm_wr_valid),
-      .perm_wr_addr_o (perm_wr_addr),
-      .perm_wr_mask_o (perm_wr_mask),
-      .perm_wr_data_o (perm_wr_data),
-      .revoke_valid_o (revoke_valid),
-      .revoke_ext_o   (revoke_ext),
-      .snap_start_o   (snap_start),
-      .snap_hosts_o   (snap_hosts),
-      .snap_empty_i   (snap_empty)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ready_o          (pool_ready),
+      .perm_wr_valid_o  (perm_wr_valid),
+      .perm_wr_addr_o   (perm_wr_addr),
+      .perm_wr_mask_o   (perm_wr_mask),
+      .perm_wr_data_o   (perm_wr_data),
+      .revoke_valid_o   (revoke_valid),
+      .revoke_ext_o     (revoke_ext),
+      .cmd_valid_i      (ext_cmd_valid),
+      .cmd_i            (ext_cmd),
+      .release_timeout_i(rt_cfg.release_timeout),
+      .status_o         (ext_status),
+      .event_valid_o    (ext_event_valid),
+      .event_o          (ext_event),
+      .snap_start_o     (snap_start),
+      .snap_hosts_o     (snap_hosts),
+      .snap_empty_i     (snap_empty),
+      .snap_holders_i   (snap_holders)
   );
 
   // Tracker
@@ -119,27 +138,28 @@ module hf_pmc_top
   hf_tracker #(
       .Cfg(Cfg)
   ) u_tracker (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .offer_valid_o(trk_offer_valid),
-      .offer_entry_o(trk_offer_entry),
-      .take_i       (trk_take),
-      .take_data_i  (trk_take_data),
-      .take_mask_i  (trk_take_mask),
-      .free_valid_i (trk_free_valid),
-      .free_entry_i (trk_free_entry),
-      .rd_req_i     (wb_rd_req),
-      .rd_entry_i   (wb_rd_entry),
-      .rd_gnt_o     (wb_rd_gnt),
-      .rd_valid_o   (wb_rd_valid),
-      .rd_src_o     (wb_rd_src),
-      .rd_data_o    (wb_rd_data),
-      .rd_mask_o    (wb_rd_mask),
-      .done_valid_i (done_valid),
-      .done_entry_i (done_entry),
-      .snap_start_i (snap_start),
-      .snap_hosts_i (snap_hosts),
-      .snap_empty_o (snap_empty)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .offer_valid_o (trk_offer_valid),
+      .offer_entry_o (trk_offer_entry),
+      .take_i        (trk_take),
+      .take_data_i   (trk_take_data),
+      .take_mask_i   (trk_take_mask),
+      .free_valid_i  (trk_free_valid),
+      .free_entry_i  (trk_free_entry),
+      .rd_req_i      (wb_rd_req),
+      .rd_entry_i    (wb_rd_entry),
+      .rd_gnt_o      (wb_rd_gnt),
+      .rd_valid_o    (wb_rd_valid),
+      .rd_src_o      (wb_rd_src),
+      .rd_data_o     (wb_rd_data),
+      .rd_mask_o     (wb_rd_mask),
+      .done_valid_i  (done_valid),
+      .done_entry_i  (done_entry),
+      .snap_start_i  (snap_start),
+      .snap_hosts_i  (snap_hosts),
+      .snap_empty_o  (snap_empty),
+      .snap_holders_o(snap_holders)
   );
 
   // Host slices
@@ -151,7 +171,8 @@ module hf_pmc_top
   logic [NumHosts-1:0] sw_match;
   logic [NumHosts-1:0] sw_host_rsp_valid;
   hf_int_rsp_t [NumHosts-1:0] sw_host_rsp;
-  logic [NumHosts-1:0] violation;
+  logic [NumHosts-1:0] viol_valid;
+  hf_viol_t [NumHosts-1:0] viol;
 
   for (genvar h = 0; h < NumHosts; h++) begin : g_host
     hf_host #(
@@ -198,7 +219,8 @@ module hf_pmc_top
         .sw_match_i        (sw_match[h]),
         .sw_rsp_valid_i    (sw_host_rsp_valid[h]),
         .sw_rsp_i          (sw_host_rsp[h]),
-        .violation_o       (violation[h])
+        .viol_valid_o      (viol_valid[h]),
+        .viol_o            (viol[h])
     );
   end
 
@@ -285,9 +307,12 @@ module hf_pmc_top
   assign msi_valid_o = 1'b0;
   assign msi_data_o = '0;
 
-  // Inputs consumed by units not built yet
+  // Signals consumed by units not built yet
   logic unused_inputs;
-  assign unused_inputs = ^{violation, apb_pwrite_i, apb_paddr_i, apb_pwdata_i, msi_ready_i};
+  assign unused_inputs = ^{
+      viol_valid, viol, ext_status, ext_event_valid, ext_event,
+      apb_pwrite_i, apb_paddr_i, apb_pwdata_i, msi_ready_i
+  };
 
 `ifndef SYNTHESIS
   // Assertions
