@@ -1,21 +1,22 @@
-# Host slice unit tests: address decoder, host port, firewall and pool map
+# Host slice unit tests: address decoder, host port, firewall, pool map and extent manager
 
 # The primitive list is set in prim.mk, which is read after this file
 PRIM_F ?= rtl/prim/hf_prim.f
 HOST_F := rtl/host/host.f
 HOST_BUILD := $(BUILD)/host
-HOST_TESTS := addr_decode host_port firewall
+HOST_TESTS := addr_decode host_port firewall pool_map
 HOST_VLT := dv/unit/host/host.vlt
 HOST_VFLAGS := --binary --timing --assert -Wall -j $(JOBS) --x-assign unique --x-initial unique
 HOST_RUN_FLAGS := +verilator+seed+1 +verilator+rand+reset+2
 
 # The host port test runs on its built-in seed and on two more
 HOST_PORT_SEEDS := default deadbeefcafef00d 2468ace013579bdf
-HOST_RUNS := addr_decode $(addprefix host_port:,$(HOST_PORT_SEEDS)) firewall
+HOST_RUNS := addr_decode $(addprefix host_port:,$(HOST_PORT_SEEDS)) firewall pool_map
 
 HOST_RTL_addr_decode := rtl/host/hf_addr_decode.sv
 HOST_RTL_host_port := rtl/host/hf_ingress_fifo.sv rtl/host/hf_host_port.sv
-HOST_RTL_firewall := rtl/core/hf_pool_map.sv rtl/host/hf_firewall.sv
+HOST_RTL_firewall := rtl/core/hf_ext_mgr.sv rtl/core/hf_pool_map.sv rtl/host/hf_firewall.sv
+HOST_RTL_pool_map := rtl/core/hf_ext_mgr.sv rtl/core/hf_pool_map.sv rtl/core/hf_trk_snap.sv
 
 define HOST_TEST_RULE
 $(HOST_BUILD)/$(1)/Vtb: rtl/pkg/hf_pkg.sv $(shell cat $(PRIM_F)) $(HOST_RTL_$(1)) \
@@ -48,7 +49,7 @@ test-host: $(foreach test,$(HOST_TESTS),$(HOST_BUILD)/$(test)/Vtb)
 	  fi; \
 	  $(HOST_BUILD)/$$test/Vtb $(HOST_RUN_FLAGS) $$flags > $$log 2>&1; \
 	  rc=$$?; \
-	  grep -E "^(addr_decode|host_port|firewall): [0-9]+ passed" $$log \
+	  grep -E "^(addr_decode|host_port|firewall|pool_map): [0-9]+ passed" $$log \
 	    || echo "host: $$test printed no result line"; \
 	  if [ $$rc -ne 0 ] || ! grep -qE ": [0-9]+ passed, 0 failed" $$log; then \
 	    echo "host: $$run failed with status $$rc"; \

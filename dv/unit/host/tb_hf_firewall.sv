@@ -55,6 +55,12 @@ module tb_hf_firewall;
   logic [HF_EXT_W-1:0] map_revoke_ext;
   logic map_snap_start;
   logic [Cfg.NumHosts-1:0] map_snap_hosts;
+  hf_ext_status_t map_status;
+  logic map_event_valid;
+  hf_event_t map_event;
+  hf_ext_status_t small_status;
+  logic small_event_valid;
+  hf_event_t small_event;
   logic small_ready;
   logic small_wr_valid;
   logic [HF_PERM_ADDR_W-1:0] small_wr_addr;
@@ -99,6 +105,7 @@ module tb_hf_firewall;
   hf_err_rsp_t err;
   logic err_ready;
   logic violation;
+  hf_viol_t viol;
 
   int passed;
   int failed;
@@ -111,6 +118,8 @@ module tb_hf_firewall;
   int queue_stalls;
   int offer_stalls;
   int revoke_hits;
+  int ro_write_errs;
+  int ro_reads;
   bit in_fired;
   int map_writes;
   int small_writes;
@@ -127,35 +136,49 @@ module tb_hf_firewall;
   hf_pool_map #(
       .Cfg(Cfg)
   ) u_map (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .ready_o        (map_ready),
-      .perm_wr_valid_o(map_wr_valid),
-      .perm_wr_addr_o (map_wr_addr),
-      .perm_wr_mask_o (map_wr_mask),
-      .perm_wr_data_o (map_wr_data),
-      .revoke_valid_o (map_revoke_valid),
-      .revoke_ext_o   (map_revoke_ext),
-      .snap_start_o   (map_snap_start),
-      .snap_hosts_o   (map_snap_hosts),
-      .snap_empty_i   (1'b1)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .ready_o          (map_ready),
+      .perm_wr_valid_o  (map_wr_valid),
+      .perm_wr_addr_o   (map_wr_addr),
+      .perm_wr_mask_o   (map_wr_mask),
+      .perm_wr_data_o   (map_wr_data),
+      .revoke_valid_o   (map_revoke_valid),
+      .revoke_ext_o     (map_revoke_ext),
+      .cmd_valid_i      (1'b0),
+      .cmd_i            ('0),
+      .release_timeout_i('0),
+      .status_o         (map_status),
+      .event_valid_o    (map_event_valid),
+      .event_o          (map_event),
+      .snap_start_o     (map_snap_start),
+      .snap_hosts_o     (map_snap_hosts),
+      .snap_empty_i     (1'b1),
+      .snap_holders_i   ('0)
   );
 
   hf_pool_map #(
       .Cfg(CfgSmall)
   ) u_map_small (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .ready_o        (small_ready),
-      .perm_wr_valid_o(small_wr_valid),
-      .perm_wr_addr_o (small_wr_addr),
-      .perm_wr_mask_o (small_wr_mask),
-      .perm_wr_data_o (small_wr_data),
-      .revoke_valid_o (small_revoke_valid),
-      .revoke_ext_o   (small_revoke_ext),
-      .snap_start_o   (small_snap_start),
-      .snap_hosts_o   (small_snap_hosts),
-      .snap_empty_i   (1'b1)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .ready_o          (small_ready),
+      .perm_wr_valid_o  (small_wr_valid),
+      .perm_wr_addr_o   (small_wr_addr),
+      .perm_wr_mask_o   (small_wr_mask),
+      .perm_wr_data_o   (small_wr_data),
+      .revoke_valid_o   (small_revoke_valid),
+      .revoke_ext_o     (small_revoke_ext),
+      .cmd_valid_i      (1'b0),
+      .cmd_i            ('0),
+      .release_timeout_i('0),
+      .status_o         (small_status),
+      .event_valid_o    (small_event_valid),
+      .event_o          (small_event),
+      .snap_start_o     (small_snap_start),
+      .snap_hosts_o     (small_snap_hosts),
+      .snap_empty_i     (1'b1),
+      .snap_holders_i   ('0)
   );
 
   // The pool map loads the copy, then the testbench revokes through it
@@ -198,7 +221,8 @@ module tb_hf_firewall;
       .err_valid_o      (err_valid),
       .err_o            (err),
       .err_ready_i      (err_ready),
-      .violation_o      (violation)
+      .viol_valid_o     (violation),
+      .viol_o           (viol)
   );
 
   // Answer the tag lookup from the testbench table
@@ -263,6 +287,8 @@ module tb_hf_firewall;
     if (rst_n) begin
       check(!map_revoke_valid && !map_snap_start && !small_revoke_valid && !small_snap_start,
             "pool map started a release");
+      check(map_status == '0 && !map_event_valid && small_status == '0 && !small_event_valid,
+            "pool map reported a command");
       if (map_wr_valid) begin
         logic [HF_PERM_WORD_W-1:0] words[];
         words = new[Cfg.NumHosts];
@@ -363,11 +389,21 @@ module tb_hf_firewall;
       check(!alloc_seen && err.status == HF_ST_PERM_ERR && violation, $sformatf(
             "tag %0d ext %0d write %0d: missing permission not caught", item.req.tag, ext, is_write
             ));
+      check(viol.write == is_write && viol.subch == item.req.subch && viol.line == item.req.line,
+            $sformatf(
+            "tag %0d: violation record write %0d subch %0d line %h",
+            item.req.tag,
+            viol.write,
+            viol.subch,
+            viol.line
+            ));
       perm_errs++;
+      if (is_write && perm_model[ext] == HF_PERM_RO && revoked_at[ext] < 0) ro_write_errs++;
       if (revoked_at[ext] >= 0) revoke_hits++;
     end else begin
       check(alloc_seen, $sformatf("tag %0d ext %0d: allowed request refused", item.req.tag, ext));
       allocs++;
+      if (perm_model[ext] == HF_PERM_RO) ro_reads++;
     end
     if (alloc_seen) begin
       check(take_data == item.req.data && take_mask == item.req.mask, "write data mismatch");
@@ -621,6 +657,8 @@ module tb_hf_firewall;
     queue_stalls = 0;
     offer_stalls = 0;
     revoke_hits = 0;
+    ro_write_errs = 0;
+    ro_reads = 0;
     in_valid = 1'b0;
     in_req = '0;
     tb_wr_valid = 1'b0;
@@ -668,6 +706,9 @@ module tb_hf_firewall;
              decode_errs, perm_errs, stale_drops);
     $display("firewall: %0d queue stalls, %0d offer stalls, %0d revoked requests", queue_stalls,
              offer_stalls, revoke_hits);
+    $display("firewall: %0d reads and %0d refused writes on read-only extents", ro_reads,
+             ro_write_errs);
+    check(ro_reads > 50 && ro_write_errs > 50, "read-only mix too thin");
     check(allocs > 1000 && decode_errs > 100 && perm_errs > 1000 && stale_drops > 100,
           "outcome mix too thin");
     check(queue_stalls > 100 && offer_stalls > 100 && revoke_hits > 3, "stall mix too thin");
