@@ -9,7 +9,7 @@ TOP_C_FILES := dv/model/hf_rs.c dv/model/hf_model.c
 TOP_LIST := dv/tests/top_tests.txt
 TOP_KNOWN := dv/tests/known_issues.txt
 TOP_SRCS := $(shell cat $(TOP_RTL_F)) $(TOP_TB_FILES) $(TOP_C_FILES) dv/model/hf_rs.h \
-            dv/model/hf_model.h
+            dv/model/hf_model.h dv/tb/hf_tb_tests_ext.svh
 # Design warnings are reported by make lint, so only errors stop this build. Code that runs
 # once at start-up is compiled without optimization to save build time.
 TOP_VFLAGS := +incdir+$(CURDIR)/dv/tb --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \

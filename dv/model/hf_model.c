@@ -2,6 +2,7 @@
 
 #include "hf_model.h"
 
+#include <limits.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -90,9 +91,24 @@ static int num_subch = MAX_SUBCH;
 static int corrector = HF_MODEL_CORRECTOR_DEFAULT;
 static struct window windows[MAX_HOSTS][WINDOWS];
 static struct extent extents[MAX_SUBCH * SLOTS_PER_SUBCH];
+static struct extent before[MAX_SUBCH * SLOTS_PER_SUBCH];
+static uint8_t changing[MAX_SUBCH * SLOTS_PER_SUBCH];
+static int release_running;
+static int last_undo = -1;
 static struct table lines = {0, 0, 0, 0, sizeof(struct line_rec)};
 static struct table memory = {0, 0, 0, 0, sizeof(struct mem_rec)};
 static struct table errors = {0, 0, 0, 0, sizeof(struct err_rec)};
+static struct table undone = {0, 0, 0, 0, sizeof(int)};
+
+/* Line before a write, kept so that a write refused by a release can be taken back */
+struct undo_rec {
+    uint64_t key;
+    struct line_rec old;
+};
+
+static struct undo_rec *undo_log;
+static int undo_count;
+static int undo_cap;
 static struct fault faults[MAX_FAULTS];
 static int num_faults;
 static int stats[HF_STAT_COUNT];
@@ -204,6 +220,14 @@ void hf_model_init(int hosts, int subch, int corrector_present)
     table_clear(&lines);
     table_clear(&memory);
     table_clear(&errors);
+    table_clear(&undone);
+    free(undo_log);
+    undo_log = NULL;
+    undo_count = 0;
+    undo_cap = 0;
+    last_undo = -1;
+    release_running = 0;
+    memset(changing, 0, sizeof changing);
     num_faults = 0;
     memset(stats, 0, sizeof stats);
 
@@ -259,14 +283,49 @@ static int decode(int host, uint64_t addr, int *subch, uint32_t *line)
     return HF_MODEL_ST_DECODE_ERR;
 }
 
-static int permission(int host, int subch, uint32_t line)
+static int extent_permission(const struct extent *e, int host)
 {
-    const struct extent *e = &extents[subch * SLOTS_PER_SUBCH + (line >> EXT_LINE_BITS)];
     if (e->state == EXT_OWNED && e->owner == host)
         return PERM_R | PERM_W;
     if (e->state == EXT_SHARED && ((e->share_mask >> host) & 1))
         return PERM_R;
     return 0;
+}
+
+/* Permission the request meets; *race is set when a command running on the extent decides it */
+static int permission(int host, int subch, uint32_t line, int need, int *race)
+{
+    int ext = subch * SLOTS_PER_SUBCH + (int)(line >> EXT_LINE_BITS);
+    int now = (extent_permission(&extents[ext], host) & need) != 0;
+    *race = 0;
+    if (!changing[ext])
+        return now;
+    int then = (extent_permission(&before[ext], host) & need) != 0;
+    if (now == then)
+        return now;
+    *race = 1;
+    return 1;
+}
+
+static void save_undo(int subch, uint32_t line, int race)
+{
+    /* A write outside a race starts a new run of writes that can be taken back */
+    if (!race) {
+        int *first = (int *)table_find(&undone, line_key(subch, line));
+        if (first)
+            *first = INT_MAX;
+    }
+    if (undo_count == undo_cap) {
+        undo_cap = undo_cap ? undo_cap * 2 : 4096;
+        undo_log = (struct undo_rec *)realloc(undo_log, (size_t)undo_cap * sizeof *undo_log);
+        if (!undo_log) {
+            fprintf(stderr, "hf_model: out of memory\n");
+            exit(2);
+        }
+    }
+    undo_log[undo_count].key = line_key(subch, line);
+    undo_log[undo_count].old = *line_get(subch, line);
+    last_undo = undo_count++;
 }
 
 /* Word the memory holds, before device faults */
@@ -371,14 +430,18 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
     memset(exp_data, 0, HF_RS_DATA_BYTES);
 
     /* Decode and check permission */
+    int race = 0;
+    last_undo = -1;
     int status = decode(host, (uint64_t)addr & HOST_ADDR_MASK, &s, &l);
     *subch = s;
     *line = l;
     if (status == HF_MODEL_ST_OK) {
         int need = opcode == HF_MODEL_OP_RD ? PERM_R : PERM_W;
-        if (!(permission(host, s, l) & need))
+        if (!permission(host, s, l, need, &race))
             status = HF_MODEL_ST_PERM_ERR;
     }
+    if (race)
+        kind |= HF_EXP_RACE;
     if (status != HF_MODEL_ST_OK) {
         stats[status == HF_MODEL_ST_DECODE_ERR ? HF_STAT_DECODE_ERR : HF_STAT_PERM_ERR]++;
         return status | kind;
@@ -415,6 +478,7 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
 
     /* Apply a write */
     stats[opcode == HF_MODEL_OP_WR ? HF_STAT_WRITES : HF_STAT_PARTIAL]++;
+    save_undo(s, l, race);
     const struct err_rec *err = err_find(s, l);
     if (err && err->bresp) {
         stats[HF_STAT_MEM_ERR]++;
@@ -452,6 +516,106 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
         break;
     }
     return HF_MODEL_ST_OK | kind;
+}
+
+void hf_model_set_window(int host, int window, int valid, long long base, long long size,
+                         int ways_log2, int gran_4k, int first_subch, int local_base)
+{
+    if (host < 0 || host >= MAX_HOSTS || window < 0 || window >= WINDOWS)
+        return;
+    struct window *w = &windows[host][window];
+    w->valid = valid;
+    w->base = (uint64_t)base;
+    w->size = (uint64_t)size;
+    w->ways_log2 = ways_log2;
+    w->gran_4k = gran_4k;
+    w->first_subch = first_subch;
+    w->local_base = (uint32_t)local_base;
+}
+
+/* Ownership changes when the command is taken; the extent stays changing until the testbench
+   has seen the command finish, and a request that meets it then may see either side */
+int hf_model_ext_cmd(int op, int ext, int owner, int share)
+{
+    if (ext < 0 || ext >= MAX_SUBCH * SLOTS_PER_SUBCH)
+        return HF_MODEL_EXT_REFUSED;
+    if (release_running)
+        return HF_MODEL_EXT_BUSY;
+    struct extent *e = &extents[ext];
+    int hosts = share & ((1 << num_hosts) - 1);
+    int ok = ext / SLOTS_PER_SUBCH < num_subch;
+    switch (op) {
+    case HF_MODEL_EXT_ADD:
+        ok = ok && e->state == EXT_FREE && owner >= 0 && owner < num_hosts;
+        break;
+    case HF_MODEL_EXT_SHARE:
+        ok = ok && e->state == EXT_FREE && hosts != 0;
+        break;
+    case HF_MODEL_EXT_RELEASE:
+        ok = ok && (e->state == EXT_OWNED || e->state == EXT_SHARED);
+        break;
+    default:
+        ok = 0;
+    }
+    if (!ok)
+        return HF_MODEL_EXT_REFUSED;
+
+    before[ext] = *e;
+    changing[ext] = 1;
+    if (op == HF_MODEL_EXT_ADD) {
+        e->state = EXT_OWNED;
+        e->owner = (uint8_t)owner;
+        e->share_mask = 0;
+    } else if (op == HF_MODEL_EXT_SHARE) {
+        e->state = EXT_SHARED;
+        e->owner = 0;
+        e->share_mask = (uint8_t)hosts;
+    } else {
+        e->state = EXT_RELEASING;
+        release_running = 1;
+    }
+    return HF_MODEL_EXT_OK;
+}
+
+void hf_model_ext_settled(int ext, int timed_out)
+{
+    if (ext < 0 || ext >= MAX_SUBCH * SLOTS_PER_SUBCH)
+        return;
+    struct extent *e = &extents[ext];
+    changing[ext] = 0;
+    if (e->state == EXT_RELEASING) {
+        release_running = 0;
+        if (!timed_out) {
+            e->state = EXT_FREE;
+            e->owner = 0;
+            e->share_mask = 0;
+        }
+    }
+}
+
+int hf_model_ext_state(int ext)
+{
+    return ext >= 0 && ext < MAX_SUBCH * SLOTS_PER_SUBCH ? extents[ext].state : -1;
+}
+
+int hf_model_last_undo(void)
+{
+    return last_undo;
+}
+
+/* Take back a write that a release refused. The refused writes of a host to one extent are the
+   last ones it sent there, so the line goes back to the state before the earliest of them. */
+void hf_model_undo(int id)
+{
+    int created;
+    if (id < 0 || id >= undo_count)
+        return;
+    int *first = (int *)table_slot(&undone, undo_log[id].key, &created);
+    if (!created && *first <= id)
+        return;
+    *first = id;
+    struct line_rec *rec = line_get((int)(undo_log[id].key >> 32), (uint32_t)undo_log[id].key);
+    *rec = undo_log[id].old;
 }
 
 void hf_model_line_lost(int subch, long long line)
@@ -606,5 +770,7 @@ void hf_model_finish(int status)
     table_clear(&lines);
     table_clear(&memory);
     table_clear(&errors);
+    table_clear(&undone);
+    free(undo_log);
     exit(status);
 }

@@ -30,6 +30,15 @@
 #define HF_EXP_UNKNOWN (1 << 7)
 #define HF_EXP_CORRECTED (1 << 8)
 #define HF_EXP_MISCORRECT (1 << 9)
+#define HF_EXP_RACE (1 << 10)
+
+/* Extent commands and their outcome */
+#define HF_MODEL_EXT_ADD 0
+#define HF_MODEL_EXT_SHARE 1
+#define HF_MODEL_EXT_RELEASE 2
+#define HF_MODEL_EXT_OK 0
+#define HF_MODEL_EXT_REFUSED 1
+#define HF_MODEL_EXT_BUSY 2
 
 /* Counters read with hf_model_stat */
 #define HF_STAT_READS 0
@@ -67,6 +76,15 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
                      const svBitVecVal *data, int *subch, long long *line, svBitVecVal *exp_data);
 void hf_model_line_lost(int subch, long long line);
 int hf_model_decode(int host, long long addr, int *subch, long long *line);
+
+/* Decoder windows and extent ownership */
+void hf_model_set_window(int host, int window, int valid, long long base, long long size,
+                         int ways_log2, int gran_4k, int first_subch, int local_base);
+int hf_model_ext_cmd(int op, int ext, int owner, int share);
+void hf_model_ext_settled(int ext, int timed_out);
+int hf_model_ext_state(int ext);
+int hf_model_last_undo(void);
+void hf_model_undo(int id);
 
 /* Memory as seen on the subchannel ports */
 int hf_mem_read(int subch, long long line, svBitVecVal *data, svBitVecVal *user);

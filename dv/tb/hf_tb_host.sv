@@ -33,6 +33,7 @@ module hf_tb_host
     int                        flags;
     line_data_t                data;
     longint                    sent;
+    int                        undo;
   } exp_t;
 
   logic [63:0] rng = 64'h1;
@@ -57,6 +58,7 @@ module hf_tb_host
           (expect_q[t].flags & ExpStatusMask) == int'(HF_ST_OK)) begin
         hf_model_line_lost(expect_q[t].subch, expect_q[t].line);
       end
+      if (busy[t]) open_count(Host, extent_of(expect_q[t].subch, expect_q[t].line), -1);
       busy[t] = 1'b0;
     end
     free_tags.delete();
@@ -174,6 +176,8 @@ module hf_tb_host
     entry.line = line;
     entry.data = data;
     entry.sent = cycle;
+    entry.undo = hf_model_last_undo();
+    open_count(Host, extent_of(subch, line), 1);
     expect_q[req.tag] = entry;
     busy[req.tag] = 1'b1;
     outstanding[Host]++;
@@ -191,6 +195,7 @@ module hf_tb_host
       return;
     end
     entry = expect_q[rsp.tag];
+    open_count(Host, extent_of(entry.subch, entry.line), -1);
     busy[rsp.tag] = 1'b0;
     free_tags.push_back(int'(rsp.tag));
     outstanding[Host]--;
@@ -228,6 +233,21 @@ module hf_tb_host
     if (age > LateLimit) begin
       tb_error($sformatf("%s: answered %0d cycles after it was sent, past its timeout", where, age
                ));
+      return;
+    end
+    // A command on the extent after the request was sent may refuse it, and a refused write
+    // is taken back in the model
+    if (rsp.status == HF_ST_PERM_ERR && status == int'(HF_ST_OK) &&
+        ((entry.flags & ExpRace) != 0 || (ext_cmd_cycle.exists(
+        extent_of(entry.subch, entry.line)
+    ) && ext_cmd_cycle[extent_of(entry.subch, entry.line)] >= entry.sent))) begin
+      race_refused[Host]++;
+      if (entry.opcode != HF_OP_RD) hf_model_undo(entry.undo);
+      if (rsp.poison || rsp.data != '0) begin
+        tb_error($sformatf("%s: refused response with poison or data", where));
+      end else begin
+        tb_pass();
+      end
       return;
     end
     if (int'(rsp.status) != status) begin
@@ -295,6 +315,7 @@ module hf_tb_host
                  cycle - expect_q[t].sent
                  ));
         busy[t] = 1'b0;
+        open_count(Host, extent_of(expect_q[t].subch, expect_q[t].line), -1);
         free_tags.push_back(t);
         outstanding[Host]--;
       end

@@ -18,6 +18,7 @@ package hf_tb_pkg;
   localparam int ExpPoison = 1 << 4;
   localparam int ExpPoisonOk = 1 << 6;
   localparam int ExpUnknown = 1 << 7;
+  localparam int ExpRace = 1 << 10;
 
   // Model counters
   localparam int StatReads = 0;
@@ -94,6 +95,30 @@ package hf_tb_pkg;
     input int rresp,
     input int bresp
   );
+  import "DPI-C" function void hf_model_set_window(
+    input int host,
+    input int window,
+    input int valid,
+    input longint base,
+    input longint size,
+    input int ways_log2,
+    input int gran_4k,
+    input int first_subch,
+    input int local_base
+  );
+  import "DPI-C" function int hf_model_ext_cmd(
+    input int op,
+    input int ext,
+    input int owner,
+    input int share
+  );
+  import "DPI-C" function void hf_model_ext_settled(
+    input int ext,
+    input int timed_out
+  );
+  import "DPI-C" function int hf_model_ext_state(input int ext);
+  import "DPI-C" function int hf_model_last_undo();
+  import "DPI-C" function void hf_model_undo(input int id);
   import "DPI-C" function int hf_model_check_memory(output int checked);
   import "DPI-C" function int hf_model_stat(input int which);
   import "DPI-C" function void hf_model_finish(input int status);
@@ -178,6 +203,11 @@ package hf_tb_pkg;
 
   apb_op_t apb_q[$];
 
+  // Extent commands: cycle of the last command per extent, and open requests per host and extent
+  longint ext_cmd_cycle[int];
+  int ext_open[int];
+  longint race_refused[NumHosts];
+
   function automatic void tb_error(string msg);
     failed++;
     if (printed < MaxPrinted) $display("[%0d] ERROR %s", cycle, msg);
@@ -232,6 +262,18 @@ package hf_tb_pkg;
     addr[8:6] = subch[2:0];
     addr[31:9] = index[28:6];
     return addr;
+  endfunction
+
+  function automatic int extent_of(int subch, longint line);
+    /*verilator no_inline_task*/
+    return subch * 1024 + int'(line >> HF_EXT_LINE_W);
+  endfunction
+
+  function automatic void open_count(int host, int ext, int delta);
+    /*verilator no_inline_task*/
+    int key = host * HF_EXTENTS + ext;
+    if (!ext_open.exists(key)) ext_open[key] = 0;
+    ext_open[key] += delta;
   endfunction
 
   function automatic int total_outstanding();

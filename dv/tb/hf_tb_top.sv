@@ -252,6 +252,7 @@ module hf_tb_top;
       violation_cycle[h] = 0;
       rsp_count[h] = 0;
       timeout_count[h] = 0;
+      race_refused[h] = 0;
       rd_lat_sum[h] = 0;
       rd_lat_count[h] = 0;
       last_latency[h] = 0;
@@ -506,13 +507,6 @@ module hf_tb_top;
       push(h, HF_OP_RD, any_addr());
     end
     wait_idle();
-  endtask
-
-  task automatic test_perm_err();
-    // The default map reaches only the host's own extents, and the map can only be changed
-    // through the register block, so a foreign access cannot be set up yet
-    tb_error("perm_err: no foreign extent is reachable without the register block");
-    test_rd_basic();
   endtask
 
   task automatic test_axi_rresp();
@@ -1007,6 +1001,8 @@ module hf_tb_top;
     drain();
   endtask
 
+`include "hf_tb_tests_ext.svh"
+
   initial begin
     int corrector;
     corrector = -1;
@@ -1049,6 +1045,14 @@ module hf_tb_top;
       "timeout": test_timeout();
       "port_reset": test_port_reset();
       "apb": test_apb();
+      "ext_release_inflight": test_ext_release_inflight();
+      "ext_stall_dr8": test_ext_stall_dr8();
+      "ext_withhold_dr9": test_ext_withhold_dr9();
+      "ext_reassign_r21": test_ext_reassign_r21();
+      "ext_share": test_ext_share();
+      "ext_events": test_ext_events();
+      "ext_timeout_closed": test_ext_timeout_closed();
+      "ext_random": test_ext_random();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     drain();
