@@ -207,8 +207,95 @@ on them. The block runs in this map without any register write.
 
 An extent is free, owned by one host with read and write permission, shared
 read-only by a set of hosts, or releasing. A read needs read permission and a
-write needs write permission. Adding and releasing extents at run time is
-done by the extent manager, which is not yet built.
+write needs write permission. A read or write without it, including a write
+to a read-only share, is answered with ``HF_ST_PERM_ERR`` and no data, has no
+effect on memory and is logged as a firewall violation. No data of an extent
+ever leaves the block toward a host that has no permission on it.
+
+Extent commands
+~~~~~~~~~~~~~~~
+
+In the default build you change the map at run time with extent commands.
+You write the extent index ``{subchannel, slot}`` to ``EXT_TARGET``, the owner
+or share mask to ``EXT_OWNER`` and the operation with its go bit to
+``EXT_CMD``, then commit. The commit starts the command. The block runs one
+command at a time.
+
+================== ========================== =====================================
+Command            Allowed when the extent is Effect
+================== ========================== =====================================
+Add (0)            free                       The owner gets read and write
+                                              permission at once
+Share (1)          free, and the mask names   Every host in the mask gets read
+                   at least one host          permission at once
+Release (2)        owned or shared            Every permission is revoked at once,
+                                              then the extent drains and is freed
+================== ========================== =====================================
+
+A command that the extent's state does not allow, or that names a subchannel
+the build does not have, changes nothing. It ends with ``done`` and ``error``
+set and logs an ``HF_EV_EXT_ERR`` event. A command committed while another
+command is still busy is refused. It sets ``error``, leaves ``busy`` and the
+running command alone, and logs an ``HF_EV_EXT_ERR`` event. Poll ``busy``
+before you commit the next command.
+
+A release revokes the permission of every host in one cycle. The block then
+waits until every memory access that the permitted hosts had allocated
+before the revoke has completed. A read is complete when its data is in the
+return buffer and a write when its B response has arrived, so a host that
+takes no responses does not hold up the release. The extent is then free and
+an ``HF_EV_EXT_DONE`` event names the hosts that had permission.
+
+If the accesses have not completed ``RELEASE_TIMEOUT`` + 2 cycles after the
+revoke, the release ends with ``done`` and ``timeout`` set, ``holders`` names
+the hosts that still have accesses waiting, and an ``HF_EV_EXT_TIMEOUT``
+event carries the same hosts. The extent then stays releasing and closed to
+every host. An add, share or release of it is refused from then on, because
+a late access of the old holder could still reach memory. Only a reset of
+the block frees it.
+
+``EXT_STATUS`` reads as follows.
+
+=========== ========================================================================
+Field       Meaning
+=========== ========================================================================
+``busy``    A command is running. Set when the commit is taken.
+``done``    The last command that was taken has ended. Cleared when the next starts.
+``error``   The last command was refused by the extent's state, or a command was
+            refused because the block was busy. Cleared when a command is taken.
+``timeout`` The last release timed out.
+``holders`` Hosts that still had accesses waiting when the release timed out.
+=========== ========================================================================
+
+Every extent event carries the extent's subchannel in ``subch`` and
+``{op, 3'b000, extent}`` in ``info[17:0]``. The hosts field names the released
+hosts for ``HF_EV_EXT_DONE`` and the holders for ``HF_EV_EXT_TIMEOUT``, and is
+zero for ``HF_EV_EXT_ERR``.
+
+Requests that meet a command
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A request is checked against the permission once, in the cycle it would take
+a tracker entry. The revoke applies to every request of the extent that has
+not taken its entry yet, including one that has read its permission and is
+stalled before the check.
+
+* A request that took its entry before the revoke completes normally. A write
+  lands in memory and gets ``HF_ST_OK``, and a read returns the data it finds,
+  which no other host can have written because the extent is not handed on
+  before the access completes.
+* A request that had not taken its entry gets ``HF_ST_PERM_ERR`` with no
+  data and has no effect. Because the requests of one host to one extent are
+  checked in the order they were accepted, the refused requests are the
+  last ones that host sent there.
+* After an add or share, a request of a host with the new permission that is
+  checked after the command's copy write is served. You must not send
+  requests to an extent before its add has finished, because the point at
+  which they are checked is not visible at the ports.
+
+Without the extent manager (the minimal build) the static partition is all
+there is. Commands are ignored, the status reads as zero and the register
+block answers the extent registers with ``PSLVERR``.
 
 Ordering and outcomes
 ---------------------
@@ -225,6 +312,9 @@ Case                                      Outcome
 Two hosts read a shared read-only line    Both get the stored data
 A host writes a shared read-only line     ``HF_ST_PERM_ERR``, no effect
 A host touches an extent it does not own  ``HF_ST_PERM_ERR``, no effect
+A request meets the release of its extent Served if it took its tracker entry
+                                          before the revoke, otherwise
+                                          ``HF_ST_PERM_ERR`` with no effect
 Write with ``poison`` set                 Later reads return ``poison``
 Partial write to a poisoned or            The line stays poisoned
 uncorrectable line
