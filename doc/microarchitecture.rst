@@ -55,7 +55,7 @@ Case                      Action
 ========================= ==================================================
 stale tag                 The request is dropped without any response.
 decode miss               Error response ``HF_ST_DECODE_ERR``.
-permission missing        Error response ``HF_ST_PERM_ERR``, violation pulse.
+permission missing        Error response ``HF_ST_PERM_ERR``, violation record.
 allowed                   Take the offered tracker entry, write the data and
                           mask into it, bind the entry to the tag and push the
                           descriptor into ``queue[subch]``.
@@ -92,6 +92,60 @@ the scheduler (source 0) and the merge unit (source 1). The grant is
 combinational in the request cycle, source 1 wins within a subchannel, and
 the banks are shared round robin between subchannels. Read data returns two
 cycles after the grant with ``rd_valid_o`` and the source, in grant order.
+
+Pool map and extent manager
+---------------------------
+
+``hf_pool_map`` sweeps the 512 permission words once after reset and writes
+the static partition into every host's copy, one word a cycle, with the
+owner's slots read-write and every other slot none. ``ready_o`` rises after
+the last word, and the host ports grant no credit before it.
+
+In the default build ``hf_ext_mgr`` sits inside the pool map. It keeps the
+authoritative table of 8,192 entries (state, owner, share mask) in a one-port
+RAM of 512 words of 16 entries, loaded by the same sweep. A command moves
+through these states:
+
+============ =============================================================
+State        Action
+============ =============================================================
+``IDLE``     Take a command and read its table word. A command that
+             arrives in any other state, or during the sweep, is refused.
+``CHECK``    Decide from the entry whether the command is allowed and form
+             the new entry and the per-host permission. A refused command
+             returns to ``IDLE`` with an error event.
+``APPLY``    Write the table word, and write the slot of every host's copy
+             through the copy's write port. A release raises ``revoke``
+             with the extent in the same cycle.
+``SNAP``     Start the tracker snapshot for the hosts that had permission.
+``DRAIN``    Wait for the snapshot to empty, then write the entry free and
+             log the done event, or stop at ``RELEASE_TIMEOUT`` and log the
+             holders. The entry stays releasing after a timeout.
+============ =============================================================
+
+The copy write and ``revoke`` leave from flops, because they fan out to the
+eight host slices. The firewall clears the permission of a request of the
+revoked extent in the read cycle, in stage 1 and in stage 2, and stage 2
+does not allocate in the revoke cycle, so no request of the extent takes an
+entry after the revoke. Every entry taken earlier is live in the ``SNAP``
+cycle and enters the snapshot.
+
+``hf_trk_snap`` keeps the snapshot as a bit per tracker entry. An entry
+leaves it on the done mark of the return buffer (read data written into its
+slot, or B of a write or of an RMW write-back) or when it is freed. The
+snapshot only shrinks until the next start. The empty flag and the holder
+mask (the hosts that still own snapshot entries) are registered, so the
+manager reads them from the cycle after ``SNAP``. A release therefore frees
+its extent at the earliest two cycles after the revoke.
+
+Events are one-cycle pulses toward the error manager. A refusal that meets a
+completion event is held one cycle. The firewall of each host slice sends a
+``hf_viol_t`` record with the line and the access kind for every
+``HF_ST_PERM_ERR`` it answers.
+
+The minimal build leaves ``hf_ext_mgr`` and its table out through a
+generate. The copies are loaded by the sweep as in the default build, and
+the command port is tied off inside the pool map.
 
 Subchannel scheduler
 --------------------

@@ -259,32 +259,34 @@ Tests derived from the models
 Each test below runs at the top level. A line is one 64 B line address, and
 every expected value comes from the reference model.
 
-#. **Release status and event order.** Release an extent with no traffic.
-   Read the event queue before the command status. Expect one release-done
-   event for the extent and a started status, in either order.
-#. **Back-to-back releases.** Release an extent whose memory access is held
-   by the memory model until the drain timer expires, then release it again
-   at once without reading the event queue. Expect two timeout events for the
-   extent, in order, and the extent closed to every host.
-#. **Repeated release of a closed extent.** As in the previous test, then
-   let memory answer and release the extent a third time. Expect the third
-   release to end with a done event only after the held access completes, an
-   add to the extent refused while it is releasing, and no access by any host
-   after it is freed and added to another host.
-#. **Release during a stalled check.** Fill host 0's queue for one
-   subchannel so that its next write waits in the check stage with
-   permission rw, then release the extent and add it to host 1. Expect an
-   error response to the stalled write and no AXI write from host 0 to the
-   extent after the release.
-#. **Release beside a withholding host.** Host 0 returns no response credits
-   and holds completed reads and writes. Release an extent of host 1 while
-   host 1 has traffic on it. Expect a done event within the drain time and no
-   timeout event.
-#. **Handoff behind withheld completions.** Host 0 stops returning response
-   credits after writing line A and receiving its B. Release A's extent from
-   host 0 (it must drain) and add it to host 1, then read A from host 1.
-   Expect host 1's read to return host 0's data within the unloaded latency
-   plus memory time, and host 1's reads to other lines to proceed throughout.
+#. **Release status and event order** (``ext_events``). Release an extent
+   with no traffic and read the event queue and the command status in either
+   order. Expect one release-done event naming the old owner, then a refusal
+   event for each command that the extent's state does not allow.
+#. **Release after a timeout** (``ext_timeout_closed``). Release an extent
+   whose reads the memory model holds past the release timeout, then release
+   it again at once. Expect a timeout event naming the owner and a refusal of
+   the second release, because a timed-out extent stays releasing.
+#. **Closed extent after memory answers** (``ext_timeout_closed``). As in the
+   previous test, let memory answer and release the extent once more. Expect
+   the release and an add to be refused, and every host's access to the
+   extent refused.
+#. **Release during a stalled check** (``ext_stall_dr8``). Fill host 7's
+   queue for one subchannel so that its next write waits in the check stage
+   with permission rw, then release the extent and add it to host 0. Expect
+   an error response to the stalled writes, and host 0's reads to return only
+   the writes that were allocated before the revoke.
+#. **Release beside a withholding host** (``ext_withhold_dr9``). Host 2
+   returns no response credits. Release an extent of host 7 while host 7 has
+   traffic on it. Expect a done event within the drain time and no timeout.
+   Then release host 2's own extent, whose queued requests cannot issue, and
+   expect a timeout naming host 2 and a refusal of every command sent while
+   it runs.
+#. **Handoff behind withheld completions** (``ext_reassign_r21``). Host 0
+   stops returning response credits after writing lines of its extent and
+   receiving their B. Release the extent (it must drain) and add it to
+   host 1, then read and write those lines from host 1. Expect host 1's
+   accesses to finish within 2,000 cycles with host 0's data.
 #. **Read burst then write.** One host issues more reads to one line than it
    has read contexts, then a write to the line, then a read. Expect every
    earlier read to return the old data and the last read to return the new

@@ -96,6 +96,20 @@ With it, a decodable line is expected with the corrected data and any other
 line poisoned, and a decode to a wrong codeword is counted as a
 miscorrection, for which either the decoded data or poison is accepted.
 
+The model holds the extent table and each host's windows. A window or an
+extent command changes them when the testbench sends the commit, and the
+extent stays changing until the testbench has read the command's end in
+``EXT_STATUS``. A request whose permission differs before and after the
+command, sent while the extent is changing, or sent before the command and
+answered after it, may be served or refused. The model predicts it as
+served, and a write is applied with an undo record. If the response is
+``HF_ST_PERM_ERR`` the scoreboard accepts it with no data and the model takes
+the write back, restoring the line to its state before the earliest refused
+write, because refused requests are the last ones a host sent to the extent.
+Every other access to an extent the host does not hold at send time must be
+refused, which is how the scoreboard checks that no host observes an extent
+it does not own.
+
 Timed-out writes, writes answered with an AXI error and writes in flight at a
 reset or at a fatal error leave their line unknown. A read of an unknown line
 is checked for its status only, until a full write makes the line known
@@ -143,7 +157,27 @@ poison             Poisoned full and partial writes, partial writes to a
                    poisoned line, full writes that clear poison
 decode_miss        Every opcode beyond the window and at its last line,
                    ``HF_ST_DECODE_ERR`` with zero data
-perm_err           Foreign extent read and write, ``HF_ST_PERM_ERR``
+perm_err           Foreign reads, full writes and partial writes through a
+                   second window over host 7's extents, ``HF_ST_PERM_ERR``
+                   with no data and memory unchanged
+ext_release_inflight
+                   Host 7 writes one extent with full and partial writes, the
+                   extent is released with writes in flight and added to
+                   host 1, which reads back exactly the writes that landed
+ext_stall_dr8      Release while host 7's writes wait in the check stage
+                   behind a stopped subchannel, then add to host 0
+ext_withhold_dr9   Release beside a host that withholds responses, then the
+                   release of that host's extent times out naming it, with
+                   commands refused while it runs
+ext_reassign_r21   Handoff from a host that withholds responses, the new
+                   owner's accesses must finish within 2,000 cycles
+ext_share          Read-only share read by two hosts, writes of a third host
+                   and of the sharers refused, share released under reads
+ext_events         Status and events of a release and of refused commands
+ext_timeout_closed Release held by a 3,000-cycle memory times out, the extent
+                   stays closed to commands and hosts
+ext_random         Twelve random handoffs of pool extents under random
+                   traffic from every host
 axi_rresp          Lines that answer reads with SLVERR, read poisoned also
                    after full and partial writes
 axi_bresp          Lines that answer writes with SLVERR, ``HF_ST_MEM_ERR`` for
@@ -239,16 +273,19 @@ throughput, the figure the requirements set for a port reset.
 Known failures
 --------------
 
-The ``perm_err`` test fails on the current design for the reason given under
-Limits. The ``timeout`` test failed before the host port took each timeout at
+The ``perm_err`` test and the ``ext_*`` tests fail on the current design for
+the reason given under Limits. The ``timeout`` test failed before the host port took each timeout at
 its deadline, and it passes now.
 
 Limits
 ------
 
-The register block is not built, so no window or extent can be changed and
-no host can reach a foreign extent. The ``perm_err`` test therefore fails and
-is listed in ``dv/tests/known_issues.txt``. Port reset, the corrector, the
+The register block is not built, so no window or extent can be changed
+through APB and no host can reach a foreign extent. The extent manager is
+built, and its command port is tied off at the top level until the register
+block drives it. The ``perm_err`` and ``ext_*`` tests therefore fail and are
+listed in ``dv/tests/known_issues.txt``. The ``ext_events`` and
+``ext_timeout_closed`` tests also read the event queue of the error manager. Port reset, the corrector, the
 error manager, the scrubber and the sparing engine are not built either, so their tests at the
 top level wait for them. The model already predicts corrected data with
 ``+corrector=1`` and accepts a stored line rewritten with the poison marking.
