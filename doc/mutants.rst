@@ -39,6 +39,9 @@ can edit when files move.
    * - tracker
      - ``hf_tracker.sv``, ``hf_trk_*.sv``
      - ``test-tracker``
+   * - extent
+     - ``hf_ext_mgr.sv``
+     - ``test-host``
    * - sched
      - ``hf_sched*.sv``
      - ``test-sched``

@@ -27,6 +27,7 @@ UNITS = {
         "test-host",
     ),
     "tracker": (["rtl/core/hf_tracker.sv", "rtl/core/hf_trk_*.sv"], "test-tracker"),
+    "extent": (["rtl/core/hf_ext_mgr.sv"], "test-host"),
     "sched": (["rtl/subch/hf_sched*.sv"], "test-sched"),
     "retpath": (
         ["rtl/subch/hf_rdbuf*.sv", "rtl/subch/hf_rmw.sv", "rtl/core/hf_rsp_switch.sv"],

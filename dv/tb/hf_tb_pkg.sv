@@ -270,7 +270,6 @@ package hf_tb_pkg;
   endfunction
 
   function automatic void open_count(int host, int ext, int delta);
-    /*verilator no_inline_task*/
     int key = host * HF_EXTENTS + ext;
     if (!ext_open.exists(key)) ext_open[key] = 0;
     ext_open[key] += delta;
