@@ -25,8 +25,8 @@ ASAP7.
 | Host port reset (drain and abort) | not built: the input is ignored and `host_port_rst_done_o` stays low |
 | Address decode: eight windows per host, 1-, 2-, 4- or 8-way interleave at 256 B or 4 KB | built |
 | Pool map: 8,192-entry extent table, static partition loaded after reset | built |
-| Dynamic extent add, release and quiesce | not built (the tracker's release snapshot is built and unit-tested) |
-| Firewall: per-host permission copies, ownership and write checks, error response without data | built |
+| Dynamic extent manager: add, read-only share and release with revoke, drain snapshot and release timeout | built and unit-tested; its command port is tied off at the top level until the register block drives it |
+| Firewall: per-host permission copies, ownership and write checks, error response without data, violation records | built (the records wait for the error manager) |
 | Tracker: 1,024 entries in eight banks, 32 reserved and at most 256 per host, 64 KB write buffer in SRAM macros | built |
 | Scheduler: eight host queues, weighted round robin by QoS class, line-order check against every busy context, pending list, per-host context caps | built |
 | RS(80,64) encoder and fast check, poison marking, normal, degraded and spared layouts | built (the failed-device table stays empty until the error manager exists) |
@@ -39,8 +39,9 @@ ASAP7.
 
 The default build and the minimal build (without scrubber, sparing engine
 and extent manager) have the same ports. Select the minimal build with the
-define `HF_BUILD_MINIMAL`. Because the three optional units are not built
-yet, the two builds differ only in their configuration struct for now.
+define `HF_BUILD_MINIMAL`. The minimal build leaves the extent manager and
+its table out, so partitions stay as loaded at reset. The scrubber and the
+sparing engine are not built yet.
 
 ## Running
 
@@ -87,8 +88,10 @@ reedsolo.
 
 | Item | Reason |
 |---|---|
-| Corrector, port reset, error manager, scrubber, sparing engine, extent manager and register block | Not built yet (see Features). Lines needing correction are returned poisoned. |
-| `test-top` perm_err fails | With the default map a host reaches only its own extents, and only the register block can change the map, so `HF_ST_PERM_ERR` cannot be produced at the ports yet. The firewall's unit test covers it. |
+| Corrector, port reset, error manager, scrubber, sparing engine and register block | Not built yet (see Features). Lines needing correction are returned poisoned. |
+| `test-top` perm_err and ext_* fail | Windows and extent commands are set through the register block, which answers every access with PSLVERR until it is built. The extent manager's unit test (`test-host` pool_map) and the firewall's unit test cover the logic. ext_events and ext_timeout_closed also need the error manager's event queue. |
+| Timed-out release | An extent whose release timed out stays closed to every host, and every later command on it is refused, until the block is reset. |
+| Extent mutants | Rows M033 to M036 are drawn for `hf_ext_mgr.sv` but not run yet, and the unit is not in `MUTANT_CI_UNITS`. M035 and M036 are expected to be equivalent. |
 | Size | `make synth` gives about 95,000 cells per host slice and 182,000 per subchannel slice, about 2.2 M for the full block against the plan's 0.8 M. The two-host, two-subchannel layout build is far beyond what one layout run handles here, and `make pnr` has not been run. |
 | Tracker and full top synthesis | `hf_tracker` and the two-host, two-subchannel top did not finish synthesis in the time given, so they have no cell or timing figure. |
 | Timing margin | Unit slacks are measured after buffering without wires. The deepest paths are the scheduler's arbitration and the host port's tag lookups. |
