@@ -21,6 +21,7 @@
   localparam longint HandoffLimit = 2000;
 
   longint apb_done = 0;
+  bit busy_refused = 1'b0;
   logic [HF_APB_DATA_W-1:0] apb_rdata;
   logic apb_err;
 
@@ -112,8 +113,9 @@
     $display("[%0d] ext: extent %0d status 0x%08x after %0d cycles", cycle, ext, status,
              cycle - start);
     if (status[0]) tb_error($sformatf("ext: command still busy after %0d cycles", cycle - start));
+    // A command refused while this one ran leaves the error flag set
     if (result == 0) begin
-      if (!status[1] || status[2] || status[3] != expect_timeout ||
+      if (!status[1] || status[2] != busy_refused || status[3] != expect_timeout ||
           status[15:8] != (expect_timeout ? expect_holders : 8'h00)) begin
         tb_error($sformatf(
                  "ext: extent %0d status 0x%08x, expected done, timeout %0d, holders 0x%02x",
@@ -126,6 +128,7 @@
         tb_pass();
       end
       hf_model_ext_settled(ext, int'(status[3]));
+      busy_refused = 1'b0;
     end else if (!status[2]) begin
       tb_error($sformatf("ext: extent %0d status 0x%08x, expected error", ext, status));
     end else begin
@@ -151,6 +154,7 @@
     end else begin
       tb_pass();
     end
+    busy_refused = 1'b1;
   endtask
 
   task automatic wait_ext_idle(int host, int ext, longint limit = DrainLimit);
