@@ -189,6 +189,8 @@ module hf_tb_host
     int status;
     string where;
     longint age;
+    int ext_index;
+    bit raced;
     if (!busy[rsp.tag]) begin
       tb_error($sformatf("%s: response with tag %0d that is not outstanding", host_name(), rsp.tag
                ));
@@ -235,12 +237,13 @@ module hf_tb_host
                ));
       return;
     end
+
     // A command on the extent after the request was sent may refuse it, and a refused write
     // is taken back in the model
-    if (rsp.status == HF_ST_PERM_ERR && status == int'(HF_ST_OK) &&
-        ((entry.flags & ExpRace) != 0 || (ext_cmd_cycle.exists(
-        extent_of(entry.subch, entry.line)
-    ) && ext_cmd_cycle[extent_of(entry.subch, entry.line)] >= entry.sent))) begin
+    ext_index = extent_of(entry.subch, entry.line);
+    raced = (entry.flags & ExpRace) != 0 ||
+        (ext_cmd_cycle.exists(ext_index) && ext_cmd_cycle[ext_index] >= entry.sent);
+    if (rsp.status == HF_ST_PERM_ERR && status == int'(HF_ST_OK) && raced) begin
       race_refused[Host]++;
       if (entry.opcode != HF_OP_RD) hf_model_undo(entry.undo);
       if (rsp.poison || rsp.data != '0) begin

@@ -1001,7 +1001,7 @@ module hf_tb_top;
     drain();
   endtask
 
-`include "hf_tb_tests_ext.svh"
+  `include "hf_tb_tests_ext.svh"
 
   initial begin
     int corrector;
