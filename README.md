@@ -91,7 +91,7 @@ reedsolo.
 | Corrector, port reset, error manager, scrubber, sparing engine and register block | Not built yet (see Features). Lines needing correction are returned poisoned. |
 | `test-top` perm_err and ext_* fail | Windows and extent commands are set through the register block, which answers every access with PSLVERR until it is built. The extent manager's unit test (`test-host` pool_map) and the firewall's unit test cover the logic. ext_events and ext_timeout_closed also need the error manager's event queue. |
 | Timed-out release | An extent whose release timed out stays closed to every host, and every later command on it is refused, until the block is reset. |
-| Extent mutants | Rows M033 to M036 are drawn for `hf_ext_mgr.sv` but not run yet, and the unit is not in `MUTANT_CI_UNITS`. M035 and M036 are expected to be equivalent. |
+| Extent mutants | Rows M045 to M048 are drawn for `hf_ext_mgr.sv` (numbered after the rows other units added meanwhile). M045 and M046 are killed by the pool map test; M047 and M048 are not run yet and are expected to be equivalent, so the unit is not yet in `MUTANT_CI_UNITS`. |
 | Size | `make synth` gives about 95,000 cells per host slice and 182,000 per subchannel slice, about 2.2 M for the full block against the plan's 0.8 M. The two-host, two-subchannel layout build is far beyond what one layout run handles here, and `make pnr` has not been run. |
 | Tracker and full top synthesis | `hf_tracker` and the two-host, two-subchannel top did not finish synthesis in the time given, so they have no cell or timing figure. |
 | Timing margin | Unit slacks are measured after buffering without wires. The deepest paths are the scheduler's arbitration and the host port's tag lookups. |
