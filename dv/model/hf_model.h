@@ -82,6 +82,15 @@ int hf_model_read_check(long long seq, const svBitVecVal *data, int poison);
 int hf_model_versions(int subch, long long line);
 int hf_model_decode(int host, long long addr, int *subch, long long *line);
 
+/* Decoder windows and extent ownership */
+void hf_model_set_window(int host, int window, int valid, long long base, long long size,
+                         int ways_log2, int gran_4k, int first_subch, int local_base);
+int hf_model_ext_cmd(int op, int ext, int owner, int share);
+void hf_model_ext_settled(int ext, int timed_out);
+int hf_model_ext_state(int ext);
+int hf_model_last_undo(void);
+void hf_model_undo(int id);
+
 /* Memory as seen on the subchannel ports */
 int hf_mem_read(int subch, long long line, svBitVecVal *data, svBitVecVal *user);
 int hf_mem_write(int subch, long long line, const svBitVecVal *data, const svBitVecVal *user);

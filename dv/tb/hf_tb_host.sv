@@ -273,12 +273,15 @@ module hf_tb_host
     string old_error;
     string new_error;
     longint age;
+    int ext_index;
+    bit raced;
     if (!busy[rsp.tag]) begin
       tb_error($sformatf("%s: response with tag %0d that is not outstanding", host_name(), rsp.tag
                ));
       return;
     end
     entry = expect_q[rsp.tag];
+    open_count(Host, extent_of(entry.subch, entry.line), -1);
     busy[rsp.tag] = 1'b0;
     free_tags.push_back(int'(rsp.tag));
     outstanding[Host]--;
@@ -316,6 +319,22 @@ module hf_tb_host
     if (age > LateLimit) begin
       tb_error($sformatf("%s: answered %0d cycles after it was sent, past its timeout", where, age
                ));
+      return;
+    end
+
+    // A command on the extent after the request was sent may refuse it, and a refused write
+    // is taken back in the model
+    ext_index = extent_of(entry.subch, entry.line);
+    raced = (entry.flags & ExpRace) != 0 ||
+        (ext_cmd_cycle.exists(ext_index) && ext_cmd_cycle[ext_index] >= entry.sent);
+    if (rsp.status == HF_ST_PERM_ERR && status == int'(HF_ST_OK) && raced) begin
+      race_refused[Host]++;
+      if (entry.opcode != HF_OP_RD) hf_model_undo(entry.undo);
+      if (rsp.poison || rsp.data != '0) begin
+        tb_error($sformatf("%s: refused response with poison or data", where));
+      end else begin
+        tb_pass();
+      end
       return;
     end
     if (int'(rsp.status) != status) begin
@@ -388,6 +407,7 @@ module hf_tb_host
                  cycle - expect_q[t].sent
                  ));
         busy[t] = 1'b0;
+        open_count(Host, extent_of(expect_q[t].subch, expect_q[t].line), -1);
         free_tags.push_back(t);
         outstanding[Host]--;
       end

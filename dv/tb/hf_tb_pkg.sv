@@ -318,6 +318,11 @@ package hf_tb_pkg;
   longint map_new_only = 0;
   longint map_either = 0;
 
+  // Extent commands: cycle of the last command per extent, and open requests per host and extent
+  longint ext_cmd_cycle[int];
+  int ext_open[int];
+  longint race_refused[NumHosts];
+
   function automatic void tb_error(string msg);
     failed++;
     if (printed < MaxPrinted) $display("[%0d] ERROR %s", cycle, msg);

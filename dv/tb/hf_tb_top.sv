@@ -251,6 +251,7 @@ module hf_tb_top;
       violation_cycle[h] = 0;
       rsp_count[h] = 0;
       timeout_count[h] = 0;
+      race_refused[h] = 0;
       rd_lat_sum[h] = 0;
       rd_lat_count[h] = 0;
       last_latency[h] = 0;

@@ -25,8 +25,8 @@ ASAP7.
 | Host port reset (drain and abort) and fatal-state retirement: latched request from the input or register, removal of queued descriptors at the scheduler queue heads, responses of issued commands dropped with their entries freed, tag generations stepped, fresh credits after the last old entry is freed | built (the register request and drain bit wait for the register block) |
 | Address decode: eight windows per host, 1-, 2-, 4- or 8-way interleave at 256 B or 4 KB | built |
 | Pool map: 8,192-entry extent table, static partition loaded after reset | built |
-| Dynamic extent add, release and quiesce | not built (the tracker's release snapshot is built and unit-tested) |
-| Firewall: per-host permission copies, ownership and write checks, error response without data | built |
+| Dynamic extent manager: add, read-only share and release with revoke, drain snapshot and release timeout | built and unit-tested; its command port is tied off at the top level until the register block drives it |
+| Firewall: per-host permission copies, ownership and write checks, error response without data, violation records | built (the records wait for the error manager) |
 | Tracker: 1,024 entries in eight banks, 32 reserved and at most 256 per host, 64 KB write buffer in SRAM macros | built |
 | Scheduler: eight host queues, weighted round robin by QoS class, line-order check against every busy context, pending list, per-host context caps | built |
 | RS(80,64) encoder and fast check, poison marking, normal, degraded and spared layouts | built (the failed-device table stays empty until the error manager exists) |
@@ -40,10 +40,9 @@ ASAP7.
 
 The default build and the minimal build (without scrubber, sparing engine
 and extent manager) have the same ports. Select the minimal build with the
-define `HF_BUILD_MINIMAL`. The minimal build leaves out the registers of the
-three units, and an access to them completes with PSLVERR. The `BUILD`
-register tells software which build it runs on. The three units themselves
-are not built yet.
+define `HF_BUILD_MINIMAL`. The minimal build leaves the extent manager and
+its table out, so partitions stay as loaded at reset. The scrubber and the
+sparing engine are not built yet.
 
 ## Running
 
@@ -104,6 +103,7 @@ reedsolo.
 | `test-top` perm_err fails | With the default map a host reaches only its own extents, and only the register block can change the map, so `HF_ST_PERM_ERR` cannot be produced at the ports yet. The firewall's unit test covers it. |
 | Size | `make synth` gives about 95,000 cells per host slice and 182,000 per subchannel slice, about 2.2 M for the full block against the plan's 0.8 M. `doc/synthesis.rst` names the largest consumers and the proposed reductions. The two-host, two-subchannel layout build reduces only the host and subchannel counts and does not fit one layout run here (its two subchannels' ECC networks alone map to 73,000 cells), so layout has to run unit by unit. `make pnr` has not been run. |
 | Full top synthesis | `hf_tracker` is now mapped module by module (218,176 cells, +787 ps after buffering, `make synth`). The two-host, two-subchannel top was run through the layout flow's own synthesis, which did not finish in two hours, so it has no cell or timing figure yet. |
+| Timed-out release | An extent whose release timed out stays closed to every host, and every later command on it is refused, until the block is reset. |
 | Timing margin | Unit slacks are measured after buffering without wires. The deepest paths are the scheduler's arbitration and the host port's tag lookups. |
 | Write contexts with several silent hosts | Four hosts that all withhold response credits can hold 64 write contexts of a subchannel, more than the 56 that host traffic may use, and then stall writes there for every host. One silent host cannot. |
 | Bank conflicts | With every subchannel on one write buffer bank the round-robin wait reaches 7 cycles, not the single retry cycle the plan assumed. |
