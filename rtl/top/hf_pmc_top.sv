@@ -83,8 +83,9 @@ module hf_pmc_top
   logic [NumSubch-1:0][HF_RANKS-1:0] spare_busy;
   assign spare_busy = '0;
 
-  // Event sources beside the records: the extent manager
+  // Extent manager status and events
   localparam int unsigned ErrEvSrc = 1;
+  hf_ext_status_t ext_status;
   logic ext_event_valid;
   hf_event_t ext_event;
 
@@ -162,9 +163,6 @@ module hf_pmc_top
   logic [NumHosts-1:0] snap_hosts;
   logic snap_empty;
   logic [NumHosts-1:0] snap_holders;
-
-  // Extent status toward the register block
-  hf_ext_status_t ext_status;
 
   hf_pool_map #(
       .Cfg(Cfg)
