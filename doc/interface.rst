@@ -449,8 +449,9 @@ Error reporting
 The error manager counts errors per DRAM device, marks a failing device, keeps
 a list of poisoned lines and reports events through a queue and the MSI port.
 You read its state through the register block (``DEV_CORR``, ``DEV_UNCORR``,
-``RANK_STATE``, ``POISON_*`` and ``EVQ_*``). The error manager is built and
-unit-tested but not yet connected to the top level.
+``RANK_STATE``, ``POISON_*`` and ``EVQ_*``). It takes the correction records of
+every subchannel, the write error responses of host writes, the firewall
+violations and the events of the extent manager.
 
 Devices and counts
 ~~~~~~~~~~~~~~~~~~
@@ -944,14 +945,14 @@ access phase whose setup phase was cut by ``rst_ni``. You start it again with
 a new setup phase. The setup phase of the next access may come in the first
 cycle after ``rst_ni`` rises.
 
-Status of units still to be built
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Status of the sparing engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Until the error manager, the corrector's records, the sparing engine, the
-extent manager and port reset are wired to the register block, their status
-reads as zero: ``EXT_STATUS``, ``EVQ_*``, ``POISON_STATUS``, ``CORR_LINES``,
-``UNCORR_LINES``, ``RANK_STATE``, ``SPARE_MARK``, ``DEV_*``, ``POISON_*`` and
-``HOST_STATUS`` bit 1. A commit with ``EXT_CMD`` go set has no effect yet.
+The sparing engine is not built in this release. ``SPARE_MARK`` reads zero,
+``RANK_STATE`` reports a failed device with spared and sparing running low,
+and the lines of a rank with a failed device are read in the degraded layout
+until the next block reset. ``SPARE_CTRL`` is stored and read back but has no
+effect.
 
 Interrupt port
 --------------

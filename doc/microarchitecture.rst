@@ -219,10 +219,12 @@ Which lines enter the corrector is decided by one expression
 (``arrival_to_corr``).
 
 Every corrector result and every AXI read error leaves ``hf_subch`` as one
-``hf_corr_rec_t`` on ``rec_valid_o``, registered after the slot write. Until
-the error manager is built, ``hf_pmc_top`` counts them per subchannel in
-``corr_lines_q`` (decoded) and ``uncorr_lines_q`` (uncorrectable or AXI
-error).
+``hf_corr_rec_t`` on ``rec_valid_o``, registered after the slot write. The
+error manager and the register block's line counters take them. The B path
+reports the write error responses of host writes and merges on
+``wr_err_valid_o`` with the host. For the testbench, ``hf_pmc_top`` also counts
+the records per subchannel in simulation only (``corr_lines_q`` and
+``uncorr_lines_q``).
 
 B looks up the write record. A host write or merge write-back gives a
 completion, queued per host, with ``HF_ST_MEM_ERR`` for a BRESP other than
@@ -380,8 +382,10 @@ Input queues                 about 3,400    flops
 ============================ ============== =================================
 
 The unit elaborates alone in Yosys (``make elab-errmgr``) and lints alone and
-at two hosts and two subchannels (``make lint-errmgr``). It is not yet
-instantiated in ``hf_pmc_top``.
+at two hosts and two subchannels (``make lint-errmgr``). In ``hf_pmc_top``
+its failed-device table drives the layout of every rank, and its sparing
+requests are dropped because the sparing engine is not built in this
+release.
 Containment
 -----------
 
