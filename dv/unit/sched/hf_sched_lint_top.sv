@@ -76,7 +76,9 @@ module hf_sched_lint_top
     input logic aw_ready_i,
     output logic w_valid_o,
     output hf_axi_w_t w_o,
-    input logic w_ready_i
+    input logic w_ready_i,
+    input logic inj_hit_i,
+    output logic inj_fired_o
 );
 
   hf_sched #(
@@ -124,7 +126,9 @@ module hf_sched_lint_top
       .aw_ready_i          (aw_ready_i),
       .w_valid_o           (w_valid_o),
       .w_o                 (w_o),
-      .w_ready_i           (w_ready_i)
+      .w_ready_i           (w_ready_i),
+      .inj_hit_i           (inj_hit_i),
+      .inj_fired_o         (inj_fired_o)
   );
 
 endmodule

@@ -118,6 +118,7 @@ module tb_hf_sched;
   logic w_valid;
   hf_axi_w_t w;
   logic w_ready;
+  logic inj_fired;
 
   hf_sched #(
       .Cfg(Cfg)
@@ -164,8 +165,15 @@ module tb_hf_sched;
       .aw_ready_i          (aw_ready),
       .w_valid_o           (w_valid),
       .w_o                 (w),
-      .w_ready_i           (w_ready)
+      .w_ready_i           (w_ready),
+      .inj_hit_i           (1'b0),
+      .inj_fired_o         (inj_fired)
   );
+
+  // Injection is aimed elsewhere, so it never fires here
+  always @(posedge clk) begin
+    if (rst_n && inj_fired) fail("injection fired without a hit");
+  end
 
   initial begin
     clk = 1'b0;
