@@ -52,10 +52,13 @@ struct extent {
     uint8_t share_mask;
 };
 
-/* One value a line may hold */
+/* One value a line may hold, with any pattern injected when it was written */
 struct version {
     uint8_t data[HF_RS_DATA_BYTES];
     uint8_t poison;
+    uint8_t injected;
+    uint8_t inj_device;
+    uint8_t inj_pattern[HF_RS_DEVICE_BYTES];
 };
 
 /*
@@ -97,6 +100,16 @@ struct snapshot {
     long long seq;
     int count;
     struct outcome out[MAX_CAND];
+};
+
+struct inject {
+    int enable;
+    int once;
+    int subch;
+    int rank;
+    int device;
+    int fired;
+    uint8_t pattern[HF_RS_DEVICE_BYTES];
 };
 
 /* Line as stored behind a subchannel port */
@@ -256,6 +269,9 @@ static const struct line_rec *line_view(int subch, uint32_t line, struct line_re
 
 static int version_equal(const struct version *a, const struct version *b)
 {
+    if (a->injected != b->injected || a->inj_device != b->inj_device ||
+        memcmp(a->inj_pattern, b->inj_pattern, sizeof a->inj_pattern) != 0)
+        return 0;
     if (a->poison || b->poison)
         return a->poison == b->poison;
     return memcmp(a->data, b->data, sizeof a->data) == 0;
@@ -361,20 +377,6 @@ static const struct err_rec *err_find(int subch, uint32_t line)
 
 void hf_model_default_map(void)
 {
-    num_hosts = hosts > MAX_HOSTS ? MAX_HOSTS : hosts;
-    num_subch = subch > MAX_SUBCH ? MAX_SUBCH : subch;
-    corrector = corrector_present < 0 ? HF_MODEL_CORRECTOR_DEFAULT : corrector_present;
-    table_clear(&lines);
-    table_clear(&memory);
-    table_clear(&errors);
-    num_faults = 0;
-    memset(stats, 0, sizeof stats);
-    memset(subch_stats, 0, sizeof subch_stats);
-    pend_reset();
-    snap_reset();
-    next_seq = 0;
-
-    /* Default windows */
     int ways_log2 = num_subch >= 8 ? 3 : num_subch >= 4 ? 2 : num_subch >= 2 ? 1 : 0;
     memset(windows, 0, sizeof windows);
     for (int h = 0; h < num_hosts; h++) {
@@ -414,6 +416,10 @@ void hf_model_init(int hosts, int subch, int corrector_present)
     table_clear(&errors);
     num_faults = 0;
     memset(stats, 0, sizeof stats);
+    memset(subch_stats, 0, sizeof subch_stats);
+    pend_reset();
+    snap_reset();
+    next_seq = 0;
 
     memset(&inject, 0, sizeof inject);
     hf_model_default_map();
@@ -500,8 +506,18 @@ static void apply_faults(int subch, uint32_t line, uint8_t cw[HF_RS_CODE_BYTES])
     }
 }
 
-/* Word the model expects in memory for one version */
-static void expected_word(const struct version *v, uint8_t cw[HF_RS_CODE_BYTES])
+/* XOR the pattern injected when the version was written */
+static void apply_injection(const struct version *v, uint8_t cw[HF_RS_CODE_BYTES])
+{
+    if (!v->injected)
+        return;
+    uint8_t *bytes = cw + HF_RS_DEVICE_BYTES * v->inj_device;
+    for (int b = 0; b < HF_RS_DEVICE_BYTES; b++)
+        bytes[b] ^= v->inj_pattern[b];
+}
+
+/* Codeword the host's data gives, before any injected error */
+static void expected_codeword(const struct version *v, uint8_t cw[HF_RS_CODE_BYTES])
 {
     memcpy(cw, v->data, HF_RS_DATA_BYTES);
     hf_rs_encode(cw, cw + HF_RS_DATA_BYTES);
@@ -509,28 +525,34 @@ static void expected_word(const struct version *v, uint8_t cw[HF_RS_CODE_BYTES])
         hf_rs_poison(cw);
 }
 
-/* Word the model expects in memory, injected error included */
-static int expected_word(int subch, uint32_t line, uint8_t cw[HF_RS_CODE_BYTES])
+/* Word the model expects in memory for one version, injected error included */
+static void expected_word(const struct version *v, uint8_t cw[HF_RS_CODE_BYTES])
 {
-    if (expected_codeword(subch, line, cw) < 0)
-        return -1;
-    apply_injection((const struct line_rec *)table_find(&lines, line_key(subch, line)), cw);
-    return 0;
+    expected_codeword(v, cw);
+    apply_injection(v, cw);
 }
 
-/* Note the injection on a line that a write has just stored */
-static void inject_write(int subch, uint32_t line, struct line_rec *rec)
+/* Match a write against the injection, using up a once-injection */
+static int inject_take(int subch, uint32_t line)
 {
-    rec->injected = 0;
     if (!inject.enable || inject.subch != subch || inject.rank != (int)(line >> 30) ||
         inject.device >= HF_RS_DEVICES)
-        return;
-    rec->injected = 1;
-    rec->inj_device = (uint8_t)inject.device;
-    memcpy(rec->inj_pattern, inject.pattern, sizeof rec->inj_pattern);
+        return 0;
     inject.fired = 1;
     if (inject.once)
         inject.enable = 0;
+    return 1;
+}
+
+/* Note the injection on a version that a write has just stored */
+static void inject_mark(struct version *v, int hit)
+{
+    v->injected = (uint8_t)hit;
+    v->inj_device = hit ? (uint8_t)inject.device : 0;
+    if (hit)
+        memcpy(v->inj_pattern, inject.pattern, sizeof v->inj_pattern);
+    else
+        memset(v->inj_pattern, 0, sizeof v->inj_pattern);
 }
 
 static int is_zero(const uint8_t *bytes, int count)
@@ -550,14 +572,14 @@ static int classify(int subch, uint32_t line, const struct version *v,
     uint8_t rem[HF_RS_CHECK_BYTES];
     int changed;
 
-    expected_word(v, cw);
+    expected_codeword(v, cw);
     const struct err_rec *err = err_find(subch, line);
     if (err && err->rresp)
         return CLS_AXI_ERR;
 
     /* An injected pattern is an error on top of the codeword, like a device fault */
     memcpy(rx, cw, sizeof rx);
-    apply_injection((const struct line_rec *)table_find(&lines, line_key(subch, line)), rx);
+    apply_injection(v, rx);
     apply_faults(subch, line, rx);
     hf_rs_remainder(rx, rem);
     if (is_zero(rem, HF_RS_CHECK_BYTES)) {
@@ -731,11 +753,12 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
         rec->count = 1;
         rec->unknown = 0;
         rec->maybe_poison = 0;
-        inject_write(s, l, rec);
+        inject_mark(&rec->cand[0], inject_take(s, l));
         return HF_MODEL_ST_OK | kind;
     }
 
     /* Merge a partial write into every version of the line */
+    int hit = inject_take(s, l);
     if (rec->unknown)
         return HF_MODEL_ST_OK | kind;
     struct version merged[MAX_CAND];
@@ -768,8 +791,10 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
         }
     }
     rec->count = 0;
-    for (int c = 0; c < count; c++)
+    for (int c = 0; c < count; c++) {
+        inject_mark(&merged[c], hit);
         add_version(rec, &merged[c]);
+    }
     return HF_MODEL_ST_OK | kind;
 }
 
@@ -827,6 +852,67 @@ int hf_model_versions(int subch, long long line)
     struct line_rec spare;
     const struct line_rec *rec = line_view(subch, (uint32_t)line, &spare);
     return rec->unknown ? 0 : rec->count;
+}
+
+int hf_model_peek(int host, int opcode, long long addr, int *subch, long long *line,
+                  svBitVecVal *exp_data)
+{
+    int kind = opcode == HF_MODEL_OP_RD ? 0 : HF_EXP_KIND;
+    int s = 0;
+    uint32_t l = 0;
+
+    memset(exp_data, 0, HF_RS_DATA_BYTES);
+    int status = decode(host, (uint64_t)addr & HOST_ADDR_MASK, &s, &l);
+    *subch = s;
+    *line = l;
+    if (status == HF_MODEL_ST_OK) {
+        int need = opcode == HF_MODEL_OP_RD ? PERM_R : PERM_W;
+        if (!(permission(host, s, l) & need))
+            status = HF_MODEL_ST_PERM_ERR;
+    }
+    if (status != HF_MODEL_ST_OK || opcode != HF_MODEL_OP_RD)
+        return status | kind;
+
+    /* Predict every version; versions that disagree leave the outcome open */
+    struct line_rec spare;
+    struct outcome first;
+    int first_cls = CLS_UNKNOWN;
+    const struct line_rec *rec = line_view(s, l, &spare);
+    if (rec->unknown)
+        return HF_MODEL_ST_OK | HF_EXP_UNKNOWN;
+    for (int c = 0; c < rec->count; c++) {
+        struct outcome o;
+        int cls;
+        read_outcome(s, l, &rec->cand[c], rec->maybe_poison, &o, &cls);
+        if (c == 0) {
+            first = o;
+            first_cls = cls;
+        } else if (memcmp(&o, &first, sizeof o) != 0) {
+            return HF_MODEL_ST_OK | HF_EXP_UNKNOWN;
+        }
+    }
+    memcpy(exp_data, first.data, HF_RS_DATA_BYTES);
+    if (first.poison)
+        return HF_MODEL_ST_OK | HF_EXP_POISON;
+    return HF_MODEL_ST_OK | HF_EXP_DATA | (first.poison_ok ? HF_EXP_POISON_OK : 0) |
+           (first_cls == CLS_CORRECTED ? HF_EXP_CORRECTED : 0) |
+           (first_cls == CLS_MISCORRECT ? HF_EXP_MISCORRECT : 0);
+}
+
+void hf_model_set_inject(int enable, int once, int subch, int rank, int device, long long pattern)
+{
+    inject.enable = enable != 0;
+    inject.once = once != 0;
+    inject.subch = subch;
+    inject.rank = rank;
+    inject.device = device;
+    inject.fired = 0;
+    memcpy(inject.pattern, &pattern, sizeof inject.pattern);
+}
+
+int hf_model_inject_fired(void)
+{
+    return inject.fired;
 }
 
 void hf_model_line_lost(int subch, long long line)
@@ -917,12 +1003,17 @@ static int check_line(int subch, uint32_t line, int *checked, int *reported)
         return 0;
     stored_word(subch, line, got);
     (*checked)++;
-    hf_rs_remainder(got, rem);
-    int stored_poison = hf_rs_is_poison(rem);
 
     /* Accept any version the line may hold */
     for (int c = 0; c < rec->count; c++) {
         const struct version *v = &rec->cand[c];
+        uint8_t clean[HF_RS_CODE_BYTES];
+
+        /* Look for the poison marking under the version's own injected pattern */
+        memcpy(clean, got, sizeof clean);
+        apply_injection(v, clean);
+        hf_rs_remainder(clean, rem);
+        int stored_poison = hf_rs_is_poison(rem);
         if (v->poison && stored_poison)
             return 0;
         expected_word(v, want);
