@@ -10,7 +10,8 @@ TOP_LIST := dv/tests/top_tests.txt
 TOP_KNOWN := dv/tests/known_issues.txt
 TOP_RUN_JOBS ?= $(JOBS)
 TOP_SRCS := $(shell cat $(TOP_RTL_F)) $(TOP_TB_FILES) $(TOP_C_FILES) dv/model/hf_rs.h \
-            dv/model/hf_model.h dv/tb/hf_tb_tests_regs.svh sw/include/hf_pmc_regs.h
+            dv/model/hf_model.h dv/tb/hf_tb_tests_regs.svh dv/tb/hf_tb_tests_contain.svh \
+            sw/include/hf_pmc_regs.h
 # Design warnings are reported by make lint, so only errors stop this build. Code that runs
 # once at start-up is compiled without optimization to save build time.
 TOP_VFLAGS := +incdir+$(CURDIR)/dv/tb --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \

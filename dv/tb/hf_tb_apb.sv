@@ -25,6 +25,7 @@ module hf_tb_apb
   apb_state_e state = ApbIdle;
   apb_op_t op;
   bit in_reset = 1'b0;
+  bit launched_in_reset = 1'b0;
 
   function automatic string describe(apb_op_t access);
     string name;
@@ -87,11 +88,8 @@ module hf_tb_apb
     tb_pass();
   endfunction
 
-  // Every access ends in its first access phase. Without the register block it ends with an
-  // error and zero data; with it the ID register and configuration writes must succeed.
-  function automatic bit access_ok();
-    if (waited != 0) return 1'b0;
-    if (!RegsBuilt) return pslverr_i && prdata_i == '0;
+  // Checks a test asks for besides the register model
+  function automatic bit check_ok();
     case (op.check)
       ApbReadId: return !pslverr_i && prdata_i == IdValue;
       ApbCfgWrite: return !pslverr_i;
@@ -99,8 +97,25 @@ module hf_tb_apb
     endcase
   endfunction
 
+  function automatic bit is_commit(apb_op_t access);
+    return access.write && int'(access.addr) == reg_offset("COMMIT") &&
+        (access.data & reg_const("HF_PMC_COMMIT_GO")) != 0;
+  endfunction
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      // Return the register model and the decoder map to their reset state, and drop the
+      // access in flight because rst_ni cuts it
+      if (!in_reset) begin
+        in_reset = 1'b1;
+        reg_model_reset();
+        hf_model_default_map();
+        hf_model_set_inject(0, 0, 0, 0, 0, 0);
+        for (int h = 0; h < NumHosts; h++) reg_rst[h] <= 1'b0;
+        state = ApbIdle;
+        apb_busy = 1'b0;
+      end
+
       // Keep an access launched for the release; its setup phase is the first cycle after it
       if (!(state == ApbSetup && apb_busy)) begin
         state = ApbIdle;
@@ -114,6 +129,7 @@ module hf_tb_apb
           op = apb_q.pop_front();
           apb_at_release = 1'b0;
           apb_busy = 1'b1;
+          launched_in_reset = 1'b1;
           psel_o <= 1'b1;
           pwrite_o <= op.write;
           paddr_o <= op.addr;
@@ -135,53 +151,47 @@ module hf_tb_apb
             paddr_o <= op.addr;
             pwdata_o <= op.data;
             state = ApbSetup;
+            launched_in_reset = 1'b0;
 
             // The active copy changes at the end of the access phase, two edges on. Requests
             // sent from the next edge on reach the decoder after it.
-            if (op.write && int'(op.addr) == reg_offset(
-                    "COMMIT"
-                ) && (op.data & reg_const(
-                    "HF_PMC_COMMIT_GO"
-                )) != 0) begin
-              commit_cycle = cycle + 1;
-            end
+            if (is_commit(op)) commit_cycle = cycle + 1;
           end
         end
         ApbSetup: begin
           apb_setup_cycle = cycle;
+          if (launched_in_reset && is_commit(op)) commit_cycle = cycle;
           penable_o <= 1'b1;
           state = ApbAccess;
         end
         default: begin
-          if (pready_i) begin
-            if (!access_ok()) begin
-              tb_error($sformatf(
-                       "apb %s 0x%04x: waited %0d, pslverr %0d, prdata 0x%08x",
-                       op.write ? "write" : "read",
-                       op.addr,
-                       waited,
-                       pslverr_i,
-                       prdata_i
-                       ));
-            end else begin
-              tb_pass();
-            end
-
-            // Tell the host link that a register-started port reset request changed
-            if (op.rst_host >= 0) reg_rst[op.rst_host] = op.rst_value;
-            note_progress();
-            apb_completed++;
-            apb_busy = 1'b0;
-            psel_o <= 1'b0;
-            penable_o <= 1'b0;
-            state = ApbIdle;
-          end else if (++waited > WaitLimit) begin
-            tb_error($sformatf("apb 0x%04x: no pready after %0d cycles", op.addr, waited));
-            psel_o <= 1'b0;
-            penable_o <= 1'b0;
-            apb_busy = 1'b0;
-            state = ApbIdle;
+          // The block has no wait states
+          if (!pready_i) tb_error($sformatf("%s: pready low in the access phase", describe(op)));
+          check_access(op, prdata_i, pslverr_i);
+          if (!check_ok()) begin
+            tb_error($sformatf("%s: pslverr %0d, prdata 0x%08x", describe(op), pslverr_i, prdata_i
+                     ));
           end
+
+          // Drive the register-started port reset requests from the active HOST_CTRL words.
+          // The commit is applied here at the latest, so the host links see the request from
+          // the next edge on, as they would see the port.
+          if (is_commit(op)) begin
+            if (commit_cycle >= 0) begin
+              commit_cycle = -1;
+              reg_apply_commit();
+            end
+            for (int h = 0; h < NumHosts; h++) begin
+              reg_rst[h] <= (reg_active[reg_offset($sformatf("HOST_CTRL[%0d]", h))] &
+                             reg_const("HF_PMC_HOST_CTRL_PORT_RST")) != 0;
+            end
+          end
+          note_progress();
+          apb_completed++;
+          apb_busy = 1'b0;
+          psel_o <= 1'b0;
+          penable_o <= 1'b0;
+          state = ApbIdle;
         end
       endcase
     end

@@ -36,6 +36,11 @@ module hf_tb_host
     line_data_t                data;
     longint                    sent;
     longint                    seq;
+    bit                        alt_valid;
+    int                        alt_subch;
+    longint                    alt_line;
+    int                        alt_flags;
+    line_data_t                alt_data;
   } exp_t;
 
   logic [63:0] rng = 64'h1;
@@ -48,6 +53,9 @@ module hf_tb_host
   int last_tag = 0;
   bit rst_low_prev = 1'b1;
   bit done_armed = 1'b0;
+  int seen_epoch = 0;
+  longint last_old_sent = -1;
+  longint first_new_sent = -1;
 
   assign rsp_credit_o = rsp_credit_q;
 
@@ -187,6 +195,7 @@ module hf_tb_host
     entry.data = data;
     entry.sent = cycle;
     entry.seq = hf_model_last_seq();
+    entry.alt_valid = 1'b0;
     expect_q[req.tag] = entry;
     busy[req.tag] = 1'b1;
     outstanding[Host]++;
@@ -235,7 +244,7 @@ module hf_tb_host
       return "";
     end
     if (rsp.kind == HF_RSP_CPL) return rsp.poison ? "completion with poison" : "";
-    if ((flags & ExpUnknown) != 0) return "";
+    if ((flags & (ExpUnknown | ExpVersions)) != 0) return "";
     if ((flags & ExpPoison) != 0) begin
       return rsp.poison ? "" : $sformatf("expected poison, got data %0x", rsp.data[63:0]);
     end
@@ -244,6 +253,16 @@ module hf_tb_host
       return $sformatf("data mismatch\n  got  %0x\n  want %0x", rsp.data, data);
     end
     return "";
+  endfunction
+
+  // Check a read of a line that holds several versions, once per read
+  function automatic string versions_error(exp_t entry, hf_host_rsp_t rsp);
+    case (hf_model_read_check(entry.seq, rsp.data, int'(rsp.poison)))
+      1: return "";
+      0: return $sformatf("poison %0d data %0x matches none of the line's versions", rsp.poison,
+                          rsp.data[63:0]);
+      default: return "the model lost the read's versions";
+    endcase
   endfunction
 
   // Requests of one host are decoded in order, so no later request may use the old map
@@ -318,46 +337,21 @@ module hf_tb_host
                ));
       return;
     end
-    if (int'(rsp.status) != status) begin
-      tb_error($sformatf("%s: status %0d, expected %0d", where, rsp.status, status));
-      return;
-    end
-
-    // Error responses carry nothing
-    if (status != int'(HF_ST_OK)) begin
-      if (rsp.poison || rsp.data != '0) begin
-        tb_error($sformatf("%s: error response with poison %0d or nonzero data", where, rsp.poison
-                 ));
-      end else begin
-        tb_pass();
-      end
-      return;
-    end
-    if (rsp.kind == HF_RSP_CPL) begin
-      hf_model_write_done(entry.subch, entry.line, entry.seq);
-      if (rsp.poison) tb_error($sformatf("%s: completion with poison", where));
-      else tb_pass();
-      return;
-    end
-
-    if (entry.opcode == HF_OP_RD) begin
+    if (entry.opcode == HF_OP_RD && rsp.status == HF_ST_OK) begin
       rd_lat_sum[Host] += age;
       rd_lat_count[Host]++;
       last_latency[Host] = int'(age);
     end
-    if ((entry.flags & ExpVersions) != 0) begin
-      case (hf_model_read_check(entry.seq, rsp.data, int'(rsp.poison)))
-        1: tb_pass();
-        0: begin
-          tb_error($sformatf("%s: poison %0d data %0x matches none of the line's versions", where,
-                             rsp.poison, rsp.data[63:0]));
-        end
-        default: tb_error($sformatf("%s: the model lost the read's versions", where));
-      endcase
-      return;
+
+    // Retire the pending write, then compare under each map the request may have used
+    if (rsp.kind == HF_RSP_CPL && status == int'(HF_ST_OK)) begin
+      hf_model_write_done(entry.subch, entry.line, entry.seq);
     end
-    if ((entry.flags & ExpUnknown) != 0) begin
-      tb_pass();
+    old_error = mismatch(entry.flags, entry.data, rsp);
+    if (old_error == "" && (entry.flags & ExpVersions) != 0) old_error = versions_error(entry, rsp);
+    if (!entry.alt_valid) begin
+      if (old_error != "") tb_error($sformatf("%s: %s", where, old_error));
+      else tb_pass();
       return;
     end
     new_error = mismatch(entry.alt_flags, entry.alt_data, rsp);
@@ -460,6 +454,13 @@ module hf_tb_host
     end else begin
       in_reset = 1'b0;
       since_reset++;
+
+      // Follow a commit of the decoder map before anything is predicted
+      sync_commit();
+      if (commit_epoch != seen_epoch) begin
+        seen_epoch = commit_epoch;
+        rebase();
+      end
 
       // Take request credits; the first one after a port reset ends it
       if (req_credit_i) begin

@@ -187,17 +187,9 @@ package hf_tb_pkg;
     bit                        wait_idle;
   } dir_req_t;
 
-  // Set once the register block is in the build; APB answers PSLVERR without it
-  localparam bit RegsBuilt = 1'b0;
-
   // Registers the tests use
   localparam logic [HF_APB_ADDR_W-1:0] RegId = 16'h0000;
-  localparam logic [HF_APB_ADDR_W-1:0] RegCommit = 16'h0008;
-  localparam logic [HF_APB_ADDR_W-1:0] RegHostCtrl = 16'h1080;
-  localparam logic [HF_APB_ADDR_W-1:0] RegHostStride = 16'h0100;
   localparam logic [HF_APB_DATA_W-1:0] IdValue = 32'h4846_5043;
-  localparam int HostCtrlRst = 8;
-  localparam int HostCtrlDrain = 9;
 
   // What the APB checker expects of an access besides its timing
   typedef enum int {
@@ -212,8 +204,9 @@ package hf_tb_pkg;
     logic [HF_APB_ADDR_W-1:0] addr;
     logic [HF_APB_DATA_W-1:0] data;
     apb_check_e               check;
-    int                       rst_host;
-    bit                       rst_value;
+    bit                       has_expect;
+    logic [HF_APB_DATA_W-1:0] expect_value;
+    logic [HF_APB_DATA_W-1:0] expect_mask;
   } apb_op_t;
 
   // Register of the map as the testbench keeps it

@@ -38,40 +38,38 @@
     if (apb_q.size() > 0 || apb_busy) tb_error("apb queue not empty after 1000 cycles");
   endtask
 
-  function automatic void apb_write(logic [HF_APB_ADDR_W-1:0] addr, logic [HF_APB_DATA_W-1:0] data,
-                                    int rst_host = -1, bit rst_value = 1'b0);
+  function automatic void apb_write(logic [HF_APB_ADDR_W-1:0] addr, logic [HF_APB_DATA_W-1:0] data);
     apb_op_t op;
+    op = '{check: ApbRandom, default: '0};
     op.write = 1'b1;
     op.addr = addr;
     op.data = data;
     op.check = ApbCfgWrite;
-    op.rst_host = rst_host;
-    op.rst_value = rst_value;
     apb_q.push_back(op);
   endfunction
 
   function automatic logic [HF_APB_ADDR_W-1:0] host_ctrl_addr(int host);
-    return RegHostCtrl + HF_APB_ADDR_W'(host) * RegHostStride;
+    return HF_APB_ADDR_W'(reg_offset($sformatf("HOST_CTRL[%0d]", host)));
   endfunction
 
   function automatic logic [HF_APB_DATA_W-1:0] host_ctrl_value(int host, bit rst_req);
-    logic [HF_APB_DATA_W-1:0] value = '0;
-    value[HF_QOS_W-1:0] = rt_settings.qos_class[host];
-    value[HostCtrlRst] = rst_req;
-    value[HostCtrlDrain] = rt_settings.port_rst_drain[host];
+    logic [HF_APB_DATA_W-1:0] value;
+    value = (32'(rt_settings.qos_class[host]) << reg_const("HF_PMC_HOST_CTRL_QOS_SHIFT")) &
+        reg_const("HF_PMC_HOST_CTRL_QOS_MASK");
+    if (rst_req) value |= reg_const("HF_PMC_HOST_CTRL_PORT_RST");
+    if (rt_settings.port_rst_drain[host]) value |= reg_const("HF_PMC_HOST_CTRL_DRAIN");
     return value;
   endfunction
 
-  // Write QoS class and reset mode of every host. Until the register block is built they can
-  // only be set by forcing the top level's runtime settings, which the testbench does then.
+  function automatic void apb_commit_settings();
+    apb_write(HF_APB_ADDR_W'(reg_offset("COMMIT")), reg_const("HF_PMC_COMMIT_GO"));
+  endfunction
+
+  // Write QoS class and reset mode of every host and commit them
   task automatic apply_settings();
-    if (RegsBuilt) begin
-      for (int h = 0; h < NumHosts; h++) apb_write(host_ctrl_addr(h), host_ctrl_value(h, 1'b0));
-      apb_write(RegCommit, 32'h1);
-      wait_apb_idle();
-    end else begin
-      force u_dut.rt_cfg = rt_settings;
-    end
+    for (int h = 0; h < NumHosts; h++) apb_write(host_ctrl_addr(h), host_ctrl_value(h, 1'b0));
+    apb_commit_settings();
+    wait_apb_idle();
     $display("[%0d] settings: drain mode 0x%02x, QoS classes 0x%04x", cycle,
              rt_settings.port_rst_drain[NumHosts-1:0], rt_settings.qos_class[NumHosts-1:0]);
   endtask
@@ -225,12 +223,10 @@
       rst_ni = 1'b0;
       @(negedge clk);
       for (int h = 0; h < NumHosts; h++) push_first(h);
+      op = '{check: ApbRandom, default: '0};
       op.write = 1'b0;
       op.addr = RegId;
-      op.data = '0;
       op.check = ApbReadId;
-      op.rst_host = -1;
-      op.rst_value = 1'b0;
       apb_q.delete();
       apb_q.push_back(op);
       apb_at_release = 1'b1;
@@ -306,7 +302,7 @@
     drain();
   endtask
 
-  // Port reset started through HOST_CTRL, which needs the register block
+  // Port reset started through HOST_CTRL
   task automatic test_prst_reg();
     int victim = rng_below(rng, NumHosts);
     longint start;
@@ -318,21 +314,17 @@
     issue_pct[victim] = 100;
     credit_pct[victim] = 100;
     run_cycles(PartitionLoadCycles + 1500);
-    if (!RegsBuilt) begin
-      tb_error("prst_reg: HOST_CTRL needs the register block, which is not in this build");
-      return;
-    end
 
     // Request the reset and clear the request before it is done
     $display("[%0d] prst_reg: HOST_CTRL[%0d] reset request", cycle, victim);
     apb_write(host_ctrl_addr(victim), host_ctrl_value(victim, 1'b1));
-    apb_write(RegCommit, 32'h1, victim, 1'b1);
+    apb_commit_settings();
     wait_apb_idle();
     gen_en[victim] = 1'b0;
     reuse_old_tags(victim);
     run_cycles(20);
     apb_write(host_ctrl_addr(victim), host_ctrl_value(victim, 1'b0));
-    apb_write(RegCommit, 32'h1, victim, 1'b0);
+    apb_commit_settings();
     wait_apb_idle();
     start = cycle;
     while (prst_done_cycle[victim] < 0 && cycle - start < 4 * RetireTarget) run_cycles(1);

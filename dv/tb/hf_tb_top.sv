@@ -415,13 +415,12 @@ module hf_tb_top;
     int offsets[$];
     foreach (reg_table[offset]) offsets.push_back(offset);
     for (int i = 0; i < count; i++) begin
-      op = '{default: '0};
+      op = '{check: ApbRandom, default: '0};
       op.write = rng_below(rng, 2) == 1;
-      op.addr  = HF_APB_ADDR_W'(rng_next(rng)) & ~HF_APB_ADDR_W'(3);
-      op.data  = HF_APB_DATA_W'(rng_next(rng));
-      op.check = ApbRandom;
-      op.rst_host = -1;
-      op.rst_value = 1'b0;
+      op.addr = HF_APB_ADDR_W'(rng_next(rng)) & ~HF_APB_ADDR_W'(3);
+      if (rng_below(rng, 2) == 0) op.addr = HF_APB_ADDR_W'(offsets[rng_below(rng, offsets.size())]);
+      op.data = HF_APB_DATA_W'(rng_next(rng));
+      if (op.write && int'(op.addr) == reg_offset("COMMIT")) op.data[0] = 1'b0;
       apb_q.push_back(op);
     end
   endfunction
@@ -1038,6 +1037,8 @@ module hf_tb_top;
     drain();
   endtask
 
+  `include "hf_tb_tests_regs.svh"
+
   task automatic test_apb();
     random_apb(16);
     for (int h = 0; h < NumHosts; h++) begin
@@ -1114,6 +1115,11 @@ module hf_tb_top;
       "prst_target_drain": test_prst_target(TargetDrain);
       "prst_target_low": test_prst_target(TargetLowWeight);
       "prst_corrector": test_prst_corrector();
+      "reg_map": test_reg_map();
+      "reg_commit": test_reg_commit();
+      "reg_reset": test_reg_reset();
+      "inject": test_inject(1'b1);
+      "inject_poison": test_inject(1'b0);
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     drain();
