@@ -264,8 +264,11 @@ inject             Injection into a data device and a check device on every
                    uncorrectable, and a once-injection with ``INJ_STATUS``.
                    The model expects the corrector, and the line counters
                    must match the model's corrected and uncorrectable reads
-inject_poison      The same with the model's default corrector setting and no
-                   counter check
+inject_poison      Injection into device 3 on full and partial writes, read
+                   back corrected, then read again over a memory fault on
+                   device 8 of the same rank. The model must find every
+                   first read corrected and every second read uncorrectable,
+                   and the second reads must return poison
 timeout            Host 0 withholds its response credits past the timeout, then
                    every held request must end with ``HF_ST_TIMEOUT`` and its
                    tags are reused at once
@@ -330,13 +333,12 @@ retirement time is taken from the request to ``host_port_rst_done_o``. The
 other seven hosts' responses in that window are compared with the same window
 of the run without the reset, and a drop above 10% fails.
 
-Drain mode and the QoS classes are runtime settings. Until the register
-block is built, the testbench sets them by forcing ``rt_cfg`` in
-``hf_pmc_top``; once ``RegsBuilt`` is set in ``hf_tb_pkg`` it writes
-``HOST_CTRL`` and ``COMMIT`` instead. Without the register block every APB
-access must end in its first access phase with ``apb_pslverr_o`` high and
-zero data, and with it the ID read of ``rst_first`` must return
-``0x48465043``.
+Drain mode and the QoS classes are runtime settings, which the containment
+tests write to ``HOST_CTRL`` and commit. A port reset requested through
+``HOST_CTRL`` reaches the host link model from the active copy of the
+register model, from the edge after the commit's access phase on. Every APB
+access is checked against the register model, and the ID read of
+``rst_first`` must also return ``0x48465043``.
 
 The partial-write tests cover lines with a correctable error only. A
 degraded rank needs a device marked failed, which only the error manager

@@ -176,7 +176,7 @@
   endfunction
 
   // Injected writes read back corrected or uncorrectable as the model predicts
-  task automatic test_inject(bit force_corrector);
+  task automatic test_inject();
     int subch = 3;
     int rank = 1;
     int host;
@@ -185,10 +185,8 @@
     logic [HF_HOST_LINE_W-1:0] addr;
     longint start_corrected;
     longint start_uncorr;
-    if (force_corrector) begin
-      hf_model_init(NumHosts, NumSubch, 1);
-      $display("[%0d] inject: the model expects the corrector", cycle);
-    end
+    hf_model_init(NumHosts, NumSubch, 1);
+    $display("[%0d] inject: the model expects the corrector", cycle);
     host  = rank_host(rank);
     other = (host + 2) % NumHosts;
     for (int s = 0; s < NumSubch; s++) latency_jitter[s] = 5;
@@ -272,14 +270,69 @@
     $display("[%0d] inject: model counts %0d corrected and %0d uncorrectable reads", cycle,
              hf_model_stat(StatCorrected) - start_corrected,
              hf_model_stat(StatUncorr) - start_uncorr);
-    if (force_corrector) begin
-      if (hf_model_stat(StatCorrected) == start_corrected) tb_error("inject: no read was corrected");
-      if (hf_model_stat(StatUncorr) == start_uncorr) tb_error("inject: no read was uncorrectable");
-      apb_push(1'b0, reg_offset($sformatf("CORR_LINES[%0d]", subch)), '0, 1'b1,
-               32'(hf_model_stat(StatCorrected) - start_corrected), '1);
-      apb_push(1'b0, reg_offset($sformatf("UNCORR_LINES[%0d]", subch)), '0, 1'b1,
-               32'(hf_model_stat(StatUncorr) - start_uncorr), '1);
-      apb_wait();
+    if (hf_model_stat(StatCorrected) == start_corrected) tb_error("inject: no read was corrected");
+    if (hf_model_stat(StatUncorr) == start_uncorr) tb_error("inject: no read was uncorrectable");
+    apb_push(1'b0, reg_offset($sformatf("CORR_LINES[%0d]", subch)), '0, 1'b1,
+             32'(hf_model_stat(StatCorrected) - start_corrected), '1);
+    apb_push(1'b0, reg_offset($sformatf("UNCORR_LINES[%0d]", subch)), '0, 1'b1,
+             32'(hf_model_stat(StatUncorr) - start_uncorr), '1);
+    apb_wait();
+    drain();
+  endtask
+
+  // Injection on one device over a memory fault on another device of the rank, so the lines
+  // are uncorrectable and every read of them returns poison
+  task automatic test_inject_poison();
+    int subch = NumSubch - 1;
+    int rank = 0;
+    int host;
+    logic [HF_HOST_LINE_W-1:0] lines[$];
+    logic [HF_HOST_LINE_W-1:0] addr;
+    longint start_corrected;
+    longint start_uncorr;
+    host = rank_host(rank);
+    hf_model_init(NumHosts, NumSubch, 1);
+    run_cycles(PartitionLoadCycles + 50);
+
+    // Store full and partial writes with device 3 corrupted
+    $display("[%0d] inject_poison: device 3 of subch %0d rank %0d on every write", cycle, subch,
+             rank);
+    push_inject(1'b1, 1'b0, subch, rank, 3, longint'(rng_next(rng) | 64'h1));
+    apb_wait();
+    for (int i = 0; i < 12; i++) begin
+      addr = any_line(subch);
+      lines.push_back(addr);
+      if (i % 3 == 2) push(host, HF_OP_WR_PTL, addr, rng_next(rng) | 64'h1);
+      else push(host, HF_OP_WR, addr);
+    end
+    wait_idle();
+    push_inject(1'b0, 1'b0, subch, rank, 3, 0);
+    apb_wait();
+
+    // One bad device is still corrected
+    start_corrected = hf_model_stat(StatCorrected);
+    foreach (lines[i]) push(host, HF_OP_RD, lines[i]);
+    wait_idle();
+    if (hf_model_stat(StatCorrected) - start_corrected != longint'(lines.size())) begin
+      tb_error($sformatf("inject_poison: model corrected %0d of %0d reads with one bad device",
+                         hf_model_stat(StatCorrected) - start_corrected, lines.size()));
+    end else begin
+      tb_pass();
+    end
+
+    // A second bad device makes every line uncorrectable
+    $display("[%0d] inject_poison: memory fault on device 8, reading %0d lines", cycle,
+             lines.size());
+    hf_model_set_fault(subch, rank, 8, FaultXor, longint'(rng_next(rng) | 64'h1));
+    start_uncorr = hf_model_stat(StatUncorr);
+    foreach (lines[i]) push(host, HF_OP_RD, lines[i]);
+    wait_idle();
+    hf_model_clear_faults();
+    if (hf_model_stat(StatUncorr) - start_uncorr != longint'(lines.size())) begin
+      tb_error($sformatf("inject_poison: model found %0d of %0d reads uncorrectable",
+                         hf_model_stat(StatUncorr) - start_uncorr, lines.size()));
+    end else begin
+      tb_pass();
     end
     drain();
   endtask

@@ -1118,8 +1118,8 @@ module hf_tb_top;
       "reg_map": test_reg_map();
       "reg_commit": test_reg_commit();
       "reg_reset": test_reg_reset();
-      "inject": test_inject(1'b1);
-      "inject_poison": test_inject(1'b0);
+      "inject": test_inject();
+      "inject_poison": test_inject_poison();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     drain();
