@@ -455,11 +455,13 @@ module hf_tb_host
       in_reset = 1'b0;
       since_reset++;
 
-      // Follow a commit of the decoder map before anything is predicted
+      // Follow a commit of the decoder map or the injection before anything is predicted. A
+      // commit of other settings leaves every expectation as it is, to avoid losing the lines
+      // of the writes in flight.
       sync_commit();
       if (commit_epoch != seen_epoch) begin
         seen_epoch = commit_epoch;
-        rebase();
+        if (commit_moves) rebase();
       end
 
       // Take request credits; the first one after a port reset ends it

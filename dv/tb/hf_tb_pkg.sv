@@ -306,6 +306,7 @@ package hf_tb_pkg;
   // Commit seen by the testbench: the cycle from which new requests use the new map
   longint commit_cycle = -1;
   int commit_epoch = 0;
+  bit commit_moves = 1'b0;
   longint commit_count = 0;
   longint map_old_only = 0;
   longint map_new_only = 0;
@@ -438,6 +439,25 @@ package hf_tb_pkg;
     logic [31:0] size;
     logic [31:0] ctrl;
     int ext_cmd;
+
+    // Note whether the commit changes where or how host data is stored
+    commit_moves = 1'b0;
+    foreach (reg_shadow[offset]) begin
+      if (reg_shadow[offset] != reg_active[offset] &&
+          (reg_table[offset].name.substr(0, 3) == "WIN_" ||
+           reg_table[offset].name.substr(0, 3) == "INJ_")) begin
+        commit_moves = 1'b1;
+      end
+    end
+
+    // A commit re-arms an injection that has fired, and may start an extent command
+    if ((reg_shadow[reg_offset("INJ_CTRL")] & reg_const("HF_PMC_INJ_CTRL_EN")) != 0) begin
+      commit_moves = 1'b1;
+    end
+    if (Cfg.ExtentMgrEn &&
+        (reg_shadow[reg_offset("EXT_CMD")] & reg_const("HF_PMC_EXT_CMD_GO")) != 0) begin
+      commit_moves = 1'b1;
+    end
     foreach (reg_shadow[offset]) reg_active[offset] = reg_shadow[offset];
     if (Cfg.ExtentMgrEn) begin
       ext_cmd = reg_offset("EXT_CMD");
