@@ -2,7 +2,6 @@
 
 #include "hf_model.h"
 
-#include <limits.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -53,10 +52,13 @@ struct extent {
     uint8_t share_mask;
 };
 
-/* One value a line may hold */
+/* One value a line may hold, with any pattern injected when it was written */
 struct version {
     uint8_t data[HF_RS_DATA_BYTES];
     uint8_t poison;
+    uint8_t injected;
+    uint8_t inj_device;
+    uint8_t inj_pattern[HF_RS_DEVICE_BYTES];
 };
 
 /*
@@ -100,6 +102,16 @@ struct snapshot {
     struct outcome out[MAX_CAND];
 };
 
+struct inject {
+    int enable;
+    int once;
+    int subch;
+    int rank;
+    int device;
+    int fired;
+    uint8_t pattern[HF_RS_DEVICE_BYTES];
+};
+
 /* Line as stored behind a subchannel port */
 struct mem_rec {
     uint8_t data[HF_RS_DATA_BYTES];
@@ -133,24 +145,9 @@ static int num_subch = MAX_SUBCH;
 static int corrector = HF_MODEL_CORRECTOR_DEFAULT;
 static struct window windows[MAX_HOSTS][WINDOWS];
 static struct extent extents[MAX_SUBCH * SLOTS_PER_SUBCH];
-static struct extent before[MAX_SUBCH * SLOTS_PER_SUBCH];
-static uint8_t changing[MAX_SUBCH * SLOTS_PER_SUBCH];
-static int release_running;
-static int last_undo = -1;
 static struct table lines = {0, 0, 0, 0, sizeof(struct line_rec)};
 static struct table memory = {0, 0, 0, 0, sizeof(struct mem_rec)};
 static struct table errors = {0, 0, 0, 0, sizeof(struct err_rec)};
-static struct table undone = {0, 0, 0, 0, sizeof(int)};
-
-/* Line before a write, kept so that a write refused by a release can be taken back */
-struct undo_rec {
-    uint64_t key;
-    struct line_rec old;
-};
-
-static struct undo_rec *undo_log;
-static int undo_count;
-static int undo_cap;
 static struct fault faults[MAX_FAULTS];
 static struct inject inject;
 static int num_faults;
@@ -272,6 +269,9 @@ static const struct line_rec *line_view(int subch, uint32_t line, struct line_re
 
 static int version_equal(const struct version *a, const struct version *b)
 {
+    if (a->injected != b->injected || a->inj_device != b->inj_device ||
+        memcmp(a->inj_pattern, b->inj_pattern, sizeof a->inj_pattern) != 0)
+        return 0;
     if (a->poison || b->poison)
         return a->poison == b->poison;
     return memcmp(a->data, b->data, sizeof a->data) == 0;
@@ -377,28 +377,6 @@ static const struct err_rec *err_find(int subch, uint32_t line)
 
 void hf_model_default_map(void)
 {
-    num_hosts = hosts > MAX_HOSTS ? MAX_HOSTS : hosts;
-    num_subch = subch > MAX_SUBCH ? MAX_SUBCH : subch;
-    corrector = corrector_present < 0 ? HF_MODEL_CORRECTOR_DEFAULT : corrector_present;
-    table_clear(&lines);
-    table_clear(&memory);
-    table_clear(&errors);
-    table_clear(&undone);
-    free(undo_log);
-    undo_log = NULL;
-    undo_count = 0;
-    undo_cap = 0;
-    last_undo = -1;
-    release_running = 0;
-    memset(changing, 0, sizeof changing);
-    num_faults = 0;
-    memset(stats, 0, sizeof stats);
-    memset(subch_stats, 0, sizeof subch_stats);
-    pend_reset();
-    snap_reset();
-    next_seq = 0;
-
-    /* Default windows */
     int ways_log2 = num_subch >= 8 ? 3 : num_subch >= 4 ? 2 : num_subch >= 2 ? 1 : 0;
     memset(windows, 0, sizeof windows);
     for (int h = 0; h < num_hosts; h++) {
@@ -438,6 +416,10 @@ void hf_model_init(int hosts, int subch, int corrector_present)
     table_clear(&errors);
     num_faults = 0;
     memset(stats, 0, sizeof stats);
+    memset(subch_stats, 0, sizeof subch_stats);
+    pend_reset();
+    snap_reset();
+    next_seq = 0;
 
     memset(&inject, 0, sizeof inject);
     hf_model_default_map();
@@ -480,49 +462,14 @@ static int decode(int host, uint64_t addr, int *subch, uint32_t *line)
     return HF_MODEL_ST_DECODE_ERR;
 }
 
-static int extent_permission(const struct extent *e, int host)
+static int permission(int host, int subch, uint32_t line)
 {
+    const struct extent *e = &extents[subch * SLOTS_PER_SUBCH + (line >> EXT_LINE_BITS)];
     if (e->state == EXT_OWNED && e->owner == host)
         return PERM_R | PERM_W;
     if (e->state == EXT_SHARED && ((e->share_mask >> host) & 1))
         return PERM_R;
     return 0;
-}
-
-/* Permission the request meets; *race is set when a command running on the extent decides it */
-static int permission(int host, int subch, uint32_t line, int need, int *race)
-{
-    int ext = subch * SLOTS_PER_SUBCH + (int)(line >> EXT_LINE_BITS);
-    int now = (extent_permission(&extents[ext], host) & need) != 0;
-    *race = 0;
-    if (!changing[ext])
-        return now;
-    int then = (extent_permission(&before[ext], host) & need) != 0;
-    if (now == then)
-        return now;
-    *race = 1;
-    return 1;
-}
-
-static void save_undo(int subch, uint32_t line, int race)
-{
-    /* A write outside a race starts a new run of writes that can be taken back */
-    if (!race) {
-        int *first = (int *)table_find(&undone, line_key(subch, line));
-        if (first)
-            *first = INT_MAX;
-    }
-    if (undo_count == undo_cap) {
-        undo_cap = undo_cap ? undo_cap * 2 : 4096;
-        undo_log = (struct undo_rec *)realloc(undo_log, (size_t)undo_cap * sizeof *undo_log);
-        if (!undo_log) {
-            fprintf(stderr, "hf_model: out of memory\n");
-            exit(2);
-        }
-    }
-    undo_log[undo_count].key = line_key(subch, line);
-    undo_log[undo_count].old = *line_get(subch, line);
-    last_undo = undo_count++;
 }
 
 /* Word the memory holds, before device faults */
@@ -559,8 +506,18 @@ static void apply_faults(int subch, uint32_t line, uint8_t cw[HF_RS_CODE_BYTES])
     }
 }
 
-/* Word the model expects in memory for one version */
-static void expected_word(const struct version *v, uint8_t cw[HF_RS_CODE_BYTES])
+/* XOR the pattern injected when the version was written */
+static void apply_injection(const struct version *v, uint8_t cw[HF_RS_CODE_BYTES])
+{
+    if (!v->injected)
+        return;
+    uint8_t *bytes = cw + HF_RS_DEVICE_BYTES * v->inj_device;
+    for (int b = 0; b < HF_RS_DEVICE_BYTES; b++)
+        bytes[b] ^= v->inj_pattern[b];
+}
+
+/* Codeword the host's data gives, before any injected error */
+static void expected_codeword(const struct version *v, uint8_t cw[HF_RS_CODE_BYTES])
 {
     memcpy(cw, v->data, HF_RS_DATA_BYTES);
     hf_rs_encode(cw, cw + HF_RS_DATA_BYTES);
@@ -568,28 +525,34 @@ static void expected_word(const struct version *v, uint8_t cw[HF_RS_CODE_BYTES])
         hf_rs_poison(cw);
 }
 
-/* Word the model expects in memory, injected error included */
-static int expected_word(int subch, uint32_t line, uint8_t cw[HF_RS_CODE_BYTES])
+/* Word the model expects in memory for one version, injected error included */
+static void expected_word(const struct version *v, uint8_t cw[HF_RS_CODE_BYTES])
 {
-    if (expected_codeword(subch, line, cw) < 0)
-        return -1;
-    apply_injection((const struct line_rec *)table_find(&lines, line_key(subch, line)), cw);
-    return 0;
+    expected_codeword(v, cw);
+    apply_injection(v, cw);
 }
 
-/* Note the injection on a line that a write has just stored */
-static void inject_write(int subch, uint32_t line, struct line_rec *rec)
+/* Match a write against the injection, using up a once-injection */
+static int inject_take(int subch, uint32_t line)
 {
-    rec->injected = 0;
     if (!inject.enable || inject.subch != subch || inject.rank != (int)(line >> 30) ||
         inject.device >= HF_RS_DEVICES)
-        return;
-    rec->injected = 1;
-    rec->inj_device = (uint8_t)inject.device;
-    memcpy(rec->inj_pattern, inject.pattern, sizeof rec->inj_pattern);
+        return 0;
     inject.fired = 1;
     if (inject.once)
         inject.enable = 0;
+    return 1;
+}
+
+/* Note the injection on a version that a write has just stored */
+static void inject_mark(struct version *v, int hit)
+{
+    v->injected = (uint8_t)hit;
+    v->inj_device = hit ? (uint8_t)inject.device : 0;
+    if (hit)
+        memcpy(v->inj_pattern, inject.pattern, sizeof v->inj_pattern);
+    else
+        memset(v->inj_pattern, 0, sizeof v->inj_pattern);
 }
 
 static int is_zero(const uint8_t *bytes, int count)
@@ -609,14 +572,14 @@ static int classify(int subch, uint32_t line, const struct version *v,
     uint8_t rem[HF_RS_CHECK_BYTES];
     int changed;
 
-    expected_word(v, cw);
+    expected_codeword(v, cw);
     const struct err_rec *err = err_find(subch, line);
     if (err && err->rresp)
         return CLS_AXI_ERR;
 
     /* An injected pattern is an error on top of the codeword, like a device fault */
     memcpy(rx, cw, sizeof rx);
-    apply_injection((const struct line_rec *)table_find(&lines, line_key(subch, line)), rx);
+    apply_injection(v, rx);
     apply_faults(subch, line, rx);
     hf_rs_remainder(rx, rem);
     if (is_zero(rem, HF_RS_CHECK_BYTES)) {
@@ -757,18 +720,14 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
     memset(exp_data, 0, HF_RS_DATA_BYTES);
 
     /* Decode and check permission */
-    int race = 0;
-    last_undo = -1;
     int status = decode(host, (uint64_t)addr & HOST_ADDR_MASK, &s, &l);
     *subch = s;
     *line = l;
     if (status == HF_MODEL_ST_OK) {
         int need = opcode == HF_MODEL_OP_RD ? PERM_R : PERM_W;
-        if (!permission(host, s, l, need, &race))
+        if (!(permission(host, s, l) & need))
             status = HF_MODEL_ST_PERM_ERR;
     }
-    if (race)
-        kind |= HF_EXP_RACE;
     if (status != HF_MODEL_ST_OK) {
         stats[status == HF_MODEL_ST_DECODE_ERR ? HF_STAT_DECODE_ERR : HF_STAT_PERM_ERR]++;
         return status | kind;
@@ -780,7 +739,6 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
 
     /* Apply a write */
     stats[opcode == HF_MODEL_OP_WR ? HF_STAT_WRITES : HF_STAT_PARTIAL]++;
-    save_undo(s, l, race);
     const struct err_rec *err = err_find(s, l);
     struct line_rec *rec = line_get(s, l);
     if (err && err->bresp) {
@@ -795,11 +753,12 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
         rec->count = 1;
         rec->unknown = 0;
         rec->maybe_poison = 0;
-        inject_write(s, l, rec);
+        inject_mark(&rec->cand[0], inject_take(s, l));
         return HF_MODEL_ST_OK | kind;
     }
 
     /* Merge a partial write into every version of the line */
+    int hit = inject_take(s, l);
     if (rec->unknown)
         return HF_MODEL_ST_OK | kind;
     struct version merged[MAX_CAND];
@@ -832,8 +791,10 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
         }
     }
     rec->count = 0;
-    for (int c = 0; c < count; c++)
+    for (int c = 0; c < count; c++) {
+        inject_mark(&merged[c], hit);
         add_version(rec, &merged[c]);
+    }
     return HF_MODEL_ST_OK | kind;
 }
 
@@ -891,6 +852,67 @@ int hf_model_versions(int subch, long long line)
     struct line_rec spare;
     const struct line_rec *rec = line_view(subch, (uint32_t)line, &spare);
     return rec->unknown ? 0 : rec->count;
+}
+
+int hf_model_peek(int host, int opcode, long long addr, int *subch, long long *line,
+                  svBitVecVal *exp_data)
+{
+    int kind = opcode == HF_MODEL_OP_RD ? 0 : HF_EXP_KIND;
+    int s = 0;
+    uint32_t l = 0;
+
+    memset(exp_data, 0, HF_RS_DATA_BYTES);
+    int status = decode(host, (uint64_t)addr & HOST_ADDR_MASK, &s, &l);
+    *subch = s;
+    *line = l;
+    if (status == HF_MODEL_ST_OK) {
+        int need = opcode == HF_MODEL_OP_RD ? PERM_R : PERM_W;
+        if (!(permission(host, s, l) & need))
+            status = HF_MODEL_ST_PERM_ERR;
+    }
+    if (status != HF_MODEL_ST_OK || opcode != HF_MODEL_OP_RD)
+        return status | kind;
+
+    /* Predict every version; versions that disagree leave the outcome open */
+    struct line_rec spare;
+    struct outcome first;
+    int first_cls = CLS_UNKNOWN;
+    const struct line_rec *rec = line_view(s, l, &spare);
+    if (rec->unknown)
+        return HF_MODEL_ST_OK | HF_EXP_UNKNOWN;
+    for (int c = 0; c < rec->count; c++) {
+        struct outcome o;
+        int cls;
+        read_outcome(s, l, &rec->cand[c], rec->maybe_poison, &o, &cls);
+        if (c == 0) {
+            first = o;
+            first_cls = cls;
+        } else if (memcmp(&o, &first, sizeof o) != 0) {
+            return HF_MODEL_ST_OK | HF_EXP_UNKNOWN;
+        }
+    }
+    memcpy(exp_data, first.data, HF_RS_DATA_BYTES);
+    if (first.poison)
+        return HF_MODEL_ST_OK | HF_EXP_POISON;
+    return HF_MODEL_ST_OK | HF_EXP_DATA | (first.poison_ok ? HF_EXP_POISON_OK : 0) |
+           (first_cls == CLS_CORRECTED ? HF_EXP_CORRECTED : 0) |
+           (first_cls == CLS_MISCORRECT ? HF_EXP_MISCORRECT : 0);
+}
+
+void hf_model_set_inject(int enable, int once, int subch, int rank, int device, long long pattern)
+{
+    inject.enable = enable != 0;
+    inject.once = once != 0;
+    inject.subch = subch;
+    inject.rank = rank;
+    inject.device = device;
+    inject.fired = 0;
+    memcpy(inject.pattern, &pattern, sizeof inject.pattern);
+}
+
+int hf_model_inject_fired(void)
+{
+    return inject.fired;
 }
 
 void hf_model_line_lost(int subch, long long line)
@@ -981,12 +1003,17 @@ static int check_line(int subch, uint32_t line, int *checked, int *reported)
         return 0;
     stored_word(subch, line, got);
     (*checked)++;
-    hf_rs_remainder(got, rem);
-    int stored_poison = hf_rs_is_poison(rem);
 
     /* Accept any version the line may hold */
     for (int c = 0; c < rec->count; c++) {
         const struct version *v = &rec->cand[c];
+        uint8_t clean[HF_RS_CODE_BYTES];
+
+        /* Look for the poison marking under the version's own injected pattern */
+        memcpy(clean, got, sizeof clean);
+        apply_injection(v, clean);
+        hf_rs_remainder(clean, rem);
+        int stored_poison = hf_rs_is_poison(rem);
         if (v->poison && stored_poison)
             return 0;
         expected_word(v, want);
@@ -1061,7 +1088,5 @@ void hf_model_finish(int status)
     table_clear(&lines);
     table_clear(&memory);
     table_clear(&errors);
-    table_clear(&undone);
-    free(undo_log);
     exit(status);
 }
