@@ -230,9 +230,9 @@ decode_miss        Every opcode beyond the window and at its last line,
 perm_err           A second window of every host committed onto the next host's
                    extents, reads, full and partial writes there give
                    ``HF_ST_PERM_ERR``
-perm_err           Foreign reads, full writes and partial writes through a
-                   second window over host 7's extents, ``HF_ST_PERM_ERR``
-                   with no data and memory unchanged
+perm_pool          Foreign reads, full writes and partial writes through a
+                   second window over host 7's pool extents,
+                   ``HF_ST_PERM_ERR`` with no data and memory unchanged
 ext_release_inflight
                    Host 7 writes one extent with full and partial writes, the
                    extent is released with writes in flight and added to

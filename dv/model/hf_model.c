@@ -2,6 +2,7 @@
 
 #include "hf_model.h"
 
+#include <limits.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -145,9 +146,25 @@ static int num_subch = MAX_SUBCH;
 static int corrector = HF_MODEL_CORRECTOR_DEFAULT;
 static struct window windows[MAX_HOSTS][WINDOWS];
 static struct extent extents[MAX_SUBCH * SLOTS_PER_SUBCH];
+static struct extent before[MAX_SUBCH * SLOTS_PER_SUBCH];
+static uint8_t changing[MAX_SUBCH * SLOTS_PER_SUBCH];
+static int release_running;
+static int last_undo = -1;
 static struct table lines = {0, 0, 0, 0, sizeof(struct line_rec)};
 static struct table memory = {0, 0, 0, 0, sizeof(struct mem_rec)};
 static struct table errors = {0, 0, 0, 0, sizeof(struct err_rec)};
+static struct table undone = {0, 0, 0, 0, sizeof(int)};
+
+/* Line before a write, kept so that a write refused by a release can be taken back */
+struct undo_rec {
+    uint64_t key;
+    long long seq;
+    struct line_rec old;
+};
+
+static struct undo_rec *undo_log;
+static int undo_count;
+static int undo_cap;
 static struct fault faults[MAX_FAULTS];
 static struct inject inject;
 static int num_faults;
@@ -414,6 +431,14 @@ void hf_model_init(int hosts, int subch, int corrector_present)
     table_clear(&lines);
     table_clear(&memory);
     table_clear(&errors);
+    table_clear(&undone);
+    free(undo_log);
+    undo_log = NULL;
+    undo_count = 0;
+    undo_cap = 0;
+    last_undo = -1;
+    release_running = 0;
+    memset(changing, 0, sizeof changing);
     num_faults = 0;
     memset(stats, 0, sizeof stats);
     memset(subch_stats, 0, sizeof subch_stats);
@@ -462,14 +487,55 @@ static int decode(int host, uint64_t addr, int *subch, uint32_t *line)
     return HF_MODEL_ST_DECODE_ERR;
 }
 
-static int permission(int host, int subch, uint32_t line)
+static int extent_permission(const struct extent *e, int host)
 {
-    const struct extent *e = &extents[subch * SLOTS_PER_SUBCH + (line >> EXT_LINE_BITS)];
     if (e->state == EXT_OWNED && e->owner == host)
         return PERM_R | PERM_W;
     if (e->state == EXT_SHARED && ((e->share_mask >> host) & 1))
         return PERM_R;
     return 0;
+}
+
+static int permission(int host, int subch, uint32_t line)
+{
+    return extent_permission(&extents[subch * SLOTS_PER_SUBCH + (line >> EXT_LINE_BITS)], host);
+}
+
+/* Permission the request meets; *race is set when a command running on the extent decides it */
+static int race_permission(int host, int subch, uint32_t line, int need, int *race)
+{
+    int ext = subch * SLOTS_PER_SUBCH + (int)(line >> EXT_LINE_BITS);
+    int now = (extent_permission(&extents[ext], host) & need) != 0;
+    *race = 0;
+    if (!changing[ext])
+        return now;
+    int then = (extent_permission(&before[ext], host) & need) != 0;
+    if (now == then)
+        return now;
+    *race = 1;
+    return 1;
+}
+
+static void save_undo(int subch, uint32_t line, int race)
+{
+    /* A write outside a race starts a new run of writes that can be taken back */
+    if (!race) {
+        int *first = (int *)table_find(&undone, line_key(subch, line));
+        if (first)
+            *first = INT_MAX;
+    }
+    if (undo_count == undo_cap) {
+        undo_cap = undo_cap ? undo_cap * 2 : 4096;
+        undo_log = (struct undo_rec *)realloc(undo_log, (size_t)undo_cap * sizeof *undo_log);
+        if (!undo_log) {
+            fprintf(stderr, "hf_model: out of memory\n");
+            exit(2);
+        }
+    }
+    undo_log[undo_count].key = line_key(subch, line);
+    undo_log[undo_count].seq = next_seq;
+    undo_log[undo_count].old = *line_get(subch, line);
+    last_undo = undo_count++;
 }
 
 /* Word the memory holds, before device faults */
@@ -720,14 +786,18 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
     memset(exp_data, 0, HF_RS_DATA_BYTES);
 
     /* Decode and check permission */
+    int race = 0;
+    last_undo = -1;
     int status = decode(host, (uint64_t)addr & HOST_ADDR_MASK, &s, &l);
     *subch = s;
     *line = l;
     if (status == HF_MODEL_ST_OK) {
         int need = opcode == HF_MODEL_OP_RD ? PERM_R : PERM_W;
-        if (!(permission(host, s, l) & need))
+        if (!race_permission(host, s, l, need, &race))
             status = HF_MODEL_ST_PERM_ERR;
     }
+    if (race)
+        kind |= HF_EXP_RACE;
     if (status != HF_MODEL_ST_OK) {
         stats[status == HF_MODEL_ST_DECODE_ERR ? HF_STAT_DECODE_ERR : HF_STAT_PERM_ERR]++;
         return status | kind;
@@ -739,6 +809,7 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
 
     /* Apply a write */
     stats[opcode == HF_MODEL_OP_WR ? HF_STAT_WRITES : HF_STAT_PARTIAL]++;
+    save_undo(s, l, race);
     const struct err_rec *err = err_find(s, l);
     struct line_rec *rec = line_get(s, l);
     if (err && err->bresp) {
@@ -915,6 +986,111 @@ int hf_model_inject_fired(void)
     return inject.fired;
 }
 
+/* Ownership changes when the command is taken; the extent stays changing until the testbench
+   has seen the command finish, and a request that meets it then may see either side */
+int hf_model_ext_cmd(int op, int ext, int owner, int share)
+{
+    if (ext < 0 || ext >= MAX_SUBCH * SLOTS_PER_SUBCH)
+        return HF_MODEL_EXT_REFUSED;
+    if (release_running)
+        return HF_MODEL_EXT_BUSY;
+    struct extent *e = &extents[ext];
+    int hosts = share & ((1 << num_hosts) - 1);
+    int ok = ext / SLOTS_PER_SUBCH < num_subch;
+    switch (op) {
+    case HF_MODEL_EXT_ADD:
+        ok = ok && e->state == EXT_FREE && owner >= 0 && owner < num_hosts;
+        break;
+    case HF_MODEL_EXT_SHARE:
+        ok = ok && e->state == EXT_FREE && hosts != 0;
+        break;
+    case HF_MODEL_EXT_RELEASE:
+        ok = ok && (e->state == EXT_OWNED || e->state == EXT_SHARED);
+        break;
+    default:
+        ok = 0;
+    }
+    if (!ok)
+        return HF_MODEL_EXT_REFUSED;
+
+    before[ext] = *e;
+    changing[ext] = 1;
+    if (op == HF_MODEL_EXT_ADD) {
+        e->state = EXT_OWNED;
+        e->owner = (uint8_t)owner;
+        e->share_mask = 0;
+    } else if (op == HF_MODEL_EXT_SHARE) {
+        e->state = EXT_SHARED;
+        e->owner = 0;
+        e->share_mask = (uint8_t)hosts;
+    } else {
+        e->state = EXT_RELEASING;
+        release_running = 1;
+    }
+    return HF_MODEL_EXT_OK;
+}
+
+void hf_model_ext_settled(int ext, int timed_out)
+{
+    if (ext < 0 || ext >= MAX_SUBCH * SLOTS_PER_SUBCH)
+        return;
+    struct extent *e = &extents[ext];
+    changing[ext] = 0;
+    if (e->state == EXT_RELEASING) {
+        release_running = 0;
+        if (!timed_out) {
+            e->state = EXT_FREE;
+            e->owner = 0;
+            e->share_mask = 0;
+        }
+    }
+}
+
+int hf_model_ext_state(int ext)
+{
+    return ext >= 0 && ext < MAX_SUBCH * SLOTS_PER_SUBCH ? extents[ext].state : -1;
+}
+
+int hf_model_last_undo(void)
+{
+    return last_undo;
+}
+
+/* Take back a write that a release refused. The refused writes of a host to one extent are the
+   last ones it sent there, so the line goes back to the versions before the earliest of them.
+   The write's own pending entry is dropped, and the pending list of the line is kept. */
+void hf_model_undo(int id)
+{
+    int created;
+    if (id < 0 || id >= undo_count)
+        return;
+    const struct undo_rec *u = &undo_log[id];
+    struct line_rec *rec = line_get((int)(u->key >> 32), (uint32_t)u->key);
+    int32_t *link = &rec->first;
+    int32_t prev = 0;
+    while (*link) {
+        int32_t index = *link - 1;
+        if (pend[index].seq == u->seq) {
+            *link = pend[index].next;
+            if (rec->last == index + 1)
+                rec->last = prev;
+            pend_release(index);
+            break;
+        }
+        prev = index + 1;
+        link = &pend[index].next;
+    }
+
+    int *first = (int *)table_slot(&undone, u->key, &created);
+    if (!created && *first <= id)
+        return;
+    *first = id;
+    rec->unknown = u->old.unknown;
+    rec->maybe_poison = u->old.maybe_poison;
+    rec->count = u->old.count;
+    memcpy(rec->cand, u->old.cand, sizeof rec->cand);
+}
+
 void hf_model_line_lost(int subch, long long line)
 {
     struct line_rec *rec = line_get(subch, (uint32_t)line);
@@ -1088,5 +1264,7 @@ void hf_model_finish(int status)
     table_clear(&lines);
     table_clear(&memory);
     table_clear(&errors);
+    table_clear(&undone);
+    free(undo_log);
     exit(status);
 }

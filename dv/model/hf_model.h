@@ -31,6 +31,15 @@
 #define HF_EXP_CORRECTED (1 << 8)
 #define HF_EXP_MISCORRECT (1 << 9)
 #define HF_EXP_VERSIONS (1 << 10)
+#define HF_EXP_RACE (1 << 11)
+
+/* Extent commands and their outcome */
+#define HF_MODEL_EXT_ADD 0
+#define HF_MODEL_EXT_SHARE 1
+#define HF_MODEL_EXT_RELEASE 2
+#define HF_MODEL_EXT_OK 0
+#define HF_MODEL_EXT_REFUSED 1
+#define HF_MODEL_EXT_BUSY 2
 
 /* Counters read with hf_model_stat */
 #define HF_STAT_READS 0
@@ -82,9 +91,7 @@ int hf_model_read_check(long long seq, const svBitVecVal *data, int poison);
 int hf_model_versions(int subch, long long line);
 int hf_model_decode(int host, long long addr, int *subch, long long *line);
 
-/* Decoder windows and extent ownership */
-void hf_model_set_window(int host, int window, int valid, long long base, long long size,
-                         int ways_log2, int gran_4k, int first_subch, int local_base);
+/* Extent ownership */
 int hf_model_ext_cmd(int op, int ext, int owner, int share);
 void hf_model_ext_settled(int ext, int timed_out);
 int hf_model_ext_state(int ext);

@@ -36,6 +36,7 @@ module hf_tb_host
     line_data_t                data;
     longint                    sent;
     longint                    seq;
+    int                        undo;
     bit                        alt_valid;
     int                        alt_subch;
     longint                    alt_line;
@@ -68,7 +69,10 @@ module hf_tb_host
     hf_model_host_lost(int'(Host));
     old_tags[Host].delete();
     for (int t = 0; t < NumTags; t++) begin
-      if (busy[t]) old_tags[Host].push_back(t);
+      if (busy[t]) begin
+        old_tags[Host].push_back(t);
+        open_count(Host, extent_of(expect_q[t].subch, expect_q[t].line), -1);
+      end
       busy[t] = 1'b0;
     end
     free_tags.delete();
@@ -195,7 +199,9 @@ module hf_tb_host
     entry.data = data;
     entry.sent = cycle;
     entry.seq = hf_model_last_seq();
+    entry.undo = hf_model_last_undo();
     entry.alt_valid = 1'b0;
+    open_count(Host, extent_of(subch, line), 1);
     expect_q[req.tag] = entry;
     busy[req.tag] = 1'b1;
     outstanding[Host]++;
@@ -292,12 +298,15 @@ module hf_tb_host
     string old_error;
     string new_error;
     longint age;
+    int ext_index;
+    bit raced;
     if (!busy[rsp.tag]) begin
       tb_error($sformatf("%s: response with tag %0d that is not outstanding", host_name(), rsp.tag
                ));
       return;
     end
     entry = expect_q[rsp.tag];
+    open_count(Host, extent_of(entry.subch, entry.line), -1);
     busy[rsp.tag] = 1'b0;
     free_tags.push_back(int'(rsp.tag));
     outstanding[Host]--;
@@ -337,6 +346,23 @@ module hf_tb_host
                ));
       return;
     end
+
+    // A command on the extent after the request was sent may refuse it, and a refused write
+    // is taken back in the model
+    ext_index = extent_of(entry.subch, entry.line);
+    raced = (entry.flags & ExpRace) != 0 ||
+        (ext_cmd_cycle.exists(ext_index) && ext_cmd_cycle[ext_index] >= entry.sent);
+    if (rsp.status == HF_ST_PERM_ERR && status == int'(HF_ST_OK) && raced) begin
+      race_refused[Host]++;
+      if (entry.opcode != HF_OP_RD) hf_model_undo(entry.undo);
+      if (rsp.poison || rsp.data != '0) begin
+        tb_error($sformatf("%s: refused response with poison or data", where));
+      end else begin
+        tb_pass();
+      end
+      return;
+    end
+
     if (entry.opcode == HF_OP_RD && rsp.status == HF_ST_OK) begin
       rd_lat_sum[Host] += age;
       rd_lat_count[Host]++;
@@ -382,6 +408,7 @@ module hf_tb_host
                  cycle - expect_q[t].sent
                  ));
         busy[t] = 1'b0;
+        open_count(Host, extent_of(expect_q[t].subch, expect_q[t].line), -1);
         free_tags.push_back(t);
         outstanding[Host]--;
       end

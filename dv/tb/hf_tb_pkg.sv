@@ -19,6 +19,7 @@ package hf_tb_pkg;
   localparam int ExpPoisonOk = 1 << 6;
   localparam int ExpUnknown = 1 << 7;
   localparam int ExpVersions = 1 << 10;
+  localparam int ExpRace = 1 << 11;
 
   // Model counters
   localparam int StatReads = 0;
@@ -123,6 +124,19 @@ package hf_tb_pkg;
     input int local_base
   );
   import "DPI-C" function void hf_model_default_map();
+  import "DPI-C" function int hf_model_ext_cmd(
+    input int op,
+    input int ext,
+    input int owner,
+    input int share
+  );
+  import "DPI-C" function void hf_model_ext_settled(
+    input int ext,
+    input int timed_out
+  );
+  import "DPI-C" function int hf_model_ext_state(input int ext);
+  import "DPI-C" function int hf_model_last_undo();
+  import "DPI-C" function void hf_model_undo(input int id);
   import "DPI-C" function int hf_model_peek(
     input int host,
     input int opcode,
@@ -504,6 +518,17 @@ package hf_tb_pkg;
       commit_cycle = -1;
       reg_apply_commit();
     end
+  endfunction
+
+  function automatic int extent_of(int subch, longint line);
+    /*verilator no_inline_task*/
+    return subch * 1024 + int'(line >> HF_EXT_LINE_W);
+  endfunction
+
+  function automatic void open_count(int host, int ext, int delta);
+    int key = host * HF_EXTENTS + ext;
+    if (!ext_open.exists(key)) ext_open[key] = 0;
+    ext_open[key] += delta;
   endfunction
 
   function automatic int total_outstanding();

@@ -34,12 +34,14 @@
     end
   end
 
-  task automatic apb_access(bit write, logic [HF_APB_ADDR_W-1:0] addr,
-                            logic [HF_APB_DATA_W-1:0] data = '0);
+  // Queue one access and wait for its end
+  task automatic apb_access_wait(bit write, logic [HF_APB_ADDR_W-1:0] addr,
+                                 logic [HF_APB_DATA_W-1:0] data = '0);
     apb_op_t op;
     longint target;
     while (apb_q.size() > 0 || apb_psel) run_cycles(1);
     target = apb_done + 1;
+    op = '{check: ApbRandom, default: '0};
     op.write = write;
     op.addr = addr;
     op.data = data;
@@ -50,12 +52,13 @@
     end
   endtask
 
-  task automatic apb_write(logic [HF_APB_ADDR_W-1:0] addr, logic [HF_APB_DATA_W-1:0] data);
-    apb_access(1'b1, addr, data);
+  task automatic apb_write_wait(logic [HF_APB_ADDR_W-1:0] addr, logic [HF_APB_DATA_W-1:0] data);
+    apb_access_wait(1'b1, addr, data);
   endtask
 
-  task automatic apb_read(logic [HF_APB_ADDR_W-1:0] addr, output logic [HF_APB_DATA_W-1:0] data);
-    apb_access(1'b0, addr);
+  task automatic apb_read_wait(logic [HF_APB_ADDR_W-1:0] addr,
+                               output logic [HF_APB_DATA_W-1:0] data);
+    apb_access_wait(1'b0, addr);
     data = apb_rdata;
   endtask
 
@@ -69,15 +72,14 @@
     return subch * 1024 + PoolSlot + k;
   endfunction
 
-  // Program window w of a host and tell the model once it is committed
+  // Program window w of a host and commit it
   task automatic set_window(int host, int w, longint base, longint size, int ways_log2,
                             int local_base);
     logic [HF_APB_ADDR_W-1:0] at = RegWinBase + HF_APB_ADDR_W'(16'h100 * host + 16'h10 * w);
-    apb_write(at + 4, 32'(size));
-    apb_write(at + 8, {6'b0, 10'(local_base), 5'b0, 3'd0, 3'b0, 1'b1, 2'b0, 2'(ways_log2)});
-    apb_write(at, {1'b1, 13'b0, 18'(base)});
-    apb_write(RegCommit, 32'h1);
-    hf_model_set_window(host, w, 1, base, size, ways_log2, 1, 0, local_base);
+    apb_write_wait(at + 4, 32'(size));
+    apb_write_wait(at + 8, {6'b0, 10'(local_base), 5'b0, 3'd0, 3'b0, 1'b1, 2'b0, 2'(ways_log2)});
+    apb_write_wait(at, {1'b1, 13'b0, 18'(base)});
+    apb_write_wait(RegCommit, 32'h1);
   endtask
 
   // Give every host window 1 over the pool
@@ -91,14 +93,14 @@
 
   task automatic ext_start(hf_ext_op_e op, int ext, int owner, logic [7:0] share,
                            output int result);
-    apb_write(RegExtTarget, 32'(ext));
-    apb_write(RegExtOwner, {16'b0, share, 5'b0, 3'(owner)});
-    apb_write(RegExtCmd, {1'b1, 29'b0, 2'(op)});
+    apb_write_wait(RegExtTarget, 32'(ext));
+    apb_write_wait(RegExtOwner, {16'b0, share, 5'b0, 3'(owner)});
+    apb_write_wait(RegExtCmd, {1'b1, 29'b0, 2'(op)});
 
     // Ownership changes in the model as the commit is sent
     result = hf_model_ext_cmd(int'(op), ext, owner, int'(share));
     if (result == 0) ext_cmd_cycle[ext] = cycle;
-    apb_write(RegCommit, 32'h1);
+    apb_write_wait(RegCommit, 32'h1);
   endtask
 
   // Poll the status to the end of the command and check it against the model
@@ -107,7 +109,7 @@
     logic [HF_APB_DATA_W-1:0] status;
     longint start = cycle;
     do begin
-      apb_read(RegExtStatus, status);
+      apb_read_wait(RegExtStatus, status);
       if (status[0]) run_cycles(16);
     end while (status[0] && cycle - start < StatusPollLimit);
     $display("[%0d] ext: extent %0d status 0x%08x after %0d cycles", cycle, ext, status,
@@ -148,7 +150,7 @@
     int result;
     logic [HF_APB_DATA_W-1:0] status;
     ext_start(op, ext, owner, '0, result);
-    apb_read(RegExtStatus, status);
+    apb_read_wait(RegExtStatus, status);
     if (result != 2 || !status[0] || !status[2]) begin
       tb_error($sformatf("ext: command while busy gave status 0x%08x, model %0d", status, result));
     end else begin
@@ -170,18 +172,18 @@
   // Read the head of the event queue and pop it
   task automatic expect_event(hf_event_e kind, logic [7:0] hosts = 8'hff);
     logic [HF_APB_DATA_W-1:0] head;
-    apb_read(RegEvqHead1, head);
+    apb_read_wait(RegEvqHead1, head);
     if (!head[31] || head[3:0] != kind || (hosts != 8'hff && head[23:16] != hosts)) begin
       tb_error($sformatf(
                "ext: event head 0x%08x, expected kind %0d hosts 0x%02x", head, kind, hosts));
     end else begin
       tb_pass();
     end
-    apb_write(RegEvqPop, 32'h1);
+    apb_write_wait(RegEvqPop, 32'h1);
   endtask
 
   // Foreign reads, full writes and partial writes are refused without data
-  task automatic test_perm_err();
+  task automatic test_perm_pool();
     logic [HF_HOST_LINE_W-1:0] addr;
     open_pool();
     for (int h = 0; h < NumHosts - 1; h++) begin
@@ -264,8 +266,8 @@
     open_pool();
     ext_command(HF_EXT_RELEASE, own, 0, '0);
     ext_command(HF_EXT_ADD, own, 2, '0);
-    apb_write(RegReleaseTimeout, 32'd3000);
-    apb_write(RegCommit, 32'h1);
+    apb_write_wait(RegReleaseTimeout, 32'd3000);
+    apb_write_wait(RegCommit, 32'h1);
 
     // Host 2 fills its contexts on subchannel 3 and takes no responses
     timeout_ok[2]  = 1'b1;
@@ -375,7 +377,7 @@
     ext_command(HF_EXT_ADD, ext, 5, '0);
     ext_command(HF_EXT_ADD, ext, 6, '0);
     expect_event(HF_EV_EXT_ERR);
-    apb_read(RegEvqStatus, queued);
+    apb_read_wait(RegEvqStatus, queued);
     if (queued[6:0] != 0) tb_error($sformatf("ext: %0d events left", queued[6:0]));
     else tb_pass();
     push(5, HF_OP_WR, pool_addr(0, 6, 3));
@@ -389,8 +391,8 @@
   task automatic test_ext_timeout_closed();
     int ext = pool_ext(7, 7);
     open_pool();
-    apb_write(RegReleaseTimeout, 32'd500);
-    apb_write(RegCommit, 32'h1);
+    apb_write_wait(RegReleaseTimeout, 32'd500);
+    apb_write_wait(RegCommit, 32'h1);
     rd_latency[7] = 3000;
     latency_jitter[7] = 0;
     for (int i = 0; i < 4; i++) push(7, HF_OP_RD, pool_addr(7, 7, i));

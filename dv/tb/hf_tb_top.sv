@@ -1055,6 +1055,8 @@ module hf_tb_top;
 
   `include "hf_tb_tests_contain.svh"
 
+  `include "hf_tb_tests_ext.svh"
+
   initial begin
     int corrector;
     corrector = -1;
@@ -1079,6 +1081,15 @@ module hf_tb_top;
       "poison": test_poison();
       "decode_miss": test_decode_miss();
       "perm_err": test_perm_err();
+      "perm_pool": test_perm_pool();
+      "ext_release_inflight": test_ext_release_inflight();
+      "ext_stall_dr8": test_ext_stall_dr8();
+      "ext_withhold_dr9": test_ext_withhold_dr9();
+      "ext_reassign_r21": test_ext_reassign_r21();
+      "ext_share": test_ext_share();
+      "ext_events": test_ext_events();
+      "ext_timeout_closed": test_ext_timeout_closed();
+      "ext_random": test_ext_random();
       "axi_rresp": test_axi_rresp();
       "axi_bresp": test_axi_bresp();
       "same_line": test_same_line();
