@@ -53,10 +53,13 @@ struct extent {
     uint8_t share_mask;
 };
 
-/* One value a line may hold */
+/* One value a line may hold, with any pattern injected when it was written */
 struct version {
     uint8_t data[HF_RS_DATA_BYTES];
     uint8_t poison;
+    uint8_t injected;
+    uint8_t inj_device;
+    uint8_t inj_pattern[HF_RS_DEVICE_BYTES];
 };
 
 /*
@@ -98,6 +101,16 @@ struct snapshot {
     long long seq;
     int count;
     struct outcome out[MAX_CAND];
+};
+
+struct inject {
+    int enable;
+    int once;
+    int subch;
+    int rank;
+    int device;
+    int fired;
+    uint8_t pattern[HF_RS_DEVICE_BYTES];
 };
 
 /* Line as stored behind a subchannel port */
@@ -145,6 +158,7 @@ static struct table undone = {0, 0, 0, 0, sizeof(int)};
 /* Line before a write, kept so that a write refused by a release can be taken back */
 struct undo_rec {
     uint64_t key;
+    long long seq;
     struct line_rec old;
 };
 
@@ -272,6 +286,9 @@ static const struct line_rec *line_view(int subch, uint32_t line, struct line_re
 
 static int version_equal(const struct version *a, const struct version *b)
 {
+    if (a->injected != b->injected || a->inj_device != b->inj_device ||
+        memcmp(a->inj_pattern, b->inj_pattern, sizeof a->inj_pattern) != 0)
+        return 0;
     if (a->poison || b->poison)
         return a->poison == b->poison;
     return memcmp(a->data, b->data, sizeof a->data) == 0;
@@ -377,28 +394,6 @@ static const struct err_rec *err_find(int subch, uint32_t line)
 
 void hf_model_default_map(void)
 {
-    num_hosts = hosts > MAX_HOSTS ? MAX_HOSTS : hosts;
-    num_subch = subch > MAX_SUBCH ? MAX_SUBCH : subch;
-    corrector = corrector_present < 0 ? HF_MODEL_CORRECTOR_DEFAULT : corrector_present;
-    table_clear(&lines);
-    table_clear(&memory);
-    table_clear(&errors);
-    table_clear(&undone);
-    free(undo_log);
-    undo_log = NULL;
-    undo_count = 0;
-    undo_cap = 0;
-    last_undo = -1;
-    release_running = 0;
-    memset(changing, 0, sizeof changing);
-    num_faults = 0;
-    memset(stats, 0, sizeof stats);
-    memset(subch_stats, 0, sizeof subch_stats);
-    pend_reset();
-    snap_reset();
-    next_seq = 0;
-
-    /* Default windows */
     int ways_log2 = num_subch >= 8 ? 3 : num_subch >= 4 ? 2 : num_subch >= 2 ? 1 : 0;
     memset(windows, 0, sizeof windows);
     for (int h = 0; h < num_hosts; h++) {
@@ -436,8 +431,20 @@ void hf_model_init(int hosts, int subch, int corrector_present)
     table_clear(&lines);
     table_clear(&memory);
     table_clear(&errors);
+    table_clear(&undone);
+    free(undo_log);
+    undo_log = NULL;
+    undo_count = 0;
+    undo_cap = 0;
+    last_undo = -1;
+    release_running = 0;
+    memset(changing, 0, sizeof changing);
     num_faults = 0;
     memset(stats, 0, sizeof stats);
+    memset(subch_stats, 0, sizeof subch_stats);
+    pend_reset();
+    snap_reset();
+    next_seq = 0;
 
     memset(&inject, 0, sizeof inject);
     hf_model_default_map();
@@ -489,8 +496,13 @@ static int extent_permission(const struct extent *e, int host)
     return 0;
 }
 
+static int permission(int host, int subch, uint32_t line)
+{
+    return extent_permission(&extents[subch * SLOTS_PER_SUBCH + (line >> EXT_LINE_BITS)], host);
+}
+
 /* Permission the request meets; *race is set when a command running on the extent decides it */
-static int permission(int host, int subch, uint32_t line, int need, int *race)
+static int race_permission(int host, int subch, uint32_t line, int need, int *race)
 {
     int ext = subch * SLOTS_PER_SUBCH + (int)(line >> EXT_LINE_BITS);
     int now = (extent_permission(&extents[ext], host) & need) != 0;
@@ -521,6 +533,7 @@ static void save_undo(int subch, uint32_t line, int race)
         }
     }
     undo_log[undo_count].key = line_key(subch, line);
+    undo_log[undo_count].seq = next_seq;
     undo_log[undo_count].old = *line_get(subch, line);
     last_undo = undo_count++;
 }
@@ -559,8 +572,18 @@ static void apply_faults(int subch, uint32_t line, uint8_t cw[HF_RS_CODE_BYTES])
     }
 }
 
-/* Word the model expects in memory for one version */
-static void expected_word(const struct version *v, uint8_t cw[HF_RS_CODE_BYTES])
+/* XOR the pattern injected when the version was written */
+static void apply_injection(const struct version *v, uint8_t cw[HF_RS_CODE_BYTES])
+{
+    if (!v->injected)
+        return;
+    uint8_t *bytes = cw + HF_RS_DEVICE_BYTES * v->inj_device;
+    for (int b = 0; b < HF_RS_DEVICE_BYTES; b++)
+        bytes[b] ^= v->inj_pattern[b];
+}
+
+/* Codeword the host's data gives, before any injected error */
+static void expected_codeword(const struct version *v, uint8_t cw[HF_RS_CODE_BYTES])
 {
     memcpy(cw, v->data, HF_RS_DATA_BYTES);
     hf_rs_encode(cw, cw + HF_RS_DATA_BYTES);
@@ -568,28 +591,34 @@ static void expected_word(const struct version *v, uint8_t cw[HF_RS_CODE_BYTES])
         hf_rs_poison(cw);
 }
 
-/* Word the model expects in memory, injected error included */
-static int expected_word(int subch, uint32_t line, uint8_t cw[HF_RS_CODE_BYTES])
+/* Word the model expects in memory for one version, injected error included */
+static void expected_word(const struct version *v, uint8_t cw[HF_RS_CODE_BYTES])
 {
-    if (expected_codeword(subch, line, cw) < 0)
-        return -1;
-    apply_injection((const struct line_rec *)table_find(&lines, line_key(subch, line)), cw);
-    return 0;
+    expected_codeword(v, cw);
+    apply_injection(v, cw);
 }
 
-/* Note the injection on a line that a write has just stored */
-static void inject_write(int subch, uint32_t line, struct line_rec *rec)
+/* Match a write against the injection, using up a once-injection */
+static int inject_take(int subch, uint32_t line)
 {
-    rec->injected = 0;
     if (!inject.enable || inject.subch != subch || inject.rank != (int)(line >> 30) ||
         inject.device >= HF_RS_DEVICES)
-        return;
-    rec->injected = 1;
-    rec->inj_device = (uint8_t)inject.device;
-    memcpy(rec->inj_pattern, inject.pattern, sizeof rec->inj_pattern);
+        return 0;
     inject.fired = 1;
     if (inject.once)
         inject.enable = 0;
+    return 1;
+}
+
+/* Note the injection on a version that a write has just stored */
+static void inject_mark(struct version *v, int hit)
+{
+    v->injected = (uint8_t)hit;
+    v->inj_device = hit ? (uint8_t)inject.device : 0;
+    if (hit)
+        memcpy(v->inj_pattern, inject.pattern, sizeof v->inj_pattern);
+    else
+        memset(v->inj_pattern, 0, sizeof v->inj_pattern);
 }
 
 static int is_zero(const uint8_t *bytes, int count)
@@ -609,14 +638,14 @@ static int classify(int subch, uint32_t line, const struct version *v,
     uint8_t rem[HF_RS_CHECK_BYTES];
     int changed;
 
-    expected_word(v, cw);
+    expected_codeword(v, cw);
     const struct err_rec *err = err_find(subch, line);
     if (err && err->rresp)
         return CLS_AXI_ERR;
 
     /* An injected pattern is an error on top of the codeword, like a device fault */
     memcpy(rx, cw, sizeof rx);
-    apply_injection((const struct line_rec *)table_find(&lines, line_key(subch, line)), rx);
+    apply_injection(v, rx);
     apply_faults(subch, line, rx);
     hf_rs_remainder(rx, rem);
     if (is_zero(rem, HF_RS_CHECK_BYTES)) {
@@ -764,7 +793,7 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
     *line = l;
     if (status == HF_MODEL_ST_OK) {
         int need = opcode == HF_MODEL_OP_RD ? PERM_R : PERM_W;
-        if (!permission(host, s, l, need, &race))
+        if (!race_permission(host, s, l, need, &race))
             status = HF_MODEL_ST_PERM_ERR;
     }
     if (race)
@@ -795,11 +824,12 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
         rec->count = 1;
         rec->unknown = 0;
         rec->maybe_poison = 0;
-        inject_write(s, l, rec);
+        inject_mark(&rec->cand[0], inject_take(s, l));
         return HF_MODEL_ST_OK | kind;
     }
 
     /* Merge a partial write into every version of the line */
+    int hit = inject_take(s, l);
     if (rec->unknown)
         return HF_MODEL_ST_OK | kind;
     struct version merged[MAX_CAND];
@@ -832,8 +862,10 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
         }
     }
     rec->count = 0;
-    for (int c = 0; c < count; c++)
+    for (int c = 0; c < count; c++) {
+        inject_mark(&merged[c], hit);
         add_version(rec, &merged[c]);
+    }
     return HF_MODEL_ST_OK | kind;
 }
 
@@ -891,6 +923,172 @@ int hf_model_versions(int subch, long long line)
     struct line_rec spare;
     const struct line_rec *rec = line_view(subch, (uint32_t)line, &spare);
     return rec->unknown ? 0 : rec->count;
+}
+
+int hf_model_peek(int host, int opcode, long long addr, int *subch, long long *line,
+                  svBitVecVal *exp_data)
+{
+    int kind = opcode == HF_MODEL_OP_RD ? 0 : HF_EXP_KIND;
+    int s = 0;
+    uint32_t l = 0;
+
+    memset(exp_data, 0, HF_RS_DATA_BYTES);
+    int status = decode(host, (uint64_t)addr & HOST_ADDR_MASK, &s, &l);
+    *subch = s;
+    *line = l;
+    if (status == HF_MODEL_ST_OK) {
+        int need = opcode == HF_MODEL_OP_RD ? PERM_R : PERM_W;
+        if (!(permission(host, s, l) & need))
+            status = HF_MODEL_ST_PERM_ERR;
+    }
+    if (status != HF_MODEL_ST_OK || opcode != HF_MODEL_OP_RD)
+        return status | kind;
+
+    /* Predict every version; versions that disagree leave the outcome open */
+    struct line_rec spare;
+    struct outcome first;
+    int first_cls = CLS_UNKNOWN;
+    const struct line_rec *rec = line_view(s, l, &spare);
+    if (rec->unknown)
+        return HF_MODEL_ST_OK | HF_EXP_UNKNOWN;
+    for (int c = 0; c < rec->count; c++) {
+        struct outcome o;
+        int cls;
+        read_outcome(s, l, &rec->cand[c], rec->maybe_poison, &o, &cls);
+        if (c == 0) {
+            first = o;
+            first_cls = cls;
+        } else if (memcmp(&o, &first, sizeof o) != 0) {
+            return HF_MODEL_ST_OK | HF_EXP_UNKNOWN;
+        }
+    }
+    memcpy(exp_data, first.data, HF_RS_DATA_BYTES);
+    if (first.poison)
+        return HF_MODEL_ST_OK | HF_EXP_POISON;
+    return HF_MODEL_ST_OK | HF_EXP_DATA | (first.poison_ok ? HF_EXP_POISON_OK : 0) |
+           (first_cls == CLS_CORRECTED ? HF_EXP_CORRECTED : 0) |
+           (first_cls == CLS_MISCORRECT ? HF_EXP_MISCORRECT : 0);
+}
+
+void hf_model_set_inject(int enable, int once, int subch, int rank, int device, long long pattern)
+{
+    inject.enable = enable != 0;
+    inject.once = once != 0;
+    inject.subch = subch;
+    inject.rank = rank;
+    inject.device = device;
+    inject.fired = 0;
+    memcpy(inject.pattern, &pattern, sizeof inject.pattern);
+}
+
+int hf_model_inject_fired(void)
+{
+    return inject.fired;
+}
+
+/* Ownership changes when the command is taken; the extent stays changing until the testbench
+   has seen the command finish, and a request that meets it then may see either side */
+int hf_model_ext_cmd(int op, int ext, int owner, int share)
+{
+    if (ext < 0 || ext >= MAX_SUBCH * SLOTS_PER_SUBCH)
+        return HF_MODEL_EXT_REFUSED;
+    if (release_running)
+        return HF_MODEL_EXT_BUSY;
+    struct extent *e = &extents[ext];
+    int hosts = share & ((1 << num_hosts) - 1);
+    int ok = ext / SLOTS_PER_SUBCH < num_subch;
+    switch (op) {
+    case HF_MODEL_EXT_ADD:
+        ok = ok && e->state == EXT_FREE && owner >= 0 && owner < num_hosts;
+        break;
+    case HF_MODEL_EXT_SHARE:
+        ok = ok && e->state == EXT_FREE && hosts != 0;
+        break;
+    case HF_MODEL_EXT_RELEASE:
+        ok = ok && (e->state == EXT_OWNED || e->state == EXT_SHARED);
+        break;
+    default:
+        ok = 0;
+    }
+    if (!ok)
+        return HF_MODEL_EXT_REFUSED;
+
+    before[ext] = *e;
+    changing[ext] = 1;
+    if (op == HF_MODEL_EXT_ADD) {
+        e->state = EXT_OWNED;
+        e->owner = (uint8_t)owner;
+        e->share_mask = 0;
+    } else if (op == HF_MODEL_EXT_SHARE) {
+        e->state = EXT_SHARED;
+        e->owner = 0;
+        e->share_mask = (uint8_t)hosts;
+    } else {
+        e->state = EXT_RELEASING;
+        release_running = 1;
+    }
+    return HF_MODEL_EXT_OK;
+}
+
+void hf_model_ext_settled(int ext, int timed_out)
+{
+    if (ext < 0 || ext >= MAX_SUBCH * SLOTS_PER_SUBCH)
+        return;
+    struct extent *e = &extents[ext];
+    changing[ext] = 0;
+    if (e->state == EXT_RELEASING) {
+        release_running = 0;
+        if (!timed_out) {
+            e->state = EXT_FREE;
+            e->owner = 0;
+            e->share_mask = 0;
+        }
+    }
+}
+
+int hf_model_ext_state(int ext)
+{
+    return ext >= 0 && ext < MAX_SUBCH * SLOTS_PER_SUBCH ? extents[ext].state : -1;
+}
+
+int hf_model_last_undo(void)
+{
+    return last_undo;
+}
+
+/* Take back a write that a release refused. The refused writes of a host to one extent are the
+   last ones it sent there, so the line goes back to the versions before the earliest of them.
+   The write's own pending entry is dropped, and the pending list of the line is kept. */
+void hf_model_undo(int id)
+{
+    int created;
+    if (id < 0 || id >= undo_count)
+        return;
+    const struct undo_rec *u = &undo_log[id];
+    struct line_rec *rec = line_get((int)(u->key >> 32), (uint32_t)u->key);
+    int32_t *link = &rec->first;
+    int32_t prev = 0;
+    while (*link) {
+        int32_t index = *link - 1;
+        if (pend[index].seq == u->seq) {
+            *link = pend[index].next;
+            if (rec->last == index + 1)
+                rec->last = prev;
+            pend_release(index);
+            break;
+        }
+        prev = index + 1;
+        link = &pend[index].next;
+    }
+
+    int *first = (int *)table_slot(&undone, u->key, &created);
+    if (!created && *first <= id)
+        return;
+    *first = id;
+    rec->unknown = u->old.unknown;
+    rec->maybe_poison = u->old.maybe_poison;
+    rec->count = u->old.count;
+    memcpy(rec->cand, u->old.cand, sizeof rec->cand);
 }
 
 void hf_model_line_lost(int subch, long long line)
@@ -981,12 +1179,17 @@ static int check_line(int subch, uint32_t line, int *checked, int *reported)
         return 0;
     stored_word(subch, line, got);
     (*checked)++;
-    hf_rs_remainder(got, rem);
-    int stored_poison = hf_rs_is_poison(rem);
 
     /* Accept any version the line may hold */
     for (int c = 0; c < rec->count; c++) {
         const struct version *v = &rec->cand[c];
+        uint8_t clean[HF_RS_CODE_BYTES];
+
+        /* Look for the poison marking under the version's own injected pattern */
+        memcpy(clean, got, sizeof clean);
+        apply_injection(v, clean);
+        hf_rs_remainder(clean, rem);
+        int stored_poison = hf_rs_is_poison(rem);
         if (v->poison && stored_poison)
             return 0;
         expected_word(v, want);

@@ -19,6 +19,7 @@ package hf_tb_pkg;
   localparam int ExpPoisonOk = 1 << 6;
   localparam int ExpUnknown = 1 << 7;
   localparam int ExpVersions = 1 << 10;
+  localparam int ExpRace = 1 << 11;
 
   // Model counters
   localparam int StatReads = 0;
@@ -123,6 +124,19 @@ package hf_tb_pkg;
     input int local_base
   );
   import "DPI-C" function void hf_model_default_map();
+  import "DPI-C" function int hf_model_ext_cmd(
+    input int op,
+    input int ext,
+    input int owner,
+    input int share
+  );
+  import "DPI-C" function void hf_model_ext_settled(
+    input int ext,
+    input int timed_out
+  );
+  import "DPI-C" function int hf_model_ext_state(input int ext);
+  import "DPI-C" function int hf_model_last_undo();
+  import "DPI-C" function void hf_model_undo(input int id);
   import "DPI-C" function int hf_model_peek(
     input int host,
     input int opcode,
@@ -187,17 +201,9 @@ package hf_tb_pkg;
     bit                        wait_idle;
   } dir_req_t;
 
-  // Set once the register block is in the build; APB answers PSLVERR without it
-  localparam bit RegsBuilt = 1'b0;
-
   // Registers the tests use
   localparam logic [HF_APB_ADDR_W-1:0] RegId = 16'h0000;
-  localparam logic [HF_APB_ADDR_W-1:0] RegCommit = 16'h0008;
-  localparam logic [HF_APB_ADDR_W-1:0] RegHostCtrl = 16'h1080;
-  localparam logic [HF_APB_ADDR_W-1:0] RegHostStride = 16'h0100;
   localparam logic [HF_APB_DATA_W-1:0] IdValue = 32'h4846_5043;
-  localparam int HostCtrlRst = 8;
-  localparam int HostCtrlDrain = 9;
 
   // What the APB checker expects of an access besides its timing
   typedef enum int {
@@ -212,8 +218,9 @@ package hf_tb_pkg;
     logic [HF_APB_ADDR_W-1:0] addr;
     logic [HF_APB_DATA_W-1:0] data;
     apb_check_e               check;
-    int                       rst_host;
-    bit                       rst_value;
+    bit                       has_expect;
+    logic [HF_APB_DATA_W-1:0] expect_value;
+    logic [HF_APB_DATA_W-1:0] expect_mask;
   } apb_op_t;
 
   // Register of the map as the testbench keeps it
@@ -313,6 +320,7 @@ package hf_tb_pkg;
   // Commit seen by the testbench: the cycle from which new requests use the new map
   longint commit_cycle = -1;
   int commit_epoch = 0;
+  bit commit_moves = 1'b0;
   longint commit_count = 0;
   longint map_old_only = 0;
   longint map_new_only = 0;
@@ -450,6 +458,25 @@ package hf_tb_pkg;
     logic [31:0] size;
     logic [31:0] ctrl;
     int ext_cmd;
+
+    // Note whether the commit changes where or how host data is stored
+    commit_moves = 1'b0;
+    foreach (reg_shadow[offset]) begin
+      if (reg_shadow[offset] != reg_active[offset] &&
+          (reg_table[offset].name.substr(0, 3) == "WIN_" ||
+           reg_table[offset].name.substr(0, 3) == "INJ_")) begin
+        commit_moves = 1'b1;
+      end
+    end
+
+    // A commit re-arms an injection that has fired, and may start an extent command
+    if ((reg_shadow[reg_offset("INJ_CTRL")] & reg_const("HF_PMC_INJ_CTRL_EN")) != 0) begin
+      commit_moves = 1'b1;
+    end
+    if (Cfg.ExtentMgrEn &&
+        (reg_shadow[reg_offset("EXT_CMD")] & reg_const("HF_PMC_EXT_CMD_GO")) != 0) begin
+      commit_moves = 1'b1;
+    end
     foreach (reg_shadow[offset]) reg_active[offset] = reg_shadow[offset];
     if (Cfg.ExtentMgrEn) begin
       ext_cmd = reg_offset("EXT_CMD");
@@ -491,6 +518,17 @@ package hf_tb_pkg;
       commit_cycle = -1;
       reg_apply_commit();
     end
+  endfunction
+
+  function automatic int extent_of(int subch, longint line);
+    /*verilator no_inline_task*/
+    return subch * 1024 + int'(line >> HF_EXT_LINE_W);
+  endfunction
+
+  function automatic void open_count(int host, int ext, int delta);
+    int key = host * HF_EXTENTS + ext;
+    if (!ext_open.exists(key)) ext_open[key] = 0;
+    ext_open[key] += delta;
   endfunction
 
   function automatic int total_outstanding();

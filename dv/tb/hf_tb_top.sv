@@ -416,13 +416,12 @@ module hf_tb_top;
     int offsets[$];
     foreach (reg_table[offset]) offsets.push_back(offset);
     for (int i = 0; i < count; i++) begin
-      op = '{default: '0};
+      op = '{check: ApbRandom, default: '0};
       op.write = rng_below(rng, 2) == 1;
-      op.addr  = HF_APB_ADDR_W'(rng_next(rng)) & ~HF_APB_ADDR_W'(3);
-      op.data  = HF_APB_DATA_W'(rng_next(rng));
-      op.check = ApbRandom;
-      op.rst_host = -1;
-      op.rst_value = 1'b0;
+      op.addr = HF_APB_ADDR_W'(rng_next(rng)) & ~HF_APB_ADDR_W'(3);
+      if (rng_below(rng, 2) == 0) op.addr = HF_APB_ADDR_W'(offsets[rng_below(rng, offsets.size())]);
+      op.data = HF_APB_DATA_W'(rng_next(rng));
+      if (op.write && int'(op.addr) == reg_offset("COMMIT")) op.data[0] = 1'b0;
       apb_q.push_back(op);
     end
   endfunction
@@ -1039,6 +1038,8 @@ module hf_tb_top;
     drain();
   endtask
 
+  `include "hf_tb_tests_regs.svh"
+
   task automatic test_apb();
     random_apb(16);
     for (int h = 0; h < NumHosts; h++) begin
@@ -1053,6 +1054,8 @@ module hf_tb_top;
   endtask
 
   `include "hf_tb_tests_contain.svh"
+
+  `include "hf_tb_tests_ext.svh"
 
   initial begin
     int corrector;
@@ -1078,6 +1081,15 @@ module hf_tb_top;
       "poison": test_poison();
       "decode_miss": test_decode_miss();
       "perm_err": test_perm_err();
+      "perm_pool": test_perm_pool();
+      "ext_release_inflight": test_ext_release_inflight();
+      "ext_stall_dr8": test_ext_stall_dr8();
+      "ext_withhold_dr9": test_ext_withhold_dr9();
+      "ext_reassign_r21": test_ext_reassign_r21();
+      "ext_share": test_ext_share();
+      "ext_events": test_ext_events();
+      "ext_timeout_closed": test_ext_timeout_closed();
+      "ext_random": test_ext_random();
       "axi_rresp": test_axi_rresp();
       "axi_bresp": test_axi_bresp();
       "same_line": test_same_line();
@@ -1115,6 +1127,11 @@ module hf_tb_top;
       "prst_target_drain": test_prst_target(TargetDrain);
       "prst_target_low": test_prst_target(TargetLowWeight);
       "prst_corrector": test_prst_corrector();
+      "reg_map": test_reg_map();
+      "reg_commit": test_reg_commit();
+      "reg_reset": test_reg_reset();
+      "inject": test_inject();
+      "inject_poison": test_inject_poison();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     drain();
