@@ -314,6 +314,72 @@ their sum. Record rates in the random tests stay low enough that no input
 queue fills, because the model cannot tell which records a full input queue
 dropped.
 
+Error manager tests at the top level
+------------------------------------
+
+The tests in ``dv/tb/hf_tb_tests_err.svh`` reach the error manager only
+through the host ports, the APB port and the MSI port. Its reference model is
+``dv/model/hf_model_err.c``. The request model calls it for every read, every
+read of a partial write, every write answered with an AXI error and every
+access refused by the firewall, at the moment the request is sent. It then
+keeps the device counts, the buckets, the failed-device table, the line
+counts of every subchannel, the poison list and the list of expected events,
+all by the rules of the interface specification's error reporting section.
+Reads of a rank with a failed device are predicted in erasure mode from the
+request after the marking on.
+
+The model records in request order, and the design records in the order its
+correctors finish. Where the order of records matters (the bucket that
+crosses the threshold, the poison list, events compared in order), a test
+therefore sends one request at a time and waits 40 cycles after its
+response. Elsewhere the event queue is matched against the model's events in
+any order, and the events that no record matched must equal the overflow
+record's counts, group by group and in total. Every test sets
+``LEAK_PERIOD`` to zero, so buckets never leak.
+
+============ ===================================================================
+Test         Stimulus and checks
+============ ===================================================================
+dev_fail     Device 3 of subchannel 5 rank 1 gets one more bad symbol per line
+             every step under background traffic, threshold 40. Checks
+             ``RANK_STATE`` after each step and the events in order. After
+             the marking the device is garbled and 0 to 5 further symbol errors
+             are added on device 6. Up to 4 must be corrected and 5 must be
+             poisoned. The rank must stay degraded (no spared or sparing bit)
+             2,000 cycles later. All device counts, line counts and the poison
+             list are checked at the end.
+dev_refused  Device 9 of subchannel 2 rank 3 is marked, then device 1 of the
+             same rank gets two symbols a line until its bucket passes the
+             threshold of 30 and rises further. One ``HF_EV_DEV_REFUSED``, the
+             marking unchanged.
+evq_overflow A storm of 157 events on subchannel 0 (correctable lines, AXI read
+             and write errors), drained, 63 stored records and the overflow
+             record checked. Five further events are then stored normally. A
+             second storm of 320 correctable reads over every subchannel under
+             background traffic, with the overflow record saturated, and
+             normal records again after the drain.
+msi          ``msi_ready_i`` low while three events arrive and ``MSI_DATA``
+             changes, pops with and without a waiting message, the last pop,
+             an event while ``MSI_CTRL`` is off and a request cancelled by a
+             drain. Then 60 rounds of events and pops with ``msi_ready_i`` held
+             low for up to 300 cycles or random, each pop judged in the cycle
+             after it.
+counts       Correctable lines on two devices, a tie between two devices,
+             uncorrectable lines, a line read with an AXI error three times
+             (once after another entry), write errors. Every ``DEV_CORR`` and
+             ``DEV_UNCORR``, every ``CORR_LINES`` and ``UNCORR_LINES``, every
+             poison entry and one past the last, and the events in order.
+ptl_uncorr   Partial writes to uncorrectable lines in the normal layout, in the
+             degraded layout (failed device plus five symbol errors) and to a
+             line read with an AXI error. Each line must read poisoned after
+             the errors are removed, and its records must match the model.
+============ ===================================================================
+
+The MSI monitor runs in every test. It fails a message whose valid drops or
+whose data changes before ``msi_ready_i``. In the MSI test a message must
+also carry ``MSI_DATA`` as committed when it was raised. The scrubber and the
+sparing engine are not built, so no test here scrubs or spares a rank.
+
 Continuous integration
 ----------------------
 

@@ -5,12 +5,13 @@ TOP_MIN_DIR := $(BUILD)/top_min
 TOP_RTL_F ?= $(RTL_F)
 TOP_TB_FILES := dv/tb/hf_tb.vlt dv/tb/hf_tb_pkg.sv dv/tb/hf_tb_host.sv dv/tb/hf_tb_axi_mem.sv \
                 dv/tb/hf_tb_apb.sv dv/tb/hf_tb_top.sv
-TOP_C_FILES := dv/model/hf_rs.c dv/model/hf_model.c
+TOP_C_FILES := dv/model/hf_rs.c dv/model/hf_model.c dv/model/hf_model_err.c
 TOP_LIST := dv/tests/top_tests.txt
 TOP_KNOWN := dv/tests/known_issues.txt
 TOP_RUN_JOBS ?= $(JOBS)
 TOP_SRCS := $(shell cat $(TOP_RTL_F)) $(TOP_TB_FILES) $(TOP_C_FILES) dv/model/hf_rs.h \
             dv/model/hf_model.h
+TOP_SRCS += dv/model/hf_model_err.h dv/tb/hf_tb_tests_err.svh
 # Design warnings are reported by make lint, so only errors stop this build. Code that runs
 # once at start-up is compiled without optimization to save build time.
 TOP_VFLAGS := +incdir+$(CURDIR)/dv/tb --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \

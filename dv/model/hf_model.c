@@ -6,6 +6,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "hf_model_err.h"
 #include "hf_rs.h"
 
 #define MAX_HOSTS 8
@@ -206,6 +207,7 @@ void hf_model_init(int hosts, int subch, int corrector_present)
     table_clear(&errors);
     num_faults = 0;
     memset(stats, 0, sizeof stats);
+    hf_err_reset();
 
     /* Default windows */
     int ways_log2 = num_subch >= 8 ? 3 : num_subch >= 4 ? 2 : num_subch >= 2 ? 1 : 0;
@@ -343,10 +345,21 @@ static int classify(int subch, uint32_t line, uint8_t out[HF_RS_DATA_BYTES])
         return CLS_POISON;
     if (!corrector)
         return CLS_UNCORR;
-    if (hf_rs_decode(rx, -1, &changed) != 0)
+    if (hf_rs_decode(rx, hf_err_erased_device(subch, line), &changed) != 0)
         return CLS_UNCORR;
     memcpy(out, rx, HF_RS_DATA_BYTES);
     return memcmp(rx, cw, sizeof rx) == 0 ? CLS_CORRECTED : CLS_MISCORRECT;
+}
+
+int hf_model_read_word(int subch, uint32_t line, uint8_t rx[HF_RS_CODE_BYTES])
+{
+    if (expected_word(subch, line, rx) < 0)
+        return -1;
+    const struct err_rec *err = err_find(subch, line);
+    if (err && err->rresp)
+        return 1;
+    apply_faults(subch, line, rx);
+    return 0;
 }
 
 static void count_class(int cls)
@@ -379,10 +392,16 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
         if (!(permission(host, s, l) & need))
             status = HF_MODEL_ST_PERM_ERR;
     }
+    if (status == HF_MODEL_ST_PERM_ERR)
+        hf_err_firewall(host, s, l, opcode != HF_MODEL_OP_RD);
     if (status != HF_MODEL_ST_OK) {
         stats[status == HF_MODEL_ST_DECODE_ERR ? HF_STAT_DECODE_ERR : HF_STAT_PERM_ERR]++;
         return status | kind;
     }
+
+    /* Report the read or the read of a read-modify-write */
+    if (opcode != HF_MODEL_OP_WR)
+        hf_err_access(host, s, l);
 
     /* Predict a read */
     if (opcode == HF_MODEL_OP_RD) {
@@ -417,6 +436,7 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
     stats[opcode == HF_MODEL_OP_WR ? HF_STAT_WRITES : HF_STAT_PARTIAL]++;
     const struct err_rec *err = err_find(s, l);
     if (err && err->bresp) {
+        hf_err_write_error(host, s);
         stats[HF_STAT_MEM_ERR]++;
         line_get(s, l)->unknown = 1;
         return HF_MODEL_ST_MEM_ERR | kind;

@@ -63,6 +63,7 @@ module hf_tb_top;
   logic apb_pslverr;
   logic msi_valid;
   logic [HF_MSI_DATA_W-1:0] msi_data;
+  logic msi_ready = 1'b1;
 
   always #5 clk = ~clk;
 
@@ -108,7 +109,7 @@ module hf_tb_top;
       .apb_pslverr_o       (apb_pslverr),
       .msi_valid_o         (msi_valid),
       .msi_data_o          (msi_data),
-      .msi_ready_i         (1'b1)
+      .msi_ready_i         (msi_ready)
   );
 
   for (genvar h = 0; h < NumHosts; h++) begin : g_host
@@ -166,9 +167,8 @@ module hf_tb_top;
       .pslverr_i(apb_pslverr)
   );
 
-  // Check the ports that are not built yet
+  // Check the port that is not built yet
   always @(posedge clk) begin
-    if (msi_valid) tb_error("msi_valid_o high while the error manager is not built");
     if (host_port_rst_done != '0) begin
       tb_error($sformatf(
                "host_port_rst_done_o 0x%02x high while port reset is not built", host_port_rst_done
@@ -1007,6 +1007,8 @@ module hf_tb_top;
     drain();
   endtask
 
+  `include "hf_tb_tests_err.svh"
+
   initial begin
     int corrector;
     corrector = -1;
@@ -1049,6 +1051,12 @@ module hf_tb_top;
       "timeout": test_timeout();
       "port_reset": test_port_reset();
       "apb": test_apb();
+      "dev_fail": test_dev_fail();
+      "dev_refused": test_dev_refused();
+      "evq_overflow": test_evq_overflow();
+      "msi": test_msi();
+      "counts": test_err_counts();
+      "ptl_uncorr": test_ptl_uncorr();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     drain();
