@@ -196,7 +196,8 @@ void hf_err_access(int host, int subch, uint32_t line)
         return;
 
     memcpy(fixed, rx, sizeof fixed);
-    if (hf_rs_decode(fixed, hf_err_erased_device(subch, line), &changed) != 0) {
+    if (!hf_model_corrector() ||
+        hf_rs_decode(fixed, hf_err_erased_device(subch, line), &changed) != 0) {
         record_uncorr(host, subch, line);
         return;
     }
