@@ -33,6 +33,7 @@ UNITS = {
         "test-retpath",
     ),
     "errmgr": (["rtl/core/hf_err_*.sv"], "test-errmgr"),
+    "corr": (["rtl/subch/hf_corr*.sv"], "test-corr"),
 }
 
 ROOT = Path(__file__).resolve().parent.parent

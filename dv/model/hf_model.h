@@ -8,7 +8,7 @@
 #include "svdpi.h"
 
 /* Corrector switch; +corrector=N on the command line overrides it */
-#define HF_MODEL_CORRECTOR_DEFAULT 0
+#define HF_MODEL_CORRECTOR_DEFAULT 1
 
 /* Status and kind codes of the host port */
 #define HF_MODEL_ST_OK 0
@@ -30,6 +30,7 @@
 #define HF_EXP_UNKNOWN (1 << 7)
 #define HF_EXP_CORRECTED (1 << 8)
 #define HF_EXP_MISCORRECT (1 << 9)
+#define HF_EXP_VERSIONS (1 << 10)
 
 /* Counters read with hf_model_stat */
 #define HF_STAT_READS 0
@@ -50,6 +51,14 @@
 /* Device fault modes */
 #define HF_FAULT_XOR 0
 #define HF_FAULT_STUCK 1
+#define HF_FAULT_GARBAGE 2
+
+/* Per-subchannel counters read with hf_model_subch_stat */
+#define HF_SUBCH_CORRECTED 0
+#define HF_SUBCH_UNCORR 1
+#define HF_SUBCH_AXI_ERR 2
+#define HF_SUBCH_UNKNOWN 3
+#define HF_SUBCH_STAT_COUNT 4
 
 #define HF_AXI_RESP_OKAY 0
 #define HF_AXI_RESP_SLVERR 2
@@ -66,6 +75,11 @@ int hf_model_corrector(void);
 int hf_model_request(int host, int opcode, long long addr, long long mask, int poison,
                      const svBitVecVal *data, int *subch, long long *line, svBitVecVal *exp_data);
 void hf_model_line_lost(int subch, long long line);
+long long hf_model_last_seq(void);
+void hf_model_write_done(int subch, long long line, long long seq);
+void hf_model_host_lost(int host);
+int hf_model_read_check(long long seq, const svBitVecVal *data, int poison);
+int hf_model_versions(int subch, long long line);
 int hf_model_decode(int host, long long addr, int *subch, long long *line);
 
 /* Memory as seen on the subchannel ports */
@@ -80,6 +94,7 @@ void hf_model_set_resp_err(int subch, long long line, int rresp, int bresp);
 /* End-of-test checks and counters */
 int hf_model_check_memory(int *checked);
 int hf_model_stat(int which);
+int hf_model_subch_stat(int subch, int which);
 void hf_model_finish(int status);
 
 #ifdef __cplusplus

@@ -148,6 +148,9 @@
     op.write = write;
     op.addr = addr;
     op.data = data;
+    op.check = ApbRandom;
+    op.rst_host = -1;
+    op.rst_value = 1'b0;
     apb_q.push_back(op);
     while (err_apb_done < target) run_cycles(1);
     rdata = err_apb_rdata;

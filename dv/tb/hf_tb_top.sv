@@ -124,8 +124,10 @@ module hf_tb_top;
         .req_credit_i(host_req_credit[h]),
         .rsp_valid_i (host_rsp_valid[h]),
         .rsp_i       (host_rsp[h]),
-        .rsp_credit_o(host_rsp_credit[h]),
-        .fatal_i     (host_fatal[h])
+        .rsp_credit_o   (host_rsp_credit[h]),
+        .fatal_i        (host_fatal[h]),
+        .port_rst_i     (port_rst[h] || reg_rst[h]),
+        .port_rst_done_i(host_port_rst_done[h])
     );
   end
 
@@ -166,15 +168,6 @@ module hf_tb_top;
       .pready_i (apb_pready),
       .pslverr_i(apb_pslverr)
   );
-
-  // Check the port that is not built yet
-  always @(posedge clk) begin
-    if (host_port_rst_done != '0) begin
-      tb_error($sformatf(
-               "host_port_rst_done_o 0x%02x high while port reset is not built", host_port_rst_done
-               ));
-    end
-  end
 
   // Watch for a stall and for the cycle budget
   longint seen_progress = 0;
@@ -255,6 +248,17 @@ module hf_tb_top;
       rd_lat_sum[h] = 0;
       rd_lat_count[h] = 0;
       last_latency[h] = 0;
+      reg_rst[h] = 1'b0;
+      prst_active[h] = 1'b0;
+      prst_ever[h] = 1'b0;
+      prst_count[h] = 0;
+      prst_old[h] = 0;
+      prst_req_cycle[h] = -1;
+      prst_done_cycle[h] = -1;
+      prst_exit_cycle[h] = -1;
+      first_credit_cycle[h] = -1;
+      first_req_cycle[h] = -1;
+      old_tags[h].delete();
     end
     for (int s = 0; s < NumSubch; s++) begin
       rd_latency[s] = 20;
@@ -405,9 +409,14 @@ module hf_tb_top;
       op.write = rng_below(rng, 2) == 1;
       op.addr  = HF_APB_ADDR_W'(rng_next(rng)) & ~HF_APB_ADDR_W'(3);
       op.data  = HF_APB_DATA_W'(rng_next(rng));
+      op.check = ApbRandom;
+      op.rst_host = -1;
+      op.rst_value = 1'b0;
       apb_q.push_back(op);
     end
   endfunction
+
+  `include "hf_tb_tests_corr.svh"
 
   // Directed tests
 
@@ -628,15 +637,19 @@ module hf_tb_top;
 
   task automatic test_dev_fault();
     logic [HF_HOST_LINE_W-1:0] addr;
-    int faulty[5] = '{1, 2, 5, 6, 4};
+    int faulty[6] = '{1, 2, 5, 6, 4, 7};
     hf_model_set_fault(1, 0, 3, FaultXor, 64'h01);
     hf_model_set_fault(2, 1, 8, FaultXor, longint'(rng_next(rng) | 64'h1));
     hf_model_set_fault(5, 2, 9, FaultStuck, longint'(rng_next(rng)));
     hf_model_set_fault(6, 3, 0, FaultXor, longint'(rng_next(rng) | 64'h1));
     hf_model_set_fault(6, 3, 7, FaultXor, longint'(rng_next(rng) | 64'h1));
     hf_model_set_fault(4, 0, 6, FaultXor, 64'h0000_5a00_0c00_0f03);
+    for (int rank = 0; rank < HF_RANKS; rank++) begin
+      hf_model_set_fault(7, rank, 2 + rank, FaultGarbage, longint'(rng_next(rng)));
+    end
     $display("[%0d] dev_fault: corrector %0s in the model", cycle,
              hf_model_corrector() != 0 ? "present" : "absent");
+    if (hf_model_corrector() == 0) tb_error("dev_fault: single-device faults need the corrector");
     for (int h = 0; h < NumHosts; h++) begin
       foreach (faulty[f]) begin
         for (int i = 0; i < 4; i++) begin
@@ -652,6 +665,7 @@ module hf_tb_top;
       push(h, HF_OP_RD, any_line(0));
     end
     wait_idle();
+    check_corr_records();
   endtask
 
   task automatic test_random();
@@ -980,20 +994,6 @@ module hf_tb_top;
     drain();
   endtask
 
-  task automatic test_port_reset();
-    int victim = rng_below(rng, NumHosts);
-    random_memory(70);
-    for (int h = 0; h < NumHosts; h++) random_traffic(h);
-    run_cycles(1500);
-    $display("[%0d] port_reset: host_port_rst_i[%0d] raised (ignored until port reset is built)",
-             cycle, victim);
-    port_rst[victim] = 1'b1;
-    run_cycles(300);
-    port_rst[victim] = 1'b0;
-    run_cycles(1500);
-    drain();
-  endtask
-
   task automatic test_apb();
     random_apb(16);
     for (int h = 0; h < NumHosts; h++) begin
@@ -1007,6 +1007,7 @@ module hf_tb_top;
     drain();
   endtask
 
+  `include "hf_tb_tests_contain.svh"
   `include "hf_tb_tests_err.svh"
 
   initial begin
@@ -1051,6 +1052,25 @@ module hf_tb_top;
       "timeout": test_timeout();
       "port_reset": test_port_reset();
       "apb": test_apb();
+      "corr_latency": test_corr_latency();
+      "throughput_dead": test_throughput_dead();
+      "rst_first": test_rst_first();
+      "prst_abort": test_prst_each(1'b0);
+      "prst_drain": test_prst_each(1'b1);
+      "prst_pulse": test_prst_pulse();
+      "prst_reg": test_prst_reg();
+      "prst_rmw_abort": test_prst_rmw(RmwAbort);
+      "prst_rmw_drain": test_prst_rmw(RmwDrain);
+      "prst_rmw_fatal": test_prst_rmw(RmwFatal);
+      "fatal_tag": test_fatal_reset(ProtoTag);
+      "fatal_opcode": test_fatal_reset(ProtoOpcode);
+      "fatal_mask": test_fatal_reset(ProtoMask);
+      "fatal_credit": test_fatal_reset(ProtoCredit);
+      "fatal_rsp_credit": test_fatal_reset(ProtoRspCredit);
+      "prst_target_abort": test_prst_target(TargetAbort);
+      "prst_target_drain": test_prst_target(TargetDrain);
+      "prst_target_low": test_prst_target(TargetLowWeight);
+      "prst_corrector": test_prst_corrector();
       "dev_fail": test_dev_fail();
       "dev_refused": test_dev_refused();
       "evq_overflow": test_evq_overflow();

@@ -41,6 +41,15 @@ module hf_rdbuf
     output logic [1:0]                 done_valid_o,
     output logic [1:0][HF_ENTRY_W-1:0] done_entry_o,
 
+    // Heads removed from the queues of retiring hosts
+    input  logic                        disc_valid_i,
+    // Only the entry, tag and kind of a removed head are kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hf_desc_t                    disc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic     [Cfg.NumHosts-1:0] disc_ready_o,
+    input  logic     [Cfg.NumHosts-1:0] host_retire_i,
+
     // Response switch
     output logic        [Cfg.NumHosts-1:0] sw_req_o,
     input  logic                           sw_gnt_valid_i,
@@ -51,7 +60,11 @@ module hf_rdbuf
     // Merge path
     output logic         rmw_valid_o,
     output hf_rmw_item_t rmw_o,
-    input  logic         rmw_ready_i
+    input  logic         rmw_ready_i,
+
+    // Corrected, uncorrectable and AXI error lines
+    output logic         rec_valid_o,
+    output hf_corr_rec_t rec_o
 );
 
   localparam int unsigned NumHosts = Cfg.NumHosts;
@@ -61,12 +74,17 @@ module hf_rdbuf
   localparam int unsigned CplDepth = Cfg.WrCtxHostCap;
   localparam int unsigned MergeDepth = Cfg.RdCtx;
   localparam int unsigned SkidDepth = 2;
+  localparam int unsigned ArrivalDepth = 4;
+  localparam int unsigned ArrivalCountW = $clog2(ArrivalDepth + 1);
+  localparam int unsigned FlightW = 2;
   localparam int unsigned ReadyCountW = $clog2(ReadyDepth + 1);
   localparam int unsigned CplCountW = $clog2(CplDepth + 1);
   localparam int unsigned MergeCountW = $clog2(MergeDepth + 1);
   localparam int unsigned SkidCountW = $clog2(SkidDepth + 1);
   localparam int unsigned OrderCountW = $clog2(NumSlots + 1);
   localparam int unsigned BgFreeCountW = $clog2(NumWctx + 1);
+  localparam int unsigned DiscDepth = 2;
+  localparam int unsigned DiscCountW = $clog2(DiscDepth + 1);
 
   // Record travelling through the fast check
   typedef struct packed {
@@ -92,6 +110,21 @@ module hf_rdbuf
     logic                 mem_err;
   } cpl_t;
 
+  // Checked line on its way into the slot
+  typedef struct packed {
+    chk_meta_t             meta;
+    hf_chk_e               result;
+    logic [HF_DATA_W-1:0]  data;
+    logic [HF_CHECK_W-1:0] remainder;
+  } arrival_t;
+
+  typedef struct packed {
+    logic                  write;
+    logic [HF_TAG_W-1:0]   tag;
+    logic [HF_GEN_W-1:0]   gen;
+    logic [HF_ENTRY_W-1:0] entry;
+  } disc_t;
+
   // R capture and record lookup
   logic r_valid_q;
   logic [HF_RCTX_W-1:0] r_slot_q;
@@ -101,19 +134,54 @@ module hf_rdbuf
   hf_rd_meta_t rec_meta;
   chk_meta_t chk_in_meta;
 
-  // Check output and slot write
+  // Check output
   logic chk_valid;
   logic [HF_DATA_W-1:0] chk_data;
   hf_chk_e chk_result;
-  // Received check bytes and remainder feed the corrector, which is not yet built
+  // The corrector returns data bytes only
   /* verilator lint_off UNUSEDSIGNAL */
   logic [HF_CHECK_W-1:0] chk_check;
-  logic [HF_CHECK_W-1:0] chk_remainder;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [HF_CHECK_W-1:0] chk_remainder;
   chk_meta_t chk_meta;
+  logic chk_mid_valid_q;
+  logic [FlightW:0] r_in_flight;
+
+  // Arrival queue, used while the slot write port is taken
+  arrival_t chk_arrival;
+  arrival_t arrival;
+  arrival_t arrival_head;
+  logic arrival_valid;
+  logic arrival_push;
+  logic arrival_pop;
+  logic arrival_full;
+  logic arrival_empty;
+  logic [ArrivalCountW-1:0] arrival_count;
+  logic arrival_to_corr;
+  logic arrival_write;
+
+  // Corrector
+  logic corr_in_valid;
+  logic arrival_skip_corr;
+  logic corr_in_ready;
+  logic corr_out_valid;
+  logic [HF_DATA_W-1:0] corr_out_data;
+  logic corr_out_uncorr;
+  logic [HF_DEVICES-1:0][HF_DEV_CNT_W-1:0] corr_out_dev_count;
+  logic corr_out_failed_only;
+  chk_meta_t corr_out_meta;
+
+  // Slot write
   hf_line_st_e line_state;
+  logic slot_we;
+  logic [HF_RCTX_W-1:0] slot_waddr;
   slot_word_t slot_wdata;
   hf_line_st_e slot_state_q[NumSlots];
+  logic [NumSlots-1:0] slot_wait_q;
+
+  // Line records
+  logic rec_valid_q;
+  hf_corr_rec_t rec_q;
 
   // Arrival order and release
   order_t order_push_data;
@@ -144,6 +212,15 @@ module hf_rdbuf
   logic [NumHosts-1:0][CplCountW-1:0] cpl_count;
   logic [NumHosts-1:0] cpl_next;
   cpl_t cpl_push_data;
+
+  logic [NumHosts-1:0] disc_push;
+  logic [NumHosts-1:0] disc_pop;
+  logic [NumHosts-1:0] disc_full;
+  logic [NumHosts-1:0] disc_empty;
+  disc_t [NumHosts-1:0] disc_head;
+  logic [NumHosts-1:0][DiscCountW-1:0] disc_count;
+  logic [NumHosts-1:0] disc_next;
+  disc_t disc_push_data;
 
   // Merge queue and skid buffer
   logic merge_push;
@@ -183,17 +260,21 @@ module hf_rdbuf
   // Grant stage
   logic [NumHosts-1:0] gnt_onehot;
   logic gnt_pick_cpl;
+  logic gnt_pick_disc;
   logic [HF_RCTX_W-1:0] gnt_slot;
   cpl_t gnt_cpl;
+  disc_t gnt_disc;
   logic [NumHosts-1:0] prefer_cpl_q;
   logic [NumHosts-1:0] sw_req_q;
 
   // Slot read stage
   logic s1_valid_q;
   logic s1_cpl_q;
+  logic s1_disc_q;
   logic [HF_HOST_W-1:0] s1_host_q;
   logic [HF_RCTX_W-1:0] s1_slot_q;
   cpl_t s1_cpl_data_q;
+  disc_t s1_disc_data_q;
   logic s1_read;
   logic slot_re;
   logic [HF_RCTX_W-1:0] slot_raddr;
@@ -206,6 +287,8 @@ module hf_rdbuf
   // Response stage
   logic s2_valid_q;
   logic s2_cpl_q;
+  logic s2_disc_q;
+  logic s2_disc_write_q;
   logic s2_merge_q;
   logic [HF_HOST_W-1:0] s2_host_q;
   hf_line_st_e s2_state_q;
@@ -214,7 +297,6 @@ module hf_rdbuf
   logic [HF_ENTRY_W-1:0] s2_entry_q;
   logic s2_mem_err_q;
 
-  assign r_ready_o = 1'b1;
   assign b_ready_o = 1'b1;
 
   // R path
@@ -229,19 +311,30 @@ module hf_rdbuf
       .waddr_i(rd_issue_ctx_i),
       .wdata_i(rd_issue_meta_i),
       .wmask_i('1),
-      .re_i   (r_valid_i),
+      .re_i   (r_valid_i && r_ready_o),
       .raddr_i(r_i.id[HF_RCTX_W-1:0]),
       .rdata_o(rec_meta)
   );
 
+  // Take R only when the arrival queue can hold every beat already in the check
+  assign r_in_flight = (FlightW + 1)'(r_valid_q) + (FlightW + 1)'(chk_mid_valid_q) +
+                       (FlightW + 1)'(chk_valid);
+  assign r_ready_o = (ArrivalCountW + 1)'(arrival_count) + (ArrivalCountW + 1)'(r_in_flight) <
+                     (ArrivalCountW + 1)'(ArrivalDepth);
+
   // Capture R beside the record read
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) r_valid_q <= 1'b0;
-    else r_valid_q <= r_valid_i;
+    if (!rst_ni) begin
+      r_valid_q       <= 1'b0;
+      chk_mid_valid_q <= 1'b0;
+    end else begin
+      r_valid_q       <= r_valid_i && r_ready_o;
+      chk_mid_valid_q <= r_valid_q;
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    if (r_valid_i) begin
+    if (r_valid_i && r_ready_o) begin
       r_slot_q <= r_i.id[HF_RCTX_W-1:0];
       r_data_q <= r_i.data;
       r_user_q <= r_i.user;
@@ -272,27 +365,122 @@ module hf_rdbuf
       .out_meta_o     (chk_meta)
   );
 
-  // Map the verdict to the line state. The corrector attaches here: a line
-  // that needs correction is delivered uncorrectable until it exists.
+  // Write every line into its slot on arrival, through the queue when the port is taken
+  assign chk_arrival.meta = chk_meta;
+  assign chk_arrival.result = chk_result;
+  assign chk_arrival.data = chk_data;
+  assign chk_arrival.remainder = chk_remainder;
+
+  assign arrival_valid = chk_valid || !arrival_empty;
+  assign arrival = arrival_empty ? chk_arrival : arrival_head;
+
+  // Decide whether the line needs the corrector
+  // A plain read of a retiring host is discarded at its port, so it skips the corrector. Merge
+  // reads always take it, because their write-back stores the result under a valid code.
+  assign arrival_skip_corr = arrival.meta.meta.kind == HF_KIND_HOST &&
+                             host_retire_i[arrival.meta.meta.host];
+  assign arrival_to_corr = arrival.result == HF_CHK_CORRECT && !arrival_skip_corr;
+
+  assign corr_in_valid = arrival_valid && arrival_to_corr && !corr_out_valid;
+  assign arrival_write = arrival_valid && !corr_out_valid && (!arrival_to_corr || corr_in_ready);
+  assign arrival_pop = arrival_write && !arrival_empty;
+  assign arrival_push = chk_valid && !(arrival_write && arrival_empty);
+
+  hf_fifo #(
+      .T    (arrival_t),
+      .Depth(ArrivalDepth)
+  ) u_arrival (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .push_i     (arrival_push),
+      .push_data_i(chk_arrival),
+      .full_o     (arrival_full),
+      .pop_i      (arrival_pop),
+      .pop_data_o (arrival_head),
+      .empty_o    (arrival_empty),
+      .count_o    (arrival_count)
+  );
+
+  // Correct lines in arrival order
+  hf_corrector #(
+      .Cfg   (Cfg),
+      .meta_t(chk_meta_t)
+  ) u_corrector (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .in_valid_i       (corr_in_valid),
+      .in_ready_o       (corr_in_ready),
+      .in_data_i        (arrival.data),
+      .in_check_i       ('0),
+      .in_remainder_i   (arrival.remainder),
+      .in_layout_i      (arrival.meta.meta.layout),
+      .in_meta_i        (arrival.meta),
+      .out_valid_o      (corr_out_valid),
+      .out_ready_i      (1'b1),
+      .out_data_o       (corr_out_data),
+      .out_uncorr_o     (corr_out_uncorr),
+      .out_dev_count_o  (corr_out_dev_count),
+      .out_failed_only_o(corr_out_failed_only),
+      .out_meta_o       (corr_out_meta)
+  );
+
+  // Map the verdict to the line state, a corrector line is final only when it returns
   always_comb begin
-    unique case (chk_result)
+    unique case (arrival.result)
       HF_CHK_CLEAN:  line_state = HF_LINE_CLEAN;
       HF_CHK_POISON: line_state = HF_LINE_POISON;
       default:       line_state = HF_LINE_UNCORR;
     endcase
   end
 
-  // Write the line into its slot
-  assign slot_wdata.meta = chk_meta.meta;
-  assign slot_wdata.data = chk_data;
+  // Give the corrected line the write port first
+  assign slot_we = corr_out_valid || arrival_write;
+  assign slot_waddr = corr_out_valid ? corr_out_meta.slot : arrival.meta.slot;
+  assign slot_wdata.meta = corr_out_valid ? corr_out_meta.meta : arrival.meta.meta;
+  assign slot_wdata.data = corr_out_valid ? corr_out_data : arrival.data;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned i = 0; i < NumSlots; i++) slot_state_q[i] <= HF_LINE_CLEAN;
-    end else if (chk_valid) begin
-      slot_state_q[chk_meta.slot] <= line_state;
+      slot_wait_q <= '0;
+    end else if (corr_out_valid) begin
+      slot_state_q[corr_out_meta.slot] <= corr_out_uncorr ? HF_LINE_UNCORR : HF_LINE_CORRECTED;
+      slot_wait_q[corr_out_meta.slot]  <= 1'b0;
+    end else if (arrival_write) begin
+      slot_state_q[arrival.meta.slot] <= line_state;
+      slot_wait_q[arrival.meta.slot]  <= arrival_to_corr;
     end
   end
+
+  // Record corrector results and AXI read errors as they are written
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rec_valid_q <= 1'b0;
+    else rec_valid_q <= corr_out_valid || (arrival_write && arrival.result == HF_CHK_AXI_ERR);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (corr_out_valid) begin
+      rec_q.kind        <= corr_out_meta.meta.kind;
+      rec_q.host        <= corr_out_meta.meta.host;
+      rec_q.line        <= corr_out_meta.meta.line;
+      rec_q.uncorr      <= corr_out_uncorr;
+      rec_q.axi_err     <= 1'b0;
+      rec_q.dev_count   <= corr_out_dev_count;
+      rec_q.failed_only <= corr_out_failed_only;
+    end else if (arrival_write) begin
+      rec_q.kind        <= arrival.meta.meta.kind;
+      rec_q.host        <= arrival.meta.meta.host;
+      rec_q.line        <= arrival.meta.meta.line;
+      rec_q.uncorr      <= 1'b1;
+      rec_q.axi_err     <= 1'b1;
+      rec_q.dev_count   <= '0;
+      rec_q.failed_only <= 1'b0;
+    end
+  end
+
+  assign rec_valid_o = rec_valid_q;
+  assign rec_o = rec_q;
 
   // Leave line matching and report the access done
   assign rctx_unmatch_valid_o = chk_valid;
@@ -303,9 +491,9 @@ module hf_rdbuf
   // Arrival order and release
 
   // Queue slots in R arrival order
-  assign order_push_data.merge = chk_meta.meta.kind != HF_KIND_HOST;
-  assign order_push_data.host = chk_meta.meta.host;
-  assign order_push_data.slot = chk_meta.slot;
+  assign order_push_data.merge = arrival.meta.meta.kind != HF_KIND_HOST;
+  assign order_push_data.host = arrival.meta.meta.host;
+  assign order_push_data.slot = arrival.meta.slot;
 
   hf_fifo #(
       .T    (order_t),
@@ -314,7 +502,7 @@ module hf_rdbuf
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .push_i     (chk_valid),
+      .push_i     (arrival_write),
       .push_data_i(order_push_data),
       .full_o     (order_full),
       .pop_i      (release_valid),
@@ -323,8 +511,8 @@ module hf_rdbuf
       .count_o    (order_count)
   );
 
-  // Release the oldest slot, every line is final once written
-  assign release_valid = !order_empty;
+  // Release the oldest slot once the corrector has returned it
+  assign release_valid = !order_empty && !slot_wait_q[order_head.slot];
   assign merge_push = release_valid && order_head.merge;
 
   for (genvar h = 0; h < NumHosts; h++) begin : gen_host
@@ -364,11 +552,41 @@ module hf_rdbuf
         .count_o    (cpl_count[h])
     );
 
+    assign disc_push[h] = disc_valid_i && disc_i.host == HF_HOST_W'(h);
+    assign disc_ready_o[h] = !disc_full[h];
+
+    hf_fifo #(
+        .T    (disc_t),
+        .Depth(DiscDepth)
+    ) u_disc (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .push_i     (disc_push[h]),
+        .push_data_i(disc_push_data),
+        .full_o     (disc_full[h]),
+        .pop_i      (disc_pop[h]),
+        .pop_data_o (disc_head[h]),
+        .empty_o    (disc_empty[h]),
+        .count_o    (disc_count[h])
+    );
+
     // Look ahead one cycle so that a host is never granted more than it holds
     assign ready_next[h] = ready_push[h] || ready_count[h] > ReadyCountW'(1) ||
                            (!ready_empty[h] && !ready_pop[h]);
     assign cpl_next[h] = cpl_push[h] || cpl_count[h] > CplCountW'(1) ||
                          (!cpl_empty[h] && !cpl_pop[h]);
+    assign disc_next[h] = disc_push[h] || disc_count[h] > DiscCountW'(1) ||
+                          (!disc_empty[h] && !disc_pop[h]);
+  end
+
+  // Keep the entry of a removed head, which goes to its port to be freed
+  always_comb begin
+    disc_push_data       = '0;
+    disc_push_data.write = disc_i.opcode != HF_OP_RD;
+    disc_push_data.tag   = disc_i.tag;
+    disc_push_data.gen   = disc_i.gen;
+    disc_push_data.entry = disc_i.entry;
   end
 
   // B path
@@ -421,31 +639,39 @@ module hf_rdbuf
 
   // Grant stage
 
-  // Pick the read or the completion of the granted host, alternating
+  // Pick a removed head first, then the read or the completion of the
+  // granted host, alternating
   always_comb begin
-    gnt_onehot   = '0;
-    gnt_pick_cpl = 1'b0;
-    gnt_slot     = '0;
-    gnt_cpl      = '0;
+    gnt_onehot    = '0;
+    gnt_pick_cpl  = 1'b0;
+    gnt_pick_disc = 1'b0;
+    gnt_slot      = '0;
+    gnt_cpl       = '0;
+    gnt_disc      = '0;
     for (int unsigned h = 0; h < NumHosts; h++) begin
       if (sw_gnt_valid_i && sw_gnt_host_i == HF_HOST_W'(h)) begin
         gnt_onehot[h] = 1'b1;
-        gnt_pick_cpl  = !cpl_empty[h] && (ready_empty[h] || prefer_cpl_q[h]);
+        gnt_pick_disc = !disc_empty[h];
+        gnt_pick_cpl  = disc_empty[h] && !cpl_empty[h] && (ready_empty[h] || prefer_cpl_q[h]);
         gnt_slot      = ready_head[h];
         gnt_cpl       = cpl_head[h];
+        gnt_disc      = disc_head[h];
       end
     end
   end
 
-  assign ready_pop = gnt_onehot & {NumHosts{!gnt_pick_cpl}};
+  assign ready_pop = gnt_onehot & {NumHosts{!gnt_pick_cpl && !gnt_pick_disc}};
   assign cpl_pop   = gnt_onehot & {NumHosts{gnt_pick_cpl}};
+  assign disc_pop  = gnt_onehot & {NumHosts{gnt_pick_disc}};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prefer_cpl_q <= '0;
     end else begin
       for (int unsigned h = 0; h < NumHosts; h++) begin
-        if (gnt_onehot[h] && !ready_empty[h] && !cpl_empty[h]) prefer_cpl_q[h] <= !gnt_pick_cpl;
+        if (gnt_onehot[h] && !gnt_pick_disc && !ready_empty[h] && !cpl_empty[h]) begin
+          prefer_cpl_q[h] <= !gnt_pick_cpl;
+        end
       end
     end
   end
@@ -460,7 +686,7 @@ module hf_rdbuf
       sw_req_q     <= '0;
     end else begin
       merge_hold_q <= merge_hold_d;
-      sw_req_q     <= (ready_next | cpl_next) & {NumHosts{!merge_hold_d}};
+      sw_req_q     <= (ready_next | cpl_next | disc_next) & {NumHosts{!merge_hold_d}};
     end
   end
 
@@ -473,17 +699,19 @@ module hf_rdbuf
 
   always_ff @(posedge clk_i) begin
     if (sw_gnt_valid_i) begin
-      s1_cpl_q      <= gnt_pick_cpl;
-      s1_host_q     <= sw_gnt_host_i;
-      s1_slot_q     <= gnt_slot;
-      s1_cpl_data_q <= gnt_cpl;
+      s1_cpl_q       <= gnt_pick_cpl;
+      s1_disc_q      <= gnt_pick_disc;
+      s1_host_q      <= sw_gnt_host_i;
+      s1_slot_q      <= gnt_slot;
+      s1_cpl_data_q  <= gnt_cpl;
+      s1_disc_data_q <= gnt_disc;
     end
   end
 
   // Slot read stage
 
   // Share the read port, a granted response first
-  assign s1_read = s1_valid_q && !s1_cpl_q;
+  assign s1_read = s1_valid_q && !s1_cpl_q && !s1_disc_q;
   assign merge_go = !s1_valid_q && !merge_empty &&
                     (skid_count + SkidCountW'(s2_merge_q)) < SkidCountW'(SkidDepth);
   assign merge_pop = merge_go;
@@ -495,8 +723,8 @@ module hf_rdbuf
       .Width($bits(slot_word_t))
   ) u_slot_ram (
       .clk_i  (clk_i),
-      .we_i   (chk_valid),
-      .waddr_i(chk_meta.slot),
+      .we_i   (slot_we),
+      .waddr_i(slot_waddr),
       .wdata_i(slot_wdata),
       .wmask_i('1),
       .re_i   (slot_re),
@@ -543,12 +771,14 @@ module hf_rdbuf
   always_ff @(posedge clk_i) begin
     if (slot_re) s2_state_q <= slot_state_q[slot_raddr];
     if (s1_valid_q) begin
-      s2_cpl_q     <= s1_cpl_q;
-      s2_host_q    <= s1_host_q;
-      s2_tag_q     <= s1_wr_rec.tag;
-      s2_gen_q     <= s1_wr_rec.gen;
-      s2_entry_q   <= s1_wr_rec.entry;
-      s2_mem_err_q <= s1_cpl_data_q.mem_err;
+      s2_cpl_q        <= s1_cpl_q;
+      s2_disc_q       <= s1_disc_q;
+      s2_disc_write_q <= s1_disc_data_q.write;
+      s2_host_q       <= s1_host_q;
+      s2_tag_q        <= s1_disc_q ? s1_disc_data_q.tag : s1_wr_rec.tag;
+      s2_gen_q        <= s1_disc_q ? s1_disc_data_q.gen : s1_wr_rec.gen;
+      s2_entry_q      <= s1_disc_q ? s1_disc_data_q.entry : s1_wr_rec.entry;
+      s2_mem_err_q    <= s1_cpl_data_q.mem_err;
     end
   end
 
@@ -558,7 +788,12 @@ module hf_rdbuf
   always_comb begin
     sw_rsp_o = '0;
     sw_rsp_o.host = s2_host_q;
-    if (s2_cpl_q) begin
+    if (s2_disc_q) begin
+      sw_rsp_o.kind  = s2_disc_write_q ? HF_RSP_CPL : HF_RSP_DATA;
+      sw_rsp_o.tag   = s2_tag_q;
+      sw_rsp_o.gen   = s2_gen_q;
+      sw_rsp_o.entry = s2_entry_q;
+    end else if (s2_cpl_q) begin
       sw_rsp_o.kind   = HF_RSP_CPL;
       sw_rsp_o.tag    = s2_tag_q;
       sw_rsp_o.gen    = s2_gen_q;
@@ -640,7 +875,15 @@ module hf_rdbuf
   // Known controls
   a_ctrl_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {r_valid_i, b_valid_i, rd_issue_valid_i, wr_issue_valid_i, sw_gnt_valid_i, rmw_ready_i}
+      {
+        r_valid_i,
+        b_valid_i,
+        rd_issue_valid_i,
+        wr_issue_valid_i,
+        disc_valid_i,
+        sw_gnt_valid_i,
+        rmw_ready_i
+      }
   ));
 
   // AXI identifiers name live contexts
@@ -677,7 +920,25 @@ module hf_rdbuf
 
   // Queues never overflow because of the context caps
   a_order_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_valid |-> !order_full);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arrival_write |-> !order_full);
+  a_arrival_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arrival_push |-> !arrival_full);
+  a_r_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   r_valid_i && !r_ready_o |=> r_valid_i && $stable(
+      r_i
+  ));
+
+  // Corrected lines return to slots that wait for them, one result per line
+  a_corr_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   corr_out_valid |-> slot_wait_q[corr_out_meta.slot]);
+  a_corr_enter :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   corr_in_valid && corr_in_ready |-> !slot_wait_q[arrival.meta.slot]);
+  a_release_final :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   release_valid |-> slot_filled_q[order_head.slot]);
   a_ready_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (ready_push & ready_full) == '0);
   a_cpl_room :
@@ -701,8 +962,18 @@ module hf_rdbuf
                    sw_gnt_valid_i |-> gnt_onehot != '0 && (gnt_onehot & ~sw_req_o) == '0);
   a_gnt_item :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   sw_gnt_valid_i |-> (ready_pop | cpl_pop) != '0 &&
-                                      ((ready_pop & ready_empty) | (cpl_pop & cpl_empty)) == '0);
+                   sw_gnt_valid_i |-> (ready_pop | cpl_pop | disc_pop) != '0 &&
+                                      ((ready_pop & ready_empty) | (cpl_pop & cpl_empty) |
+                                       (disc_pop & disc_empty)) == '0);
+
+  // Removed heads come only from retiring hosts and fit their queue
+  a_disc_retiring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   disc_valid_i |-> 32'(disc_i.host) < NumHosts && host_retire_i[disc_i.host]);
+  a_disc_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (disc_push & disc_full) == '0);
+  a_disc_for_retiring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (~disc_empty & ~host_retire_i) == '0);
   a_rsp_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sw_gnt_valid_i |-> ##2 sw_rsp_valid_o);
   a_rsp_no_extra :

@@ -152,6 +152,11 @@ module hf_pmc_top
   logic [NumHosts-1:0] sw_host_rsp_valid;
   hf_int_rsp_t [NumHosts-1:0] sw_host_rsp;
   logic [NumHosts-1:0] violation;
+  logic [NumHosts-1:0] host_retire;
+  logic [NumHosts-1:0] host_drain;
+
+  // Port state for the register block (HOST_STATUS)
+  logic [NumHosts-1:0] host_rst_active;
 
   for (genvar h = 0; h < NumHosts; h++) begin : g_host
     hf_host #(
@@ -171,6 +176,9 @@ module hf_pmc_top
         .fatal_o           (host_fatal_o[h]),
         .port_rst_i        (host_port_rst_i[h]),
         .port_rst_done_o   (host_port_rst_done_o[h]),
+        .port_rst_active_o (host_rst_active[h]),
+        .retire_o          (host_retire[h]),
+        .drain_o           (host_drain[h]),
         .enable_i          (pool_ready),
         .window_i          (rt_cfg.window[h]),
         .timeout_prescale_i(rt_cfg.timeout_prescale),
@@ -211,7 +219,15 @@ module hf_pmc_top
   logic [NumSubch-1:0] sw_rsp_valid;
   hf_int_rsp_t [NumSubch-1:0] sw_rsp;
 
+  localparam int unsigned RecCountW = 32;
+
+  logic [NumSubch-1:0] corr_rec_valid;
+  hf_corr_rec_t [NumSubch-1:0] corr_rec;
+
   for (genvar s = 0; s < NumSubch; s++) begin : g_subch
+    logic [RecCountW-1:0] corr_lines_q;
+    logic [RecCountW-1:0] uncorr_lines_q;
+
     for (genvar h = 0; h < NumHosts; h++) begin : g_q
       assign subch_q_push[s][h] = q_push[h] && (q_subch[h] == HF_SUBCH_W'(s));
       assign host_q_ready[h][s] = subch_q_ready[s][h];
@@ -227,6 +243,8 @@ module hf_pmc_top
         .q_push_i      (subch_q_push[s]),
         .q_desc_i      (q_desc),
         .q_ready_o     (subch_q_ready[s]),
+        .host_retire_i (host_retire),
+        .host_drain_i  (host_drain),
         .wb_rd_req_o   (wb_rd_req[s]),
         .wb_rd_entry_o (wb_rd_entry[s]),
         .wb_rd_gnt_i   (wb_rd_gnt[s]),
@@ -255,8 +273,21 @@ module hf_pmc_top
         .axi_ar_ready_i(axi_ar_ready_i[s]),
         .axi_r_valid_i (axi_r_valid_i[s]),
         .axi_r_i       (axi_r_i[s]),
-        .axi_r_ready_o (axi_r_ready_o[s])
+        .axi_r_ready_o (axi_r_ready_o[s]),
+        .rec_valid_o   (corr_rec_valid[s]),
+        .rec_o         (corr_rec[s])
     );
+
+    // Count line records until the error manager takes them
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        corr_lines_q   <= '0;
+        uncorr_lines_q <= '0;
+      end else if (corr_rec_valid[s]) begin
+        if (corr_rec[s].uncorr) uncorr_lines_q <= uncorr_lines_q + RecCountW'(1);
+        else corr_lines_q <= corr_lines_q + RecCountW'(1);
+      end
+    end
   end
 
   // Response switch
@@ -287,13 +318,31 @@ module hf_pmc_top
 
   // Inputs consumed by units not built yet
   logic unused_inputs;
-  assign unused_inputs = ^{violation, apb_pwrite_i, apb_paddr_i, apb_pwdata_i, msi_ready_i};
+  assign unused_inputs = ^{
+    violation, host_rst_active, apb_pwrite_i, apb_paddr_i, apb_pwdata_i, msi_ready_i
+  };
+
+  // Record fields read by the error manager once it is built
+  logic unused_records;
+  always_comb begin
+    unused_records = 1'b0;
+    for (int unsigned s = 0; s < NumSubch; s++) begin
+      unused_records ^= ^{corr_rec[s].kind, corr_rec[s].host, corr_rec[s].line,
+                          corr_rec[s].axi_err, corr_rec[s].dev_count, corr_rec[s].failed_only};
+    end
+  end
 
 `ifndef SYNTHESIS
   // Assertions
   for (genvar h = 0; h < NumHosts; h++) begin : g_host_assert
     a_no_credit_in_reset :
     assert property (@(posedge clk_i) !rst_ni |-> !host_req_credit_o[h]);
+    a_no_credit_in_port_reset :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        host_rst_active[h] |-> !host_req_credit_o[h] && !host_rsp_valid_o[h]);
+    a_no_rsp_fatal :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        host_fatal_o[h] |-> !host_req_credit_o[h]);
   end
   a_apb_access_completes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -12,7 +12,7 @@ ASAP7.
  req -> host port -> decode -> firewall+alloc -> queue[h] -> scheduler s -> ECC encode -> AXI AW/W
                                     |                                  +-------------------> AXI AR
                                tracker (entries, 64 KB write buffer)
- rsp <- host port <- response switch <- return buffer s <- fast check s <------------------ AXI R
+ rsp <- host port <- response switch <- return buffer s <- check, corrector s <------------ AXI R
                                      <- completions s  <----------------------------------- AXI B
                                         merge s (partial writes) -> scheduler s
 ```
@@ -22,7 +22,7 @@ ASAP7.
 | Feature | State |
 |---|---|
 | Host ports: request and response credits, 256-entry tag table with 5-bit generations, opcode and mask checks, poison in and out, per-request timeout, fatal state on protocol errors | built |
-| Host port reset (drain and abort) | not built: the input is ignored and `host_port_rst_done_o` stays low |
+| Host port reset (drain and abort) and fatal-state retirement: latched request from the input or register, removal of queued descriptors at the scheduler queue heads, responses of issued commands dropped with their entries freed, tag generations stepped, fresh credits after the last old entry is freed | built (the register request and drain bit wait for the register block) |
 | Address decode: eight windows per host, 1-, 2-, 4- or 8-way interleave at 256 B or 4 KB | built |
 | Pool map: 8,192-entry extent table, static partition loaded after reset | built |
 | Dynamic extent add, release and quiesce | not built (the tracker's release snapshot is built and unit-tested) |
@@ -32,7 +32,7 @@ ASAP7.
 | RS(80,64) encoder and fast check, poison marking, normal, degraded and spared layouts | built (the failed-device table stays empty until the error manager exists) |
 | Read-modify-write for byte-masked writes | built |
 | Return buffers with in-order release and a response switch (one iSLIP iteration) | built |
-| Corrector (Berlekamp-Massey, Chien, Forney, erasure mode) | not built: lines needing correction are returned poisoned |
+| Corrector in every subchannel: syndromes, four inversion-free Berlekamp-Massey units, Chien search at 20 positions a cycle with Forney beside it, erasure mode for a failed or spared device, one line every 4 cycles | built (records are counted per subchannel until the error manager takes them) |
 | Error manager: per-device counts and leaky buckets, failed-device marking, 256-entry poison list, 64-record event queue with overflow record, MSI | built and unit-tested (`make test-errmgr`), not yet connected at the top level, so `msi_valid_o` stays low |
 | Patrol and demand scrubber, sparing engine | not built |
 | Register block and C register header | not built: every APB access completes with PSLVERR |
@@ -81,16 +81,23 @@ reedsolo.
 | Unloaded read with a zero remainder, accept to first response beat, memory time excluded | at most 20 cycles | 17 cycles | `make test-top` (latency) |
 | Responses per cycle of hosts 1 to 7 while host 0 withholds its response credits | no more than 10% below the run without host 0 | 5.85 without, 6.18 with | `make test-top` (withhold) |
 | Two-device miscorrection rate, theory against 500,000 trials with one erased device plus one garbled device | agreement within statistics | 2.36e-4 theory, 2.28e-4 measured | `make test-rs` |
-| Corrected read latency, port reset retirement time | 48 cycles, 2,048 cycles | not measured: corrector and port reset not built | |
+| Cycles added to a corrected read at an unloaded port | at most 48 cycles | 29 cycles | `make test-top` (corr_latency) |
+| Throughput as above with one device returning garbage in one rank of every subchannel | 0.85 of line rate, as planned | 0.875 AXI commands per cycle per port, a quarter of the reads corrected | `make test-top` (throughput_dead) |
+| Corrector latency, input handshake to output valid | at most 48 cycles | 29 cycles (normal layout) and 22 (erasure) at one line every 4 cycles, 44 with lines offered every cycle | `make test-corr` |
+| Corrector accept rate with lines offered every cycle | at least one line every 4 cycles | 0.250 lines per cycle | `make test-corr` |
+| Two-device miscorrections, corrector against theory, 500,000 trials each | agreement within statistics | normal layout 0 (theory 1.5e-9), erased device plus one garbled device 120 (117.9 expected) | `make test-corr` |
+| Port reset under full traffic: retirement time from request to done, and the other hosts' responses per cycle in that window against the same window without the reset, abort mode, drain mode, and drain mode for the lowest-weight host with a garbled device | at most 2,048 cycles, at most 10% lower | not yet measured on the port reset RTL | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
 | Cells and slack per unit at 425 MHz on ASAP7 | slack at least 0 | see `doc/synthesis.rst` | `make synth` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Corrector, port reset, scrubber, sparing engine, extent manager and register block | Not built yet (see Features). Lines needing correction are returned poisoned. |
+| Scrubber, sparing engine, extent manager and register block | Not built yet (see Features). |
 | Error manager at the top level | Built and unit-tested, but not instantiated in `hf_pmc_top` until the corrector's record port and the register block are in. |
 | Error manager input queues | A record storm beyond one device update per cycle overflows the per-source input queues (four records per subchannel). The lost events are counted in the overflow record, but the counts and poison entries of the lost records are lost too. |
+| Corrector size | `make synth` gives 69,365 cells (9 register-file macros) for one `hf_corrector`, against about 25,000 in the plan. Most of it is the four locator units (39 multipliers each) and the 20 search lanes with their inverse tables. |
+| `test-top` prst_reg fails | A port reset requested through `HOST_CTRL` needs the register block, so the test reports that it cannot run. Until then drain mode and the QoS classes of the containment tests are set by forcing the top level's runtime settings in the testbench. |
 | `test-top` perm_err fails | With the default map a host reaches only its own extents, and only the register block can change the map, so `HF_ST_PERM_ERR` cannot be produced at the ports yet. The firewall's unit test covers it. |
 | Size | `make synth` gives about 95,000 cells per host slice and 182,000 per subchannel slice, about 2.2 M for the full block against the plan's 0.8 M. `doc/synthesis.rst` names the largest consumers and the proposed reductions. The two-host, two-subchannel layout build reduces only the host and subchannel counts and does not fit one layout run here (its two subchannels' ECC networks alone map to 73,000 cells), so layout has to run unit by unit. `make pnr` has not been run. |
 | Tracker and full top synthesis | `hf_tracker` is now mapped module by module, and the two-host, two-subchannel top by the layout flow's own synthesis. Neither run had finished when this was written, so they have no cell or timing figure yet. |
@@ -98,5 +105,6 @@ reedsolo.
 | Write contexts with several silent hosts | Four hosts that all withhold response credits can hold 64 write contexts of a subchannel, more than the 56 that host traffic may use, and then stall writes there for every host. One silent host cannot. |
 | Bank conflicts | With every subchannel on one write buffer bank the round-robin wait reaches 7 cycles, not the single retry cycle the plan assumed. |
 | Mutants M002 and M010 | Waived with written reasons and no formal proof (see `dv/mutants/waivers.tsv`). M016 is proved equivalent only at a reduced tracker size. |
+| Mutant M044 | Survives `make test-sched`. It changes the reset value of a host's pending-list index, which is written in the cycle the host's pending flag is set and read only while that flag is set, so no output can differ. There is no eqy proof yet and the two waivers are used, so `make mutants-ci` reports it until a proof lands. |
 | CI time | `make ci` takes close to an hour on eight cores, mostly the two top-level builds and one mutant's equivalence proof, against an aim of ten minutes. |
 | Murphi models | Cut to fit five minutes. Tag generations and port reset are in neither model (see `doc/models.rst`). |
