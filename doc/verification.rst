@@ -442,7 +442,8 @@ through the host ports, the APB port and the MSI port. Its reference model is
 read of a partial write, every write answered with an AXI error and every
 access refused by the firewall, at the moment the request is sent. It then
 keeps the device counts, the buckets, the failed-device table, the line
-counts of every subchannel, the poison list and the list of expected events,
+counts of every subchannel (``UNCORR_LINES`` includes AXI read errors, as
+the corrector's record does), the poison list and the list of expected events,
 all by the rules of the interface specification's error reporting section.
 Reads of a rank with a failed device are predicted in erasure mode from the
 request after the marking on.

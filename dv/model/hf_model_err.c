@@ -182,6 +182,7 @@ void hf_err_access(int host, int subch, uint32_t line)
     if (how < 0)
         return;
     if (how > 0) {
+        uncorr_lines[subch]++;
         add_event(EV_RD_ERR, subch, (int)(line >> 30), NO_DEVICE, 1 << host, line);
         add_poison(subch, line);
         return;
