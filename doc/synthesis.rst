@@ -181,11 +181,14 @@ path is one Berlekamp-Massey step, from the locator register through the
 discrepancy and the update back to the register. Its cells are mostly XOR
 networks (24,000 XNOR2 and 3,200 XOR2) and 5,800 flops.
 
-``hf_tracker`` was not measured, because its mapping did not finish within the
-time limit (it has about 306,000 generic cells before mapping). The full-size
-top and the two-host two-subchannel top were not measured either. Eight of
-each slice alone come to about 2.2 million cells, well above the 0.8 million
-of the size budget.
+``hf_tracker``, mapped module by module, has 218,176 cells with 72 macros, an
+area of 49,527 um^2 and a slack of +787 ps after buffering (its worst path
+runs from ``rd_req_i`` through a bank arbiter to ``rd_gnt_o``). Its flat
+mapping did not finish within the time limit. The full-size top and the
+two-host two-subchannel top were not measured. Eight of
+each slice alone come to about 2.2 million cells, and with the tracker, the
+pool map and the response switch the sum is about 2.48 million, well above the
+0.8 million of the size budget.
 
 Without buffering, every unit except the two ECC networks and ``hf_pool_map``
 fails by 3 to 83 ns. Every such path that was inspected runs through a net with
@@ -225,6 +228,20 @@ of.
      - 10,374
      - 12,939
      - 12,981
+   * - ``hf_tracker``
+     - 265,023
+     - 0
+     - 112,856
+     - 21,372
+     - 875
+     - 129,920
+   * - ``hf_rsp_switch``
+     - 41,728
+     - 0
+     - 35,280
+     - 4,480
+     - 504
+     - 1,464
 
 In the subchannel slice the two constant XOR networks of the RS(80,64) code
 (the encoder in ``hf_sched`` and the fast check in ``hf_rdbuf``) are the
@@ -241,6 +258,12 @@ bits are read at five or six places per cycle (request, check, bind, error
 response, switch response and timeout sweep), each read is a 256-input
 multiplexer, and each per-tag update is a tag decoder. The address decoder and
 the firewall are small.
+
+The tracker is made of its steering. Each bank's write data is an AND-OR
+over the eight hosts' take data (576 bits each), each subchannel's read data
+is an eight-input multiplexer over the banks, and the pool keeps five
+1,024-bit vectors (free, offered and three owner planes) with their decoders.
+The response switch is a crossbar of eight return paths to eight hosts.
 
 The 2.2 million cells against the 0.8 million of the plan are therefore mostly
 the ECC networks (about 290,000 cells for eight subchannels), flop tables that
@@ -305,12 +328,19 @@ top-level tests pass.
        could move to a ``fakeregfile_64x64`` pair if the switch response is
        looked up one cycle earlier from the switch grant.
      - proposed
+   * - ``rtl/prim/hf_ram_1r1w.sv``
+     - Each 128 x 576 write buffer bank of the tracker costs 8,686 cells
+       around its nine macros, 2,312 of them flops, so the eight banks add
+       about 69,000 cells of wrapper logic.
+     - Find which registers and multiplexers of the wrapper's tiling cause
+       this and remove those that the macro's own timing does not need.
+     - found by ``make synth`` on ``hf_tracker``, not yet examined
    * - ``rtl/core/hf_tracker.sv``
      - The write data of each bank is an AND-OR over all eight hosts, although
        bank b is offered only to host b minus ``rot_q``.
      - Steer the take data with a rotation by ``rot_q`` (three multiplexer
-       levels per bit instead of an eight-input AND-OR). This removes roughly
-       30,000 generic cells.
+       levels per bit instead of an eight-input AND-OR). This replaces about
+       70,000 bit cells with about 14,000.
      - proposed, not applied because the tracker's equivalence proof and the
        top-level tests could not be rerun in the time given
 
@@ -376,6 +406,10 @@ the requirements allow past 40,000 cells, and units over 60,000 cells
 above or a split along their own submodules first.
 
 The layout flow's own synthesis of the two-host two-subchannel build
-(``make pnr PNR_TARGET=synth``) was started but had not finished after more
-than an hour on a loaded machine, so it gives no cell count yet. No layout
-run has been made.
+(``make pnr PNR_TARGET=synth``) was stopped unfinished after two hours on a
+loaded machine, so it gives no cell count yet. It had reached the ABC mapping
+of the second ``hf_host_port``, and the first one alone had taken about an
+hour. Note that the flow names each slice instance as its own module (for
+example ``hf_host_port$hf_pmc_pnr_top.u_pmc.g_host[0].u_host.u_port``), so
+``SYNTH_HIERARCHICAL`` maps every slice instance on its own instead of once
+per kind of slice. No layout run has been made.

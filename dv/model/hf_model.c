@@ -69,9 +69,23 @@ struct line_rec {
     uint8_t unknown;
     uint8_t maybe_poison;
     uint8_t count;
+    uint8_t injected;
+    uint8_t inj_device;
+    uint8_t inj_pattern[HF_RS_DEVICE_BYTES];
     int32_t first;
     int32_t last;
     struct version cand[MAX_CAND];
+};
+
+/* Error injection as last committed */
+struct inject {
+    int enable;
+    int once;
+    int subch;
+    int rank;
+    int device;
+    int fired;
+    uint8_t pattern[HF_RS_DEVICE_BYTES];
 };
 
 /* Write accepted but not yet answered, with the versions it replaced */
@@ -137,6 +151,7 @@ static struct table lines = {0, 0, 0, 0, sizeof(struct line_rec)};
 static struct table memory = {0, 0, 0, 0, sizeof(struct mem_rec)};
 static struct table errors = {0, 0, 0, 0, sizeof(struct err_rec)};
 static struct fault faults[MAX_FAULTS];
+static struct inject inject;
 static int num_faults;
 static int stats[HF_STAT_COUNT];
 static int subch_stats[MAX_SUBCH][HF_SUBCH_STAT_COUNT];
@@ -359,6 +374,37 @@ static const struct err_rec *err_find(int subch, uint32_t line)
     return (const struct err_rec *)table_find(&errors, line_key(subch, line));
 }
 
+void hf_model_default_map(void)
+{
+    int ways_log2 = num_subch >= 8 ? 3 : num_subch >= 4 ? 2 : num_subch >= 2 ? 1 : 0;
+    memset(windows, 0, sizeof windows);
+    for (int h = 0; h < num_hosts; h++) {
+        struct window *w = &windows[h][0];
+        w->valid = 1;
+        w->base = 0;
+        w->size = (uint64_t)DEFAULT_SLOTS * (uint64_t)num_subch;
+        w->ways_log2 = ways_log2;
+        w->gran_4k = 1;
+        w->first_subch = 0;
+        w->local_base = (uint32_t)(h * DEFAULT_SLOTS);
+    }
+}
+
+void hf_model_set_window(int host, int index, int valid, long long base, long long size,
+                         int ways_log2, int gran_4k, int first_subch, int local_base)
+{
+    if (host < 0 || host >= MAX_HOSTS || index < 0 || index >= WINDOWS)
+        return;
+    struct window *w = &windows[host][index];
+    w->valid = valid != 0;
+    w->base = (uint64_t)base;
+    w->size = (uint64_t)size;
+    w->ways_log2 = ways_log2;
+    w->gran_4k = gran_4k != 0;
+    w->first_subch = first_subch;
+    w->local_base = (uint32_t)local_base;
+}
+
 void hf_model_init(int hosts, int subch, int corrector_present)
 {
     num_hosts = hosts > MAX_HOSTS ? MAX_HOSTS : hosts;
@@ -374,20 +420,8 @@ void hf_model_init(int hosts, int subch, int corrector_present)
     snap_reset();
     next_seq = 0;
     hf_err_reset();
-
-    /* Default windows */
-    int ways_log2 = num_subch >= 8 ? 3 : num_subch >= 4 ? 2 : num_subch >= 2 ? 1 : 0;
-    memset(windows, 0, sizeof windows);
-    for (int h = 0; h < num_hosts; h++) {
-        struct window *w = &windows[h][0];
-        w->valid = 1;
-        w->base = 0;
-        w->size = (uint64_t)DEFAULT_SLOTS * (uint64_t)num_subch;
-        w->ways_log2 = ways_log2;
-        w->gran_4k = 1;
-        w->first_subch = 0;
-        w->local_base = (uint32_t)(h * DEFAULT_SLOTS);
-    }
+    memset(&inject, 0, sizeof inject);
+    hf_model_default_map();
 
     /* Static partition */
     memset(extents, 0, sizeof extents);
@@ -472,12 +506,37 @@ static void apply_faults(int subch, uint32_t line, uint8_t cw[HF_RS_CODE_BYTES])
 }
 
 /* Word the model expects in memory for one version */
+/* XOR the pattern injected when the line was written */
+static void apply_injection(const struct line_rec *rec, uint8_t cw[HF_RS_CODE_BYTES])
+{
+    if (!rec || !rec->injected)
+        return;
+    uint8_t *bytes = cw + HF_RS_DEVICE_BYTES * rec->inj_device;
+    for (int b = 0; b < HF_RS_DEVICE_BYTES; b++)
+        bytes[b] ^= rec->inj_pattern[b];
+}
+
 static void expected_word(const struct version *v, uint8_t cw[HF_RS_CODE_BYTES])
 {
     memcpy(cw, v->data, HF_RS_DATA_BYTES);
     hf_rs_encode(cw, cw + HF_RS_DATA_BYTES);
     if (v->poison)
         hf_rs_poison(cw);
+}
+
+/* Note the injection on a line that a write has just stored */
+static void inject_write(int subch, uint32_t line, struct line_rec *rec)
+{
+    rec->injected = 0;
+    if (!inject.enable || inject.subch != subch || inject.rank != (int)(line >> 30) ||
+        inject.device >= HF_RS_DEVICES)
+        return;
+    rec->injected = 1;
+    rec->inj_device = (uint8_t)inject.device;
+    memcpy(rec->inj_pattern, inject.pattern, sizeof rec->inj_pattern);
+    inject.fired = 1;
+    if (inject.once)
+        inject.enable = 0;
 }
 
 static int is_zero(const uint8_t *bytes, int count)
@@ -502,7 +561,9 @@ static int classify(int subch, uint32_t line, const struct version *v,
     if (err && err->rresp)
         return CLS_AXI_ERR;
 
+    /* An injected pattern is an error on top of the codeword, like a device fault */
     memcpy(rx, cw, sizeof rx);
+    apply_injection((const struct line_rec *)table_find(&lines, line_key(subch, line)), rx);
     apply_faults(subch, line, rx);
     hf_rs_remainder(rx, rem);
     if (is_zero(rem, HF_RS_CHECK_BYTES)) {
@@ -552,6 +613,7 @@ int hf_model_read_word(int subch, uint32_t line, uint8_t rx[HF_RS_CODE_BYTES])
     if (err && err->rresp)
         return 1;
     expected_word(&rec->cand[0], rx);
+    apply_injection(rec, rx);
     apply_faults(subch, line, rx);
     return 0;
 }
@@ -698,6 +760,7 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
         rec->count = 1;
         rec->unknown = 0;
         rec->maybe_poison = 0;
+        inject_write(s, l, rec);
         return HF_MODEL_ST_OK | kind;
     }
 
@@ -736,7 +799,69 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
     rec->count = 0;
     for (int c = 0; c < count; c++)
         add_version(rec, &merged[c]);
+    inject_write(s, l, rec);
     return HF_MODEL_ST_OK | kind;
+}
+
+int hf_model_peek(int host, int opcode, long long addr, int *subch, long long *line,
+                  svBitVecVal *exp_data)
+{
+    uint8_t out[HF_RS_DATA_BYTES];
+    struct line_rec spare;
+    int kind = opcode == HF_MODEL_OP_RD ? 0 : HF_EXP_KIND;
+    int s = 0;
+    uint32_t l = 0;
+
+    memset(out, 0, sizeof out);
+    memset(exp_data, 0, HF_RS_DATA_BYTES);
+    int status = decode(host, (uint64_t)addr & HOST_ADDR_MASK, &s, &l);
+    *subch = s;
+    *line = l;
+    if (status == HF_MODEL_ST_OK) {
+        int need = opcode == HF_MODEL_OP_RD ? PERM_R : PERM_W;
+        if (!(permission(host, s, l) & need))
+            status = HF_MODEL_ST_PERM_ERR;
+    }
+    if (status != HF_MODEL_ST_OK || opcode != HF_MODEL_OP_RD)
+        return status | kind;
+
+    const struct line_rec *rec = line_view(s, l, &spare);
+    if (rec->unknown || rec->count != 1)
+        return HF_MODEL_ST_OK | HF_EXP_UNKNOWN;
+    int maybe = rec->maybe_poison;
+    switch (classify(s, l, &rec->cand[0], out)) {
+    case CLS_CLEAN:
+        memcpy(exp_data, out, sizeof out);
+        return HF_MODEL_ST_OK | HF_EXP_DATA | (maybe ? HF_EXP_POISON_OK : 0);
+    case CLS_CORRECTED:
+        memcpy(exp_data, out, sizeof out);
+        return HF_MODEL_ST_OK | HF_EXP_DATA | HF_EXP_CORRECTED | (maybe ? HF_EXP_POISON_OK : 0);
+    case CLS_MISCORRECT:
+        memcpy(exp_data, out, sizeof out);
+        return HF_MODEL_ST_OK | HF_EXP_DATA | HF_EXP_POISON_OK | HF_EXP_MISCORRECT;
+    case CLS_UNCORR:
+    case CLS_AXI_ERR:
+    case CLS_POISON:
+        return HF_MODEL_ST_OK | HF_EXP_POISON;
+    default:
+        return HF_MODEL_ST_OK | HF_EXP_UNKNOWN;
+    }
+}
+
+void hf_model_set_inject(int enable, int once, int subch, int rank, int device, long long pattern)
+{
+    inject.enable = enable != 0;
+    inject.once = once != 0;
+    inject.subch = subch;
+    inject.rank = rank;
+    inject.device = device;
+    inject.fired = 0;
+    memcpy(inject.pattern, &pattern, sizeof inject.pattern);
+}
+
+int hf_model_inject_fired(void)
+{
+    return inject.fired;
 }
 
 long long hf_model_last_seq(void)
@@ -892,6 +1017,7 @@ static int check_line(int subch, uint32_t line, int *checked, int *reported)
         if (v->poison && stored_poison)
             return 0;
         expected_word(v, want);
+        apply_injection(rec, want);
         if (!v->poison && memcmp(want, got, sizeof want) == 0)
             return 0;
 
@@ -905,6 +1031,7 @@ static int check_line(int subch, uint32_t line, int *checked, int *reported)
 
     if ((*reported)++ < MAX_REPORTS) {
         expected_word(&rec->cand[0], want);
+        apply_injection(rec, want);
         printf("hf_model: memory mismatch subch %d line 0x%08x (%d versions%s): stored", subch,
                line, rec->count, rec->cand[0].poison ? ", first poisoned" : "");
         for (int i = HF_RS_CODE_BYTES - 1; i >= 0; i--)

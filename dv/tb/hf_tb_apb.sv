@@ -16,8 +16,6 @@ module hf_tb_apb
     input  logic                     pslverr_i
 );
 
-  localparam int WaitLimit = 16;
-
   typedef enum int {
     ApbIdle,
     ApbSetup,
@@ -26,7 +24,68 @@ module hf_tb_apb
 
   apb_state_e state = ApbIdle;
   apb_op_t op;
-  int waited = 0;
+  bit in_reset = 1'b0;
+
+  function automatic string describe(apb_op_t access);
+    string name;
+    name = reg_table.exists(int'(access.addr)) ? reg_table[int'(access.addr)].name : "unmapped";
+    return $sformatf("apb %s 0x%04x (%s)", access.write ? "write" : "read", access.addr, name);
+  endfunction
+
+  // Check one completed access against the register model
+  function automatic void check_access(apb_op_t access, logic [31:0] rdata, bit err);
+    bit refused;
+    int addr;
+    logic [31:0] want;
+    bit known;
+    addr = int'(access.addr);
+    refused = reg_refused(access.write, addr);
+    if (access.write) apb_writes++;
+    else apb_reads++;
+    if (refused) apb_refused++;
+    if (err != refused) begin
+      tb_error($sformatf("%s: pslverr %0d, expected %0d", describe(access), err, refused));
+      return;
+    end
+    if (!access.write) begin
+      apb_last_read = rdata;
+      apb_last_read_cycle = cycle;
+    end
+    apb_last_err = err;
+
+    // Follow the shadow words
+    if (access.write) begin
+      if (!refused && reg_table[addr].kind == RegCfg) begin
+        reg_shadow[addr] = access.data & reg_table[addr].mask;
+      end
+      tb_pass();
+      return;
+    end
+
+    // Refused reads return zero, configuration reads the shadow, constants their value
+    known = 1'b1;
+    if (refused) want = '0;
+    else if (reg_table[addr].kind == RegCfg) want = reg_shadow[addr];
+    else if (reg_table[addr].kind == RegRoConst) want = reg_table[addr].reset_value;
+    else known = 1'b0;
+    if (known && rdata != want) begin
+      tb_error($sformatf("%s: read 0x%08x, expected 0x%08x", describe(access), rdata, want));
+      return;
+    end
+    if (access.has_expect && (rdata & access.expect_mask) != access.expect_value) begin
+      tb_error($sformatf(
+               "%s: read 0x%08x, expected 0x%08x under mask 0x%08x",
+               describe(
+                   access
+               ),
+               rdata,
+               access.expect_value,
+               access.expect_mask
+               ));
+      return;
+    end
+    tb_pass();
+  endfunction
 
   // Every access ends in its first access phase. Without the register block it ends with an
   // error and zero data; with it the ID register and configuration writes must succeed.
@@ -63,6 +122,8 @@ module hf_tb_apb
         end
       end
     end else begin
+      in_reset = 1'b0;
+      sync_commit();
       case (state)
         ApbIdle: begin
           if (apb_q.size() > 0) begin
@@ -74,13 +135,22 @@ module hf_tb_apb
             paddr_o <= op.addr;
             pwdata_o <= op.data;
             state = ApbSetup;
+
+            // The active copy changes at the end of the access phase, two edges on. Requests
+            // sent from the next edge on reach the decoder after it.
+            if (op.write && int'(op.addr) == reg_offset(
+                    "COMMIT"
+                ) && (op.data & reg_const(
+                    "HF_PMC_COMMIT_GO"
+                )) != 0) begin
+              commit_cycle = cycle + 1;
+            end
           end
         end
         ApbSetup: begin
           apb_setup_cycle = cycle;
           penable_o <= 1'b1;
-          waited = 0;
-          state  = ApbAccess;
+          state = ApbAccess;
         end
         default: begin
           if (pready_i) begin

@@ -35,12 +35,15 @@ ASAP7.
 | Corrector in every subchannel: syndromes, four inversion-free Berlekamp-Massey units, Chien search at 20 positions a cycle with Forney beside it, erasure mode for a failed or spared device, one line every 4 cycles | built (records are counted per subchannel until the error manager takes them) |
 | Error manager: per-device counts and leaky buckets, failed-device marking, 256-entry poison list, 64-record event queue with overflow record, MSI | built and unit-tested (`make test-errmgr`), not yet connected at the top level, so `msi_valid_o` stays low |
 | Patrol and demand scrubber, sparing engine | not built |
-| Register block and C register header | not built: every APB access completes with PSLVERR |
+| Register block: APB3 without wait states, shadow and active copy of every setting with one atomic commit, error injection into the encoded line of chosen writes, per-subchannel line counters | built (status of the units still to be built reads zero) |
+| C register header `sw/include/hf_pmc_regs.h` with offsets, fields and reset values | built, checked against the design by the register tests |
 
 The default build and the minimal build (without scrubber, sparing engine
 and extent manager) have the same ports. Select the minimal build with the
-define `HF_BUILD_MINIMAL`. Because the three optional units are not built
-yet, the two builds differ only in their configuration struct for now.
+define `HF_BUILD_MINIMAL`. The minimal build leaves out the registers of the
+three units, and an access to them completes with PSLVERR. The `BUILD`
+register tells software which build it runs on. The three units themselves
+are not built yet.
 
 ## Running
 
@@ -100,11 +103,11 @@ reedsolo.
 | `test-top` prst_reg fails | A port reset requested through `HOST_CTRL` needs the register block, so the test reports that it cannot run. Until then drain mode and the QoS classes of the containment tests are set by forcing the top level's runtime settings in the testbench. |
 | `test-top` perm_err fails | With the default map a host reaches only its own extents, and only the register block can change the map, so `HF_ST_PERM_ERR` cannot be produced at the ports yet. The firewall's unit test covers it. |
 | Size | `make synth` gives about 95,000 cells per host slice and 182,000 per subchannel slice, about 2.2 M for the full block against the plan's 0.8 M. `doc/synthesis.rst` names the largest consumers and the proposed reductions. The two-host, two-subchannel layout build reduces only the host and subchannel counts and does not fit one layout run here (its two subchannels' ECC networks alone map to 73,000 cells), so layout has to run unit by unit. `make pnr` has not been run. |
-| Tracker and full top synthesis | `hf_tracker` is now mapped module by module, and the two-host, two-subchannel top by the layout flow's own synthesis. Neither run had finished when this was written, so they have no cell or timing figure yet. |
+| Full top synthesis | `hf_tracker` is now mapped module by module (218,176 cells, +787 ps after buffering, `make synth`). The two-host, two-subchannel top was run through the layout flow's own synthesis, which did not finish in two hours, so it has no cell or timing figure yet. |
 | Timing margin | Unit slacks are measured after buffering without wires. The deepest paths are the scheduler's arbitration and the host port's tag lookups. |
 | Write contexts with several silent hosts | Four hosts that all withhold response credits can hold 64 write contexts of a subchannel, more than the 56 that host traffic may use, and then stall writes there for every host. One silent host cannot. |
 | Bank conflicts | With every subchannel on one write buffer bank the round-robin wait reaches 7 cycles, not the single retry cycle the plan assumed. |
 | Mutants M002 and M010 | Waived with written reasons and no formal proof (see `dv/mutants/waivers.tsv`). M016 is proved equivalent only at a reduced tracker size. |
 | Mutant M044 | Survives `make test-sched`. It changes the reset value of a host's pending-list index, which is written in the cycle the host's pending flag is set and read only while that flag is set, so no output can differ. There is no eqy proof yet and the two waivers are used, so `make mutants-ci` reports it until a proof lands. |
-| CI time | `make ci` takes close to an hour on eight cores, mostly the two top-level builds and one mutant's equivalence proof, against an aim of ten minutes. |
+| CI time | The last CI run of the previous flow took 3,338 s, mostly in the two top-level builds and one mutant's equivalence proof. `make ci` now runs its stages side by side under one make job server and reuses C++ objects through ccache, which brings most mutant runs down to 17 to 80 s. Its total on a quiet eight-core machine and on two cores has not been measured yet (see Continuous integration in `doc/verification.rst`). |
 | Murphi models | Cut to fit five minutes. Tag generations and port reset are in neither model (see `doc/models.rst`). |
