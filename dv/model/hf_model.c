@@ -2,6 +2,7 @@
 
 #include "hf_model.h"
 
+#include <limits.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -147,9 +148,24 @@ static int num_subch = MAX_SUBCH;
 static int corrector = HF_MODEL_CORRECTOR_DEFAULT;
 static struct window windows[MAX_HOSTS][WINDOWS];
 static struct extent extents[MAX_SUBCH * SLOTS_PER_SUBCH];
+static struct extent before[MAX_SUBCH * SLOTS_PER_SUBCH];
+static uint8_t changing[MAX_SUBCH * SLOTS_PER_SUBCH];
+static int release_running;
+static int last_undo = -1;
 static struct table lines = {0, 0, 0, 0, sizeof(struct line_rec)};
 static struct table memory = {0, 0, 0, 0, sizeof(struct mem_rec)};
 static struct table errors = {0, 0, 0, 0, sizeof(struct err_rec)};
+static struct table undone = {0, 0, 0, 0, sizeof(int)};
+
+/* Line before a write, kept so that a write refused by a release can be taken back */
+struct undo_rec {
+    uint64_t key;
+    struct line_rec old;
+};
+
+static struct undo_rec *undo_log;
+static int undo_count;
+static int undo_cap;
 static struct fault faults[MAX_FAULTS];
 static struct inject inject;
 static int num_faults;
@@ -461,14 +477,49 @@ static int decode(int host, uint64_t addr, int *subch, uint32_t *line)
     return HF_MODEL_ST_DECODE_ERR;
 }
 
-static int permission(int host, int subch, uint32_t line)
+static int extent_permission(const struct extent *e, int host)
 {
-    const struct extent *e = &extents[subch * SLOTS_PER_SUBCH + (line >> EXT_LINE_BITS)];
     if (e->state == EXT_OWNED && e->owner == host)
         return PERM_R | PERM_W;
     if (e->state == EXT_SHARED && ((e->share_mask >> host) & 1))
         return PERM_R;
     return 0;
+}
+
+/* Permission the request meets; *race is set when a command running on the extent decides it */
+static int permission(int host, int subch, uint32_t line, int need, int *race)
+{
+    int ext = subch * SLOTS_PER_SUBCH + (int)(line >> EXT_LINE_BITS);
+    int now = (extent_permission(&extents[ext], host) & need) != 0;
+    *race = 0;
+    if (!changing[ext])
+        return now;
+    int then = (extent_permission(&before[ext], host) & need) != 0;
+    if (now == then)
+        return now;
+    *race = 1;
+    return 1;
+}
+
+static void save_undo(int subch, uint32_t line, int race)
+{
+    /* A write outside a race starts a new run of writes that can be taken back */
+    if (!race) {
+        int *first = (int *)table_find(&undone, line_key(subch, line));
+        if (first)
+            *first = INT_MAX;
+    }
+    if (undo_count == undo_cap) {
+        undo_cap = undo_cap ? undo_cap * 2 : 4096;
+        undo_log = (struct undo_rec *)realloc(undo_log, (size_t)undo_cap * sizeof *undo_log);
+        if (!undo_log) {
+            fprintf(stderr, "hf_model: out of memory\n");
+            exit(2);
+        }
+    }
+    undo_log[undo_count].key = line_key(subch, line);
+    undo_log[undo_count].old = *line_get(subch, line);
+    last_undo = undo_count++;
 }
 
 /* Word the memory holds, before device faults */
@@ -720,14 +771,18 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
     memset(exp_data, 0, HF_RS_DATA_BYTES);
 
     /* Decode and check permission */
+    int race = 0;
+    last_undo = -1;
     int status = decode(host, (uint64_t)addr & HOST_ADDR_MASK, &s, &l);
     *subch = s;
     *line = l;
     if (status == HF_MODEL_ST_OK) {
         int need = opcode == HF_MODEL_OP_RD ? PERM_R : PERM_W;
-        if (!(permission(host, s, l) & need))
+        if (!permission(host, s, l, need, &race))
             status = HF_MODEL_ST_PERM_ERR;
     }
+    if (race)
+        kind |= HF_EXP_RACE;
     if (status == HF_MODEL_ST_PERM_ERR)
         hf_err_firewall(host, s, l, opcode != HF_MODEL_OP_RD);
     if (status != HF_MODEL_ST_OK) {
@@ -745,6 +800,7 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
 
     /* Apply a write */
     stats[opcode == HF_MODEL_OP_WR ? HF_STAT_WRITES : HF_STAT_PARTIAL]++;
+    save_undo(s, l, race);
     const struct err_rec *err = err_find(s, l);
     struct line_rec *rec = line_get(s, l);
     if (err && err->bresp) {
@@ -1090,5 +1146,7 @@ void hf_model_finish(int status)
     table_clear(&lines);
     table_clear(&memory);
     table_clear(&errors);
+    table_clear(&undone);
+    free(undo_log);
     exit(status);
 }
