@@ -617,7 +617,9 @@ msi          ``msi_ready_i`` low while three events arrive and ``MSI_DATA``
              after it.
 counts       Correctable lines on two devices, a tie between two devices,
              uncorrectable lines, a line read with an AXI error three times
-             (once after another entry), write errors. Every ``DEV_CORR`` and
+             (once after another entry), write errors, and reads, writes and
+             partial writes of host 0 through a window onto host 1's extents.
+             Every ``DEV_CORR`` and
              ``DEV_UNCORR``, every ``CORR_LINES`` and ``UNCORR_LINES``, every
              poison entry and one past the last, and the events in order.
 ptl_uncorr   Partial writes to uncorrectable lines in the normal layout, in the

@@ -821,6 +821,17 @@
       hf_model_set_resp_err(2, sub_line(0, addr), 0, 1);
       serial(0, (i == 2) ? HF_OP_WR_PTL : HF_OP_WR, addr, 64'h0f0f);
     end
+    // Foreign-extent accesses through a window of host 0 onto host 1's first extents
+    reg_write(16'h1014, 32'd8);
+    reg_write(16'h1018, {6'b0, 10'd128, 5'b0, 3'd0, 3'b0, 1'b1, 2'b0, 2'd3});
+    reg_write(16'h1010, {1'b1, 13'b0, 18'd1024});
+    reg_write(ErrRegCommit, 32'h1);
+    hf_model_set_window(0, 1, 1, 1024, 8, 3, 1, 0, 128);
+    for (int i = 0; i < 6; i++) begin
+      addr = HF_HOST_LINE_W'(64'd1024 << HF_EXT_LINE_W) + host_addr(i, longint'(rng_below(rng, 1 << 22)));
+      serial(0, hf_opcode_e'(i % 3), addr, 64'hff00);
+    end
+
     stop_background();
     run_cycles(SettleCycles);
     $display("[%0d] counts: model reads %0d corrected %0d uncorrectable %0d miscorrected %0d", cycle,
