@@ -151,6 +151,9 @@
     op.check = ApbRandom;
     op.rst_host = -1;
     op.rst_value = 1'b0;
+    op.has_expect = 1'b0;
+    op.expect_value = '0;
+    op.expect_mask = '0;
     apb_q.push_back(op);
     while (err_apb_done < target) run_cycles(1);
     rdata = err_apb_rdata;
