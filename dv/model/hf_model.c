@@ -7,6 +7,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "hf_model_err.h"
 #include "hf_rs.h"
 
 #define MAX_HOSTS 8
@@ -445,6 +446,7 @@ void hf_model_init(int hosts, int subch, int corrector_present)
     pend_reset();
     snap_reset();
     next_seq = 0;
+    hf_err_reset();
 
     memset(&inject, 0, sizeof inject);
     hf_model_default_map();
@@ -656,10 +658,26 @@ static int classify(int subch, uint32_t line, const struct version *v,
         return CLS_POISON;
     if (!corrector)
         return CLS_UNCORR;
-    if (hf_rs_decode(rx, -1, &changed) != 0)
+    if (hf_rs_decode(rx, hf_err_erased_device(subch, line), &changed) != 0)
         return CLS_UNCORR;
     memcpy(out, rx, HF_RS_DATA_BYTES);
     return memcmp(rx, cw, sizeof rx) == 0 ? CLS_CORRECTED : CLS_MISCORRECT;
+}
+
+/* Word a read of the line returns with device faults, for the error manager's model. A line
+   with several possible versions is unknown. */
+int hf_model_read_word(int subch, uint32_t line, uint8_t rx[HF_RS_CODE_BYTES])
+{
+    struct line_rec spare;
+    const struct line_rec *rec = line_view(subch, line, &spare);
+    if (rec->unknown || rec->count != 1)
+        return -1;
+    const struct err_rec *err = err_find(subch, line);
+    if (err && err->rresp)
+        return 1;
+    expected_word(&rec->cand[0], rx);
+    apply_faults(subch, line, rx);
+    return 0;
 }
 
 /* Count what the subchannel's corrector reports for one line read */
@@ -798,10 +816,16 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
     }
     if (race)
         kind |= HF_EXP_RACE;
+    if (status == HF_MODEL_ST_PERM_ERR)
+        hf_err_firewall(host, s, l, opcode != HF_MODEL_OP_RD);
     if (status != HF_MODEL_ST_OK) {
         stats[status == HF_MODEL_ST_DECODE_ERR ? HF_STAT_DECODE_ERR : HF_STAT_PERM_ERR]++;
         return status | kind;
     }
+
+    /* Report the read or the read of a read-modify-write */
+    if (opcode != HF_MODEL_OP_WR)
+        hf_err_access(host, s, l);
 
     /* Predict a read */
     if (opcode == HF_MODEL_OP_RD)
@@ -813,6 +837,7 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
     const struct err_rec *err = err_find(s, l);
     struct line_rec *rec = line_get(s, l);
     if (err && err->bresp) {
+        hf_err_write_error(host, s);
         stats[HF_STAT_MEM_ERR]++;
         rec->unknown = 1;
         return HF_MODEL_ST_MEM_ERR | kind;

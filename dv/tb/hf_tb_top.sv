@@ -63,6 +63,7 @@ module hf_tb_top;
   logic apb_pslverr;
   logic msi_valid;
   logic [HF_MSI_DATA_W-1:0] msi_data;
+  logic msi_ready = 1'b1;
 
   always #5 clk = ~clk;
 
@@ -108,7 +109,7 @@ module hf_tb_top;
       .apb_pslverr_o       (apb_pslverr),
       .msi_valid_o         (msi_valid),
       .msi_data_o          (msi_data),
-      .msi_ready_i         (1'b1)
+      .msi_ready_i         (msi_ready)
   );
 
   for (genvar h = 0; h < NumHosts; h++) begin : g_host
@@ -167,11 +168,6 @@ module hf_tb_top;
       .pready_i (apb_pready),
       .pslverr_i(apb_pslverr)
   );
-
-  // Check the port that is not built yet
-  always @(posedge clk) begin
-    if (msi_valid) tb_error("msi_valid_o high while the error manager is not built");
-  end
 
   // Watch for a stall and for the cycle budget
   longint seen_progress = 0;
@@ -1054,6 +1050,7 @@ module hf_tb_top;
   endtask
 
   `include "hf_tb_tests_contain.svh"
+  `include "hf_tb_tests_err.svh"
 
   `include "hf_tb_tests_ext.svh"
 
@@ -1132,6 +1129,12 @@ module hf_tb_top;
       "reg_reset": test_reg_reset();
       "inject": test_inject();
       "inject_poison": test_inject_poison();
+      "dev_fail": test_dev_fail();
+      "dev_refused": test_dev_refused();
+      "evq_overflow": test_evq_overflow();
+      "msi": test_msi();
+      "counts": test_err_counts();
+      "ptl_uncorr": test_ptl_uncorr();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     drain();
