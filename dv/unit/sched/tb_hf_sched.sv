@@ -118,6 +118,7 @@ module tb_hf_sched;
   logic w_valid;
   hf_axi_w_t w;
   logic w_ready;
+  logic inj_fired;
 
   hf_sched #(
       .Cfg(Cfg)
@@ -164,7 +165,9 @@ module tb_hf_sched;
       .aw_ready_i          (aw_ready),
       .w_valid_o           (w_valid),
       .w_o                 (w),
-      .w_ready_i           (w_ready)
+      .w_ready_i           (w_ready),
+      .inj_hit_i           (1'b0),
+      .inj_fired_o         (inj_fired)
   );
 
   initial begin
@@ -879,6 +882,9 @@ module tb_hf_sched;
 
   function automatic void step();
     cycle++;
+
+    // Keep injection off, so it never fires
+    if (inj_fired) fail("inj_fired_o asserted without an injection hit");
     for (int host = 0; host < Hosts; host++) begin
       if (retire_plan[host] && !host_retire[host]) retire_since[host] = cycle;
       if (!retire_plan[host]) retire_since[host] = -1;
