@@ -2,7 +2,7 @@ Mutation testing
 ================
 
 The mutant flow measures whether the unit tests notice a broken design. It
-plants 30 one-line faults in the RTL, one at a time, and runs the owning unit's
+plants 48 one-line faults in the RTL, one at a time, and runs the owning unit's
 own test target against each. A fault whose test fails is killed. A fault whose
 test still passes has survived, and it shows a gap in the tests that must be
 closed by a new test or by a proof that the fault changes nothing.
@@ -48,6 +48,9 @@ can edit when files move.
    * - errmgr
      - ``hf_err_*.sv``
      - ``test-errmgr``
+   * - corr
+     - ``hf_corr*.sv``
+     - ``test-corr``
    * - regs
      - ``hf_regs.sv``
      - ``test-regs``
@@ -312,6 +315,10 @@ You can run the proofs alone, without the unit tests::
      - errmgr, ``hf_err_evq``
      - about 1 min
      - default configuration, event FIFO mapped to flops
+   * - M044
+     - sched, ``hf_sched_check``
+     - about 40 s
+     - 2 hosts, 8 read and 8 write contexts, pending flags start at zero
 
 The eqy partition step grows with the square of the number of data bits, and
 the full tracker did not finish it within 15 minutes. M016 is therefore proved
@@ -324,6 +331,66 @@ the bank's host map to its write enable and write address are left unmatched,
 because eqy would otherwise cut them apart and find a bank index that is read
 in a cycle where no host is offered the bank. The run times were measured with
 two eqy jobs on a shared machine.
+
+M044 changes the reset value of a flop, so its proof is sequential and starts
+from a known state. The configuration gives the pending flags their reset value
+of zero as an initial value and leaves every other flop free. The flags, the
+index and the insert and remove terms are left unmatched, so that the index
+sits in one partition with the flag that guards its reads. The partitions
+without state are proved by the sat strategy, and the one with the index is
+proved by the ``sby`` strategy with the ``abc pdr`` engine, which needs no
+depth bound. A version of the same configuration in which the index is written
+with a wrong value fails in that partition, so the proof is not vacuous. The
+shipped sizes give about 32,000 partitions, and the proof was not run there.
+
+Results
+-------
+
+The rows added with the error manager, the corrector, containment and the
+register block gave these results with ``run --ids`` on two mutants at a time.
+The sched rows were run after the scheduler testbench was given its error
+injection ports, because the unit target did not build before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Unit
+     - Result
+   * - M033, M034, M036
+     - errmgr
+     - killed
+   * - M035
+     - errmgr
+     - equivalent
+   * - M037, M038, M039
+     - corr
+     - killed
+   * - M040
+     - corr
+     - survived
+   * - M041, M042
+     - host
+     - killed
+   * - M043
+     - sched
+     - killed
+   * - M044
+     - sched
+     - equivalent
+   * - M045, M046, M047, M048
+     - regs
+     - killed
+
+M040 sets the entry for zero in the inverse table to ``8'hff``. The Chien
+search reads that entry only at a root where the odd part of the locator is
+zero, which is a repeated root. A locator with a repeated root has fewer
+distinct roots than its length, so the line is marked as failed and the
+corrector returns the raw data without the error pattern. The argument holds
+only if the degree of the locator never exceeds the length from the
+Berlekamp-Massey stage. No eqy proof exists, because the outputs of
+``hf_corr_chien`` do differ, and the masking depends on the root count over
+four chunks. ``make mutants-ci`` therefore fails on M040.
 
 Run time
 --------
