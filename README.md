@@ -110,5 +110,6 @@ reedsolo.
 | Mutants M002 and M010 | Waived with written reasons and no formal proof (see `dv/mutants/waivers.tsv`). |
 | Mutants M016 and M044 | M016 is proved equivalent only at a reduced tracker size, and M044 only at two hosts and eight read and write contexts. |
 | Mutant M040 | Survives `make test-corr`. It changes the inverse-table entry for zero, which the Chien search reads only at a repeated root of the locator, and such a line is marked as failed and returned without correction. There is no eqy proof, because the search's own outputs differ and the masking depends on the root count of a whole line, so `make mutants-ci` fails on M040. |
+| Mutants M025 and M026 | Reported as `line-gone` and not run. Their line of `hf_sched_issue.sv` moved and now occurs seven times, so the run cannot place them. |
 | CI time | `make ci` takes close to an hour on eight cores, mostly the two top-level builds and one mutant's equivalence proof, against an aim of ten minutes. |
 | Murphi models | Cut to fit five minutes. Tag generations and port reset are in neither model (see `doc/models.rst`). |
