@@ -392,6 +392,9 @@ Berlekamp-Massey stage. No eqy proof exists, because the outputs of
 ``hf_corr_chien`` do differ, and the masking depends on the root count over
 four chunks. ``make mutants-ci`` therefore fails on M040.
 
+M010, the sweep pointer's reset value in ``hf_host_port.sv``, was waived
+before and is now killed by ``make test-host``, so its waiver was removed.
+
 The sched rows M025 and M026 now report ``line-gone``. Both fault the line
 ``.flush_i (1'b0),`` of ``hf_sched_issue.sv``, which moved when error
 injection was added and occurs seven times in the file, so the run cannot

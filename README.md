@@ -107,7 +107,7 @@ reedsolo.
 | Timing margin | Unit slacks are measured after buffering without wires. The deepest paths are the scheduler's arbitration and the host port's tag lookups. |
 | Write contexts with several silent hosts | Four hosts that all withhold response credits can hold 64 write contexts of a subchannel, more than the 56 that host traffic may use, and then stall writes there for every host. One silent host cannot. |
 | Bank conflicts | With every subchannel on one write buffer bank the round-robin wait reaches 7 cycles, not the single retry cycle the plan assumed. |
-| Mutants M002 and M010 | Waived with written reasons and no formal proof (see `dv/mutants/waivers.tsv`). |
+| Mutant M002 | Waived with a written reason and no formal proof (see `dv/mutants/waivers.tsv`). |
 | Mutants M016 and M044 | M016 is proved equivalent only at a reduced tracker size, and M044 only at two hosts and eight read and write contexts. |
 | Mutant M040 | Survives `make test-corr`. It changes the inverse-table entry for zero, which the Chien search reads only at a repeated root of the locator, and such a line is marked as failed and returned without correction. There is no eqy proof, because the search's own outputs differ and the masking depends on the root count of a whole line, so `make mutants-ci` fails on M040. |
 | Mutants M025 and M026 | Reported as `line-gone` and not run. Their line of `hf_sched_issue.sv` moved and now occurs seven times, so the run cannot place them. |
