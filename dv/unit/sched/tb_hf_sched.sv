@@ -887,6 +887,9 @@ module tb_hf_sched;
 
   function automatic void step();
     cycle++;
+
+    // Keep injection off, so it never fires
+    if (inj_fired) fail("inj_fired_o asserted without an injection hit");
     for (int host = 0; host < Hosts; host++) begin
       if (retire_plan[host] && !host_retire[host]) retire_since[host] = cycle;
       if (!retire_plan[host]) retire_since[host] = -1;
