@@ -805,7 +805,7 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
 
     /* Predict a read */
     if (opcode == HF_MODEL_OP_RD)
-        return predict_read(s, l, exp_data);
+        return predict_read(s, l, exp_data) | kind;
 
     /* Apply a write */
     stats[opcode == HF_MODEL_OP_WR ? HF_STAT_WRITES : HF_STAT_PARTIAL]++;
