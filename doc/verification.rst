@@ -93,7 +93,10 @@ setting. Each host model predicts every request that is still outstanding a
 second time under the new map. A response must match one of the two
 predictions, and within one host no request may match only the old map after
 an earlier one has matched only the new map. A write in flight at the commit
-may land under either map, so both of its lines become unknown.
+may land under either map, so both of its lines become unknown. This applies
+to a commit that changes a window or the injection, re-arms an injection or
+starts an extent command. A commit of other settings, such as ``HOST_CTRL``,
+leaves every expectation as it is.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -151,7 +154,9 @@ full write makes the line known again.
 The model also follows the error injection of the register block. A write to
 the programmed subchannel and rank, made while the injection is active, is
 stored with the pattern XORed into the programmed device, and a once-injection
-disarms itself at its first write. Reads of such lines are classified like
+disarms itself at its first write. The pattern is kept with the version of
+the line that the write made, so a line with several versions after a port
+reset carries the injection of each. Reads of such lines are classified like
 any other.
 
 At the end of every test the model compares every stored line with the
