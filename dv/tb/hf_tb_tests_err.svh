@@ -149,8 +149,6 @@
     op.addr = addr;
     op.data = data;
     op.check = ApbRandom;
-    op.rst_host = -1;
-    op.rst_value = 1'b0;
     op.has_expect = 1'b0;
     op.expect_value = '0;
     op.expect_mask = '0;
