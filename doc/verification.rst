@@ -517,7 +517,7 @@ in ``build/ccache``. A mutant changes one line, so only the few generated
 files that hold that line are compiled again, and the unit baselines of the
 mutant stage hit the objects of the unit tests. Nothing else is cached
 between CI runs, and the equivalence proofs run in full every time.
-=======
+
 Error manager unit test
 -----------------------
 
