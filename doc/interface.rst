@@ -39,24 +39,24 @@ default build (``HF_CFG_DEFAULT``) and the minimal build
 the dynamic extent manager. Both builds have the same ports, and the minimal
 build leaves out the registers of the three units (see Register port).
 
-============== ======= ==========================================
-Field          Default Meaning
-============== ======= ==========================================
-NumHosts       8       Host ports
-NumSubch       8       Subchannel ports
-IngressDepth   16      Request credits per host port
-RspCreditMax   32      Response credits a host may hold
-TrkEntries     1024    Tracker entries shared by all hosts
-TrkReserved    32      Entries every host can always obtain
-TrkHostMax     256     Entries one host can hold at most
-HostQDepth     8       Descriptors per host queue per subchannel
-RdCtx          128     Read contexts (return slots) per subchannel
-WrCtx          64      Write contexts per subchannel
-RdCtxHostCap   32      Read contexts one host may hold per subchannel
-WrCtxHostCap   16      Write contexts one host may hold per subchannel
-TimeoutTicks   255     Default request timeout in ticks
-TimeoutPrescale 256    Default cycles per timeout tick
-============== ======= ==========================================
+=============== ======= ===============================================
+Field           Default Meaning
+=============== ======= ===============================================
+NumHosts        8       Host ports
+NumSubch        8       Subchannel ports
+IngressDepth    16      Request credits per host port
+RspCreditMax    32      Response credits a host may hold
+TrkEntries      1024    Tracker entries shared by all hosts
+TrkReserved     32      Entries every host can always obtain
+TrkHostMax      256     Entries one host can hold at most
+HostQDepth      8       Descriptors per host queue per subchannel
+RdCtx           128     Read contexts (return slots) per subchannel
+WrCtx           64      Write contexts per subchannel
+RdCtxHostCap    32      Read contexts one host may hold per subchannel
+WrCtxHostCap    16      Write contexts one host may hold per subchannel
+TimeoutTicks    255     Default request timeout in ticks
+TimeoutPrescale 256     Default cycles per timeout tick
+=============== ======= ===============================================
 
 Host port
 ---------
@@ -69,19 +69,19 @@ type parameters ``req_t`` and ``rsp_t`` of ``hf_pmc_top``, by default
 Signals
 ~~~~~~~
 
-========================= ====== ==================================================
-Signal                    Dir    Meaning
-========================= ====== ==================================================
-``host_req_valid_i[h]``   in     Request beat valid
-``host_req_i[h]``         in     Request (``req_t``)
-``host_req_credit_o[h]``  out    One request credit returned to the host per pulse
-``host_rsp_valid_o[h]``   out    Response beat valid
-``host_rsp_o[h]``         out    Response (``rsp_t``)
-``host_rsp_credit_i[h]``  in     One response credit given to the block per pulse
-``host_fatal_o[h]``       out    The port is in the fatal state
-``host_port_rst_i[h]``    in     Port reset request
-``host_port_rst_done_o[h]`` out  Port reset has retired every old transaction
-========================= ====== ==================================================
+=========================== === =================================================
+Signal                      Dir Meaning
+=========================== === =================================================
+``host_req_valid_i[h]``     in  Request beat valid
+``host_req_i[h]``           in  Request (``req_t``)
+``host_req_credit_o[h]``    out One request credit returned to the host per pulse
+``host_rsp_valid_o[h]``     out Response beat valid
+``host_rsp_o[h]``           out Response (``rsp_t``)
+``host_rsp_credit_i[h]``    in  One response credit given to the block per pulse
+``host_fatal_o[h]``         out The port is in the fatal state
+``host_port_rst_i[h]``      in  Port reset request
+``host_port_rst_done_o[h]`` out Port reset has retired every old transaction
+=========================== === =================================================
 
 Request fields
 ~~~~~~~~~~~~~~
@@ -115,15 +115,15 @@ Field      Bits  Meaning
 ``data``   512   Read data, valid only for ``HF_RSP_DATA`` with ``HF_ST_OK``
 ========== ===== =============================================================
 
-================== ==== =====================================================
-Status             Code Meaning
-================== ==== =====================================================
-``HF_ST_OK``       0    Done. A read may still carry ``poison``.
-``HF_ST_DECODE_ERR`` 1  No decoder window holds the address
-``HF_ST_PERM_ERR`` 2    The host has no permission for this access
-``HF_ST_TIMEOUT``  3    The request was not answered within its timeout
-``HF_ST_MEM_ERR``  4    The memory answered a write with an error response
-================== ==== =====================================================
+==================== ==== ==================================================
+Status               Code Meaning
+==================== ==== ==================================================
+``HF_ST_OK``         0    Done. A read may still carry ``poison``.
+``HF_ST_DECODE_ERR`` 1    No decoder window holds the address
+``HF_ST_PERM_ERR``   2    The host has no permission for this access
+``HF_ST_TIMEOUT``    3    The request was not answered within its timeout
+``HF_ST_MEM_ERR``    4    The memory answered a write with an error response
+==================== ==== ==================================================
 
 An error response has the kind of its request, no data (zero) and
 ``poison`` low. A request that gets ``HF_ST_DECODE_ERR`` or
