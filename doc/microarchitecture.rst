@@ -386,6 +386,7 @@ at two hosts and two subchannels (``make lint-errmgr``). In ``hf_pmc_top``
 its failed-device table drives the layout of every rank, and its sparing
 requests are dropped because the sparing engine is not built in this
 release.
+
 Containment
 -----------
 
@@ -429,7 +430,7 @@ hosts see only the switch slots that the port uses. A port holds at most
 ``TrkHostMax`` entries, so the retirement is bounded by the memory latency of
 its last command plus one release per entry.
 
-The corrector will take every line that needs correction, except plain
+The corrector takes every line that needs correction, except plain
 reads of a retiring host, which are released poisoned. A partial write whose
 read was issued is always corrected and merged. ``hf_subch`` receives the
 retiring flag of every host (``host_retire_i``) for this rule.
@@ -464,8 +465,6 @@ Host port response register              1
 That is 17 cycles. The testbench measures the figure (``test-top``,
 latency test).
 
-Corrector
----------
 Register block
 --------------
 
@@ -507,8 +506,8 @@ clean data. A match drives ``inj_fired_o``, which clears a once-injection in
 the register block at the next edge, before the next line can enter the
 encoder.
 
-Units still to be built
------------------------
+Corrector
+---------
 
 ``hf_corrector`` decodes one line at a time in each stage and keeps its
 lines in order from input to output. A line is accepted when its 16-entry
