@@ -220,110 +220,107 @@ credits during a port reset and starts again from zero after it.
 Tests
 -----
 
-================== ============================================================
-Test               Stimulus and checks
-================== ============================================================
-rd_basic           Reads of unwritten lines on every subchannel and at both
-                   ends of the window
-wr_full            Full writes and reads back, repeated writes to one line
-wr_partial         Byte-masked writes with single-byte, alternating, half and
-                   random masks, on written and unwritten lines
-poison             Poisoned full and partial writes, partial writes to a
-                   poisoned line, full writes that clear poison
-decode_miss        Every opcode beyond the window and at its last line,
-                   ``HF_ST_DECODE_ERR`` with zero data
-perm_err           A second window of every host committed onto the next host's
-                   extents, reads, full and partial writes there give
-                   ``HF_ST_PERM_ERR``
-perm_pool          Foreign reads, full writes and partial writes through a
-                   second window over host 7's pool extents,
-                   ``HF_ST_PERM_ERR`` with no data and memory unchanged
-ext_release_inflight
-                   Host 7 writes one extent with full and partial writes, the
-                   extent is released with writes in flight and added to
-                   host 1, which reads back exactly the writes that landed
-ext_stall_dr8      Release while host 7's writes wait in the check stage
-                   behind a stopped subchannel, then add to host 0
-ext_withhold_dr9   Release beside a host that withholds responses, then the
-                   release of that host's extent times out naming it, with
-                   commands refused while it runs
-ext_reassign_r21   Handoff from a host that withholds responses, the new
-                   owner's accesses must finish within 2,000 cycles
-ext_share          Read-only share read by two hosts, writes of a third host
-                   and of the sharers refused, share released under reads
-ext_events         Status and events of a release and of refused commands
-ext_timeout_closed Release held by a 3,000-cycle memory times out, the extent
-                   stays closed to commands and hosts
-ext_random         Twelve random handoffs of pool extents under random
-                   traffic from every host
-axi_rresp          Lines that answer reads with SLVERR, read poisoned also
-                   after full and partial writes
-axi_bresp          Lines that answer writes with SLVERR, ``HF_ST_MEM_ERR`` for
-                   full and partial writes
-same_line          Per host, write then read, read then write, two writes,
-                   partial write then read and 70 reads followed by a write,
-                   under random backpressure and reordering
-ptl_poisoned       Partial writes to a poisoned line and to a line with two
-                   failed devices, which must read poisoned even after the
-                   devices recover
-dev_fault          Faults from one symbol to a whole device on data and check
-                   devices, one device returning garbage on every line of
-                   every rank of subchannel 7, and two failed devices. Every
-                   single-device fault must return corrected data, the two
-                   devices poison, and the record counts must match the model
-random             All hosts with mixed traffic, backpressure on every
-                   channel, a device fault, AXI error lines, decode misses,
-                   random response credits and APB accesses
-reset              ``rst_ni`` in mid-traffic, twice, with requests and an APB
-                   access waiting for the first cycle after reset
-withhold           Host 0 withholds its response credits, the other seven
-                   are measured against a run where host 0 behaves
-throughput         All hosts, random 64 B traffic at 2:1 read:write, 80-cycle
-                   read latency, 20,000 cycles after 3,000 of warm-up
-latency            Unloaded reads from one host, memory time removed
-proto_tag          A request with a tag in use
-proto_opcode       A request with an illegal opcode
-proto_mask         ``HF_OP_WR`` without a full mask or ``HF_OP_WR_PTL`` with a
-                   zero mask
-proto_credit       A request without a credit, while the host's reads back up
-                   behind a stalled subchannel
-proto_rsp_credit   One response credit above ``RspCreditMax``
-apb                APB reads and writes under traffic
-port_reset         ``host_port_rst_i`` pulsed under traffic
-apb                Random APB reads and writes under traffic, half of them to
-                   mapped registers, each checked by the register model
-reg_map            Every register of the header read at reset, written with
-                   random data, read back, then restored and committed, all
-                   under light traffic, with writes to read-only registers and
-                   unmapped and misaligned addresses
-reg_commit         A second decoder map (half of each window at 256 B, half
-                   in a second window) committed under full random traffic,
-                   and the default map committed back
-reg_reset          ``rst_ni`` asserted in the setup phase and in the access
-                   phase of an APB write under traffic, with APB accesses
-                   queued for the first cycle after the release
-inject             Injection into a data device and a check device on every
-                   matching write, full and partial, with unmatched writes
-                   beside them, a memory fault that makes injected lines
-                   uncorrectable, and a once-injection with ``INJ_STATUS``.
-                   The model expects the corrector, and the line counters
-                   must match the model's corrected and uncorrectable reads
-inject_poison      Injection into device 3 on full and partial writes, read
-                   back corrected, then read again over a memory fault on
-                   device 8 of the same rank. The model must find every
-                   first read corrected and every second read uncorrectable,
-                   and the second reads must return poison
-timeout            Host 0 withholds its response credits past the timeout, then
-                   every held request must end with ``HF_ST_TIMEOUT`` and its
-                   tags are reused at once
-corr_latency       Forty unloaded reads from host 0 over every subchannel,
-                   first clean and then with one device of the line's rank
-                   garbled (each device in turn). The cycles added by
-                   correction, memory time excluded, must be at most 48
-throughput_dead    The throughput test with one device garbled in rank 0 of
-                   every subchannel, so that a quarter of all reads need
-                   correction
-================== ============================================================
+==================== ============================================================
+Test                 Stimulus and checks
+==================== ============================================================
+rd_basic             Reads of unwritten lines on every subchannel and at both
+                     ends of the window
+wr_full              Full writes and reads back, repeated writes to one line
+wr_partial           Byte-masked writes with single-byte, alternating, half and
+                     random masks, on written and unwritten lines
+poison               Poisoned full and partial writes, partial writes to a
+                     poisoned line, full writes that clear poison
+decode_miss          Every opcode beyond the window and at its last line,
+                     ``HF_ST_DECODE_ERR`` with zero data
+perm_err             A second window of every host committed onto the next host's
+                     extents, reads, full and partial writes there give
+                     ``HF_ST_PERM_ERR``
+perm_pool            Foreign reads, full writes and partial writes through a
+                     second window over host 7's pool extents,
+                     ``HF_ST_PERM_ERR`` with no data and memory unchanged
+ext_release_inflight Host 7 writes one extent with full and partial writes, the
+                     extent is released with writes in flight and added to
+                     host 1, which reads back exactly the writes that landed
+ext_stall_dr8        Release while host 7's writes wait in the check stage
+                     behind a stopped subchannel, then add to host 0
+ext_withhold_dr9     Release beside a host that withholds responses, then the
+                     release of that host's extent times out naming it, with
+                     commands refused while it runs
+ext_reassign_r21     Handoff from a host that withholds responses, the new
+                     owner's accesses must finish within 2,000 cycles
+ext_share            Read-only share read by two hosts, writes of a third host
+                     and of the sharers refused, share released under reads
+ext_events           Status and events of a release and of refused commands
+ext_timeout_closed   Release held by a 3,000-cycle memory times out, the extent
+                     stays closed to commands and hosts
+ext_random           Twelve random handoffs of pool extents under random
+                     traffic from every host
+axi_rresp            Lines that answer reads with SLVERR, read poisoned also
+                     after full and partial writes
+axi_bresp            Lines that answer writes with SLVERR, ``HF_ST_MEM_ERR`` for
+                     full and partial writes
+same_line            Per host, write then read, read then write, two writes,
+                     partial write then read and 70 reads followed by a write,
+                     under random backpressure and reordering
+ptl_poisoned         Partial writes to a poisoned line and to a line with two
+                     failed devices, which must read poisoned even after the
+                     devices recover
+dev_fault            Faults from one symbol to a whole device on data and check
+                     devices, one device returning garbage on every line of
+                     every rank of subchannel 7, and two failed devices. Every
+                     single-device fault must return corrected data, the two
+                     devices poison, and the record counts must match the model
+random               All hosts with mixed traffic, backpressure on every
+                     channel, a device fault, AXI error lines, decode misses,
+                     random response credits and APB accesses
+reset                ``rst_ni`` in mid-traffic, twice, with requests and an APB
+                     access waiting for the first cycle after reset
+withhold             Host 0 withholds its response credits, the other seven
+                     are measured against a run where host 0 behaves
+throughput           All hosts, random 64 B traffic at 2:1 read:write, 80-cycle
+                     read latency, 20,000 cycles after 3,000 of warm-up
+latency              Unloaded reads from one host, memory time removed
+proto_tag            A request with a tag in use
+proto_opcode         A request with an illegal opcode
+proto_mask           ``HF_OP_WR`` without a full mask or ``HF_OP_WR_PTL`` with a
+                     zero mask
+proto_credit         A request without a credit, while the host's reads back up
+                     behind a stalled subchannel
+proto_rsp_credit     One response credit above ``RspCreditMax``
+apb                  Random APB reads and writes under traffic, half of them to
+                     mapped registers, each checked by the register model
+reg_map              Every register of the header read at reset, written with
+                     random data, read back, then restored and committed, all
+                     under light traffic, with writes to read-only registers and
+                     unmapped and misaligned addresses
+reg_commit           A second decoder map (half of each window at 256 B, half
+                     in a second window) committed under full random traffic,
+                     and the default map committed back
+reg_reset            ``rst_ni`` asserted in the setup phase and in the access
+                     phase of an APB write under traffic, with APB accesses
+                     queued for the first cycle after the release
+inject               Injection into a data device and a check device on every
+                     matching write, full and partial, with unmatched writes
+                     beside them, a memory fault that makes injected lines
+                     uncorrectable, and a once-injection with ``INJ_STATUS``.
+                     The model expects the corrector, and the line counters
+                     must match the model's corrected and uncorrectable reads
+inject_poison        Injection into device 3 on full and partial writes, read
+                     back corrected, then read again over a memory fault on
+                     device 8 of the same rank. The model must find every
+                     first read corrected and every second read uncorrectable,
+                     and the second reads must return poison
+timeout              Host 0 withholds its response credits past the timeout, then
+                     every held request must end with ``HF_ST_TIMEOUT`` and its
+                     tags are reused at once
+corr_latency         Forty unloaded reads from host 0 over every subchannel,
+                     first clean and then with one device of the line's rank
+                     garbled (each device in turn). The cycles added by
+                     correction, memory time excluded, must be at most 48
+throughput_dead      The throughput test with one device garbled in rank 0 of
+                     every subchannel, so that a quarter of all reads need
+                     correction
+==================== ============================================================
 
 Containment tests
 ~~~~~~~~~~~~~~~~~
@@ -384,24 +381,20 @@ register model, from the edge after the commit's access phase on. Every APB
 access is checked against the register model, and the ID read of
 ``rst_first`` must also return ``0x48465043``.
 
-The partial-write tests cover lines with a correctable error only. A
-degraded rank needs a device marked failed, which only the error manager
-does. Until the corrector is built the lines with a correctable error read
-poisoned and their merges are written poisoned, so the memory check at the
-end and the reads after the faults are removed are what show a merge of
-uncorrected data. In ``prst_corrector`` and ``prst_target_low`` the garbled
-lines come back poisoned from the fast check, so the corrector's queue is
-not yet part of the retirement.
+The partial-write tests cover lines with a correctable error only, because
+a degraded rank needs a device marked failed by the error manager. The
+memory check at the end and the reads after the faults are removed show
+whether a merge used uncorrected data. In ``prst_corrector`` and
+``prst_target_low`` the garbled lines pass through the corrector, so its
+queue is part of the retirement.
 
 In every protocol test the chosen host must turn fatal within 64 cycles and
 then get no credit and no response, while the other hosts keep running and
-finish all their requests. Until it is built, the MSI port is checked only
-as the interface specification states: ``msi_valid_o`` stays low. The
-model's counters and the end-of-test memory check are printed in every log.
-finish all their requests. Until they are built, port reset and the MSI port
-are checked only as the interface specification states:
-``host_port_rst_done_o`` and ``msi_valid_o`` stay low. The model's counters,
-the APB counts and the end-of-test memory check are printed in every log.
+finish all their requests. Outside the error manager tests the testbench
+still expects ``msi_valid_o`` to stay low, which no longer holds now that the
+error manager is wired at the top level. The tests this affects are listed
+in ``dv/tests/known_issues.txt``. The model's counters, the APB counts and
+the end-of-test memory check are printed in every log.
 
 Register block unit test
 ------------------------
@@ -492,31 +485,6 @@ subchannel, so the reads of hosts 0 and 1 need correction.
 
 The withhold test fails when the other hosts lose more than 10% of their
 throughput, the figure the requirements set for a port reset.
-
-Stage                    Contents
-======================== =====================================================
-``lint-default``,        Verilator ``-Wall`` and slang on one build
-``lint-minimal``
-``elab-default``,        Yosys elaboration checks on one build
-``elab-minimal``
-``test-UNIT``            One unit's testbenches, every seed
-``test-top-default``,    Top-level build and every listed test of that build
-``test-top-minimal``
-``mutants-ci``           Baselines and mutant rows of the CI units, with the
-                         equivalence proofs of listed survivors
-======================== =====================================================
-
-Every stage prints ``stage NAME: started`` and ``stage NAME: N s`` in the log,
-and each of its lines is tagged with ``[NAME]``. At the end ``make ci`` prints
-the stages sorted by time and the total, and it fails when any stage failed or
-did not run. Because stages overlap, their times add up to more than the
-total.
-
-When ccache is installed, the C++ objects of every Verilator build are cached
-in ``build/ccache``. A mutant changes one line, so only the few generated
-files that hold that line are compiled again, and the unit baselines of the
-mutant stage hit the objects of the unit tests. Nothing else is cached
-between CI runs, and the equivalence proofs run in full every time.
 
 Error manager unit test
 -----------------------
@@ -659,7 +627,32 @@ many stages are open, and an eight-core machine keeps all eight busy. The two
 top-level builds start first because they are the longest. The mutant stage
 waits for the unit tests, so its baseline builds reuse their objects.
 
-======================== ==============================================
+======================== =====================================================
+Stage                    Contents
+======================== =====================================================
+``lint-default``,        Verilator ``-Wall`` and slang on one build
+``lint-minimal``
+``elab-default``,        Yosys elaboration checks on one build
+``elab-minimal``
+``test-UNIT``            One unit's testbenches, every seed
+``test-top-default``,    Top-level build and every listed test of that build
+``test-top-minimal``
+``mutants-ci``           Baselines and mutant rows of the CI units, with the
+                         equivalence proofs of listed survivors
+======================== =====================================================
+
+Every stage prints ``stage NAME: started`` and ``stage NAME: N s`` in the log,
+and each of its lines is tagged with ``[NAME]``. At the end ``make ci`` prints
+the stages sorted by time and the total, and it fails when any stage failed or
+did not run. Because stages overlap, their times add up to more than the
+total.
+
+When ccache is installed, the C++ objects of every Verilator build are cached
+in ``build/ccache``. A mutant changes one line, so only the few generated
+files that hold that line are compiled again, and the unit baselines of the
+mutant stage hit the objects of the unit tests. Nothing else is cached
+between CI runs, and the equivalence proofs run in full every time.
+
 The table gives the stage times measured so far. The first column was taken
 with the previous flow, one stage after the other at ``JOBS=8`` on a quiet
 eight-core machine. The second was taken with ``.ci/run`` from a clean copy
@@ -712,30 +705,18 @@ bound on the total.
 Known failures
 --------------
 
-The ``perm_err`` test fails on the current design for the reason given under
-Limits. The ``prst_reg`` test fails until the register block is built,
-because only ``HOST_CTRL`` can request a port reset from a register; it
-reports that it cannot run rather than passing. The ``timeout`` test failed before the host port took each timeout at
-The ``perm_err`` test and the ``ext_*`` tests fail on the current design for
-the reason given under Limits. The ``timeout`` test failed before the host port took each timeout at
-its deadline, and it passes now.
-The ``inject`` test fails on the current design for the reason given under
-Limits. The ``timeout`` test failed before the host port took each timeout at
-its deadline, and the ``perm_err`` test before the register block could map
-a foreign extent. Both pass now.
+The top-level tests that fail on the current design are listed, each with
+its reason, in ``dv/tests/known_issues.txt``. ``make test-top`` runs them and
+reports them as ``KNOWN``. The ``timeout`` test failed before the host port
+took each timeout at its deadline, and it passes now.
 
 Limits
 ------
 
-The register block is not built, so no window or extent can be changed and
-no host can reach a foreign extent. The ``perm_err`` test therefore fails and
-is listed in ``dv/tests/known_issues.txt``. Port reset, the error manager,
-the scrubber and the sparing engine are not built either, so their tests at
-the top level wait for them. Without the error manager no device is ever
-marked failed, so every line at the top level is read in the normal layout,
-and the degraded and spared layouts are covered only by the corrector unit
-testbench. The model accepts a stored line rewritten with the poison
-marking.
+The scrubber and the sparing engine are not built, so no top-level test
+scrubs or spares a rank, and the spared layout is covered only by the
+corrector unit testbench. The model accepts a stored line rewritten with the
+poison marking.
 
 Corrector unit testbench
 ========================
@@ -841,20 +822,3 @@ in 500,000
 Failed device and a second device,             theory        120 (117.9 expected)
 miscorrections in 500,000
 ============================================== ============= ====================
-
-Port reset, the corrector, the error manager, the scrubber, the sparing
-engine and the extent manager are not built, so their tests at the top level
-wait for them. Their status registers read zero, so the register tests check
-live status only where it exists (``HOST_STATUS`` fatal, ``INJ_STATUS``). The
-``inject`` test expects corrected lines and line counters that follow the
-corrector's records, so it fails until both are in and is listed in
-``dv/tests/known_issues.txt``. The model already predicts corrected data with
-The register block is not built, so no window or extent can be changed
-through APB and no host can reach a foreign extent. The extent manager is
-built, and its command port is tied off at the top level until the register
-block drives it. The ``perm_err`` and ``ext_*`` tests therefore fail and are
-listed in ``dv/tests/known_issues.txt``. The ``ext_events`` and
-``ext_timeout_closed`` tests also read the event queue of the error manager. Port reset, the corrector, the
-error manager, the scrubber and the sparing engine are not built either, so their tests at the
-top level wait for them. The model already predicts corrected data with
-``+corrector=1`` and accepts a stored line rewritten with the poison marking.
