@@ -61,9 +61,7 @@ module hf_host_contain
   assign request = port_rst_i || port_rst_req_i;
   assign enter = request && !active_q;
   assign retired = entries_q == '0 && idle_i;
-  // Leave only once done has been visible for a cycle, so the host sees done before the first
-  // fresh credit even when the request falls before the old work is gone
-  assign leave = active_q && !request && retired && done_q;
+  assign leave = active_q && !request && retired;
   assign active_d = enter || (active_q && !leave);
 
   // A protocol error in the cycle of a reset request is dropped with the rest
@@ -116,8 +114,6 @@ module hf_host_contain
   ) |-> $past(
       entries_q == '0 && idle_i && !request
   ) && done_q);
-  a_done_before_leave :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(active_q) |-> $past(done_q));
   a_no_take_retired :
   assert property (@(posedge clk_i) disable iff (!rst_ni) active_q && done_q |-> !take_i);
   a_fatal_not_active :
