@@ -199,12 +199,11 @@ leaves                        beats are discarded without protocol checks,
                               ``host_port_rst_done_o`` is low.
 After the last old            ``host_port_rst_done_o`` rises and stays high
 transaction is retired        until the next port reset is requested.
-First cycle with both         The port leaves reset at the end of this cycle
-requests low and done         if done has risen, else at the end of the cycle
-                              in which it rises.
-After leaving                 The first fresh request credit is granted in
-                              the first cycle out of reset, then one per
-                              cycle up to ``IngressDepth``.
+Both requests low and the     The port leaves reset. Done and the first
+old work retired              fresh request credit can rise in the same
+                              cycle, and the credit never comes before done.
+After leaving                 One fresh request credit per cycle up to
+                              ``IngressDepth``.
 ============================= ==============================================
 
 Old requests are never answered, neither during the reset nor after it. The

@@ -435,6 +435,12 @@ module hf_tb_host
 
   // The first credit after the reset request must follow done and a low request
   function automatic void leave_port_reset();
+    // Done may rise in the cycle of the first fresh credit, never after it
+    if (prst_done_cycle[Host] < 0 && port_rst_done_i && done_armed) begin
+      prst_done_cycle[Host] = cycle;
+      $display("[%0d] host %0d port reset done with the first fresh credit, %0d cycles after the request",
+               cycle, Host, cycle - prst_req_cycle[Host]);
+    end
     if (prst_done_cycle[Host] < 0) begin
       tb_error($sformatf("host %0d: credit during port reset before done", Host));
     end
