@@ -181,8 +181,8 @@ void hf_err_access(int host, int subch, uint32_t line)
     int how = hf_model_read_word(subch, line, rx);
     if (how < 0)
         return;
+    /* An AXI read error is logged and poisoned, but the line counters leave it out */
     if (how > 0) {
-        uncorr_lines[subch]++;
         add_event(EV_RD_ERR, subch, (int)(line >> 30), NO_DEVICE, 1 << host, line);
         add_poison(subch, line);
         return;
