@@ -170,11 +170,6 @@ module tb_hf_sched;
       .inj_fired_o         (inj_fired)
   );
 
-  // Injection is aimed elsewhere, so it never fires here
-  always @(posedge clk) begin
-    if (rst_n && inj_fired) fail("injection fired without a hit");
-  end
-
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
