@@ -75,7 +75,8 @@ the ECC vectors needs the Python packages galois and reedsolo.
 | `doc/ecc.rst` | The code, layouts, decoder and test vectors |
 | `doc/verification.rst` | Testbenches, reference model, tests and CI |
 | `doc/design_review.rst` | Review findings and the tests that cover them |
-| `doc/models.rst` | Murphi models |
+| `doc/models.rst` | CI time | `make ci` runs its stages side by side under one job server with ccache and prints each stage's wall and processor time. Its total on a quiet machine has not been measured. Each top-level build now contains one generated C++ file of about 16 MB that takes more than 15 minutes to compile, which is the longest stage, against the aim of 30 minutes for the whole run on eight cores. |
+| Murphi models |
 | `doc/mutants.rst` | Mutant flow and results |
 | `doc/synthesis.rst` | Synthesis and layout flow |
 
@@ -83,8 +84,8 @@ the ECC vectors needs the Python packages galois and reedsolo.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Throughput, eight hosts, random 64 B lines, 2:1 read:write, 80-cycle memory read latency, 20,000 cycles after warm-up | at least 0.85 of line rate | 0.903 AXI commands per cycle per port | `make test-top` (throughput) |
-| The same with one device returning garbage in one rank of every subchannel | 0.85, as planned | 0.875, a quarter of the reads corrected | `make test-top` (throughput_dead) |
+| Throughput, eight hosts, random 64 B lines, 2:1 read:write, 80-cycle memory read latency, 20,000 cycles after warm-up | at least 0.85 of line rate | 0.882 AXI commands per cycle per port | `make test-top` (throughput) |
+| The same with one device returning garbage in one rank of every subchannel | 0.85, as planned | 0.882, a quarter of the reads corrected | `make test-top` (throughput_dead) |
 | Unloaded read with a zero remainder, accept to first response beat, memory time excluded | at most 20 cycles | 17 cycles | `make test-top` (latency) |
 | Cycles added to a corrected read at an unloaded port | at most 48 cycles | 29 cycles | `make test-top` (corr_latency) |
 | Corrector latency, input handshake to output valid | at most 48 cycles | 29 (normal layout) and 22 (erasure) at one line every 4 cycles, 44 with lines offered every cycle | `make test-corr` |
@@ -92,13 +93,17 @@ the ECC vectors needs the Python packages galois and reedsolo.
 | Every single-device error pattern corrected | all | every single-symbol error at all 80 positions, 10,000 patterns of 1 to 8 symbols per device, and every failed device in erasure mode with up to 4 more errors, against the C codec | `make test-corr` |
 | Two-device miscorrections against theory, 500,000 trials each | agreement within statistics | normal layout 0 (1.5e-9 expected), failed device plus one garbled device 120 (117.9 expected) | `make test-corr` |
 | Responses per cycle of hosts 1 to 7 while host 0 withholds its response credits | no more than 10% below the run without host 0 | 5.85 without, 6.18 with | `make test-top` (withhold) |
-| Port reset under full traffic: request to done, and the other hosts' throughput in that window | at most 2,048 cycles, at most 10% lower | see Known issues | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
+| Port reset under full traffic, request to done, abort mode / drain mode / lowest-weight host in drain mode with a garbled device | at most 2,048 cycles | 189 / 248 / 190 cycles | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
+| Other hosts' responses per cycle in the same window, with the reset against without it | at most 10% lower | 2.0%, 1.9% and 1.8% higher | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
+| Port reset while 201 of the port's reads wait behind the corrector | at most 2,048 cycles | 359 cycles | `make test-top` (prst_corrector) |
 | Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | every measured unit has positive slack; corrector 69,365 cells, +1,134 ps; tracker 218,176 cells, +787 ps (see `doc/synthesis.rst`) | `make synth` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
+| Top-level tests | `prst_reg`, `ext_release_inflight`, `ext_withhold_dr9`, `ext_random`, `dev_fail` and `evq_overflow` fail and are listed with their reasons in `dv/tests/known_issues.txt`. The extent handoff with writes in flight is the largest open question. |
+| Port reset timing | The port leaves reset in the cycle in which done rises, so done and the first fresh credit can appear together. Leaving a cycle later was tried and made one seed of the host port's unit test fail on a tag generation that its model does not step during the fatal state, so it was not kept. |
 | Scrubber and sparing engine | Not built. A device that the error manager marks failed puts its rank in the degraded layout until the next block reset, and sparing requests are dropped. |
 | Size | Eight of each slice and the shared units sum to about 2.5 M cells against the plan's 0.8 M, and one corrector is 69,365 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers and the proposed reductions. |
 | Layout | The two-host, two-subchannel build reduces only the host and subchannel counts. The layout flow's own synthesis of it did not finish in two hours, so it has no cell count, and `make pnr` has not been run. Its two subchannels' ECC networks alone map to about 73,000 cells, more than one layout run handles here. |
