@@ -60,8 +60,8 @@ still to come.
      - ``test-retpath`` rdbuf release order; ``test-top`` throughput_dead
        (one dead device in one rank of every subchannel) and corr_latency;
        ``test-corr`` accept rate and latency at one line every 4 cycles.
-       The port reset with 200 reads behind the corrector belongs to the
-       containment work and is still pending there.
+       ``test-top`` prst_corrector (a port reset while 201 of its reads wait
+       behind the corrector).
    * - DR-6
      - A request times out in the ingress FIFO, its tag is reused, and the
        old request later binds the tag and answers the new one.
