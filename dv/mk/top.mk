@@ -11,30 +11,44 @@ TOP_KNOWN := dv/tests/known_issues.txt
 TOP_RUN_JOBS ?= $(JOBS)
 TOP_SRCS := $(shell cat $(TOP_RTL_F)) $(TOP_TB_FILES) $(TOP_C_FILES) dv/model/hf_rs.h \
             dv/model/hf_model.h dv/tb/hf_tb_tests_regs.svh dv/tb/hf_tb_tests_ext.svh \
-            dv/tb/hf_tb_tests_contain.svh dv/tb/hf_tb_tests_corr.svh sw/include/hf_pmc_regs.h
+            dv/tb/hf_tb_tests_contain.svh dv/tb/hf_tb_tests_corr.svh sw/include/hf_pmc_regs.h \
+            dv/tb/cold_objs.mk
 TOP_SRCS += dv/model/hf_model_err.h dv/tb/hf_tb_tests_err.svh
-# Design warnings are reported by make lint, so only errors stop this build. Code that runs
-# once at start-up is compiled without optimization to save build time.
-TOP_VFLAGS := +incdir+$(CURDIR)/dv/tb --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
-              -Wno-lint -Wno-style --timescale 1ns/1ps --top-module hf_tb_top -j $(JOBS) \
-              -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/sw/include -MAKEFLAGS VM_PARALLEL_BUILDS=1 \
-              -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2
+# Design warnings are reported by make lint, so only errors stop this build. Verilator only
+# writes the model here, one C++ file per piece without grouping, and the compile runs under
+# the calling make's job server. Code that runs once at start-up, and the test program
+# (dv/tb/cold_objs.mk), is compiled without optimization to save build time.
+TOP_VFLAGS := +incdir+$(CURDIR)/dv/tb --cc --exe --main --timing --assert --x-assign unique \
+              --x-initial unique -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
+              --top-module hf_tb_top --output-groups 0 -CFLAGS -I$(CURDIR)/dv/model \
+              -CFLAGS -I$(CURDIR)/sw/include
+TOP_CXX_FLAGS := -f Vhf_tb_top.mk -f $(CURDIR)/dv/tb/cold_objs.mk VM_PARALLEL_BUILDS=1 \
+                 OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
+
+# Verilate and compile one build; a make without a job server compiles JOBS files at a time
+define TOP_BUILD
+	@mkdir -p $(@D)
+	@echo "top: building the $(1) build"
+	@start=$$(date +%s); \
+	$(VERILATOR) $(TOP_VFLAGS) $(2) --Mdir $(@D) -f $(TOP_RTL_F) $(TOP_TB_FILES) \
+	  $(TOP_C_FILES) > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }; \
+	echo "top: $(1) build verilated in $$(($$(date +%s) - start)) s"
+	+@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -C $(@D) $(TOP_CXX_FLAGS) \
+	  $$(case "$$MAKEFLAGS" in *jobserver*) ;; *) echo -j$(JOBS) ;; esac) \
+	  >> $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }; \
+	echo "top: $(1) build compiled in $$(($$(date +%s) - start)) s"
+endef
 
 TEST_TARGETS += test-top
 
 .PHONY: test-top test-top-default test-top-minimal
 
 $(TOP_DIR)/Vhf_tb_top: $(TOP_SRCS) dv/mk/top.mk
-	@mkdir -p $(@D)
-	@echo "top: building the default build"
-	$(VERILATOR) $(TOP_VFLAGS) --Mdir $(@D) -f $(TOP_RTL_F) $(TOP_TB_FILES) $(TOP_C_FILES) \
-	  > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	$(call TOP_BUILD,default,)
 
 $(TOP_MIN_DIR)/Vhf_tb_top: $(TOP_SRCS) dv/mk/top.mk
-	@mkdir -p $(@D)
-	@echo "top: building the minimal build"
-	$(VERILATOR) $(TOP_VFLAGS) +define+HF_BUILD_MINIMAL --Mdir $(@D) -f $(TOP_RTL_F) \
-	  $(TOP_TB_FILES) $(TOP_C_FILES) > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	$(call TOP_BUILD,minimal,+define+HF_BUILD_MINIMAL)
 
 test-top-default: $(TOP_DIR)/Vhf_tb_top
 	dv/tb/run_tests.sh $< $(TOP_LIST) $(TOP_KNOWN) default $(TOP_RUN_JOBS)
@@ -44,7 +58,7 @@ test-top-minimal: $(TOP_MIN_DIR)/Vhf_tb_top
 
 # Build both binaries side by side, then run the tests
 test-top:
-	+$(MAKE) -j2 --no-print-directory $(TOP_DIR)/Vhf_tb_top $(TOP_MIN_DIR)/Vhf_tb_top
+	+$(MAKE) -j$(JOBS) --no-print-directory $(TOP_DIR)/Vhf_tb_top $(TOP_MIN_DIR)/Vhf_tb_top
 	@status=0; \
 	dv/tb/run_tests.sh $(TOP_DIR)/Vhf_tb_top $(TOP_LIST) $(TOP_KNOWN) default $(TOP_RUN_JOBS) || status=1; \
 	dv/tb/run_tests.sh $(TOP_MIN_DIR)/Vhf_tb_top $(TOP_LIST) $(TOP_KNOWN) minimal $(TOP_RUN_JOBS) || status=1; \

@@ -27,8 +27,11 @@ package hf_corr_pkg;
   typedef gf_t [CORR_EVAL_TERMS-1:0] eval_t;
   typedef gf_t [CORR_GROUPS-1:0][CORR_GROUP_BYTES:0] erasure_table_t;
 
-  // Multiply as a flat AND-XOR network, product terms first, then the reduction
+  // Multiply as a flat AND-XOR network, product terms first, then the reduction.
+  // The simulator keeps it a called function, because inlining its thousands of uses gives each
+  // subchannel instance its own copy of the model code.
   function automatic gf_t gf_mul_flat(gf_t a, gf_t b);
+    /*verilator no_inline_task*/
     logic [2*GF_W-2:0] product;
     gf_t result;
     product = '0;
@@ -69,7 +72,7 @@ package hf_corr_pkg;
       for (int unsigned b = 0; b < CORR_GROUP_BYTES; b++) begin
         for (int k = int'(b) + 1; k > 0; k--) begin
           poly[k] ^=
-              gf_mul_flat(poly[k-1], gf_alpha(CORR_POSITIONS - 1 - (g * CORR_GROUP_BYTES + b)));
+              gf_mul(poly[k-1], gf_alpha(CORR_POSITIONS - 1 - (g * CORR_GROUP_BYTES + b)));
         end
       end
       locators[g] = poly;
