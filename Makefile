@@ -48,7 +48,7 @@ ci:
 	@echo "ci: $(CI_JOBS) job slots, object cache: $(or $(OBJCACHE),none)"
 	@start=$$(date +%s); status=0; \
 	$(MAKE) --no-print-directory -k -j $(CI_JOBS) JOBS=2 TOP_RUN_JOBS=$(CI_JOBS) MUTANT_JOBS=$(CI_JOBS) \
-	  MUTANT_PROOF_JOBS=$(CI_PROOF_JOBS) ci-stages \
+	  MUTANT_PROOF_JOBS=$(CI_PROOF_JOBS) MUTANT_CI_BASELINE=--no-baseline ci-stages \
 	  || status=1; \
 	echo "ci: stage times"; \
 	sort -k2 -n -r $(CI_LOG)/times.txt | \

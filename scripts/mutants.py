@@ -805,10 +805,25 @@ class JobSlots:
         return os.read(self.fifo, 1)
 
     def take_extra(self, count):
-        # A proof that runs several processes holds a slot for each of them
+        # Take up to count more slots for a proof's extra processes, only those free now.
+        # Waiting for them while holding a slot deadlocks when every slot is held by a
+        # run that waits in the same way.
         if self.fifo is None:
             return []
-        return [os.read(self.fifo, 1) for _ in range(count)]
+        tokens = []
+        os.set_blocking(self.fifo, False)
+        try:
+            while len(tokens) < count:
+                try:
+                    token = os.read(self.fifo, 1)
+                except BlockingIOError:
+                    break
+                if not token:
+                    break
+                tokens.append(token)
+        finally:
+            os.set_blocking(self.fifo, True)
+        return tokens
 
     def give(self, token):
         if token is None:
@@ -921,6 +936,8 @@ def command_run(args):
                 started = time.monotonic()
                 proof_jobs = args.proof_jobs or args.build_jobs
                 extra = slots.take_extra(proof_jobs - 1)
+                if slots.fifo is not None:
+                    proof_jobs = 1 + len(extra)
                 try:
                     proved, message = prove(
                         proofs[row["id"]], snapshot, source, folder / "eqy",
