@@ -394,7 +394,8 @@ corrector returns the raw data without the error pattern. The argument holds
 only if the degree of the locator never exceeds the length from the
 Berlekamp-Massey stage. No eqy proof exists, because the outputs of
 ``hf_corr_chien`` do differ, and the masking depends on the root count over
-four chunks. ``make mutants-ci`` therefore fails on M040.
+four chunks. M040 is therefore waived with this argument in
+``dv/mutants/waivers.tsv``.
 
 M010, the sweep pointer's reset value in ``hf_host_port.sv``, was waived
 before and is now killed by ``make test-host``, so its waiver was removed.

@@ -75,8 +75,7 @@ the ECC vectors needs the Python packages galois and reedsolo.
 | `doc/ecc.rst` | The code, layouts, decoder and test vectors |
 | `doc/verification.rst` | Testbenches, reference model, tests and CI |
 | `doc/design_review.rst` | Review findings and the tests that cover them |
-| `doc/models.rst` | CI time | `make ci` runs its stages side by side under one job server with ccache and prints each stage's wall and processor time. Its total on a quiet machine has not been measured. Each top-level build now contains one generated C++ file of about 16 MB that takes more than 15 minutes to compile, which is the longest stage, against the aim of 30 minutes for the whole run on eight cores. |
-| Murphi models |
+| `doc/models.rst` | Murphi models |
 | `doc/mutants.rst` | Mutant flow and results |
 | `doc/synthesis.rst` | Synthesis and layout flow |
 
