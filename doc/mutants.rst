@@ -385,6 +385,12 @@ injection ports, because the unit target did not build before.
    * - M045, M046, M047, M048
      - regs
      - killed
+   * - M049, M050
+     - extent
+     - killed
+   * - M051, M052
+     - extent
+     - survived
 
 M040 sets the entry for zero in the inverse table to ``8'hff``. The Chien
 search reads that entry only at a root where the odd part of the locator is
@@ -396,6 +402,18 @@ Berlekamp-Massey stage. No eqy proof exists, because the outputs of
 ``hf_corr_chien`` do differ, and the masking depends on the root count over
 four chunks. M040 is therefore waived with this argument in
 ``dv/mutants/waivers.tsv``.
+
+The extent rows were run with ``run --ids M049,M050,M051,M052 --jobs 2``,
+each against ``make test-host`` in about 8 to 10 minutes. M051 runs the
+release loop one host past the host count and writes a holder bit that does
+not exist, which SystemVerilog discards, so it is expected to be equivalent
+like M022. M052 requests the extent table RAM in every idle cycle. The extra
+read goes to the word of the last command, and its data is used only in the
+cycle after an accepted command, which reads the table again, so no output is
+expected to differ. Neither has an eqy proof yet: the table RAM is 512 words
+at every build size, too large for the ``sat`` strategy without a black box,
+and with the RAM as a black box the request port itself differs. The extent
+unit therefore stays out of ``make mutants-ci``.
 
 M010, the sweep pointer's reset value in ``hf_host_port.sv``, was waived
 before and is now killed by ``make test-host``, so its waiver was removed.
