@@ -565,8 +565,10 @@ an empty queue is ignored.
 An event is lost when it finds 63 stored events, or when its source's input
 queue is full. The error manager takes one item a cycle and one cycle per
 device update, and each subchannel has room for four waiting records and
-every other source for two. Counts of a record lost at the input are lost as
-well. Lost events are counted as follows:
+every other source for two. A corrected line takes one update for each device
+with corrected symbols, and an uncorrectable line takes one update, because
+every device of a rank carries the same uncorrectable count. Counts of a
+record lost at the input are lost as well. Lost events are counted as follows:
 
 * An event that finds 63 stored events opens the overflow record and is
   counted in it.

@@ -289,17 +289,22 @@ The dispatcher spends one cycle per device update. It pushes the item's own
 event first (or with the first update), enters uncorrectable and AXI-error
 lines into the poison list in the item's first cycle, and then issues one
 update per cycle for each device with a nonzero count, lowest device first.
-An uncorrectable record issues ten updates, one per device of its rank. A
-single-device record therefore takes one cycle, and a steady stream of them
-runs at one record per cycle. Marking events have priority on the event
+An uncorrectable record issues one update, of its rank's uncorrectable count.
+A single-device record and an uncorrectable record therefore take one cycle,
+and a steady stream of them runs at one record per cycle. Marking events have priority on the event
 queue's push port, and the dispatcher holds its own event for that cycle.
 
 Counter pipeline
 ~~~~~~~~~~~~~~~~
 
-The counts live in one 1R1W SRAM word per device, 48 bits wide
-(``{bucket, uncorr, corr}``, 16 bits each), at address ``40 s + 10 r + d``.
-The address is formed with shifts and adds.
+The corrected count and the bucket live in one 1R1W SRAM word per device, 32
+bits wide (``{bucket, corr}``, 16 bits each), at address ``40 s + 10 r + d``.
+The address is formed with shifts and adds. An uncorrectable line adds one to
+every device of its rank, so the devices of a rank always carry the same
+uncorrectable count, and it is kept once per rank in a 16-bit flop counter (32
+in the default build). An uncorrectable update skips the SRAM and steps the
+counter in U1. A ``DEV_UNCORR`` read takes the rank as the device index times
+205 shifted right by 11, which equals the index divided by 10 below 1,029.
 
 ============ ================================================================
 Stage        Work
@@ -372,8 +377,9 @@ Storage
 ============================ ============== =================================
 Array                        Size           Implementation
 ============================ ============== =================================
-Device counters              320 x 48 bits  ``hf_ram_1r1w``, three
+Device counters              320 x 32 bits  ``hf_ram_1r1w``, three
                                             ``fakeregfile_128x64`` macros
+Uncorrectable counts         32 x 16 bits   flops
 Poison list                  256 x 35 bits  ``hf_ram_1r1w``, two
                                             ``fakeregfile_128x64`` macros
 Event FIFO                   63 x 53 bits   flops

@@ -60,9 +60,10 @@ module hf_err_count
     OpLeak   = 2'd3
   } op_e;
 
+  // Every device of a rank takes the same uncorrectable count, so the count is
+  // kept once per rank in flops, and an uncorrectable line is one update.
   typedef struct packed {
     logic [HF_BUCKET_W-1:0] bucket;
-    logic [HF_BUCKET_W-1:0] uncorr;
     logic [HF_BUCKET_W-1:0] corr;
   } word_t;
 
@@ -119,10 +120,16 @@ module hf_err_count
   logic u2_mark;
   logic u2_refuse;
 
+  // Uncorrectable counts per rank
+  logic [Ranks-1:0][HF_BUCKET_W-1:0] rank_uncorr_q;
+  logic [RankIdxW-1:0] u1_rank_idx;
+
   // Indirect read
   logic stat_in_range;
   logic stat_valid_q;
   logic stat_uncorr_q;
+  logic [RankIdxW-1:0] stat_rank;
+  logic [RankIdxW-1:0] stat_rank_q;
 
   // Failed-device table and sparing requests
   logic [Ranks-1:0] failed_q;
@@ -223,7 +230,8 @@ module hf_err_count
 
   // Share the read port with indirect reads
   assign stat_in_range = {1'b0, stat_idx_i} < 10'(Devices);
-  assign ram_re = (stat_rd_i && stat_in_range && !init_q) || (u0_valid && u0.op != OpClear);
+  assign ram_re = (stat_rd_i && stat_in_range && !init_q) ||
+                  (u0_valid && u0.op != OpClear && u0.op != OpUncorr);
   assign ram_raddr = stat_rd_i ? stat_idx_i[AddrW-1:0] : u0.addr;
 
   hf_ram_1r1w #(
@@ -231,7 +239,7 @@ module hf_err_count
       .Width(WordW)
   ) u_ram (
       .clk_i  (clk_i),
-      .we_i   (u1_valid_q),
+      .we_i   (u1_valid_q && u1_q.op != OpUncorr),
       .waddr_i(u1_q.addr),
       .wdata_i(u1_new),
       .wmask_i('1),
@@ -250,6 +258,14 @@ module hf_err_count
       stat_valid_q  <= stat_rd_i && stat_in_range && !init_q;
       stat_uncorr_q <= stat_uncorr_i;
     end
+  end
+
+  // Find the rank of a device index as index / 10, by a multiply and shift that is
+  // exact below 1,029
+  assign stat_rank = RankIdxW'((20'(stat_idx_i) * 20'd205) >> 11);
+
+  always_ff @(posedge clk_i) begin
+    if (stat_rd_i) stat_rank_q <= stat_rank;
   end
 
   always_ff @(posedge clk_i) begin
@@ -273,11 +289,22 @@ module hf_err_count
           u1_raised     = 1'b1;
         end
       end
-      OpUncorr: u1_new.uncorr = add_sat(u1_old.uncorr, HF_DEV_CNT_W'(1));
+      OpUncorr: u1_new = u1_old;
       default: begin
         if (u1_old.bucket != '0) u1_new.bucket = u1_old.bucket - HF_BUCKET_W'(1);
       end
     endcase
+  end
+
+  // Count an uncorrectable line of the rank
+  assign u1_rank_idx = RankIdxW'({u1_q.subch, u1_q.rank});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rank_uncorr_q <= '0;
+    end else if (u1_valid_q && u1_q.op == OpUncorr) begin
+      rank_uncorr_q[u1_rank_idx] <= add_sat(rank_uncorr_q[u1_rank_idx], HF_DEV_CNT_W'(1));
+    end
   end
 
   // Keep the last write for forwarding
@@ -286,13 +313,13 @@ module hf_err_count
       wr_valid_q <= 1'b0;
       u2_valid_q <= 1'b0;
     end else begin
-      wr_valid_q <= u1_valid_q;
+      wr_valid_q <= u1_valid_q && u1_q.op != OpUncorr;
       u2_valid_q <= u1_valid_q && u1_raised;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (u1_valid_q) begin
+    if (u1_valid_q && u1_q.op != OpUncorr) begin
       wr_addr_q <= u1_q.addr;
       wr_word_q <= u1_new;
     end
@@ -386,7 +413,8 @@ module hf_err_count
   always_comb begin
     stat_data_o = '0;
     if (stat_valid_q) begin
-      stat_data_o = stat_uncorr_q ? {ram_rdata.bucket, ram_rdata.uncorr} : {16'h0, ram_rdata.corr};
+      stat_data_o = stat_uncorr_q ? {ram_rdata.bucket, rank_uncorr_q[stat_rank_q]} :
+                                    {16'h0, ram_rdata.corr};
     end
   end
 

@@ -387,8 +387,9 @@ module hf_err_mgr
       ev_pending_q     <= 1'b1;
       poison_pending_q <= arb_item.poison;
       full_pending_q   <= 1'b0;
+      // An uncorrectable line is one update of its rank's count
       for (int unsigned d = 0; d < HF_DEVICES; d++) begin
-        dev_left_q[d] <= arb_item.uncorr || arb_item.dev_count[d] != '0;
+        dev_left_q[d] <= (arb_item.uncorr && d == 0) || arb_item.dev_count[d] != '0;
       end
     end else begin
       cur_valid_q      <= cur_valid_q && !cur_done;

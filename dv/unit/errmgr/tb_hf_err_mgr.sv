@@ -631,6 +631,18 @@ module tb_hf_err_mgr;
     settle();
     check_counters();
     $display("errmgr: [%s] 8200 back-to-back records from one subchannel checked", test_name);
+
+    // One uncorrectable record every cycle is counted in full on every device of its rank
+    value = make_rec(1, 'h4321, HF_KIND_HOST, 3);
+    value.uncorr = 1'b1;
+    for (int i = 0; i < 300; i++) begin
+      send_rec(6, value);
+      tick();
+    end
+    settle();
+    check_counters();
+    $display("errmgr: [%s] 300 back-to-back uncorrectable records from one subchannel checked",
+             test_name);
     drain_and_account();
     end_test(failures_at_start);
   endtask
