@@ -168,6 +168,13 @@ served, and a write is applied with an undo record. If the response is
 ``HF_ST_PERM_ERR`` the scoreboard accepts it with no data and the model takes
 the write back, restoring the line to its state before the earliest refused
 write, because refused requests are the last ones a host sent to the extent.
+The writes that one release can refuse form a run, from the line's first
+write after the previous release to the end of this one. Refusals arrive in
+any order and while the host is still sending, so a write of the run can be
+applied after an earlier refusal was taken back. Every refusal therefore
+restores the state before the run's earliest refused write. A refusal of a
+write sent during an add, or one that arrives after a later run has written
+the line, cannot be taken back exactly and leaves the line unknown.
 Every other access to an extent the host does not hold at send time must be
 refused, which is how the scoreboard checks that no host observes an extent
 it does not own.

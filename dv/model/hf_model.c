@@ -149,17 +149,31 @@ static struct window windows[MAX_HOSTS][WINDOWS];
 static struct extent extents[MAX_SUBCH * SLOTS_PER_SUBCH];
 static struct extent before[MAX_SUBCH * SLOTS_PER_SUBCH];
 static uint8_t changing[MAX_SUBCH * SLOTS_PER_SUBCH];
+static int releases[MAX_SUBCH * SLOTS_PER_SUBCH];
 static int release_running;
 static int last_undo = -1;
 static struct table lines = {0, 0, 0, 0, sizeof(struct line_rec)};
 static struct table memory = {0, 0, 0, 0, sizeof(struct mem_rec)};
 static struct table errors = {0, 0, 0, 0, sizeof(struct err_rec)};
-static struct table undone = {0, 0, 0, 0, sizeof(int)};
+
+/*
+ * Writes that one release can refuse form a run, numbered by that release. A run starts with
+ * the line's first write after the previous release has settled and ends with the release,
+ * and its refused writes are the last of the run.
+ */
+struct run_rec {
+    int run;
+    int first;
+};
+
+static struct table undone = {0, 0, 0, 0, sizeof(struct run_rec)};
 
 /* Line before a write, kept so that a write refused by a release can be taken back */
 struct undo_rec {
     uint64_t key;
     long long seq;
+    int run;
+    int add_race;
     struct line_rec old;
 };
 
@@ -440,6 +454,7 @@ void hf_model_init(int hosts, int subch, int corrector_present)
     last_undo = -1;
     release_running = 0;
     memset(changing, 0, sizeof changing);
+    memset(releases, 0, sizeof releases);
     num_faults = 0;
     memset(stats, 0, sizeof stats);
     memset(subch_stats, 0, sizeof subch_stats);
@@ -520,11 +535,16 @@ static int race_permission(int host, int subch, uint32_t line, int need, int *ra
 
 static void save_undo(int subch, uint32_t line, int race)
 {
-    /* A write outside a race starts a new run of writes that can be taken back */
-    if (!race) {
-        int *first = (int *)table_find(&undone, line_key(subch, line));
-        if (first)
-            *first = INT_MAX;
+    int ext = subch * SLOTS_PER_SUBCH + (int)(line >> EXT_LINE_BITS);
+    int releasing = changing[ext] && extents[ext].state == EXT_RELEASING;
+    int run = releases[ext] + (releasing ? 0 : 1);
+    int created;
+
+    /* Start a new run at the first write of a later release */
+    struct run_rec *r = (struct run_rec *)table_slot(&undone, line_key(subch, line), &created);
+    if (created || run > r->run) {
+        r->run = run;
+        r->first = INT_MAX;
     }
     if (undo_count == undo_cap) {
         undo_cap = undo_cap ? undo_cap * 2 : 4096;
@@ -536,6 +556,8 @@ static void save_undo(int subch, uint32_t line, int race)
     }
     undo_log[undo_count].key = line_key(subch, line);
     undo_log[undo_count].seq = next_seq;
+    undo_log[undo_count].run = run;
+    undo_log[undo_count].add_race = race && !releasing;
     undo_log[undo_count].old = *line_get(subch, line);
     last_undo = undo_count++;
 }
@@ -1050,6 +1072,7 @@ int hf_model_ext_cmd(int op, int ext, int owner, int share)
         e->share_mask = (uint8_t)hosts;
     } else {
         e->state = EXT_RELEASING;
+        releases[ext]++;
         release_running = 1;
     }
     return HF_MODEL_EXT_OK;
@@ -1081,9 +1104,11 @@ int hf_model_last_undo(void)
     return last_undo;
 }
 
-/* Take back a write that a release refused. The refused writes of a host to one extent are the
-   last ones it sent there, so the line goes back to the versions before the earliest of them.
-   The write's own pending entry is dropped, and the pending list of the line is kept. */
+/* Take back a write that a release refused. The refused writes of a run are its last ones, so
+   the line goes back to the versions before the earliest of them. Writes of the run that were
+   applied after an earlier refusal was taken back are refused as well, so the line is restored
+   again at every refusal. The write's own pending entry is dropped, and the pending list of the
+   line is kept. */
 void hf_model_undo(int id)
 {
     int created;
@@ -1106,14 +1131,20 @@ void hf_model_undo(int id)
         link = &pend[index].next;
     }
 
-    int *first = (int *)table_slot(&undone, u->key, &created);
-    if (!created && *first <= id)
+    /* A write refused by an add may precede served writes, and a refusal may arrive after a
+       later owner has written the line. Neither can be taken back exactly. */
+    struct run_rec *r = (struct run_rec *)table_slot(&undone, u->key, &created);
+    if (created || u->add_race || u->run != r->run) {
+        rec->unknown = 1;
         return;
-    *first = id;
-    rec->unknown = u->old.unknown;
-    rec->maybe_poison = u->old.maybe_poison;
-    rec->count = u->old.count;
-    memcpy(rec->cand, u->old.cand, sizeof rec->cand);
+    }
+    if (id < r->first)
+        r->first = id;
+    const struct undo_rec *earliest = &undo_log[r->first];
+    rec->unknown = earliest->old.unknown;
+    rec->maybe_poison = earliest->old.maybe_poison;
+    rec->count = earliest->old.count;
+    memcpy(rec->cand, earliest->old.cand, sizeof rec->cand);
 }
 
 void hf_model_line_lost(int subch, long long line)
