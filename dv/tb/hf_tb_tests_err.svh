@@ -615,7 +615,7 @@
       subch = i % NumSubch;
       push(i % 4, HF_OP_RD, any_line(subch));
     end
-    wait_idle();
+    for (int h = 0; h < 4; h++) wait_host_idle(h);
     stop_background();
     run_cycles(SettleCycles);
     check_events_any_order(stored, lost);
