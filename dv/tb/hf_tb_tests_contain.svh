@@ -7,6 +7,7 @@
   localparam longint TargetSpan = 5000;
   localparam int TargetResetBase = 1000;
   localparam int CorrectorReads = 200;
+  localparam longint RegResetLimit = 16;
 
   typedef enum int {
     RmwAbort,
@@ -315,22 +316,24 @@
     credit_pct[victim] = 100;
     run_cycles(PartitionLoadCycles + 1500);
 
-    // Request the reset and clear the request before it is done
+    // Request the reset and wait until the host link sees it, so the old tags are known
     $display("[%0d] prst_reg: HOST_CTRL[%0d] reset request", cycle, victim);
     apb_write(host_ctrl_addr(victim), host_ctrl_value(victim, 1'b1));
     apb_commit_settings();
     wait_apb_idle();
-    gen_en[victim] = 1'b0;
-    reuse_old_tags(victim);
-    run_cycles(20);
-    apb_write(host_ctrl_addr(victim), host_ctrl_value(victim, 1'b0));
-    apb_commit_settings();
-    wait_apb_idle();
     start = cycle;
-    while (prst_done_cycle[victim] < 0 && cycle - start < 4 * RetireTarget) run_cycles(1);
+    while (!prst_active[victim] && cycle - start < RegResetLimit) run_cycles(1);
     if (!prst_active[victim]) begin
       tb_error("prst_reg: the register did not start a port reset");
     end else begin
+      // Clear the request before the reset is done
+      gen_en[victim] = 1'b0;
+      reuse_old_tags(victim);
+      if (prst_old[victim] == 0) tb_error("prst_reg: nothing outstanding at the reset");
+      run_cycles(20);
+      apb_write(host_ctrl_addr(victim), host_ctrl_value(victim, 1'b0));
+      apb_commit_settings();
+      wait_apb_idle();
       wait_port_back(victim);
       check_retire(victim, "prst_reg");
       check_first_request(victim, "prst_reg");
