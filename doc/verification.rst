@@ -520,7 +520,8 @@ Test             Stimulus and checks
 reset_access     A record and a count read in the first cycle after reset
 counts           Every event kind and field, ties between devices, failed-only
                  corrections, 8,200 back-to-back records from one subchannel
-                 up to saturation of the counts
+                 up to saturation of the counts, 300 back-to-back
+                 uncorrectable records from one subchannel with no count lost
 marking          Bucket crossing and marking, refusal of a second device,
                  ``spare_en`` low, six sparing requests queued behind a busy
                  sparing engine, a lowered threshold, uncorrectable lines
