@@ -88,8 +88,8 @@ still to come.
      - A revoke clears the permission held by requests between the
        permission read and allocation.
      - ``test-host`` firewall revoke cases and pool map release cases;
-       ``test-top`` ext_stall_dr8 and ext_release_inflight (known issues,
-       see ``dv/tests/known_issues.txt``); ``make model`` extent model.
+       ``test-top`` ext_stall_dr8 and ext_release_inflight; ``make model``
+       extent model.
    * - DR-9
      - A release snapshot of every live entry is held up by an unrelated
        host that takes no responses.
@@ -97,8 +97,8 @@ still to come.
      - The snapshot covers only hosts with permission, and an entry leaves
        it when its memory access completes.
      - ``test-tracker`` snapshot cases; ``test-host`` pool map drain and
-       timeout cases; ``test-top`` ext_withhold_dr9 (known issue, see
-       ``dv/tests/known_issues.txt``); ``make model`` extent model.
+       timeout cases; ``test-top`` ext_withhold_dr9; ``make model`` extent
+       model.
    * - DR-10
      - A sparing write-back error moves the watermark over a line still
        stored degraded.
@@ -132,8 +132,7 @@ still to come.
        when its data is in the slot. The context stays allocated until its
        response leaves.
      - ``test-sched`` withheld-responses case; ``test-top`` withhold and
-       ext_reassign_r21 (known issue, see ``dv/tests/known_issues.txt``);
-       ``make model`` pipeline model.
+       ext_reassign_r21; ``make model`` pipeline model.
    * - R2-2
      - A one-bit generation wraps after two timeouts, and a stale read in
        the ingress FIFO binds the tag and answers the newest request.

@@ -102,13 +102,12 @@ the ECC vectors needs the Python packages galois and reedsolo.
 
 | Item | Reason |
 |---|---|
-| Top-level tests | `prst_reg`, `ext_release_inflight`, `ext_withhold_dr9`, `ext_random`, `dev_fail` and `evq_overflow` fail and are listed with their reasons in `dv/tests/known_issues.txt`. The extent handoff with writes in flight is the largest open question. |
 | Port reset timing | The port leaves reset in the cycle in which done rises, so done and the first fresh credit can appear together. Leaving a cycle later was tried and made one seed of the host port's unit test fail on a tag generation that its model does not step during the fatal state, so it was not kept. |
 | Scrubber and sparing engine | Not built. A device that the error manager marks failed puts its rank in the degraded layout until the next block reset, and sparing requests are dropped. |
 | Size | Eight of each slice and the shared units sum to about 2.5 M cells against the plan's 0.8 M, and one corrector is 69,365 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers and the proposed reductions. |
 | Layout | The two-host, two-subchannel build reduces only the host and subchannel counts. The layout flow's own synthesis of it did not finish in two hours, so it has no cell count, and `make pnr` has not been run. Its two subchannels' ECC networks alone map to about 73,000 cells, more than one layout run handles here. |
 | Timing | Unit slacks are measured after buffering without wires, and `hf_subch` has not been synthesized again with the corrector inside. `host_port_rst_i` reaches the credit logic in the same cycle and needs an input delay budget. |
-| Error manager input queues | A record storm beyond one device update per cycle overflows the per-source input queues (four records per subchannel). The lost events are counted in the overflow record, but their counts and poison entries are lost. |
+| Error manager input queues | A record storm beyond one device update per cycle overflows the per-source input queues (four records per subchannel). The lost events are counted in the overflow record, but their counts and poison entries are lost. An uncorrectable line is one update, so only corrected lines that touch several devices can cause such a storm from one subchannel. |
 | Timed-out release | An extent whose release timed out stays closed to every host, and every later command on it is refused, until the block is reset. |
 | Write contexts with several silent hosts | Four hosts that all withhold response credits can hold 64 write contexts of a subchannel, more than the 56 that host traffic may use, and then stall writes there for every host. One silent host cannot. |
 | Bank conflicts | With every subchannel on one write buffer bank the round-robin wait reaches 7 cycles, not the single retry cycle the plan assumed. |
