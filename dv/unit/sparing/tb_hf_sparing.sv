@@ -1,0 +1,569 @@
+// Sparing engine testbench
+
+module tb_hf_sparing;
+  import hf_pkg::*;
+
+  localparam hf_cfg_t Cfg = HF_CFG_DEFAULT;
+  localparam int Subch = int'(Cfg.NumSubch);
+  localparam int InFlight = int'(Cfg.SpareInFlight);
+  localparam int WctxCount = 1 << HF_WCTX_W;
+  localparam int RankLines = 1 << HF_RANK_LINE_W;
+  localparam int TimeLimit = 100000;
+  localparam logic [HF_RANK_LINE_W-1:0] AllLines = '1;
+
+  // DUT connections
+  logic clk;
+  logic rst_n;
+  hf_rt_cfg_t rt_cfg;
+  logic spare_valid;
+  hf_spare_req_t spare;
+  logic spare_ready;
+  logic [Subch-1:0] bg_valid;
+  hf_bg_req_t [Subch-1:0] bg;
+  logic [Subch-1:0] bg_ready;
+  logic [Subch-1:0] done_valid;
+  hf_bg_done_t [Subch-1:0] done;
+  logic [Subch-1:0] unlock_valid;
+  logic [Subch-1:0][HF_WCTX_W-1:0] unlock_wctx;
+  logic [Subch-1:0][HF_RANKS-1:0] spared;
+  logic [Subch-1:0][HF_RANKS-1:0][HF_RANK_LINE_W-1:0] watermark;
+  logic [Subch-1:0][HF_RANKS-1:0] busy;
+  logic event_valid;
+  hf_event_t event_rec;
+
+  hf_sparing #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .rt_cfg_i      (rt_cfg),
+      .spare_valid_i (spare_valid),
+      .spare_i       (spare),
+      .spare_ready_o (spare_ready),
+      .bg_valid_o    (bg_valid),
+      .bg_o          (bg),
+      .bg_ready_i    (bg_ready),
+      .done_valid_i  (done_valid),
+      .done_i        (done),
+      .unlock_valid_o(unlock_valid),
+      .unlock_wctx_o (unlock_wctx),
+      .spared_o      (spared),
+      .watermark_o   (watermark),
+      .busy_o        (busy),
+      .event_valid_o (event_valid),
+      .event_o       (event_rec)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // Results
+  int passed;
+  int failed;
+  string test_name;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 30) $display("[%0t] FAIL %s: %s", $time, test_name, what);
+    end
+  endfunction
+
+  // Behaviour of the background port of one subchannel
+  typedef struct {
+    longint line;
+    int wctx;
+    bit started;
+    int due;
+  } seq_t;
+
+  typedef enum {
+    WctxFree,
+    WctxBusy,
+    WctxOkay,
+    WctxError
+  } wctx_e;
+
+  int ready_pct;
+  int err_pct;
+  int lat_min;
+  int lat_max;
+  int max_seq;
+  int cycle;
+
+  seq_t pending[Subch][$];
+  wctx_e wctx_state[Subch][WctxCount];
+  longint wctx_line[Subch][WctxCount];
+  // Line lock holders per subchannel, keyed by the subchannel line
+  int lock_owner[Subch][longint];
+
+  // Stored layout: lines spared in memory, per rank {subch, rank}
+  bit stored_spared[Subch*HF_RANKS][int];
+  int pre_spared_below[Subch*HF_RANKS];
+  int last_mark[Subch*HF_RANKS];
+  bit last_spared[Subch*HF_RANKS];
+
+  // Running job as the testbench sees it
+  bit job_active;
+  int job_subch;
+  int job_rank;
+  int job_dev;
+  int job_first;
+  int job_end;
+  int job_issued;
+  int job_start;
+  int job_errors;
+  int job_err_events;
+  int job_done_events;
+  longint err_lines[$];
+
+  function automatic int rank_of(int s, int r);
+    return s * HF_RANKS + r;
+  endfunction
+
+  function automatic longint sub_line(int r, int line);
+    return (longint'(r) << HF_RANK_LINE_W) | longint'(line);
+  endfunction
+
+  function automatic bit is_spared_stored(int idx, int line);
+    if (line < pre_spared_below[idx]) return 1'b1;
+    return stored_spared[idx].exists(line);
+  endfunction
+
+  // Layout the scheduler would choose from the rank state
+  function automatic bit reads_spared(int s, int r, int line);
+    return spared[s][r] || (line < int'(watermark[s][r]));
+  endfunction
+
+  function automatic void model_reset();
+    for (int s = 0; s < Subch; s++) begin
+      pending[s].delete();
+      lock_owner[s].delete();
+      for (int w = 0; w < WctxCount; w++) wctx_state[s][w] = WctxFree;
+    end
+    for (int i = 0; i < Subch * HF_RANKS; i++) begin
+      stored_spared[i].delete();
+      pre_spared_below[i] = 0;
+      last_mark[i] = 0;
+      last_spared[i] = 1'b0;
+    end
+    job_active = 1'b0;
+    err_lines.delete();
+  endfunction
+
+  function automatic int free_wctx(int s);
+    int start;
+    start = $urandom % WctxCount;
+    for (int i = 0; i < WctxCount; i++) begin
+      if (wctx_state[s][(start+i)%WctxCount] == WctxFree) return (start + i) % WctxCount;
+    end
+    return -1;
+  endfunction
+
+  // Inputs for the coming clock edge
+  task automatic drive_inputs();
+    for (int s = 0; s < Subch; s++) begin
+      bg_ready[s] = ($urandom % 100) < ready_pct && pending[s].size() < max_seq &&
+          free_wctx(s) >= 0;
+      done_valid[s] = 1'b0;
+      done[s] = '0;
+    end
+    for (int s = 0; s < Subch; s++) begin
+      int   ready_idx[$];
+      int   pick;
+      seq_t item;
+      // Start sequences whose line lock is free
+      foreach (pending[s][i]) begin
+        if (!pending[s][i].started && !lock_owner[s].exists(pending[s][i].line)) begin
+          pending[s][i].started = 1'b1;
+          pending[s][i].due = cycle + lat_min + ($urandom % (lat_max - lat_min + 1));
+          lock_owner[s][pending[s][i].line] = pending[s][i].wctx;
+        end
+      end
+      foreach (pending[s][i]) begin
+        if (pending[s][i].started && pending[s][i].due <= cycle) ready_idx.push_back(i);
+      end
+      if (ready_idx.size() == 0) continue;
+      // Complete one due sequence, any of them
+      pick = ready_idx[$urandom%ready_idx.size()];
+      item = pending[s][pick];
+      pending[s].delete(pick);
+      done_valid[s] = 1'b1;
+      done[s].kind = HF_KIND_SPARE;
+      done[s].line = HF_SUB_LINE_W'(item.line);
+      done[s].wctx = HF_WCTX_W'(item.wctx);
+      done[s].written = 1'b1;
+      done[s].err = ($urandom % 100) < err_pct;
+      if (done[s].err) begin
+        wctx_state[s][item.wctx] = WctxError;
+        job_errors++;
+        err_lines.push_back(item.line);
+      end else begin
+        wctx_state[s][item.wctx] = WctxOkay;
+        stored_spared[rank_of(s, int'(item.line>>HF_RANK_LINE_W))][int'(item.line&(RankLines-1))] =
+            1'b1;
+      end
+    end
+  endtask
+
+  // Lines locked by a sequence of the model
+  function automatic bit locked(int s, int r, int line);
+    return lock_owner[s].exists(sub_line(r, line));
+  endfunction
+
+  // Check the outputs after the inputs settle, then apply the handshakes of the edge
+  task automatic observe();
+    // Requests taken at this edge
+    for (int s = 0; s < Subch; s++) begin
+      if (bg_valid[s] && bg_ready[s]) begin
+        longint line;
+        int rline;
+        int wctx;
+        seq_t item;
+        line  = longint'(bg[s].line);
+        rline = int'(line & (RankLines - 1));
+        check(bg[s].kind == HF_KIND_SPARE, "request kind");
+        check(job_active && s == job_subch && int'(line >> HF_RANK_LINE_W) == job_rank, $sformatf(
+              "request on subchannel %0d line 0x%08x outside the job", s, line));
+        check(rline >= job_first && rline < job_end, $sformatf(
+              "request line %0d outside %0d to %0d", rline, job_first, job_end));
+        check(rline >= int'(watermark[s][job_rank]), $sformatf(
+              "request line %0d below the watermark %0d", rline, watermark[s][job_rank]));
+        check(!is_spared_stored(rank_of(s, job_rank), rline) || !lock_owner[s].exists(line),
+              $sformatf("request line %0d already spared and held", rline));
+        // Distinct lines: a line may repeat only behind its own errored sequence
+        foreach (pending[s][i]) begin
+          check(pending[s][i].line != line, $sformatf("line %0d issued twice in flight", rline));
+        end
+        if (lock_owner[s].exists(line)) begin
+          check(wctx_state[s][lock_owner[s][line]] == WctxError, $sformatf(
+                "line %0d issued while its OKAY sequence holds the lock", rline));
+        end
+        wctx = free_wctx(s);
+        wctx_state[s][wctx] = WctxBusy;
+        wctx_line[s][wctx] = line;
+        item.line = line;
+        item.wctx = wctx;
+        item.started = 1'b0;
+        item.due = 0;
+        pending[s].push_back(item);
+        job_issued++;
+      end
+    end
+
+    // Unlocks
+    for (int s = 0; s < Subch; s++) begin
+      if (unlock_valid[s]) begin
+        int w;
+        longint line;
+        int r;
+        w = int'(unlock_wctx[s]);
+        line = wctx_line[s][w];
+        r = int'(line >> HF_RANK_LINE_W);
+        check(wctx_state[s][w] inside {WctxOkay, WctxError}, $sformatf(
+              "unlock of write context %0d in state %s", w, wctx_state[s][w].name()));
+        if (wctx_state[s][w] == WctxOkay) begin
+          check(reads_spared(s, r, int'(line & (RankLines - 1))), $sformatf(
+                "line %0d unlocked before the watermark %0d passed it",
+                line & (RankLines - 1),
+                watermark[s][r]
+                ));
+        end
+        if (lock_owner[s].exists(line) && lock_owner[s][line] == w) lock_owner[s].delete(line);
+        wctx_state[s][w] = WctxFree;
+      end
+    end
+
+    // Rank state: monotonic watermark over spared lines only
+    for (int s = 0; s < Subch; s++) begin
+      for (int r = 0; r < HF_RANKS; r++) begin
+        int idx;
+        int mark;
+        idx  = rank_of(s, r);
+        mark = int'(watermark[s][r]);
+        check(mark >= last_mark[idx], $sformatf(
+              "watermark of %0d.%0d fell from %0d to %0d", s, r, last_mark[idx], mark));
+        for (int line = last_mark[idx]; line < mark; line++) begin
+          check(is_spared_stored(idx, line), $sformatf(
+                "watermark of %0d.%0d passed line %0d, not written back OKAY", s, r, line));
+        end
+        if (spared[s][r] && !last_spared[idx]) begin
+          check(job_active && s == job_subch && r == job_rank && job_end == RankLines,
+                "spared flag without a whole-rank job");
+        end
+        last_mark[idx]   = mark;
+        last_spared[idx] = spared[s][r];
+      end
+    end
+
+    // Every unlocked line near the window reads in its stored layout
+    if (job_active) begin
+      int idx;
+      int mark;
+      idx  = rank_of(job_subch, job_rank);
+      mark = int'(watermark[job_subch][job_rank]);
+      for (int line = mark - 2; line < mark + InFlight + 4; line++) begin
+        if (line < 0 || line >= RankLines) continue;
+        if (locked(job_subch, job_rank, line)) continue;
+        check(reads_spared(job_subch, job_rank, line) == is_spared_stored(idx, line), $sformatf(
+              "line %0d reads %s but is stored %s",
+              line,
+              reads_spared(
+                  job_subch, job_rank, line
+              ) ? "spared" : "degraded",
+              is_spared_stored(
+                  idx, line
+              ) ? "spared" : "degraded"
+              ));
+      end
+    end
+
+    // Busy flag and start handshake
+    for (int s = 0; s < Subch; s++) begin
+      for (int r = 0; r < HF_RANKS; r++) begin
+        bit expect_busy;
+        expect_busy = job_active && s == job_subch && r == job_rank && job_done_events == 0 &&
+            !(event_valid && event_rec.kind == HF_EV_SPARE_DONE);
+        check(busy[s][r] == expect_busy, $sformatf(
+              "rank %0d.%0d busy %0d, expected %0d", s, r, busy[s][r], expect_busy));
+        if (expect_busy) check(!spare_ready, "start accepted while a rank is being spared");
+      end
+    end
+
+    // Events
+    if (event_valid) begin
+      check(job_active, "event without a job");
+      check(
+          int'(event_rec.subch) == job_subch && int'(event_rec.rank) == job_rank &&
+            int'(event_rec.dev) == job_dev,
+          "event names another rank");
+      if (event_rec.kind == HF_EV_SPARE_ERR) begin
+        longint line;
+        job_err_events++;
+        line = (err_lines.size() > 0) ? err_lines.pop_front() : -1;
+        check(longint'(event_rec.info) == line, $sformatf(
+              "error event for line 0x%08x, expected 0x%08x", event_rec.info, line));
+      end else begin
+        check(event_rec.kind == HF_EV_SPARE_DONE, $sformatf(
+              "unexpected event kind %0d", event_rec.kind));
+        job_done_events++;
+      end
+    end
+  endtask
+
+  // One clock cycle of the model
+  task automatic step();
+    @(negedge clk);
+    cycle++;
+    drive_inputs();
+    #1;
+    observe();
+  endtask
+
+  // Present a start and take it at the next edge
+  task automatic start_job(string name, int s, int r, int dev, int limit_lines, int first_line);
+    int waited;
+    test_name = name;
+    rt_cfg.spare_limit = (limit_lines >= RankLines) ? AllLines : HF_RANK_LINE_W'(limit_lines);
+    spare.subch = HF_SUBCH_W'(s);
+    spare.rank = HF_RANK_W'(r);
+    spare.dev = HF_DEV_W'(dev);
+    spare_valid = 1'b1;
+    waited = 0;
+    #0;
+    while (!spare_ready && waited < TimeLimit) begin
+      step();
+      waited++;
+    end
+    check(spare_ready, "start not accepted");
+    job_active = 1'b1;
+    job_subch = s;
+    job_rank = r;
+    job_dev = dev;
+    job_first = first_line;
+    job_end = (limit_lines < first_line) ? first_line : limit_lines;
+    job_issued = 0;
+    job_errors = 0;
+    job_err_events = 0;
+    job_done_events = 0;
+    job_start = cycle;
+    @(posedge clk);
+    #1;
+    spare_valid = 1'b0;
+    spare = '0;
+  endtask
+
+  // Step until the done event of the running rank
+  task automatic wait_done();
+    while (job_done_events == 0 && cycle - job_start < TimeLimit) step();
+  endtask
+
+  // Check the rank once its done event has been seen
+  task automatic finish_job(output int cycles);
+    bit whole;
+    int s;
+    int r;
+    s = job_subch;
+    r = job_rank;
+    whole = job_end >= RankLines;
+    cycles = cycle - job_start;
+    check(job_done_events == 1, $sformatf("no done event in %0d cycles", cycles));
+    // Let the last unlocks leave
+    for (int i = 0; i < 4; i++) step();
+    job_active = 1'b0;
+    check(lock_owner[s].size() == 0, $sformatf(
+          "%0d line locks left after the done event", lock_owner[s].size()));
+    check(pending[s].size() == 0, "sequences left after the done event");
+    check(job_err_events == job_errors, $sformatf(
+          "%0d error events for %0d error responses", job_err_events, job_errors));
+    if (whole) begin
+      check(spared[s][r] && &watermark[s][r], "whole rank not reported spared");
+    end else begin
+      check(!spared[s][r] && int'(watermark[s][r]) == job_end, $sformatf(
+            "watermark %0d, expected %0d", watermark[s][r], job_end));
+    end
+    for (int line = job_first; line < job_end; line++) begin
+      check(is_spared_stored(rank_of(s, r), line), $sformatf("line %0d not spared", line));
+    end
+    if (!whole) begin
+      check(!is_spared_stored(rank_of(s, r), job_end), "line at the limit was written");
+    end
+    check(busy == '0, "busy after the done event");
+    $display("[%0t] %s: %0d lines in %0d cycles, %0d error responses, %0d issued", $time,
+             test_name, job_end - job_first, cycles, job_errors, job_issued);
+  endtask
+
+  task automatic run_job(string name, int s, int r, int dev, int limit_lines, int first_line,
+                         output int cycles);
+    start_job(name, s, r, dev, limit_lines, first_line);
+    wait_done();
+    finish_job(cycles);
+  endtask
+
+  task automatic set_port(int ready, int err, int lo, int hi, int depth);
+    ready_pct = ready;
+    err_pct   = err;
+    lat_min   = lo;
+    lat_max   = hi;
+    max_seq   = depth;
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    spare_valid = 1'b0;
+    spare = '0;
+    bg_ready = '0;
+    done_valid = '0;
+    done = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    model_reset();
+  endtask
+
+  int cycles;
+  int seed;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    passed = 0;
+    failed = 0;
+    cycle  = 0;
+    rt_cfg = hf_default_rt_cfg(Cfg);
+    set_port(100, 0, 40, 40, 64);
+    do_reset();
+    $display("sparing: seed %0d", seed);
+
+    // In order at a fixed latency, to measure the rate
+    run_job("fixed latency", 0, 0, 3, 256, 0, cycles);
+    $display("[%0t] sparing rate: %0d lines in %0d cycles at a 40-cycle sequence", $time, 256,
+             cycles);
+    check(cycles < 256 * 40 / InFlight + 200, $sformatf("fixed latency run took %0d cycles", cycles
+          ));
+
+    // Random ready, out-of-order completions and error responses
+    set_port(60, 5, 10, 120, 64);
+    run_job("random", 3, 2, 7, 600, 0, cycles);
+    set_port(80, 30, 1, 60, 64);
+    run_job("error storm", 5, 1, 0, 120, 0, cycles);
+    set_port(30, 10, 1, 8, 3);
+    run_job("slow port", 2, 3, 9, 80, 0, cycles);
+
+    // Continue a partly spared rank, and a limit below its watermark
+    set_port(70, 5, 5, 50, 64);
+    run_job("continue", 0, 0, 3, 400, 256, cycles);
+    run_job("limit below the watermark", 0, 0, 3, 100, 400, cycles);
+    check(watermark[0][0] == 400, "watermark moved back");
+    run_job("limit zero", 4, 0, 1, 0, 0, cycles);
+
+    // A second start waits for the first rank
+    start_job("second start waits", 1, 3, 2, 150, 0);
+    spare.subch = 6;
+    spare.rank  = 0;
+    spare.dev   = 5;
+    spare_valid = 1'b1;
+    wait_done();
+    spare_valid = 1'b0;
+    finish_job(cycles);
+    check(cycles > 150 / InFlight, "first rank finished too early");
+    run_job("second start", 6, 0, 5, 80, 0, cycles);
+
+    // Starts are held while spare_en is low, a running rank goes on
+    test_name = "spare_en low";
+    rt_cfg.spare_en = 1'b0;
+    spare.subch = 7;
+    spare.rank = 1;
+    spare.dev = 4;
+    spare_valid = 1'b1;
+    for (int i = 0; i < 200; i++) begin
+      step();
+      check(!spare_ready, "start accepted while spare_en is low");
+    end
+    spare_valid = 1'b0;
+    rt_cfg.spare_en = 1'b1;
+    start_job("spare_en dropped in a run", 7, 1, 4, 160, 0);
+    for (int i = 0; i < 30; i++) step();
+    rt_cfg.spare_en = 1'b0;
+    wait_done();
+    finish_job(cycles);
+    rt_cfg.spare_en = 1'b1;
+
+    // Reset in the middle of a rank, then the rank again from line 0
+    start_job("reset", 2, 1, 6, 300, 0);
+    for (int i = 0; i < 500; i++) step();
+    check(int'(watermark[2][1]) > 0 && int'(watermark[2][1]) < 300, $sformatf(
+          "reset not in mid-rank, watermark %0d", watermark[2][1]));
+    do_reset();
+    #1;
+    check(watermark == '0 && spared == '0 && busy == '0 && bg_valid == '0 && unlock_valid == '0,
+          "state left after reset");
+    check(spare_ready, "not ready after reset");
+    run_job("after reset", 2, 1, 6, 100, 0, cycles);
+
+    // The end of a whole rank, entered near its last line
+    test_name = "whole rank";
+    begin
+      logic [Subch*HF_RANKS-1:0][HF_RANK_LINE_W-1:0] marks;
+      marks = u_dut.rank_mark_q;
+      marks[rank_of(7, 3)] = HF_RANK_LINE_W'(RankLines - 200);
+      force u_dut.rank_mark_q = marks;
+      @(negedge clk);
+      release u_dut.rank_mark_q;
+      #1;
+      check(u_dut.rank_mark_q == marks, "watermark not loaded");
+    end
+    pre_spared_below[rank_of(7, 3)] = RankLines - 200;
+    last_mark[rank_of(7, 3)] = RankLines - 200;
+    set_port(70, 10, 5, 60, 64);
+    run_job("whole rank", 7, 3, 8, RankLines, RankLines - 200, cycles);
+
+    $display("sparing: %0d cycles simulated", cycle);
+    $display("test-sparing: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
