@@ -70,6 +70,8 @@ static const struct {
     CONST(HF_PMC_SCRUB_INTERVAL_MASK),
     CONST(HF_PMC_SPARE_CTRL),
     CONST(HF_PMC_SPARE_CTRL_EN),
+    CONST(HF_PMC_SPARE_LIMIT),
+    CONST(HF_PMC_SPARE_LIMIT_MASK),
     CONST(HF_PMC_RELEASE_TIMEOUT),
     CONST(HF_PMC_RELEASE_TIMEOUT_MASK),
     CONST(HF_PMC_MSI_CTRL),
@@ -205,6 +207,8 @@ static void build(void)
         HF_PMC_SCRUB_INTERVAL_RESET);
     add("SPARE_CTRL", HF_PMC_SPARE_CTRL, KIND_CFG, UNIT_SPARING, HF_PMC_SPARE_CTRL_MASK,
         HF_PMC_SPARE_CTRL_RESET);
+    add("SPARE_LIMIT", HF_PMC_SPARE_LIMIT, KIND_CFG, UNIT_SPARING, HF_PMC_SPARE_LIMIT_MASK,
+        HF_PMC_SPARE_LIMIT_RESET);
     add("RELEASE_TIMEOUT", HF_PMC_RELEASE_TIMEOUT, KIND_CFG, UNIT_EXTENT,
         HF_PMC_RELEASE_TIMEOUT_MASK, HF_PMC_RELEASE_TIMEOUT_RESET);
     add("MSI_CTRL", HF_PMC_MSI_CTRL, KIND_CFG, UNIT_CORE, HF_PMC_MSI_CTRL_MASK,
@@ -235,6 +239,16 @@ static void build(void)
         add(name, HF_PMC_CORR_LINES(s), KIND_RO, UNIT_CORE, 0, 0);
         snprintf(name, sizeof name, "UNCORR_LINES[%u]", s);
         add(name, HF_PMC_UNCORR_LINES(s), KIND_RO, UNIT_CORE, 0, 0);
+        snprintf(name, sizeof name, "SCRUB_POS[%u]", s);
+        add(name, HF_PMC_SCRUB_POS(s), KIND_RO, UNIT_SCRUB, 0, 0);
+        snprintf(name, sizeof name, "SCRUB_DONE[%u]", s);
+        add(name, HF_PMC_SCRUB_DONE(s), KIND_RO, UNIT_SCRUB, 0, 0);
+        snprintf(name, sizeof name, "SCRUB_WRITTEN[%u]", s);
+        add(name, HF_PMC_SCRUB_WRITTEN(s), KIND_RO, UNIT_SCRUB, 0, 0);
+        snprintf(name, sizeof name, "SCRUB_ERR[%u]", s);
+        add(name, HF_PMC_SCRUB_ERR(s), KIND_RO, UNIT_SCRUB, 0, 0);
+        snprintf(name, sizeof name, "SCRUB_DROP[%u]", s);
+        add(name, HF_PMC_SCRUB_DROP(s), KIND_RO, UNIT_SCRUB, 0, 0);
         for (unsigned r = 0; r < HF_PMC_RANKS; r++) {
             snprintf(name, sizeof name, "RANK_STATE[%u][%u]", s, r);
             add(name, HF_PMC_RANK_STATE(s, r), KIND_RO, UNIT_CORE, 0, 0);

@@ -58,6 +58,13 @@ module hf_regs
     input hf_rank_state_t [Cfg.NumSubch-1:0][HF_RANKS-1:0] rank_i,
     input logic           [Cfg.NumSubch-1:0][HF_RANKS-1:0] spare_busy_i,
 
+    // Scrubber status
+    input logic [Cfg.NumSubch-1:0][HF_SUB_LINE_W-1:0] scrub_patrol_i,
+    input logic [Cfg.NumSubch-1:0][HF_APB_DATA_W-1:0] scrub_done_i,
+    input logic [Cfg.NumSubch-1:0][HF_APB_DATA_W-1:0] scrub_written_i,
+    input logic [Cfg.NumSubch-1:0][HF_APB_DATA_W-1:0] scrub_err_i,
+    input logic [Cfg.NumSubch-1:0][HF_APB_DATA_W-1:0] scrub_drop_i,
+
     // Indirect reads of counters and the poison list
     output logic                     stat_rd_o,
     output logic [              1:0] stat_sel_o,
@@ -108,6 +115,15 @@ module hf_regs
   localparam logic [HF_APB_ADDR_W-1:0] AddrEvqHead1 = 16'h0068;
   localparam logic [HF_APB_ADDR_W-1:0] AddrEvqPop = 16'h006C;
   localparam logic [HF_APB_ADDR_W-1:0] AddrPoisonStatus = 16'h0070;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrSpareLimit = 16'h0074;
+
+  // Scrubber status arrays, selected by paddr[7:5] in page 0x06
+  localparam logic [3:0] PageScrub = 4'h6;
+  localparam logic [2:0] ScrubPos = 3'd0;
+  localparam logic [2:0] ScrubDone = 3'd1;
+  localparam logic [2:0] ScrubWritten = 3'd2;
+  localparam logic [2:0] ScrubErr = 3'd3;
+  localparam logic [2:0] ScrubDrop = 3'd4;
 
   // Register array regions, selected by paddr[15:12]
   localparam logic [3:0] RegionMisc = 4'h0;
@@ -133,6 +149,7 @@ module hf_regs
     logic scrub_ctrl;
     logic scrub_interval;
     logic spare_ctrl;
+    logic spare_limit;
     logic release_timeout;
     logic msi_ctrl;
     logic msi_data;
@@ -193,6 +210,8 @@ module hf_regs
   logic [HF_PERIOD_W-1:0] scrub_interval_active;
   logic spare_en_shadow;
   logic spare_en_active;
+  logic [HF_RANK_LINE_W-1:0] spare_limit_shadow;
+  logic [HF_RANK_LINE_W-1:0] spare_limit_active;
   logic [HF_PERIOD_W-1:0] release_timeout_shadow;
   logic [HF_PERIOD_W-1:0] release_timeout_active;
   logic [HF_EXT_W-1:0] ext_target_shadow;
@@ -379,6 +398,11 @@ module hf_regs
               dec_word[PoisonCountW-1:0] = poison_count_i;
               dec_word[16] = poison_full_i;
             end
+            AddrSpareLimit: begin
+              dec_present = Cfg.SparingEn;
+              dec_flat.spare_limit = 1'b1;
+              dec_word[HF_RANK_LINE_W-1:0] = spare_limit_shadow;
+            end
             default: begin
               dec_hit = 1'b0;
               dec_access = AccessRo;
@@ -404,6 +428,21 @@ module hf_regs
                   dec_present = Cfg.SparingEn;
                   dec_word[HF_RANK_LINE_W-1:0] = rank_i[subch][rank].watermark;
                 end
+              end
+
+              // Scrubber status
+              if (paddr_i[11:8] == PageScrub && paddr_i[7:5] <= ScrubDrop &&
+                  int'(paddr_i[4:2]) < NumSubch) begin
+                subch = paddr_i[2+:HF_SUBCH_W];
+                dec_hit = 1'b1;
+                dec_present = Cfg.ScrubEn;
+                unique case (paddr_i[7:5])
+                  ScrubPos: dec_word = scrub_patrol_i[subch];
+                  ScrubDone: dec_word = scrub_done_i[subch];
+                  ScrubWritten: dec_word = scrub_written_i[subch];
+                  ScrubErr: dec_word = scrub_err_i[subch];
+                  default: dec_word = scrub_drop_i[subch];
+                endcase
               end
             end
           endcase
@@ -604,18 +643,26 @@ module hf_regs
   if (Cfg.SparingEn) begin : g_spare
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        spare_en_shadow <= Defaults.spare_en;
-        spare_en_active <= Defaults.spare_en;
+        spare_en_shadow    <= Defaults.spare_en;
+        spare_en_active    <= Defaults.spare_en;
+        spare_limit_shadow <= Defaults.spare_limit;
+        spare_limit_active <= Defaults.spare_limit;
       end else begin
         if (write_flat.spare_ctrl) spare_en_shadow <= pwdata_i[0];
-        if (commit) spare_en_active <= spare_en_shadow;
+        if (write_flat.spare_limit) spare_limit_shadow <= pwdata_i[HF_RANK_LINE_W-1:0];
+        if (commit) begin
+          spare_en_active    <= spare_en_shadow;
+          spare_limit_active <= spare_limit_shadow;
+        end
       end
     end
   end else begin : g_no_spare
     logic unused_writes;
-    assign unused_writes   = write_flat.spare_ctrl;
-    assign spare_en_shadow = Defaults.spare_en;
-    assign spare_en_active = Defaults.spare_en;
+    assign unused_writes      = write_flat.spare_ctrl ^ write_flat.spare_limit;
+    assign spare_en_shadow    = Defaults.spare_en;
+    assign spare_en_active    = Defaults.spare_en;
+    assign spare_limit_shadow = Defaults.spare_limit;
+    assign spare_limit_active = Defaults.spare_limit;
   end
 
   // Extent manager settings and command
@@ -690,6 +737,7 @@ module hf_regs
     rt_cfg_o.scrub_en        = scrub_en_active;
     rt_cfg_o.scrub_interval  = scrub_interval_active;
     rt_cfg_o.spare_en        = spare_en_active;
+    rt_cfg_o.spare_limit     = spare_limit_active;
     rt_cfg_o.release_timeout = release_timeout_active;
   end
 
@@ -753,7 +801,13 @@ module hf_regs
   ));
   a_optional_atomic :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !commit |=> $stable(
-      {scrub_en_active, scrub_interval_active, spare_en_active, release_timeout_active}
+      {
+        scrub_en_active,
+        scrub_interval_active,
+        spare_en_active,
+        spare_limit_active,
+        release_timeout_active
+      }
   ));
   a_ext_cmd_on_commit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ext_cmd_valid_o |-> $past(commit));

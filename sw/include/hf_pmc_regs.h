@@ -81,6 +81,11 @@
 #define HF_PMC_SPARE_CTRL_MASK 0x00000001u
 #define HF_PMC_SPARE_CTRL_RESET 0x00000001u
 
+/* Lines of a rank to re-encode, all ones for the whole rank */
+#define HF_PMC_SPARE_LIMIT 0x0074u
+#define HF_PMC_SPARE_LIMIT_MASK 0x3fffffffu
+#define HF_PMC_SPARE_LIMIT_RESET 0x3fffffffu
+
 /* Extent manager (absent in the minimal build) */
 #define HF_PMC_RELEASE_TIMEOUT 0x0034u
 #define HF_PMC_RELEASE_TIMEOUT_MASK 0x00ffffffu
@@ -196,6 +201,13 @@
 /* Sparing watermark (absent in the minimal build) */
 #define HF_PMC_SPARE_MARK(s, r) (0x0480u + 4u * (4u * (s) + (r)))
 #define HF_PMC_SPARE_MARK_MASK 0x3fffffffu
+
+/* Scrubber status per subchannel (absent in the minimal build), saturating counters */
+#define HF_PMC_SCRUB_POS(s) (0x0600u + 4u * (s))
+#define HF_PMC_SCRUB_DONE(s) (0x0620u + 4u * (s))
+#define HF_PMC_SCRUB_WRITTEN(s) (0x0640u + 4u * (s))
+#define HF_PMC_SCRUB_ERR(s) (0x0660u + 4u * (s))
+#define HF_PMC_SCRUB_DROP(s) (0x0680u + 4u * (s))
 
 /* Decoder windows of host h */
 #define HF_PMC_WIN_BASE(h, w) (0x1000u + 0x100u * (h) + 0x10u * (w))

@@ -79,6 +79,11 @@ module tb_hf_regs;
   hf_corr_rec_t [NumSubch-1:0] corr_rec = '0;
   hf_rank_state_t [NumSubch-1:0][HF_RANKS-1:0] rank_state = '0;
   logic [NumSubch-1:0][HF_RANKS-1:0] spare_busy = '0;
+  logic [NumSubch-1:0][HF_SUB_LINE_W-1:0] scrub_patrol = '0;
+  logic [NumSubch-1:0][31:0] scrub_done = '0;
+  logic [NumSubch-1:0][31:0] scrub_written = '0;
+  logic [NumSubch-1:0][31:0] scrub_err = '0;
+  logic [NumSubch-1:0][31:0] scrub_drop = '0;
   logic stat_rd;
   logic [1:0] stat_sel;
   logic [8:0] stat_idx;
@@ -132,6 +137,11 @@ module tb_hf_regs;
       .corr_rec_i       (corr_rec),
       .rank_i           (rank_state),
       .spare_busy_i     (spare_busy),
+      .scrub_patrol_i   (scrub_patrol),
+      .scrub_done_i     (scrub_done),
+      .scrub_written_i  (scrub_written),
+      .scrub_err_i      (scrub_err),
+      .scrub_drop_i     (scrub_drop),
       .stat_rd_o        (stat_rd),
       .stat_sel_o       (stat_sel),
       .stat_idx_o       (stat_idx),
@@ -238,6 +248,8 @@ module tb_hf_regs;
     cfg.scrub_en = (active[offset_of("SCRUB_CTRL")] & hconst("HF_PMC_SCRUB_CTRL_EN")) != 0;
     cfg.scrub_interval = HF_PERIOD_W'(active[offset_of("SCRUB_INTERVAL")]);
     cfg.spare_en = (active[offset_of("SPARE_CTRL")] & hconst("HF_PMC_SPARE_CTRL_EN")) != 0;
+    cfg.spare_limit =
+        HF_RANK_LINE_W'(active[offset_of("SPARE_LIMIT")] & hconst("HF_PMC_SPARE_LIMIT_MASK"));
     cfg.release_timeout = HF_PERIOD_W'(active[offset_of("RELEASE_TIMEOUT")]);
     word = active[offset_of("INJ_CTRL")];
     cfg.inj.en = (word & hconst("HF_PMC_INJ_CTRL_EN")) != 0;
@@ -430,6 +442,11 @@ module tb_hf_regs;
     for (s = 0; s < NumSubch; s++) begin
       if (entry.name == $sformatf("CORR_LINES[%0d]", s)) return 32'(corr_count[s]);
       if (entry.name == $sformatf("UNCORR_LINES[%0d]", s)) return 32'(uncorr_count[s]);
+      if (entry.name == $sformatf("SCRUB_POS[%0d]", s)) return 32'(scrub_patrol[s]);
+      if (entry.name == $sformatf("SCRUB_DONE[%0d]", s)) return scrub_done[s];
+      if (entry.name == $sformatf("SCRUB_WRITTEN[%0d]", s)) return scrub_written[s];
+      if (entry.name == $sformatf("SCRUB_ERR[%0d]", s)) return scrub_err[s];
+      if (entry.name == $sformatf("SCRUB_DROP[%0d]", s)) return scrub_drop[s];
       for (r = 0; r < HF_RANKS; r++) begin
         if (entry.name == $sformatf("RANK_STATE[%0d][%0d]", s, r)) begin
           word = rank_state[s][r].failed ? hconst("HF_PMC_RANK_STATE_FAILED") : 0;
@@ -521,7 +538,6 @@ module tb_hf_regs;
     int holes[$];
     holes = '{
         'h000C,
-        'h0074,
         'h0078,
         'h007C,
         'h00C0,
@@ -529,6 +545,9 @@ module tb_hf_regs;
         'h0100,
         'h03FC,
         'h0500,
+        'h05FC,
+        'h06A0,
+        'h06FC,
         'h0FFC,
         'h100C,
         'h107C,
@@ -689,6 +708,11 @@ module tb_hf_regs;
           rank_state[s][r] = noise[$bits(hf_rank_state_t)-1:0];
           spare_busy[s][r] = 1'($urandom);
         end
+        scrub_patrol[s] = HF_SUB_LINE_W'($urandom);
+        scrub_done[s] = $urandom;
+        scrub_written[s] = $urandom;
+        scrub_err[s] = $urandom;
+        scrub_drop[s] = $urandom;
       end
       check_all($sformatf("status round %0d", round));
     end
