@@ -31,6 +31,9 @@ rtl/core/hf_err_poison.sv
 rtl/core/hf_err_count.sv
 rtl/core/hf_err_evq.sv
 rtl/core/hf_err_mgr.sv
+rtl/core/hf_scrubber.sv
+rtl/core/hf_sparing.sv
+rtl/core/hf_bg_arb.sv
 rtl/core/hf_regs.sv
 rtl/subch/hf_ecc_enc.sv
 rtl/subch/hf_ecc_check.sv

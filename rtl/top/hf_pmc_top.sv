@@ -79,23 +79,44 @@ module hf_pmc_top
   logic [NumSubch-1:0][HF_HOST_W-1:0] wr_err_host;
   logic [NumHosts-1:0] host_rst_active;
 
-  // Sparing is not built in this release, so a failed rank stays degraded
+  // Sparing state of every rank
   logic [NumSubch-1:0][HF_RANKS-1:0] spare_busy;
-  assign spare_busy = '0;
+  logic [NumSubch-1:0][HF_RANKS-1:0] spare_spared;
+  logic [NumSubch-1:0][HF_RANKS-1:0][HF_RANK_LINE_W-1:0] spare_watermark;
 
-  // Extent manager status and events
-  localparam int unsigned ErrEvSrc = 1;
+  // Scrubber and sparing engine ports and status
+  logic [NumSubch-1:0] spare_bg_valid;
+  hf_bg_req_t [NumSubch-1:0] spare_bg;
+  logic [NumSubch-1:0] spare_bg_ready;
+  logic [NumSubch-1:0] spare_done_valid;
+  logic [NumSubch-1:0] scrub_bg_valid;
+  hf_bg_req_t [NumSubch-1:0] scrub_bg;
+  logic [NumSubch-1:0] scrub_bg_ready;
+  logic [NumSubch-1:0] scrub_done_valid;
+  logic [NumSubch-1:0][HF_SUB_LINE_W-1:0] scrub_patrol;
+  logic [NumSubch-1:0][HF_APB_DATA_W-1:0] scrub_done_count;
+  logic [NumSubch-1:0][HF_APB_DATA_W-1:0] scrub_written_count;
+  logic [NumSubch-1:0][HF_APB_DATA_W-1:0] scrub_err_count;
+  logic [NumSubch-1:0][HF_APB_DATA_W-1:0] scrub_drop_count;
+  logic spare_valid;
+  hf_spare_req_t spare;
+  logic spare_ready;
+  logic spare_event_valid;
+  hf_event_t spare_event;
+
+  // Extent manager and sparing events
+  localparam int unsigned ErrEvSrc = 2;
   hf_ext_status_t ext_status;
   logic ext_event_valid;
   hf_event_t ext_event;
 
-  // Lay out failed ranks in erasure mode
+  // Lay out failed ranks in erasure mode, and spared lines below the watermark
   for (genvar s = 0; s < NumSubch; s++) begin : g_rank
     for (genvar r = 0; r < HF_RANKS; r++) begin : g_r
       assign rank_state[s][r].failed    = failed[s][r];
       assign rank_state[s][r].dev       = failed_dev[s][r];
-      assign rank_state[s][r].spared    = 1'b0;
-      assign rank_state[s][r].watermark = '0;
+      assign rank_state[s][r].spared    = spare_spared[s][r];
+      assign rank_state[s][r].watermark = spare_watermark[s][r];
     end
     assign rank_state_all[s] = rank_state[s];
   end
@@ -140,6 +161,11 @@ module hf_pmc_top
       .corr_rec_i       (corr_rec),
       .rank_i           (rank_state_all),
       .spare_busy_i     (spare_busy),
+      .scrub_patrol_i   (scrub_patrol),
+      .scrub_done_i     (scrub_done_count),
+      .scrub_written_i  (scrub_written_count),
+      .scrub_err_i      (scrub_err_count),
+      .scrub_drop_i     (scrub_drop_count),
       .stat_rd_o        (stat_rd),
       .stat_sel_o       (stat_sel),
       .stat_idx_o       (stat_idx),
@@ -301,6 +327,15 @@ module hf_pmc_top
     );
   end
 
+  // Background ports of the subchannel slices
+  logic [NumSubch-1:0] bg_valid;
+  hf_bg_req_t [NumSubch-1:0] bg_req;
+  logic [NumSubch-1:0] bg_ready;
+  logic [NumSubch-1:0] bg_done_valid;
+  hf_bg_done_t [NumSubch-1:0] bg_done;
+  logic [NumSubch-1:0] bg_unlock_valid;
+  logic [NumSubch-1:0][HF_WCTX_W-1:0] bg_unlock_wctx;
+
   // Subchannel slices
   logic [NumSubch-1:0][NumHosts-1:0] subch_q_push;
   logic [NumSubch-1:0][NumHosts-1:0] subch_q_ready;
@@ -365,6 +400,13 @@ module hf_pmc_top
         .inj_fired_o   (inj_fired[s])
     );
 
+    // Hold the background port idle, the slice takes no background request
+    logic unused_bg;
+    assign unused_bg = ^{bg_valid[s], bg_req[s], bg_unlock_valid[s], bg_unlock_wctx[s]};
+    assign bg_ready[s] = 1'b0;
+    assign bg_done_valid[s] = 1'b0;
+    assign bg_done[s] = '0;
+
 `ifndef SYNTHESIS
     // Count line records for the testbench, which compares them with the model
     logic [31:0] corr_lines_q;
@@ -399,14 +441,104 @@ module hf_pmc_top
       .host_rsp_o      (sw_host_rsp)
   );
 
+  // Background engines and their arbiters
+  for (genvar s = 0; s < NumSubch; s++) begin : g_bg_arb
+    hf_bg_arb u_bg_arb (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .spare_valid_i     (spare_bg_valid[s]),
+        .spare_i           (spare_bg[s]),
+        .spare_ready_o     (spare_bg_ready[s]),
+        .spare_done_valid_o(spare_done_valid[s]),
+        .scrub_valid_i     (scrub_bg_valid[s]),
+        .scrub_i           (scrub_bg[s]),
+        .scrub_ready_o     (scrub_bg_ready[s]),
+        .scrub_done_valid_o(scrub_done_valid[s]),
+        .bg_valid_o        (bg_valid[s]),
+        .bg_o              (bg_req[s]),
+        .bg_ready_i        (bg_ready[s]),
+        .bg_done_valid_i   (bg_done_valid[s]),
+        .bg_done_i         (bg_done[s])
+    );
+  end
+
+  if (Cfg.ScrubEn) begin : g_scrub
+    hf_scrubber #(
+        .Cfg(Cfg)
+    ) u_scrubber (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .rt_cfg_i       (rt_cfg),
+        .rec_valid_i    (corr_rec_valid),
+        .rec_i          (corr_rec),
+        .bg_valid_o     (scrub_bg_valid),
+        .bg_o           (scrub_bg),
+        .bg_ready_i     (scrub_bg_ready),
+        .done_valid_i   (scrub_done_valid),
+        .done_i         (bg_done),
+        .patrol_o       (scrub_patrol),
+        .done_count_o   (scrub_done_count),
+        .written_count_o(scrub_written_count),
+        .err_count_o    (scrub_err_count),
+        .drop_count_o   (scrub_drop_count)
+    );
+  end else begin : g_no_scrub
+    logic unused_scrub;
+    assign unused_scrub        = ^{scrub_bg_ready, scrub_done_valid};
+    assign scrub_bg_valid      = '0;
+    assign scrub_bg            = '0;
+    assign scrub_patrol        = '0;
+    assign scrub_done_count    = '0;
+    assign scrub_written_count = '0;
+    assign scrub_err_count     = '0;
+    assign scrub_drop_count    = '0;
+  end
+
+  if (Cfg.SparingEn) begin : g_spare
+    hf_sparing #(
+        .Cfg(Cfg)
+    ) u_sparing (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .rt_cfg_i      (rt_cfg),
+        .spare_valid_i (spare_valid),
+        .spare_i       (spare),
+        .spare_ready_o (spare_ready),
+        .bg_valid_o    (spare_bg_valid),
+        .bg_o          (spare_bg),
+        .bg_ready_i    (spare_bg_ready),
+        .done_valid_i  (spare_done_valid),
+        .done_i        (bg_done),
+        .unlock_valid_o(bg_unlock_valid),
+        .unlock_wctx_o (bg_unlock_wctx),
+        .spared_o      (spare_spared),
+        .watermark_o   (spare_watermark),
+        .busy_o        (spare_busy),
+        .event_valid_o (spare_event_valid),
+        .event_o       (spare_event)
+    );
+  end else begin : g_no_spare
+    // Take and drop sparing starts, so that a failed rank stays degraded
+    logic unused_spare;
+    assign unused_spare      = ^{spare_bg_ready, spare_done_valid, spare_valid, spare};
+    assign spare_ready       = 1'b1;
+    assign spare_bg_valid    = '0;
+    assign spare_bg          = '0;
+    assign bg_unlock_valid   = '0;
+    assign bg_unlock_wctx    = '0;
+    assign spare_spared      = '0;
+    assign spare_watermark   = '0;
+    assign spare_busy        = '0;
+    assign spare_event_valid = 1'b0;
+    assign spare_event       = '0;
+  end
+
   // Error manager
   logic [ErrEvSrc-1:0] ev_valid;
   hf_event_t [ErrEvSrc-1:0] ev;
-  logic spare_valid;
-  hf_spare_req_t spare;
 
-  assign ev_valid = ext_event_valid;
-  assign ev = ext_event;
+  assign ev_valid = {spare_event_valid, ext_event_valid};
+  assign ev = {spare_event, ext_event};
 
   hf_err_mgr #(
       .Cfg     (Cfg),
@@ -427,7 +559,7 @@ module hf_pmc_top
       .failed_dev_o  (failed_dev),
       .spare_valid_o (spare_valid),
       .spare_o       (spare),
-      .spare_ready_i (1'b1),
+      .spare_ready_i (spare_ready),
       .evq_pop_i     (evq_pop),
       .evq_valid_o   (evq_valid),
       .evq_head_o    (evq_head),
@@ -443,10 +575,6 @@ module hf_pmc_top
       .msi_data_o    (msi_data_o),
       .msi_ready_i   (msi_ready_i)
   );
-
-  // Sparing requests have no taker in this release
-  logic unused_spare;
-  assign unused_spare = ^{spare_valid, spare};
 
 `ifndef SYNTHESIS
   // Assertions
