@@ -450,7 +450,7 @@ a list of poisoned lines and reports events through a queue and the MSI port.
 You read its state through the register block (``DEV_CORR``, ``DEV_UNCORR``,
 ``RANK_STATE``, ``POISON_*`` and ``EVQ_*``). It takes the correction records of
 every subchannel, the write error responses of host writes, the firewall
-violations and the events of the extent manager.
+violations and the events of the extent manager and the sparing engine.
 
 Devices and counts
 ~~~~~~~~~~~~~~~~~~
@@ -538,6 +538,9 @@ Kind                  subch   rank    dev             hosts        info
 ``HF_EV_DEV_FAILED``  s       r       marked device   0            bucket
 ``HF_EV_DEV_REFUSED`` s       r       refused device  0            bucket
 ``HF_EV_POISON_FULL`` 0       0       15              0            256
+``HF_EV_SPARE_DONE``  s       r       failed device   0            watermark
+                                                                   reached
+``HF_EV_SPARE_ERR``   s       r       failed device   0            line address
 ``HF_EV_OVERFLOW``    0       0       0               lost events  group counts
 ===================== ======= ======= =============== ============ =============
 
@@ -844,6 +847,11 @@ marked scrubber, sparing and extent manager.
      - RO
      -
      - [8:0] entries, [16] full
+   * - 0x0074
+     - ``SPARE_LIMIT``
+     - CFG, sparing
+     - 0x3FFFFFFF
+     - [29:0] lines of a rank to re-encode, all ones for the whole rank
    * - 0x0080 + 4s
      - ``CORR_LINES[s]``
      - RO
@@ -864,6 +872,31 @@ marked scrubber, sparing and extent manager.
      - RO, sparing
      -
      - [29:0] watermark, the lines of the rank below it are spared
+   * - 0x0600 + 4s
+     - ``SCRUB_POS[s]``
+     - RO, scrubber
+     - 0
+     - [31:0] next patrol line of subchannel s
+   * - 0x0620 + 4s
+     - ``SCRUB_DONE[s]``
+     - RO, scrubber
+     - 0
+     - [31:0] scrub sequences finished on subchannel s
+   * - 0x0640 + 4s
+     - ``SCRUB_WRITTEN[s]``
+     - RO, scrubber
+     - 0
+     - [31:0] scrub sequences that wrote their line back
+   * - 0x0660 + 4s
+     - ``SCRUB_ERR[s]``
+     - RO, scrubber
+     - 0
+     - [31:0] scrub write-backs answered with an AXI error
+   * - 0x0680 + 4s
+     - ``SCRUB_DROP[s]``
+     - RO, scrubber
+     - 0
+     - [31:0] demand records dropped because the demand queue was full
    * - 0x1000 + 0x100h + 0x10w
      - ``WIN_BASE[h][w]``
      - CFG
@@ -917,8 +950,8 @@ register request for a port reset described under Port reset.
 
 ``CORR_LINES`` and ``UNCORR_LINES`` count the corrector's records of host,
 merge, scrub and sparing reads. Records of AXI read errors are counted in
-neither. Both counters saturate at 0xFFFFFFFF and clear only at ``rst_ni``.
-The other 16-bit counts saturate as well.
+neither. Both counters saturate at 0xFFFFFFFF and clear only at ``rst_ni``,
+and so do the ``SCRUB_*`` counters. The other 16-bit counts saturate as well.
 
 Error injection
 ~~~~~~~~~~~~~~~
@@ -944,14 +977,70 @@ access phase whose setup phase was cut by ``rst_ni``. You start it again with
 a new setup phase. The setup phase of the next access may come in the first
 cycle after ``rst_ni`` rises.
 
-Status of the sparing engine
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Scrubbing
+~~~~~~~~~
 
-The sparing engine is not built in this release. ``SPARE_MARK`` reads zero,
-``RANK_STATE`` reports a failed device with spared and sparing running low,
-and the lines of a rank with a failed device are read in the degraded layout
-until the next block reset. ``SPARE_CTRL`` is stored and read back but has no
-effect.
+Each subchannel has a patrol pointer that starts at line 0 after
+``rst_ni``, steps through all 2^32 lines of the subchannel and wraps. While
+``scrub_en`` is set, one patrol read falls due every ``scrub_interval``
+cycles (an interval of 0 counts as 1). The count restarts when ``scrub_en``
+is set, so the first read falls due one interval later, and a shorter
+interval takes effect at once. A read that falls due while the previous one
+still waits for the subchannel is dropped, so patrol reads never pile up.
+``SCRUB_POS`` gives the next patrol line.
+
+A correction record of a host read (not of a partial-write merge, scrub or
+sparing read) that is corrected, uncorrectable or an AXI read error enters
+the demand queue of its subchannel, unless every correction lay on the failed
+device's group. The queue holds 8 lines and is served before the patrol. A
+record for the line most recently queued, while that line is still queued,
+is merged into it. A record that finds the queue full is dropped and counted
+in ``SCRUB_DROP``. The demand queue runs whatever ``scrub_en`` says.
+
+A scrub reads the line and writes it back only when the read needed a
+correction outside the failed device's group, or rewrites it with the poison
+marking when it was uncorrectable or read with an AXI error. A clean or
+poisoned line is not written. Read and write-back hold the line lock, so a
+host write to the same line lands before or after the whole scrub, never
+between, and is never overwritten by the scrub's older data.
+
+Sparing
+~~~~~~~
+
+When a device is marked failed while ``spare_en`` is set, the sparing engine
+re-encodes lines 0 to ``SPARE_LIMIT`` - 1 of its rank (subchannel lines
+``{r, line}``) in the spared layout while the rank stays online. A limit of
+all ones means the whole rank. The limit is taken when the rank starts. One
+rank is spared at a time, and the next waits in the error manager. While
+``spare_en`` is clear no new rank starts, and a rank already running goes
+on. ``RANK_STATE`` bit 9 is set while the rank runs.
+
+Reads of the rank use the spared layout below the watermark (``SPARE_MARK``)
+and the degraded layout at and above it. Up to 8 lines are re-encoded at a
+time, and each is written back in the spared layout. The watermark passes a
+line only when its write-back was answered with OKAY and every line below it
+was passed. A line that was written back ahead of the watermark stays locked
+until the watermark passes it, so every access reads a line in the layout it
+is stored in. A host request to such a line waits for that.
+
+A write-back answered with an AXI error raises ``HF_EV_SPARE_ERR`` with the
+line, and the line is re-encoded again. The engine retries for as long as the
+errors last, so a line that always fails holds the watermark and the rank.
+An error storm can lose ``HF_EV_SPARE_ERR`` events, which are then counted in
+the overflow record.
+
+When the watermark reaches the limit, ``HF_EV_SPARE_DONE`` is raised with the
+watermark in ``info``. With a limit of all ones ``RANK_STATE`` bit 8 (spared)
+is set and ``SPARE_MARK`` reads 0x3FFFFFFF. With a smaller limit the
+watermark stays at the limit, and the lines above it keep the degraded layout
+for good. If the rank is started again after the next marking, sparing goes
+on from its watermark. All sparing state is cleared by ``rst_ni``, together
+with the failed-device table.
+
+Without the sparing engine a failed rank stays in the degraded layout,
+``SPARE_MARK`` and ``SPARE_LIMIT`` answer with ``PSLVERR``, and ``SPARE_CTRL``
+too. Without the scrubber the ``SCRUB_*`` registers answer with ``PSLVERR``
+and no line is scrubbed.
 
 Interrupt port
 --------------

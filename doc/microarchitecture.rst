@@ -383,9 +383,9 @@ Input queues                 about 3,400    flops
 
 The unit elaborates alone in Yosys (``make elab-errmgr``) and lints alone and
 at two hosts and two subchannels (``make lint-errmgr``). In ``hf_pmc_top``
-its failed-device table drives the layout of every rank, and its sparing
-requests are dropped because the sparing engine is not built in this
-release.
+its failed-device table drives the layout of every rank together with the
+sparing engine's watermarks, and its sparing requests go to the sparing
+engine, or are taken and dropped in a build without it.
 
 Containment
 -----------
@@ -558,12 +558,77 @@ followed by a multiplier and an XOR, about 20 gate levels. Every other
 stage holds at most one general multiplier, or constant multipliers and an
 XOR tree of up to 13 terms.
 
-Sparing engine
---------------
+Background engines
+------------------
 
-The sparing engine keeps several lines of a rank in flight. Its watermark
-advances only over a contiguous run of lines whose write-backs have
-completed with OKAY. A line that completes early keeps its line lock until
-the watermark has passed it, so every access uses the layout that is
-actually stored. An error response leaves the watermark in place and the
-line is retried. It is not built yet.
+The scrubber (``hf_scrubber``) and the sparing engine (``hf_sparing``) reach
+each subchannel through its background port. Per subchannel an
+``hf_bg_arb`` puts the sparing engine first. It keeps a request that was
+presented but not taken until it is taken, so the request at the port never
+changes under a low ready, and it returns every ``bg_done`` to the engine
+named by its kind. Unlocks come from the sparing engine alone. The top level
+builds each engine only when ``Cfg.ScrubEn`` or ``Cfg.SparingEn`` is set and
+otherwise ties its outputs off. The sparing events join the error manager as
+its second event source after the extent manager.
+
+Scrubber
+~~~~~~~~
+
+Every subchannel has its own patrol timer, patrol pointer, 8-line demand
+queue (``hf_fifo`` in flops) and request register. The request register is
+loaded from the demand queue first, else from a due patrol read, whenever it
+is empty or taken, so a request is held stable until the port takes it and
+one request a cycle can leave. The timer counts up to ``scrub_interval`` - 1
+and compares with ``>=``, so a shorter interval takes effect at once. Only a
+due flag is kept, not a count, so a slow port loses patrol reads instead of
+queuing them. A repeated record is recognized against the last line pushed,
+a single compare, because a search of the queue would need every entry. Four
+32-bit saturating counters per subchannel give the status registers.
+
+Sparing engine
+~~~~~~~~~~~~~~
+
+The engine holds one rank: its subchannel, rank and device, the end line,
+the next line to issue and the watermark, as 31-bit counts so that the end
+of a whole rank (2^30) can be named. Lines in flight sit in a window of
+``Cfg.SpareInFlight`` slots (8, a power of two) indexed by the low bits of
+the rank line. The window holds exactly the lines from the watermark to the
+next line, so lines in flight are distinct by construction and a slot needs
+only a state (free, issued, OKAY, retry) and a write context, not a line.
+
+=========================== ================================================
+Event                       Action
+=========================== ================================================
+Request register free       Load a retry slot (lowest first), else the next
+                            line if the window has room and the end is not
+                            reached
+``bg_done`` with OKAY       Slot to OKAY, keep its write context
+``bg_done`` with an error   Slot to retry, unlock the write context, raise
+                            ``HF_EV_SPARE_ERR``
+Slot at the watermark OKAY  Advance the watermark by one, free the slot,
+                            unlock its write context
+Watermark at the end        Raise ``HF_EV_SPARE_DONE``, set spared for a
+                            whole rank, accept the next rank
+=========================== ================================================
+
+The watermark advances at most one line a cycle and waits a cycle when an
+error unlock needs the unlock stage. Unlocks pass two registers, so the
+scheduler sees the new watermark a cycle before the line's lock is released
+and no access can issue in between with the old layout. The watermark and
+spared flag of all 32 ranks are kept in flops (about 1,000 bits) and feed
+``hf_rank_state_t`` of every subchannel. A rank that starts again continues
+from its stored watermark, because the lines below it are stored spared.
+
+A sparing line takes about a read latency, the corrector, the merge and a
+write latency. With 8 lines in flight and a 40-cycle sequence the unit
+testbench spares 256 lines in 1,417 cycles (0.18 lines a cycle, ``make
+test-sparing``), below the corrector's rate of one line every 4 cycles
+whenever a sequence takes more than 32 cycles. The subchannel keeps 8
+contexts for background sequences, so a larger ``SpareInFlight`` needs more
+reserved contexts as well.
+
+Assertions in the engine check that the watermark passes only a slot in the
+OKAY state and moves by at most one line, that every slot in use lies in the
+window, that a new line takes a free slot, that completions belong to an
+issued line of the active rank, that an OKAY line is unlocked only when the
+watermark is past it, and that requests are held stable until taken.

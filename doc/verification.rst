@@ -608,6 +608,79 @@ whose data changes before ``msi_ready_i``. In the MSI test a message must
 also carry ``MSI_DATA`` as committed when it was raised. The scrubber and the
 sparing engine are not built, so no test here scrubs or spares a rank.
 
+Scrubber and sparing engine unit tests
+--------------------------------------
+
+``make test-scrub`` and ``make test-sparing`` drive ``hf_scrubber`` and
+``hf_sparing`` alone, each on seeds 1, 2 and 3, and add the results of the
+seeds into one line. Each testbench has its own behavioural model of the
+background port of every subchannel: a random ready that does not depend on
+valid, sequences that finish after a random latency in any order, one
+completion a cycle, and random outcomes. The expected behaviour comes from
+the Scrubbing and Sparing sections of the interface specification.
+
+The scrubber model keeps the demand queue of every subchannel and the next
+patrol line. Each request that the scrubber loads must be the head of the
+model's queue, or the next patrol line when the queue is empty. Records of
+every kind, failed-group-only corrections and repeats of a hot line are fed
+in, and at the end of each test the port is drained and the four counters
+and ``SCRUB_POS`` are compared with the model.
+
+================= ============================================================
+Test              Stimulus and checks
+================= ============================================================
+patrol rate       Intervals 10, 1, 0 and 97 at a port that is always ready,
+                  patrol reads per window within one of cycles / interval
+slow port         Ready 20% at an interval of 3, no more patrol reads than the
+                  interval allows
+demand storm      Records on 70% of cycles at a port ready 15%, drops counted
+demand only       Patrol off, records of three hot lines, repeats merged
+patrol on and off ``scrub_en`` and the interval changed every 400 cycles under
+                  demand traffic
+reset             ``rst_ni`` in mid-traffic, every output cleared, traffic
+                  again
+================= ============================================================
+
+The sparing model keeps the stored layout of every line it has written and
+the lock of every sequence. A sequence whose line is locked waits for the
+unlock, as the scheduler parks it. In every cycle the testbench checks that
+the watermark never falls and passes only lines stored spared with an OKAY
+write-back, that every unlocked line near the window reads in the layout it
+is stored in, that an OKAY line is unlocked only after the watermark has
+passed it, that no line is issued twice while in flight, that every request
+lies between the watermark and the limit, and that the busy flag and the
+start handshake follow the running rank. At the end of a rank every line
+below the limit must be stored spared, the line at the limit untouched, no
+lock held, one ``HF_EV_SPARE_ERR`` raised per error response and one
+``HF_EV_SPARE_DONE``.
+
+============================ =================================================
+Test                         Stimulus and checks
+============================ =================================================
+fixed latency                256 lines, port always ready, 40-cycle sequences,
+                             in order, rate measured
+random                       600 lines, ready 60%, latency 10 to 120, 5% errors
+error storm                  120 lines, 30% errors
+slow port                    80 lines, ready 30%, at most 3 sequences open
+continue                     The first rank again with a larger limit, only
+                             the lines from its watermark on are issued
+limit below the watermark    Done at once, watermark unchanged
+limit zero                   Done at once, nothing issued
+second start waits           A second start stays unaccepted until the first
+                             rank is done, then runs
+spare_en low                 A start held for 200 cycles, then a rank that
+                             keeps running after ``spare_en`` drops
+reset                        ``rst_ni`` in mid-rank, every output cleared,
+                             the rank again from line 0
+whole rank                   Watermark loaded 200 lines below the end of the
+                             rank, limit all ones, spared flag and a watermark
+                             of all ones at the end
+============================ =================================================
+
+The whole-rank test forces the stored watermark of one rank, because sparing
+2^30 lines takes too long in simulation. Both engines run with their
+assertions on.
+
 Continuous integration
 ----------------------
 
