@@ -104,7 +104,9 @@ still to come.
        stored degraded.
      - medium
      - The watermark moves only on OKAY, see R2-3.
-     - Sparing is not built yet.
+     - ``test-sparing`` (random, error storm): error responses on up to 30%
+       of write-backs, every line below the watermark checked as stored
+       spared. No top-level sparing run yet.
    * - DR-11
      - In drain mode a low-weight host's reads wait behind the corrector
        and the reset misses 2,048 cycles.
@@ -148,7 +150,9 @@ still to come.
      - The watermark advances only over a contiguous run of lines with OKAY
        responses, and a line that completes early keeps its lock until the
        watermark passes it.
-     - Sparing is not built yet. The rule is in :doc:`microarchitecture`.
+     - ``test-sparing``: completions in any order with error responses, each
+       unlocked line checked to read in its stored layout and each OKAY
+       unlock checked against the watermark. No top-level sparing run yet.
    * - R2-4
      - A port reset ends before its old transactions drain, or never ends
        when started from the register.

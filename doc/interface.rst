@@ -56,6 +56,7 @@ RdCtxHostCap    32      Read contexts one host may hold per subchannel
 WrCtxHostCap    16      Write contexts one host may hold per subchannel
 TimeoutTicks    255     Default request timeout in ticks
 TimeoutPrescale 256     Default cycles per timeout tick
+SpareInFlight   8       Lines the sparing engine re-encodes at a time
 =============== ======= ===============================================
 
 Host port
@@ -1016,8 +1017,8 @@ rank is spared at a time, and the next waits in the error manager. While
 on. ``RANK_STATE`` bit 9 is set while the rank runs.
 
 Reads of the rank use the spared layout below the watermark (``SPARE_MARK``)
-and the degraded layout at and above it. Up to 8 lines are re-encoded at a
-time, and each is written back in the spared layout. The watermark passes a
+and the degraded layout at and above it. Up to ``SpareInFlight`` lines are
+re-encoded at a time, and each is written back in the spared layout. The watermark passes a
 line only when its write-back was answered with OKAY and every line below it
 was passed. A line that was written back ahead of the watermark stays locked
 until the watermark passes it, so every access reads a line in the layout it
