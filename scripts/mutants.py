@@ -9,6 +9,7 @@ import hashlib
 import os
 import random
 import re
+import select
 import shutil
 import signal
 import subprocess
@@ -795,14 +796,29 @@ class JobSlots:
             self.fifo = os.open(match.group(1), os.O_RDWR)
 
     def take(self):
-        # The first run uses the slot this script was started in
+        # Take this script's own slot when it is free, or one from the job server. Poll
+        # both, because a run that blocks on the job server alone can wait forever while
+        # the own slot lies free.
         if self.fifo is None:
             return None
-        with self.lock:
-            if self.own_free:
-                self.own_free = False
-                return b""
-        return os.read(self.fifo, 1)
+        while True:
+            with self.lock:
+                if self.own_free:
+                    self.own_free = False
+                    return b""
+            ready, _, _ = select.select([self.fifo], [], [], 0.2)
+            if not ready:
+                continue
+            with self.lock:
+                os.set_blocking(self.fifo, False)
+                try:
+                    token = os.read(self.fifo, 1)
+                except BlockingIOError:
+                    token = b""
+                finally:
+                    os.set_blocking(self.fifo, True)
+            if token:
+                return token
 
     def take_extra(self, count):
         # Take up to count more slots for a proof's extra processes, only those free now.
@@ -811,18 +827,19 @@ class JobSlots:
         if self.fifo is None:
             return []
         tokens = []
-        os.set_blocking(self.fifo, False)
-        try:
-            while len(tokens) < count:
-                try:
-                    token = os.read(self.fifo, 1)
-                except BlockingIOError:
-                    break
-                if not token:
-                    break
-                tokens.append(token)
-        finally:
-            os.set_blocking(self.fifo, True)
+        with self.lock:
+            os.set_blocking(self.fifo, False)
+            try:
+                while len(tokens) < count:
+                    try:
+                        token = os.read(self.fifo, 1)
+                    except BlockingIOError:
+                        break
+                    if not token:
+                        break
+                    tokens.append(token)
+            finally:
+                os.set_blocking(self.fifo, True)
         return tokens
 
     def give(self, token):

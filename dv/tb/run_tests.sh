@@ -27,14 +27,20 @@ run_one() {
   local token=""
   local own_slot=""
 
-  # Use the slot of this script first, then take one from the job server
+  # Take the slot of this script when it is free, or one from the job server. Poll both,
+  # because a run that waits on the job server alone can wait forever while this
+  # script's own slot lies free.
   if [ -n "$jobserver" ]; then
-    if mkdir "$dir/own_slot" 2> /dev/null; then
-      own_slot=yes
-    else
-      exec 3<> "$jobserver"
-      read -r -n 1 -u 3 token
-    fi
+    exec 3<> "$jobserver"
+    while :; do
+      if mkdir "$dir/own_slot" 2> /dev/null; then
+        own_slot=yes
+        break
+      fi
+      if read -r -n 1 -t 0.2 -u 3 token && [ -n "$token" ]; then
+        break
+      fi
+    done
   fi
   local start=$SECONDS
   "$binary" +test="$1" +seed="$2" +verilator+seed+"$2" +verilator+rand+reset+2 > "$log" 2>&1
@@ -43,8 +49,8 @@ run_one() {
     rmdir "$dir/own_slot"
   elif [ -n "$jobserver" ]; then
     printf '%s' "$token" >&3
-    exec 3>&-
   fi
+  [ -z "$jobserver" ] || exec 3>&-
   echo "top ($build): $1 seed $2 finished in $((SECONDS - start)) s"
 }
 export -f run_one
