@@ -23,9 +23,10 @@ module hf_rdbuf
     input logic                        rd_issue_valid_i,
     input logic        [HF_RCTX_W-1:0] rd_issue_ctx_i,
     input hf_rd_meta_t                 rd_issue_meta_i,
-    input logic                        wr_issue_valid_i,
-    input logic        [HF_WCTX_W-1:0] wr_issue_ctx_i,
-    input hf_wr_meta_t                 wr_issue_meta_i,
+    input logic                            wr_issue_valid_i,
+    input logic        [    HF_WCTX_W-1:0] wr_issue_ctx_i,
+    input hf_wr_meta_t                     wr_issue_meta_i,
+    input logic        [HF_SUB_LINE_W-1:0] wr_issue_line_i,
 
     // Context retirement to the scheduler
     output logic                 rctx_unmatch_valid_o,
@@ -34,6 +35,10 @@ module hf_rdbuf
     output logic [HF_RCTX_W-1:0] rctx_free_id_o,
     output logic                 wctx_unmatch_valid_o,
     output logic [HF_WCTX_W-1:0] wctx_unmatch_id_o,
+    output logic                 wctx_bg_unmatch_valid_o,
+    output logic [HF_WCTX_W-1:0] wctx_bg_unmatch_id_o,
+    output logic                 wctx_held_valid_o,
+    output logic [HF_WCTX_W-1:0] wctx_held_id_o,
     output logic                 wctx_free_valid_o,
     output logic [HF_WCTX_W-1:0] wctx_free_id_o,
 
@@ -60,7 +65,17 @@ module hf_rdbuf
     // Merge path
     output logic         rmw_valid_o,
     output hf_rmw_item_t rmw_o,
+    output logic         rmw_failed_only_o,
     input  logic         rmw_ready_i,
+
+    // Background sequences: skipped write-backs, lock releases and completions
+    input  logic                 skip_valid_i,
+    input  hf_bg_done_t          skip_i,
+    output logic                 skip_ready_o,
+    input  logic                 bg_unlock_valid_i,
+    input  logic [HF_WCTX_W-1:0] bg_unlock_wctx_i,
+    output logic                 bg_done_valid_o,
+    output hf_bg_done_t          bg_done_o,
 
     // Corrected, uncorrectable and AXI error lines
     output logic         rec_valid_o,
@@ -86,7 +101,8 @@ module hf_rdbuf
   localparam int unsigned MergeCountW = $clog2(MergeDepth + 1);
   localparam int unsigned SkidCountW = $clog2(SkidDepth + 1);
   localparam int unsigned OrderCountW = $clog2(NumSlots + 1);
-  localparam int unsigned BgFreeCountW = $clog2(NumWctx + 1);
+  localparam int unsigned BgDepth = Cfg.WrCtxRsv;
+  localparam int unsigned BgCountW = $clog2(BgDepth + 1);
   localparam int unsigned DiscDepth = 2;
   localparam int unsigned DiscCountW = $clog2(DiscDepth + 1);
 
@@ -101,6 +117,12 @@ module hf_rdbuf
     hf_rd_meta_t          meta;
     logic [HF_DATA_W-1:0] data;
   } slot_word_t;
+
+  // Merge item with the corrector's failed-group flag
+  typedef struct packed {
+    hf_rmw_item_t item;
+    logic         failed_only;
+  } merge_item_t;
 
   // Arrival order entry and its destination
   typedef struct packed {
@@ -181,6 +203,7 @@ module hf_rdbuf
   logic [HF_RCTX_W-1:0] slot_waddr;
   slot_word_t slot_wdata;
   hf_line_st_e slot_state_q[NumSlots];
+  logic [NumSlots-1:0] slot_failed_only_q;
   logic [NumSlots-1:0] slot_wait_q;
 
   // Line records
@@ -196,7 +219,8 @@ module hf_rdbuf
   // Fill levels are checked by the queues themselves
   /* verilator lint_off UNUSEDSIGNAL */
   logic [OrderCountW-1:0] order_count;
-  logic [BgFreeCountW-1:0] bg_free_count;
+  logic [BgCountW-1:0] bg_free_count;
+  logic [BgCountW-1:0] bg_rel_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Per-host ready lists and completion queues
@@ -241,7 +265,8 @@ module hf_rdbuf
   logic skid_full;
   logic skid_empty;
   logic [SkidCountW-1:0] skid_count;
-  hf_rmw_item_t skid_push_data;
+  merge_item_t skid_push_data;
+  merge_item_t skid_head;
 
   // B capture and write records
   logic b_valid_q;
@@ -253,6 +278,8 @@ module hf_rdbuf
   hf_wr_meta_t b_rec;
   /* verilator lint_on UNUSEDSIGNAL */
   logic b_to_host;
+  logic b_bg;
+  logic [HF_SUB_LINE_W-1:0] b_line;
 
   // Write contexts of scrub and sparing, freed in idle cycles
   logic bg_free_push;
@@ -260,6 +287,19 @@ module hf_rdbuf
   logic bg_free_full;
   logic bg_free_empty;
   logic [HF_WCTX_W-1:0] bg_free_head;
+
+  // Lock releases of skipped write-backs and unlocked sparing lines
+  logic unlock_valid_q;
+  logic [HF_WCTX_W-1:0] unlock_wctx_q;
+  logic skip_take;
+  logic bg_rel_push;
+  logic [HF_WCTX_W-1:0] bg_rel_wctx;
+  logic bg_rel_pop;
+  logic bg_rel_full;
+  logic bg_rel_empty;
+  logic [HF_WCTX_W-1:0] bg_rel_head;
+  logic bg_done_valid_q;
+  hf_bg_done_t bg_done_q;
 
   // Grant stage
   logic [NumHosts-1:0] gnt_onehot;
@@ -296,6 +336,7 @@ module hf_rdbuf
   logic s2_merge_q;
   logic [HF_HOST_W-1:0] s2_host_q;
   hf_line_st_e s2_state_q;
+  logic s2_failed_only_q;
   logic [HF_TAG_W-1:0] s2_tag_q;
   logic [HF_GEN_W-1:0] s2_gen_q;
   logic [HF_ENTRY_W-1:0] s2_entry_q;
@@ -447,13 +488,16 @@ module hf_rdbuf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned i = 0; i < NumSlots; i++) slot_state_q[i] <= HF_LINE_CLEAN;
-      slot_wait_q <= '0;
+      slot_wait_q        <= '0;
+      slot_failed_only_q <= '0;
     end else if (corr_out_valid) begin
-      slot_state_q[corr_out_meta.slot] <= corr_out_uncorr ? HF_LINE_UNCORR : HF_LINE_CORRECTED;
-      slot_wait_q[corr_out_meta.slot]  <= 1'b0;
+      slot_state_q[corr_out_meta.slot]       <= corr_out_uncorr ? HF_LINE_UNCORR : HF_LINE_CORRECTED;
+      slot_wait_q[corr_out_meta.slot]        <= 1'b0;
+      slot_failed_only_q[corr_out_meta.slot] <= corr_out_failed_only && !corr_out_uncorr;
     end else if (arrival_write) begin
-      slot_state_q[arrival.meta.slot] <= line_state;
-      slot_wait_q[arrival.meta.slot]  <= arrival_to_corr;
+      slot_state_q[arrival.meta.slot]       <= line_state;
+      slot_wait_q[arrival.meta.slot]        <= arrival_to_corr;
+      slot_failed_only_q[arrival.meta.slot] <= 1'b0;
     end
   end
 
@@ -600,6 +644,21 @@ module hf_rdbuf
     if (wr_issue_valid_i) wr_rec_q[wr_issue_ctx_i] <= wr_issue_meta_i;
   end
 
+  // Keep the line of every write context for the background completion
+  hf_ram_1r1w #(
+      .Depth(NumWctx),
+      .Width(HF_SUB_LINE_W)
+  ) u_line_ram (
+      .clk_i  (clk_i),
+      .we_i   (wr_issue_valid_i),
+      .waddr_i(wr_issue_ctx_i),
+      .wdata_i(wr_issue_line_i),
+      .wmask_i('1),
+      .re_i   (b_valid_i),
+      .raddr_i(b_i.id[HF_WCTX_W-1:0]),
+      .rdata_o(b_line)
+  );
+
   // Capture B
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) b_valid_q <= 1'b0;
@@ -615,13 +674,17 @@ module hf_rdbuf
 
   // Queue the completion or the background free
   assign b_rec = wr_rec_q[b_wctx_q];
+  // A sparing line keeps its lock after B until the engine releases it
   assign b_to_host = b_rec.kind inside {HF_KIND_HOST, HF_KIND_RMW};
+  assign b_bg = !b_to_host;
   assign cpl_push_data.wctx = b_wctx_q;
   assign cpl_push_data.mem_err = b_err_q;
-  assign bg_free_push = b_valid_q && !b_to_host;
+  assign bg_free_push = b_valid_q && b_rec.kind == HF_KIND_SCRUB;
 
-  assign wctx_unmatch_valid_o = b_valid_q;
+  assign wctx_unmatch_valid_o = b_valid_q && b_rec.kind != HF_KIND_SPARE;
   assign wctx_unmatch_id_o = b_wctx_q;
+  assign wctx_held_valid_o = b_valid_q && b_rec.kind == HF_KIND_SPARE;
+  assign wctx_held_id_o = b_wctx_q;
   assign done_valid_o[1] = b_valid_q && b_to_host;
   assign wr_err_valid_o = b_valid_q && b_to_host && b_err_q;
   assign wr_err_host_o = b_rec.host;
@@ -629,7 +692,7 @@ module hf_rdbuf
 
   hf_fifo #(
       .T    (logic [HF_WCTX_W-1:0]),
-      .Depth(NumWctx)
+      .Depth(BgDepth)
   ) u_bg_free (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -642,6 +705,61 @@ module hf_rdbuf
       .empty_o    (bg_free_empty),
       .count_o    (bg_free_count)
   );
+
+  // Release a lock on the second unmatch port, an unlock before a skipped write-back
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) unlock_valid_q <= 1'b0;
+    else unlock_valid_q <= bg_unlock_valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bg_unlock_valid_i) unlock_wctx_q <= bg_unlock_wctx_i;
+  end
+
+  assign skip_ready_o = !unlock_valid_q && !(b_valid_q && b_bg);
+  assign skip_take = skip_valid_i && skip_ready_o;
+  assign bg_rel_push = unlock_valid_q || skip_take;
+  assign bg_rel_wctx = unlock_valid_q ? unlock_wctx_q : skip_i.wctx;
+
+  assign wctx_bg_unmatch_valid_o = bg_rel_push;
+  assign wctx_bg_unmatch_id_o = bg_rel_wctx;
+
+  hf_fifo #(
+      .T    (logic [HF_WCTX_W-1:0]),
+      .Depth(BgDepth)
+  ) u_bg_rel (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .push_i     (bg_rel_push),
+      .push_data_i(bg_rel_wctx),
+      .full_o     (bg_rel_full),
+      .pop_i      (bg_rel_pop),
+      .pop_data_o (bg_rel_head),
+      .empty_o    (bg_rel_empty),
+      .count_o    (bg_rel_count)
+  );
+
+  // Report each background sequence once, at its B or at its skipped write-back
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) bg_done_valid_q <= 1'b0;
+    else bg_done_valid_q <= (b_valid_q && b_bg) || skip_take;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_valid_q && b_bg) begin
+      bg_done_q.kind    <= b_rec.kind;
+      bg_done_q.line    <= b_line;
+      bg_done_q.wctx    <= b_wctx_q;
+      bg_done_q.written <= 1'b1;
+      bg_done_q.err     <= b_err_q;
+    end else if (skip_take) begin
+      bg_done_q <= skip_i;
+    end
+  end
+
+  assign bg_done_valid_o = bg_done_valid_q;
+  assign bg_done_o = bg_done_q;
 
   // Grant stage
 
@@ -761,8 +879,10 @@ module hf_rdbuf
   // Free the write context as its completion goes out
   assign s1_wr_rec = wr_rec_q[s1_cpl_data_q.wctx];
   assign bg_free_pop = !(s1_valid_q && s1_cpl_q) && !bg_free_empty;
-  assign wctx_free_valid_o = (s1_valid_q && s1_cpl_q) || !bg_free_empty;
-  assign wctx_free_id_o = (s1_valid_q && s1_cpl_q) ? s1_cpl_data_q.wctx : bg_free_head;
+  assign bg_rel_pop = !(s1_valid_q && s1_cpl_q) && bg_free_empty && !bg_rel_empty;
+  assign wctx_free_valid_o = (s1_valid_q && s1_cpl_q) || !bg_free_empty || !bg_rel_empty;
+  assign wctx_free_id_o = (s1_valid_q && s1_cpl_q) ? s1_cpl_data_q.wctx :
+                          !bg_free_empty ? bg_free_head : bg_rel_head;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -775,7 +895,10 @@ module hf_rdbuf
   end
 
   always_ff @(posedge clk_i) begin
-    if (slot_re) s2_state_q <= slot_state_q[slot_raddr];
+    if (slot_re) begin
+      s2_state_q       <= slot_state_q[slot_raddr];
+      s2_failed_only_q <= slot_failed_only_q[slot_raddr];
+    end
     if (s1_valid_q) begin
       s2_cpl_q        <= s1_cpl_q;
       s2_disc_q       <= s1_disc_q;
@@ -820,12 +943,13 @@ module hf_rdbuf
 
   // Hold merge items until the merge unit takes them
   assign skid_push = s2_merge_q;
-  assign skid_push_data.meta = slot_rdata.meta;
-  assign skid_push_data.state = s2_state_q;
-  assign skid_push_data.data = slot_rdata.data;
+  assign skid_push_data.item.meta = slot_rdata.meta;
+  assign skid_push_data.item.state = s2_state_q;
+  assign skid_push_data.item.data = slot_rdata.data;
+  assign skid_push_data.failed_only = s2_failed_only_q;
 
   hf_fifo #(
-      .T    (hf_rmw_item_t),
+      .T    (merge_item_t),
       .Depth(SkidDepth)
   ) u_skid (
       .clk_i      (clk_i),
@@ -835,12 +959,14 @@ module hf_rdbuf
       .push_data_i(skid_push_data),
       .full_o     (skid_full),
       .pop_i      (rmw_valid_o && rmw_ready_i),
-      .pop_data_o (rmw_o),
+      .pop_data_o (skid_head),
       .empty_o    (skid_empty),
       .count_o    (skid_count)
   );
 
   assign rmw_valid_o = !skid_empty;
+  assign rmw_o = skid_head.item;
+  assign rmw_failed_only_o = skid_head.failed_only;
 
 `ifndef SYNTHESIS
   // Context lifetimes, kept for the assertions only
@@ -864,6 +990,7 @@ module hf_rdbuf
       if (chk_valid) slot_filled_q[chk_meta.slot] <= 1'b1;
       if (wr_issue_valid_i) wctx_busy_q[wr_issue_ctx_i] <= 1'b1;
       if (b_valid_q) wctx_done_q[b_wctx_q] <= 1'b1;
+      if (skip_take) wctx_done_q[skip_i.wctx] <= 1'b1;
       if (wctx_free_valid_o) begin
         wctx_busy_q[wctx_free_id_o] <= 1'b0;
         wctx_done_q[wctx_free_id_o] <= 1'b0;
@@ -871,7 +998,48 @@ module hf_rdbuf
     end
   end
 
+  // Background sequences: open from issue to their completion, and sparing
+  // lines locked from B to their unlock
+  logic [NumWctx-1:0] bg_open_q;
+  logic [NumWctx-1:0] spare_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bg_open_q    <= '0;
+      spare_held_q <= '0;
+    end else begin
+      if (wr_issue_valid_i && wr_issue_meta_i.kind inside {HF_KIND_SCRUB, HF_KIND_SPARE}) begin
+        bg_open_q[wr_issue_ctx_i] <= 1'b1;
+      end
+      if (bg_done_valid_q) bg_open_q[bg_done_q.wctx] <= 1'b0;
+      if (b_valid_q && b_rec.kind == HF_KIND_SPARE) spare_held_q[b_wctx_q] <= 1'b1;
+      if (unlock_valid_q) spare_held_q[unlock_wctx_q] <= 1'b0;
+    end
+  end
+
+  a_bg_done_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   bg_done_valid_o |-> bg_open_q[bg_done_o.wctx]);
+  a_bg_done_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   bg_done_valid_o |-> bg_done_o.kind inside {HF_KIND_SCRUB, HF_KIND_SPARE} &&
+                                       (bg_done_o.written || bg_done_o.kind == HF_KIND_SCRUB));
+  a_unlock_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   unlock_valid_q |-> spare_held_q[unlock_wctx_q] && wctx_busy_q[unlock_wctx_q]);
+  a_skip_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   skip_take |-> skip_i.kind == HF_KIND_SCRUB && !skip_i.written &&
+                                 bg_open_q[skip_i.wctx] && !wctx_done_q[skip_i.wctx]);
+  a_skip_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   skip_valid_i && !skip_ready_o |=> skip_valid_i && $stable(
+      skip_i
+  ));
+
   initial begin
+    assert (BgDepth > 0)
+    else $fatal(1, "hf_rdbuf needs WrCtxRsv above 0");
     assert (NumSlots == (1 << HF_RCTX_W))
     else $fatal(1, "hf_rdbuf needs RdCtx == 2**HF_RCTX_W");
     assert (NumWctx == (1 << HF_WCTX_W))
@@ -888,7 +1056,9 @@ module hf_rdbuf
         wr_issue_valid_i,
         disc_valid_i,
         sw_gnt_valid_i,
-        rmw_ready_i
+        rmw_ready_i,
+        skip_valid_i,
+        bg_unlock_valid_i
       }
   ));
 
@@ -953,6 +1123,8 @@ module hf_rdbuf
   assert property (@(posedge clk_i) disable iff (!rst_ni) merge_push |-> !merge_full);
   a_bg_free_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bg_free_push |-> !bg_free_full);
+  a_bg_rel_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bg_rel_push |-> !bg_rel_full);
   a_skid_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) skid_push |-> !skid_full);
   a_release_host :

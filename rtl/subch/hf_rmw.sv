@@ -17,6 +17,7 @@ module hf_rmw
     // Old lines from the return buffer
     input  logic         in_valid_i,
     input  hf_rmw_item_t in_i,
+    input  logic         in_failed_only_i,
     output logic         in_ready_o,
 
     // Write buffer reads
@@ -30,7 +31,12 @@ module hf_rmw
     // Merged write-backs to the scheduler
     output logic    wbk_valid_o,
     output hf_wbk_t wbk_o,
-    input  logic    wbk_ready_i
+    input  logic    wbk_ready_i,
+
+    // Background sequences that need no write-back
+    output logic        skip_valid_o,
+    output hf_bg_done_t skip_o,
+    input  logic        skip_ready_i
 );
 
   // Write buffer data returns two cycles after the grant
@@ -50,6 +56,9 @@ module hf_rmw
   // Request stage
   logic req_valid_q;
   hf_rmw_item_t req_item_q;
+  logic req_failed_only_q;
+  logic req_bg;
+  logic req_write;
   logic req_use_wb;
   logic req_room;
   logic req_go;
@@ -71,6 +80,23 @@ module hf_rmw
   // Only merge reads carry a write buffer entry, scrub and sparing keep the line
   assign req_use_wb = req_item_q.meta.kind == HF_KIND_RMW;
 
+  // Decide the write-back of a background line
+  // A scrub rewrites a line it corrected, unless every correction lay on the
+  // failed device's group, and rewrites an unreadable line with the poison
+  // marking. Sparing rewrites every line in the new layout.
+  assign req_bg = req_item_q.meta.kind inside {HF_KIND_SCRUB, HF_KIND_SPARE};
+
+  always_comb begin
+    req_write = 1'b1;
+    if (req_item_q.meta.kind == HF_KIND_SCRUB) begin
+      unique case (req_item_q.state)
+        HF_LINE_CORRECTED: req_write = !req_failed_only_q;
+        HF_LINE_UNCORR:    req_write = 1'b1;
+        default:           req_write = 1'b0;
+      endcase
+    end
+  end
+
   // Start an item when the output queue can take everything in flight
   always_comb begin
     in_flight = '0;
@@ -81,8 +107,16 @@ module hf_rmw
                     (OutCountW + 1)'(OutDepth);
   assign wb_rd_req_o = req_valid_q && req_use_wb && req_room;
   assign wb_rd_entry_o = req_item_q.meta.entry;
-  assign req_go = req_valid_q && req_room && (!req_use_wb || wb_rd_gnt_i);
-  assign in_ready_o = !req_valid_q || req_go;
+  assign req_go = req_valid_q && req_write && req_room && (!req_use_wb || wb_rd_gnt_i);
+  assign in_ready_o = !req_valid_q || req_go || (skip_valid_o && skip_ready_i);
+
+  // Hand a line with no write-back to the return buffer, which frees its context
+  assign skip_valid_o   = req_valid_q && !req_write;
+  assign skip_o.kind    = req_item_q.meta.kind;
+  assign skip_o.line    = req_item_q.meta.line;
+  assign skip_o.wctx    = req_item_q.meta.wctx;
+  assign skip_o.written = 1'b0;
+  assign skip_o.err     = 1'b0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) req_valid_q <= 1'b0;
@@ -90,7 +124,10 @@ module hf_rmw
   end
 
   always_ff @(posedge clk_i) begin
-    if (in_ready_o && in_valid_i) req_item_q <= in_i;
+    if (in_ready_o && in_valid_i) begin
+      req_item_q        <= in_i;
+      req_failed_only_q <= in_failed_only_i;
+    end
   end
 
   // Poison the result of a poisoned or uncorrectable old line
@@ -152,8 +189,20 @@ module hf_rmw
 
   a_ctrl_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {in_valid_i, wb_rd_gnt_i, wb_rd_valid_i, wbk_ready_i}
+      {in_valid_i, wb_rd_gnt_i, wb_rd_valid_i, wbk_ready_i, skip_ready_i}
   ));
+
+  // Only a scrub may skip its write-back, and a host merge always writes
+  a_skip_scrub :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   skip_valid_o |-> req_item_q.meta.kind == HF_KIND_SCRUB);
+  a_skip_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   skip_valid_o && !skip_ready_i |=> skip_valid_o && $stable(
+      skip_o
+  ));
+  a_bg_no_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_q && req_bg |-> !wb_rd_req_o);
 
   // Write buffer data matches the items that asked for it
   a_wb_data_expected :

@@ -32,12 +32,24 @@ module hf_sched_arb
     input  logic wbk_room_i,
     output logic wbk_take_o,
 
+    // Background requests
+    input  logic       bg_valid_i,
+    input  hf_bg_req_t bg_i,
+    output logic       bg_ready_o,
+    input  logic       bg_parked_i,
+    input  logic       bg_ok_i,
+    input  logic       bg_issue_i,
+    output logic       bg_wait_o,
+    output logic [HF_SUB_LINE_W-1:0] bg_line_o,
+
     // Decision of the check stage in this cycle
     input logic b_issue_i,
 
     // Check stage registers
     output logic                     b_valid_o,
     output logic                     b_wbk_o,
+    output logic                     b_bg_o,
+    output hf_kind_e                 b_kind_o,
     output logic                     b_squash_o,
     output logic     [HF_HOST_W-1:0] b_host_o,
     output hf_desc_t                 b_desc_o
@@ -47,6 +59,8 @@ module hf_sched_arb
 
   logic b_valid_q;
   logic b_wbk_q;
+  logic b_bg_q;
+  hf_kind_e b_kind_q;
   logic b_squash_q;
   logic [HF_HOST_W-1:0] b_host_q;
   hf_desc_t b_desc_q;
@@ -66,8 +80,17 @@ module hf_sched_arb
   logic host_take;
   hf_desc_t winner;
 
+  // Background slot
+  logic bg_valid_d;
+  logic bg_valid_q;
+  logic bg_ready_q;
+  hf_bg_req_t bg_q;
+  logic bg_eligible;
+  logic bg_take;
+  hf_desc_t bg_desc;
+
   // A live host command sits in the check stage
-  assign b_live = b_valid_q && !b_wbk_q && !b_squash_q;
+  assign b_live = b_valid_q && !b_wbk_q && !b_bg_q && !b_squash_q;
 
   // Offer the entry behind the head while the head is being checked
   always_comb begin
@@ -93,9 +116,41 @@ module hf_sched_arb
     end
   end
 
-  // Write-backs win outright
+  // Hold one background request until it issues
+  // Ready is registered and low in reset, so nothing is taken then.
+  assign bg_valid_d = (bg_valid_q && !bg_issue_i) || (bg_valid_i && bg_ready_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bg_valid_q <= 1'b0;
+      bg_ready_q <= 1'b0;
+    end else begin
+      bg_valid_q <= bg_valid_d;
+      bg_ready_q <= !bg_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bg_valid_i && bg_ready_q) bg_q <= bg_i;
+  end
+
+  assign bg_ready_o = bg_ready_q;
+  assign bg_wait_o  = bg_valid_q;
+  assign bg_line_o  = bg_q.line;
+
+  // Offer the background request unless it is being checked or parked
+  assign bg_eligible = bg_valid_q && !(b_valid_q && b_bg_q) && !bg_parked_i && bg_ok_i && ar_ok_i;
+
+  always_comb begin
+    bg_desc        = '0;
+    bg_desc.opcode = HF_OP_WR_PTL;
+    bg_desc.line   = bg_q.line;
+  end
+
+  // Write-backs win outright, then the background request, then the hosts
   assign wbk_take_o = wbk_valid_i && wbk_room_i;
-  assign host_take  = gnt_valid && !wbk_take_o;
+  assign bg_take    = bg_eligible && !wbk_take_o;
+  assign host_take  = gnt_valid && !wbk_take_o && !bg_take;
 
   hf_wrr_arb #(
       .N      (Cfg.NumHosts),
@@ -130,12 +185,14 @@ module hf_sched_arb
     if (!rst_ni) begin
       b_valid_q     <= 1'b0;
       b_wbk_q       <= 1'b0;
+      b_bg_q        <= 1'b0;
       b_squash_q    <= 1'b0;
       b_host_q      <= '0;
       cand_second_q <= '0;
     end else begin
-      b_valid_q     <= wbk_take_o || host_take;
+      b_valid_q     <= wbk_take_o || bg_take || host_take;
       b_wbk_q       <= wbk_take_o;
+      b_bg_q        <= bg_take;
       b_squash_q    <= squash_d;
       b_host_q      <= HF_HOST_W'(gnt_idx);
       cand_second_q <= cand_second_d;
@@ -143,18 +200,30 @@ module hf_sched_arb
   end
 
   always_ff @(posedge clk_i) begin
-    b_desc_q <= winner;
+    b_desc_q <= bg_take ? bg_desc : winner;
+    b_kind_q <= bg_q.kind;
   end
 
   assign b_valid_o  = b_valid_q;
   assign b_wbk_o    = b_wbk_q;
+  assign b_bg_o     = b_bg_q;
+  assign b_kind_o   = b_kind_q;
   assign b_squash_o = b_squash_q;
   assign b_host_o   = b_host_q;
   assign b_desc_o   = b_desc_q;
 
 `ifndef SYNTHESIS
   a_one_take :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(wbk_take_o && host_take));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({wbk_take_o, bg_take, host_take}));
+  a_bg_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bg_valid_i && bg_ready_o |-> bg_i.kind inside {HF_KIND_SCRUB, HF_KIND_SPARE});
+  a_bg_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bg_valid_q && !bg_issue_i |=> $stable(bg_q));
+  a_bg_issue_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bg_issue_i |-> bg_valid_q && b_valid_q && b_bg_q);
+  a_bg_resources :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bg_take |-> bg_ok_i && ar_ok_i && !bg_parked_i);
   a_take_eligible :
   assert property (@(posedge clk_i) disable iff (!rst_ni) host_take |-> eligible[gnt_idx]);
   a_take_not_parked :

@@ -19,6 +19,7 @@ module hf_sched_ctx
     // Allocation by the check stage
     input  logic                    alloc_rd_i,
     input  logic                    alloc_wr_i,
+    input  logic                    alloc_bg_i,
     input  logic [   HF_HOST_W-1:0] alloc_host_i,
     output logic [   HF_RCTX_W-1:0] rd_free_idx_o,
     output logic [   HF_WCTX_W-1:0] wr_free_idx_o,
@@ -26,11 +27,13 @@ module hf_sched_ctx
     output logic [Cfg.NumHosts-1:0] wr_ok_o,
     output logic [Cfg.NumHosts-1:0] rd_cap_ok_o,
     output logic [Cfg.NumHosts-1:0] wr_cap_ok_o,
+    output logic                    bg_ok_o,
 
     // Context records one cycle after allocation
     input logic                           rec_rd_i,
     input logic                           rec_rd_lock_i,
     input logic                           rec_wr_i,
+    input logic                           rec_bg_i,
     input logic       [    HF_RCTX_W-1:0] rec_rctx_i,
     input logic       [    HF_WCTX_W-1:0] rec_wctx_i,
     input logic       [HF_SUB_LINE_W-1:0] rec_line_i,
@@ -44,6 +47,10 @@ module hf_sched_ctx
     input logic [HF_RCTX_W-1:0] rctx_free_id_i,
     input logic                 wctx_unmatch_valid_i,
     input logic [HF_WCTX_W-1:0] wctx_unmatch_id_i,
+    input logic                 wctx_bg_unmatch_valid_i,
+    input logic [HF_WCTX_W-1:0] wctx_bg_unmatch_id_i,
+    input logic                 wctx_held_valid_i,
+    input logic [HF_WCTX_W-1:0] wctx_held_id_i,
     input logic                 wctx_free_valid_i,
     input logic [HF_WCTX_W-1:0] wctx_free_id_i,
 
@@ -53,6 +60,7 @@ module hf_sched_ctx
     output logic [Cfg.RdCtx-1:0]                    rd_lock_o,
     output logic [Cfg.WrCtx-1:0][HF_SUB_LINE_W-1:0] wr_line_o,
     output logic [Cfg.WrCtx-1:0]                    wr_match_o,
+    output logic [Cfg.WrCtx-1:0]                    wr_held_o,
 
     // Write-back lookup
     input  logic       [    HF_WCTX_W-1:0] wbk_wctx_i,
@@ -67,6 +75,8 @@ module hf_sched_ctx
   localparam int unsigned WrFfsW = (Cfg.WrCtx > 1) ? $clog2(Cfg.WrCtx) : 1;
   localparam logic [RdCntW-1:0] RdLimit = RdCntW'(Cfg.RdCtx - Cfg.RdCtxRsv);
   localparam logic [WrCntW-1:0] WrLimit = WrCntW'(Cfg.WrCtx - Cfg.WrCtxRsv);
+  localparam int unsigned BgRdCntW = $clog2(Cfg.RdCtxRsv + 1);
+  localparam int unsigned BgWrCntW = $clog2(Cfg.WrCtxRsv + 1);
 
   // Flags and records
   logic [Cfg.RdCtx-1:0] rd_busy_d;
@@ -76,14 +86,18 @@ module hf_sched_ctx
   logic [Cfg.RdCtx-1:0] rd_lock_q;
   logic [Cfg.RdCtx-1:0][HF_SUB_LINE_W-1:0] rd_line_q;
   logic [Cfg.RdCtx-1:0][HF_HOST_W-1:0] rd_host_q;
+  logic [Cfg.RdCtx-1:0] rd_bg_q;
 
   logic [Cfg.WrCtx-1:0] wr_busy_d;
   logic [Cfg.WrCtx-1:0] wr_busy_q;
   logic [Cfg.WrCtx-1:0] wr_match_d;
   logic [Cfg.WrCtx-1:0] wr_match_q;
+  logic [Cfg.WrCtx-1:0] wr_held_d;
+  logic [Cfg.WrCtx-1:0] wr_held_q;
   logic [Cfg.WrCtx-1:0][HF_SUB_LINE_W-1:0] wr_line_q;
   hf_layout_t [Cfg.WrCtx-1:0] wr_layout_q;
   logic [Cfg.WrCtx-1:0][HF_HOST_W-1:0] wr_host_q;
+  logic [Cfg.WrCtx-1:0] wr_bg_q;
 
   // Frees are applied one cycle late to keep the host lookup off the counters
   logic rd_free_q;
@@ -92,6 +106,19 @@ module hf_sched_ctx
   logic [HF_WCTX_W-1:0] wr_free_id_q;
   logic [HF_HOST_W-1:0] rd_free_host;
   logic [HF_HOST_W-1:0] wr_free_host;
+  logic rd_free_bg;
+  logic wr_free_bg;
+  logic rd_free_host_q;
+  logic wr_free_host_q;
+  logic alloc_host_rd;
+  logic alloc_host_wr;
+
+  // Background sequences, counted apart from the hosts and held to the reserve
+  logic [BgRdCntW-1:0] bg_rd_count_d;
+  logic [BgRdCntW-1:0] bg_rd_count_q;
+  logic [BgWrCntW-1:0] bg_wr_count_d;
+  logic [BgWrCntW-1:0] bg_wr_count_q;
+  logic bg_ok_q;
 
   logic [Cfg.NumHosts-1:0][RdCntW-1:0] rd_count_d;
   logic [Cfg.NumHosts-1:0][RdCntW-1:0] rd_count_q;
@@ -139,6 +166,14 @@ module hf_sched_ctx
   assign rd_free_idx_o = HF_RCTX_W'(rd_alloc_idx);
   assign wr_free_idx_o = HF_WCTX_W'(wr_alloc_idx);
 
+  // Split allocations and frees between hosts and background sequences
+  assign alloc_host_rd  = alloc_rd_i && !alloc_bg_i;
+  assign alloc_host_wr  = alloc_wr_i && !alloc_bg_i;
+  assign rd_free_bg     = rd_bg_q[rd_free_id_q];
+  assign wr_free_bg     = wr_bg_q[wr_free_id_q];
+  assign rd_free_host_q = rd_free_q && !rd_free_bg;
+  assign wr_free_host_q = wr_free_q && !wr_free_bg;
+
   // Check caps and the host share of the pool for the next cycle
   // Both outcomes of this cycle's allocation are compared ahead of it, so the
   // late decision only selects one. The pool count equals the busy count, so a
@@ -146,12 +181,12 @@ module hf_sched_ctx
   always_comb begin
     logic [RdCntW:0] rd_total_stay;
     logic [WrCntW:0] wr_total_stay;
-    rd_total_stay = {1'b0, rd_total_q} - (RdCntW + 1)'(rd_free_q);
-    wr_total_stay = {1'b0, wr_total_q} - (WrCntW + 1)'(wr_free_q);
-    rd_pool_ok_d = alloc_rd_i ? (rd_total_stay + (RdCntW + 1)'(1) < {1'b0, RdLimit}) :
-                                (rd_total_stay < {1'b0, RdLimit});
-    wr_pool_ok_d = alloc_wr_i ? (wr_total_stay + (WrCntW + 1)'(1) < {1'b0, WrLimit}) :
-                                (wr_total_stay < {1'b0, WrLimit});
+    rd_total_stay = {1'b0, rd_total_q} - (RdCntW + 1)'(rd_free_host_q);
+    wr_total_stay = {1'b0, wr_total_q} - (WrCntW + 1)'(wr_free_host_q);
+    rd_pool_ok_d = alloc_host_rd ? (rd_total_stay + (RdCntW + 1)'(1) < {1'b0, RdLimit}) :
+                                   (rd_total_stay < {1'b0, RdLimit});
+    wr_pool_ok_d = alloc_host_wr ? (wr_total_stay + (WrCntW + 1)'(1) < {1'b0, WrLimit}) :
+                                   (wr_total_stay < {1'b0, WrLimit});
 
     for (int unsigned host = 0; host < Cfg.NumHosts; host++) begin
       logic [RdCntW:0] rd_stay;
@@ -163,13 +198,13 @@ module hf_sched_ctx
       rd_cap = (RdCntW + 1)'(rt_cfg_i.rd_ctx_cap);
       wr_cap = (WrCntW + 1)'(rt_cfg_i.wr_ctx_cap);
       rd_stay = {1'b0, rd_count_q[host]} -
-                (RdCntW + 1)'(rd_free_q && (rd_free_host == HF_HOST_W'(host)));
+                (RdCntW + 1)'(rd_free_host_q && (rd_free_host == HF_HOST_W'(host)));
       wr_stay = {1'b0, wr_count_q[host]} -
-                (WrCntW + 1)'(wr_free_q && (wr_free_host == HF_HOST_W'(host)));
-      rd_cap_ok_d[host] = (alloc_rd_i && own) ? (rd_stay + (RdCntW + 1)'(1) < rd_cap) :
-                                                (rd_stay < rd_cap);
-      wr_cap_ok_d[host] = (alloc_wr_i && own) ? (wr_stay + (WrCntW + 1)'(1) < wr_cap) :
-                                                (wr_stay < wr_cap);
+                (WrCntW + 1)'(wr_free_host_q && (wr_free_host == HF_HOST_W'(host)));
+      rd_cap_ok_d[host] = (alloc_host_rd && own) ? (rd_stay + (RdCntW + 1)'(1) < rd_cap) :
+                                                   (rd_stay < rd_cap);
+      wr_cap_ok_d[host] = (alloc_host_wr && own) ? (wr_stay + (WrCntW + 1)'(1) < wr_cap) :
+                                                   (wr_stay < wr_cap);
     end
   end
 
@@ -186,6 +221,31 @@ module hf_sched_ctx
       wr_pool_ok_q <= wr_pool_ok_d;
     end
   end
+
+  // Take a background sequence only while both reserves have room
+  always_comb begin
+    bg_rd_count_d = bg_rd_count_q;
+    bg_wr_count_d = bg_wr_count_q;
+    if (alloc_bg_i && !(rd_free_q && rd_free_bg)) bg_rd_count_d = bg_rd_count_q + BgRdCntW'(1);
+    else if (!alloc_bg_i && rd_free_q && rd_free_bg) bg_rd_count_d = bg_rd_count_q - BgRdCntW'(1);
+    if (alloc_bg_i && !(wr_free_q && wr_free_bg)) bg_wr_count_d = bg_wr_count_q + BgWrCntW'(1);
+    else if (!alloc_bg_i && wr_free_q && wr_free_bg) bg_wr_count_d = bg_wr_count_q - BgWrCntW'(1);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bg_rd_count_q <= '0;
+      bg_wr_count_q <= '0;
+      bg_ok_q       <= 1'b0;
+    end else begin
+      bg_rd_count_q <= bg_rd_count_d;
+      bg_wr_count_q <= bg_wr_count_d;
+      bg_ok_q       <= (bg_rd_count_d < BgRdCntW'(Cfg.RdCtxRsv)) &&
+                       (bg_wr_count_d < BgWrCntW'(Cfg.WrCtxRsv));
+    end
+  end
+
+  assign bg_ok_o = bg_ok_q;
 
   assign rd_cap_ok_o = rd_cap_ok_q;
   assign wr_cap_ok_o = wr_cap_ok_q;
@@ -208,8 +268,16 @@ module hf_sched_ctx
     wr_match_d = wr_match_q;
     if (rctx_unmatch_valid_i) rd_match_d[rctx_unmatch_id_i] = 1'b0;
     if (wctx_unmatch_valid_i) wr_match_d[wctx_unmatch_id_i] = 1'b0;
+    if (wctx_bg_unmatch_valid_i) wr_match_d[wctx_bg_unmatch_id_i] = 1'b0;
     if (rec_rd_i) rd_match_d[rec_rctx_i] = 1'b1;
     if (rec_wr_i) wr_match_d[rec_wctx_i] = 1'b1;
+  end
+
+  // Mark sparing lines whose lock outlives their B
+  always_comb begin
+    wr_held_d = wr_held_q;
+    if (wctx_bg_unmatch_valid_i) wr_held_d[wctx_bg_unmatch_id_i] = 1'b0;
+    if (wctx_held_valid_i) wr_held_d[wctx_held_id_i] = 1'b1;
   end
 
   // Update per-host and pool counts
@@ -219,20 +287,20 @@ module hf_sched_ctx
   always_comb begin
     rd_total_d = rd_total_q;
     wr_total_d = wr_total_q;
-    if (alloc_rd_i && !rd_free_q) rd_total_d = rd_total_q + RdCntW'(1);
-    else if (!alloc_rd_i && rd_free_q) rd_total_d = rd_total_q - RdCntW'(1);
-    if (alloc_wr_i && !wr_free_q) wr_total_d = wr_total_q + WrCntW'(1);
-    else if (!alloc_wr_i && wr_free_q) wr_total_d = wr_total_q - WrCntW'(1);
+    if (alloc_host_rd && !rd_free_host_q) rd_total_d = rd_total_q + RdCntW'(1);
+    else if (!alloc_host_rd && rd_free_host_q) rd_total_d = rd_total_q - RdCntW'(1);
+    if (alloc_host_wr && !wr_free_host_q) wr_total_d = wr_total_q + WrCntW'(1);
+    else if (!alloc_host_wr && wr_free_host_q) wr_total_d = wr_total_q - WrCntW'(1);
 
     for (int unsigned host = 0; host < Cfg.NumHosts; host++) begin
       logic rd_inc;
       logic rd_dec;
       logic wr_inc;
       logic wr_dec;
-      rd_inc = alloc_rd_i && (alloc_host_i == HF_HOST_W'(host));
-      rd_dec = rd_free_q && (rd_free_host == HF_HOST_W'(host));
-      wr_inc = alloc_wr_i && (alloc_host_i == HF_HOST_W'(host));
-      wr_dec = wr_free_q && (wr_free_host == HF_HOST_W'(host));
+      rd_inc = alloc_host_rd && (alloc_host_i == HF_HOST_W'(host));
+      rd_dec = rd_free_host_q && (rd_free_host == HF_HOST_W'(host));
+      wr_inc = alloc_host_wr && (alloc_host_i == HF_HOST_W'(host));
+      wr_dec = wr_free_host_q && (wr_free_host == HF_HOST_W'(host));
       rd_count_d[host] = rd_count_q[host];
       wr_count_d[host] = wr_count_q[host];
       if (rd_inc && !rd_dec) rd_count_d[host] = rd_count_q[host] + RdCntW'(1);
@@ -248,6 +316,7 @@ module hf_sched_ctx
       wr_busy_q    <= '0;
       rd_match_q   <= '0;
       wr_match_q   <= '0;
+      wr_held_q    <= '0;
       rd_free_q    <= 1'b0;
       rd_free_id_q <= '0;
       wr_free_q    <= 1'b0;
@@ -261,6 +330,7 @@ module hf_sched_ctx
       wr_busy_q    <= wr_busy_d;
       rd_match_q   <= rd_match_d;
       wr_match_q   <= wr_match_d;
+      wr_held_q    <= wr_held_d;
       rd_free_q    <= rctx_free_valid_i;
       rd_free_id_q <= rctx_free_id_i;
       wr_free_q    <= wctx_free_valid_i;
@@ -278,11 +348,13 @@ module hf_sched_ctx
       rd_line_q[rec_rctx_i] <= rec_line_i;
       rd_lock_q[rec_rctx_i] <= rec_rd_lock_i;
       rd_host_q[rec_rctx_i] <= rec_host_i;
+      rd_bg_q[rec_rctx_i]   <= rec_bg_i;
     end
     if (rec_wr_i) begin
       wr_line_q[rec_wctx_i]   <= rec_line_i;
       wr_layout_q[rec_wctx_i] <= rec_layout_i;
       wr_host_q[rec_wctx_i]   <= rec_host_i;
+      wr_bg_q[rec_wctx_i]     <= rec_bg_i;
     end
   end
 
@@ -291,6 +363,7 @@ module hf_sched_ctx
   assign rd_lock_o    = rd_match_q & rd_lock_q;
   assign wr_line_o    = wr_line_q;
   assign wr_match_o   = wr_match_q;
+  assign wr_held_o    = wr_held_q & wr_match_q;
   assign wbk_line_o   = wr_line_q[wbk_wctx_i];
   assign wbk_layout_o = wr_layout_q[wbk_wctx_i];
 
@@ -318,9 +391,25 @@ module hf_sched_ctx
   a_wr_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_wr_i |-> wr_free_valid);
   a_rd_alloc_ok :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_rd_i |-> rd_ok_o[HostIdxW'(alloc_host_i)]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_host_rd |-> rd_ok_o[HostIdxW'(alloc_host_i)]);
   a_wr_alloc_ok :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_wr_i |-> wr_ok_o[HostIdxW'(alloc_host_i)]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_host_wr |-> wr_ok_o[HostIdxW'(alloc_host_i)]);
+  a_bg_alloc_ok :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_bg_i |-> bg_ok_o && alloc_rd_i && alloc_wr_i);
+  a_bg_reserve :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(bg_rd_count_q) <= Cfg.RdCtxRsv && 32'(bg_wr_count_q) <= Cfg.WrCtxRsv);
+  a_wr_unmatch_two :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wctx_unmatch_valid_i && wctx_bg_unmatch_valid_i |-> wctx_unmatch_id_i != wctx_bg_unmatch_id_i);
+  a_wr_held_matching :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wctx_held_valid_i |-> wr_match_q[wctx_held_id_i] && wr_bg_q[wctx_held_id_i]);
+  a_wr_bg_unmatch_matching :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wctx_bg_unmatch_valid_i |-> wr_match_q[wctx_bg_unmatch_id_i] && wr_bg_q[wctx_bg_unmatch_id_i]);
   a_rd_free_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rctx_free_valid_i |-> rd_busy_q[rctx_free_id_i] && !(rd_free_q && rd_free_id_q == rctx_free_id_i));
@@ -334,7 +423,8 @@ module hf_sched_ctx
   a_wr_free_unmatched :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wctx_free_valid_i |-> !wr_match_q[wctx_free_id_i] ||
-                            (wctx_unmatch_valid_i && wctx_unmatch_id_i == wctx_free_id_i));
+                            (wctx_unmatch_valid_i && wctx_unmatch_id_i == wctx_free_id_i) ||
+                            (wctx_bg_unmatch_valid_i && wctx_bg_unmatch_id_i == wctx_free_id_i));
   a_rd_unmatch_matching :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rctx_unmatch_valid_i |-> rd_match_q[rctx_unmatch_id_i]);

@@ -66,7 +66,16 @@ module hf_subch
 
     // Error injection aimed at this subchannel
     input  logic inj_hit_i,
-    output logic inj_fired_o
+    output logic inj_fired_o,
+
+    // Background sequences of the scrubber and the sparing engine
+    input  logic                 bg_valid_i,
+    input  hf_bg_req_t           bg_i,
+    output logic                 bg_ready_o,
+    output logic                 bg_done_valid_o,
+    output hf_bg_done_t          bg_done_o,
+    input  logic                 bg_unlock_valid_i,
+    input  logic [HF_WCTX_W-1:0] bg_unlock_wctx_i
 );
 
   localparam int unsigned SrcSched = 0;
@@ -78,6 +87,7 @@ module hf_subch
   logic wr_issue_valid;
   logic [HF_WCTX_W-1:0] wr_issue_ctx;
   hf_wr_meta_t wr_issue_meta;
+  logic [HF_SUB_LINE_W-1:0] wr_issue_line;
 
   logic rctx_unmatch_valid;
   logic [HF_RCTX_W-1:0] rctx_unmatch_id;
@@ -85,12 +95,28 @@ module hf_subch
   logic [HF_RCTX_W-1:0] rctx_free_id;
   logic wctx_unmatch_valid;
   logic [HF_WCTX_W-1:0] wctx_unmatch_id;
+  logic wctx_bg_unmatch_valid;
+  logic [HF_WCTX_W-1:0] wctx_bg_unmatch_id;
+  logic wctx_held_valid;
+  logic [HF_WCTX_W-1:0] wctx_held_id;
+
+  // Background completions from the return buffer and scrubs dropped by the scheduler
+  logic buf_done_valid;
+  hf_bg_done_t buf_done;
+  logic drop_valid;
+  logic [HF_SUB_LINE_W-1:0] drop_line;
+  logic drop_pending_q;
+  logic [HF_SUB_LINE_W-1:0] drop_line_q;
   logic wctx_free_valid;
   logic [HF_WCTX_W-1:0] wctx_free_id;
 
   logic rmw_valid;
   hf_rmw_item_t rmw_item;
+  logic rmw_failed_only;
   logic rmw_ready;
+  logic skip_valid;
+  hf_bg_done_t skip;
+  logic skip_ready;
   logic wbk_valid;
   hf_wbk_t wbk;
   logic wbk_ready;
@@ -129,18 +155,29 @@ module hf_subch
       .wbk_valid_i         (wbk_valid),
       .wbk_i               (wbk),
       .wbk_ready_o         (wbk_ready),
+      .bg_valid_i          (bg_valid_i),
+      .bg_i                (bg_i),
+      .bg_ready_o          (bg_ready_o),
+      .bg_drop_valid_o     (drop_valid),
+      .bg_drop_line_o      (drop_line),
+      .bg_drop_room_i      (!drop_pending_q),
       .rd_issue_valid_o    (rd_issue_valid),
       .rd_issue_ctx_o      (rd_issue_ctx),
       .rd_issue_meta_o     (rd_issue_meta),
       .wr_issue_valid_o    (wr_issue_valid),
       .wr_issue_ctx_o      (wr_issue_ctx),
       .wr_issue_meta_o     (wr_issue_meta),
+      .wr_issue_line_o     (wr_issue_line),
       .rctx_unmatch_valid_i(rctx_unmatch_valid),
       .rctx_unmatch_id_i   (rctx_unmatch_id),
       .rctx_free_valid_i   (rctx_free_valid),
       .rctx_free_id_i      (rctx_free_id),
       .wctx_unmatch_valid_i(wctx_unmatch_valid),
       .wctx_unmatch_id_i   (wctx_unmatch_id),
+      .wctx_bg_unmatch_valid_i(wctx_bg_unmatch_valid),
+      .wctx_bg_unmatch_id_i(wctx_bg_unmatch_id),
+      .wctx_held_valid_i   (wctx_held_valid),
+      .wctx_held_id_i      (wctx_held_id),
       .wctx_free_valid_i   (wctx_free_valid),
       .wctx_free_id_i      (wctx_free_id),
       .ar_valid_o          (axi_ar_valid_o),
@@ -173,12 +210,17 @@ module hf_subch
       .wr_issue_valid_i    (wr_issue_valid),
       .wr_issue_ctx_i      (wr_issue_ctx),
       .wr_issue_meta_i     (wr_issue_meta),
+      .wr_issue_line_i     (wr_issue_line),
       .rctx_unmatch_valid_o(rctx_unmatch_valid),
       .rctx_unmatch_id_o   (rctx_unmatch_id),
       .rctx_free_valid_o   (rctx_free_valid),
       .rctx_free_id_o      (rctx_free_id),
       .wctx_unmatch_valid_o(wctx_unmatch_valid),
       .wctx_unmatch_id_o   (wctx_unmatch_id),
+      .wctx_bg_unmatch_valid_o(wctx_bg_unmatch_valid),
+      .wctx_bg_unmatch_id_o(wctx_bg_unmatch_id),
+      .wctx_held_valid_o   (wctx_held_valid),
+      .wctx_held_id_o      (wctx_held_id),
       .wctx_free_valid_o   (wctx_free_valid),
       .wctx_free_id_o      (wctx_free_id),
       .done_valid_o        (done_valid_o),
@@ -194,7 +236,15 @@ module hf_subch
       .sw_rsp_o            (sw_rsp_o),
       .rmw_valid_o         (rmw_valid),
       .rmw_o               (rmw_item),
+      .rmw_failed_only_o   (rmw_failed_only),
       .rmw_ready_i         (rmw_ready),
+      .skip_valid_i        (skip_valid),
+      .skip_i              (skip),
+      .skip_ready_o        (skip_ready),
+      .bg_unlock_valid_i   (bg_unlock_valid_i),
+      .bg_unlock_wctx_i    (bg_unlock_wctx_i),
+      .bg_done_valid_o     (buf_done_valid),
+      .bg_done_o           (buf_done),
       .rec_valid_o         (rec_valid_o),
       .rec_o               (rec_o),
       .wr_err_valid_o      (wr_err_valid_o),
@@ -208,6 +258,7 @@ module hf_subch
       .rst_ni       (rst_ni),
       .in_valid_i   (rmw_valid),
       .in_i         (rmw_item),
+      .in_failed_only_i(rmw_failed_only),
       .in_ready_o   (rmw_ready),
       .wb_rd_req_o  (wb_rd_req_o[SrcMerge]),
       .wb_rd_entry_o(wb_rd_entry_o[SrcMerge]),
@@ -217,7 +268,133 @@ module hf_subch
       .wb_rd_mask_i (wb_rd_mask_i),
       .wbk_valid_o  (wbk_valid),
       .wbk_o        (wbk),
-      .wbk_ready_i  (wbk_ready)
+      .wbk_ready_i  (wbk_ready),
+      .skip_valid_o (skip_valid),
+      .skip_o       (skip),
+      .skip_ready_i (skip_ready)
   );
+
+  // Report a dropped scrub in a cycle without a completion from the return buffer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) drop_pending_q <= 1'b0;
+    else if (drop_valid) drop_pending_q <= 1'b1;
+    else if (!buf_done_valid) drop_pending_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (drop_valid) drop_line_q <= drop_line;
+  end
+
+  always_comb begin
+    bg_done_valid_o = buf_done_valid || drop_pending_q;
+    bg_done_o       = buf_done;
+    if (!buf_done_valid) begin
+      bg_done_o         = '0;
+      bg_done_o.kind    = HF_KIND_SCRUB;
+      bg_done_o.line    = drop_line_q;
+      bg_done_o.written = 1'b0;
+      bg_done_o.err     = 1'b0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Background sequences as seen at the ports and at AXI. A background
+  // sequence is open from its issue to its B, or to its skipped write-back,
+  // and a sparing line stays locked from its B to its unlock.
+  logic [Cfg.WrCtx-1:0] mon_bg_q;
+  logic [Cfg.WrCtx-1:0] mon_open_q;
+  logic [Cfg.WrCtx-1:0] mon_held_q;
+  logic [Cfg.WrCtx-1:0][HF_SUB_LINE_W-1:0] mon_line_q;
+  hf_kind_e mon_kind_q[Cfg.WrCtx];
+  logic [HF_WCTX_W:0] mon_bg_count_q;
+  logic mon_bg_issue;
+  logic mon_aw_host;
+  logic mon_b_bg;
+  logic [HF_WCTX_W-1:0] mon_aw_id;
+  logic [HF_WCTX_W-1:0] mon_b_id;
+  logic mon_issue_open_host;
+  logic mon_aw_in_bg;
+  logic mon_access_held;
+
+  assign mon_bg_issue = wr_issue_valid && wr_issue_meta.kind inside {HF_KIND_SCRUB, HF_KIND_SPARE};
+  assign mon_aw_id = axi_aw_o.id[HF_WCTX_W-1:0];
+  assign mon_b_id = axi_b_i.id[HF_WCTX_W-1:0];
+  assign mon_aw_host = axi_aw_valid_o && axi_aw_ready_i && !mon_bg_q[mon_aw_id];
+  assign mon_b_bg = axi_b_valid_i && mon_bg_q[mon_b_id];
+
+  always_comb begin
+    mon_issue_open_host = 1'b0;
+    mon_aw_in_bg = 1'b0;
+    mon_access_held = 1'b0;
+    for (int unsigned ctx = 0; ctx < Cfg.WrCtx; ctx++) begin
+      if (mon_bg_issue && mon_open_q[ctx] && !mon_bg_q[ctx] && mon_line_q[ctx] == wr_issue_line) begin
+        mon_issue_open_host = 1'b1;
+      end
+      if (mon_aw_host && mon_open_q[ctx] && mon_bg_q[ctx] &&
+          mon_line_q[ctx] == axi_aw_o.addr[HF_AXI_ADDR_W-1:6]) begin
+        mon_aw_in_bg = 1'b1;
+      end
+      if (mon_held_q[ctx] && ((axi_aw_valid_o && axi_aw_ready_i &&
+                               mon_line_q[ctx] == axi_aw_o.addr[HF_AXI_ADDR_W-1:6]) ||
+                              (axi_ar_valid_o && axi_ar_ready_i &&
+                               mon_line_q[ctx] == axi_ar_o.addr[HF_AXI_ADDR_W-1:6]))) begin
+        mon_access_held = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mon_bg_q       <= '0;
+      mon_open_q     <= '0;
+      mon_held_q     <= '0;
+      mon_bg_count_q <= '0;
+    end else begin
+      if (wr_issue_valid) begin
+        mon_bg_q[wr_issue_ctx]   <= mon_bg_issue;
+        mon_open_q[wr_issue_ctx] <= 1'b1;
+      end
+      if (axi_b_valid_i) mon_open_q[mon_b_id] <= 1'b0;
+      if (skip_valid && skip_ready) mon_open_q[skip.wctx] <= 1'b0;
+      if (mon_b_bg && mon_kind_q[mon_b_id] == HF_KIND_SPARE) mon_held_q[mon_b_id] <= 1'b1;
+      if (bg_unlock_valid_i) mon_held_q[bg_unlock_wctx_i] <= 1'b0;
+      mon_bg_count_q <= mon_bg_count_q + (HF_WCTX_W + 1)'(bg_valid_i && bg_ready_o) -
+                        (HF_WCTX_W + 1)'(bg_done_valid_o);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_issue_valid) mon_line_q[wr_issue_ctx] <= wr_issue_line;
+  end
+
+  // Keep the kind recorded for a write context at its issue
+  always_ff @(posedge clk_i) begin
+    if (wr_issue_valid) mon_kind_q[wr_issue_ctx] <= wr_issue_meta.kind;
+  end
+
+  // A background read never starts while a host write to its line is open
+  a_bg_after_host_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !mon_issue_open_host);
+
+  // No host write reaches AXI between a background read and its write-back,
+  // so a landed host write is never overwritten by an older line
+  a_bg_no_host_write_between :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !mon_aw_in_bg);
+
+  // A sparing line keeps its lock from its B until the engine releases it
+  a_spare_lock_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !mon_access_held);
+
+  // Every taken background request completes exactly once
+  a_bg_done_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bg_done_valid_o |-> mon_bg_count_q != '0 || (bg_valid_i && bg_ready_o));
+  a_bg_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(mon_bg_count_q) <= Cfg.WrCtxRsv + 1);
+  a_bg_unlock_spare :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bg_unlock_valid_i |-> mon_held_q[bg_unlock_wctx_i]);
+`endif
 
 endmodule

@@ -362,7 +362,17 @@ module hf_pmc_top
         .wr_err_valid_o(wr_err_valid[s]),
         .wr_err_host_o (wr_err_host[s]),
         .inj_hit_i     (inj_hit[s]),
-        .inj_fired_o   (inj_fired[s])
+        .inj_fired_o   (inj_fired[s]),
+        // Background engines are not connected yet, so no request reaches the slice
+        .bg_valid_i       (1'b0),
+        .bg_i             ('0),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .bg_ready_o       (),
+        .bg_done_valid_o  (),
+        .bg_done_o        (),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .bg_unlock_valid_i(1'b0),
+        .bg_unlock_wctx_i ('0)
     );
 
 `ifndef SYNTHESIS

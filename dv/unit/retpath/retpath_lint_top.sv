@@ -19,12 +19,17 @@ module retpath_lint_top
     input  logic        [1:0]                                 wr_issue_valid_i,
     input  logic        [1:0][ HF_WCTX_W-1:0]                 wr_issue_ctx_i,
     input  hf_wr_meta_t [1:0]                                 wr_issue_meta_i,
+    input  logic        [1:0][HF_SUB_LINE_W-1:0]              wr_issue_line_i,
     output logic        [1:0]                                 rctx_unmatch_valid_o,
     output logic        [1:0][ HF_RCTX_W-1:0]                 rctx_unmatch_id_o,
     output logic        [1:0]                                 rctx_free_valid_o,
     output logic        [1:0][ HF_RCTX_W-1:0]                 rctx_free_id_o,
     output logic        [1:0]                                 wctx_unmatch_valid_o,
     output logic        [1:0][ HF_WCTX_W-1:0]                 wctx_unmatch_id_o,
+    output logic        [1:0]                                 wctx_bg_unmatch_valid_o,
+    output logic        [1:0][ HF_WCTX_W-1:0]                 wctx_bg_unmatch_id_o,
+    output logic        [1:0]                                 wctx_held_valid_o,
+    output logic        [1:0][ HF_WCTX_W-1:0]                 wctx_held_id_o,
     output logic        [1:0]                                 wctx_free_valid_o,
     output logic        [1:0][ HF_WCTX_W-1:0]                 wctx_free_id_o,
     output logic        [1:0][           1:0]                 done_valid_o,
@@ -38,6 +43,12 @@ module retpath_lint_top
     output logic        [1:0]                                 wbk_valid_o,
     output hf_wbk_t     [1:0]                                 wbk_o,
     input  logic        [1:0]                                 wbk_ready_i,
+
+    // Background sequences
+    input  logic        [1:0]                                 bg_unlock_valid_i,
+    input  logic        [1:0][ HF_WCTX_W-1:0]                 bg_unlock_wctx_i,
+    output logic        [1:0]                                 bg_done_valid_o,
+    output hf_bg_done_t [1:0]                                 bg_done_o,
 
     // Line records and write errors
     output logic         [1:0]                rec_valid_o,
@@ -94,7 +105,11 @@ module retpath_lint_top
   for (genvar s = 0; s < 2; s++) begin : gen_subch
     logic rmw_valid;
     hf_rmw_item_t rmw_item;
+    logic rmw_failed_only;
     logic rmw_ready;
+    logic skip_valid;
+    hf_bg_done_t skip;
+    logic skip_ready;
 
     hf_rdbuf #(
         .Cfg(Cfg)
@@ -113,12 +128,17 @@ module retpath_lint_top
         .wr_issue_valid_i    (wr_issue_valid_i[s]),
         .wr_issue_ctx_i      (wr_issue_ctx_i[s]),
         .wr_issue_meta_i     (wr_issue_meta_i[s]),
+        .wr_issue_line_i     (wr_issue_line_i[s]),
         .rctx_unmatch_valid_o(rctx_unmatch_valid_o[s]),
         .rctx_unmatch_id_o   (rctx_unmatch_id_o[s]),
         .rctx_free_valid_o   (rctx_free_valid_o[s]),
         .rctx_free_id_o      (rctx_free_id_o[s]),
         .wctx_unmatch_valid_o(wctx_unmatch_valid_o[s]),
         .wctx_unmatch_id_o   (wctx_unmatch_id_o[s]),
+        .wctx_bg_unmatch_valid_o(wctx_bg_unmatch_valid_o[s]),
+        .wctx_bg_unmatch_id_o(wctx_bg_unmatch_id_o[s]),
+        .wctx_held_valid_o   (wctx_held_valid_o[s]),
+        .wctx_held_id_o      (wctx_held_id_o[s]),
         .wctx_free_valid_o   (wctx_free_valid_o[s]),
         .wctx_free_id_o      (wctx_free_id_o[s]),
         .done_valid_o        (done_valid_o[s]),
@@ -134,7 +154,15 @@ module retpath_lint_top
         .sw_rsp_o            (rsp[s]),
         .rmw_valid_o         (rmw_valid),
         .rmw_o               (rmw_item),
+        .rmw_failed_only_o   (rmw_failed_only),
         .rmw_ready_i         (rmw_ready),
+        .skip_valid_i        (skip_valid),
+        .skip_i              (skip),
+        .skip_ready_o        (skip_ready),
+        .bg_unlock_valid_i   (bg_unlock_valid_i[s]),
+        .bg_unlock_wctx_i    (bg_unlock_wctx_i[s]),
+        .bg_done_valid_o     (bg_done_valid_o[s]),
+        .bg_done_o           (bg_done_o[s]),
         .rec_valid_o         (rec_valid_o[s]),
         .rec_o               (rec_o[s]),
         .wr_err_valid_o      (wr_err_valid_o[s]),
@@ -148,6 +176,7 @@ module retpath_lint_top
         .rst_ni       (rst_ni),
         .in_valid_i   (rmw_valid),
         .in_i         (rmw_item),
+        .in_failed_only_i(rmw_failed_only),
         .in_ready_o   (rmw_ready),
         .wb_rd_req_o  (wb_rd_req_o[s]),
         .wb_rd_entry_o(wb_rd_entry_o[s]),
@@ -157,7 +186,10 @@ module retpath_lint_top
         .wb_rd_mask_i (wb_rd_mask_i[s]),
         .wbk_valid_o  (wbk_valid_o[s]),
         .wbk_o        (wbk_o[s]),
-        .wbk_ready_i  (wbk_ready_i[s])
+        .wbk_ready_i  (wbk_ready_i[s]),
+        .skip_valid_o (skip_valid),
+        .skip_o       (skip),
+        .skip_ready_i (skip_ready)
     );
   end
 

@@ -88,6 +88,7 @@ package retpath_tb_pkg;
     logic [1:0]            resp;
     hf_line_st_e           state;
     logic [HF_DATA_W-1:0]  data;
+    logic                  failed_only;
   } line_t;
 
   // Build a stored line as memory returns it, with the state the buffer must report
@@ -100,9 +101,11 @@ package retpath_tb_pkg;
     int unsigned dev;
     logic [7:0] pattern;
     logic [63:0] used;
+    bit on_failed;
 
     line.data = rng_line(rng);
     line.resp = HF_AXI_OKAY;
+    line.failed_only = 1'b0;
     check = rs_encode(line.data);
     if (kind == LinePoison) check ^= HF_POISON_MARK;
     line.wire_data = line.data;
@@ -130,15 +133,20 @@ package retpath_tb_pkg;
         line.state = HF_LINE_CORRECTED;
         flips = 1 + rng_below(rng, 4);
         used = '0;
+        // Half the degraded lines are hit on the failed device's group only
+        on_failed = layout.mode == HF_LAYOUT_DEGRADED && dev < 8 && rng_below(rng, 2) == 0;
         for (int i = 0; i < int'(flips); i++) begin
           // Hit distinct data bytes outside a spared group
           do
-          pos = rng_below(rng, 64);
+          pos = on_failed ? 8 * dev + rng_below(rng, 8) : rng_below(rng, 64);
           while (used[pos] || (layout.mode == HF_LAYOUT_SPARED && dev < 8 && pos / 8 == dev));
           used[pos] = 1'b1;
           pattern   = 8'(1 + rng_below(rng, 255));
           line.wire_data[8*pos+:8] ^= pattern;
         end
+        // Corrections that all lie on the erased group of a degraded line
+        line.failed_only = layout.mode == HF_LAYOUT_DEGRADED && dev < 8 &&
+                           (used & ~(64'hff << (8 * dev))) == '0;
       end
       default: begin
         line.state = HF_LINE_UNCORR;

@@ -44,11 +44,21 @@ module tb_hf_rdbuf;
 
   typedef struct {
     ctx_st_e     st;
-    hf_wr_meta_t meta;
-    logic        err;
-    int          issue_cycle;
-    int          ret_cycle;
+    hf_wr_meta_t              meta;
+    logic                     err;
+    int                       issue_cycle;
+    int                       ret_cycle;
+    logic [HF_SUB_LINE_W-1:0] line_addr;
+    bit                       skip_plan;
+    bit                       locked;
+    int                       unlock_due;
   } wctx_t;
+
+  // Expected background completion
+  typedef struct {
+    int          due;
+    hf_bg_done_t done;
+  } bg_exp_t;
 
   typedef struct {
     int ctx;
@@ -114,6 +124,28 @@ module tb_hf_rdbuf;
   logic [HF_HOST_W-1:0] wr_err_host;
   int exp_wr_err[$];
   int wr_errs;
+  logic [HF_SUB_LINE_W-1:0] wr_issue_line;
+  logic wctx_bg_unmatch_valid;
+  logic [HF_WCTX_W-1:0] wctx_bg_unmatch_id;
+  logic wctx_held_valid;
+  logic [HF_WCTX_W-1:0] wctx_held_id;
+  event_t exp_held[$];
+  logic rmw_failed_only;
+  logic skip_valid;
+  hf_bg_done_t skip;
+  logic skip_ready;
+  logic bg_unlock_valid;
+  logic [HF_WCTX_W-1:0] bg_unlock_wctx;
+  logic bg_done_valid;
+  hf_bg_done_t bg_done;
+  bg_exp_t exp_bg_done[$];
+  bit skip_taken;
+  event_t exp_bg_unmatch[$];
+  int bg_writes;
+  int bg_dones;
+  int bg_skips;
+  int bg_unlocks;
+  int failed_only_merges;
 
   hf_rdbuf #(
       .Cfg(Cfg)
@@ -132,12 +164,17 @@ module tb_hf_rdbuf;
       .wr_issue_valid_i    (wr_issue_valid),
       .wr_issue_ctx_i      (wr_issue_ctx),
       .wr_issue_meta_i     (wr_issue_meta),
+      .wr_issue_line_i     (wr_issue_line),
       .rctx_unmatch_valid_o(rctx_unmatch_valid),
       .rctx_unmatch_id_o   (rctx_unmatch_id),
       .rctx_free_valid_o   (rctx_free_valid),
       .rctx_free_id_o      (rctx_free_id),
       .wctx_unmatch_valid_o(wctx_unmatch_valid),
       .wctx_unmatch_id_o   (wctx_unmatch_id),
+      .wctx_bg_unmatch_valid_o(wctx_bg_unmatch_valid),
+      .wctx_bg_unmatch_id_o(wctx_bg_unmatch_id),
+      .wctx_held_valid_o   (wctx_held_valid),
+      .wctx_held_id_o      (wctx_held_id),
       .wctx_free_valid_o   (wctx_free_valid),
       .wctx_free_id_o      (wctx_free_id),
       .done_valid_o        (done_valid),
@@ -153,7 +190,15 @@ module tb_hf_rdbuf;
       .sw_rsp_o            (sw_rsp),
       .rmw_valid_o         (rmw_valid),
       .rmw_o               (rmw_item),
+      .rmw_failed_only_o   (rmw_failed_only),
       .rmw_ready_i         (rmw_ready),
+      .skip_valid_i        (skip_valid),
+      .skip_i              (skip),
+      .skip_ready_o        (skip_ready),
+      .bg_unlock_valid_i   (bg_unlock_valid),
+      .bg_unlock_wctx_i    (bg_unlock_wctx),
+      .bg_done_valid_o     (bg_done_valid),
+      .bg_done_o           (bg_done),
       .rec_valid_o         (rec_valid),
       .rec_o               (rec),
       .wr_err_valid_o      (wr_err_valid),
@@ -214,7 +259,10 @@ module tb_hf_rdbuf;
 
   function automatic void model_reset();
     for (int i = 0; i < NumSlots; i++) rctx[i].st = CtxFree;
-    for (int i = 0; i < NumWctx; i++) wctx[i].st = CtxFree;
+    for (int i = 0; i < NumWctx; i++) begin
+      wctx[i].st     = CtxFree;
+      wctx[i].locked = 1'b0;
+    end
     for (int h = 0; h < NumHosts; h++) begin
       host_reads[h]  = 0;
       host_writes[h] = 0;
@@ -225,6 +273,10 @@ module tb_hf_rdbuf;
     exp_merge.delete();
     exp_runmatch.delete();
     exp_wunmatch.delete();
+    exp_bg_done.delete();
+    exp_bg_unmatch.delete();
+    exp_held.delete();
+    bg_writes = 0;
     gnt_hist[0]  = -1;
     gnt_hist[1]  = -1;
     disc_hist[0] = 1'b0;
@@ -283,6 +335,10 @@ module tb_hf_rdbuf;
     rd_issue_meta  = meta;
   endtask
 
+  function automatic bit is_host_write(hf_kind_e kind);
+    return kind inside {HF_KIND_HOST, HF_KIND_RMW};
+  endfunction
+
   task automatic drive_wr_issue();
     int ctx;
     hf_wr_meta_t meta;
@@ -292,9 +348,12 @@ module tb_hf_rdbuf;
     ctx = int'(rng_below(rng, NumWctx));
     if (wctx[ctx].st != CtxFree) return;
     pick      = rng_below(rng, 100);
-    meta.kind = pick < 80 ? HF_KIND_HOST : pick < 90 ? HF_KIND_RMW : HF_KIND_SPARE;
+    meta.kind = pick < 75 ? HF_KIND_HOST : pick < 85 ? HF_KIND_RMW :
+                pick < 93 ? HF_KIND_SCRUB : HF_KIND_SPARE;
     meta.host = HF_HOST_W'(rng_below(rng, NumHosts));
-    if (meta.kind != HF_KIND_SPARE && host_writes[meta.host] >= Cfg.WrCtxHostCap) return;
+    if (is_host_write(meta.kind) && host_writes[meta.host] >= Cfg.WrCtxHostCap) return;
+    // The scheduler holds background sequences to the reserve
+    if (!is_host_write(meta.kind) && bg_writes >= int'(Cfg.WrCtxRsv)) return;
     meta.tag   = next_tag;
     meta.gen   = HF_GEN_W'(rng_below(rng, 32));
     meta.entry = next_entry;
@@ -303,7 +362,12 @@ module tb_hf_rdbuf;
     wctx[ctx].st          = CtxIssued;
     wctx[ctx].meta        = meta;
     wctx[ctx].issue_cycle = cycle;
-    if (meta.kind != HF_KIND_SPARE) host_writes[meta.host]++;
+    wctx[ctx].line_addr   = HF_SUB_LINE_W'(rng_next(rng));
+    wctx[ctx].skip_plan   = meta.kind == HF_KIND_SCRUB && rng_chance(rng, 40);
+    wctx[ctx].locked      = 1'b0;
+    if (is_host_write(meta.kind)) host_writes[meta.host]++;
+    else bg_writes++;
+    wr_issue_line  = wctx[ctx].line_addr;
     wr_issue_valid = 1'b1;
     wr_issue_ctx   = HF_WCTX_W'(ctx);
     wr_issue_meta  = meta;
@@ -371,7 +435,8 @@ module tb_hf_rdbuf;
   task automatic drive_b();
     int ctx;
     line_t empty_line;
-    empty_line = '{wire_data: '0, wire_user: '0, resp: '0, state: HF_LINE_CLEAN, data: '0};
+    empty_line = '{wire_data: '0, wire_user: '0, resp: '0, state: HF_LINE_CLEAN, data: '0,
+                   failed_only: 1'b0};
     b_valid    = 1'b0;
     b          = '0;
     if (!rng_chance(rng, 50)) return;
@@ -379,7 +444,9 @@ module tb_hf_rdbuf;
     for (int tries = 0; tries < 8 && ctx < 0; tries++) begin
       int cand;
       cand = int'(rng_below(rng, NumWctx));
-      if (wctx[cand].st == CtxIssued && wctx[cand].issue_cycle < cycle) ctx = cand;
+      if (wctx[cand].st == CtxIssued && wctx[cand].issue_cycle < cycle && !wctx[cand].skip_plan) begin
+        ctx = cand;
+      end
     end
     if (ctx < 0) return;
     wctx[ctx].st        = CtxReturned;
@@ -388,13 +455,63 @@ module tb_hf_rdbuf;
     b_valid             = 1'b1;
     b.id                = HF_AXI_ID_W'(ctx);
     b.resp              = wctx[ctx].err ? HF_AXI_SLVERR : HF_AXI_OKAY;
-    exp_wunmatch.push_back('{ctx: ctx, due: cycle + 1});
-    if (wctx[ctx].meta.kind != HF_KIND_SPARE) begin
+
+    // A sparing line keeps its lock until the unlock, every background B completes
+    if (wctx[ctx].meta.kind == HF_KIND_SPARE) begin
+      wctx[ctx].locked     = 1'b1;
+      wctx[ctx].unlock_due = cycle + 2 + int'(rng_below(rng, 40));
+      exp_held.push_back('{ctx: ctx, due: cycle + 1});
+    end else begin
+      exp_wunmatch.push_back('{ctx: ctx, due: cycle + 1});
+    end
+    if (!is_host_write(wctx[ctx].meta.kind)) begin
+      exp_bg_done.push_back('{due: cycle + 2, done: '{kind: wctx[ctx].meta.kind,
+                                                      line: wctx[ctx].line_addr,
+                                                      wctx: HF_WCTX_W'(ctx), written: 1'b1,
+                                                      err: wctx[ctx].err}});
+    end
+    if (is_host_write(wctx[ctx].meta.kind)) begin
       exp_cpl[wctx[ctx].meta.host].push_back('{ctx: ctx, rd_meta: '0, wr_meta: wctx[ctx].meta,
                                              line: empty_line, err: wctx[ctx].err, freed: 1'b0,
                                              retired: 1'b0});
       avail[wctx[ctx].meta.host]++;
       if (wctx[ctx].err) exp_wr_err.push_back(int'(wctx[ctx].meta.host));
+    end
+  endtask
+
+  // Act as the merge unit for scrub lines that need no write-back, holding each until taken
+  task automatic drive_skip();
+    int ctx;
+    if (skip_taken) skip_valid = 1'b0;
+    skip_taken = 1'b0;
+    if (skip_valid) return;
+    ctx = -1;
+    for (int tries = 0; tries < 8 && ctx < 0; tries++) begin
+      int cand;
+      cand = int'(rng_below(rng, NumWctx));
+      if (wctx[cand].st == CtxIssued && wctx[cand].skip_plan && wctx[cand].issue_cycle < cycle) begin
+        ctx = cand;
+      end
+    end
+    if (ctx < 0 || !rng_chance(rng, 50)) return;
+    skip_valid = 1'b1;
+    skip = '{kind: HF_KIND_SCRUB, line: wctx[ctx].line_addr, wctx: HF_WCTX_W'(ctx),
+             written: 1'b0, err: 1'b0};
+  endtask
+
+  // Act as the sparing engine, releasing locked lines after a while
+  task automatic drive_unlock();
+    bg_unlock_valid = 1'b0;
+    bg_unlock_wctx  = '0;
+    for (int ctx = 0; ctx < NumWctx; ctx++) begin
+      if (!bg_unlock_valid && wctx[ctx].locked && wctx[ctx].unlock_due <= cycle &&
+          rng_chance(rng, 50)) begin
+        bg_unlock_valid = 1'b1;
+        bg_unlock_wctx  = HF_WCTX_W'(ctx);
+        wctx[ctx].locked = 1'b0;
+        exp_bg_unmatch.push_back('{ctx: ctx, due: cycle + 1});
+        bg_unlocks++;
+      end
     end
   endtask
 
@@ -505,11 +622,67 @@ module tb_hf_rdbuf;
         check(int'(wctx_unmatch_id) == ctx && ev.due == cycle, $sformatf(
               "wctx_unmatch id %0d, expected %0d", wctx_unmatch_id, ctx));
         wctx[ctx].st = CtxUnmatched;
-        check(done_valid[1] == (wctx[ctx].meta.kind != HF_KIND_SPARE), "done[1] valid");
+        check(wctx[ctx].meta.kind != HF_KIND_SPARE, "sparing line unlocked at its B");
+        check(done_valid[1] == is_host_write(wctx[ctx].meta.kind), "done[1] valid");
         if (done_valid[1]) check(done_entry[1] == wctx[ctx].meta.entry, "done[1] entry");
       end
     end else begin
       check(!done_valid[1], "done[1] without unmatch");
+    end
+
+    // The B of a sparing line marks its lock as held
+    if (exp_held.size() > 0 && exp_held[0].due == cycle) begin
+      event_t ev;
+      ev = exp_held.pop_front();
+      check(wctx_held_valid && int'(wctx_held_id) == ev.ctx, $sformatf(
+            "B of sparing line %0d not marked held", ev.ctx));
+    end else begin
+      check(!wctx_held_valid, "held mark without a sparing B");
+    end
+
+    // Lock releases of skipped scrub lines and unlocked sparing lines
+    if (skip_valid && skip_ready) begin
+      int ctx;
+      ctx = int'(skip.wctx);
+      check(wctx_bg_unmatch_valid && int'(wctx_bg_unmatch_id) == ctx, $sformatf(
+            "skipped scrub line %0d not released", ctx));
+      check(exp_bg_unmatch.size() == 0 || exp_bg_unmatch[0].due > cycle,
+            "skip taken while an unlock is due");
+      wctx[ctx].st = CtxUnmatched;
+      exp_bg_done.push_back('{due: cycle + 1, done: skip});
+      skip_taken = 1'b1;
+      bg_skips++;
+    end else if (exp_bg_unmatch.size() > 0 && exp_bg_unmatch[0].due == cycle) begin
+      event_t ev;
+      ev = exp_bg_unmatch.pop_front();
+      check(wctx_bg_unmatch_valid && int'(wctx_bg_unmatch_id) == ev.ctx, $sformatf(
+            "unlock of %0d not applied", ev.ctx));
+      wctx[ev.ctx].st = CtxUnmatched;
+    end else begin
+      check(!wctx_bg_unmatch_valid, "lock released with no unlock or skip");
+    end
+
+    // Background completions, at most one due in any cycle
+    for (int i = exp_bg_done.size() - 1; i >= 0; i--) begin
+      if (exp_bg_done[i].due < cycle) begin
+        fail($sformatf("background completion of %0d missing", exp_bg_done[i].done.wctx));
+        exp_bg_done.delete(i);
+      end
+    end
+    if (bg_done_valid) begin
+      int pick;
+      pick = -1;
+      foreach (exp_bg_done[i]) if (exp_bg_done[i].due == cycle) pick = i;
+      if (pick < 0) begin
+        fail("unexpected background completion");
+      end else begin
+        bg_exp_t expected;
+        expected = exp_bg_done[pick];
+        exp_bg_done.delete(pick);
+        check(bg_done == expected.done, $sformatf("background completion of %0d: %p, expected %p",
+                                                  expected.done.wctx, bg_done, expected.done));
+        bg_dones++;
+      end
     end
 
     // Responses two cycles after their grant
@@ -603,7 +776,8 @@ module tb_hf_rdbuf;
       ctx = int'(wctx_free_id);
       check(wctx[ctx].st == CtxUnmatched, $sformatf("wctx_free of %0d before its B", ctx));
       wctx[ctx].st = CtxFree;
-      if (wctx[ctx].meta.kind != HF_KIND_SPARE) begin
+      if (!is_host_write(wctx[ctx].meta.kind)) bg_writes--;
+      if (is_host_write(wctx[ctx].meta.kind)) begin
         host_writes[wctx[ctx].meta.host]--;
         check(gnt_hist[0] == int'(wctx[ctx].meta.host), "completion freed without a grant");
         last_wfree = ctx;
@@ -625,6 +799,9 @@ module tb_hf_rdbuf;
         if (item.line.state != HF_LINE_UNCORR) begin
           check(rmw_item.data == item.line.data, $sformatf("merge data of ctx %0d", ctx));
         end
+        check(rmw_failed_only == item.line.failed_only, $sformatf(
+              "merge failed-group flag of ctx %0d", ctx));
+        if (rmw_failed_only) failed_only_merges++;
         merges++;
       end
     end
@@ -682,6 +859,12 @@ module tb_hf_rdbuf;
     sw_gnt_valid   = 1'b0;
     sw_gnt_host    = '0;
     rmw_ready      = 1'b0;
+    wr_issue_line  = '0;
+    skip_valid     = 1'b0;
+    skip_taken     = 1'b0;
+    skip           = '0;
+    bg_unlock_valid = 1'b0;
+    bg_unlock_wctx = '0;
     disc_valid     = 1'b0;
     disc           = '0;
     host_retire    = '0;
@@ -693,6 +876,8 @@ module tb_hf_rdbuf;
     drive_wr_issue();
     drive_r();
     drive_b();
+    drive_skip();
+    drive_unlock();
     drive_disc();
     drive_grant();
     rmw_ready = rng_chance(rng, 60);
@@ -733,6 +918,10 @@ module tb_hf_rdbuf;
     records        = 0;
     wr_errs        = 0;
     retired_skips  = 0;
+    bg_dones       = 0;
+    bg_skips       = 0;
+    bg_unlocks     = 0;
+    failed_only_merges = 0;
     r_stall_cycles = 0;
     model_reset();
     idle_inputs();
@@ -810,6 +999,13 @@ module tb_hf_rdbuf;
         "line mix covered");
     check(records > 200, $sformatf("%0d line records", records));
     check(exp_wr_err.size() == 0 && wr_errs > 50, $sformatf("%0d write error reports", wr_errs));
+    check(exp_bg_done.size() == 0 && exp_bg_unmatch.size() == 0, "background events left");
+    check(bg_dones > 100 && bg_skips > 20 && bg_unlocks > 50, $sformatf(
+          "%0d background completions, %0d skipped, %0d unlocked", bg_dones, bg_skips, bg_unlocks));
+    check(failed_only_merges > 0, "no merge item with corrections on the failed group only");
+    $display("tb_hf_rdbuf: %0d background completions, %0d skipped write-backs, %0d unlocks",
+             bg_dones, bg_skips, bg_unlocks);
+    $display("tb_hf_rdbuf: %0d merge items corrected on the failed group only", failed_only_merges);
 
     $display("tb_hf_rdbuf: lines clean %0d poison %0d corrected %0d uncorrectable %0d",
              lines_by_state[HF_LINE_CLEAN], lines_by_state[HF_LINE_POISON],

@@ -26,6 +26,7 @@ module tb_hf_rmw;
 
   logic in_valid;
   hf_rmw_item_t in_item;
+  logic in_failed_only;
   logic in_ready;
   logic wb_rd_req;
   logic [HF_ENTRY_W-1:0] wb_rd_entry;
@@ -36,6 +37,9 @@ module tb_hf_rmw;
   logic wbk_valid;
   hf_wbk_t wbk;
   logic wbk_ready;
+  logic skip_valid;
+  hf_bg_done_t skip;
+  logic skip_ready;
 
   hf_rmw #(
       .Cfg(Cfg)
@@ -44,6 +48,7 @@ module tb_hf_rmw;
       .rst_ni       (rst_ni),
       .in_valid_i   (in_valid),
       .in_i         (in_item),
+      .in_failed_only_i(in_failed_only),
       .in_ready_o   (in_ready),
       .wb_rd_req_o  (wb_rd_req),
       .wb_rd_entry_o(wb_rd_entry),
@@ -53,12 +58,16 @@ module tb_hf_rmw;
       .wb_rd_mask_i (wb_rd_mask),
       .wbk_valid_o  (wbk_valid),
       .wbk_o        (wbk),
-      .wbk_ready_i  (wbk_ready)
+      .wbk_ready_i  (wbk_ready),
+      .skip_valid_o (skip_valid),
+      .skip_o       (skip),
+      .skip_ready_i (skip_ready)
   );
 
   rng_t rng;
   wb_line_t wb_mem[logic [HF_ENTRY_W-1:0]];
   hf_wbk_t exp_wbk[$];
+  hf_bg_done_t exp_skip[$];
   logic [HF_ENTRY_W-1:0] exp_entry[$];
   int return_due[$];
   logic [HF_ENTRY_W-1:0] return_entry[$];
@@ -67,6 +76,7 @@ module tb_hf_rmw;
   int failed;
   int merged;
   int poisoned;
+  int skipped;
   int gnt_percent;
   int ready_percent;
   int in_percent;
@@ -98,6 +108,14 @@ module tb_hf_rmw;
     return wb_mem[entry];
   endfunction
 
+  // Write-back decision from the contract: a scrub rewrites a corrected line
+  // unless only the failed group was corrected, and an unreadable line
+  function automatic bit model_write(hf_rmw_item_t item, logic failed_only);
+    if (item.meta.kind != HF_KIND_SCRUB) return 1'b1;
+    if (item.state == HF_LINE_CORRECTED) return !failed_only;
+    return item.state == HF_LINE_UNCORR;
+  endfunction
+
   // Reference merge from the contract
   function automatic hf_wbk_t model_merge(hf_rmw_item_t item);
     hf_wbk_t  result;
@@ -118,7 +136,9 @@ module tb_hf_rmw;
   function automatic hf_rmw_item_t new_item();
     hf_rmw_item_t item;
     item             = '0;
-    item.meta.kind   = rng_chance(rng, 80) ? HF_KIND_RMW : HF_KIND_SCRUB;
+    item.meta.kind   = rng_chance(rng, 70) ? HF_KIND_RMW :
+                       rng_chance(rng, 50) ? HF_KIND_SCRUB : HF_KIND_SPARE;
+    item.meta.line   = HF_SUB_LINE_W'(rng_next(rng));
     item.meta.host   = HF_HOST_W'(rng_below(rng, Cfg.NumHosts));
     item.meta.entry  = HF_ENTRY_W'(rng_below(rng, 64));
     item.meta.wctx   = HF_WCTX_W'(rng_below(rng, Cfg.WrCtx));
@@ -130,6 +150,7 @@ module tb_hf_rmw;
 
   task automatic clear_model();
     exp_wbk.delete();
+    exp_skip.delete();
     exp_entry.delete();
     return_due.delete();
     return_entry.delete();
@@ -143,8 +164,9 @@ module tb_hf_rmw;
     if (in_taken) in_valid = 1'b0;
     in_taken = 1'b0;
     if (!in_valid && rng_chance(rng, in_percent)) begin
-      in_valid = 1'b1;
-      in_item  = new_item();
+      in_valid       = 1'b1;
+      in_item        = new_item();
+      in_failed_only = rng_chance(rng, 30);
     end
 
     // Grant write buffer reads and return data two cycles later
@@ -159,7 +181,8 @@ module tb_hf_rmw;
       wb_rd_data  = line.data;
       wb_rd_mask  = line.mask;
     end
-    wbk_ready = rng_chance(rng, ready_percent);
+    wbk_ready  = rng_chance(rng, ready_percent);
+    skip_ready = rng_chance(rng, ready_percent);
     #1;
 
     // Check what the unit did in this cycle
@@ -173,7 +196,12 @@ module tb_hf_rmw;
       return_entry.push_back(wb_rd_entry);
     end
     if (in_valid && in_ready) begin
-      exp_wbk.push_back(model_merge(in_item));
+      if (model_write(in_item, in_failed_only)) begin
+        exp_wbk.push_back(model_merge(in_item));
+      end else begin
+        exp_skip.push_back('{kind: in_item.meta.kind, line: in_item.meta.line,
+                             wctx: in_item.meta.wctx, written: 1'b0, err: 1'b0});
+      end
       if (in_item.meta.kind == HF_KIND_RMW) exp_entry.push_back(in_item.meta.entry);
       in_taken = 1'b1;
     end
@@ -191,6 +219,15 @@ module tb_hf_rmw;
         if (cycle >= FastFrom + 20 && cycle < FastTo) fast_count++;
       end
     end
+    if (skip_valid && skip_ready) begin
+      if (exp_skip.size() == 0) begin
+        fail("unexpected skipped write-back");
+      end else begin
+        check(skip == exp_skip.pop_front(), "skipped write-back fields");
+        skipped++;
+        if (cycle >= FastFrom + 20 && cycle < FastTo) fast_count++;
+      end
+    end
     cycle++;
   endtask
 
@@ -200,6 +237,9 @@ module tb_hf_rmw;
     in_valid      = 1'b0;
     in_taken      = 1'b0;
     in_item       = '0;
+    in_failed_only = 1'b0;
+    skip_ready    = 1'b0;
+    skipped       = 0;
     wb_rd_gnt     = 1'b0;
     wb_rd_valid   = 1'b0;
     wb_rd_data    = '0;
@@ -252,12 +292,14 @@ module tb_hf_rmw;
     gnt_percent   = 100;
     ready_percent = 100;
     repeat (50) step();
-    check(exp_wbk.size() == 0 && !in_valid, "all items written back");
+    check(exp_wbk.size() == 0 && exp_skip.size() == 0 && !in_valid, "all items written back");
     $display("tb_hf_rmw: %0d write-backs in %0d full rate cycles", fast_count,
              FastTo - FastFrom - 20);
     check(fast_count >= (FastTo - FastFrom - 20) * 95 / 100, "one item per cycle sustained");
     check(poisoned > 100, "poison cases covered");
-    $display("tb_hf_rmw: %0d merged, %0d poisoned", merged, poisoned);
+    check(skipped > 50, "skipped scrub write-backs covered");
+    $display("tb_hf_rmw: %0d merged, %0d poisoned, %0d scrub lines not written back", merged,
+             poisoned, skipped);
     $display("tb_hf_rmw: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_hf_rmw failed");
     $finish;

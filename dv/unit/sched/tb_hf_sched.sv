@@ -101,6 +101,10 @@ module tb_hf_sched;
   logic wr_issue_valid;
   logic [HF_WCTX_W-1:0] wr_issue_ctx;
   hf_wr_meta_t wr_issue_meta;
+  logic [HF_SUB_LINE_W-1:0] wr_issue_line;
+  logic bg_ready;
+  logic bg_drop_valid;
+  logic [HF_SUB_LINE_W-1:0] bg_drop_line;
   logic rctx_unmatch_valid;
   logic [HF_RCTX_W-1:0] rctx_unmatch_id;
   logic rctx_free_valid;
@@ -143,18 +147,29 @@ module tb_hf_sched;
       .wbk_valid_i         (wbk_valid),
       .wbk_i               (wbk),
       .wbk_ready_o         (wbk_ready),
+      .bg_valid_i          (1'b0),
+      .bg_i                ('0),
+      .bg_ready_o          (bg_ready),
+      .bg_drop_valid_o     (bg_drop_valid),
+      .bg_drop_line_o      (bg_drop_line),
+      .bg_drop_room_i      (1'b1),
       .rd_issue_valid_o    (rd_issue_valid),
       .rd_issue_ctx_o      (rd_issue_ctx),
       .rd_issue_meta_o     (rd_issue_meta),
       .wr_issue_valid_o    (wr_issue_valid),
       .wr_issue_ctx_o      (wr_issue_ctx),
       .wr_issue_meta_o     (wr_issue_meta),
+      .wr_issue_line_o     (wr_issue_line),
       .rctx_unmatch_valid_i(rctx_unmatch_valid),
       .rctx_unmatch_id_i   (rctx_unmatch_id),
       .rctx_free_valid_i   (rctx_free_valid),
       .rctx_free_id_i      (rctx_free_id),
       .wctx_unmatch_valid_i(wctx_unmatch_valid),
       .wctx_unmatch_id_i   (wctx_unmatch_id),
+      .wctx_bg_unmatch_valid_i(1'b0),
+      .wctx_bg_unmatch_id_i('0),
+      .wctx_held_valid_i   (1'b0),
+      .wctx_held_id_i      ('0),
       .wctx_free_valid_i   (wctx_free_valid),
       .wctx_free_id_i      (wctx_free_id),
       .ar_valid_o          (ar_valid),
@@ -489,7 +504,7 @@ module tb_hf_sched;
         check(
             wr_issue_meta.host == HF_HOST_W'(desc.host) && wr_issue_meta.tag == desc.tag &&
               wr_issue_meta.gen == desc.gen && wr_issue_meta.kind ==
-              (desc.op == HF_OP_WR_PTL ? HF_KIND_RMW : HF_KIND_HOST),
+              (desc.op == HF_OP_WR_PTL ? HF_KIND_RMW : HF_KIND_HOST) && wr_issue_line == desc.line,
             $sformatf("write record fields of seq %0d", seq));
         check(!wctx_busy[wr_issue_ctx], $sformatf("write context %0d allocated twice", wr_issue_ctx
               ));
@@ -860,7 +875,7 @@ module tb_hf_sched;
   always @(negedge clk) begin
     if (!rst_n) begin
       check(
-          q_ready == '0 && !wbk_ready && !ar_valid && !aw_valid && !w_valid && !wb_rd_req &&
+          q_ready == '0 && !wbk_ready && !bg_ready && !ar_valid && !aw_valid && !w_valid && !wb_rd_req &&
             !rd_issue_valid && !wr_issue_valid,
           "a port is open during reset");
     end
@@ -883,8 +898,9 @@ module tb_hf_sched;
   function automatic void step();
     cycle++;
 
-    // Keep injection off, so it never fires
+    // Keep injection off, so it never fires, and no background request exists
     if (inj_fired) fail("inj_fired_o asserted without an injection hit");
+    if (bg_drop_valid) fail($sformatf("background drop of line %h with no request", bg_drop_line));
     for (int host = 0; host < Hosts; host++) begin
       if (retire_plan[host] && !host_retire[host]) retire_since[host] = cycle;
       if (!retire_plan[host]) retire_since[host] = -1;
