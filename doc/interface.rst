@@ -393,6 +393,13 @@ Read of an uncorrectable line             ``HF_ST_OK`` with ``poison``
 AXI read error response                   ``HF_ST_OK`` with ``poison``
 AXI write error response                  ``HF_ST_MEM_ERR``, line contents
                                           unspecified
+A scrub or sparing pass meets a host      The host write lands before or
+write to the same line                    after the pass's read and
+                                          write-back, never between, and is
+                                          never overwritten by older data
+A host request meets a sparing line       Waits until the line is stored in
+                                          the spared layout and the
+                                          watermark has passed it
 ========================================= ===================================
 
 A line is correctable when the decoder of :doc:`ecc` decodes it: up to 8

@@ -196,6 +196,86 @@ the command into AW and W output queues. Issue needs a free output slot,
 counted when the command is chosen, so AXI backpressure never stalls the
 check stage. One command leaves the scheduler per cycle.
 
+Background sequences
+~~~~~~~~~~~~~~~~~~~~
+
+The scrubber and the sparing engine reach each subchannel through its
+background port, onto which the top level arbitrates them with sparing
+first. A background request names a subchannel line and a kind. It runs as
+a write-class sequence like a partial write: a read into a return buffer
+slot, a decision in ``hf_rmw`` and a write-back under the line lock.
+
+===================== === ===================================================
+Signal                Dir Meaning
+===================== === ===================================================
+``bg_valid_i``        in  Request valid
+``bg_i``              in  ``hf_bg_req_t``: ``HF_KIND_SCRUB`` or
+                          ``HF_KIND_SPARE`` and the subchannel line
+``bg_ready_o``        out Request taken when valid and ready. Registered,
+                          low in reset, independent of ``bg_valid_i``
+``bg_done_valid_o``   out One pulse for every taken request, in any order
+``bg_done_o``         out ``hf_bg_done_t``: kind, line, write context,
+                          ``written`` and ``err``
+``bg_unlock_valid_i`` in  Release the lock of a sparing line, one per cycle,
+                          never refused
+``bg_unlock_wctx_i``  in  Write context to release, as given in
+                          ``bg_done_o.wctx``
+===================== === ===================================================
+
+The scheduler holds one request at a time. The request takes a read and a
+write context from those kept from host traffic (``RdCtxRsv`` and
+``WrCtxRsv``) and is counted apart from every host, so at most eight
+sequences are open, sparing lines that still hold their lock included. It
+competes after merged write-backs and ahead of the host queues, and it is
+checked like any write-class command. On a conflict it parks on the context
+it matched and takes a pending place of its own beside the
+``PendingDepth`` host places. Every host command to its line, read or
+write, then waits behind it, so the contexts that held the line when it
+parked can only leave. Once the last of them has left line matching the
+request issues within 16 cycles, counted while AR space and the reserve
+allow it (``a_bg_progress`` in ``hf_sched``). A request therefore waits at
+most for the reads and writes that held its line when it parked, plus those
+16 cycles. Under a read storm of six hosts on its line, a scrub and a
+sparing request each issued 8 cycles after the last earlier read returned
+and finished 129 and 139 cycles after they were taken (``make
+test-subch``, storm).
+
+The read uses the layout that the rank state gives for the line. A scrub
+writes back in the same layout, and a sparing line is encoded in the spared
+layout of the rank's failed device. ``hf_rmw`` decides the write-back from
+the state of the line in its slot:
+
+=================================== ================== ==================
+Line after the read                 Scrub              Sparing
+=================================== ================== ==================
+Clean                               not written        written
+Poison marking                      not written        written, poisoned
+Corrected                           written            written
+Corrected on the failed group only  not written        written
+Uncorrectable or AXI read error     written, poisoned  written, poisoned
+=================================== ================== ==================
+
+A line that is not written releases its write context at once through the
+return buffer's second unmatch port, and ``bg_done_o`` follows a cycle
+later with ``written`` low. A written line reports ``bg_done_o`` two cycles
+after its B, with ``err`` set for a BRESP other than OKAY. A scrub line
+leaves line matching at its B. A sparing line keeps its lock after the B
+until ``bg_unlock_valid_i`` names its write context, and it is released in
+the next cycle. The sparing engine releases an errored line at once and
+issues it again, and releases a line that completed with OKAY only when its
+watermark has passed it. The line of every write context is kept in a small
+RAM in ``hf_rdbuf`` and read with B.
+
+A scrub that meets a sparing line still locked after its B is not parked.
+It ends at once with ``written`` low and ``wctx`` zero. Parked, it would
+hold the scheduler's only background place, and the sparing engine could
+not issue the line that moves its watermark and releases the lock. The line
+has just been rewritten by sparing, so nothing is lost.
+
+Without the scrubber and the sparing engine (``ScrubEn`` and ``SparingEn``
+both clear) the top level drives ``bg_valid_i`` and ``bg_unlock_valid_i``
+low, and the scheduler ignores ``bg_valid_i``.
+
 Return path
 -----------
 

@@ -427,6 +427,59 @@ must then be refused with zero data and no effect on ``rt_cfg_o``. Each run
 ends with ``regs: N passed, M failed`` or ``regs_minimal: N passed, M
 failed``.
 
+Subchannel unit test
+--------------------
+
+``make test-subch`` runs ``dv/unit/sched/tb_hf_subch.sv`` on one ``hf_subch``
+with its scheduler, return buffer, corrector and merge unit. The testbench
+plays the host queues, the write buffer, the response switch, the scrubber
+and the sparing engine, and an AXI memory that stores WDATA and WUSER,
+answers reads and writes out of order, can fail a read or a write once, and
+can add stuck bits or a garbage device on every read. Expected data comes
+from the testbench's own model of each line and its own RS encoder. Every
+background write-back is compared with the line stored just before it,
+decoded in the layout the testbench expects, so a landed host write that an
+older write-back overwrote fails at once. The scenarios are:
+
+============= =================================================================
+Scenario      Contents
+============= =================================================================
+scrub_kinds   Scrubs of a clean, a corrected, an uncorrectable, an AXI read
+              error, a poisoned, a failed-group-only and a degraded line, and
+              a write-back with an error response. Checks ``written`` and
+              ``err``, the correction records, the stored lines and later
+              host reads.
+spare         24 lines of a rank with a garbage device, spared in order
+              within a window of ``SpareInFlight`` lines with out-of-order B,
+              one slow line, two error responses and retries, and a
+              watermark that moves only over OKAY lines. A host write and
+              read and a scrub meet a line held after its B. Checks that no
+              command reaches the held line before its unlock, that the scrub
+              ends unwritten, and that every line is stored and read in the
+              spared layout.
+race          60 rounds of host writes, partial writes and reads of one host
+              and reads of another to a line with stuck bits, with scrubs and
+              sparing requests of the line in between. Reads of the writing
+              host must return its last write, reads of the other host a
+              written value, and the line must end with the last write.
+storm         Six hosts keep their queues full of reads of one line while a
+              scrub, then a sparing request of it, arrive. No read may reach
+              AXI after the request had 16 cycles to park, and the request
+              must issue within 32 cycles of the return of the last earlier
+              read and finish within 350 cycles.
+============= =================================================================
+
+The run ends with ``subch: N passed, M failed``. The measured figures are:
+
+================================================= =============== ============
+Figure                                            Bound           Measured
+================================================= =============== ============
+Storm, issue after the last earlier read returned 32 cycles       8 and 8
+Storm, request taken to completion                350 cycles      129 (scrub),
+                                                                  139 (spare)
+Spare, cycles line 5 kept its lock after its B    at least 150    863
+================================================= =============== ============
+
 Running the tests
 -----------------
 

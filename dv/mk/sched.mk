@@ -32,3 +32,33 @@ lint-sched:
 	$(SLANG) -q $(SCHED_SRCS) dv/unit/sched/hf_sched_lint_top.sv --top hf_sched_lint_top
 
 TEST_TARGETS += test-sched
+
+# Subchannel slice with background sequences
+SUBCH_BUILD := $(BUILD)/subch
+SUBCH_SRCS := rtl/pkg/hf_pkg.sv $(shell cat $(PRIM_F)) rtl/subch/hf_ecc_tables_pkg.sv \
+              rtl/subch/hf_ecc_enc.sv rtl/subch/hf_ecc_check.sv $(shell cat $(SCHED_F)) \
+              $(shell cat rtl/subch/retpath.f) rtl/subch/hf_subch.sv
+SUBCH_TB := dv/unit/sched/hf_sched_tb_pkg.sv dv/unit/sched/tb_hf_subch.sv
+# Design warnings are reported by make lint, so only errors stop this build
+SUBCH_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
+                -j $(JOBS) --x-assign unique --x-initial unique \
+                -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+SUBCH_RUN_FLAGS := +verilator+seed+5 +verilator+rand+reset+2
+
+$(SUBCH_BUILD)/Vtb_hf_subch: $(SUBCH_SRCS) $(SUBCH_TB) dv/unit/sched/hf_sched_lint.vlt
+	@echo "subch: building testbench"
+	@mkdir -p $(SUBCH_BUILD)
+	$(VERILATOR) $(SUBCH_VFLAGS) --Mdir $(SUBCH_BUILD) --top-module tb_hf_subch -o Vtb_hf_subch \
+	  dv/unit/sched/hf_sched_lint.vlt $(SUBCH_SRCS) $(SUBCH_TB) > $(SUBCH_BUILD)/build.log 2>&1 \
+	  || { tail -40 $(SUBCH_BUILD)/build.log; exit 1; }
+
+.PHONY: test-subch
+test-subch: $(SUBCH_BUILD)/Vtb_hf_subch
+	@echo "subch: running"
+	@$(SUBCH_BUILD)/Vtb_hf_subch $(SUBCH_RUN_FLAGS) > $(SUBCH_BUILD)/run.log 2>&1; \
+	  rc=$$?; \
+	  grep -E "^subch" $(SUBCH_BUILD)/run.log; \
+	  grep -q -E "^subch: [1-9][0-9]* passed, 0 failed" $(SUBCH_BUILD)/run.log || rc=1; \
+	  if [ $$rc -ne 0 ]; then echo "subch: exited with status $$rc"; tail -20 $(SUBCH_BUILD)/run.log; exit 1; fi
+
+TEST_TARGETS += test-subch
