@@ -237,7 +237,7 @@ allow it (``a_bg_progress`` in ``hf_sched``). A request therefore waits at
 most for the reads and writes that held its line when it parked, plus those
 16 cycles. Under a read storm of six hosts on its line, a scrub and a
 sparing request each issued 8 cycles after the last earlier read returned
-and finished 129 and 139 cycles after they were taken (``make
+and finished 112 and 129 cycles after they were taken (``make
 test-subch``, storm).
 
 The read uses the layout that the rank state gives for the line. A scrub

@@ -462,6 +462,9 @@ race          60 rounds of host writes, partial writes and reads of one host
               sparing requests of the line in between. Reads of the writing
               host must return its last write, reads of the other host a
               written value, and the line must end with the last write.
+reset         A reset with host and background requests in flight, with new
+              requests waiting at the ports, which must be taken in the
+              second cycle after the reset.
 storm         Six hosts keep their queues full of reads of one line while a
               scrub, then a sparing request of it, arrive. No read may reach
               AXI after the request had 16 cycles to park, and the request
@@ -475,8 +478,8 @@ The run ends with ``subch: N passed, M failed``. The measured figures are:
 Figure                                            Bound           Measured
 ================================================= =============== ============
 Storm, issue after the last earlier read returned 32 cycles       8 and 8
-Storm, request taken to completion                350 cycles      129 (scrub),
-                                                                  139 (spare)
+Storm, request taken to completion                350 cycles      112 (scrub),
+                                                                  129 (spare)
 Spare, cycles line 5 kept its lock after its B    at least 150    863
 ================================================= =============== ============
 

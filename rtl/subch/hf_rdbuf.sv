@@ -20,9 +20,9 @@ module hf_rdbuf
     output logic      b_ready_o,
 
     // Context records from the scheduler
-    input logic                        rd_issue_valid_i,
-    input logic        [HF_RCTX_W-1:0] rd_issue_ctx_i,
-    input hf_rd_meta_t                 rd_issue_meta_i,
+    input logic                            rd_issue_valid_i,
+    input logic        [    HF_RCTX_W-1:0] rd_issue_ctx_i,
+    input hf_rd_meta_t                     rd_issue_meta_i,
     input logic                            wr_issue_valid_i,
     input logic        [    HF_WCTX_W-1:0] wr_issue_ctx_i,
     input hf_wr_meta_t                     wr_issue_meta_i,
@@ -69,13 +69,13 @@ module hf_rdbuf
     input  logic         rmw_ready_i,
 
     // Background sequences: skipped write-backs, lock releases and completions
-    input  logic                 skip_valid_i,
-    input  hf_bg_done_t          skip_i,
-    output logic                 skip_ready_o,
-    input  logic                 bg_unlock_valid_i,
-    input  logic [HF_WCTX_W-1:0] bg_unlock_wctx_i,
-    output logic                 bg_done_valid_o,
-    output hf_bg_done_t          bg_done_o,
+    input  logic                        skip_valid_i,
+    input  hf_bg_done_t                 skip_i,
+    output logic                        skip_ready_o,
+    input  logic                        bg_unlock_valid_i,
+    input  logic        [HF_WCTX_W-1:0] bg_unlock_wctx_i,
+    output logic                        bg_done_valid_o,
+    output hf_bg_done_t                 bg_done_o,
 
     // Corrected, uncorrectable and AXI error lines
     output logic         rec_valid_o,
@@ -491,8 +491,8 @@ module hf_rdbuf
       slot_wait_q        <= '0;
       slot_failed_only_q <= '0;
     end else if (corr_out_valid) begin
-      slot_state_q[corr_out_meta.slot]       <= corr_out_uncorr ? HF_LINE_UNCORR : HF_LINE_CORRECTED;
-      slot_wait_q[corr_out_meta.slot]        <= 1'b0;
+      slot_state_q[corr_out_meta.slot] <= corr_out_uncorr ? HF_LINE_UNCORR : HF_LINE_CORRECTED;
+      slot_wait_q[corr_out_meta.slot] <= 1'b0;
       slot_failed_only_q[corr_out_meta.slot] <= corr_out_failed_only && !corr_out_uncorr;
     end else if (arrival_write) begin
       slot_state_q[arrival.meta.slot]       <= line_state;

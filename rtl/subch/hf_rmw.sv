@@ -111,12 +111,12 @@ module hf_rmw
   assign in_ready_o = !req_valid_q || req_go || (skip_valid_o && skip_ready_i);
 
   // Hand a line with no write-back to the return buffer, which frees its context
-  assign skip_valid_o   = req_valid_q && !req_write;
-  assign skip_o.kind    = req_item_q.meta.kind;
-  assign skip_o.line    = req_item_q.meta.line;
-  assign skip_o.wctx    = req_item_q.meta.wctx;
+  assign skip_valid_o = req_valid_q && !req_write;
+  assign skip_o.kind = req_item_q.meta.kind;
+  assign skip_o.line = req_item_q.meta.line;
+  assign skip_o.wctx = req_item_q.meta.wctx;
   assign skip_o.written = 1'b0;
-  assign skip_o.err     = 1'b0;
+  assign skip_o.err = 1'b0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) req_valid_q <= 1'b0;

@@ -33,14 +33,14 @@ module hf_sched_arb
     output logic wbk_take_o,
 
     // Background requests
-    input  logic       bg_valid_i,
-    input  hf_bg_req_t bg_i,
-    output logic       bg_ready_o,
-    input  logic       bg_parked_i,
-    input  logic       bg_ok_i,
-    input  logic       bg_issue_i,
-    output logic       bg_wait_o,
-    output logic [HF_SUB_LINE_W-1:0] bg_line_o,
+    input  logic                           bg_valid_i,
+    input  hf_bg_req_t                     bg_i,
+    output logic                           bg_ready_o,
+    input  logic                           bg_parked_i,
+    input  logic                           bg_ok_i,
+    input  logic                           bg_issue_i,
+    output logic                           bg_wait_o,
+    output logic       [HF_SUB_LINE_W-1:0] bg_line_o,
 
     // Decision of the check stage in this cycle
     input logic b_issue_i,
@@ -134,9 +134,9 @@ module hf_sched_arb
     if (bg_valid_i && bg_ready_q) bg_q <= bg_i;
   end
 
-  assign bg_ready_o = bg_ready_q;
-  assign bg_wait_o  = bg_valid_q;
-  assign bg_line_o  = bg_q.line;
+  assign bg_ready_o  = bg_ready_q;
+  assign bg_wait_o   = bg_valid_q;
+  assign bg_line_o   = bg_q.line;
 
   // Offer the background request unless it is being checked or parked
   assign bg_eligible = bg_valid_q && !(b_valid_q && b_bg_q) && !bg_parked_i && bg_ok_i && ar_ok_i;
@@ -214,12 +214,16 @@ module hf_sched_arb
 
 `ifndef SYNTHESIS
   a_one_take :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({wbk_take_o, bg_take, host_take}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {wbk_take_o, bg_take, host_take}
+  ));
   a_bg_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bg_valid_i && bg_ready_o |-> bg_i.kind inside {HF_KIND_SCRUB, HF_KIND_SPARE});
   a_bg_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bg_valid_q && !bg_issue_i |=> $stable(bg_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bg_valid_q && !bg_issue_i |=> $stable(
+      bg_q
+  ));
   a_bg_issue_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bg_issue_i |-> bg_valid_q && b_valid_q && b_bg_q);
   a_bg_resources :

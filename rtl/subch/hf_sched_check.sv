@@ -302,9 +302,9 @@ module hf_sched_check
     end
   end
 
-  assign c_valid_o  = c_valid_q;
-  assign c_read_o   = c_read_q;
-  assign c_write_o  = c_write_q;
+  assign c_valid_o     = c_valid_q;
+  assign c_read_o      = c_read_q;
+  assign c_write_o     = c_write_q;
   assign c_rmw_o       = c_rmw_q;
   assign c_bg_o        = c_bg_q;
   assign c_kind_o      = c_kind_q;

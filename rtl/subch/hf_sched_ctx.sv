@@ -163,8 +163,8 @@ module hf_sched_ctx
       .onehot_o(wr_alloc_onehot)
   );
 
-  assign rd_free_idx_o = HF_RCTX_W'(rd_alloc_idx);
-  assign wr_free_idx_o = HF_WCTX_W'(wr_alloc_idx);
+  assign rd_free_idx_o  = HF_RCTX_W'(rd_alloc_idx);
+  assign wr_free_idx_o  = HF_WCTX_W'(wr_alloc_idx);
 
   // Split allocations and frees between hosts and background sequences
   assign alloc_host_rd  = alloc_rd_i && !alloc_bg_i;
@@ -245,7 +245,7 @@ module hf_sched_ctx
     end
   end
 
-  assign bg_ok_o = bg_ok_q;
+  assign bg_ok_o     = bg_ok_q;
 
   assign rd_cap_ok_o = rd_cap_ok_q;
   assign wr_cap_ok_o = wr_cap_ok_q;

@@ -43,7 +43,7 @@ module tb_hf_rdbuf;
   } rctx_t;
 
   typedef struct {
-    ctx_st_e     st;
+    ctx_st_e                  st;
     hf_wr_meta_t              meta;
     logic                     err;
     int                       issue_cycle;
@@ -150,59 +150,59 @@ module tb_hf_rdbuf;
   hf_rdbuf #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i               (clk),
-      .rst_ni              (rst_ni),
-      .r_valid_i           (r_valid),
-      .r_i                 (r),
-      .r_ready_o           (r_ready),
-      .b_valid_i           (b_valid),
-      .b_i                 (b),
-      .b_ready_o           (b_ready),
-      .rd_issue_valid_i    (rd_issue_valid),
-      .rd_issue_ctx_i      (rd_issue_ctx),
-      .rd_issue_meta_i     (rd_issue_meta),
-      .wr_issue_valid_i    (wr_issue_valid),
-      .wr_issue_ctx_i      (wr_issue_ctx),
-      .wr_issue_meta_i     (wr_issue_meta),
-      .wr_issue_line_i     (wr_issue_line),
-      .rctx_unmatch_valid_o(rctx_unmatch_valid),
-      .rctx_unmatch_id_o   (rctx_unmatch_id),
-      .rctx_free_valid_o   (rctx_free_valid),
-      .rctx_free_id_o      (rctx_free_id),
-      .wctx_unmatch_valid_o(wctx_unmatch_valid),
-      .wctx_unmatch_id_o   (wctx_unmatch_id),
+      .clk_i                  (clk),
+      .rst_ni                 (rst_ni),
+      .r_valid_i              (r_valid),
+      .r_i                    (r),
+      .r_ready_o              (r_ready),
+      .b_valid_i              (b_valid),
+      .b_i                    (b),
+      .b_ready_o              (b_ready),
+      .rd_issue_valid_i       (rd_issue_valid),
+      .rd_issue_ctx_i         (rd_issue_ctx),
+      .rd_issue_meta_i        (rd_issue_meta),
+      .wr_issue_valid_i       (wr_issue_valid),
+      .wr_issue_ctx_i         (wr_issue_ctx),
+      .wr_issue_meta_i        (wr_issue_meta),
+      .wr_issue_line_i        (wr_issue_line),
+      .rctx_unmatch_valid_o   (rctx_unmatch_valid),
+      .rctx_unmatch_id_o      (rctx_unmatch_id),
+      .rctx_free_valid_o      (rctx_free_valid),
+      .rctx_free_id_o         (rctx_free_id),
+      .wctx_unmatch_valid_o   (wctx_unmatch_valid),
+      .wctx_unmatch_id_o      (wctx_unmatch_id),
       .wctx_bg_unmatch_valid_o(wctx_bg_unmatch_valid),
-      .wctx_bg_unmatch_id_o(wctx_bg_unmatch_id),
-      .wctx_held_valid_o   (wctx_held_valid),
-      .wctx_held_id_o      (wctx_held_id),
-      .wctx_free_valid_o   (wctx_free_valid),
-      .wctx_free_id_o      (wctx_free_id),
-      .done_valid_o        (done_valid),
-      .done_entry_o        (done_entry),
-      .disc_valid_i        (disc_valid),
-      .disc_i              (disc),
-      .disc_ready_o        (disc_ready),
-      .host_retire_i       (host_retire),
-      .sw_req_o            (sw_req),
-      .sw_gnt_valid_i      (sw_gnt_valid),
-      .sw_gnt_host_i       (sw_gnt_host),
-      .sw_rsp_valid_o      (sw_rsp_valid),
-      .sw_rsp_o            (sw_rsp),
-      .rmw_valid_o         (rmw_valid),
-      .rmw_o               (rmw_item),
-      .rmw_failed_only_o   (rmw_failed_only),
-      .rmw_ready_i         (rmw_ready),
-      .skip_valid_i        (skip_valid),
-      .skip_i              (skip),
-      .skip_ready_o        (skip_ready),
-      .bg_unlock_valid_i   (bg_unlock_valid),
-      .bg_unlock_wctx_i    (bg_unlock_wctx),
-      .bg_done_valid_o     (bg_done_valid),
-      .bg_done_o           (bg_done),
-      .rec_valid_o         (rec_valid),
-      .rec_o               (rec),
-      .wr_err_valid_o      (wr_err_valid),
-      .wr_err_host_o       (wr_err_host)
+      .wctx_bg_unmatch_id_o   (wctx_bg_unmatch_id),
+      .wctx_held_valid_o      (wctx_held_valid),
+      .wctx_held_id_o         (wctx_held_id),
+      .wctx_free_valid_o      (wctx_free_valid),
+      .wctx_free_id_o         (wctx_free_id),
+      .done_valid_o           (done_valid),
+      .done_entry_o           (done_entry),
+      .disc_valid_i           (disc_valid),
+      .disc_i                 (disc),
+      .disc_ready_o           (disc_ready),
+      .host_retire_i          (host_retire),
+      .sw_req_o               (sw_req),
+      .sw_gnt_valid_i         (sw_gnt_valid),
+      .sw_gnt_host_i          (sw_gnt_host),
+      .sw_rsp_valid_o         (sw_rsp_valid),
+      .sw_rsp_o               (sw_rsp),
+      .rmw_valid_o            (rmw_valid),
+      .rmw_o                  (rmw_item),
+      .rmw_failed_only_o      (rmw_failed_only),
+      .rmw_ready_i            (rmw_ready),
+      .skip_valid_i           (skip_valid),
+      .skip_i                 (skip),
+      .skip_ready_o           (skip_ready),
+      .bg_unlock_valid_i      (bg_unlock_valid),
+      .bg_unlock_wctx_i       (bg_unlock_wctx),
+      .bg_done_valid_o        (bg_done_valid),
+      .bg_done_o              (bg_done),
+      .rec_valid_o            (rec_valid),
+      .rec_o                  (rec),
+      .wr_err_valid_o         (wr_err_valid),
+      .wr_err_host_o          (wr_err_host)
   );
 
   // Model state
@@ -277,8 +277,8 @@ module tb_hf_rdbuf;
     exp_bg_unmatch.delete();
     exp_held.delete();
     bg_writes = 0;
-    gnt_hist[0]  = -1;
-    gnt_hist[1]  = -1;
+    gnt_hist[0] = -1;
+    gnt_hist[1] = -1;
     disc_hist[0] = 1'b0;
     disc_hist[1] = 1'b0;
     for (int h = 0; h < NumHosts; h++) begin
@@ -347,7 +347,7 @@ module tb_hf_rdbuf;
     if (!traffic_on || !rng_chance(rng, 35)) return;
     ctx = int'(rng_below(rng, NumWctx));
     if (wctx[ctx].st != CtxFree) return;
-    pick      = rng_below(rng, 100);
+    pick = rng_below(rng, 100);
     meta.kind = pick < 75 ? HF_KIND_HOST : pick < 85 ? HF_KIND_RMW :
                 pick < 93 ? HF_KIND_SCRUB : HF_KIND_SPARE;
     meta.host = HF_HOST_W'(rng_below(rng, NumHosts));
@@ -397,11 +397,11 @@ module tb_hf_rdbuf;
     rctx[ctx].ret_cycle = cycle;
     lines_by_state[rctx[ctx].line.state]++;
     r_valid = 1'b1;
-    r.id    = HF_AXI_ID_W'(ctx);
-    r.data  = rctx[ctx].line.wire_data;
-    r.user  = rctx[ctx].line.wire_user;
-    r.resp  = rctx[ctx].line.resp;
-    r.last  = 1'b1;
+    r.id = HF_AXI_ID_W'(ctx);
+    r.data = rctx[ctx].line.wire_data;
+    r.user = rctx[ctx].line.wire_user;
+    r.resp = rctx[ctx].line.resp;
+    r.last = 1'b1;
     r_pending = '{
         ctx: ctx,
         rd_meta: rctx[ctx].meta,
@@ -435,10 +435,16 @@ module tb_hf_rdbuf;
   task automatic drive_b();
     int ctx;
     line_t empty_line;
-    empty_line = '{wire_data: '0, wire_user: '0, resp: '0, state: HF_LINE_CLEAN, data: '0,
-                   failed_only: 1'b0};
-    b_valid    = 1'b0;
-    b          = '0;
+    empty_line = '{
+        wire_data: '0,
+        wire_user: '0,
+        resp: '0,
+        state: HF_LINE_CLEAN,
+        data: '0,
+        failed_only: 1'b0
+    };
+    b_valid = 1'b0;
+    b = '0;
     if (!rng_chance(rng, 50)) return;
     ctx = -1;
     for (int tries = 0; tries < 8 && ctx < 0; tries++) begin
@@ -465,10 +471,15 @@ module tb_hf_rdbuf;
       exp_wunmatch.push_back('{ctx: ctx, due: cycle + 1});
     end
     if (!is_host_write(wctx[ctx].meta.kind)) begin
-      exp_bg_done.push_back('{due: cycle + 2, done: '{kind: wctx[ctx].meta.kind,
-                                                      line: wctx[ctx].line_addr,
-                                                      wctx: HF_WCTX_W'(ctx), written: 1'b1,
-                                                      err: wctx[ctx].err}});
+      exp_bg_done.push_back('{due: cycle + 2,
+                            done: '{
+                                kind: wctx[ctx].meta.kind,
+                                line: wctx[ctx].line_addr,
+                                wctx: HF_WCTX_W'(ctx),
+                                written: 1'b1,
+                                err: wctx[ctx].err
+                            }
+                            });
     end
     if (is_host_write(wctx[ctx].meta.kind)) begin
       exp_cpl[wctx[ctx].meta.host].push_back('{ctx: ctx, rd_meta: '0, wr_meta: wctx[ctx].meta,
@@ -495,8 +506,13 @@ module tb_hf_rdbuf;
     end
     if (ctx < 0 || !rng_chance(rng, 50)) return;
     skip_valid = 1'b1;
-    skip = '{kind: HF_KIND_SCRUB, line: wctx[ctx].line_addr, wctx: HF_WCTX_W'(ctx),
-             written: 1'b0, err: 1'b0};
+    skip = '{
+        kind: HF_KIND_SCRUB,
+        line: wctx[ctx].line_addr,
+        wctx: HF_WCTX_W'(ctx),
+        written: 1'b0,
+        err: 1'b0
+    };
   endtask
 
   // Act as the sparing engine, releasing locked lines after a while
@@ -504,10 +520,11 @@ module tb_hf_rdbuf;
     bg_unlock_valid = 1'b0;
     bg_unlock_wctx  = '0;
     for (int ctx = 0; ctx < NumWctx; ctx++) begin
-      if (!bg_unlock_valid && wctx[ctx].locked && wctx[ctx].unlock_due <= cycle &&
-          rng_chance(rng, 50)) begin
-        bg_unlock_valid = 1'b1;
-        bg_unlock_wctx  = HF_WCTX_W'(ctx);
+      if (!bg_unlock_valid && wctx[ctx].locked && wctx[ctx].unlock_due <= cycle && rng_chance(
+              rng, 50
+          )) begin
+        bg_unlock_valid  = 1'b1;
+        bg_unlock_wctx   = HF_WCTX_W'(ctx);
         wctx[ctx].locked = 1'b0;
         exp_bg_unmatch.push_back('{ctx: ctx, due: cycle + 1});
         bg_unlocks++;
@@ -679,8 +696,12 @@ module tb_hf_rdbuf;
         bg_exp_t expected;
         expected = exp_bg_done[pick];
         exp_bg_done.delete(pick);
-        check(bg_done == expected.done, $sformatf("background completion of %0d: %p, expected %p",
-                                                  expected.done.wctx, bg_done, expected.done));
+        check(bg_done == expected.done, $sformatf(
+              "background completion of %0d: %p, expected %p",
+              expected.done.wctx,
+              bg_done,
+              expected.done
+              ));
         bg_dones++;
       end
     end
@@ -846,28 +867,28 @@ module tb_hf_rdbuf;
   endfunction
 
   task automatic idle_inputs();
-    r_valid        = 1'b0;
-    r              = '0;
-    b_valid        = 1'b0;
-    b              = '0;
-    rd_issue_valid = 1'b0;
-    rd_issue_ctx   = '0;
-    rd_issue_meta  = '0;
-    wr_issue_valid = 1'b0;
-    wr_issue_ctx   = '0;
-    wr_issue_meta  = '0;
-    sw_gnt_valid   = 1'b0;
-    sw_gnt_host    = '0;
-    rmw_ready      = 1'b0;
-    wr_issue_line  = '0;
-    skip_valid     = 1'b0;
-    skip_taken     = 1'b0;
-    skip           = '0;
+    r_valid         = 1'b0;
+    r               = '0;
+    b_valid         = 1'b0;
+    b               = '0;
+    rd_issue_valid  = 1'b0;
+    rd_issue_ctx    = '0;
+    rd_issue_meta   = '0;
+    wr_issue_valid  = 1'b0;
+    wr_issue_ctx    = '0;
+    wr_issue_meta   = '0;
+    sw_gnt_valid    = 1'b0;
+    sw_gnt_host     = '0;
+    rmw_ready       = 1'b0;
+    wr_issue_line   = '0;
+    skip_valid      = 1'b0;
+    skip_taken      = 1'b0;
+    skip            = '0;
     bg_unlock_valid = 1'b0;
-    bg_unlock_wctx = '0;
-    disc_valid     = 1'b0;
-    disc           = '0;
-    host_retire    = '0;
+    bg_unlock_wctx  = '0;
+    disc_valid      = 1'b0;
+    disc            = '0;
+    host_retire     = '0;
   endtask
 
   // One cycle of stimulus and checks
@@ -915,14 +936,14 @@ module tb_hf_rdbuf;
     discs_back     = 0;
     disc_full_seen = 0;
     for (int i = 0; i < 4; i++) lines_by_state[i] = 0;
-    records        = 0;
-    wr_errs        = 0;
-    retired_skips  = 0;
-    bg_dones       = 0;
-    bg_skips       = 0;
-    bg_unlocks     = 0;
+    records            = 0;
+    wr_errs            = 0;
+    retired_skips      = 0;
+    bg_dones           = 0;
+    bg_skips           = 0;
+    bg_unlocks         = 0;
     failed_only_merges = 0;
-    r_stall_cycles = 0;
+    r_stall_cycles     = 0;
     model_reset();
     idle_inputs();
 

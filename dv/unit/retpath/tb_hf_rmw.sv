@@ -44,24 +44,24 @@ module tb_hf_rmw;
   hf_rmw #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_ni),
-      .in_valid_i   (in_valid),
-      .in_i         (in_item),
+      .clk_i           (clk),
+      .rst_ni          (rst_ni),
+      .in_valid_i      (in_valid),
+      .in_i            (in_item),
       .in_failed_only_i(in_failed_only),
-      .in_ready_o   (in_ready),
-      .wb_rd_req_o  (wb_rd_req),
-      .wb_rd_entry_o(wb_rd_entry),
-      .wb_rd_gnt_i  (wb_rd_gnt),
-      .wb_rd_valid_i(wb_rd_valid),
-      .wb_rd_data_i (wb_rd_data),
-      .wb_rd_mask_i (wb_rd_mask),
-      .wbk_valid_o  (wbk_valid),
-      .wbk_o        (wbk),
-      .wbk_ready_i  (wbk_ready),
-      .skip_valid_o (skip_valid),
-      .skip_o       (skip),
-      .skip_ready_i (skip_ready)
+      .in_ready_o      (in_ready),
+      .wb_rd_req_o     (wb_rd_req),
+      .wb_rd_entry_o   (wb_rd_entry),
+      .wb_rd_gnt_i     (wb_rd_gnt),
+      .wb_rd_valid_i   (wb_rd_valid),
+      .wb_rd_data_i    (wb_rd_data),
+      .wb_rd_mask_i    (wb_rd_mask),
+      .wbk_valid_o     (wbk_valid),
+      .wbk_o           (wbk),
+      .wbk_ready_i     (wbk_ready),
+      .skip_valid_o    (skip_valid),
+      .skip_o          (skip),
+      .skip_ready_i    (skip_ready)
   );
 
   rng_t rng;
@@ -135,16 +135,16 @@ module tb_hf_rmw;
 
   function automatic hf_rmw_item_t new_item();
     hf_rmw_item_t item;
-    item             = '0;
-    item.meta.kind   = rng_chance(rng, 70) ? HF_KIND_RMW :
-                       rng_chance(rng, 50) ? HF_KIND_SCRUB : HF_KIND_SPARE;
-    item.meta.line   = HF_SUB_LINE_W'(rng_next(rng));
-    item.meta.host   = HF_HOST_W'(rng_below(rng, Cfg.NumHosts));
-    item.meta.entry  = HF_ENTRY_W'(rng_below(rng, 64));
-    item.meta.wctx   = HF_WCTX_W'(rng_below(rng, Cfg.WrCtx));
+    item = '0;
+    item.meta.kind = rng_chance(rng, 70) ? HF_KIND_RMW :
+        rng_chance(rng, 50) ? HF_KIND_SCRUB : HF_KIND_SPARE;
+    item.meta.line = HF_SUB_LINE_W'(rng_next(rng));
+    item.meta.host = HF_HOST_W'(rng_below(rng, Cfg.NumHosts));
+    item.meta.entry = HF_ENTRY_W'(rng_below(rng, 64));
+    item.meta.wctx = HF_WCTX_W'(rng_below(rng, Cfg.WrCtx));
     item.meta.poison = rng_chance(rng, 10);
-    item.state       = hf_line_st_e'(rng_below(rng, 4));
-    item.data        = rng_line(rng);
+    item.state = hf_line_st_e'(rng_below(rng, 4));
+    item.data = rng_line(rng);
     return item;
   endfunction
 
@@ -200,7 +200,7 @@ module tb_hf_rmw;
         exp_wbk.push_back(model_merge(in_item));
       end else begin
         exp_skip.push_back('{kind: in_item.meta.kind, line: in_item.meta.line,
-                             wctx: in_item.meta.wctx, written: 1'b0, err: 1'b0});
+                           wctx: in_item.meta.wctx, written: 1'b0, err: 1'b0});
       end
       if (in_item.meta.kind == HF_KIND_RMW) exp_entry.push_back(in_item.meta.entry);
       in_taken = 1'b1;
@@ -232,28 +232,28 @@ module tb_hf_rmw;
   endtask
 
   initial begin
-    rng.state     = 64'h0badc0de_2468ace1;
-    rst_ni        = 1'b0;
-    in_valid      = 1'b0;
-    in_taken      = 1'b0;
-    in_item       = '0;
+    rng.state      = 64'h0badc0de_2468ace1;
+    rst_ni         = 1'b0;
+    in_valid       = 1'b0;
+    in_taken       = 1'b0;
+    in_item        = '0;
     in_failed_only = 1'b0;
-    skip_ready    = 1'b0;
-    skipped       = 0;
-    wb_rd_gnt     = 1'b0;
-    wb_rd_valid   = 1'b0;
-    wb_rd_data    = '0;
-    wb_rd_mask    = '0;
-    wbk_ready     = 1'b0;
-    cycle         = 0;
-    passed        = 0;
-    failed        = 0;
-    merged        = 0;
-    poisoned      = 0;
-    fast_count    = 0;
-    gnt_percent   = 60;
-    ready_percent = 60;
-    in_percent    = 70;
+    skip_ready     = 1'b0;
+    skipped        = 0;
+    wb_rd_gnt      = 1'b0;
+    wb_rd_valid    = 1'b0;
+    wb_rd_data     = '0;
+    wb_rd_mask     = '0;
+    wbk_ready      = 1'b0;
+    cycle          = 0;
+    passed         = 0;
+    failed         = 0;
+    merged         = 0;
+    poisoned       = 0;
+    fast_count     = 0;
+    gnt_percent    = 60;
+    ready_percent  = 60;
+    in_percent     = 70;
     repeat (3) @(negedge clk);
     rst_ni = 1'b1;
     $display("tb_hf_rmw: random items with grant and write-back backpressure");

@@ -33,17 +33,17 @@ module tb_hf_subch;
   } lval_t;
 
   typedef struct {
-    int         host;
-    hf_opcode_e op;
-    line_t      line;
-    logic [HF_TAG_W-1:0] tag;
-    int         entry;
-    logic       poison;
-    data_t      data;
+    int                   host;
+    hf_opcode_e           op;
+    line_t                line;
+    logic [HF_TAG_W-1:0]  tag;
+    int                   entry;
+    logic                 poison;
+    data_t                data;
     logic [HF_MASK_W-1:0] mask;
-    lval_t      want;
-    bit         racy;
-    int         create_cycle;
+    lval_t                want;
+    bit                   racy;
+    int                   create_cycle;
   } req_t;
 
   // A stored line as written, and what it reads as
@@ -77,9 +77,9 @@ module tb_hf_subch;
 
   typedef struct {
     line_t line;
-    logic  uncorr;
-    logic  axi_err;
-    logic  failed_only;
+    logic uncorr;
+    logic axi_err;
+    logic failed_only;
     hf_kind_e kind;
   } rec_log_t;
 
@@ -329,7 +329,7 @@ module tb_hf_subch;
   // Read a stored line into its logical value under a layout
   function automatic bit decode_stored(data_t data, user_t user, hf_layout_t layout,
                                        output lval_t value);
-    value.data = data;
+    value.data   = data;
     value.poison = 1'b0;
     if (user == expected_user(data, 1'b0, layout)) return 1'b1;
     value.poison = 1'b1;
@@ -348,8 +348,14 @@ module tb_hf_subch;
       phys_data[line] ^= rand_line() & dmask;
       phys_user[line] ^= {$urandom, $urandom, $urandom, $urandom} & umask;
     end
-    land = '{cycle: cycle, wctx: -1, err: 1'b0, readable: readable, mode: layout_of(line).mode,
-             value: value};
+    land = '{
+        cycle: cycle,
+        wctx: -1,
+        err: 1'b0,
+        readable: readable,
+        mode: layout_of(line).mode,
+        value: value
+    };
     lands[line].delete();
     lands[line].push_back(land);
     lmodel[line] = value;
@@ -427,12 +433,17 @@ module tb_hf_subch;
         bit found;
         found = 1'b0;
         foreach (history[req.line][idx]) if (same_value(got, history[req.line][idx])) found = 1'b1;
-        check(found, $sformatf("host %0d read of line %h returned a value never written", req.host,
-                               req.line));
+        check(found, $sformatf(
+              "host %0d read of line %h returned a value never written", req.host, req.line));
       end else begin
         check(same_value(got, req.want), $sformatf(
-              "host %0d read of line %h: poison %0d, expected poison %0d%s", req.host, req.line,
-              got.poison, req.want.poison, got.data == req.want.data ? "" : ", wrong data"));
+              "host %0d read of line %h: poison %0d, expected poison %0d%s",
+              req.host,
+              req.line,
+              got.poison,
+              req.want.poison,
+              got.data == req.want.data ? "" : ", wrong data"
+              ));
       end
     end else begin
       check(sw_rsp.kind == HF_RSP_CPL, "write answered with data");
@@ -505,8 +516,8 @@ module tb_hf_subch;
     if (picks.size() == 0) return 1'b0;
     begin
       int pick;
-      pick = picks[rnd(0, picks.size() - 1)];
-      id = list[pick].id;
+      pick = picks[rnd(0, picks.size()-1)];
+      id   = list[pick].id;
       list.delete(pick);
     end
     return 1'b1;
@@ -554,13 +565,13 @@ module tb_hf_subch;
     if (ar_valid && ar_ready) begin
       int ctx;
       line_t line;
-      ctx = int'(ar.id[HF_RCTX_W-1:0]);
+      ctx  = int'(ar.id[HF_RCTX_W-1:0]);
       line = ar.addr[HF_AXI_ADDR_W-1:6];
       check(ar.id[HF_AXI_ID_W-1:HF_RCTX_W] == '0 && ar.len == 0 && ar.size == HF_AXI_SIZE_64B,
             "AR fields");
-      check(!(held.exists(line) && held[line]), $sformatf("read of line %h while it is locked",
-                                                          line));
-      ar_line[ctx] = line;
+      check(!(held.exists(line) && held[line]), $sformatf("read of line %h while it is locked", line
+            ));
+      ar_line[ctx]  = line;
       ar_cycle[ctx] = cycle;
       ar_log[line].push_back(cycle);
       r_due.push_back('{due: cycle + rnd(rd_lat_min, rd_lat_max), id: ctx});
@@ -572,12 +583,12 @@ module tb_hf_subch;
     if (aw_valid && aw_ready) begin
       int ctx;
       line_t line;
-      ctx = int'(aw.id[HF_WCTX_W-1:0]);
+      ctx  = int'(aw.id[HF_WCTX_W-1:0]);
       line = aw.addr[HF_AXI_ADDR_W-1:6];
       check(aw.id[HF_AXI_ID_W-1:HF_WCTX_W] == '0 && aw.len == 0 && aw.size == HF_AXI_SIZE_64B,
             "AW fields");
-      check(!(held.exists(line) && held[line]), $sformatf("write of line %h while it is locked",
-                                                          line));
+      check(!(held.exists(line) && held[line]), $sformatf(
+            "write of line %h while it is locked", line));
       aw_line[ctx] = line;
       aw_q.push_back(ctx);
     end
@@ -592,14 +603,14 @@ module tb_hf_subch;
       int src;
       src = (wb_rd_req == 2'b11) ? rnd(0, 1) : (wb_rd_req[1] ? 1 : 0);
       wb_rd_gnt[src] = 1'b1;
-      check(entry_id[wb_rd_entry[src]] >= 0, $sformatf("write buffer read of free entry %0d",
-                                                         wb_rd_entry[src]));
+      check(entry_id[wb_rd_entry[src]] >= 0, $sformatf(
+            "write buffer read of free entry %0d", wb_rd_entry[src]));
       fetch_q.push_back('{due: cycle + 2, src: src, entry: int'(wb_rd_entry[src])});
     end
     wb_rd_valid = 1'b0;
-    wb_rd_src = 1'b0;
-    wb_rd_data = '0;
-    wb_rd_mask = '0;
+    wb_rd_src   = 1'b0;
+    wb_rd_data  = '0;
+    wb_rd_mask  = '0;
     if (fetch_q.size() != 0 && fetch_q[0].due == cycle) begin
       fetch_t item;
       item = fetch_q.pop_front();
@@ -614,11 +625,11 @@ module tb_hf_subch;
   function automatic void drive_switch();
     int hosts[$];
     sw_gnt_valid = 1'b0;
-    sw_gnt_host = '0;
+    sw_gnt_host  = '0;
     for (int host = 0; host < Hosts; host++) if (sw_req[host]) hosts.push_back(host);
     if (hosts.size() == 0 || !chance(pct_sw)) return;
     sw_gnt_valid = 1'b1;
-    sw_gnt_host = HF_HOST_W'(hosts[rnd(0, hosts.size() - 1)]);
+    sw_gnt_host  = HF_HOST_W'(hosts[rnd(0, hosts.size()-1)]);
   endfunction
 
   function automatic void drive_hosts();
@@ -644,7 +655,7 @@ module tb_hf_subch;
 
   function automatic void queue_bg(hf_kind_e kind, line_t line, int expect_written);
     bgs.push_back('{kind: kind, line: line, accept: -1, expect_written: expect_written,
-                    done: 1'b0});
+                  done: 1'b0});
     bg_queue.push_back(bgs.size() - 1);
   endfunction
 
@@ -660,7 +671,7 @@ module tb_hf_subch;
       bg.line = bgs[bg_cur].line;
     end
     bg_unlock_valid = 1'b0;
-    bg_unlock_wctx = '0;
+    bg_unlock_wctx  = '0;
     if (unlock_q.size() != 0 && unlock_q[0].due <= cycle) begin
       ev_t item;
       item = unlock_q.pop_front();
@@ -684,7 +695,7 @@ module tb_hf_subch;
       fail($sformatf("no write-back of line %h by context %0d", line, ctx));
       return;
     end
-    wb_land = lands[line][wb_idx];
+    wb_land  = lands[line][wb_idx];
     prev_idx = -1;
     for (int idx = 0; idx < wb_idx; idx++) if (!lands[line][idx].err) prev_idx = idx;
     if (prev_idx < 0) begin
@@ -695,20 +706,23 @@ module tb_hf_subch;
 
     // A sparing write-back takes the spared layout of a failed rank, a scrub its read layout
     if (kind == HF_KIND_SPARE && rank[line[HF_SUB_LINE_W-1-:HF_RANK_W]].failed) begin
-      check(wb_land.mode == HF_LAYOUT_SPARED, $sformatf("sparing write-back of line %h in %s",
-                                                        line, wb_land.mode.name()));
+      check(wb_land.mode == HF_LAYOUT_SPARED, $sformatf(
+            "sparing write-back of line %h in %s", line, wb_land.mode.name()));
     end else begin
-      check(wb_land.mode == layout_of(line).mode, $sformatf("scrub write-back of line %h in %s",
-                                                           line, wb_land.mode.name()));
+      check(wb_land.mode == layout_of(line).mode, $sformatf(
+            "scrub write-back of line %h in %s", line, wb_land.mode.name()));
     end
-    if (prev.value.poison || !prev.readable || (expect_poison_wb.exists(line) &&
-                                                 expect_poison_wb[line])) begin
-      check(wb_land.value.poison, $sformatf("%s write-back of unreadable line %h not poisoned",
-                                            kind.name(), line));
+    if (prev.value.poison || !prev.readable || (expect_poison_wb.exists(
+            line
+        ) && expect_poison_wb[line])) begin
+      check(wb_land.value.poison, $sformatf(
+            "%s write-back of unreadable line %h not poisoned", kind.name(), line));
     end else begin
       check(!wb_land.value.poison && wb_land.value.data == prev.value.data, $sformatf(
             "%s write-back of line %h differs from the line stored before it (a landed write lost)",
-            kind.name(), line));
+            kind.name(),
+            line
+            ));
     end
   endfunction
 
@@ -720,7 +734,7 @@ module tb_hf_subch;
     end
     if (rec_valid) begin
       rec_log.push_back('{line: rec.line, uncorr: rec.uncorr, axi_err: rec.axi_err,
-                          failed_only: rec.failed_only, kind: rec.kind});
+                        failed_only: rec.failed_only, kind: rec.kind});
     end
     if (bg_done_valid) begin
       int pick;
@@ -739,8 +753,12 @@ module tb_hf_subch;
       bg_open--;
       if (bgs[pick].expect_written >= 0) begin
         check(bg_done.written == 1'(bgs[pick].expect_written), $sformatf(
-              "%s of line %h written %0d, expected %0d", bg_done.kind.name(), bg_done.line,
-              bg_done.written, bgs[pick].expect_written));
+              "%s of line %h written %0d, expected %0d",
+              bg_done.kind.name(),
+              bg_done.line,
+              bg_done.written,
+              bgs[pick].expect_written
+              ));
       end
       if (bg_done.written) begin
         bg_written++;
@@ -776,12 +794,12 @@ module tb_hf_subch;
     if (done.err) begin
       unlock_q.push_back('{due: cycle + 1, id: int'(done.wctx)});
       bgs.push_back('{kind: HF_KIND_SPARE, line: done.line, accept: -1, expect_written: 1,
-                      done: 1'b0});
+                    done: 1'b0});
       bg_queue.push_front(bgs.size() - 1);
       return;
     end
     held[done.line] = 1'b1;
-    spare_ok[idx] = 1'b1;
+    spare_ok[idx]   = 1'b1;
     spare_wctx[idx] = int'(done.wctx);
   endfunction
 
@@ -839,7 +857,7 @@ module tb_hf_subch;
     if (reset_left > 0) begin
       reset_left--;
       if (reset_left == 0) begin
-        rst_n = 1'b1;
+        rst_n  = 1'b1;
         env_on = 1'b1;
       end
     end
@@ -879,7 +897,7 @@ module tb_hf_subch;
     bgs.delete();
     bg_queue.delete();
     bg_active = 1'b0;
-    bg_open = 0;
+    bg_open   = 0;
     unlock_q.delete();
     rec_log.delete();
     spare_lines.delete();
@@ -936,7 +954,7 @@ module tb_hf_subch;
     for (int rank_idx = 0; rank_idx < HF_RANKS; rank_idx++) noise_dev[rank_idx] = -1;
     @(posedge clk);
     env_on = 1'b0;
-    rst_n = 1'b0;
+    rst_n  = 1'b0;
     drive_idle();
     clear_model();
     reset_left = 4;
@@ -957,8 +975,13 @@ module tb_hf_subch;
       busy = open_reqs != 0 || bg_queue.size() != 0 || bg_active || bg_open != 0 ||
              unlock_q.size() != 0;
     end while (busy && cycle - start < limit);
-    check(!busy, $sformatf("%s did not drain in %0d cycles (%0d requests, %0d background open)",
-                           scen_name, limit, open_reqs, bg_open));
+    check(!busy, $sformatf(
+          "%s did not drain in %0d cycles (%0d requests, %0d background open)",
+          scen_name,
+          limit,
+          open_reqs,
+          bg_open
+          ));
     repeat (20) @(posedge clk);
   endtask
 
@@ -992,8 +1015,8 @@ module tb_hf_subch;
     lval_t got;
     bit ok;
     ok = decode_stored(phys_data[line], phys_user[line], layout, got);
-    check(ok && same_value(got, value), $sformatf("%s: line %h stored as poison %0d (codeword %0d)",
-                                                  what, line, got.poison, ok));
+    check(ok && same_value(got, value), $sformatf(
+          "%s: line %h stored as poison %0d (codeword %0d)", what, line, got.poison, ok));
   endfunction
 
   // Scrub of a clean, corrected, uncorrectable, AXI error, poisoned and failed-group line
@@ -1110,7 +1133,7 @@ module tb_hf_subch;
     spare_rank = 2;
     for (int idx = 0; idx < lines; idx++) begin
       line_t line;
-      line = make_line(2, idx);
+      line  = make_line(2, idx);
       value = '{data: rand_line(), poison: (idx == 7)};
       preload(line, value, none, 1'b1);
       spare_lines.push_back(line);
@@ -1129,12 +1152,14 @@ module tb_hf_subch;
 
     // Touch line 5 from a host as soon as its write-back is acknowledged
     start = cycle;
-    while (!(held.exists(spare_lines[5]) && held[spare_lines[5]]) && cycle - start < 2000) begin
+    while (!(held.exists(
+        spare_lines[5]
+    ) && held[spare_lines[5]]) && cycle - start < 2000) begin
       @(posedge clk);
     end
     check(held.exists(spare_lines[5]) && held[spare_lines[5]], "line 5 never held its lock");
     host_write = create(3, HF_OP_WR, spare_lines[5]);
-    host_read = create(3, HF_OP_RD, spare_lines[5]);
+    host_read  = create(3, HF_OP_RD, spare_lines[5]);
     void'(create(4, HF_OP_RD, spare_lines[6]));
 
     // A scrub of the held line must not keep the port from the retry of line 4
@@ -1167,7 +1192,7 @@ module tb_hf_subch;
     start_scenario("race");
     rank = '0;
     wait_running();
-    hot = make_line(0, 'h200);
+    hot   = make_line(0, 'h200);
     quiet = make_line(0, 'h201);
     value = '{data: rand_line(), poison: 1'b0};
     preload(hot, value, none, 1'b1);
@@ -1213,6 +1238,47 @@ module tb_hf_subch;
     finish_scenario();
   endtask
 
+  // Reset with background sequences in flight, and requests in the first cycle after it
+  task automatic reset_traffic(line_t hot);
+    lval_t value;
+    int none[$];
+    value = '{data: rand_line(), poison: 1'b0};
+    preload(hot, value, none, 1'b1);
+    stuck_data[hot] = '0;
+    stuck_data[hot][128+:8] = 8'h81;
+    stuck_user[hot] = '0;
+    for (int idx = 0; idx < 6; idx++) begin
+      void'(create(idx % 3, HF_OP_RD, hot, 1'b1));
+      void'(create(3, idx % 2 == 0 ? HF_OP_WR : HF_OP_WR_PTL, make_line(0, 'h400 + idx)));
+      queue_bg(HF_KIND_SCRUB, hot, 1);
+    end
+  endtask
+
+  task automatic run_reset();
+    int reset_end;
+    line_t hot;
+    hot = make_line(0, 'h380);
+    start_scenario("reset_mid");
+    rank = '0;
+    reset_traffic(hot);
+    wait_running();
+    repeat (rnd(40, 60)) @(posedge clk);
+    $display("subch: reset with %0d host and %0d background requests open", open_reqs, bg_open);
+    check(bg_open > 0 || bg_active, "no background request in flight at the reset");
+
+    // Requests wait at the ports while the slice is in reset
+    start_scenario("reset_after");
+    reset_traffic(hot);
+    wait_running();
+    reset_end = cycle;
+    drain(3000);
+    $display("subch: first background request taken %0d cycles after reset",
+             bgs[0].accept - reset_end);
+    check(bgs[0].accept >= 0 && bgs[0].accept - reset_end <= 2,
+          "background port closed after reset");
+    finish_scenario();
+  endtask
+
   // Hot line read storm with a scrub and a sparing request on the line
   task automatic storm_one(hf_kind_e kind, line_t hot, int readers);
     int idx;
@@ -1221,6 +1287,7 @@ module tb_hf_subch;
     int late_reads;
     int bg_ar;
     int last_r;
+    int start;
     start_scenario($sformatf("storm_%s", kind == HF_KIND_SCRUB ? "scrub" : "spare"));
     rd_lat_min = 20;
     rd_lat_max = StormRdLatMax;
@@ -1241,9 +1308,12 @@ module tb_hf_subch;
     storm_readers = readers;
     repeat (400) @(posedge clk);
     queue_bg(kind, hot, kind == HF_KIND_SPARE ? 1 : 0);
-    idx = bgs.size() - 1;
-    while (!bgs[idx].done && cycle < WatchdogCycles) @(posedge clk);
+    idx   = bgs.size() - 1;
+    start = cycle;
+    while (!bgs[idx].done && cycle - start < 10 * DoneBound) @(posedge clk);
+    check(bgs[idx].done, "request starved by the read storm");
     accept = bgs[idx].accept;
+    if (accept < 0) accept = start;
     done_cycle = cycle;
     repeat (300) @(posedge clk);
     storm_readers = 0;
@@ -1261,14 +1331,16 @@ module tb_hf_subch;
     foreach (r_log[hot][i]) begin
       if (r_log[hot][i] > last_r && (bg_ar < 0 || r_log[hot][i] < bg_ar)) last_r = r_log[hot][i];
     end
-    $display("subch: %s taken at %0d, issued at %0d (%0d after the last earlier read returned), done %0d cycles after it was taken, %0d readers",
-             scen_name, accept, bg_ar, bg_ar < 0 ? 0 : bg_ar - last_r, done_cycle - accept, readers);
-    check(late_reads <= 1, $sformatf("%0d host reads overtook the waiting request", late_reads - 1));
+    $display(
+        "subch: %s taken at %0d, issued at %0d (%0d after the last earlier read returned), done %0d cycles after it was taken, %0d readers",
+        scen_name, accept, bg_ar, bg_ar < 0 ? 0 : bg_ar - last_r, done_cycle - accept, readers);
+    check(late_reads <= 1, $sformatf("%0d host reads overtook the waiting request", late_reads - 1
+          ));
     check(bg_ar < 0 || bg_ar <= last_r + IssueSlack, $sformatf(
-          "request issued %0d cycles after its line drained, bound %0d", bg_ar - last_r,
-          IssueSlack));
-    check(done_cycle - accept <= DoneBound, $sformatf("request took %0d cycles, bound %0d",
-                                                      done_cycle - accept, DoneBound));
+          "request issued %0d cycles after its line drained, bound %0d", bg_ar - last_r, IssueSlack
+          ));
+    check(done_cycle - accept <= DoneBound, $sformatf(
+          "request took %0d cycles, bound %0d", done_cycle - accept, DoneBound));
     check(r_log[hot].size() > 500, "read storm too thin");
     drain(3000);
     finish_scenario();
@@ -1303,6 +1375,7 @@ module tb_hf_subch;
     run_scrub_kinds();
     run_spare();
     run_race();
+    run_reset();
     run_storm();
 
     $display("subch: %0d passed, %0d failed", passed, failed);
