@@ -407,7 +407,7 @@ module hf_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       c_bg |-> c_rmw && c_kind inside {HF_KIND_SCRUB, HF_KIND_SPARE});
 
-  // Bounded progress of a background request (DR-2). While it waits no new
+  // Bounded progress of a background request. While it waits no new
   // command issues on its line, so only contexts that matched when it parked
   // hold it. Once none of them matches any more, it issues within
   // BgIssueBound cycles counted while AR space and the reserve allow it.
