@@ -398,24 +398,14 @@ module hf_pmc_top
         .wr_err_host_o    (wr_err_host[s]),
         .inj_hit_i        (inj_hit[s]),
         .inj_fired_o      (inj_fired[s]),
-        // Background engines are not connected yet, so no request reaches the slice
-        .bg_valid_i       (1'b0),
-        .bg_i             ('0),
-        /* verilator lint_off PINCONNECTEMPTY */
-        .bg_ready_o       (),
-        .bg_done_valid_o  (),
-        .bg_done_o        (),
-        /* verilator lint_on PINCONNECTEMPTY */
-        .bg_unlock_valid_i(1'b0),
-        .bg_unlock_wctx_i ('0)
+        .bg_valid_i       (bg_valid[s]),
+        .bg_i             (bg_req[s]),
+        .bg_ready_o       (bg_ready[s]),
+        .bg_done_valid_o  (bg_done_valid[s]),
+        .bg_done_o        (bg_done[s]),
+        .bg_unlock_valid_i(bg_unlock_valid[s]),
+        .bg_unlock_wctx_i (bg_unlock_wctx[s])
     );
-
-    // Hold the background port idle, the slice takes no background request
-    logic unused_bg;
-    assign unused_bg = ^{bg_valid[s], bg_req[s], bg_unlock_valid[s], bg_unlock_wctx[s]};
-    assign bg_ready[s] = 1'b0;
-    assign bg_done_valid[s] = 1'b0;
-    assign bg_done[s] = '0;
 
 `ifndef SYNTHESIS
     // Count line records for the testbench, which compares them with the model
