@@ -54,13 +54,13 @@ struct extent {
     uint8_t share_mask;
 };
 
-/* One value a line may hold, with any pattern injected when it was written */
+/* One value a line may hold, with the errors stored with it: a pattern injected when it was
+   written or a corruption of the stored word, kept per physical codeword byte */
 struct version {
     uint8_t data[HF_RS_DATA_BYTES];
     uint8_t poison;
     uint8_t injected;
-    uint8_t inj_device;
-    uint8_t inj_pattern[HF_RS_DEVICE_BYTES];
+    uint8_t inj[HF_RS_CODE_BYTES];
 };
 
 /*
@@ -72,6 +72,7 @@ struct version {
 struct line_rec {
     uint8_t unknown;
     uint8_t maybe_poison;
+    uint8_t maybe_clean;
     uint8_t count;
     int32_t first;
     int32_t last;
@@ -101,7 +102,7 @@ struct outcome {
 struct snapshot {
     long long seq;
     int count;
-    struct outcome out[MAX_CAND];
+    struct outcome out[2 * MAX_CAND];
 };
 
 struct inject {
@@ -123,6 +124,8 @@ struct mem_rec {
 struct err_rec {
     uint8_t rresp;
     uint8_t bresp;
+    uint8_t bresp_once;
+    uint8_t once_fired;
 };
 
 struct fault {
@@ -287,8 +290,7 @@ static const struct line_rec *line_view(int subch, uint32_t line, struct line_re
 
 static int version_equal(const struct version *a, const struct version *b)
 {
-    if (a->injected != b->injected || a->inj_device != b->inj_device ||
-        memcmp(a->inj_pattern, b->inj_pattern, sizeof a->inj_pattern) != 0)
+    if (a->injected != b->injected || memcmp(a->inj, b->inj, sizeof a->inj) != 0)
         return 0;
     if (a->poison || b->poison)
         return a->poison == b->poison;
@@ -579,9 +581,8 @@ static void apply_injection(const struct version *v, uint8_t cw[HF_RS_CODE_BYTES
 {
     if (!v->injected)
         return;
-    uint8_t *bytes = cw + HF_RS_DEVICE_BYTES * v->inj_device;
-    for (int b = 0; b < HF_RS_DEVICE_BYTES; b++)
-        bytes[b] ^= v->inj_pattern[b];
+    for (int b = 0; b < HF_RS_CODE_BYTES; b++)
+        cw[b] ^= v->inj[b];
 }
 
 /* Codeword the host's data gives, before any injected error */
@@ -591,13 +592,6 @@ static void expected_codeword(const struct version *v, uint8_t cw[HF_RS_CODE_BYT
     hf_rs_encode(cw, cw + HF_RS_DATA_BYTES);
     if (v->poison)
         hf_rs_poison(cw);
-}
-
-/* Word the model expects in memory for one version, injected error included */
-static void expected_word(const struct version *v, uint8_t cw[HF_RS_CODE_BYTES])
-{
-    expected_codeword(v, cw);
-    apply_injection(v, cw);
 }
 
 /* Match a write against the injection, using up a once-injection */
@@ -616,11 +610,9 @@ static int inject_take(int subch, uint32_t line)
 static void inject_mark(struct version *v, int hit)
 {
     v->injected = (uint8_t)hit;
-    v->inj_device = hit ? (uint8_t)inject.device : 0;
+    memset(v->inj, 0, sizeof v->inj);
     if (hit)
-        memcpy(v->inj_pattern, inject.pattern, sizeof v->inj_pattern);
-    else
-        memset(v->inj_pattern, 0, sizeof v->inj_pattern);
+        memcpy(v->inj + HF_RS_DEVICE_BYTES * inject.device, inject.pattern, HF_RS_DEVICE_BYTES);
 }
 
 static int is_zero(const uint8_t *bytes, int count)
@@ -631,53 +623,136 @@ static int is_zero(const uint8_t *bytes, int count)
     return 1;
 }
 
-/* Outcome of reading one version of a line through the faults and the check path */
-static int classify(int subch, uint32_t line, const struct version *v,
-                    uint8_t out[HF_RS_DATA_BYTES])
+/* Placement of the codeword groups on the devices */
+#define PLACE_DIRECT 1
+#define PLACE_SPARED 2
+
+/* Placements the line may be stored in; a fixed placement overrides the rank state */
+static int force_place;
+
+static int placements(int subch, uint32_t line)
+{
+    return force_place ? force_place : hf_err_layouts(subch, line);
+}
+
+/* Move group dev onto device 9, or back again, in the spared placement */
+static void place(uint8_t w[HF_RS_CODE_BYTES], int place_kind, int dev)
+{
+    if (place_kind == PLACE_SPARED && dev >= 0 && dev < HF_RS_DEVICES - 1)
+        memcpy(w + HF_RS_DEVICE_BYTES * (HF_RS_DEVICES - 1), w + HF_RS_DEVICE_BYTES * dev,
+               HF_RS_DEVICE_BYTES);
+}
+
+static void unplace(uint8_t w[HF_RS_CODE_BYTES], int place_kind, int dev)
+{
+    if (place_kind == PLACE_SPARED && dev >= 0 && dev < HF_RS_DEVICES - 1)
+        memcpy(w + HF_RS_DEVICE_BYTES * dev, w + HF_RS_DEVICE_BYTES * (HF_RS_DEVICES - 1),
+               HF_RS_DEVICE_BYTES);
+}
+
+/* Remainder bytes the fast check looks at: group 8 only in the spared placement */
+static int checked_bytes(int place_kind)
+{
+    return place_kind == PLACE_SPARED ? HF_RS_DEVICE_BYTES : HF_RS_CHECK_BYTES;
+}
+
+static int is_mark(const uint8_t *rem, int count)
+{
+    for (int i = 0; i < count; i++)
+        if (rem[i] != HF_RS_POISON_BYTE)
+            return 0;
+    return 1;
+}
+
+/* What the corrector reports for one read, for the error manager's model */
+struct read_report {
+    int dev_count[HF_RS_DEVICES];
+    int failed_only;
+};
+
+/* Outcome of reading one version of a line, stored in one placement, through the faults and
+   the check path */
+static int classify_in(int subch, uint32_t line, const struct version *v, int place_kind,
+                       uint8_t out[HF_RS_DATA_BYTES], struct read_report *report)
 {
     uint8_t cw[HF_RS_CODE_BYTES];
     uint8_t rx[HF_RS_CODE_BYTES];
     uint8_t rem[HF_RS_CHECK_BYTES];
-    int changed;
+    struct read_report unused;
+    int dev = hf_err_erased_device(subch, line);
+    int checked = checked_bytes(place_kind);
 
+    if (!report)
+        report = &unused;
+    memset(report, 0, sizeof *report);
     expected_codeword(v, cw);
     const struct err_rec *err = err_find(subch, line);
     if (err && err->rresp)
         return CLS_AXI_ERR;
 
-    /* An injected pattern is an error on top of the codeword, like a device fault */
+    /* Stored errors and device faults act on the physical devices */
     memcpy(rx, cw, sizeof rx);
+    place(rx, place_kind, dev);
     apply_injection(v, rx);
     apply_faults(subch, line, rx);
+    unplace(rx, place_kind, dev);
     hf_rs_remainder(rx, rem);
-    if (is_zero(rem, HF_RS_CHECK_BYTES)) {
+    if (is_zero(rem, checked)) {
         memcpy(out, rx, HF_RS_DATA_BYTES);
         return CLS_CLEAN;
     }
-    if (hf_rs_is_poison(rem))
+    if (is_mark(rem, checked))
         return CLS_POISON;
     if (!corrector)
         return CLS_UNCORR;
-    if (hf_rs_decode(rx, hf_err_erased_device(subch, line), &changed) != 0)
+    int mode = dev < 0 ? HF_RS_LAYOUT_NORMAL
+                       : place_kind == PLACE_SPARED ? HF_RS_LAYOUT_SPARED : HF_RS_LAYOUT_DEGRADED;
+    if (hf_rs_correct_line(rx, rx + HF_RS_DATA_BYTES, mode, dev < 0 ? 0 : dev, out,
+                           report->dev_count, &report->failed_only) != 0) {
+        memset(report, 0, sizeof *report);
         return CLS_UNCORR;
-    memcpy(out, rx, HF_RS_DATA_BYTES);
-    return memcmp(rx, cw, sizeof rx) == 0 ? CLS_CORRECTED : CLS_MISCORRECT;
+    }
+    return memcmp(out, cw, HF_RS_DATA_BYTES) == 0 ? CLS_CORRECTED : CLS_MISCORRECT;
 }
 
-/* Word a read of the line returns with device faults, for the error manager's model. A line
-   with several possible versions is unknown. */
-int hf_model_read_word(int subch, uint32_t line, uint8_t rx[HF_RS_CODE_BYTES])
+/* Outcome in the first placement the line may have */
+static int classify(int subch, uint32_t line, const struct version *v,
+                    uint8_t out[HF_RS_DATA_BYTES])
 {
+    int mask = placements(subch, line);
+    return classify_in(subch, line, v, (mask & PLACE_DIRECT) ? PLACE_DIRECT : PLACE_SPARED, out,
+                       NULL);
+}
+
+/* Record a read of the line gives the error manager, or -1 when the versions or placements of
+   the line disagree */
+int hf_model_read_record(int subch, uint32_t line, int dev_count[HF_RS_DEVICES], int *failed_only)
+{
+    static const int record_of[] = {HF_READ_CLEAN,  HF_READ_CORRECTED, HF_READ_POISON,
+                                    HF_READ_UNCORR, HF_READ_AXI_ERR,   HF_READ_CORRECTED,
+                                    -1};
     struct line_rec spare;
+    struct read_report first;
+    struct read_report report;
+    uint8_t out[HF_RS_DATA_BYTES];
+    int result = -1;
     const struct line_rec *rec = line_view(subch, line, &spare);
+    int mask = placements(subch, line);
+
     if (rec->unknown || rec->count != 1)
         return -1;
-    const struct err_rec *err = err_find(subch, line);
-    if (err && err->rresp)
-        return 1;
-    expected_word(&rec->cand[0], rx);
-    apply_faults(subch, line, rx);
-    return 0;
+    for (int p = PLACE_DIRECT; p <= PLACE_SPARED; p <<= 1) {
+        if (!(mask & p))
+            continue;
+        int got = record_of[classify_in(subch, line, &rec->cand[0], p, out, &report)];
+        if (result >= 0 && (got != result || memcmp(&report, &first, sizeof report) != 0))
+            return -1;
+        result = got;
+        first = report;
+    }
+    memcpy(dev_count, first.dev_count, sizeof first.dev_count);
+    *failed_only = first.failed_only;
+    return result;
 }
 
 /* Count what the subchannel's corrector reports for one line read */
@@ -710,14 +785,14 @@ static void count_class(int cls)
     stats[stat_of[cls]]++;
 }
 
-/* Outcome of a read of one version */
-static void read_outcome(int subch, uint32_t line, const struct version *v, int maybe,
-                         struct outcome *o, int *cls_out)
+/* Outcome of a read of one version in one placement */
+static void read_outcome(int subch, uint32_t line, const struct version *v, int place_kind,
+                         int maybe, struct outcome *o, int *cls_out)
 {
     uint8_t out[HF_RS_DATA_BYTES];
     memset(o, 0, sizeof *o);
     memset(out, 0, sizeof out);
-    int cls = classify(subch, line, v, out);
+    int cls = classify_in(subch, line, v, place_kind, out, NULL);
     *cls_out = cls;
     switch (cls) {
     case CLS_CLEAN:
@@ -735,13 +810,34 @@ static void read_outcome(int subch, uint32_t line, const struct version *v, int 
     }
 }
 
+/* Outcomes of every version in every placement the line may have; 1 if they differ */
+static int collect_outcomes(int s, uint32_t l, const struct line_rec *rec, struct outcome *out,
+                            int *cls, int *count)
+{
+    int mask = placements(s, l);
+    int differ = 0;
+    int n = 0;
+    for (int c = 0; c < rec->count; c++) {
+        for (int p = PLACE_DIRECT; p <= PLACE_SPARED; p <<= 1) {
+            if (!(mask & p))
+                continue;
+            read_outcome(s, l, &rec->cand[c], p, rec->maybe_poison, &out[n], &cls[n]);
+            if (n > 0 && memcmp(&out[n], &out[0], sizeof out[0]) != 0)
+                differ = 1;
+            n++;
+        }
+    }
+    *count = n;
+    return differ;
+}
+
 static int predict_read(int s, uint32_t l, svBitVecVal *exp_data)
 {
     struct line_rec spare;
-    struct outcome out[MAX_CAND];
-    int cls[MAX_CAND] = {CLS_UNKNOWN};
+    struct outcome out[2 * MAX_CAND];
+    int cls[2 * MAX_CAND] = {CLS_UNKNOWN};
     const struct line_rec *rec = line_view(s, l, &spare);
-    int differ = 0;
+    int count = 0;
 
     stats[HF_STAT_READS]++;
     if (rec->unknown) {
@@ -749,21 +845,19 @@ static int predict_read(int s, uint32_t l, svBitVecVal *exp_data)
         count_subch(s, CLS_UNKNOWN);
         return HF_MODEL_ST_OK | HF_EXP_UNKNOWN;
     }
-    for (int c = 0; c < rec->count; c++) {
-        read_outcome(s, l, &rec->cand[c], rec->maybe_poison, &out[c], &cls[c]);
-        if (c > 0 && memcmp(&out[c], &out[0], sizeof out[0]) != 0)
-            differ = 1;
-    }
+    int differ = collect_outcomes(s, l, rec, out, cls, &count);
     count_class(cls[0]);
-    count_subch(s, subch_class(cls, rec->count));
+    count_subch(s, subch_class(cls, count));
 
-    /* The scrubber may rewrite an uncorrectable line with the poison marking */
-    for (int c = 0; c < rec->count; c++) {
-        if (cls[c] == CLS_UNCORR || cls[c] == CLS_AXI_ERR) {
+    /* The scrubber may rewrite an uncorrectable line with the poison marking, and a corrected
+       line clean */
+    for (int c = 0; c < count; c++) {
+        if (cls[c] == CLS_UNCORR || cls[c] == CLS_AXI_ERR)
             line_get(s, l)->maybe_poison = 1;
-            break;
-        }
+        if ((cls[c] == CLS_CORRECTED || cls[c] == CLS_MISCORRECT) && hf_err_scrub_present())
+            line_get(s, l)->maybe_clean = 1;
     }
+    rec = line_view(s, l, &spare);
 
     /* Several versions: the testbench checks the response against all of them */
     if (differ) {
@@ -773,8 +867,8 @@ static int predict_read(int s, uint32_t l, svBitVecVal *exp_data)
             exit(2);
         }
         snap->seq = next_seq;
-        snap->count = rec->count;
-        memcpy(snap->out, out, sizeof snap->out[0] * (size_t)rec->count);
+        snap->count = count;
+        memcpy(snap->out, out, sizeof snap->out[0] * (size_t)count);
         free(snaps[next_seq % SNAP_SLOTS]);
         snaps[next_seq % SNAP_SLOTS] = snap;
         memcpy(exp_data, out[0].data, HF_RS_DATA_BYTES);
@@ -823,13 +917,16 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
         return status | kind;
     }
 
-    /* Report the read or the read of a read-modify-write */
-    if (opcode != HF_MODEL_OP_WR)
-        hf_err_access(host, s, l);
+    /* Predict a read, then report it; a demand scrub it starts follows the read */
+    if (opcode == HF_MODEL_OP_RD) {
+        int result = predict_read(s, l, exp_data) | kind;
+        hf_err_access(host, s, l, 1);
+        return result;
+    }
 
-    /* Predict a read */
-    if (opcode == HF_MODEL_OP_RD)
-        return predict_read(s, l, exp_data) | kind;
+    /* Report the read of a read-modify-write */
+    if (opcode == HF_MODEL_OP_WR_PTL)
+        hf_err_access(host, s, l, 0);
 
     /* Apply a write */
     stats[opcode == HF_MODEL_OP_WR ? HF_STAT_WRITES : HF_STAT_PARTIAL]++;
@@ -971,22 +1068,16 @@ int hf_model_peek(int host, int opcode, long long addr, int *subch, long long *l
 
     /* Predict every version; versions that disagree leave the outcome open */
     struct line_rec spare;
-    struct outcome first;
-    int first_cls = CLS_UNKNOWN;
+    struct outcome out[2 * MAX_CAND];
+    int cls[2 * MAX_CAND];
+    int count = 0;
     const struct line_rec *rec = line_view(s, l, &spare);
     if (rec->unknown)
         return HF_MODEL_ST_OK | HF_EXP_UNKNOWN;
-    for (int c = 0; c < rec->count; c++) {
-        struct outcome o;
-        int cls;
-        read_outcome(s, l, &rec->cand[c], rec->maybe_poison, &o, &cls);
-        if (c == 0) {
-            first = o;
-            first_cls = cls;
-        } else if (memcmp(&o, &first, sizeof o) != 0) {
-            return HF_MODEL_ST_OK | HF_EXP_UNKNOWN;
-        }
-    }
+    if (collect_outcomes(s, l, rec, out, cls, &count))
+        return HF_MODEL_ST_OK | HF_EXP_UNKNOWN;
+    struct outcome first = out[0];
+    int first_cls = cls[0];
     memcpy(exp_data, first.data, HF_RS_DATA_BYTES);
     if (first.poison)
         return HF_MODEL_ST_OK | HF_EXP_POISON;
@@ -1151,9 +1242,14 @@ int hf_mem_read(int subch, long long line, svBitVecVal *data, svBitVecVal *user)
 int hf_mem_write(int subch, long long line, const svBitVecVal *data, const svBitVecVal *user)
 {
     int created;
-    const struct err_rec *err = err_find(subch, (uint32_t)line);
+    struct err_rec *err = (struct err_rec *)table_find(&errors, line_key(subch, (uint32_t)line));
     if (err && err->bresp)
         return HF_AXI_RESP_SLVERR;
+    if (err && err->bresp_once) {
+        err->bresp_once = 0;
+        err->once_fired++;
+        return HF_AXI_RESP_SLVERR;
+    }
     struct mem_rec *m = (struct mem_rec *)table_slot(&memory, line_key(subch, (uint32_t)line), &created);
     memcpy(m->data, data, sizeof m->data);
     memcpy(m->user, user, sizeof m->user);
@@ -1187,13 +1283,75 @@ void hf_model_set_resp_err(int subch, long long line, int rresp, int bresp)
     err->bresp = (uint8_t)(bresp != 0);
 }
 
+/* Physical word a version is stored as in one placement, stored errors included */
+static void placed_word(const struct version *v, int place_kind, int dev,
+                        uint8_t w[HF_RS_CODE_BYTES])
+{
+    expected_codeword(v, w);
+    place(w, place_kind, dev);
+    apply_injection(v, w);
+}
+
+/* Compare two physical words; in the spared placement the failed device holds nothing */
+static int same_word(const uint8_t *a, const uint8_t *b, int place_kind, int dev)
+{
+    for (int d = 0; d < HF_RS_DEVICES; d++) {
+        if (place_kind == PLACE_SPARED && d == dev)
+            continue;
+        if (memcmp(a + HF_RS_DEVICE_BYTES * d, b + HF_RS_DEVICE_BYTES * d, HF_RS_DEVICE_BYTES))
+            return 0;
+    }
+    return 1;
+}
+
+/* Whether the stored word matches one version in one placement */
+static int line_matches(int subch, uint32_t line, const struct line_rec *rec,
+                        const struct version *v, int place_kind, const uint8_t got[HF_RS_CODE_BYTES])
+{
+    uint8_t want[HF_RS_CODE_BYTES];
+    uint8_t clean[HF_RS_CODE_BYTES];
+    uint8_t rem[HF_RS_CHECK_BYTES];
+    uint8_t out[HF_RS_DATA_BYTES];
+    int dev = hf_err_erased_device(subch, line);
+    int checked = checked_bytes(place_kind);
+
+    /* Look for the poison marking under the version's own stored errors */
+    memcpy(clean, got, sizeof clean);
+    apply_injection(v, clean);
+    unplace(clean, place_kind, dev);
+    hf_rs_remainder(clean, rem);
+    int stored_poison = is_mark(rem, checked);
+    if (v->poison && stored_poison)
+        return 1;
+    placed_word(v, place_kind, dev, want);
+    if (!v->poison && same_word(want, got, place_kind, dev))
+        return 1;
+
+    /* Accept a scrub's rewrite: clean, or with the poison marking */
+    if (!v->poison && v->injected && rec->maybe_clean) {
+        struct version cleaned = *v;
+        cleaned.injected = 0;
+        memset(cleaned.inj, 0, sizeof cleaned.inj);
+        placed_word(&cleaned, place_kind, dev, want);
+        if (same_word(want, got, place_kind, dev))
+            return 1;
+    }
+    memcpy(clean, got, sizeof clean);
+    unplace(clean, place_kind, dev);
+    hf_rs_remainder(clean, rem);
+    if (is_mark(rem, checked) && !v->poison) {
+        int cls = classify_in(subch, line, v, place_kind, out, NULL);
+        if (rec->maybe_poison || cls == CLS_UNCORR || cls == CLS_AXI_ERR)
+            return 1;
+    }
+    return 0;
+}
+
 /* Compare one stored line with the model */
 static int check_line(int subch, uint32_t line, int *checked, int *reported)
 {
     uint8_t want[HF_RS_CODE_BYTES];
     uint8_t got[HF_RS_CODE_BYTES];
-    uint8_t rem[HF_RS_CHECK_BYTES];
-    uint8_t out[HF_RS_DATA_BYTES];
     struct line_rec spare;
 
     const struct err_rec *err = err_find(subch, line);
@@ -1205,34 +1363,19 @@ static int check_line(int subch, uint32_t line, int *checked, int *reported)
     stored_word(subch, line, got);
     (*checked)++;
 
-    /* Accept any version the line may hold */
-    for (int c = 0; c < rec->count; c++) {
-        const struct version *v = &rec->cand[c];
-        uint8_t clean[HF_RS_CODE_BYTES];
-
-        /* Look for the poison marking under the version's own injected pattern */
-        memcpy(clean, got, sizeof clean);
-        apply_injection(v, clean);
-        hf_rs_remainder(clean, rem);
-        int stored_poison = hf_rs_is_poison(rem);
-        if (v->poison && stored_poison)
-            return 0;
-        expected_word(v, want);
-        if (!v->poison && memcmp(want, got, sizeof want) == 0)
-            return 0;
-
-        /* Accept the poison marking where a scrub may have written it */
-        if (stored_poison && !v->poison) {
-            int cls = classify(subch, line, v, out);
-            if (rec->maybe_poison || cls == CLS_UNCORR || cls == CLS_AXI_ERR)
+    /* Accept any version the line may hold, in any placement it may have */
+    int mask = placements(subch, line);
+    for (int c = 0; c < rec->count; c++)
+        for (int p = PLACE_DIRECT; p <= PLACE_SPARED; p <<= 1)
+            if ((mask & p) && line_matches(subch, line, rec, &rec->cand[c], p, got))
                 return 0;
-        }
-    }
 
     if ((*reported)++ < MAX_REPORTS) {
-        expected_word(&rec->cand[0], want);
-        printf("hf_model: memory mismatch subch %d line 0x%08x (%d versions%s): stored", subch,
-               line, rec->count, rec->cand[0].poison ? ", first poisoned" : "");
+        int p = (mask & PLACE_DIRECT) ? PLACE_DIRECT : PLACE_SPARED;
+        placed_word(&rec->cand[0], p, hf_err_erased_device(subch, line), want);
+        printf("hf_model: memory mismatch subch %d line 0x%08x (%d versions%s%s): stored", subch,
+               line, rec->count, rec->cand[0].poison ? ", first poisoned" : "",
+               mask == PLACE_SPARED ? ", spared" : mask == PLACE_DIRECT ? "" : ", either placement");
         for (int i = HF_RS_CODE_BYTES - 1; i >= 0; i--)
             printf("%02x", got[i]);
         printf(" expected ");
@@ -1241,6 +1384,159 @@ static int check_line(int subch, uint32_t line, int *checked, int *reported)
         printf("\n");
     }
     return 1;
+}
+
+/* Check a run of lines of one rank, including lines no one has written */
+int hf_model_check_lines(int subch, long long first, int count, int *checked)
+{
+    int failed = 0;
+    int reported = 0;
+    *checked = 0;
+    for (int i = 0; i < count; i++)
+        failed += check_line(subch, (uint32_t)(first + i), checked, &reported);
+    return failed;
+}
+
+/* Errors a line holds in the memory model, XORed into one device of the stored word. Every
+   version the model keeps for the line takes the same errors. */
+void hf_model_corrupt(int subch, long long line, int device, long long pattern)
+{
+    uint8_t cw[HF_RS_CODE_BYTES];
+    uint8_t bytes[HF_RS_DEVICE_BYTES];
+    int created;
+    uint32_t l = (uint32_t)line;
+
+    if (device < 0 || device >= HF_RS_DEVICES)
+        return;
+    memcpy(bytes, &pattern, sizeof bytes);
+    stored_word(subch, l, cw);
+    for (int b = 0; b < HF_RS_DEVICE_BYTES; b++)
+        cw[HF_RS_DEVICE_BYTES * device + b] ^= bytes[b];
+    struct mem_rec *m = (struct mem_rec *)table_slot(&memory, line_key(subch, l), &created);
+    hf_rs_to_bus(cw, m->data, m->user);
+
+    struct line_rec *rec = line_get(subch, l);
+    for (int c = 0; c < rec->count; c++) {
+        rec->cand[c].injected = 1;
+        for (int b = 0; b < HF_RS_DEVICE_BYTES; b++)
+            rec->cand[c].inj[HF_RS_DEVICE_BYTES * device + b] ^= bytes[b];
+    }
+}
+
+/* Answer the next write of a line with SLVERR and leave the line as it was */
+void hf_model_set_write_err_once(int subch, long long line)
+{
+    int created;
+    struct err_rec *err =
+        (struct err_rec *)table_slot(&errors, line_key(subch, (uint32_t)line), &created);
+    err->bresp_once = 1;
+}
+
+int hf_model_write_err_fired(int subch, long long line)
+{
+    const struct err_rec *err = err_find(subch, (uint32_t)line);
+    return err ? err->once_fired : 0;
+}
+
+/* What a background write-back leaves in one version: corrected data stored clean, an
+   uncorrectable line with the poison marking. Returns 1 if the sequence writes the line. */
+static int rewrite_version(int subch, uint32_t line, struct version *v, int place_kind,
+                           int always)
+{
+    uint8_t out[HF_RS_DATA_BYTES];
+    int cls = classify_in(subch, line, v, place_kind, out, NULL);
+    switch (cls) {
+    case CLS_CORRECTED:
+    case CLS_MISCORRECT:
+        memcpy(v->data, out, sizeof out);
+        break;
+    case CLS_UNCORR:
+    case CLS_AXI_ERR:
+        v->poison = 1;
+        break;
+    default:
+        if (!always)
+            return 0;
+        break;
+    }
+    v->injected = 0;
+    memset(v->inj, 0, sizeof v->inj);
+    return 1;
+}
+
+/* Scrub of one line: its read is reported like a host read with no host, and the line is
+   rewritten unless it is clean, poison-marked or corrected on the failed group only */
+int hf_model_scrub_line(int subch, long long line)
+{
+    int count[HF_RS_DEVICES];
+    int failed_only = 0;
+    uint32_t l = (uint32_t)line;
+    int how = hf_model_read_record(subch, l, count, &failed_only);
+
+    hf_err_access(-1, subch, l, 0);
+    if (how == HF_READ_CLEAN || how == HF_READ_POISON ||
+        (how == HF_READ_CORRECTED && failed_only))
+        return 0;
+    struct line_rec *rec = line_get(subch, l);
+    if (rec->unknown)
+        return 0;
+    int mask = placements(subch, l);
+    int place_kind = (mask & PLACE_DIRECT) ? PLACE_DIRECT : PLACE_SPARED;
+    int written = 0;
+    for (int c = 0; c < rec->count; c++)
+        written |= rewrite_version(subch, l, &rec->cand[c], place_kind, 0);
+    return written;
+}
+
+/* Sparing of lines first to last of a rank: each line is read in the degraded placement,
+   reported, and written back in the spared one. A write answered with an error is read and
+   written again. Returns the number of retried lines. */
+int hf_model_spare_lines(int subch, int rank, long long first, long long last)
+{
+    int retries = 0;
+    for (long long i = first; i <= last; i++) {
+        uint32_t l = ((uint32_t)rank << 30) | (uint32_t)i;
+        struct err_rec *err = (struct err_rec *)table_find(&errors, line_key(subch, l));
+        int reads = 1 + (err ? err->once_fired : 0);
+        force_place = PLACE_DIRECT;
+        for (int r = 0; r < reads; r++)
+            hf_err_access(-1, subch, l, 0);
+        if (reads > 1)
+            hf_err_spare_error(subch, rank, l);
+        retries += reads - 1;
+        struct line_rec *rec = line_get(subch, l);
+        if (!rec->unknown)
+            for (int c = 0; c < rec->count; c++)
+                rewrite_version(subch, l, &rec->cand[c], PLACE_DIRECT, 1);
+        force_place = 0;
+    }
+    return retries;
+}
+
+void hf_model_features(int scrubber, int sparing)
+{
+    hf_err_set_features(scrubber, sparing);
+}
+
+void hf_model_set_scrub_demand(int enable)
+{
+    hf_err_set_scrub_demand(enable);
+}
+
+void hf_model_set_spare(int enable, int limit)
+{
+    hf_err_set_spare(enable, limit);
+}
+
+/* End of a sparing run the testbench has seen finish: re-encode the lines up to the limit and
+   log the run's events. Returns the number of retried lines. */
+int hf_model_spare_finish(int subch, int rank)
+{
+    if (hf_err_erased_device(subch, (uint32_t)rank << 30) < 0)
+        return -1;
+    int retries = hf_model_spare_lines(subch, rank, 0, hf_err_spare_limit());
+    hf_err_spare_finish(subch, rank);
+    return retries;
 }
 
 int hf_model_check_memory(int *checked)

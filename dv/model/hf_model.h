@@ -120,6 +120,18 @@ void hf_model_set_fault(int subch, int rank, int device, int mode, long long pat
 void hf_model_clear_faults(void);
 void hf_model_set_resp_err(int subch, long long line, int rresp, int bresp);
 
+/* Scrubber and sparing engine */
+void hf_model_features(int scrubber, int sparing);
+void hf_model_set_scrub_demand(int enable);
+void hf_model_set_spare(int enable, int limit);
+void hf_model_corrupt(int subch, long long line, int device, long long pattern);
+void hf_model_set_write_err_once(int subch, long long line);
+int hf_model_write_err_fired(int subch, long long line);
+int hf_model_scrub_line(int subch, long long line);
+int hf_model_spare_lines(int subch, int rank, long long first, long long last);
+int hf_model_spare_finish(int subch, int rank);
+int hf_model_check_lines(int subch, long long first, int count, int *checked);
+
 /* End-of-test checks and counters */
 int hf_model_check_memory(int *checked);
 int hf_model_stat(int which);

@@ -24,7 +24,14 @@
 #define EV_FIREWALL 4
 #define EV_DEV_FAILED 5
 #define EV_DEV_REFUSED 6
+#define EV_SPARE_DONE 7
+#define EV_SPARE_ERR 8
 #define EV_POISON_FULL 12
+
+#define RANK_LINES (1u << 30)
+
+/* Sparing state of a rank */
+enum { SPARE_NONE, SPARE_WAITING, SPARE_FINISHED };
 
 struct event {
     int kind;
@@ -48,6 +55,16 @@ static uint32_t poison_line[ERR_POISON_ENTRIES];
 static int poison_subch[ERR_POISON_ENTRIES];
 static int poison_count;
 
+/* Scrubber and sparing engine */
+static int scrub_present;
+static int scrub_demand;
+static int sparing_present;
+static int spare_en = 1;
+static uint32_t spare_limit = RANK_LINES - 1;
+static int spare_state[ERR_SUBCH][ERR_RANKS];
+static uint32_t spare_mark[ERR_SUBCH][ERR_RANKS];
+static uint32_t spare_done_limit[ERR_SUBCH][ERR_RANKS];
+
 void hf_err_reset(void)
 {
     memset(dev_corr, 0, sizeof dev_corr);
@@ -61,6 +78,53 @@ void hf_err_reset(void)
     threshold = 64;
     num_events = 0;
     poison_count = 0;
+    scrub_demand = 0;
+    spare_en = 1;
+    spare_limit = RANK_LINES - 1;
+    memset(spare_state, 0, sizeof spare_state);
+    memset(spare_mark, 0, sizeof spare_mark);
+    memset(spare_done_limit, 0, sizeof spare_done_limit);
+}
+
+void hf_err_set_features(int scrubber, int sparing)
+{
+    scrub_present = scrubber != 0;
+    sparing_present = sparing != 0;
+}
+
+int hf_err_scrub_present(void)
+{
+    return scrub_present;
+}
+
+void hf_err_set_scrub_demand(int enable)
+{
+    scrub_demand = enable != 0 && scrub_present;
+}
+
+void hf_err_set_spare(int enable, int limit)
+{
+    spare_en = enable != 0;
+    spare_limit = (uint32_t)limit & (RANK_LINES - 1);
+}
+
+/* Placements a line may be stored in: a rank that may be sparing allows both, and a finished
+   rank has its lines up to the limit spared */
+int hf_err_layouts(int subch, uint32_t line)
+{
+    if (subch < 0 || subch >= ERR_SUBCH)
+        return 1;
+    int rank = (int)(line >> 30);
+    if (failed[subch][rank] < 0)
+        return 1;
+    switch (spare_state[subch][rank]) {
+    case SPARE_WAITING:
+        return 3;
+    case SPARE_FINISHED:
+        return (line & (RANK_LINES - 1)) <= spare_done_limit[subch][rank] ? 2 : 1;
+    default:
+        return 1;
+    }
 }
 
 void hf_err_set_threshold(int value)
@@ -126,17 +190,23 @@ static void raise_bucket(int subch, int rank, int device, int symbols)
     if (failed[subch][rank] < 0) {
         failed[subch][rank] = device;
         add_event(EV_DEV_FAILED, subch, rank, device, 0, bucket[d]);
+        if (sparing_present && spare_en)
+            spare_state[subch][rank] = SPARE_WAITING;
     } else if (failed[subch][rank] != device && before <= threshold) {
         add_event(EV_DEV_REFUSED, subch, rank, device, 0, bucket[d]);
     }
 }
 
-static void record_corrected(int host, int subch, uint32_t line, const int count[HF_RS_DEVICES])
+static int host_bit(int host)
+{
+    return host < 0 ? 0 : 1 << host;
+}
+
+static void record_corrected(int host, int subch, uint32_t line, const int count[HF_RS_DEVICES],
+                             int failed_only)
 {
     int rank = (int)(line >> 30);
-    int erased = failed[subch][rank];
     int most = NO_DEVICE;
-    int failed_only = 1;
 
     for (int dev = 0; dev < HF_RS_DEVICES; dev++) {
         if (!count[dev])
@@ -145,12 +215,10 @@ static void record_corrected(int host, int subch, uint32_t line, const int count
         dev_corr[d] = saturate(dev_corr[d] + (uint32_t)count[dev]);
         if (most == NO_DEVICE || count[dev] > count[most])
             most = dev;
-        if (dev != erased)
-            failed_only = 0;
     }
     corr_lines[subch]++;
-    add_event(EV_CORRECTED, subch, rank, most, 1 << host, line);
-    if (failed_only && erased >= 0)
+    add_event(EV_CORRECTED, subch, rank, most, host_bit(host), line);
+    if (failed_only)
         return;
     for (int dev = 0; dev < HF_RS_DEVICES; dev++)
         if (count[dev])
@@ -165,49 +233,61 @@ static void record_uncorr(int host, int subch, uint32_t line)
         dev_uncorr[d] = saturate(dev_uncorr[d] + 1u);
     }
     uncorr_lines[subch]++;
-    add_event(EV_UNCORR, subch, rank, NO_DEVICE, 1 << host, line);
+    add_event(EV_UNCORR, subch, rank, NO_DEVICE, host_bit(host), line);
     add_poison(subch, line);
 }
 
-/* Record what a host read or a read-modify-write read of the line reports */
-void hf_err_access(int host, int subch, uint32_t line)
+/* Record what a read of the line reports: a host read, the read of a read-modify-write, or
+   a scrub or sparing read with no host. A host read that finds an error starts a demand scrub
+   where the model follows the scrubber. */
+void hf_err_access(int host, int subch, uint32_t line, int demand)
 {
-    uint8_t rx[HF_RS_CODE_BYTES];
-    uint8_t fixed[HF_RS_CODE_BYTES];
-    uint8_t rem[HF_RS_CHECK_BYTES];
     int count[HF_RS_DEVICES];
-    int changed;
+    int failed_only = 0;
 
-    int how = hf_model_read_word(subch, line, rx);
+    int how = hf_model_read_record(subch, line, count, &failed_only);
     if (how < 0)
         return;
+
     /* An AXI read error is logged and poisoned, but the line counters leave it out */
-    if (how > 0) {
-        add_event(EV_RD_ERR, subch, (int)(line >> 30), NO_DEVICE, 1 << host, line);
+    if (how == HF_READ_AXI_ERR) {
+        add_event(EV_RD_ERR, subch, (int)(line >> 30), NO_DEVICE, host_bit(host), line);
         add_poison(subch, line);
-        return;
+    } else if (how == HF_READ_UNCORR) {
+        record_uncorr(host, subch, line);
+    } else if (how == HF_READ_CORRECTED) {
+        record_corrected(host, subch, line, count, failed_only);
     }
 
     /* Clean and poison-marked lines take the fast path and report nothing */
-    hf_rs_remainder(rx, rem);
-    int zero = 1;
-    for (int i = 0; i < HF_RS_CHECK_BYTES; i++)
-        zero &= rem[i] == 0;
-    if (zero || hf_rs_is_poison(rem))
+    if (!demand || !scrub_demand || how == HF_READ_CLEAN || how == HF_READ_POISON ||
+        (how == HF_READ_CORRECTED && failed_only))
         return;
+    hf_model_scrub_line(subch, (long long)line);
+}
 
-    memcpy(fixed, rx, sizeof fixed);
-    if (!hf_model_corrector() ||
-        hf_rs_decode(fixed, hf_err_erased_device(subch, line), &changed) != 0) {
-        record_uncorr(host, subch, line);
-        return;
-    }
-    for (int dev = 0; dev < HF_RS_DEVICES; dev++) {
-        count[dev] = 0;
-        for (int b = 0; b < HF_RS_DEVICE_BYTES; b++)
-            count[dev] += fixed[HF_RS_DEVICE_BYTES * dev + b] != rx[HF_RS_DEVICE_BYTES * dev + b];
-    }
-    record_corrected(host, subch, line, count);
+/* Sparing events, and the state a finished run leaves */
+void hf_err_spare_error(int subch, int rank, uint32_t line)
+{
+    add_event(EV_SPARE_ERR, subch, rank, failed[subch][rank] & 0xf, 0, line);
+}
+
+void hf_err_spare_finish(int subch, int rank)
+{
+    spare_state[subch][rank] = SPARE_FINISHED;
+    spare_done_limit[subch][rank] = spare_limit;
+    spare_mark[subch][rank] = spare_limit == RANK_LINES - 1 ? 0 : spare_limit + 1;
+    add_event(EV_SPARE_DONE, subch, rank, failed[subch][rank] & 0xf, 0, spare_mark[subch][rank]);
+}
+
+int hf_err_spare_mark(int subch, int rank)
+{
+    return (int)spare_mark[subch & (ERR_SUBCH - 1)][rank & (ERR_RANKS - 1)];
+}
+
+int hf_err_spare_limit(void)
+{
+    return (int)spare_limit;
 }
 
 void hf_err_write_error(int host, int subch)
@@ -233,8 +313,11 @@ int hf_err_dev_uncorr(int dev)
 
 int hf_err_rank_state(int subch, int rank)
 {
-    int dev = failed[subch & (ERR_SUBCH - 1)][rank & (ERR_RANKS - 1)];
-    return dev < 0 ? 0 : (dev << 4) | 1;
+    int s = subch & (ERR_SUBCH - 1);
+    int r = rank & (ERR_RANKS - 1);
+    int dev = failed[s][r];
+    int spared = spare_state[s][r] == SPARE_FINISHED && spare_done_limit[s][r] == RANK_LINES - 1;
+    return dev < 0 ? 0 : (spared << 8) | (dev << 4) | 1;
 }
 
 int hf_err_lines(int subch, int uncorr)

@@ -9,15 +9,34 @@
 extern "C" {
 #endif
 
-/* Hooks of the request model */
+/* What a read of a line reports to the error manager */
+#define HF_READ_CLEAN 0
+#define HF_READ_CORRECTED 1
+#define HF_READ_POISON 2
+#define HF_READ_UNCORR 3
+#define HF_READ_AXI_ERR 4
+
+/* Hooks of the request model; host -1 is a scrub or sparing read */
 void hf_err_reset(void);
 int hf_err_erased_device(int subch, uint32_t line);
-void hf_err_access(int host, int subch, uint32_t line);
+void hf_err_access(int host, int subch, uint32_t line, int demand);
 void hf_err_write_error(int host, int subch);
 void hf_err_firewall(int host, int subch, uint32_t line, int write);
 
-/* Word a read of the line returns with device faults: 0, 1 for an AXI read error, -1 unknown */
-int hf_model_read_word(int subch, uint32_t line, uint8_t rx[80]);
+/* Record a read of the line gives with device faults and stored errors, -1 when unknown */
+int hf_model_read_record(int subch, uint32_t line, int dev_count[10], int *failed_only);
+int hf_model_scrub_line(int subch, long long line);
+
+/* Scrubber and sparing engine: build, settings, placements and the end of a sparing run */
+void hf_err_set_features(int scrubber, int sparing);
+int hf_err_scrub_present(void);
+void hf_err_set_scrub_demand(int enable);
+void hf_err_set_spare(int enable, int limit);
+int hf_err_layouts(int subch, uint32_t line);
+void hf_err_spare_error(int subch, int rank, uint32_t line);
+void hf_err_spare_finish(int subch, int rank);
+int hf_err_spare_mark(int subch, int rank);
+int hf_err_spare_limit(void);
 
 /* Settings and register words for the testbench */
 void hf_err_set_threshold(int value);
