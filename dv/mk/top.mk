@@ -12,7 +12,7 @@ TOP_RUN_JOBS ?= $(JOBS)
 TOP_SRCS := $(shell cat $(TOP_RTL_F)) $(TOP_TB_FILES) $(TOP_C_FILES) dv/model/hf_rs.h \
             dv/model/hf_model.h dv/tb/hf_tb_tests_regs.svh dv/tb/hf_tb_tests_ext.svh \
             dv/tb/hf_tb_tests_contain.svh dv/tb/hf_tb_tests_corr.svh sw/include/hf_pmc_regs.h
-TOP_SRCS += dv/model/hf_model_err.h dv/tb/hf_tb_tests_err.svh
+TOP_SRCS += dv/model/hf_model_err.h dv/tb/hf_tb_tests_err.svh dv/tb/hf_tb_tests_scrub.svh
 # Design warnings are reported by make lint, so only errors stop this build. Code that runs
 # once at start-up is compiled without optimization to save build time.
 TOP_VFLAGS := +incdir+$(CURDIR)/dv/tb --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \

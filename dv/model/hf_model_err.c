@@ -119,7 +119,7 @@ int hf_err_layouts(int subch, uint32_t line)
         return 1;
     switch (spare_state[subch][rank]) {
     case SPARE_WAITING:
-        return 3;
+        return (line & (RANK_LINES - 1)) <= spare_limit ? 3 : 1;
     case SPARE_FINISHED:
         return (line & (RANK_LINES - 1)) <= spare_done_limit[subch][rank] ? 2 : 1;
     default:

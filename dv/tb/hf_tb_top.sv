@@ -1053,6 +1053,7 @@ module hf_tb_top;
   `include "hf_tb_tests_err.svh"
 
   `include "hf_tb_tests_ext.svh"
+  `include "hf_tb_tests_scrub.svh"
 
   initial begin
     int corrector;
@@ -1062,6 +1063,7 @@ module hf_tb_top;
     void'($value$plusargs("corrector=%d", corrector));
     rng = rng_seed(seed, 1000);
     hf_model_init(NumHosts, NumSubch, corrector);
+    hf_model_features(int'(Cfg.ScrubEn), int'(Cfg.SparingEn));
     set_defaults();
     $display("[%0d] %s: seed %0d, %0s build, corrector %0s", cycle, test_name, seed,
              Cfg.ScrubEn ? "default" : "minimal", hf_model_corrector() != 0 ? "present" : "absent");
@@ -1135,6 +1137,12 @@ module hf_tb_top;
       "msi": test_msi();
       "counts": test_err_counts();
       "ptl_uncorr": test_ptl_uncorr();
+      "spare_gradual": test_spare_gradual();
+      "scrub_race": test_scrub_race();
+      "ptl_uncorr_scrub": test_ptl_uncorr_scrub();
+      "storm_dr2": test_storm_dr2();
+      "spare_bresp": test_spare_bresp();
+      "patrol": test_patrol();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     drain();

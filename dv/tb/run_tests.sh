@@ -51,13 +51,20 @@ export -f run_one
 export binary dir build jobserver
 xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"' < "$jobs_file"
 
-# Summarize
+# Summarize; a test whose unit the build leaves out reports itself as not applicable
 status=0
+skipped=0
 while read -r name seed; do
   log="$dir/$name.$seed.log"
   rc=$(cat "$log.rc" 2>/dev/null || echo missing)
   summary=$(grep -E "^$name: [0-9]+ passed, [0-9]+ failed" "$log" | tail -1)
   [ -n "$summary" ] || summary="$name: no summary line"
+  if [ "$rc" = 0 ] && [ -z "$(grep -E "^$name: [0-9]+ passed" "$log")" ] &&
+     grep -q -E "^$name: not applicable" "$log"; then
+    echo "SKIP  $(grep -m 1 -E "^$name: not applicable" "$log")"
+    skipped=$((skipped + 1))
+    continue
+  fi
   if [ "$rc" = 0 ] && ! grep -q -E "^$name: [0-9]+ passed, 0 failed" "$log"; then rc=bad; fi
   if [ "$rc" = 0 ]; then
     echo "PASS  $summary"
@@ -69,4 +76,5 @@ while read -r name seed; do
     status=1
   fi
 done < "$jobs_file"
+[ "$skipped" = 0 ] || echo "top ($build): $skipped tests not applicable to this build"
 exit $status

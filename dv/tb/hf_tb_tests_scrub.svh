@@ -1,0 +1,795 @@
+// Scrubber and sparing engine tests
+
+  // Reference model of the scrubber and the sparing engine
+  import "DPI-C" function void hf_model_features(
+    input int scrubber,
+    input int sparing
+  );
+  import "DPI-C" function void hf_model_set_scrub_demand(input int enable);
+  import "DPI-C" function void hf_model_set_spare(
+    input int enable,
+    input int limit
+  );
+  import "DPI-C" function void hf_model_corrupt(
+    input int subch,
+    input longint line,
+    input int device,
+    input longint pattern
+  );
+  import "DPI-C" function void hf_model_set_write_err_once(
+    input int subch,
+    input longint line
+  );
+  import "DPI-C" function int hf_model_write_err_fired(
+    input int subch,
+    input longint line
+  );
+  import "DPI-C" function int hf_model_scrub_line(
+    input int subch,
+    input longint line
+  );
+  import "DPI-C" function int hf_model_spare_finish(
+    input int subch,
+    input int rank
+  );
+  import "DPI-C" function int hf_model_check_lines(
+    input int subch,
+    input longint first,
+    input int count,
+    output int checked
+  );
+  import "DPI-C" function int hf_err_spare_mark(
+    input int subch,
+    input int rank
+  );
+  import "DPI-C" function int hf_err_spare_limit();
+
+  // ---------------------------------------------------------------------------------------
+  // Assumed registers and behaviour, to be aligned with the register header and the
+  // interface specification when the scrubber and the sparing engine are merged:
+  //   SPARE_LIMIT  0x0074  CFG (sparing)   [29:0] last line of a rank that sparing re-encodes,
+  //                                        lines 0 to SPARE_LIMIT; reset 0x3FFFFFFF (whole rank)
+  //   SCRUB_STATUS 0x0078  RO (scrubber)   [15:0] demand records dropped by a full queue
+  //   After a run that ends below the last line of the rank, SPARE_MARK reads SPARE_LIMIT + 1,
+  //   RANK_STATE keeps failed and the device, and spared and sparing running read 0.
+  //   The patrol pointer of every subchannel starts at line 0 after rst_ni and steps by one
+  //   line per patrol read.
+  //   Demand scrubs run whenever the scrubber is built; SCRUB_CTRL enables patrol only.
+  //   The dev and info fields of HF_EV_SPARE_DONE and HF_EV_SPARE_ERR are not compared.
+  localparam logic [HF_APB_ADDR_W-1:0] AssumedSpareLimit = 16'h0074;
+  localparam logic [31:0] AssumedSpareLimitMask = 32'h3fff_ffff;
+  localparam logic [HF_APB_ADDR_W-1:0] AssumedScrubStatus = 16'h0078;
+  localparam logic [31:0] AssumedScrubDropMask = 32'h0000_ffff;
+  // ---------------------------------------------------------------------------------------
+
+  localparam int KindSpareDone = 7;
+  localparam int KindSpareErr = 8;
+  localparam longint ScrubSettle = 400;
+  localparam longint SpareBound = 60000;
+  localparam longint StormScrubBound = 3000;
+  localparam longint StormSpareBound = 40000;
+  localparam longint PatrolSlack = 3000;
+
+  // AXI monitor: reads, write-backs and their responses per line
+  bit line_mon_en = 1'b0;
+  longint mon_wr_key[NumSubch][1<<HF_AXI_ID_W];
+  int mon_ar[longint];
+  int mon_aw[longint];
+  int mon_b_err[longint];
+  longint mon_b_ok[longint];
+  longint mon_first_aw[longint];
+
+  function automatic longint mon_key(int subch, longint line);
+    return (longint'(subch) << 32) | (line & 64'hffff_ffff);
+  endfunction
+
+  function automatic void mon_start();
+    mon_ar.delete();
+    mon_aw.delete();
+    mon_b_err.delete();
+    mon_b_ok.delete();
+    mon_first_aw.delete();
+    for (int s = 0; s < NumSubch; s++) begin
+      for (int id = 0; id < (1 << HF_AXI_ID_W); id++) mon_wr_key[s][id] = -1;
+    end
+    line_mon_en = 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    longint key;
+    if (rst_ni && line_mon_en) begin
+      for (int s = 0; s < NumSubch; s++) begin
+        if (axi_ar_valid[s] && axi_ar_ready[s]) begin
+          key = mon_key(s, longint'(axi_ar[s].addr[HF_AXI_ADDR_W-1:6]));
+          mon_ar[key] = mon_ar.exists(key) ? mon_ar[key] + 1 : 1;
+        end
+        if (axi_aw_valid[s] && axi_aw_ready[s]) begin
+          key = mon_key(s, longint'(axi_aw[s].addr[HF_AXI_ADDR_W-1:6]));
+          mon_wr_key[s][axi_aw[s].id] = key;
+          mon_aw[key] = mon_aw.exists(key) ? mon_aw[key] + 1 : 1;
+          if (!mon_first_aw.exists(key)) mon_first_aw[key] = cycle;
+        end
+        if (axi_b_valid[s] && axi_b_ready[s] && mon_wr_key[s][axi_b[s].id] >= 0) begin
+          key = mon_wr_key[s][axi_b[s].id];
+          if (axi_b[s].resp == HF_AXI_OKAY) begin
+            if (!mon_b_ok.exists(key)) mon_b_ok[key] = cycle;
+          end else begin
+            mon_b_err[key] = mon_b_err.exists(key) ? mon_b_err[key] + 1 : 1;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic int mon_count(ref int counts[longint], input longint key);
+    return counts.exists(key) ? counts[key] : 0;
+  endfunction
+
+  // Build checks
+
+  // End a test whose unit the build leaves out; the run script reports it as not applicable
+  function automatic bit needs_units(bit scrubber, bit sparing);
+    string missing;
+    if ((!scrubber || Cfg.ScrubEn) && (!sparing || Cfg.SparingEn)) return 1'b1;
+    missing = (scrubber && !Cfg.ScrubEn) ? "scrubber" : "sparing engine";
+    $display("%s: not applicable, the %s build has no %s", test_name,
+             Cfg.ScrubEn ? "default" : "minimal", missing);
+    hf_model_finish(0);
+    return 1'b0;
+  endfunction
+
+  // Enter the assumed registers in the register model so the APB checker follows them
+  function automatic void add_assumed_regs();
+    reg_table[int'(AssumedSpareLimit)] = '{
+        name: "SPARE_LIMIT",
+        kind: RegCfg,
+        unit: UnitSparing,
+        mask: AssumedSpareLimitMask,
+        reset_value: AssumedSpareLimitMask
+    };
+    reg_shadow[int'(AssumedSpareLimit)] = AssumedSpareLimitMask;
+    reg_active[int'(AssumedSpareLimit)] = AssumedSpareLimitMask;
+    reg_table[int'(AssumedScrubStatus)] = '{
+        name: "SCRUB_STATUS",
+        kind: RegRo,
+        unit: UnitScrub,
+        mask: 32'h0,
+        reset_value: 32'h0
+    };
+  endfunction
+
+  function automatic logic [HF_APB_ADDR_W-1:0] rank_state_reg(int subch, int rank);
+    return HF_APB_ADDR_W'(reg_offset($sformatf("RANK_STATE[%0d][%0d]", subch, rank)));
+  endfunction
+
+  function automatic logic [HF_APB_ADDR_W-1:0] spare_mark_reg(int subch, int rank);
+    return HF_APB_ADDR_W'(reg_offset($sformatf("SPARE_MARK[%0d][%0d]", subch, rank)));
+  endfunction
+
+  function automatic logic [HF_APB_ADDR_W-1:0] corr_lines_reg(int subch);
+    return HF_APB_ADDR_W'(reg_offset($sformatf("CORR_LINES[%0d]", subch)));
+  endfunction
+
+  // Program the sparing limit and follow demand scrubs in the model
+  task automatic scrub_setup(int threshold, int limit);
+    add_assumed_regs();
+    run_cycles(PartitionLoadCycles);
+    hf_model_set_scrub_demand(1);
+    if (Cfg.SparingEn) begin
+      reg_write(AssumedSpareLimit, 32'(limit));
+      hf_model_set_spare(1, limit);
+    end
+    err_setup(threshold);
+    $display("[%0d] %s: sparing limit %0d", cycle, test_name, limit);
+  endtask
+
+  task automatic set_patrol(bit enable, int interval);
+    reg_write(HF_APB_ADDR_W'(reg_offset("SCRUB_INTERVAL")), 32'(interval));
+    reg_write(HF_APB_ADDR_W'(reg_offset("SCRUB_CTRL")), {31'b0, enable});
+    reg_write(HF_APB_ADDR_W'(reg_offset("COMMIT")), 32'h1);
+    $display("[%0d] %s: patrol %0s, interval %0d", cycle, test_name, enable ? "on" : "off",
+             interval);
+  endtask
+
+  // One request alone, with time for the demand scrub it may start
+  task automatic scrub_serial(int host, hf_opcode_e opcode, logic [HF_HOST_LINE_W-1:0] addr,
+                              logic [HF_MASK_W-1:0] mask = '1);
+    push(host, opcode, addr, mask);
+    wait_host_idle(host);
+    run_cycles(ScrubSettle);
+  endtask
+
+  // Events
+
+  // Collected records, popped while a test runs so the queue does not overflow
+  logic [31:0] ev_got1[$];
+  logic [31:0] ev_got0[$];
+
+  task automatic collect_events(int limit);
+    logic [HF_APB_DATA_W-1:0] status;
+    logic [HF_APB_DATA_W-1:0] head0;
+    logic [HF_APB_DATA_W-1:0] head1;
+    reg_read(ErrRegEvqStatus, status);
+    for (int i = 0; i < int'(status[6:0]) && i < limit; i++) begin
+      reg_read(ErrRegEvqHead1, head1);
+      reg_read(ErrRegEvqHead0, head0);
+      ev_got1.push_back(head1);
+      ev_got0.push_back(head0);
+      reg_write(ErrRegEvqPop, 32'h1);
+    end
+  endtask
+
+  function automatic logic [31:0] event_mask(logic [31:0] head1);
+    if (int'(head1[3:0]) == KindSpareDone || int'(head1[3:0]) == KindSpareErr) begin
+      return 32'hffff_0fff;
+    end
+    return 32'hffff_ffff;
+  endfunction
+
+  // Match the collected records with the model's new events in any order, leaving out the
+  // unspecified fields of sparing events; events not collected must sit in overflow records
+  task automatic compare_events();
+    logic [31:0] want1[$];
+    int want0[$];
+    bit used[$];
+    int value;
+    int found;
+    int lost = 0;
+    int overflow_lost = 0;
+    int total = hf_err_event_count() - ev_base;
+    collect_events(EvqStored + 1);
+    for (int i = 0; i < total; i++) begin
+      want1.push_back(32'(hf_err_event(ev_base + i, value)));
+      want0.push_back(value);
+      used.push_back(1'b0);
+    end
+    foreach (ev_got1[i]) begin
+      if (int'(ev_got1[i][3:0]) == KindOverflow) begin
+        overflow_lost += int'(ev_got1[i][23:16]);
+        continue;
+      end
+      found = -1;
+      foreach (want1[k]) begin
+        if (!used[k] && ((want1[k] ^ ev_got1[i]) & event_mask(want1[k])) == 0 &&
+            (event_mask(want1[k]) != 32'hffff_ffff || 32'(want0[k]) == ev_got0[i])) begin
+          found = k;
+          break;
+        end
+      end
+      if (found < 0) begin
+        tb_error($sformatf("evq: record %0d (%s) matches no model event", i,
+                           event_text(ev_got1[i], ev_got0[i])));
+      end else begin
+        used[found] = 1'b1;
+        tb_pass();
+      end
+    end
+    foreach (used[k]) if (!used[k]) lost++;
+    $display("[%0d] %s: %0d model events, %0d records collected, %0d lost in overflow records",
+             cycle, test_name, total, ev_got1.size(), overflow_lost);
+    if (lost != overflow_lost) begin
+      tb_error($sformatf("evq: %0d model events not collected, overflow records count %0d", lost,
+                         overflow_lost));
+      foreach (used[k]) begin
+        if (!used[k] && k < 8) $display("  missing %s", event_text(want1[k], 32'(want0[k])));
+      end
+    end else begin
+      tb_pass();
+    end
+    ev_got1.delete();
+    ev_got0.delete();
+    ev_base = hf_err_event_count();
+  endtask
+
+  // Count the collected sparing events of one rank and clear the list
+  task automatic count_spare_events(int subch, int rank, output int errors, output int dones);
+    collect_events(EvqStored + 1);
+    errors = 0;
+    dones  = 0;
+    foreach (ev_got1[i]) begin
+      if (int'(ev_got1[i][6:4]) != subch || int'(ev_got1[i][9:8]) != rank) continue;
+      if (int'(ev_got1[i][3:0]) == KindSpareErr) errors++;
+      if (int'(ev_got1[i][3:0]) == KindSpareDone) dones++;
+    end
+    ev_got1.delete();
+    ev_got0.delete();
+    ev_base = hf_err_event_count();
+  endtask
+
+  // Sparing progress
+
+  // Poll a rank until its sparing run ends. SPARE_MARK must only grow, and with check_order
+  // set every line it has passed must already have had an OKAY write-back.
+  task automatic spare_poll(int subch, int rank, longint bound, bit check_order,
+                            output longint took);
+    logic [HF_APB_DATA_W-1:0] mark;
+    logic [HF_APB_DATA_W-1:0] state;
+    longint last = 0;
+    longint start = cycle;
+    longint final_mark = longint'(hf_err_spare_limit()) + 1;
+    int reads = 0;
+    int order_errors = 0;
+    bit done = 1'b0;
+    while (!done && cycle - start < bound) begin
+      reg_read(spare_mark_reg(subch, rank), mark);
+      mark &= reg_const("HF_PMC_SPARE_MARK_MASK");
+      reads++;
+      if (longint'(mark) < last) begin
+        tb_error($sformatf("SPARE_MARK[%0d][%0d] fell from %0d to %0d", subch, rank, last, mark));
+      end
+      if (check_order) begin
+        for (longint l = last; l < longint'(mark); l++) begin
+          if (!mon_b_ok.exists(mon_key(subch, (longint'(rank) << 30) | l))) begin
+            if (order_errors++ < 4) begin
+              tb_error($sformatf("SPARE_MARK %0d passed line %0d before its OKAY write-back",
+                                 mark, l));
+            end
+          end
+        end
+      end
+      if (longint'(mark) > last) last = longint'(mark);
+      reg_read(rank_state_reg(subch, rank), state);
+      done = state[0] && !state[9] && longint'(mark) == final_mark;
+      collect_events(4);
+      run_cycles(8);
+    end
+    took = cycle - start;
+    $display("[%0d] %s: sparing of subch %0d rank %0d %0s after %0d cycles, %0d watermark reads, last %0d",
+             cycle, test_name, subch, rank, done ? "ended" : "still running", took, reads, last);
+    if (!done) begin
+      tb_error($sformatf("sparing of subch %0d rank %0d not done within %0d cycles", subch, rank,
+                         bound));
+    end else begin
+      tb_pass();
+    end
+    if (check_order && order_errors == 0 && last > 0) tb_pass();
+  endtask
+
+  // Tell the model the run is over and compare the rank's registers and stored lines
+  task automatic spare_settle(int subch, int rank, int expect_retries);
+    int retries;
+    int checked;
+    int bad;
+    logic [HF_APB_DATA_W-1:0] mark;
+    retries = hf_model_spare_finish(subch, rank);
+    if (retries != expect_retries) begin
+      tb_error($sformatf("model: %0d retried lines, expected %0d", retries, expect_retries));
+    end
+    check_rank(subch, rank);
+    reg_check(spare_mark_reg(subch, rank), 32'(hf_err_spare_mark(subch, rank)), $sformatf(
+              "SPARE_MARK[%0d][%0d]", subch, rank));
+    bad = hf_model_check_lines(subch, longint'(rank) << 30, hf_err_spare_limit() + 1, checked);
+    if (bad != 0) begin
+      tb_error($sformatf("sparing: %0d of %0d lines of subch %0d rank %0d not stored spared", bad,
+                         checked, subch, rank));
+    end else begin
+      $display("[%0d] %s: %0d lines of subch %0d rank %0d stored in the spared layout", cycle,
+               test_name, checked, subch, rank);
+      tb_pass(checked);
+    end
+  endtask
+
+  // Mark a device by reading lines of host above the sparing range until the model marks it
+  task automatic mark_device(int host, int subch, int rank, int device, int symbols);
+    int reads = 0;
+    hf_model_set_fault(subch, rank, device, FaultXor, symbol_pattern(symbols));
+    while (hf_err_rank_state(subch, rank) == 0 && reads < 40) begin
+      scrub_serial(host, HF_OP_RD, rank_line(host, subch));
+      reads++;
+    end
+    $display("[%0d] %s: device %0d of subch %0d rank %0d marked after %0d reads", cycle,
+             test_name, device, subch, rank, reads);
+    check_rank(subch, rank);
+  endtask
+
+  // Tests
+
+  // A device fails gradually under traffic and its rank is spared up to the limit
+  task automatic test_spare_gradual();
+    int Subch = 5;
+    int Rank = 1;
+    int Host = 2;
+    int Failing = 3;
+    int Limit = 255;
+    int marked_step = 0;
+    longint took;
+    logic [HF_APB_DATA_W-1:0] lines_before;
+    logic [HF_APB_DATA_W-1:0] lines_after;
+    int model_before;
+    logic [HF_HOST_LINE_W-1:0] spared[$];
+
+    if (!needs_units(1'b1, 1'b1)) return;
+    scrub_setup(40, Limit);
+    background_traffic(30);
+
+    // Host data in the range to be spared
+    for (int i = 0; i <= Limit; i += 4) begin
+      spared.push_back(host_addr(Subch, longint'(i)));
+      push(Host, HF_OP_WR, host_addr(Subch, longint'(i)));
+    end
+    wait_host_idle(Host);
+
+    // Raise the device's error rate until its bucket crosses the threshold
+    for (int step = 1; step <= 8 && marked_step == 0; step++) begin
+      hf_model_clear_faults();
+      hf_model_set_fault(Subch, Rank, Failing, FaultXor, symbol_pattern(step));
+      for (int i = 0; i < 3; i++) scrub_serial(Host, HF_OP_RD, rank_line(Host, Subch));
+      scrub_serial(Host, HF_OP_WR_PTL, rank_line(Host, Subch), rng_next(rng) | 64'h1);
+      $display("[%0d] spare_gradual: %0d bad symbols per line, bucket %0d in the model", cycle,
+               step, hf_err_dev_uncorr(40 * Subch + 10 * Rank + Failing) >> 16);
+      check_rank(Subch, Rank);
+      if (hf_err_rank_state(Subch, Rank) != 0) marked_step = step;
+    end
+    if (marked_step == 0) tb_error("spare_gradual: the model never marked the device");
+
+    // Erasure mode above the range while the rank is spared, and traffic of the rank's other host
+    hf_model_clear_faults();
+    hf_model_set_fault(Subch, Rank, Failing, FaultXor, symbol_pattern(8));
+    random_traffic(Host + 1);
+    miss_pct[Host+1] = 0;
+    poison_pct[Host+1] = 0;
+    hot_pct[Host+1] = 0;
+    for (int i = 0; i < 24; i++) push(Host, HF_OP_RD, rank_line(Host, Subch));
+    spare_poll(Subch, Rank, SpareBound, 1'b0, took);
+    gen_en[Host+1] = 1'b0;
+    wait_idle();
+    run_cycles(ScrubSettle);
+    spare_settle(Subch, Rank, 0);
+
+    // Spared lines take the fast path: their reads add no corrected line
+    reg_read(corr_lines_reg(Subch), lines_before);
+    model_before = hf_err_lines(Subch, 0);
+    foreach (spared[i]) push(Host, HF_OP_RD, spared[i]);
+    for (int i = 1; i <= Limit; i += 4) push(Host, HF_OP_RD, host_addr(Subch, longint'(i)));
+    wait_host_idle(Host);
+    run_cycles(ScrubSettle);
+    reg_read(corr_lines_reg(Subch), lines_after);
+    $display("[%0d] spare_gradual: CORR_LINES[%0d] %0d before and %0d after reading %0d spared lines",
+             cycle, Subch, lines_before, lines_after, spared.size() * 2);
+    if (lines_after != lines_before || hf_err_lines(Subch, 0) != model_before) begin
+      tb_error($sformatf("spare_gradual: corrected lines rose from %0d to %0d (model %0d to %0d)",
+                         lines_before, lines_after, model_before, hf_err_lines(Subch, 0)));
+    end else begin
+      tb_pass();
+    end
+
+    // A write and read of spared lines, then the counts and events of the whole run
+    for (int i = 0; i < 8; i++) begin
+      push(Host, HF_OP_WR_PTL, spared[i], rng_next(rng) | 64'h1);
+      push(Host, HF_OP_RD, spared[i]);
+    end
+    stop_background();
+    run_cycles(ScrubSettle);
+    compare_events();
+    check_counts();
+    check_poison_list(1'b1);
+  endtask
+
+  // Host writes race demand scrubs of the same lines; the write is never overwritten
+  task automatic test_scrub_race();
+    logic [HF_HOST_LINE_W-1:0] addr[4];
+    int subch;
+    longint line;
+    int delay;
+    int rewritten = 0;
+    int found_clean = 0;
+    int lines = 0;
+
+    if (!needs_units(1'b1, 1'b0)) return;
+    scrub_setup(ThresholdOff, 0);
+    random_memory(70);
+    mon_start();
+    for (int round = 0; round < 16; round++) begin
+      delay = rng_below(rng, 160);
+
+      // A stored single-device error on one line of each of four hosts
+      for (int h = 0; h < 4; h++) begin
+        subch = rng_below(rng, NumSubch);
+        addr[h] = any_line(subch);
+        hf_model_corrupt(subch, sub_line(h, addr[h]), rng_below(rng, HF_DEVICES),
+                         symbol_pattern(1 + rng_below(rng, 3)));
+        push(h, HF_OP_RD, addr[h]);
+      end
+      run_cycles(longint'(delay));
+      for (int h = 0; h < 4; h++) begin
+        if ((round + h) % 3 == 0) push(h, HF_OP_WR_PTL, addr[h], rng_next(rng) | 64'h1);
+        else push(h, HF_OP_WR, addr[h]);
+        push(h, HF_OP_RD, addr[h]);
+      end
+      wait_idle();
+      run_cycles(ScrubSettle);
+      for (int h = 0; h < 4; h++) begin
+        lines++;
+        void'(hf_model_decode(h, longint'(addr[h]), subch, line));
+        if (mon_count(mon_aw, mon_key(subch, line)) >= 2) rewritten++;
+        else found_clean++;
+      end
+      $display("[%0d] scrub_race: round %0d, host writes %0d cycles after the reads", cycle, round,
+               delay);
+    end
+    $display("[%0d] scrub_race: %0d lines, %0d scrub write-backs before the host write, %0d lines the scrub found clean or skipped",
+             cycle, lines, rewritten, found_clean);
+
+    // Read every line again after the scrubs have settled
+    for (int h = 0; h < 4; h++) push(h, HF_OP_RD, addr[h]);
+    wait_idle();
+  endtask
+
+  // A partial write to a line that is already uncorrectable stays poisoned
+  task automatic test_ptl_uncorr_scrub();
+    logic [HF_HOST_LINE_W-1:0] addr;
+    logic [HF_HOST_LINE_W-1:0] lines[$];
+    int subch;
+    int host;
+    int first;
+    int second;
+
+    add_assumed_regs();
+    run_cycles(PartitionLoadCycles);
+    if (Cfg.ScrubEn) hf_model_set_scrub_demand(1);
+    err_setup(ThresholdOff);
+    random_memory(70);
+    for (int i = 0; i < 24; i++) begin
+      host = i % 4;
+      subch = rng_below(rng, NumSubch);
+      addr = any_line(subch);
+      lines.push_back(addr);
+      first = rng_below(rng, HF_DEVICES);
+      second = (first + 1 + rng_below(rng, HF_DEVICES - 1)) % HF_DEVICES;
+      hf_model_corrupt(subch, sub_line(host, addr), first, symbol_pattern(8));
+      hf_model_corrupt(subch, sub_line(host, addr), second, symbol_pattern(8));
+      case (i % 4)
+        // Read first, so a demand scrub rewrites the poison marking, then merge
+        0: begin
+          push(host, HF_OP_RD, addr);
+          push(host, HF_OP_WR_PTL, addr, rng_next(rng) | 64'h1);
+          push(host, HF_OP_RD, addr);
+        end
+        // Merge with no read before it, twice
+        1: begin
+          push(host, HF_OP_WR_PTL, addr, rng_next(rng) | 64'h1);
+          push(host, HF_OP_RD, addr);
+          push(host, HF_OP_WR_PTL, addr, 64'h1);
+          push(host, HF_OP_RD, addr);
+        end
+        // Merge a few cycles after the read, inside the demand scrub's window
+        2: begin
+          push(host, HF_OP_RD, addr);
+          wait_host_idle(host);
+          run_cycles(longint'(rng_below(rng, 100)));
+          push(host, HF_OP_WR_PTL, addr, rng_next(rng) | 64'h1);
+          push(host, HF_OP_RD, addr);
+        end
+        // A full write clears the poison
+        default: begin
+          push(host, HF_OP_WR_PTL, addr, rng_next(rng) | 64'h1);
+          push(host, HF_OP_WR, addr);
+          push(host, HF_OP_RD, addr);
+        end
+      endcase
+    end
+    wait_idle();
+    run_cycles(ScrubSettle);
+    for (int i = 0; i < lines.size(); i++) push(i % 4, HF_OP_RD, lines[i]);
+    wait_idle();
+    $display("[%0d] ptl_uncorr_scrub: model reads %0d poison %0d uncorrectable %0d", cycle,
+             hf_model_stat(StatReads), hf_model_stat(StatPoison), hf_model_stat(StatUncorr));
+    if (hf_model_stat(StatUncorr) == 0) tb_error("ptl_uncorr_scrub: no uncorrectable line");
+  endtask
+
+  // Several hosts storm one shared line while a demand scrub and a sparing pass cover it
+  task automatic test_storm_dr2();
+    int Subch = 0;
+    int Rank = 3;
+    int Failing = 7;
+    int Limit = 127;
+    int Slot = 768;
+    longint Base = 1024;
+    longint Offset = 40;
+    int readers[4] = '{1, 2, 3, 5};
+    logic [HF_HOST_LINE_W-1:0] shared_addr;
+    longint key;
+    longint storm_start;
+    longint marked_cycle;
+    longint took;
+
+    if (!needs_units(1'b1, 1'b1)) return;
+    scrub_setup(20, Limit);
+    ext_command(HF_EXT_RELEASE, Slot, 0, '0);
+    ext_command(HF_EXT_SHARE, Slot, 0, 8'b0010_1110);
+    foreach (readers[i]) set_window(readers[i], 1, Base, 1, 0, Slot);
+    shared_addr = HF_HOST_LINE_W'(Base << HF_EXT_LINE_W) + HF_HOST_LINE_W'(Offset);
+    key = mon_key(Subch, (longint'(Rank) << 30) | Offset);
+    if (sub_line(readers[0], shared_addr) != ((longint'(Rank) << 30) | Offset)) begin
+      tb_error("storm_dr2: the shared line is not where the test expects it");
+    end
+    hf_model_corrupt(Subch, (longint'(Rank) << 30) | Offset, 1, symbol_pattern(2));
+    mon_start();
+
+    // Every reader keeps its queue full of reads of the line
+    storm_start = cycle;
+    foreach (readers[i]) begin
+      gen_en[readers[i]] = 1'b1;
+      issue_pct[readers[i]] = 100;
+      rd_pct[readers[i]] = 100;
+      hot_pct[readers[i]] = 100;
+      miss_pct[readers[i]] = 0;
+      credit_pct[readers[i]] = 100;
+      hot_lines[readers[i]].delete();
+      hot_lines[readers[i]].push_back(shared_addr);
+    end
+    run_cycles(300);
+    hf_model_set_fault(Subch, Rank, Failing, FaultXor, symbol_pattern(8));
+    while (!mon_first_aw.exists(key) && cycle - storm_start < StormScrubBound) run_cycles(1);
+    if (!mon_first_aw.exists(key)) begin
+      tb_error($sformatf("storm_dr2: no scrub write-back of the line within %0d cycles",
+                         StormScrubBound));
+    end else begin
+      $display("[%0d] storm_dr2: first write-back of the line %0d cycles into the storm", cycle,
+               mon_first_aw[key] - storm_start);
+      tb_pass();
+    end
+
+    // The device is marked by the storm's own corrections and the rank is spared under it
+    while (hf_err_rank_state(Subch, Rank) == 0 && cycle - storm_start < StormScrubBound) begin
+      run_cycles(1);
+    end
+    marked_cycle = cycle;
+    spare_poll(Subch, Rank, StormSpareBound, 1'b0, took);
+    $display("[%0d] storm_dr2: %0d reads, %0d writes of the line during the storm", cycle,
+             mon_count(mon_ar, key), mon_count(mon_aw, key));
+    foreach (readers[i]) gen_en[readers[i]] = 1'b0;
+    wait_idle();
+    run_cycles(ScrubSettle);
+    spare_settle(Subch, Rank, 0);
+    foreach (readers[i]) push(readers[i], HF_OP_RD, shared_addr);
+    wait_idle();
+    collect_events(EvqStored + 1);
+  endtask
+
+  // Sparing with reordered write responses and one write error
+  task automatic test_spare_bresp();
+    int Subch = 6;
+    int Rank = 0;
+    int Host = 0;
+    int Failing = 2;
+    int Limit = 95;
+    longint ErrLine = 37;
+    longint key;
+    longint took;
+    int errors;
+    int dones;
+
+    if (!needs_units(1'b1, 1'b1)) return;
+    scrub_setup(20, Limit);
+    for (int i = 0; i <= Limit; i++) push(Host, HF_OP_WR, host_addr(Subch, longint'(i)));
+    wait_host_idle(Host);
+    wr_latency[Subch] = 10;
+    latency_jitter[Subch] = 80;
+    reorder[Subch] = 1'b1;
+    hf_model_set_write_err_once(Subch, ErrLine);
+    key = mon_key(Subch, ErrLine);
+    collect_events(EvqStored + 1);
+    ev_got1.delete();
+    ev_got0.delete();
+    mon_start();
+    mark_device(Host, Subch, Rank, Failing, 8);
+
+    // Reads of the range while the watermark moves
+    for (int i = 0; i < 48; i++) push(Host, HF_OP_RD, host_addr(Subch, longint'(rng_below(rng, Limit + 1))));
+    spare_poll(Subch, Rank, SpareBound, 1'b1, took);
+    wait_idle();
+    run_cycles(ScrubSettle);
+    $display("[%0d] spare_bresp: line %0d written %0d times, %0d error responses, OKAY at %0d",
+             cycle, ErrLine, mon_count(mon_aw, key), mon_count(mon_b_err, key),
+             mon_b_ok.exists(key) ? mon_b_ok[key] : -1);
+    if (hf_model_write_err_fired(Subch, ErrLine) != 1 || mon_count(mon_b_err, key) != 1 ||
+        mon_count(mon_aw, key) < 2 || !mon_b_ok.exists(key)) begin
+      tb_error("spare_bresp: the errored line was not written again after its error response");
+    end else begin
+      tb_pass();
+    end
+    spare_settle(Subch, Rank, 1);
+    count_spare_events(Subch, Rank, errors, dones);
+    if (errors != 1 || dones != 1) begin
+      tb_error($sformatf("spare_bresp: %0d SPARE_ERR and %0d SPARE_DONE events, expected 1 and 1",
+                         errors, dones));
+    end else begin
+      tb_pass();
+    end
+    for (int i = 0; i <= Limit; i++) push(Host, HF_OP_RD, host_addr(Subch, longint'(i)));
+    wait_idle();
+  endtask
+
+  // Patrol alone finds stored errors and rewrites them; clean lines stay untouched
+  task automatic test_patrol();
+    int Lines = 12;
+    int Interval = 8;
+    longint Span = 64;
+    longint bad_lines[$];
+    int bad_subch[$];
+    longint key;
+    longint start;
+    longint bound;
+    int missing;
+    int stray = 0;
+    int checked;
+    int bad;
+    logic [HF_APB_DATA_W-1:0] status;
+
+    if (!needs_units(1'b1, 1'b0)) return;
+    scrub_setup(ThresholdOff, 0);
+    background_traffic(20);
+
+    // Correctable errors on four subchannels, and one uncorrectable and one unreadable line
+    for (int s = 0; s < 4; s++) begin
+      for (int k = 0; k < Lines; k++) begin
+        bad_subch.push_back(s);
+        bad_lines.push_back(longint'(5 * k + 2));
+        hf_model_corrupt(s, longint'(5 * k + 2), rng_below(rng, HF_DEVICES),
+                         symbol_pattern(1 + rng_below(rng, 3)));
+      end
+    end
+    hf_model_corrupt(4, 7, 1, symbol_pattern(8));
+    hf_model_corrupt(4, 7, 6, symbol_pattern(8));
+    bad_subch.push_back(4);
+    bad_lines.push_back(7);
+    hf_model_set_resp_err(4, 9, 1, 0);
+    bad_subch.push_back(4);
+    bad_lines.push_back(9);
+
+    // Run the patrol until every line with an error has been rewritten
+    mon_start();
+    set_patrol(1'b1, Interval);
+    start = cycle;
+    bound = Span * longint'(Interval) + PatrolSlack;
+    do begin
+      run_cycles(50);
+      missing = 0;
+      foreach (bad_lines[i]) if (!mon_b_ok.exists(mon_key(bad_subch[i], bad_lines[i]))) missing++;
+    end while (missing > 0 && cycle - start < bound);
+    set_patrol(1'b0, Interval);
+    run_cycles(ScrubSettle);
+    $display("[%0d] patrol: %0d of %0d lines with errors rewritten in %0d cycles", cycle,
+             bad_lines.size() - missing, bad_lines.size(), cycle - start);
+    if (missing > 0) begin
+      tb_error($sformatf("patrol: %0d lines with errors not rewritten within %0d cycles", missing,
+                         bound));
+    end else begin
+      tb_pass();
+    end
+
+    // No write-back of a clean line of hosts 0 to 3, which send no traffic
+    foreach (mon_aw[k]) begin
+      if ((k & 64'hffff_ffff) < (64'h1 << 31)) begin
+        key = k;
+        missing = 1;
+        foreach (bad_lines[i]) if (mon_key(bad_subch[i], bad_lines[i]) == key) missing = 0;
+        if (missing && stray++ < 4) begin
+          tb_error($sformatf("patrol: clean line 0x%08x of subch %0d rewritten", k & 64'hffff_ffff,
+                             k >> 32));
+        end
+      end
+    end
+    if (stray == 0) tb_pass();
+
+    // The model scrubs the same lines and every one of them must now be stored clean or poisoned
+    foreach (bad_lines[i]) void'(hf_model_scrub_line(bad_subch[i], bad_lines[i]));
+    for (int s = 0; s < 5; s++) begin
+      bad = hf_model_check_lines(s, 0, int'(Span), checked);
+      if (bad != 0) tb_error($sformatf("patrol: %0d of %0d lines of subch %0d differ", bad, checked, s));
+      else tb_pass(checked);
+    end
+    stop_background();
+    run_cycles(ScrubSettle);
+    check_counts();
+    check_poison_list(1'b1);
+    compare_events();
+    reg_read(AssumedScrubStatus, status);
+    if ((status & AssumedScrubDropMask) != 0) begin
+      tb_error($sformatf("patrol: SCRUB_STATUS reports %0d dropped demand records",
+                         status & AssumedScrubDropMask));
+    end else begin
+      tb_pass();
+    end
+  endtask
