@@ -20,6 +20,8 @@ File                             Contents
                                  subchannel port
 ``dv/tb/hf_tb_apb.sv``           APB driver and register checker
 ``dv/tb/hf_tb_tests_regs.svh``   Register block tests
+``dv/tb/hf_tb_tests_scrub.svh``  Scrubber and sparing engine tests, AXI line
+                                 monitor
 ``dv/tb/hf_tb_regs.c``           Register table built from
                                  ``sw/include/hf_pmc_regs.h``
 ``dv/tb/hf_tb_pkg.sv``           DPI imports, test knobs, counters, random
@@ -608,6 +610,111 @@ whose data changes before ``msi_ready_i``. In the MSI test a message must
 also carry ``MSI_DATA`` as committed when it was raised. The scrubber and the
 sparing engine are not built, so no test here scrubs or spares a rank.
 
+Scrubber and sparing tests at the top level
+-------------------------------------------
+
+The tests in ``dv/tb/hf_tb_tests_scrub.svh`` run the scrubber and the sparing
+engine through the host, APB and AXI ports. The model follows them as
+follows.
+
+* A line can hold errors in the stored word itself (``hf_model_corrupt``),
+  which the memory model keeps and the line's versions carry like an
+  injected pattern. A scrub of a corrected line must store it clean, a scrub
+  of an uncorrectable line or of a line read with an AXI error must store
+  the poison marking, and a clean or poison-marked line must not be written.
+* Where a test turns on ``hf_model_set_scrub_demand``, every host read that
+  is corrected outside the failed device's group, uncorrectable or answered
+  with an AXI read error is followed at once by the demand scrub of its line.
+  The scrub read is reported with no host and the scrub's effect is applied.
+  Such tests leave each line alone long enough for the scrub to finish
+  before counts are compared (``scrub_serial`` waits 400 cycles).
+* A rank whose device is marked while sparing is enabled is sparing until the
+  testbench has seen the run end. Its lines up to the limit may then be
+  stored in either layout and a read is predicted in both. Line counts are
+  only predicted where both layouts report the same record. When the run
+  ends the model reads every line up to the limit in the degraded layout,
+  reports it, reads a line again for every write error on it, and from then
+  on expects those lines in the spared layout only (group f on device 9,
+  device f not compared).
+* A write of a chosen line can be answered with SLVERR once
+  (``hf_model_set_write_err_once``), leaving the line as it was.
+
+Without the demand switch, a line read as corrected in a build with the
+scrubber may also be stored clean at the end, and one read as uncorrectable
+may hold the poison marking.
+
+A monitor on every AXI port counts the reads and writes of each line and
+records the cycle of the first OKAY write response. The sparing tests read
+``SPARE_MARK`` every few cycles while a run lasts. The value must never fall,
+and where the test asks, every line below it must already have had an OKAY
+write-back. Events are popped during the run so that the queue does not
+overflow, and the sparing events are compared without their ``dev`` and
+``info`` fields.
+
+Registers that the register header does not yet hold are used at the offsets
+in one marked block at the top of the file (``SPARE_LIMIT`` at 0x0074 and
+``SCRUB_STATUS`` at 0x0078), together with the behaviour the tests assume
+where the specification is silent: the patrol starts at line 0 of every
+subchannel, ``SPARE_LIMIT`` is the last line re-encoded, and a run that ends
+below the last line of the rank leaves ``SPARE_MARK`` at the limit plus one
+with the spared bit clear.
+
+================ ===============================================================
+Test             Stimulus and checks
+================ ===============================================================
+spare_gradual    Device 3 of subchannel 5 rank 1 gains a bad symbol per line each
+                 step under background traffic until its bucket passes 40.
+                 With ``SPARE_LIMIT`` 255 the rank is then spared while the
+                 device returns garbage, host 2 reads lines above the limit in
+                 erasure mode and host 3 runs random traffic. The run must end
+                 within 60,000 cycles with ``RANK_STATE`` and ``SPARE_MARK`` as
+                 the model predicts and all 256 lines stored spared. Reads of
+                 128 lines in the range must then leave ``CORR_LINES``
+                 unchanged. All counts, the poison list and every event
+                 (sparing events without dev and info) are checked.
+scrub_race       Sixteen rounds on four hosts: a line with a stored error of one
+                 to three symbols is read, which starts a demand scrub, and 0 to
+                 159 cycles later a full or partial write and a read of the
+                 line are sent. The stored lines must hold the host's writes at
+                 the end. The log gives how often the scrub wrote before the
+                 host write.
+ptl_uncorr_scrub Partial writes to 24 lines with two garbled devices stored in
+                 memory: after a read (with and without a delay, so the demand
+                 scrub races the merge), alone and twice, and once followed by
+                 a full write. Every line must read poisoned except the fully
+                 written ones, and the stored lines must carry the poison
+                 marking. Runs in the minimal build too.
+storm_dr2        Hosts 1, 2, 3 and 5 read one shared line of subchannel 0 rank
+                 3 at full rate. The line holds a stored two-symbol error, and
+                 device 7 of the rank starts to fail under the storm. The demand
+                 scrub must write the line back within 3,000 cycles of the start
+                 and sparing (limit 127, over the line) must end within 40,000
+                 cycles of the marking while the storm goes on.
+spare_bresp      Subchannel 6 rank 0 is spared to line 95 with write responses
+                 reordered (latency jitter of 80 cycles) and the first write of
+                 line 37 answered with SLVERR. ``SPARE_MARK`` must only grow
+                 and never pass a line before its OKAY write-back. Line 37 must
+                 be written again, one ``HF_EV_SPARE_ERR`` and one
+                 ``HF_EV_SPARE_DONE`` logged, and all 96 lines stored spared and
+                 read back correct.
+patrol           Patrol at an interval of 8 cycles over 48 lines of subchannels
+                 0 to 3 with one to three stored symbol errors, an
+                 uncorrectable line and a line read with an AXI error on
+                 subchannel 4. Every one must be rewritten within 3,512
+                 cycles, no clean line of hosts 0 to 3 may be written, and the
+                 first 64 lines of subchannels 0 to 4 must be stored as the
+                 model scrubs them. All counts, the poison list, the events
+                 and a zero drop count in ``SCRUB_STATUS`` are checked.
+================ ===============================================================
+
+The ``msi`` test above already holds ``msi_ready_i`` low for stretches of up
+to 300 cycles while events arrive and checks the re-send rule at every pop,
+so no separate MSI test was added.
+
+In the minimal build, which has neither unit, every test here except
+ptl_uncorr_scrub prints that it is not applicable and ends. The run script
+reports such a test as ``SKIP`` and counts it apart from the passes.
+
 Continuous integration
 ----------------------
 
@@ -713,10 +820,11 @@ took each timeout at its deadline, and it passes now.
 Limits
 ------
 
-The scrubber and the sparing engine are not built, so no top-level test
-scrubs or spares a rank, and the spared layout is covered only by the
-corrector unit testbench. The model accepts a stored line rewritten with the
-poison marking.
+The tests written for the scrubber and the sparing engine fail until both
+are built, and they are listed as known failures until then. The error
+manager tests predate them and compare counts and events without demand
+scrubs or sparing runs, so they need the model's demand switch and the
+sparing events once the two units are in the default build.
 
 Corrector unit testbench
 ========================

@@ -509,6 +509,8 @@
     end
     $display("[%0d] scrub_race: %0d lines, %0d scrub write-backs before the host write, %0d lines the scrub found clean or skipped",
              cycle, lines, rewritten, found_clean);
+    if (rewritten == 0) tb_error("scrub_race: no demand scrub wrote a line back before its host write");
+    else tb_pass();
 
     // Read every line again after the scrubs have settled
     for (int h = 0; h < 4; h++) push(h, HF_OP_RD, addr[h]);

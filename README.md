@@ -103,6 +103,7 @@ the ECC vectors needs the Python packages galois and reedsolo.
 | Item | Reason |
 |---|---|
 | Top-level tests | `prst_reg`, `ext_release_inflight`, `ext_withhold_dr9`, `ext_random`, `dev_fail` and `evq_overflow` fail and are listed with their reasons in `dv/tests/known_issues.txt`. The extent handoff with writes in flight is the largest open question. |
+| Scrubber and sparing tests | `spare_gradual`, `scrub_race`, `storm_dr2`, `spare_bresp` and `patrol` are written from the specification and fail until the scrubber and the sparing engine are built. `SPARE_LIMIT` and `SCRUB_STATUS` are not yet in the register header, so the tests use assumed offsets (`doc/verification.rst`). |
 | Port reset timing | The port leaves reset in the cycle in which done rises, so done and the first fresh credit can appear together. Leaving a cycle later was tried and made one seed of the host port's unit test fail on a tag generation that its model does not step during the fatal state, so it was not kept. |
 | Scrubber and sparing engine | Not built. A device that the error manager marks failed puts its rank in the degraded layout until the next block reset, and sparing requests are dropped. |
 | Size | Eight of each slice and the shared units sum to about 2.5 M cells against the plan's 0.8 M, and one corrector is 69,365 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers and the proposed reductions. |
