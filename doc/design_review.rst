@@ -34,7 +34,8 @@ still to come.
      - A parked write-class head enters the pending list, and matching
        reads wait behind it.
      - ``test-sched`` read storm with a parked write (bounded progress).
-       Scrub and sparing passes are not built yet.
+       ``test-top`` storm_dr2 for a demand scrub and a sparing pass under a
+       read storm (known failure until both units are built).
    * - DR-3
      - A saturating reader count reaches zero with reads outstanding or
        never returns to zero.
@@ -104,7 +105,7 @@ still to come.
        stored degraded.
      - medium
      - The watermark moves only on OKAY, see R2-3.
-     - Sparing is not built yet.
+     - ``test-top`` spare_bresp (known failure until sparing is built).
    * - DR-11
      - In drain mode a low-weight host's reads wait behind the corrector
        and the reset misses 2,048 cycles.
@@ -148,7 +149,9 @@ still to come.
      - The watermark advances only over a contiguous run of lines with OKAY
        responses, and a line that completes early keeps its lock until the
        watermark passes it.
-     - Sparing is not built yet. The rule is in :doc:`microarchitecture`.
+     - ``test-top`` spare_bresp, with reordered write responses (known
+       failure until sparing is built). The rule is in
+       :doc:`microarchitecture`.
    * - R2-4
      - A port reset ends before its old transactions drain, or never ends
        when started from the register.
