@@ -563,7 +563,8 @@ therefore sends one request at a time and waits 40 cycles after its
 response. Elsewhere the event queue is matched against the model's events in
 any order, and the events that no record matched must equal the overflow
 record's counts, group by group and in total. Every test sets
-``LEAK_PERIOD`` to zero, so buckets never leak.
+``LEAK_PERIOD`` to zero, so buckets never leak, and ``SPARE_CTRL`` to zero,
+so a marked rank stays degraded.
 
 ============ ===================================================================
 Test         Stimulus and checks
@@ -628,8 +629,9 @@ follows.
   The scrub read is reported with no host and the scrub's effect is applied.
   Such tests leave each line alone long enough for the scrub to finish
   before counts are compared (``scrub_serial`` waits 400 cycles).
-* A rank whose device is marked while sparing is enabled is sparing until the
-  testbench has seen the run end. Its lines up to the limit may then be
+* A rank whose device is marked while sparing is enabled (the tests here
+  set ``SPARE_CTRL`` again after the error manager's setup) is sparing until
+  the testbench has seen the run end. Its lines up to the limit may then be
   stored in either layout and a read is predicted in both. Line counts are
   only predicted where both layouts report the same record. When the run
   ends the model reads every line up to the limit in the degraded layout,

@@ -20,6 +20,10 @@
     input int i,
     output int head0
   );
+  import "DPI-C" function void hf_model_set_spare(
+    input int enable,
+    input int limit
+  );
 
   // Registers
   localparam logic [HF_APB_ADDR_W-1:0] ErrRegCommit = 16'h0008;
@@ -180,12 +184,15 @@
     end
   endtask
 
-  // Program the threshold, turn the leak off and tell the model
+  // Program the threshold, turn the leak and sparing off and tell the model. Sparing would
+  // re-encode a marked rank for the rest of the test and change what its reads report.
   task automatic err_setup(int threshold);
     reg_write(ErrRegThreshold, 32'(threshold));
     reg_write(ErrRegLeak, 32'h0);
+    if (Cfg.SparingEn) reg_write(HF_APB_ADDR_W'(reg_offset("SPARE_CTRL")), 32'h0);
     reg_write(ErrRegCommit, 32'h1);
     hf_err_set_threshold(threshold);
+    hf_model_set_spare(0, int'(HF_RANK_LINE_W'('1)));
     $display("[%0d] %s: bucket threshold %0d, leak off", cycle, test_name, threshold);
   endtask
 

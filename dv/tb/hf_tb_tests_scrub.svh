@@ -6,10 +6,6 @@
     input int sparing
   );
   import "DPI-C" function void hf_model_set_scrub_demand(input int enable);
-  import "DPI-C" function void hf_model_set_spare(
-    input int enable,
-    input int limit
-  );
   import "DPI-C" function void hf_model_corrupt(
     input int subch,
     input longint line,
@@ -170,16 +166,18 @@
     return HF_APB_ADDR_W'(reg_offset($sformatf("CORR_LINES[%0d]", subch)));
   endfunction
 
-  // Program the sparing limit and follow demand scrubs in the model
+  // Program the threshold and the sparing limit, and follow demand scrubs in the model
   task automatic scrub_setup(int threshold, int limit);
     add_assumed_regs();
     run_cycles(PartitionLoadCycles);
     hf_model_set_scrub_demand(1);
+    err_setup(threshold);
     if (Cfg.SparingEn) begin
       reg_write(AssumedSpareLimit, 32'(limit));
+      reg_write(HF_APB_ADDR_W'(reg_offset("SPARE_CTRL")), 32'h1);
+      reg_write(HF_APB_ADDR_W'(reg_offset("COMMIT")), 32'h1);
       hf_model_set_spare(1, limit);
     end
-    err_setup(threshold);
     $display("[%0d] %s: sparing limit %0d", cycle, test_name, limit);
   endtask
 
@@ -317,6 +315,11 @@
       if (longint'(mark) < last) begin
         tb_error($sformatf("SPARE_MARK[%0d][%0d] fell from %0d to %0d", subch, rank, last, mark));
       end
+      if (longint'(mark) > final_mark) begin
+        tb_error($sformatf("SPARE_MARK[%0d][%0d] is %0d, past the limit's %0d", subch, rank, mark,
+                           final_mark));
+        mark = 32'(final_mark);
+      end
       if (check_order) begin
         for (longint l = last; l < longint'(mark); l++) begin
           if (!mon_b_ok.exists(mon_key(subch, (longint'(rank) << 30) | l))) begin
@@ -330,7 +333,7 @@
       if (longint'(mark) > last) last = longint'(mark);
       reg_read(rank_state_reg(subch, rank), state);
       done = state[0] && !state[9] && longint'(mark) == final_mark;
-      collect_events(4);
+      collect_events(32);
       run_cycles(8);
     end
     took = cycle - start;
@@ -676,6 +679,9 @@
     ev_got0.delete();
     mon_start();
     mark_device(Host, Subch, Rank, Failing, 8);
+
+    // The marked device answers correctly again, so sparing reads raise no events
+    hf_model_clear_faults();
 
     // Reads of the range while the watermark moves
     for (int i = 0; i < 48; i++) push(Host, HF_OP_RD, host_addr(Subch, longint'(rng_below(rng, Limit + 1))));
