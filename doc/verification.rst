@@ -688,10 +688,11 @@ ptl_uncorr_scrub Partial writes to 24 lines with two garbled devices stored in
                  marking. Runs in the minimal build too.
 storm_dr2        Hosts 1, 2, 3 and 5 read one shared line of subchannel 0 rank
                  3 at full rate. The line holds a stored two-symbol error, and
-                 device 7 of the rank starts to fail under the storm. The demand
-                 scrub must write the line back within 3,000 cycles of the start
-                 and sparing (limit 127, over the line) must end within 40,000
-                 cycles of the marking while the storm goes on.
+                 the demand scrub must write it back with an OKAY response
+                 within 3,000 cycles of the start. Device 7 of the rank then
+                 fails under the storm, and sparing (limit 127, over the line)
+                 must end within 40,000 cycles of the marking while the storm
+                 goes on.
 spare_bresp      Subchannel 6 rank 0 is spared to line 95 with write responses
                  reordered (latency jitter of 80 cycles) and the first write of
                  line 37 answered with SLVERR. ``SPARE_MARK`` must only grow

@@ -435,7 +435,9 @@
     for (int i = 0; i < 24; i++) push(Host, HF_OP_RD, rank_line(Host, Subch));
     spare_poll(Subch, Rank, SpareBound, 1'b0, took);
     gen_en[Host+1] = 1'b0;
-    wait_idle();
+    credit_pct[Host+1] = 100;
+    wait_host_idle(Host + 1);
+    wait_host_idle(Host);
     run_cycles(ScrubSettle);
     spare_settle(Subch, Rank, 0);
 
@@ -595,7 +597,6 @@
     logic [HF_HOST_LINE_W-1:0] shared_addr;
     longint key;
     longint storm_start;
-    longint marked_cycle;
     longint took;
 
     if (!needs_units(1'b1, 1'b1)) return;
@@ -623,23 +624,26 @@
       hot_lines[readers[i]].delete();
       hot_lines[readers[i]].push_back(shared_addr);
     end
-    run_cycles(300);
-    hf_model_set_fault(Subch, Rank, Failing, FaultXor, symbol_pattern(8));
-    while (!mon_first_aw.exists(key) && cycle - storm_start < StormScrubBound) run_cycles(1);
-    if (!mon_first_aw.exists(key)) begin
+    while (!mon_b_ok.exists(key) && cycle - storm_start < StormScrubBound) run_cycles(1);
+
+    // Without the scrub's write-back the device fault below would add to the stored error and
+    // leave the line uncorrectable, which the model does not predict, so the test ends here
+    if (!mon_b_ok.exists(key)) begin
       tb_error($sformatf("storm_dr2: no scrub write-back of the line within %0d cycles",
                          StormScrubBound));
-    end else begin
-      $display("[%0d] storm_dr2: first write-back of the line %0d cycles into the storm", cycle,
-               mon_first_aw[key] - storm_start);
-      tb_pass();
+      foreach (readers[i]) gen_en[readers[i]] = 1'b0;
+      wait_idle();
+      return;
     end
+    $display("[%0d] storm_dr2: scrub write-back of the line done %0d cycles into the storm", cycle,
+             mon_b_ok[key] - storm_start);
+    tb_pass();
+    hf_model_set_fault(Subch, Rank, Failing, FaultXor, symbol_pattern(8));
 
     // The device is marked by the storm's own corrections and the rank is spared under it
-    while (hf_err_rank_state(Subch, Rank) == 0 && cycle - storm_start < StormScrubBound) begin
+    while (hf_err_rank_state(Subch, Rank) == 0 && cycle - storm_start < 2 * StormScrubBound) begin
       run_cycles(1);
     end
-    marked_cycle = cycle;
     spare_poll(Subch, Rank, StormSpareBound, 1'b0, took);
     $display("[%0d] storm_dr2: %0d reads, %0d writes of the line during the storm", cycle,
              mon_count(mon_ar, key), mon_count(mon_aw, key));
