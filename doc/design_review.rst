@@ -34,7 +34,8 @@ still to come.
      - A parked write-class head enters the pending list, and matching
        reads wait behind it.
      - ``test-sched`` read storm with a parked write (bounded progress).
-       Scrub and sparing passes are not built yet.
+       ``test-top`` storm_dr2 for a demand scrub and a sparing pass under a
+       read storm (known failure until both units are built).
    * - DR-3
      - A saturating reader count reaches zero with reads outstanding or
        never returns to zero.
@@ -106,7 +107,9 @@ still to come.
      - The watermark moves only on OKAY, see R2-3.
      - ``test-sparing`` (random, error storm): error responses on up to 30%
        of write-backs, every line below the watermark checked as stored
-       spared. No top-level sparing run yet.
+       spared. ``test-top`` spare_bresp: one SLVERR write-back under
+       reordered B responses, the line written again and ``SPARE_ERR``
+       logged.
    * - DR-11
      - In drain mode a low-weight host's reads wait behind the corrector
        and the reset misses 2,048 cycles.
@@ -151,7 +154,10 @@ still to come.
        watermark passes it.
      - ``test-sparing``: completions in any order with error responses, each
        unlocked line checked to read in its stored layout and each OKAY
-       unlock checked against the watermark. No top-level sparing run yet.
+       unlock checked against the watermark. ``test-top`` spare_bresp:
+       ``SPARE_MARK`` polled under reordered B responses and checked never
+       to pass a line before its OKAY write-back. The rule is in
+       :doc:`microarchitecture`.
    * - R2-4
      - A port reset ends before its old transactions drain, or never ends
        when started from the register.
