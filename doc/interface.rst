@@ -459,6 +459,10 @@ You read its state through the register block (``DEV_CORR``, ``DEV_UNCORR``,
 ``RANK_STATE``, ``POISON_*`` and ``EVQ_*``). It takes the correction records of
 every subchannel, the write error responses of host writes, the firewall
 violations and the events of the extent manager and the sparing engine.
+Records of scrub and sparing reads are counted like those of host reads, so a
+corrected line that a host read reports is counted again by its demand scrub,
+and every line that sparing reads on a rank with a failed device adds an
+event.
 
 Devices and counts
 ~~~~~~~~~~~~~~~~~~
@@ -861,7 +865,7 @@ marked scrubber, sparing and extent manager.
      - ``SPARE_LIMIT``
      - CFG, sparing
      - 0x3FFFFFFF
-     - [29:0] lines of a rank to re-encode, all ones for the whole rank
+     - [29:0] last line of a rank to re-encode, all ones for the whole rank
    * - 0x0080 + 4s
      - ``CORR_LINES[s]``
      - RO
@@ -1018,9 +1022,9 @@ Sparing
 ~~~~~~~
 
 When a device is marked failed while ``spare_en`` is set, the sparing engine
-re-encodes lines 0 to ``SPARE_LIMIT`` - 1 of its rank (subchannel lines
-``{r, line}``) in the spared layout while the rank stays online. A limit of
-all ones means the whole rank. The limit is taken when the rank starts. One
+re-encodes lines 0 to ``SPARE_LIMIT`` of its rank (subchannel lines
+``{r, line}``) in the spared layout while the rank stays online. The limit
+names the last line, so all ones is the whole rank. The limit is taken when the rank starts. One
 rank is spared at a time, and the next waits in the error manager. While
 ``spare_en`` is clear no new rank starts, and a rank already running goes
 on. ``RANK_STATE`` bit 9 is set while the rank runs.
@@ -1039,11 +1043,11 @@ errors last, so a line that always fails holds the watermark and the rank.
 An error storm can lose ``HF_EV_SPARE_ERR`` events, which are then counted in
 the overflow record.
 
-When the watermark reaches the limit, ``HF_EV_SPARE_DONE`` is raised with the
+When the watermark passes the limit, ``HF_EV_SPARE_DONE`` is raised with the
 watermark in ``info``. With a limit of all ones ``RANK_STATE`` bit 8 (spared)
 is set and ``SPARE_MARK`` reads 0x3FFFFFFF. With a smaller limit the
-watermark stays at the limit, and the lines above it keep the degraded layout
-for good. If the rank is started again after the next marking, sparing goes
+watermark stays at the limit plus one with bit 8 clear, and the lines above
+the limit keep the degraded layout for good. If the rank is started again after the next marking, sparing goes
 on from its watermark. All sparing state is cleared by ``rst_ni``, together
 with the failed-device table.
 

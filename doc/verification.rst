@@ -732,7 +732,7 @@ slow port                    80 lines, ready 30%, at most 3 sequences open
 continue                     The first rank again with a larger limit, only
                              the lines from its watermark on are issued
 limit below the watermark    Done at once, watermark unchanged
-limit zero                   Done at once, nothing issued
+limit of one line            Only line 0 issued and spared
 second start waits           A second start stays unaccepted until the first
                              rank is done, then runs
 spare_en low                 A start held for 200 cycles, then a rank that
@@ -790,13 +790,11 @@ write-back. Events are popped during the run so that the queue does not
 overflow, and the sparing events are compared without their ``dev`` and
 ``info`` fields.
 
-Registers that the register header does not yet hold are used at the offsets
-in one marked block at the top of the file (``SPARE_LIMIT`` at 0x0074 and
-``SCRUB_STATUS`` at 0x0078), together with the behaviour the tests assume
-where the specification is silent: the patrol starts at line 0 of every
-subchannel, ``SPARE_LIMIT`` is the last line re-encoded, and a run that ends
-below the last line of the rank leaves ``SPARE_MARK`` at the limit plus one
-with the spared bit clear.
+The tests take every register from the header, and follow the rules of the
+interface specification: the patrol starts at line 0 of every subchannel,
+``SPARE_LIMIT`` is the last line re-encoded, and a run that ends below the
+last line of the rank leaves ``SPARE_MARK`` at the limit plus one with the
+spared bit clear.
 
 ================ ===============================================================
 Test             Stimulus and checks
@@ -844,7 +842,7 @@ patrol           Patrol at an interval of 8 cycles over 48 lines of subchannels
                  cycles, no clean line of hosts 0 to 3 may be written, and the
                  first 64 lines of subchannels 0 to 4 must be stored as the
                  model scrubs them. All counts, the poison list, the events
-                 and a zero drop count in ``SCRUB_STATUS`` are checked.
+                 and a zero drop count in every ``SCRUB_DROP`` are checked.
 ================ ===============================================================
 
 The ``msi`` test above already holds ``msi_ready_i`` low for stretches of up

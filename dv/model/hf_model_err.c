@@ -320,6 +320,13 @@ int hf_err_rank_state(int subch, int rank)
     return dev < 0 ? 0 : (spared << 8) | (dev << 4) | 1;
 }
 
+/* A rank counts as sparing from its marking until the testbench has seen the run end, so
+   the running bit of RANK_STATE may read either value in that time */
+int hf_err_rank_sparing(int subch, int rank)
+{
+    return spare_state[subch & (ERR_SUBCH - 1)][rank & (ERR_RANKS - 1)] == SPARE_WAITING;
+}
+
 int hf_err_lines(int subch, int uncorr)
 {
     if (subch < 0 || subch >= ERR_SUBCH)

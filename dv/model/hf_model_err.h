@@ -43,6 +43,7 @@ void hf_err_set_threshold(int value);
 int hf_err_dev_corr(int dev);
 int hf_err_dev_uncorr(int dev);
 int hf_err_rank_state(int subch, int rank);
+int hf_err_rank_sparing(int subch, int rank);
 int hf_err_lines(int subch, int uncorr);
 int hf_err_poison_count(void);
 int hf_err_poison_line(int i);

@@ -8,6 +8,10 @@
     input int subch,
     input int rank
   );
+  import "DPI-C" function int hf_err_rank_sparing(
+    input int subch,
+    input int rank
+  );
   import "DPI-C" function int hf_err_lines(
     input int subch,
     input int uncorr
@@ -193,6 +197,7 @@
     reg_write(ErrRegCommit, 32'h1);
     hf_err_set_threshold(threshold);
     hf_model_set_spare(0, int'(HF_RANK_LINE_W'('1)));
+    hf_model_set_scrub_demand(1);
     $display("[%0d] %s: bucket threshold %0d, leak off", cycle, test_name, threshold);
   endtask
 
@@ -406,9 +411,20 @@
     end
   endtask
 
+  // Leave out the running bit while the model cannot tell whether the sparing run has ended
   task automatic check_rank(int subch, int rank);
-    reg_check(ErrRegRankState + HF_APB_ADDR_W'(4 * (4 * subch + rank)),
-              32'(hf_err_rank_state(subch, rank)), $sformatf("RANK_STATE[%0d][%0d]", subch, rank));
+    logic [HF_APB_DATA_W-1:0] value;
+    logic [HF_APB_DATA_W-1:0] mask;
+    logic [HF_APB_ADDR_W-1:0] addr;
+    addr = ErrRegRankState + HF_APB_ADDR_W'(4 * (4 * subch + rank));
+    mask = hf_err_rank_sparing(subch, rank) != 0 ? ~32'h200 : '1;
+    reg_read(addr, value);
+    if ((value & mask) != (32'(hf_err_rank_state(subch, rank)) & mask)) begin
+      tb_error($sformatf("RANK_STATE[%0d][%0d] (0x%04x): read 0x%08x, model 0x%08x under mask 0x%08x",
+                         subch, rank, addr, value, hf_err_rank_state(subch, rank), mask));
+    end else begin
+      tb_pass();
+    end
   endtask
 
   // Compare the poison list with the model, in order or as a set where records raced

@@ -40,23 +40,11 @@
   );
   import "DPI-C" function int hf_err_spare_limit();
 
-  // ---------------------------------------------------------------------------------------
-  // Assumed registers and behaviour, to be aligned with the register header and the
-  // interface specification when the scrubber and the sparing engine are merged:
-  //   SPARE_LIMIT  0x0074  CFG (sparing)   [29:0] last line of a rank that sparing re-encodes,
-  //                                        lines 0 to SPARE_LIMIT; reset 0x3FFFFFFF (whole rank)
-  //   SCRUB_STATUS 0x0078  RO (scrubber)   [15:0] demand records dropped by a full queue
-  //   After a run that ends below the last line of the rank, SPARE_MARK reads SPARE_LIMIT + 1,
-  //   RANK_STATE keeps failed and the device, and spared and sparing running read 0.
-  //   The patrol pointer of every subchannel starts at line 0 after rst_ni and steps by one
-  //   line per patrol read.
-  //   Demand scrubs run whenever the scrubber is built; SCRUB_CTRL enables patrol only.
-  //   The dev and info fields of HF_EV_SPARE_DONE and HF_EV_SPARE_ERR are not compared.
-  localparam logic [HF_APB_ADDR_W-1:0] AssumedSpareLimit = 16'h0074;
-  localparam logic [31:0] AssumedSpareLimitMask = 32'h3fff_ffff;
-  localparam logic [HF_APB_ADDR_W-1:0] AssumedScrubStatus = 16'h0078;
-  localparam logic [31:0] AssumedScrubDropMask = 32'h0000_ffff;
-  // ---------------------------------------------------------------------------------------
+  // SPARE_LIMIT names the last line re-encoded, so a run that ends below the last line of the
+  // rank leaves SPARE_MARK at SPARE_LIMIT + 1 with spared clear. The patrol pointer of every
+  // subchannel starts at line 0 after rst_ni and steps by one line per patrol read, and demand
+  // scrubs run whenever the scrubber is built (SCRUB_CTRL enables the patrol only). The dev
+  // and info fields of HF_EV_SPARE_DONE and HF_EV_SPARE_ERR are not compared.
 
   localparam int KindSpareDone = 7;
   localparam int KindSpareErr = 8;
@@ -134,26 +122,6 @@
     return 1'b0;
   endfunction
 
-  // Enter the assumed registers in the register model so the APB checker follows them
-  function automatic void add_assumed_regs();
-    reg_table[int'(AssumedSpareLimit)] = '{
-        name: "SPARE_LIMIT",
-        kind: RegCfg,
-        unit: UnitSparing,
-        mask: AssumedSpareLimitMask,
-        reset_value: AssumedSpareLimitMask
-    };
-    reg_shadow[int'(AssumedSpareLimit)] = AssumedSpareLimitMask;
-    reg_active[int'(AssumedSpareLimit)] = AssumedSpareLimitMask;
-    reg_table[int'(AssumedScrubStatus)] = '{
-        name: "SCRUB_STATUS",
-        kind: RegRo,
-        unit: UnitScrub,
-        mask: 32'h0,
-        reset_value: 32'h0
-    };
-  endfunction
-
   function automatic logic [HF_APB_ADDR_W-1:0] rank_state_reg(int subch, int rank);
     return HF_APB_ADDR_W'(reg_offset($sformatf("RANK_STATE[%0d][%0d]", subch, rank)));
   endfunction
@@ -168,12 +136,11 @@
 
   // Program the threshold and the sparing limit, and follow demand scrubs in the model
   task automatic scrub_setup(int threshold, int limit);
-    add_assumed_regs();
     run_cycles(PartitionLoadCycles);
     hf_model_set_scrub_demand(1);
     err_setup(threshold);
     if (Cfg.SparingEn) begin
-      reg_write(AssumedSpareLimit, 32'(limit));
+      reg_write(HF_APB_ADDR_W'(reg_offset("SPARE_LIMIT")), 32'(limit));
       reg_write(HF_APB_ADDR_W'(reg_offset("SPARE_CTRL")), 32'h1);
       reg_write(HF_APB_ADDR_W'(reg_offset("COMMIT")), 32'h1);
       hf_model_set_spare(1, limit);
@@ -531,7 +498,6 @@
     int first;
     int second;
 
-    add_assumed_regs();
     run_cycles(PartitionLoadCycles);
     if (Cfg.ScrubEn) hf_model_set_scrub_demand(1);
     err_setup(ThresholdOff);
@@ -797,11 +763,12 @@
     check_counts();
     check_poison_list(1'b1);
     compare_events();
-    reg_read(AssumedScrubStatus, status);
-    if ((status & AssumedScrubDropMask) != 0) begin
-      tb_error($sformatf("patrol: SCRUB_STATUS reports %0d dropped demand records",
-                         status & AssumedScrubDropMask));
-    end else begin
-      tb_pass();
+    for (int s = 0; s < NumSubch; s++) begin
+      reg_read(HF_APB_ADDR_W'(reg_offset($sformatf("SCRUB_DROP[%0d]", s))), status);
+      if (status != 0) begin
+        tb_error($sformatf("patrol: SCRUB_DROP[%0d] reports %0d dropped demand records", s, status));
+      end else begin
+        tb_pass();
+      end
     end
   endtask

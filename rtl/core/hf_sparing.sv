@@ -129,7 +129,8 @@ module hf_sparing
 
   // A spared rank continues from its end, a partial one from its watermark
   assign start_mark = rank_spared_q[start_idx] ? WholeRank : {1'b0, rank_mark_q[start_idx]};
-  assign start_end = (&rt_cfg_i.spare_limit) ? WholeRank : {1'b0, rt_cfg_i.spare_limit};
+  // The limit names the last line, so all ones ends at the whole rank
+  assign start_end = {1'b0, rt_cfg_i.spare_limit} + CountW'(1);
 
   // Pick the completion of the active subchannel
   assign done_valid = active_q && done_valid_i[subch_q];

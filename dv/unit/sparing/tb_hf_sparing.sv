@@ -368,7 +368,7 @@ module tb_hf_sparing;
   task automatic start_job(string name, int s, int r, int dev, int limit_lines, int first_line);
     int waited;
     test_name = name;
-    rt_cfg.spare_limit = (limit_lines >= RankLines) ? AllLines : HF_RANK_LINE_W'(limit_lines);
+    rt_cfg.spare_limit = (limit_lines >= RankLines) ? AllLines : HF_RANK_LINE_W'(limit_lines - 1);
     spare.subch = HF_SUBCH_W'(s);
     spare.rank = HF_RANK_W'(r);
     spare.dev = HF_DEV_W'(dev);
@@ -498,7 +498,7 @@ module tb_hf_sparing;
     run_job("continue", 0, 0, 3, 400, 256, cycles);
     run_job("limit below the watermark", 0, 0, 3, 100, 400, cycles);
     check(watermark[0][0] == 400, "watermark moved back");
-    run_job("limit zero", 4, 0, 1, 0, 0, cycles);
+    run_job("limit of one line", 4, 0, 1, 1, 0, cycles);
 
     // A second start waits for the first rank
     start_job("second start waits", 1, 3, 2, 150, 0);

@@ -38,15 +38,16 @@ ASAP7.
 | Error manager: per-device counts and leaky buckets in SRAM, failed-device marking that switches the rank to erasure mode, 256-entry poison list, 64-record event queue with an overflow record, MSI | built |
 | Register block: APB3 without wait states, shadow and active copy of every setting with one atomic commit, status, counters, event queue and poison list, error injection into the encoded line of chosen writes | built |
 | C register header `sw/include/hf_pmc_regs.h` with offsets, fields and reset values | built, read by the top-level testbench for every register access |
-| Patrol and demand scrubber | not built |
-| Sparing engine | not built: a rank with a failed device stays in the degraded layout |
+| Patrol and demand scrubber: a patrol pointer per subchannel, an 8-line demand queue fed by corrected, uncorrectable and AXI-error host reads, write-back of corrected lines and poison marking of uncorrectable ones under the line lock | built (left out of the minimal build) |
+| Sparing engine: re-encodes a marked rank up to `SPARE_LIMIT` in the spared layout while it stays online, eight lines in flight, a watermark that passes only OKAY write-backs, locks held until the watermark passes, retry on error responses | built (left out of the minimal build) |
+| Background port on every subchannel: scrub and sparing sequences as write-class sequences from reserved contexts, parked and served like partial writes so a hot line cannot starve them | built |
 
 Two builds ship, selected at compile time through the configuration struct
 `hf_pkg::hf_cfg_t`. The default build has every unit. The minimal build
-(define `HF_BUILD_MINIMAL`) leaves the extent manager and its table out, so
-partitions stay as loaded at reset, and its registers answer with PSLVERR.
-The scrubber and the sparing engine are in neither build yet. Both builds
-have the same ports.
+(define `HF_BUILD_MINIMAL`) leaves the extent manager and its table, the
+scrubber and the sparing engine out, so partitions stay as loaded at reset and
+a failed rank stays in the degraded layout, and their registers answer with
+PSLVERR. Both builds have the same ports.
 
 ## Running
 
@@ -102,7 +103,10 @@ the ECC vectors needs the Python packages galois and reedsolo.
 | Item | Reason |
 |---|---|
 | Port reset timing | The port leaves reset in the cycle in which done rises, so done and the first fresh credit can appear together. Leaving a cycle later was tried and made one seed of the host port's unit test fail on a tag generation that its model does not step during the fatal state, so it was not kept. |
-| Scrubber and sparing engine | Not built. A device that the error manager marks failed puts its rank in the degraded layout until the next block reset, and sparing requests are dropped. |
+| Scrub and sparing records | Records of scrub and sparing reads are counted like host reads, so a corrected line found by a host read is counted again by its demand scrub, and sparing a rank with a failed device adds one event per line, which fills the event queue into its overflow record. |
+| Sparing rate | The unit testbench spares 256 lines in 1,417 cycles with 40-cycle sequences, 0.18 lines per cycle, below the corrector's one line every 4 cycles. Eight lines in flight and the reserved contexts set this rate. A line whose write-back always fails is retried without limit and holds the rank. |
+| Background slot | The scheduler of a subchannel holds one background request at a time, so a scrub parked on a hot line delays the sparing requests behind it until that line drains. A scrub of a line that sparing still holds locked ends at once without a write-back. |
+| File size | `hf_regs.sv` has about 850 lines, past the 600-line guide. |
 | Size | Eight of each slice and the shared units sum to about 2.5 M cells against the plan's 0.8 M, and one corrector is 69,365 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers and the proposed reductions. |
 | Layout | The two-host, two-subchannel build reduces only the host and subchannel counts. The layout flow's own synthesis of it did not finish in two hours, so it has no cell count, and `make pnr` has not been run. Its two subchannels' ECC networks alone map to about 73,000 cells, more than one layout run handles here. |
 | Timing | Unit slacks are measured after buffering without wires, and `hf_subch` has not been synthesized again with the corrector inside. `host_port_rst_i` reaches the credit logic in the same cycle and needs an input delay budget. |
@@ -110,5 +114,5 @@ the ECC vectors needs the Python packages galois and reedsolo.
 | Timed-out release | An extent whose release timed out stays closed to every host, and every later command on it is refused, until the block is reset. |
 | Write contexts with several silent hosts | Four hosts that all withhold response credits can hold 64 write contexts of a subchannel, more than the 56 that host traffic may use, and then stall writes there for every host. One silent host cannot. |
 | Bank conflicts | With every subchannel on one write buffer bank the round-robin wait reaches 7 cycles, not the single retry cycle the plan assumed. |
-| Mutants | M002 and M040 are waived with written reasons and no formal proof (`dv/mutants/waivers.tsv`). M016 is proved equivalent only at a reduced tracker size, and M044 only at two hosts and eight contexts. M025 and M026 are reported as `line-gone` because their line now occurs several times. The extent manager's rows M049 to M052 are drawn but not yet in `make mutants-ci`. |
+| Mutants | M002 and M040 are waived with written reasons and no formal proof (`dv/mutants/waivers.tsv`). M016 is proved equivalent only at a reduced tracker size, and M044 only at two hosts and eight contexts. M025 and M026 are reported as `line-gone` because their line now occurs several times. The extent manager's rows M049 and M050 are killed, and M051 and M052 survive with an argument but no proof, so that unit is not in `make mutants-ci`. The scrubber, the sparing engine and the background port have no mutant rows yet. |
 | Murphi models | Cut to fit five minutes. Tag generations and port reset are in neither model (`doc/models.rst`). |
