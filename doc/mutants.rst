@@ -57,6 +57,15 @@ can edit when files move.
    * - regs
      - ``hf_regs.sv``
      - ``test-regs``
+   * - scrub
+     - ``hf_scrubber.sv``
+     - ``test-scrub``
+   * - sparing
+     - ``hf_sparing.sv``
+     - ``test-sparing``
+   * - subch
+     - ``hf_subch.sv``
+     - ``test-subch``
 
 A unit's rows join CI in the landing where its own tests first pass. You add
 the unit to ``MUTANT_CI_UNITS`` in ``dv/mk/mutants.mk`` in that landing.

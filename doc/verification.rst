@@ -864,13 +864,14 @@ slang, Yosys and eqy are on the path, and runs::
     make CI_JOBS=$(nproc) ci
 
 ``make ci`` runs the stages below side by side under one make job server of
-``CI_JOBS`` slots (the core count by default). Every Verilator build joins
-that job server instead of using its own ``-j``, and the top-level test runner
-and the mutant runner take one slot for each simulation they start. A
-two-core machine therefore runs two compiles or simulations at a time however
-many stages are open, and an eight-core machine keeps all eight busy. The two
-top-level builds start first because they are the longest. The mutant stage
-waits for the unit tests, so its baseline builds reuse their objects.
+``CI_JOBS`` slots (the core count by default). Every compile joins that job
+server, and the top-level test runner and the mutant runner take one slot for
+each simulation or proof process they start. A two-core machine therefore
+runs two compiles or simulations at a time however many stages are open, and
+an eight-core machine keeps all eight busy. The two top-level builds start
+first because they are the longest. The mutant stage starts only after every
+unit test stage has passed, so it skips the baseline runs that ``make
+mutants`` does on its own.
 
 ======================== =====================================================
 Stage                    Contents
@@ -882,70 +883,54 @@ Stage                    Contents
 ``test-UNIT``            One unit's testbenches, every seed
 ``test-top-default``,    Top-level build and every listed test of that build
 ``test-top-minimal``
-``mutants-ci``           Baselines and mutant rows of the CI units, with the
-                         equivalence proofs of listed survivors
+``mutants-ci``           Mutant rows of the CI units, with the equivalence
+                         proofs of listed survivors
 ======================== =====================================================
 
-Every stage prints ``stage NAME: started`` and ``stage NAME: N s`` in the log,
-and each of its lines is tagged with ``[NAME]``. At the end ``make ci`` prints
-the stages sorted by time and the total, and it fails when any stage failed or
-did not run. Because stages overlap, their times add up to more than the
-total.
+Every stage prints ``stage NAME: started`` and ``stage NAME: N s`` with its
+processor time in the log, and each of its lines is tagged with ``[NAME]``.
+At the end ``make ci`` prints the stages sorted by time, the processor time of
+all stages and the total, and it fails when any stage failed or did not run.
+Because stages overlap, their times add up to more than the total.
 
-When ccache is installed, the C++ objects of every Verilator build are cached
-in ``build/ccache``. A mutant changes one line, so only the few generated
-files that hold that line are compiled again, and the unit baselines of the
-mutant stage hit the objects of the unit tests. Nothing else is cached
-between CI runs, and the equivalence proofs run in full every time.
+Top-level build
+~~~~~~~~~~~~~~~
 
-The table gives the stage times measured so far. The first column was taken
-with the previous flow, one stage after the other at ``JOBS=8`` on a quiet
-eight-core machine. The second was taken with ``.ci/run`` from a clean copy
-with an empty home folder, on the same machine while other builds kept its
-load average near 30 and its memory full, so its times are several times
-longer than on a machine of its own. Mutant times include the build, the run
-and any proof.
+Verilator only writes the model of the top-level testbench, with one C++ file
+per piece and no grouping, and the generated makefile is then run under the
+job server, so both builds spread over every slot. Two measures keep the
+build short.
 
-======================== ==================== ==================================
-Stage                    Previous flow (s)    ``make ci``, shared machine (s)
-======================== ==================== ==================================
-``lint-default``         30                   313
-``lint-minimal``         32                   284
-``elab-default``         57                   532
-``elab-minimal``         59                   563
-``test-ecc``             16                   360
-``test-host``            70                   887
-``test-prim``            29                   337
-``test-retpath``         31                   566
-``test-rs``              12                   86
-``test-sched``           32                   574
-``test-tracker``         40                   419
-``mutants-ci``           not measured         889 without the M016 proof
-Mutant baselines         not separate         8 to 42 each, from the cache
-Mutant rows              not measured         7 to 10 (ecc), 17 to 20 (prim),
-                                              17 to 38 (retpath),
-                                              42 to 103 (sched, tracker),
-                                              61 to 170 (host)
-Proofs of M022, M030     not measured         69 and 237 with their rows
-======================== ==================== ==================================
+* The test program is one coroutine that Verilator cannot split, about 16 MB
+  of C++ in one function, and gcc needs over 15 minutes for it at ``-O2`` but
+  30 seconds at ``-O0``. ``dv/tb/cold_objs.mk`` compiles every generated file
+  with a function over 50,000 lines like the start-up code, without
+  optimization. The test program runs once per test, and the simulation
+  time goes to the design and the models, which stay at ``-O2``. The speed
+  of the tests was not compared between the two settings.
+* ``gf_mul_flat`` in ``hf_corr_pkg`` carries a Verilator ``no_inline_task``
+  pragma. Inlined, its thousands of calls gave every subchannel instance its
+  own 18 MB of model code, and the model was 236 MB of C++. Called, the model
+  is 136 MB, and Verilator writes it in 80 seconds instead of 140.
 
-The M016 proof could not elaborate in that run, because its parameter list
-did not name the three fields that the configuration struct had just gained.
-The list names them now, but in that run the mutant stage failed and its time
-leaves that proof out. Run alone on the same shared machine with two eqy jobs
-(``python3 scripts/mutants.py prove --ids M016``), the proof splits the
-tracker into 12,221 partitions, proves every one and takes 23 minutes, which
-makes it the longest single step of CI. It starts first in the mutant stage,
-so it runs beside the top-level builds, and on eight slots it gets four eqy
-jobs.
+On eight cores both top-level builds finish in about six minutes side by
+side. ccache keeps the objects of every Verilator build in ``build/ccache``,
+so a mutant compiles only the few generated files that its line changes.
+Nothing is cached between CI runs, and the equivalence proofs run in full
+every time.
 
-The two top-level builds had compiled about 10 of their 85 C++ files after 25
-minutes in the shared run, so their times, the total on eight cores and the
-total on two cores are not measured yet. On a machine of its own, run
-``.ci/run`` for the eight-core total and ``taskset -c 0,1 .ci/run`` for the
-two-core total. The stage lines then also give each stage's processor time,
-and the processor time of all stages divided by the core count is a lower
-bound on the total.
+Job slots
+~~~~~~~~~
+
+The test runner and the mutant runner each own the slot that their stage was
+started in, and take further slots from the job server. Both poll their own
+slot and the job server together. A run that waited on the job server alone
+could wait forever on a two-slot machine: both top-level stages held the two
+slots, each runner's own slot had freed, and the last test of each waited for
+a token that only the stages themselves could return. This is what stopped an
+earlier CI run at its two-hour limit. A proof takes the extra slots that are
+free when it starts and runs with that many eqy jobs, so proofs never hold a
+slot while they wait for another.
 
 Known failures
 --------------
