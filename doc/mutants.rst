@@ -2,7 +2,7 @@ Mutation testing
 ================
 
 The mutant flow measures whether the unit tests notice a broken design. It
-plants 48 one-line faults in the RTL, one at a time, and runs the owning unit's
+plants 64 one-line faults in the RTL, one at a time, and runs the owning unit's
 own test target against each. A fault whose test fails is killed. A fault whose
 test still passes has survived, and it shows a gap in the tests that must be
 closed by a new test or by a proof that the fault changes nothing.
@@ -297,7 +297,8 @@ makes both paths as links in the proof's folder and runs eqy there.
 When a listed row survives its test, ``run`` runs the proof in the mutant's
 copy before the copy is deleted. The row becomes ``equivalent`` only if eqy
 reports PASS. A failed or unfinished proof, a missing eqy and a timeout (the
-``--timeout`` value, or 1800 s) leave the row a survivor. The log is kept in
+``--timeout`` value, or 3600 s, which leaves room for the M016 proof with one
+eqy job on a two-core machine) leave the row a survivor. The log is kept in
 ``build/mutants/<id>/eqy/eqy.log``.
 
 You can run the proofs alone, without the unit tests::
@@ -400,6 +401,18 @@ injection ports, because the unit target did not build before.
    * - M051, M052
      - extent
      - survived
+   * - M053
+     - scrub
+     - killed
+   * - M054, M055, M056
+     - scrub
+     - survived
+   * - M057, M058, M059, M060
+     - sparing
+     - killed
+   * - M061, M062, M063, M064
+     - subch
+     - killed
 
 M040 sets the entry for zero in the inverse table to ``8'hff``. The Chien
 search reads that entry only at a root where the odd part of the locator is
@@ -423,6 +436,15 @@ expected to differ. Neither has an eqy proof yet: the table RAM is 512 words
 at every build size, too large for the ``sat`` strategy without a black box,
 and with the RAM as a black box the request port itself differs. The extent
 unit therefore stays out of ``make mutants-ci``.
+
+The scrubber, sparing and subchannel rows were drawn with seeds ``scrub-1``,
+``sparing-1`` and ``subch-1`` and run with ``run --ids M053,...,M064 --jobs
+4``. Three scrubber rows survive and show gaps in ``test-scrub``. M054 counts
+a repeat of the last queued line as a drop when the queue is full, and no test
+sends such a repeat into a full queue. M055 and M056 give the patrol timer a
+reset value of all ones, and no test checks when the first patrol read after
+reset falls due. The scrub unit therefore stays out of ``make mutants-ci``
+until tests for these cases are added. The sparing and subch units joined it.
 
 M010, the sweep pointer's reset value in ``hf_host_port.sv``, was waived
 before and is now killed by ``make test-host``, so its waiver was removed.

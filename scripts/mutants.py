@@ -49,7 +49,7 @@ EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.tsv"
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "target"]
 WAIVER_COLUMNS = ["id", "reason", "proof"]
 EQUIVALENT_COLUMNS = ["id", "eqy", "note"]
-PROVE_TIMEOUT = 1800
+PROVE_TIMEOUT = 3600
 MAX_WAIVERS = 2
 
 # Operators in their fixed order
@@ -1091,7 +1091,7 @@ def main():
     run.add_argument("--jobs", type=int, default=2)
     run.add_argument("--build-jobs", type=int, default=2)
     run.add_argument(
-        "--timeout", type=int, help="seconds; default four baseline runs, and 1800 for a proof"
+        "--timeout", type=int, help="seconds; default four baseline runs, and 3600 for a proof"
     )
     run.add_argument("--proof-jobs", type=int, help="eqy jobs; default the build jobs")
     run.add_argument("--keep", action="store_true", help="keep each mutant's copy")
