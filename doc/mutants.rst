@@ -2,7 +2,7 @@ Mutation testing
 ================
 
 The mutant flow measures whether the unit tests notice a broken design. It
-plants 64 one-line faults in the RTL, one at a time, and runs the owning unit's
+plants 62 one-line faults in the RTL, one at a time, and runs the owning unit's
 own test target against each. A fault whose test fails is killed. A fault whose
 test still passes has survived, and it shows a gap in the tests that must be
 closed by a new test or by a proof that the fault changes nothing.
