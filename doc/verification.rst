@@ -824,10 +824,12 @@ ptl_uncorr_scrub Partial writes to 24 lines with two garbled devices stored in
 storm_dr2        Hosts 1, 2, 3 and 5 read one shared line of subchannel 0 rank
                  3 at full rate. The line holds a stored two-symbol error, and
                  the demand scrub must write it back with an OKAY response
-                 within 3,000 cycles of the start. Device 7 of the rank then
-                 fails under the storm, and sparing (limit 127, over the line)
-                 must end within 40,000 cycles of the marking while the storm
-                 goes on.
+                 within 3,000 cycles of the start. Marking is off (threshold
+                 65,535) until then, because every read already in flight
+                 counts the stored error again. The threshold then drops to
+                 20, device 7 of the rank fails under the storm, and sparing
+                 (limit 127, over the line) must end within 40,000 cycles of
+                 the marking while the storm goes on.
 spare_bresp      Subchannel 6 rank 0 is spared to line 95 with write responses
                  reordered (latency jitter of 80 cycles) and the first write of
                  line 37 answered with SLVERR. ``SPARE_MARK`` must only grow

@@ -238,6 +238,21 @@
       foreach (used[k]) begin
         if (!used[k] && k < 8) $display("  missing %s", event_text(want1[k], 32'(want0[k])));
       end
+
+      // Sum the missing events by kind, to compare with the overflow record's groups
+      begin
+        int missing_kind[16];
+        foreach (missing_kind[j]) missing_kind[j] = 0;
+        foreach (used[k]) if (!used[k]) missing_kind[want1[k][3:0]]++;
+        foreach (missing_kind[j]) begin
+          if (missing_kind[j] != 0) $display("  %0d missing events of kind %0d", missing_kind[j], j);
+        end
+        foreach (ev_got1[i]) begin
+          if (int'(ev_got1[i][3:0]) == KindOverflow) begin
+            $display("  overflow record: %0d lost, groups 0x%08x", ev_got1[i][23:16], ev_got0[i]);
+          end
+        end
+      end
     end else begin
       tb_pass();
     end
@@ -556,6 +571,7 @@
     int Rank = 3;
     int Failing = 7;
     int Limit = 127;
+    int Threshold = 20;
     int Slot = 768;
     longint Base = 1024;
     longint Offset = 40;
@@ -566,7 +582,11 @@
     longint took;
 
     if (!needs_units(1'b1, 1'b1)) return;
-    scrub_setup(20, Limit);
+
+    // Keep marking off until the stored error is scrubbed. Every read already in flight when
+    // the first correction is reported adds two symbols to device 1, so under the storm its
+    // bucket passes any small threshold before the demand scrub can rewrite the line.
+    scrub_setup(ThresholdOff, Limit);
     ext_command(HF_EXT_RELEASE, Slot, 0, '0);
     ext_command(HF_EXT_SHARE, Slot, 0, 8'b0010_1110);
     foreach (readers[i]) set_window(readers[i], 1, Base, 1, 0, Slot);
@@ -604,6 +624,11 @@
     $display("[%0d] storm_dr2: scrub write-back of the line done %0d cycles into the storm", cycle,
              mon_b_ok[key] - storm_start);
     tb_pass();
+
+    // Lower the threshold, so that only the failing device's corrections can mark
+    reg_write(ErrRegThreshold, 32'(Threshold));
+    reg_write(ErrRegCommit, 32'h1);
+    hf_err_set_threshold(Threshold);
     hf_model_set_fault(Subch, Rank, Failing, FaultXor, symbol_pattern(8));
 
     // The device is marked by the storm's own corrections and the rank is spared under it
