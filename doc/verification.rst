@@ -623,12 +623,22 @@ request after the marking on.
 The model records in request order, and the design records in the order its
 correctors finish. Where the order of records matters (the bucket that
 crosses the threshold, the poison list, events compared in order), a test
-therefore sends one request at a time and waits 40 cycles after its
-response. Elsewhere the event queue is matched against the model's events in
+therefore sends one request at a time and waits 400 cycles after its
+response, long enough for the demand scrub the read may start to report.
+Elsewhere the event queue is matched against the model's events in
 any order, and the events that no record matched must equal the overflow
 record's counts, group by group and in total. Every test sets
 ``LEAK_PERIOD`` to zero, so buckets never leak, and ``SPARE_CTRL`` to zero,
 so a marked rank stays degraded.
+
+Every test turns on the model's demand switch (see the scrubber section
+below), so a read that starts a demand scrub is followed in the model by the
+scrub's own record. A corrected read therefore adds two events, and a
+device's bucket grows twice per read. The model cannot follow a demand
+record that is merged into a queued scrub of the same line or dropped from
+a full queue. A test leaves a line alone until its demand scrub has ended,
+waits 4,000 cycles after a burst, and checks that every ``SCRUB_DROP`` reads
+zero before it compares counts and events.
 
 ============ ===================================================================
 Test         Stimulus and checks
@@ -672,8 +682,9 @@ ptl_uncorr   Partial writes to uncorrectable lines in the normal layout, in the
 
 The MSI monitor runs in every test. It fails a message whose valid drops or
 whose data changes before ``msi_ready_i``. In the MSI test a message must
-also carry ``MSI_DATA`` as committed when it was raised. The scrubber and the
-sparing engine are not built, so no test here scrubs or spares a rank.
+also carry ``MSI_DATA`` as committed when it was raised. The MSI test counts
+the records each event adds from the model, because the demand scrub of the
+read adds one.
 
 Scrubber and sparing engine unit tests
 --------------------------------------

@@ -51,7 +51,10 @@
   localparam int EvqStored = 63;
   localparam int ThresholdOff = 65535;
   localparam int NoDevice = 15;
-  localparam longint SettleCycles = 40;
+  // Time for the demand scrub a read starts to report, and for the demand queues to empty
+  // after a burst
+  localparam longint SettleCycles = 400;
+  localparam longint BurstSettleCycles = 4000;
   localparam int KindOverflow = 15;
 
   // Model events already compared with the queue
@@ -411,6 +414,20 @@
     end
   endtask
 
+  // The model applies every demand scrub, so it is exact only while no demand record is dropped
+  task automatic check_no_scrub_drop();
+    logic [HF_APB_DATA_W-1:0] value;
+    if (!Cfg.ScrubEn) return;
+    for (int s = 0; s < NumSubch; s++) begin
+      reg_read(HF_APB_ADDR_W'(reg_offset($sformatf("SCRUB_DROP[%0d]", s))), value);
+      if (value != 0) begin
+        tb_error($sformatf("SCRUB_DROP[%0d] reports %0d dropped demand records", s, value));
+      end else begin
+        tb_pass();
+      end
+    end
+  endtask
+
   // Leave out the running bit while the model cannot tell whether the sparing run has ended
   task automatic check_rank(int subch, int rank);
     logic [HF_APB_DATA_W-1:0] value;
@@ -518,10 +535,12 @@
       hf_model_clear_faults();
       hf_model_set_fault(Subch, Rank, Failing, FaultXor, symbol_pattern(8));
       if (extra > 0) hf_model_set_fault(Subch, Rank, Other, FaultXor, symbol_pattern(extra));
-      // Uncorrectable lines are read once each, so the poison list has no racing repeats
+      // Uncorrectable lines are read once each, so the poison list has no racing repeats. The
+      // line is left alone until its demand scrub ends, because a second read record merges
+      // into a demand scrub still queued, which the model does not follow.
       for (int i = 0; i < 6; i++) begin
         addr = rank_line(Host, Subch);
-        push(Host, HF_OP_RD, addr);
+        serial(Host, HF_OP_RD, addr);
         if (extra < 5) begin
           push(Host, HF_OP_WR, addr);
           push(Host, HF_OP_RD, addr);
@@ -529,7 +548,7 @@
         push(Host, HF_OP_WR_PTL, rank_line(Host, Subch), rng_next(rng) | 64'h1);
       end
       wait_host_idle(Host);
-      run_cycles(SettleCycles);
+      run_cycles(BurstSettleCycles);
       $display("[%0d] dev_fail: failed device garbled with %0d further symbol errors, model reads %0d corrected %0d uncorrectable %0d",
                cycle, extra, hf_model_stat(StatReads), hf_model_stat(StatCorrected), hf_model_stat(
                StatUncorr));
@@ -551,7 +570,8 @@
     for (int i = 0; i < 8; i++) push(Host, HF_OP_RD, rank_line(Host, Subch));
     wait_host_idle(Host);
     stop_background();
-    run_cycles(SettleCycles);
+    run_cycles(BurstSettleCycles);
+    check_no_scrub_drop();
     check_events_any_order(stored, lost);
     check_counts();
     check_poison_list(1'b1);
@@ -617,9 +637,10 @@
       push(1, HF_OP_WR, addr);
     end
     wait_idle();
-    run_cycles(SettleCycles);
+    run_cycles(BurstSettleCycles);
     $display("[%0d] evq_overflow: one-subchannel storm gave %0d model events", cycle,
              hf_err_event_count() - ev_base);
+    check_no_scrub_drop();
     check_events_any_order(stored, lost);
     if (stored != EvqStored) tb_error($sformatf("evq: %0d records stored before the overflow", stored));
     check_counts();
@@ -640,7 +661,8 @@
     end
     for (int h = 0; h < 4; h++) wait_host_idle(h);
     stop_background();
-    run_cycles(SettleCycles);
+    run_cycles(BurstSettleCycles);
+    check_no_scrub_drop();
     check_events_any_order(stored, lost);
     check_counts(1'b0);
     check_poison_list(1'b1);
@@ -662,8 +684,12 @@
     end
   endtask
 
-  task automatic msi_event();
+  // Read a corrected line and return how many records it adds. The demand scrub of the line
+  // reports the correction a second time.
+  task automatic msi_event(output int added);
+    int start = hf_err_event_count();
     serial(0, HF_OP_RD, rank_line(0, 3));
+    added = hf_err_event_count() - start;
   endtask
 
   task automatic msi_pop();
@@ -683,6 +709,7 @@
     longint raised;
     longint sent;
     int queued = 0;
+    int added;
     int expect_more;
     longint judged;
     logic [31:0] first_data;
@@ -698,10 +725,12 @@
     sent = msi_sent;
 
     // One message for the first event, held through more events and a new MSI_DATA
-    msi_event();
-    msi_event();
-    msi_event();
-    queued = 3;
+    msi_event(added);
+    queued = added;
+    msi_event(added);
+    queued += added;
+    msi_event(added);
+    queued += added;
     msi_expect(raised + 1, sent, "three events with ready low");
     msi_program(32'(rng_next(rng)), 1'b1);
     run_cycles(300);
@@ -724,9 +753,10 @@
     msi_pop();
     queued--;
     run_cycles(100);
-    msi_event();
-    msi_event();
-    queued += 2;
+    msi_event(added);
+    queued += added;
+    msi_event(added);
+    queued += added;
     msi_pop();
     queued--;
     msi_expect(raised + 3, sent + 2, "two pops while the message waits");
@@ -748,18 +778,22 @@
 
     // A request while MSI is off waits for the enable, and a drained queue cancels it
     msi_program(msi_active, 1'b0);
-    msi_event();
-    queued++;
+    msi_event(added);
+    queued += added;
     msi_expect(raised, sent, "event while disabled");
     msi_program(32'(rng_next(rng)), 1'b1);
     msi_expect(raised + 1, sent + 1, "enabled with a record queued");
     msi_program(msi_active, 1'b0);
-    msi_pop();
-    queued--;
-    msi_event();
-    queued++;
-    msi_pop();
-    queued--;
+    while (queued > 0) begin
+      msi_pop();
+      queued--;
+    end
+    msi_event(added);
+    queued += added;
+    while (queued > 0) begin
+      msi_pop();
+      queued--;
+    end
     msi_program(msi_active, 1'b1);
     msi_expect(raised + 1, sent + 1, "request cancelled by draining");
 
@@ -774,8 +808,8 @@
           expect_more = 1;
         end
         raised = msi_raised;
-        msi_event();
-        queued++;
+        msi_event(added);
+        queued += added;
       end else begin
         raised = msi_raised;
         judged = pops_judged + 1;
