@@ -971,9 +971,9 @@ Limits
 
 The tests written for the scrubber and the sparing engine fail until both
 are built, and they are listed as known failures until then. The error
-manager tests predate them and compare counts and events without demand
-scrubs or sparing runs, so they need the model's demand switch and the
-sparing events once the two units are in the default build.
+manager tests turn sparing off and the model's demand switch on. A storm that
+fills a demand queue drops records the model cannot pick out, so
+``evq_overflow`` fails while its storms overrun the queues.
 
 Corrector unit testbench
 ========================
