@@ -535,9 +535,10 @@
       hf_model_clear_faults();
       hf_model_set_fault(Subch, Rank, Failing, FaultXor, symbol_pattern(8));
       if (extra > 0) hf_model_set_fault(Subch, Rank, Other, FaultXor, symbol_pattern(extra));
-      // Uncorrectable lines are read once each, so the poison list has no racing repeats. The
-      // line is left alone until its demand scrub ends, because a second read record merges
-      // into a demand scrub still queued, which the model does not follow.
+      // Uncorrectable lines are read once each, so the poison list has no racing repeats. Each
+      // read and partial write is left alone until the demand scrub it starts has ended,
+      // because a second read record merges into a scrub still queued and another entry
+      // between a read's record and its scrub's enters the line again.
       for (int i = 0; i < 6; i++) begin
         addr = rank_line(Host, Subch);
         serial(Host, HF_OP_RD, addr);
@@ -545,7 +546,7 @@
           push(Host, HF_OP_WR, addr);
           push(Host, HF_OP_RD, addr);
         end
-        push(Host, HF_OP_WR_PTL, rank_line(Host, Subch), rng_next(rng) | 64'h1);
+        serial(Host, HF_OP_WR_PTL, rank_line(Host, Subch), rng_next(rng) | 64'h1);
       end
       wait_host_idle(Host);
       run_cycles(BurstSettleCycles);
