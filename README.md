@@ -102,6 +102,7 @@ the ECC vectors needs the Python packages galois and reedsolo.
 
 | Item | Reason |
 |---|---|
+| Top-level tests | `dev_fault`, `corr_latency`, `prst_target_low`, `inject`, `inject_poison`, `evq_overflow` and `spare_gradual` fail since the scrubber and the sparing engine were connected, and are listed with what is traced in `dv/tests/known_issues.txt`. Most of them predate the engines, and their model does not follow the demand scrubs and the sparing that their reads now start. The model applies a demand scrub at the moment of its host read, which is exact only when the line is left alone until the scrub ends. |
 | Port reset timing | The port leaves reset in the cycle in which done rises, so done and the first fresh credit can appear together. Leaving a cycle later was tried and made one seed of the host port's unit test fail on a tag generation that its model does not step during the fatal state, so it was not kept. |
 | Scrub and sparing records | Records of scrub and sparing reads are counted like host reads, so a corrected line found by a host read is counted again by its demand scrub, and sparing a rank with a failed device adds one event per line, which fills the event queue into its overflow record. |
 | Sparing rate | The unit testbench spares 256 lines in 1,417 cycles with 40-cycle sequences, 0.18 lines per cycle, below the corrector's one line every 4 cycles. Eight lines in flight and the reserved contexts set this rate. A line whose write-back always fails is retried without limit and holds the rank. |
