@@ -130,9 +130,10 @@ which either the decoded data or poison is accepted. The switch
 ``+corrector=0`` to expect poison for every line that needs correction, as
 the design behaved before the corrector was built.
 
-The model also counts, per subchannel, the line reads (host reads and the
-reads of partial writes) that the corrector corrects and those that are
-uncorrectable or answered with an AXI read error. Until the error manager is
+The model also counts, per subchannel, the line reads (host reads, the reads
+of partial writes, and the scrub and sparing reads it follows) that the
+corrector corrects and those that are uncorrectable or answered with an AXI
+read error. Until the error manager is
 built, the top level counts the correction records of each subchannel in two
 status counters (``g_subch[s].corr_lines_q`` and ``g_subch[s].uncorr_lines_q``
 in ``hf_pmc_top``). The corrector tests and dev_fault compare them with the
@@ -311,14 +312,17 @@ reg_reset            ``rst_ni`` asserted in the setup phase and in the access
 inject               Injection into a data device and a check device on every
                      matching write, full and partial, with unmatched writes
                      beside them, a memory fault that makes injected lines
-                     uncorrectable, and a once-injection with ``INJ_STATUS``.
-                     The model expects the corrector, and the line counters
-                     must match the model's corrected and uncorrectable reads
+                     uncorrectable (the data-device lines are stored again
+                     after their first reads), and a once-injection with
+                     ``INJ_STATUS``. The model expects the corrector, and the
+                     line counters must match the model's records, demand
+                     scrubs included, with no demand record dropped
 inject_poison        Injection into device 3 on full and partial writes, read
-                     back corrected, then read again over a memory fault on
-                     device 8 of the same rank. The model must find every
-                     first read corrected and every second read uncorrectable,
-                     and the second reads must return poison
+                     back corrected, stored again the same way (the demand
+                     scrubs rewrote the lines clean), then read over a memory
+                     fault on device 8 of the same rank. The model must find
+                     every first read corrected and every second read
+                     uncorrectable, and the second reads must return poison
 timeout              Host 0 withholds its response credits past the timeout, then
                      every held request must end with ``HF_ST_TIMEOUT`` and its
                      tags are reused at once
@@ -781,6 +785,14 @@ follows.
 Without the demand switch, a line read as corrected in a build with the
 scrubber may also be stored clean at the end, and one read as uncorrectable
 may hold the poison marking.
+
+Sparing is enabled after ``rst_ni``, so tests that are not about sparing
+(dev_fault, inject, inject_poison and both passes of the containment target
+tests) write ``SPARE_CTRL`` to zero and tell the model, because a device
+marked under their faults would otherwise start a run that re-encodes its
+rank. corr_latency, inject and inject_poison turn on the demand switch and
+leave 400 cycles after every read that needs correction, so the model stays
+exact, and the two injection tests check that ``SCRUB_DROP`` stays zero.
 
 A monitor on every AXI port counts the reads and writes of each line and
 records the cycle of the first OKAY write response. The sparing tests read

@@ -790,6 +790,13 @@ static void count_subch(int subch, int cls)
         subch_stats[subch][HF_SUBCH_UNKNOWN]++;
 }
 
+/* Count the record of a scrub or sparing read, which the subchannel counts as well */
+static void count_record(int subch, int how)
+{
+    static const int cls_of[] = {CLS_CLEAN, CLS_CORRECTED, CLS_POISON, CLS_UNCORR, CLS_AXI_ERR};
+    count_subch(subch, how < 0 ? CLS_UNKNOWN : cls_of[how]);
+}
+
 /* One class for the counts, unknown where the versions of a line disagree */
 static int subch_class(const int *cls, int count)
 {
@@ -1504,6 +1511,7 @@ int hf_model_scrub_line(int subch, long long line)
     uint32_t l = (uint32_t)line;
     int how = hf_model_read_record(subch, l, count, &failed_only);
 
+    count_record(subch, how);
     hf_err_access(-1, subch, l, 0);
     if (how == HF_READ_CLEAN || how == HF_READ_POISON ||
         (how == HF_READ_CORRECTED && failed_only))
@@ -1530,8 +1538,12 @@ int hf_model_spare_lines(int subch, int rank, long long first, long long last)
         struct err_rec *err = (struct err_rec *)table_find(&errors, line_key(subch, l));
         int reads = 1 + (err ? err->once_fired : 0);
         force_place = PLACE_DIRECT;
-        for (int r = 0; r < reads; r++)
+        for (int r = 0; r < reads; r++) {
+            int count[HF_RS_DEVICES];
+            int failed_only = 0;
+            count_record(subch, hf_model_read_record(subch, l, count, &failed_only));
             hf_err_access(-1, subch, l, 0);
+        }
         if (reads > 1)
             hf_err_spare_error(subch, rank, l);
         retries += reads - 1;

@@ -550,6 +550,13 @@
     full_traffic();
     reset_count = TargetResetBase;
     apply_reset(ResetCycles);
+
+    // Turn sparing off again after the reset, so a marked device leaves its rank as it is
+    if (Cfg.SparingEn) begin
+      apb_write(HF_APB_ADDR_W'(reg_offset("SPARE_CTRL")), '0);
+      apb_commit_settings();
+      wait_apb_idle();
+    end
     @(posedge clk);
     start = cycle;
     for (int h = 0; h < NumHosts; h++) curve[h].delete();
@@ -589,6 +596,7 @@
     real drop;
 
     // The lowest-weight host resets in drain mode while its rank has a garbled device
+    hf_model_set_spare(0, int'(HF_RANK_LINE_W'('1)));
     rt_settings.port_rst_drain[victim] = kind != TargetAbort;
     if (kind == TargetLowWeight) begin
       for (int h = 0; h < NumHosts; h++) rt_settings.qos_class[h] = (h == victim) ? 2'd0 : 2'd3;

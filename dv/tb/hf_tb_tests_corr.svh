@@ -4,6 +4,7 @@
   localparam longint CorrLatencyTarget = 48;
   localparam int FaultGarbage = 2;
   localparam int DeadRank = 0;
+  localparam longint CorrScrubSettle = 400;
 
   // Model counters per subchannel
   localparam int SubchCorrected = 0;
@@ -38,6 +39,7 @@
       latency_jitter[s] = 0;
     end
     credit_pct[0] = 100;
+    hf_model_set_scrub_demand(1);
     run_cycles(PartitionLoadCycles + 50);
 
     // Read each line clean first
@@ -62,7 +64,9 @@
       added = read_cycles(subch) - clean[i];
       total += added;
       if (added > worst) worst = added;
-      run_cycles(20);
+
+      // Keep the fault until the demand scrub has read the line again
+      run_cycles(CorrScrubSettle);
     end
     hf_model_clear_faults();
     corrected = hf_model_stat(StatCorrected) - corrected;

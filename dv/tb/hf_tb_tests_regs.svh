@@ -175,6 +175,35 @@
     return 2 * rank;
   endfunction
 
+  // Follow demand scrubs in the model and turn sparing off. A marked device would otherwise
+  // start a sparing run that re-encodes its rank under the test.
+  task automatic engines_setup();
+    hf_model_set_scrub_demand(1);
+    hf_model_set_spare(0, int'(HF_RANK_LINE_W'('1)));
+    if (Cfg.SparingEn) begin
+      apb_push(1'b1, reg_offset("SPARE_CTRL"), '0);
+      apb_commit();
+      apb_wait();
+    end
+  endtask
+
+  // Read the lines one at a time, each left alone until its demand scrub is over so that the
+  // model, which scrubs right after the read, stays exact and the demand queue never fills
+  task automatic read_each(int host, logic [HF_HOST_LINE_W-1:0] lines[$]);
+    foreach (lines[i]) begin
+      push(host, HF_OP_RD, lines[i]);
+      wait_idle();
+      run_cycles(CorrScrubSettle);
+    end
+  endtask
+
+  // Check that no demand record of the subchannel was dropped
+  function automatic void push_drop_check(int subch);
+    if (Cfg.ScrubEn) begin
+      apb_push(1'b0, reg_offset($sformatf("SCRUB_DROP[%0d]", subch)), '0, 1'b1, '0, '1);
+    end
+  endfunction
+
   // Injected writes read back corrected or uncorrectable as the model predicts
   task automatic test_inject();
     int subch = 3;
@@ -185,7 +214,9 @@
     logic [HF_HOST_LINE_W-1:0] addr;
     longint start_corrected;
     longint start_uncorr;
+    logic [HF_HOST_LINE_W-1:0] uncorr_lines[$];
     hf_model_init(NumHosts, NumSubch, 1);
+    engines_setup();
     $display("[%0d] inject: the model expects the corrector", cycle);
     host  = rank_host(rank);
     other = (host + 2) % NumHosts;
@@ -215,8 +246,7 @@
     wait_idle();
     push_inject(1'b0, 1'b0, subch, rank, 4, 0);
     apb_wait();
-    foreach (lines[i]) push(host, HF_OP_RD, lines[i]);
-    wait_idle();
+    read_each(host, lines);
 
     // A check device, then a data device on top of a memory fault, which is uncorrectable
     push_inject(1'b1, 1'b0, subch, rank, 9, longint'(rng_next(rng) | 64'h1));
@@ -238,11 +268,20 @@
     wait_idle();
     push_inject(1'b0, 1'b0, subch, rank, 2, 0);
     apb_wait();
-    foreach (lines[i]) push(host, HF_OP_RD, lines[i]);
+    read_each(host, lines);
+
+    // Store the data-device lines again, since their demand scrubs rewrote them clean
+    push_inject(1'b1, 1'b0, subch, rank, 2, longint'(rng_next(rng) | 64'h1));
+    apb_wait();
+    for (int i = 6; i < 12; i++) begin
+      uncorr_lines.push_back(lines[i]);
+      push(host, HF_OP_WR, lines[i]);
+    end
     wait_idle();
+    push_inject(1'b0, 1'b0, subch, rank, 2, 0);
+    apb_wait();
     hf_model_set_fault(subch, rank, 7, FaultXor, longint'(rng_next(rng) | 64'h1));
-    for (int i = 6; i < 12; i++) push(host, HF_OP_RD, lines[i]);
-    wait_idle();
+    read_each(host, uncorr_lines);
     hf_model_clear_faults();
 
     // A once-injection hits the first matching write only
@@ -263,19 +302,19 @@
     apb_commit();
     apb_push(1'b0, reg_offset("INJ_STATUS"), '0, 1'b1, '0, reg_const("HF_PMC_INJ_STATUS_FIRED"));
     apb_wait();
-    foreach (lines[i]) push(host + 1, HF_OP_RD, lines[i]);
-    wait_idle();
+    read_each(host + 1, lines);
 
-    // The line counters follow the corrector's records
+    // The line counters follow the corrector's records, demand scrubs included
     $display("[%0d] inject: model counts %0d corrected and %0d uncorrectable reads", cycle,
              hf_model_stat(StatCorrected) - start_corrected,
              hf_model_stat(StatUncorr) - start_uncorr);
     if (hf_model_stat(StatCorrected) == start_corrected) tb_error("inject: no read was corrected");
     if (hf_model_stat(StatUncorr) == start_uncorr) tb_error("inject: no read was uncorrectable");
     apb_push(1'b0, reg_offset($sformatf("CORR_LINES[%0d]", subch)), '0, 1'b1,
-             32'(hf_model_stat(StatCorrected) - start_corrected), '1);
+             32'(hf_err_lines(subch, 0)), '1);
     apb_push(1'b0, reg_offset($sformatf("UNCORR_LINES[%0d]", subch)), '0, 1'b1,
-             32'(hf_model_stat(StatUncorr) - start_uncorr), '1);
+             32'(hf_err_lines(subch, 1)), '1);
+    push_drop_check(subch);
     apb_wait();
     drain();
   endtask
@@ -290,14 +329,17 @@
     logic [HF_HOST_LINE_W-1:0] addr;
     longint start_corrected;
     longint start_uncorr;
+    longint pattern;
     host = rank_host(rank);
     hf_model_init(NumHosts, NumSubch, 1);
+    engines_setup();
     run_cycles(PartitionLoadCycles + 50);
 
     // Store full and partial writes with device 3 corrupted
     $display("[%0d] inject_poison: device 3 of subch %0d rank %0d on every write", cycle, subch,
              rank);
-    push_inject(1'b1, 1'b0, subch, rank, 3, longint'(rng_next(rng) | 64'h1));
+    pattern = longint'(rng_next(rng) | 64'h1);
+    push_inject(1'b1, 1'b0, subch, rank, 3, pattern);
     apb_wait();
     for (int i = 0; i < 12; i++) begin
       addr = any_line(subch);
@@ -311,8 +353,7 @@
 
     // One bad device is still corrected
     start_corrected = hf_model_stat(StatCorrected);
-    foreach (lines[i]) push(host, HF_OP_RD, lines[i]);
-    wait_idle();
+    read_each(host, lines);
     if (hf_model_stat(StatCorrected) - start_corrected != longint'(lines.size())) begin
       tb_error($sformatf("inject_poison: model corrected %0d of %0d reads with one bad device",
                          hf_model_stat(StatCorrected) - start_corrected, lines.size()));
@@ -320,14 +361,26 @@
       tb_pass();
     end
 
+    // Store the lines again, since their demand scrubs rewrote them clean
+    push_inject(1'b1, 1'b0, subch, rank, 3, pattern);
+    apb_wait();
+    foreach (lines[i]) begin
+      if (i % 3 == 2) push(host, HF_OP_WR_PTL, lines[i], rng_next(rng) | 64'h1);
+      else push(host, HF_OP_WR, lines[i]);
+    end
+    wait_idle();
+    push_inject(1'b0, 1'b0, subch, rank, 3, 0);
+    apb_wait();
+
     // A second bad device makes every line uncorrectable
     $display("[%0d] inject_poison: memory fault on device 8, reading %0d lines", cycle,
              lines.size());
     hf_model_set_fault(subch, rank, 8, FaultXor, longint'(rng_next(rng) | 64'h1));
     start_uncorr = hf_model_stat(StatUncorr);
-    foreach (lines[i]) push(host, HF_OP_RD, lines[i]);
-    wait_idle();
+    read_each(host, lines);
     hf_model_clear_faults();
+    push_drop_check(subch);
+    apb_wait();
     if (hf_model_stat(StatUncorr) - start_uncorr != longint'(lines.size())) begin
       tb_error($sformatf("inject_poison: model found %0d of %0d reads uncorrectable",
                          hf_model_stat(StatUncorr) - start_uncorr, lines.size()));

@@ -690,6 +690,7 @@ module hf_tb_top;
     $display("[%0d] dev_fault: corrector %0s in the model", cycle,
              hf_model_corrector() != 0 ? "present" : "absent");
     if (hf_model_corrector() == 0) tb_error("dev_fault: single-device faults need the corrector");
+    engines_setup();
     for (int h = 0; h < NumHosts; h++) begin
       foreach (faulty[f]) begin
         for (int i = 0; i < 4; i++) begin
