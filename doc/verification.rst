@@ -279,7 +279,11 @@ dev_fault            Faults from one symbol to a whole device on data and check
                      devices, one device returning garbage on every line of
                      every rank of subchannel 7, and two failed devices. Every
                      single-device fault must return corrected data, the two
-                     devices poison, and the record counts must match the model
+                     devices poison, and the record counts, demand scrubs
+                     included, must match the model. The bucket threshold is
+                     set to 0xFFFF, because the scrubs lag the parallel reads
+                     and the moment a device is marked would decide which
+                     reads still start a scrub
 random               All hosts with mixed traffic, backpressure on every
                      channel, a device fault, AXI error lines, decode misses,
                      random response credits and APB accesses
