@@ -677,6 +677,7 @@ module hf_tb_top;
 
   task automatic test_dev_fault();
     logic [HF_HOST_LINE_W-1:0] addr;
+    logic [HF_APB_DATA_W-1:0] dropped;
     int faulty[6] = '{1, 2, 5, 6, 4, 7};
     hf_model_set_fault(1, 0, 3, FaultXor, 64'h01);
     hf_model_set_fault(2, 1, 8, FaultXor, longint'(rng_next(rng) | 64'h1));
@@ -690,7 +691,14 @@ module hf_tb_top;
     $display("[%0d] dev_fault: corrector %0s in the model", cycle,
              hf_model_corrector() != 0 ? "present" : "absent");
     if (hf_model_corrector() == 0) tb_error("dev_fault: single-device faults need the corrector");
+
+    // Turn marking off, because under parallel traffic the demand scrubs lag the reads, and
+    // which reads still start a scrub would depend on when a device crosses the threshold
     engines_setup();
+    apb_push(1'b1, reg_offset("BUCKET_THRESHOLD"), reg_const("HF_PMC_BUCKET_THRESHOLD_MASK"));
+    apb_commit();
+    apb_wait();
+    hf_err_set_threshold(int'(reg_const("HF_PMC_BUCKET_THRESHOLD_MASK")));
     for (int h = 0; h < NumHosts; h++) begin
       foreach (faulty[f]) begin
         for (int i = 0; i < 4; i++) begin
@@ -706,7 +714,16 @@ module hf_tb_top;
       push(h, HF_OP_RD, any_line(0));
     end
     wait_idle();
+    run_cycles(CorrScrubSettle);
     check_corr_records();
+
+    // Report the demand records the queues dropped, which the model cannot follow
+    if (Cfg.ScrubEn) begin
+      for (int s = 0; s < NumSubch; s++) begin
+        reg_read(HF_APB_ADDR_W'(reg_offset($sformatf("SCRUB_DROP[%0d]", s))), dropped);
+        if (dropped != 0) $display("[%0d] dev_fault: SCRUB_DROP[%0d] %0d", cycle, s, dropped);
+      end
+    end
   endtask
 
   task automatic test_random();
