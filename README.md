@@ -93,8 +93,8 @@ the ECC vectors needs the Python packages galois and reedsolo.
 | Every single-device error pattern corrected | all | every single-symbol error at all 80 positions, 10,000 patterns of 1 to 8 symbols per device, and every failed device in erasure mode with up to 4 more errors, against the C codec | `make test-corr` |
 | Two-device miscorrections against theory, 500,000 trials each | agreement within statistics | normal layout 0 (1.5e-9 expected), failed device plus one garbled device 120 (117.9 expected) | `make test-corr` |
 | Responses per cycle of hosts 1 to 7 while host 0 withholds its response credits | no more than 10% below the run without host 0 | 5.85 without, 6.18 with | `make test-top` (withhold) |
-| Port reset under full traffic, request to done, abort mode / drain mode / lowest-weight host in drain mode with a garbled device | at most 2,048 cycles | 189 / 248 / 190 cycles | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
-| Other hosts' responses per cycle in the same window, with the reset against without it | at most 10% lower | 2.0%, 1.9% and 1.8% higher | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
+| Port reset under full traffic, request to done, abort mode / drain mode / lowest-weight host in drain mode with a garbled device | at most 2,048 cycles | 181 / 238 / 212 cycles | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
+| Other hosts' responses per cycle in the same window, with the reset against without it | at most 10% lower | 4.9%, 1.9% and 2.7% higher | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
 | Port reset while 201 of the port's reads wait behind the corrector | at most 2,048 cycles | 359 cycles | `make test-top` (prst_corrector) |
 | Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | every measured unit has positive slack; corrector 69,365 cells, +1,134 ps; tracker 218,176 cells, +787 ps (see `doc/synthesis.rst`) | `make synth` |
 
@@ -102,7 +102,7 @@ the ECC vectors needs the Python packages galois and reedsolo.
 
 | Item | Reason |
 |---|---|
-| Top-level tests | `dev_fault`, `corr_latency`, `prst_target_low`, `inject`, `inject_poison`, `evq_overflow` and `spare_gradual` fail since the scrubber and the sparing engine were connected, and are listed with what is traced in `dv/tests/known_issues.txt`. Most of them predate the engines, and their model does not follow the demand scrubs and the sparing that their reads now start. The model applies a demand scrub at the moment of its host read, which is exact only when the line is left alone until the scrub ends. |
+| Top-level tests | `dev_fault`, `evq_overflow` and `spare_gradual` fail and are listed with what is traced in `dv/tests/known_issues.txt`. The model applies a demand scrub at the moment of its host read, so it is exact only when the line is left alone until the scrub ends and no demand record is dropped. In `dev_fault` and `evq_overflow` full demand queues drop records that the model still scrubs. In `spare_gradual` two corrected events are neither in the queue nor counted in the overflow record, and one device's corrected count is lower than the model's, which points into the error manager. |
 | Port reset timing | The port leaves reset in the cycle in which done rises, so done and the first fresh credit can appear together. Leaving a cycle later was tried and made one seed of the host port's unit test fail on a tag generation that its model does not step during the fatal state, so it was not kept. |
 | Scrub and sparing records | Records of scrub and sparing reads are counted like host reads, so a corrected line found by a host read is counted again by its demand scrub, and sparing a rank with a failed device adds one event per line, which fills the event queue into its overflow record. |
 | Sparing rate | The unit testbench spares 256 lines in 1,417 cycles with 40-cycle sequences, 0.18 lines per cycle, below the corrector's one line every 4 cycles. Eight lines in flight and the reserved contexts set this rate. A line whose write-back always fails is retried without limit and holds the rank. |
