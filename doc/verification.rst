@@ -953,7 +953,11 @@ Job slots
 
 The test runner and the mutant runner each own the slot that their stage was
 started in, and take further slots from the job server. Both poll their own
-slot and the job server together. A run that waited on the job server alone
+slot and the job server together, and read a token only without blocking
+after ``select`` (``scripts/run_slot.py`` for each top-level test). A shell
+``read`` with a timeout was tried first and lost tokens, and blocking reads
+after a shared ``select`` left readers waiting for tokens that another
+reader had taken. A run that waited on the job server alone
 could wait forever on a two-slot machine: both top-level stages held the two
 slots, each runner's own slot had freed, and the last test of each waited for
 a token that only the stages themselves could return. This is what stopped an

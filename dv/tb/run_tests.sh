@@ -15,46 +15,21 @@ grep -v '^#' "$list" | awk -v build="$build" 'NF >= 3 { for (i = 3; i <= NF; i++
 echo "top ($build): running $(wc -l < "$jobs_file") tests, $jobs at a time"
 rmdir "$dir/own_slot" 2> /dev/null
 
-# Under a make job server every run holds one of its slots
-jobserver=""
-if [[ "${MAKEFLAGS:-}" =~ --jobserver-auth=fifo:([^ ]+) ]] && [ -p "${BASH_REMATCH[1]}" ]; then
-  jobserver=${BASH_REMATCH[1]}
-fi
+# Under a make job server every run holds one of its slots, the first one free of this
+# script's own slot or a token (scripts/run_slot.py)
+slot_runner="$(cd "$(dirname "$0")/../.." && pwd)/scripts/run_slot.py"
 
 # Run them in parallel, one log per test
 run_one() {
   local log="$dir/$1.$2.log"
-  local token=""
-  local own_slot=""
-
-  # Take the slot of this script when it is free, or one from the job server. Poll both,
-  # because a run that waits on the job server alone can wait forever while this
-  # script's own slot lies free.
-  if [ -n "$jobserver" ]; then
-    exec 3<> "$jobserver"
-    while :; do
-      if mkdir "$dir/own_slot" 2> /dev/null; then
-        own_slot=yes
-        break
-      fi
-      if read -r -n 1 -t 0.2 -u 3 token && [ -n "$token" ]; then
-        break
-      fi
-    done
-  fi
   local start=$SECONDS
-  "$binary" +test="$1" +seed="$2" +verilator+seed+"$2" +verilator+rand+reset+2 > "$log" 2>&1
+  python3 "$slot_runner" "$dir/own_slot" "$binary" +test="$1" +seed="$2" +verilator+seed+"$2" \
+    +verilator+rand+reset+2 > "$log" 2>&1
   echo $? > "$log.rc"
-  if [ -n "$own_slot" ]; then
-    rmdir "$dir/own_slot"
-  elif [ -n "$jobserver" ]; then
-    printf '%s' "$token" >&3
-  fi
-  [ -z "$jobserver" ] || exec 3>&-
   echo "top ($build): $1 seed $2 finished in $((SECONDS - start)) s"
 }
 export -f run_one
-export binary dir build jobserver
+export binary dir build slot_runner
 xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"' < "$jobs_file"
 
 # Summarize; a test whose unit the build leaves out reports itself as not applicable
