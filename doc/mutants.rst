@@ -455,6 +455,12 @@ injection was added and occurs seven times in the file, so the run cannot
 tell which one was drawn. They are left in the table and are not run until the
 lookup can place them.
 
+The background port rewrote the lines of M019 (the read-context total in
+``hf_sched_ctx.sv``) and M023 (the parked flag of a host in
+``hf_sched_check.sv``), so both report ``line-gone`` as well and are not
+exercised. M022's loop line moved to line 97 of ``hf_sched_arb.sv``, and its
+row was given the new line.
+
 Run time
 --------
 
