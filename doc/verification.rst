@@ -948,6 +948,38 @@ so a mutant compiles only the few generated files that its line changes.
 Nothing is cached between CI runs, and the equivalence proofs run in full
 every time.
 
+Measured stage times
+~~~~~~~~~~~~~~~~~~~~
+
+One ``.ci/run`` from a clean clone with an empty home folder on an
+eight-core machine (eight job slots) gave these stage times. Each top-level
+build was verilated in about 100 s and compiled in about 570 s while every
+other stage ran beside it.
+
+======================== ================= ======================
+Stage                    Wall (s)          Processor (s)
+======================== ================= ======================
+``test-top-default``     1,234             1,900
+``test-top-minimal``     812               1,139
+``test-host``            299               not recorded here
+``test-sparing``         276               431
+``test-regs``            165               not recorded here
+``elab-default``         153               not recorded here
+``elab-minimal``         147               not recorded here
+``test-subch``           134               not recorded here
+Other unit stages        12 to 121         not recorded here
+``lint-default``,        59 and 55         not recorded here
+``lint-minimal``
+======================== ================= ======================
+
+The M016 proof started while the top-level builds held the other slots, so
+it ran with one eqy job and took 24 minutes 37 seconds. The mutant stage had
+finished 49 of its 54 rows, with no survivor other than the two waived rows,
+when this section was written, so its time and the total of that run are not
+given here. A run on two cores was not completed after these changes: the
+earlier attempts on two cores stopped in the job-slot waits described below,
+which are fixed.
+
 Job slots
 ~~~~~~~~~
 
