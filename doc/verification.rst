@@ -961,14 +961,14 @@ Stage                    Wall (s)          Processor (s)
 ======================== ================= ======================
 ``test-top-default``     1,234             1,900
 ``test-top-minimal``     812               1,139
-``test-host``            299               not recorded here
+``test-host``            299               595
 ``test-sparing``         276               431
-``test-regs``            165               not recorded here
-``elab-default``         153               not recorded here
-``elab-minimal``         147               not recorded here
-``test-subch``           134               not recorded here
-Other unit stages        12 to 121         not recorded here
-``lint-default``,        59 and 55         not recorded here
+``test-regs``            165               162
+``elab-default``         153               178
+``elab-minimal``         147               170
+``test-subch``           134               207
+Other unit stages        12 to 121         12 to 185
+``lint-default``,        59 and 55         59 and 55
 ``lint-minimal``
 ======================== ================= ======================
 
