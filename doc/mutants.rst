@@ -444,7 +444,7 @@ a repeat of the last queued line as a drop when the queue is full, and no test
 sends such a repeat into a full queue. M055 and M056 give the patrol timer a
 reset value of all ones, and no test checks when the first patrol read after
 reset falls due. The scrub unit therefore stays out of ``make mutants-ci``
-until tests for these cases are added. The sparing and subch units joined it.
+until tests for these cases are added. The sparing and subch rows are all killed, but they are kept out of ``make mutants-ci`` because the last eight-core run used 17,101 processor seconds, more than two cores give in two hours.
 
 M010, the sweep pointer's reset value in ``hf_host_port.sv``, was waived
 before and is now killed by ``make test-host``, so its waiver was removed.
