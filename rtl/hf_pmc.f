@@ -2,6 +2,7 @@ rtl/pkg/hf_pkg.sv
 rtl/prim/hf_gf_pkg.sv
 rtl/subch/hf_ecc_tables_pkg.sv
 rtl/subch/hf_corr_pkg.sv
+rtl/core/hf_regs_pkg.sv
 rtl/prim/hf_ffs.sv
 rtl/prim/hf_fifo.sv
 rtl/prim/hf_rr_arb.sv
@@ -34,6 +35,7 @@ rtl/core/hf_err_mgr.sv
 rtl/core/hf_scrubber.sv
 rtl/core/hf_sparing.sv
 rtl/core/hf_bg_arb.sv
+rtl/core/hf_regs_cfg.sv
 rtl/core/hf_regs.sv
 rtl/subch/hf_ecc_enc.sv
 rtl/subch/hf_ecc_check.sv

@@ -3,7 +3,8 @@
 REGS_DIR := $(BUILD)/regs
 REGS_TB := dv/unit/regs/tb_hf_regs.sv
 REGS_C := dv/tb/hf_tb_regs.c
-REGS_SRCS := rtl/pkg/hf_pkg.sv rtl/core/hf_regs.sv $(REGS_TB) $(REGS_C) sw/include/hf_pmc_regs.h
+REGS_RTL := rtl/pkg/hf_pkg.sv rtl/core/hf_regs_pkg.sv rtl/core/hf_regs_cfg.sv rtl/core/hf_regs.sv
+REGS_SRCS := $(REGS_RTL) $(REGS_TB) $(REGS_C) sw/include/hf_pmc_regs.h
 REGS_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
 	-Wno-lint -Wno-style --timescale 1ns/1ps --top-module tb_hf_regs -j $(JOBS) \
 	-CFLAGS -I$(CURDIR)/sw/include -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
@@ -15,14 +16,14 @@ TEST_TARGETS += test-regs
 $(REGS_DIR)/default/Vtb_hf_regs: $(REGS_SRCS) dv/mk/regs.mk
 	@mkdir -p $(@D)
 	@echo "regs: building the default build"
-	@$(VERILATOR) $(REGS_VFLAGS) --Mdir $(@D) rtl/pkg/hf_pkg.sv rtl/core/hf_regs.sv $(REGS_TB) \
-		$(REGS_C) > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+	@$(VERILATOR) $(REGS_VFLAGS) --Mdir $(@D) $(REGS_RTL) $(REGS_TB) $(REGS_C) \
+		> $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 $(REGS_DIR)/minimal/Vtb_hf_regs: $(REGS_SRCS) dv/mk/regs.mk
 	@mkdir -p $(@D)
 	@echo "regs: building the minimal build"
-	@$(VERILATOR) $(REGS_VFLAGS) +define+HF_BUILD_MINIMAL --Mdir $(@D) rtl/pkg/hf_pkg.sv \
-		rtl/core/hf_regs.sv $(REGS_TB) $(REGS_C) > $(@D)/build.log 2>&1 \
+	@$(VERILATOR) $(REGS_VFLAGS) +define+HF_BUILD_MINIMAL --Mdir $(@D) $(REGS_RTL) \
+		$(REGS_TB) $(REGS_C) > $(@D)/build.log 2>&1 \
 		|| (tail -40 $(@D)/build.log; exit 1)
 
 # Run both builds, keep going after a failure and fail at the end

@@ -2,6 +2,7 @@
 
 module hf_regs
   import hf_pkg::*;
+  import hf_regs_pkg::*;
 #(
     parameter hf_cfg_t Cfg = HF_CFG_DEFAULT,
     // Status field widths fixed by the register map
@@ -77,7 +78,6 @@ module hf_regs
   localparam int unsigned NumDevices = NumSubch * HF_RANKS * HF_DEVICES;
   localparam int unsigned DataW = HF_APB_DATA_W;
   localparam int unsigned CountW = 32;
-  localparam hf_rt_cfg_t Defaults = hf_default_rt_cfg(Cfg);
   localparam logic [DataW-1:0] IdValue = 32'h4846_5043;
 
   // Indirect read sources
@@ -137,39 +137,6 @@ module hf_regs
     AccessWo
   } access_e;
 
-  // Flat register writes
-  typedef struct packed {
-    logic commit;
-    logic class_weight;
-    logic ctx_cap;
-    logic timeout_prescale;
-    logic timeout_ticks;
-    logic bucket_threshold;
-    logic leak_period;
-    logic scrub_ctrl;
-    logic scrub_interval;
-    logic spare_ctrl;
-    logic spare_limit;
-    logic release_timeout;
-    logic msi_ctrl;
-    logic msi_data;
-    logic inj_ctrl;
-    logic inj_pattern_lo;
-    logic inj_pattern_hi;
-    logic ext_target;
-    logic ext_owner;
-    logic ext_cmd;
-    logic evq_pop;
-  } flat_sel_t;
-
-  // Array register writes
-  typedef enum logic [1:0] {
-    WinBase,
-    WinSize,
-    WinCtrl,
-    WinNone
-  } win_reg_e;
-
   // Address decode
   logic [3:0] region;
   logic [HF_HOST_W-1:0] dec_host;
@@ -197,23 +164,17 @@ module hf_regs
   logic write_host_ctrl;
   logic commit;
 
-  // Settings
+  // Shadow settings
+  // The optional units' fields are read back from their own shadows
+  /* verilator lint_off UNUSEDSIGNAL */
   hf_rt_cfg_t shadow_q;
-  hf_rt_cfg_t active_q;
-  logic inj_clear;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic inj_status_q;
-
-  // Optional units
   logic scrub_en_shadow;
-  logic scrub_en_active;
   logic [HF_PERIOD_W-1:0] scrub_interval_shadow;
-  logic [HF_PERIOD_W-1:0] scrub_interval_active;
   logic spare_en_shadow;
-  logic spare_en_active;
   logic [HF_RANK_LINE_W-1:0] spare_limit_shadow;
-  logic [HF_RANK_LINE_W-1:0] spare_limit_active;
   logic [HF_PERIOD_W-1:0] release_timeout_shadow;
-  logic [HF_PERIOD_W-1:0] release_timeout_active;
   logic [HF_EXT_W-1:0] ext_target_shadow;
   logic [HF_HOST_W-1:0] ext_owner_shadow;
   logic [HF_MAX_HOSTS-1:0] ext_share_shadow;
@@ -547,199 +508,37 @@ module hf_regs
   assign commit          = write_flat.commit && pwdata_i[0];
   assign evq_pop_o       = write_flat.evq_pop && pwdata_i[0];
 
-  // Shadow settings
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shadow_q <= Defaults;
-    end else begin
-      if (write_flat.class_weight)
-        shadow_q.class_weight <= pwdata_i[HF_QOS_CLASSES*HF_WEIGHT_W-1:0];
-      if (write_flat.ctx_cap) begin
-        shadow_q.rd_ctx_cap <= pwdata_i[HF_RCTX_W:0];
-        shadow_q.wr_ctx_cap <= pwdata_i[16+:HF_WCTX_W+1];
-      end
-      if (write_flat.timeout_prescale) shadow_q.timeout_prescale <= pwdata_i[HF_TIMEOUT_W-1:0];
-      if (write_flat.timeout_ticks) shadow_q.timeout_ticks <= pwdata_i[HF_TIMEOUT_W-1:0];
-      if (write_flat.bucket_threshold) shadow_q.bucket_threshold <= pwdata_i[HF_BUCKET_W-1:0];
-      if (write_flat.leak_period) shadow_q.leak_period <= pwdata_i[HF_PERIOD_W-1:0];
-      if (write_flat.msi_ctrl) shadow_q.msi_en <= pwdata_i[0];
-      if (write_flat.msi_data) shadow_q.msi_data <= pwdata_i;
-      if (write_flat.inj_ctrl) begin
-        shadow_q.inj.en    <= pwdata_i[0];
-        shadow_q.inj.once  <= pwdata_i[1];
-        shadow_q.inj.subch <= pwdata_i[4+:HF_SUBCH_W];
-        shadow_q.inj.rank  <= pwdata_i[8+:HF_RANK_W];
-        shadow_q.inj.dev   <= pwdata_i[12+:HF_DEV_W];
-      end
-      if (write_flat.inj_pattern_lo) shadow_q.inj.pattern[31:0] <= pwdata_i;
-      if (write_flat.inj_pattern_hi) shadow_q.inj.pattern[63:32] <= pwdata_i;
-      if (write_window) begin
-        unique case (dec_win_reg)
-          WinBase: begin
-            shadow_q.window[dec_host][dec_window].base  <= pwdata_i[HF_WIN_UNIT_W-1:0];
-            shadow_q.window[dec_host][dec_window].valid <= pwdata_i[31];
-          end
-          WinSize: shadow_q.window[dec_host][dec_window].size <= pwdata_i[HF_WIN_UNIT_W-1:0];
-          default: begin
-            shadow_q.window[dec_host][dec_window].ways_log2   <= pwdata_i[1:0];
-            shadow_q.window[dec_host][dec_window].gran_4k     <= pwdata_i[4];
-            shadow_q.window[dec_host][dec_window].first_subch <= pwdata_i[8+:HF_SUBCH_W];
-            shadow_q.window[dec_host][dec_window].local_base  <= pwdata_i[16+:HF_EXT_SLOT_W];
-          end
-        endcase
-      end
-      if (write_host_ctrl) begin
-        shadow_q.qos_class[dec_host]      <= pwdata_i[HF_QOS_W-1:0];
-        shadow_q.port_rst_req[dec_host]   <= pwdata_i[8];
-        shadow_q.port_rst_drain[dec_host] <= pwdata_i[9];
-      end
-    end
-  end
-
-  // Copy every shadow on commit
-  // A once-injection clears its own active enable and reports it until the next commit.
-  assign inj_clear = inj_fired_i && active_q.inj.en && active_q.inj.once;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q     <= Defaults;
-      inj_status_q <= 1'b0;
-    end else if (commit) begin
-      active_q     <= shadow_q;
-      inj_status_q <= 1'b0;
-    end else if (inj_clear) begin
-      active_q.inj.en <= 1'b0;
-      inj_status_q    <= 1'b1;
-    end
-  end
-
-  // Scrubber settings
-  if (Cfg.ScrubEn) begin : g_scrub
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        scrub_en_shadow       <= Defaults.scrub_en;
-        scrub_interval_shadow <= Defaults.scrub_interval;
-        scrub_en_active       <= Defaults.scrub_en;
-        scrub_interval_active <= Defaults.scrub_interval;
-      end else begin
-        if (write_flat.scrub_ctrl) scrub_en_shadow <= pwdata_i[0];
-        if (write_flat.scrub_interval) scrub_interval_shadow <= pwdata_i[HF_PERIOD_W-1:0];
-        if (commit) begin
-          scrub_en_active       <= scrub_en_shadow;
-          scrub_interval_active <= scrub_interval_shadow;
-        end
-      end
-    end
-  end else begin : g_no_scrub
-    logic unused_writes;
-    assign unused_writes         = write_flat.scrub_ctrl ^ write_flat.scrub_interval;
-    assign scrub_en_shadow       = Defaults.scrub_en;
-    assign scrub_interval_shadow = Defaults.scrub_interval;
-    assign scrub_en_active       = Defaults.scrub_en;
-    assign scrub_interval_active = Defaults.scrub_interval;
-  end
-
-  // Sparing settings
-  if (Cfg.SparingEn) begin : g_spare
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        spare_en_shadow    <= Defaults.spare_en;
-        spare_en_active    <= Defaults.spare_en;
-        spare_limit_shadow <= Defaults.spare_limit;
-        spare_limit_active <= Defaults.spare_limit;
-      end else begin
-        if (write_flat.spare_ctrl) spare_en_shadow <= pwdata_i[0];
-        if (write_flat.spare_limit) spare_limit_shadow <= pwdata_i[HF_RANK_LINE_W-1:0];
-        if (commit) begin
-          spare_en_active    <= spare_en_shadow;
-          spare_limit_active <= spare_limit_shadow;
-        end
-      end
-    end
-  end else begin : g_no_spare
-    logic unused_writes;
-    assign unused_writes      = write_flat.spare_ctrl ^ write_flat.spare_limit;
-    assign spare_en_shadow    = Defaults.spare_en;
-    assign spare_en_active    = Defaults.spare_en;
-    assign spare_limit_shadow = Defaults.spare_limit;
-    assign spare_limit_active = Defaults.spare_limit;
-  end
-
-  // Extent manager settings and command
-  // The command leaves one cycle after its commit, carrying the settings just made active.
-  if (Cfg.ExtentMgrEn) begin : g_ext
-    logic [HF_EXT_W-1:0] target_active_q;
-    logic [HF_HOST_W-1:0] owner_active_q;
-    logic [HF_MAX_HOSTS-1:0] share_active_q;
-    hf_ext_op_e op_active_q;
-    logic cmd_valid_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        release_timeout_shadow <= Defaults.release_timeout;
-        release_timeout_active <= Defaults.release_timeout;
-        ext_target_shadow      <= '0;
-        ext_owner_shadow       <= '0;
-        ext_share_shadow       <= '0;
-        ext_op_shadow          <= HF_EXT_ADD;
-        ext_go_shadow          <= 1'b0;
-        target_active_q        <= '0;
-        owner_active_q         <= '0;
-        share_active_q         <= '0;
-        op_active_q            <= HF_EXT_ADD;
-        cmd_valid_q            <= 1'b0;
-      end else begin
-        if (write_flat.release_timeout) release_timeout_shadow <= pwdata_i[HF_PERIOD_W-1:0];
-        if (write_flat.ext_target) ext_target_shadow <= pwdata_i[HF_EXT_W-1:0];
-        if (write_flat.ext_owner) begin
-          ext_owner_shadow <= pwdata_i[HF_HOST_W-1:0];
-          ext_share_shadow <= pwdata_i[8+:HF_MAX_HOSTS];
-        end
-        if (write_flat.ext_cmd) begin
-          ext_op_shadow <= hf_ext_op_e'(pwdata_i[1:0]);
-          ext_go_shadow <= pwdata_i[31];
-        end
-        cmd_valid_q <= commit && ext_go_shadow;
-        if (commit) begin
-          release_timeout_active <= release_timeout_shadow;
-          target_active_q        <= ext_target_shadow;
-          owner_active_q         <= ext_owner_shadow;
-          share_active_q         <= ext_share_shadow;
-          op_active_q            <= ext_op_shadow;
-          ext_go_shadow          <= 1'b0;
-        end
-      end
-    end
-
-    assign ext_cmd_valid_o = cmd_valid_q;
-    assign ext_cmd_o.op    = op_active_q;
-    assign ext_cmd_o.ext   = target_active_q;
-    assign ext_cmd_o.owner = owner_active_q;
-    assign ext_cmd_o.share = share_active_q;
-  end else begin : g_no_ext
-    logic unused_writes;
-    assign unused_writes = ^{write_flat.release_timeout, write_flat.ext_target,
-                             write_flat.ext_owner, write_flat.ext_cmd};
-    assign release_timeout_shadow = Defaults.release_timeout;
-    assign release_timeout_active = Defaults.release_timeout;
-    assign ext_target_shadow = '0;
-    assign ext_owner_shadow = '0;
-    assign ext_share_shadow = '0;
-    assign ext_op_shadow = HF_EXT_ADD;
-    assign ext_go_shadow = 1'b0;
-    assign ext_cmd_valid_o = 1'b0;
-    assign ext_cmd_o = '0;
-  end
-
-  // Drive the active settings
-  always_comb begin
-    rt_cfg_o                 = active_q;
-    rt_cfg_o.scrub_en        = scrub_en_active;
-    rt_cfg_o.scrub_interval  = scrub_interval_active;
-    rt_cfg_o.spare_en        = spare_en_active;
-    rt_cfg_o.spare_limit     = spare_limit_active;
-    rt_cfg_o.release_timeout = release_timeout_active;
-  end
+  // Shadow, active and commit
+  hf_regs_cfg #(
+      .Cfg(Cfg)
+  ) u_cfg (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .commit_i                (commit),
+      .write_flat_i            (write_flat),
+      .write_window_i          (write_window),
+      .write_host_ctrl_i       (write_host_ctrl),
+      .win_reg_i               (dec_win_reg),
+      .host_i                  (dec_host),
+      .window_i                (dec_window),
+      .wdata_i                 (pwdata_i),
+      .shadow_o                (shadow_q),
+      .inj_status_o            (inj_status_q),
+      .scrub_en_shadow_o       (scrub_en_shadow),
+      .scrub_interval_shadow_o (scrub_interval_shadow),
+      .spare_en_shadow_o       (spare_en_shadow),
+      .spare_limit_shadow_o    (spare_limit_shadow),
+      .release_timeout_shadow_o(release_timeout_shadow),
+      .ext_target_shadow_o     (ext_target_shadow),
+      .ext_owner_shadow_o      (ext_owner_shadow),
+      .ext_share_shadow_o      (ext_share_shadow),
+      .ext_op_shadow_o         (ext_op_shadow),
+      .ext_go_shadow_o         (ext_go_shadow),
+      .rt_cfg_o                (rt_cfg_o),
+      .inj_fired_i             (inj_fired_i),
+      .ext_cmd_valid_o         (ext_cmd_valid_o),
+      .ext_cmd_o               (ext_cmd_o)
+  );
 
   // Count corrected and uncorrectable lines
   // Records of AXI errors are left out because no decode found the line uncorrectable.
@@ -786,31 +585,7 @@ module hf_regs
   a_stat_in_setup :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stat_rd_o |-> setup && !pwrite_i);
 
-  // Active settings change only on commit or by a once-injection
-  hf_rt_cfg_t active_masked;
-  always_comb begin
-    active_masked        = active_q;
-    active_masked.inj.en = 1'b0;
-  end
-
-  a_commit_atomic :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !commit |=> $stable(active_masked));
-  a_inj_clear_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !commit && !inj_clear |=> $stable(
-      active_q.inj.en
-  ));
-  a_optional_atomic :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !commit |=> $stable(
-      {
-        scrub_en_active,
-        scrub_interval_active,
-        spare_en_active,
-        spare_limit_active,
-        release_timeout_active
-      }
-  ));
-  a_ext_cmd_on_commit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ext_cmd_valid_o |-> $past(commit));
+  // Pops come from writes
   a_pop_on_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) evq_pop_o |-> access && pwrite_i);
 `endif
