@@ -3,6 +3,7 @@ rtl/prim/hf_gf_pkg.sv
 rtl/subch/hf_ecc_tables_pkg.sv
 rtl/subch/hf_corr_pkg.sv
 rtl/core/hf_regs_pkg.sv
+rtl/subch/hf_rdbuf_pkg.sv
 rtl/prim/hf_ffs.sv
 rtl/prim/hf_fifo.sv
 rtl/prim/hf_rr_arb.sv
@@ -50,6 +51,9 @@ rtl/subch/hf_corr_bm.sv
 rtl/subch/hf_corr_omega.sv
 rtl/subch/hf_corr_chien.sv
 rtl/subch/hf_corrector.sv
+rtl/subch/hf_rdbuf_slots.sv
+rtl/subch/hf_rdbuf_wrec.sv
+rtl/subch/hf_rdbuf_release.sv
 rtl/subch/hf_rdbuf.sv
 rtl/subch/hf_rmw.sv
 rtl/subch/hf_subch.sv
