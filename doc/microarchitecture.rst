@@ -298,6 +298,19 @@ it. Clean and poisoned lines take no extra cycle when the queue is empty.
 Which lines enter the corrector is decided by one expression
 (``arrival_to_corr``).
 
+``hf_rdbuf`` is built from three submodules:
+
+* ``hf_rdbuf_slots`` takes R, runs the fast check and the corrector, writes
+  the slots and their state, and releases slots in arrival order.
+* ``hf_rdbuf_wrec`` keeps the write records, takes B and frees the write
+  contexts.
+* ``hf_rdbuf_release`` holds the per-host ready, completion and removed-head
+  queues, the grant and slot read stages, the response and the merge queue.
+
+The slot RAM has its write port in ``hf_rdbuf_slots`` and its read port
+driven by ``hf_rdbuf_release``, so the state of a slot is read beside its
+word in the same cycle.
+
 Every corrector result and every AXI read error leaves ``hf_subch`` as one
 ``hf_corr_rec_t`` on ``rec_valid_o``, registered after the slot write. The
 error manager and the register block's line counters take them. The B path
@@ -565,7 +578,9 @@ registers. The settings of the scrubber, the sparing engine and the extent
 manager sit in generate blocks that exist only when ``Cfg.ScrubEn``,
 ``Cfg.SparingEn`` or ``Cfg.ExtentMgrEn`` is set. Otherwise their fields are
 constants at their reset values and their addresses are refused. A commit
-copies every shadow in one cycle. An extent command leaves as a one-cycle
+copies every shadow in one cycle. These copies and the extent command are
+kept in ``hf_regs_cfg``, and ``hf_regs`` keeps the address decode, the bus
+phases and the line counters. An extent command leaves as a one-cycle
 pulse ``ext_cmd_valid_o`` in the cycle after its commit, built from the
 active copies that the commit has just written.
 

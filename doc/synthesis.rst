@@ -286,9 +286,9 @@ top-level tests pass.
      - Finding
      - Proposed change
      - State
-   * - ``rtl/subch/hf_rdbuf.sv``
+   * - ``rtl/subch/hf_rdbuf_wrec.sv``
      - ``wr_rec_q`` holds 64 write records in flops and is read at two places
-       (``b_rec`` and ``s1_wr_rec``), both at an address that is registered one
+       (``b_rec`` and ``cpl_rec_o``), both at an address that is registered one
        cycle before use.
      - Two ``fakeregfile_64x64`` macros behind ``hf_ram_1r1w``, each read one
        cycle early from the value that feeds the address register. A record
@@ -299,7 +299,8 @@ top-level tests pass.
        flops today, so it needs a parameter that selects the macro for a
        smaller array.
      - proposed
-   * - ``rtl/subch/hf_rdbuf.sv``
+   * - ``rtl/subch/hf_rdbuf_slots.sv``, ``hf_rdbuf_release.sv`` and
+       ``hf_rdbuf_wrec.sv``
      - The order FIFO (128 x 11 bits), the merge FIFO (128 x 7 bits), the
        background free FIFO (64 x 6 bits) and the per-host ready and
        completion FIFOs are ``hf_fifo`` instances in flops, each with one push

@@ -107,7 +107,6 @@ the ECC vectors needs the Python packages galois and reedsolo.
 | Scrub and sparing records | Records of scrub and sparing reads are counted like host reads, so a corrected line found by a host read is counted again by its demand scrub, and sparing a rank with a failed device adds one event per line, which fills the event queue into its overflow record. |
 | Sparing rate | The unit testbench spares 256 lines in 1,417 cycles with 40-cycle sequences, 0.18 lines per cycle, below the corrector's one line every 4 cycles. Eight lines in flight and the reserved contexts set this rate. A line whose write-back always fails is retried without limit and holds the rank. |
 | Background slot | The scheduler of a subchannel holds one background request at a time, so a scrub parked on a hot line delays the sparing requests behind it until that line drains. A scrub of a line that sparing still holds locked ends at once without a write-back. |
-| File size | `hf_regs.sv` has about 850 lines, past the 600-line guide. |
 | Size | Eight of each slice and the shared units sum to about 2.5 M cells against the plan's 0.8 M, and one corrector is 69,365 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers and the proposed reductions. |
 | Layout | The two-host, two-subchannel build reduces only the host and subchannel counts. The layout flow's own synthesis of it did not finish in two hours, so it has no cell count, and `make pnr` has not been run. Its two subchannels' ECC networks alone map to about 73,000 cells, more than one layout run handles here. |
 | Timing | Unit slacks are measured after buffering without wires, and `hf_subch` has not been synthesized again with the corrector inside. `host_port_rst_i` reaches the credit logic in the same cycle and needs an input delay budget. |
