@@ -36,7 +36,7 @@ UNITS = {
     ),
     "errmgr": (["rtl/core/hf_err_*.sv"], "test-errmgr"),
     "corr": (["rtl/subch/hf_corr*.sv"], "test-corr"),
-    "regs": (["rtl/core/hf_regs.sv"], "test-regs"),
+    "regs": (["rtl/core/hf_regs*.sv"], "test-regs"),
     "scrub": (["rtl/core/hf_scrubber.sv"], "test-scrub"),
     "sparing": (["rtl/core/hf_sparing.sv"], "test-sparing"),
     "subch": (["rtl/subch/hf_subch.sv"], "test-subch"),
