@@ -55,7 +55,7 @@ can edit when files move.
      - ``hf_corr*.sv``
      - ``test-corr``
    * - regs
-     - ``hf_regs.sv``
+     - ``hf_regs*.sv``
      - ``test-regs``
    * - scrub
      - ``hf_scrubber.sv``
@@ -460,6 +460,47 @@ The background port rewrote the lines of M019 (the read-context total in
 ``hf_sched_check.sv``), so both report ``line-gone`` as well and are not
 exercised. M022's loop line moved to line 97 of ``hf_sched_arb.sv``, and its
 row was given the new line.
+
+When ``hf_rdbuf.sv`` and ``hf_regs.sv`` were split into submodules, the rows
+on them were moved to the file and line where their text now sits, with the
+same old and new text. The seven rows were run again with ``run --ids
+M027,M028,M029,M045,M046,M047,M048 --jobs 2`` and are all still killed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Before the split
+     - After the split
+     - Result
+   * - M027
+     - ``hf_rdbuf.sv``, line 300
+     - ``hf_rdbuf.sv``, line 137
+     - killed
+   * - M028
+     - ``hf_rdbuf.sv``, line 368
+     - ``hf_rdbuf_release.sv``, line 223
+     - killed
+   * - M029
+     - ``hf_rdbuf.sv``, line 460
+     - ``hf_rdbuf_release.sv``, line 286
+     - killed
+   * - M045
+     - ``hf_regs.sv``, line 402
+     - ``hf_regs.sv``, line 387
+     - killed
+   * - M046
+     - ``hf_regs.sv``, line 711
+     - ``hf_regs.sv``, line 558
+     - killed
+   * - M047
+     - ``hf_regs.sv``, line 226
+     - ``hf_regs.sv``, line 206
+     - killed
+   * - M048
+     - ``hf_regs.sv``, line 486
+     - ``hf_regs.sv``, line 486
+     - killed
 
 Run time
 --------
