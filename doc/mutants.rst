@@ -184,8 +184,10 @@ backslash inside a line of RTL is written as ``\t`` or ``\\``.
 
 The table is changed only in three ways. A draw appends rows, and the ids
 continue from the highest one in the table. A row is removed when it does not
-build or its line is gone. A row is never edited, so a survivor is answered by
-a new test or a proof and never by choosing another fault.
+build or its line is gone. When code moves, a row is given the file and line
+where its old text now sits. Its old and new text are never edited, so a
+survivor is answered by a new test or a proof and never by choosing another
+fault.
 
 Drawing lines
 -------------
