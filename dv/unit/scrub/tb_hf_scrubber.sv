@@ -94,6 +94,8 @@ module tb_hf_scrubber;
   bit rec_sent[Subch];
   bit prev_rt_en;
   hf_corr_rec_t rec_last[Subch];
+  longint directed[Subch][$];
+  int first_patrol[Subch];
 
   function automatic void model_reset();
     for (int s = 0; s < Subch; s++) begin
@@ -110,6 +112,8 @@ module tb_hf_scrubber;
       exp_err[s] = 0;
       exp_drop[s] = 0;
       rec_sent[s] = 1'b0;
+      directed[s].delete();
+      first_patrol[s] = -1;
     end
   endfunction
 
@@ -133,6 +137,17 @@ module tb_hf_scrubber;
     return r;
   endfunction
 
+  // Corrected host read of one line
+  function automatic hf_corr_rec_t host_rec(longint line);
+    hf_corr_rec_t r;
+    r = '0;
+    r.kind = HF_KIND_HOST;
+    r.host = HF_HOST_W'($urandom);
+    r.line = HF_SUB_LINE_W'(line);
+    r.dev_count[$urandom%HF_DEVICES] = HF_DEV_CNT_W'(1 + $urandom % 8);
+    return r;
+  endfunction
+
   // Inputs for the coming clock edge
   task automatic drive_inputs();
     for (int s = 0; s < Subch; s++) begin
@@ -140,6 +155,10 @@ module tb_hf_scrubber;
       bg_ready[s] = ($urandom % 100) < ready_pct;
       rec_valid[s] = ($urandom % 100) < rec_pct;
       rec[s] = rec_valid[s] ? random_rec() : '0;
+      if (directed[s].size() > 0) begin
+        rec_valid[s] = 1'b1;
+        rec[s] = host_rec(directed[s].pop_front());
+      end
       done_valid[s] = 1'b0;
       done[s] = '0;
       foreach (pending[s][i]) if (pending[s][i].due <= cycle) due_idx.push_back(i);
@@ -193,6 +212,7 @@ module tb_hf_scrubber;
           check(rt_cfg.scrub_en || prev_rt_en, "patrol read while disabled");
           next_patrol[s] = (next_patrol[s] + 1) & 64'hffff_ffff;
           patrol_reads[s]++;
+          if (first_patrol[s] < 0) first_patrol[s] = cycle;
         end
       end
       // The record of the last edge, against the queue before that edge
@@ -323,6 +343,108 @@ module tb_hf_scrubber;
     drain_and_check();
   endtask
 
+  // Check the first patrol read after the count restarts. The request
+  // register puts a due read on the port one cycle after it falls due.
+  task automatic expect_first_patrol(int start, int interval, string when);
+    int due_cycle;
+    due_cycle = start + ((interval == 0) ? 1 : interval) + 1;
+    while (cycle < due_cycle + 2) step();
+    for (int s = 0; s < Subch; s++) begin
+      check(first_patrol[s] == due_cycle, $sformatf(
+            "subchannel %0d: first patrol read %s in cycle %0d, expected %0d",
+            s,
+            when,
+            first_patrol[s] - start,
+            due_cycle - start
+            ));
+    end
+    $display("[%0t] %s: patrol reads start %s in cycle %0d", $time, test_name, when,
+             first_patrol[0] - start);
+  endtask
+
+  // First patrol read after reset and after scrub_en is set again
+  task automatic test_patrol_start(int interval, int restart_interval, int pause);
+    int start;
+    test_name = $sformatf("patrol start at %0d and %0d", interval, restart_interval);
+    set_port(100, 0, 5, 30);
+    set_scrub(1'b1, interval);
+
+    // Leave reset with the patrol enabled
+    do_reset();
+    start = cycle;
+    expect_first_patrol(start, interval, "after reset");
+
+    // Pause in the middle of an interval
+    for (int i = 0; i < interval / 2; i++) step();
+    set_scrub(1'b0, interval);
+    for (int i = 0; i < pause; i++) step();
+
+    // Enable again, possibly with another interval
+    foreach (first_patrol[s]) first_patrol[s] = -1;
+    set_scrub(1'b1, restart_interval);
+    start = cycle;
+    expect_first_patrol(start, restart_interval, "after enable");
+    drain_and_check();
+  endtask
+
+  // Send one host record per subchannel, then compare the drop counters
+  task automatic send_records(longint base[Subch], int offset);
+    foreach (base[s]) directed[s].push_back(base[s] + offset);
+    step();
+    step();
+    for (int s = 0; s < Subch; s++) begin
+      check(drop_count[s] == 32'(exp_drop[s]), $sformatf(
+            "subchannel %0d line +%0d: drop count %0d, expected %0d",
+            s,
+            offset,
+            drop_count[s],
+            exp_drop[s]
+            ));
+    end
+  endtask
+
+  // Repeats, older lines and new lines against a full demand queue
+  task automatic test_full_repeat();
+    longint base[Subch];
+    int start_drop[Subch];
+    test_name = "records at a full queue";
+    set_port(0, 0, 1, 30);
+    set_scrub(1'b0, int'(rt_cfg.scrub_interval));
+
+    // Fill the request register and the queue with distinct lines
+    foreach (base[s]) begin
+      base[s] = longint'($urandom) & 64'hffff_ff00;
+      for (int k = 0; k <= DemandDepth; k++) directed[s].push_back(base[s] + k);
+    end
+    for (int i = 0; i < DemandDepth + 4; i++) step();
+    for (int s = 0; s < Subch; s++) begin
+      check(demand[s].size() == DemandDepth, $sformatf("subchannel %0d queue not full", s));
+      start_drop[s] = exp_drop[s];
+    end
+
+    // Merge two repeats of the last line, then drop a new line
+    send_records(base, DemandDepth);
+    send_records(base, DemandDepth);
+    send_records(base, DemandDepth + 1);
+
+    // Merge the last line again, then drop an older queued line and the line in the register
+    send_records(base, DemandDepth);
+    send_records(base, 3);
+    send_records(base, 0);
+
+    // Make sure the sequence reached every case
+    for (int s = 0; s < Subch; s++) begin
+      check(exp_drop[s] - start_drop[s] == 3, $sformatf(
+            "subchannel %0d: model dropped %0d records, the sequence needs 3",
+            s,
+            exp_drop[s] - start_drop[s]
+            ));
+    end
+    $display("[%0t] %s: subchannel 0 drop count %0d, %0d records dropped", $time, test_name,
+             drop_count[0], exp_drop[0] - start_drop[0]);
+    drain_and_check();
+  endtask
+
   int seed;
 
   initial begin
@@ -388,6 +510,16 @@ module tb_hf_scrubber;
       for (int i = 0; i < 400; i++) step();
     end
     drain_and_check();
+
+    // Records that meet a full queue
+    test_full_repeat();
+
+    // First patrol read after reset and after enabling
+    test_patrol_start(7, 7, 3);
+    test_patrol_start(40, 13, 1);
+    test_patrol_start(97, 97, 20);
+    test_patrol_start(2, 1, 5);
+    test_patrol_start(3 + $urandom % 60, 2 + $urandom % 60, 1 + $urandom % 30);
 
     // Reset in mid-traffic, then traffic again
     test_name = "reset";
