@@ -723,9 +723,22 @@ demand storm      Records on 70% of cycles at a port ready 15%, drops counted
 demand only       Patrol off, records of three hot lines, repeats merged
 patrol on and off ``scrub_en`` and the interval changed every 400 cycles under
                   demand traffic
+full queue        Port never ready, register and queue filled with nine lines,
+                  then repeats of the last queued line (merged), a new line, an
+                  older queued line and the line in the register (dropped),
+                  ``SCRUB_DROP`` compared after every record
+patrol start      Reset with ``scrub_en`` set, then ``scrub_en`` cleared in the
+                  middle of an interval and set again, possibly with a new
+                  interval. Five rounds with intervals from 1 to 97, one of
+                  them drawn per seed. The first patrol request must appear
+                  one interval plus one cycle after ``rst_ni`` rises or
+                  ``scrub_en`` is set
 reset             ``rst_ni`` in mid-traffic, every output cleared, traffic
                   again
 ================= ============================================================
+
+The extra cycle in the patrol start test is the request register, which
+presents a read in the cycle after it falls due.
 
 The sparing model keeps the stored layout of every line it has written and
 the lock of every sequence. A sequence whose line is locked waits for the
