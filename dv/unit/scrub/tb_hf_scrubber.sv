@@ -138,12 +138,12 @@ module tb_hf_scrubber;
   endfunction
 
   // Corrected host read of one line
-  function automatic hf_corr_rec_t host_rec(longint line);
+  function automatic hf_corr_rec_t host_rec(logic [HF_SUB_LINE_W-1:0] line);
     hf_corr_rec_t r;
     r = '0;
     r.kind = HF_KIND_HOST;
     r.host = HF_HOST_W'($urandom);
-    r.line = HF_SUB_LINE_W'(line);
+    r.line = line;
     r.dev_count[$urandom%HF_DEVICES] = HF_DEV_CNT_W'(1 + $urandom % 8);
     return r;
   endfunction
@@ -157,7 +157,7 @@ module tb_hf_scrubber;
       rec[s] = rec_valid[s] ? random_rec() : '0;
       if (directed[s].size() > 0) begin
         rec_valid[s] = 1'b1;
-        rec[s] = host_rec(directed[s].pop_front());
+        rec[s] = host_rec(HF_SUB_LINE_W'(directed[s].pop_front()));
       end
       done_valid[s] = 1'b0;
       done[s] = '0;
@@ -389,7 +389,7 @@ module tb_hf_scrubber;
 
   // Send one host record per subchannel, then compare the drop counters
   task automatic send_records(longint base[Subch], int offset);
-    foreach (base[s]) directed[s].push_back(base[s] + offset);
+    foreach (base[s]) directed[s].push_back(base[s] + longint'(offset));
     step();
     step();
     for (int s = 0; s < Subch; s++) begin
@@ -414,7 +414,7 @@ module tb_hf_scrubber;
     // Fill the request register and the queue with distinct lines
     foreach (base[s]) begin
       base[s] = longint'($urandom) & 64'hffff_ff00;
-      for (int k = 0; k <= DemandDepth; k++) directed[s].push_back(base[s] + k);
+      for (int k = 0; k <= DemandDepth; k++) directed[s].push_back(base[s] + longint'(k));
     end
     for (int i = 0; i < DemandDepth + 4; i++) step();
     for (int s = 0; s < Subch; s++) begin
