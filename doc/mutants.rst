@@ -333,6 +333,15 @@ You can run the proofs alone, without the unit tests::
      - sched, ``hf_sched_check``
      - about 40 s
      - 2 hosts, 8 read and 8 write contexts, pending flags start at zero
+   * - M051
+     - extent, ``hf_ext_mgr``
+     - about 2 min
+     - default configuration, table RAM macros as black boxes
+   * - M052
+     - extent, ``hf_pool_map``
+     - about 15 min
+     - default configuration, table macro split into a black-box array and
+       its read register, manager starts idle
 
 The eqy partition step grows with the square of the number of data bits, and
 the full tracker did not finish it within 15 minutes. M016 is therefore proved
@@ -356,6 +365,35 @@ proved by the ``sby`` strategy with the ``abc pdr`` engine, which needs no
 depth bound. A version of the same configuration in which the index is written
 with a wrong value fails in that partition, so the proof is not vacuous. The
 shipped sizes give about 32,000 partitions, and the proof was not run there.
+
+M051 runs the release loop of ``hf_ext_mgr`` one host past the host count.
+The extra iteration compares the owner with the host number truncated to
+zero and sets a holder bit that does not exist, which SystemVerilog discards.
+The table RAM macros are black boxes, as in M016.
+
+M052 requests the extent table RAM in every cycle in which no other request
+is made. Only the read register of the RAM changes, and the manager uses its
+data only in the cycle after it accepted a command, when both designs have
+just read the same word. ``hf_ext_mgr`` alone is not equivalent, because a
+command accepted in a cycle of the load sweep finds the RAM port taken by the
+sweep's write and checks older read data, which the extra reads have changed.
+The proof therefore takes ``hf_pool_map`` as top, where the sweep and the
+ready input are never high together. The table is 512 words of 208 bits in 14
+macros, which mapped into flops would give over 100,000 matched bits and as
+many partitions. The proof reads
+``dv/mutants/eqy/fakeram7_256x32_split.sv`` instead of the macro model. It
+is the same macro as a black-box array with a combinational read and the
+read register around it. The array sees identical ports in both designs, so
+eqy treats it as one array and only the read register is left to prove. The
+manager state starts idle, its reset value. The state, the read path, the
+accept and refuse terms, the drain terms and every net between the read data
+and a flop are left unmatched, so that the read register shares a partition
+with the state that guards it. The gold and gate scripts do not run ``opt``,
+because a merged state compare would tie the state logic to a matched port
+and cut it apart. The partitions with the read register are proved by PDR.
+A gate in which the accept cycle makes no read fails in those partitions, so
+the proof is not vacuous. The split model was compared with the macro model
+at four words by a separate PDR run, which is not part of the flow.
 
 Results
 -------
@@ -400,13 +438,13 @@ injection ports, because the unit target did not build before.
      - killed
    * - M051, M052
      - extent
-     - survived
+     - equivalent
    * - M053
      - scrub
      - killed
    * - M054, M055, M056
      - scrub
-     - survived
+     - killed
    * - M057, M058, M059, M060
      - sparing
      - killed
@@ -425,26 +463,71 @@ Berlekamp-Massey stage. No eqy proof exists, because the outputs of
 four chunks. M040 is therefore waived with this argument in
 ``dv/mutants/waivers.tsv``.
 
-The extent rows were run with ``run --ids M049,M050,M051,M052 --jobs 2``,
-each against ``make test-host`` in about 8 to 10 minutes. M051 runs the
-release loop one host past the host count and writes a holder bit that does
-not exist, which SystemVerilog discards, so it is expected to be equivalent
-like M022. M052 requests the extent table RAM in every idle cycle. The extra
-read goes to the word of the last command, and its data is used only in the
-cycle after an accepted command, which reads the table again, so no output is
-expected to differ. Neither has an eqy proof yet: the table RAM is 512 words
-at every build size, too large for the ``sat`` strategy without a black box,
-and with the RAM as a black box the request port itself differs. The extent
-unit therefore stays out of ``make mutants-ci``.
+The extent rows were first run with ``run --ids M049,M050,M051,M052 --jobs
+2``, each against ``make test-host`` in about 8 to 10 minutes. M049 and M050
+are killed. M051 and M052 survive ``make test-host`` and are proved
+equivalent, as described under Equivalence proofs.
 
 The scrubber, sparing and subchannel rows were drawn with seeds ``scrub-1``,
-``sparing-1`` and ``subch-1`` and run with ``run --ids M053,...,M064 --jobs
-4``. Three scrubber rows survive and show gaps in ``test-scrub``. M054 counts
-a repeat of the last queued line as a drop when the queue is full, and no test
-sends such a repeat into a full queue. M055 and M056 give the patrol timer a
-reset value of all ones, and no test checks when the first patrol read after
-reset falls due. The scrub unit therefore stays out of ``make mutants-ci``
-until tests for these cases are added. The sparing and subch rows are all killed, but they are kept out of ``make mutants-ci`` because the last eight-core run used 17,101 processor seconds, more than two cores give in two hours.
+``sparing-1`` and ``subch-1`` and first run with ``run --ids M053,...,M064
+--jobs 4``. Three scrubber rows survived that run. M054 counts a repeat of the
+last queued line as a drop when the queue is full, and no test sent such a
+repeat into a full queue. M055 and M056 give the patrol timer a start value
+of all ones, so the first patrol read falls due one cycle after ``rst_ni``
+rises or ``scrub_en`` is set, and no test checked that cycle. The full queue
+and patrol start tests of ``make test-scrub`` now kill all three. Note that
+M055 shows only while ``scrub_en`` is held set across ``rst_ni``, as the unit
+test does. In the whole block the register block clears ``scrub_en`` at
+reset, so the fault cannot be seen there.
+
+The sparing and subch rows are all killed, but they are kept out of ``make
+mutants-ci`` because the last eight-core run used 17,101 processor seconds,
+more than two cores give in two hours.
+
+The rows M051 to M056 were then run once more, one ``run --ids`` call per row
+with ``--build-jobs 2``, on a shared 8-core machine. Each call includes the
+baseline run of the unit target, and the processor time is the user and
+system time of the whole call. The wall time of an extent row includes its
+eqy proof with two jobs. The times vary with the object cache. The M051 call
+spent 7 min 47 s on its baseline and the M052 call 1 min 7 s, and M056 reused
+the objects of an earlier run of the same copy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Unit
+     - Result
+     - Wall time of the row
+     - Processor time of the call
+   * - M051
+     - extent
+     - equivalent
+     - 4 min 49 s
+     - 831 s
+   * - M052
+     - extent
+     - equivalent
+     - 17 min 24 s
+     - 1,364 s
+   * - M054
+     - scrub
+     - killed
+     - 1 min 52 s
+     - 162 s
+   * - M055
+     - scrub
+     - killed
+     - 1 min 12 s
+     - 79 s
+   * - M056
+     - scrub
+     - killed
+     - 9 s
+     - 18 s
+
+Every row of the scrub and extent units is now killed or proved equivalent.
+Neither unit is in ``MUTANT_CI_UNITS`` yet.
 
 M010, the sweep pointer's reset value in ``hf_host_port.sv``, was waived
 before and is now killed by ``make test-host``, so its waiver was removed.
