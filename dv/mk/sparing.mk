@@ -3,11 +3,14 @@
 PRIM_F ?= rtl/prim/hf_prim.f
 
 SPARING_BUILD := $(BUILD)/sparing
+SPARING_WIDE_BUILD := $(BUILD)/sparing_wide
 SPARING_SRCS := rtl/pkg/hf_pkg.sv $(shell cat $(PRIM_F)) rtl/core/hf_sparing.sv
 SPARING_TB := dv/unit/sparing/tb_hf_sparing.sv
 SPARING_SEEDS := 1 2 3
 SPARING_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) --x-assign unique \
                   --x-initial unique -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+# The wide build gives the engine 16 lines in flight and a background reserve of 16 contexts
+SPARING_WIDE := 16
 
 $(SPARING_BUILD)/Vtb_hf_sparing: $(SPARING_SRCS) $(SPARING_TB) dv/mk/sparing.mk
 	@echo "sparing: building testbench"
@@ -16,18 +19,28 @@ $(SPARING_BUILD)/Vtb_hf_sparing: $(SPARING_SRCS) $(SPARING_TB) dv/mk/sparing.mk
 	  -o Vtb_hf_sparing $(SPARING_SRCS) $(SPARING_TB) > $(SPARING_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(SPARING_BUILD)/build.log; exit 1; }
 
-# Run every seed, then add up the results of all seeds
+$(SPARING_WIDE_BUILD)/Vtb_hf_sparing: $(SPARING_SRCS) $(SPARING_TB) dv/mk/sparing.mk
+	@echo "sparing: building testbench with $(SPARING_WIDE) lines in flight"
+	@mkdir -p $(SPARING_WIDE_BUILD)
+	@$(VERILATOR) $(SPARING_VFLAGS) --Mdir $(SPARING_WIDE_BUILD) --top-module tb_hf_sparing \
+	  -GWindow=$(SPARING_WIDE) -o Vtb_hf_sparing $(SPARING_SRCS) $(SPARING_TB) \
+	  > $(SPARING_WIDE_BUILD)/build.log 2>&1 || { tail -40 $(SPARING_WIDE_BUILD)/build.log; exit 1; }
+
+# Run every seed on both builds, then add up the results of all runs
 .PHONY: test-sparing
-test-sparing: $(SPARING_BUILD)/Vtb_hf_sparing
+test-sparing: $(SPARING_BUILD)/Vtb_hf_sparing $(SPARING_WIDE_BUILD)/Vtb_hf_sparing
 	@status=0; \
-	for seed in $(SPARING_SEEDS); do \
-	  echo "sparing: running seed $$seed"; \
-	  $(SPARING_BUILD)/Vtb_hf_sparing +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
-	    > $(SPARING_BUILD)/run_$$seed.log 2>&1 || status=1; \
-	  grep -E "^\[.*\] .*(lines in|rate)|FAIL|^test-sparing|%Error" $(SPARING_BUILD)/run_$$seed.log; \
-	  grep -q "^test-sparing: " $(SPARING_BUILD)/run_$$seed.log || { echo "sparing: seed $$seed gave no result"; status=1; }; \
+	rm -f $(SPARING_BUILD)/run_*.log $(SPARING_WIDE_BUILD)/run_*.log; \
+	for dir in $(SPARING_BUILD) $(SPARING_WIDE_BUILD); do \
+	  for seed in $(SPARING_SEEDS); do \
+	    echo "sparing: running seed $$seed of $$dir"; \
+	    $$dir/Vtb_hf_sparing +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	      > $$dir/run_$$seed.log 2>&1 || status=1; \
+	    grep -E "^\[.*\] .*(lines in|rate)|FAIL|^test-sparing|%Error" $$dir/run_$$seed.log; \
+	    grep -q "^test-sparing: " $$dir/run_$$seed.log || { echo "sparing: seed $$seed gave no result"; status=1; }; \
+	  done; \
 	done; \
-	cat $(SPARING_BUILD)/run_*.log | awk '/^test-sparing: / { p += $$2; f += $$4 } \
+	cat $(SPARING_BUILD)/run_*.log $(SPARING_WIDE_BUILD)/run_*.log | awk '/^test-sparing: / { p += $$2; f += $$4 } \
 	  END { printf "test-sparing: %d passed, %d failed\n", p, f; exit (f > 0) }' || status=1; \
 	exit $$status
 

@@ -372,6 +372,14 @@ module hf_sparing
   a_finish_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       finish |-> occ_q == '0 && !req_valid_q && !retry_valid);
+
+  // An OKAY line keeps its write context until the watermark passes it. With more lines in
+  // flight than reserved contexts, the lines above a failed watermark line can hold the whole
+  // reserve, and its retry then never gets a context.
+  initial begin
+    assert (Cfg.SpareInFlight <= Cfg.WrCtxRsv)
+    else $fatal(1, "hf_sparing needs SpareInFlight <= WrCtxRsv");
+  end
 `endif
 
 endmodule

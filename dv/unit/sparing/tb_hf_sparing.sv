@@ -1,12 +1,29 @@
 // Sparing engine testbench
 
-module tb_hf_sparing;
+module tb_hf_sparing
   import hf_pkg::*;
+#(
+    // Lines in flight and background reserve of a wider build, 0 for the shipped one
+    parameter int unsigned Window = 0
+);
 
-  localparam hf_cfg_t Cfg = HF_CFG_DEFAULT;
+  // Widen the sparing window together with the reserve that holds its lines
+  function automatic hf_cfg_t widen(hf_cfg_t base, int unsigned lines);
+    hf_cfg_t cfg;
+    cfg = base;
+    cfg.SpareInFlight = lines;
+    cfg.WrCtxRsv = lines;
+    return cfg;
+  endfunction
+
+  localparam hf_cfg_t Cfg = (Window == 0) ? HF_CFG_DEFAULT : widen(HF_CFG_DEFAULT, Window);
   localparam int Subch = int'(Cfg.NumSubch);
   localparam int InFlight = int'(Cfg.SpareInFlight);
   localparam int WctxCount = 1 << HF_WCTX_W;
+  localparam int Reserve = int'(Cfg.WrCtxRsv);
+  localparam int RateLines = 256;
+  localparam int RateLatency = 40;
+  localparam real RateTarget = 0.25;
   localparam int RankLines = 1 << HF_RANK_LINE_W;
   localparam int TimeLimit = 100000;
   localparam logic [HF_RANK_LINE_W-1:0] AllLines = '1;
@@ -93,6 +110,7 @@ module tb_hf_sparing;
   int lat_min;
   int lat_max;
   int max_seq;
+  int slow_every;
   int cycle;
 
   seq_t pending[Subch][$];
@@ -100,6 +118,8 @@ module tb_hf_sparing;
   longint wctx_line[Subch][WctxCount];
   // Line lock holders per subchannel, keyed by the subchannel line
   int lock_owner[Subch][longint];
+  // Lines that already took their one slow error response
+  bit slow_failed[Subch][longint];
 
   // Stored layout: lines spared in memory, per rank {subch, rank}
   bit stored_spared[Subch*HF_RANKS][int];
@@ -143,6 +163,7 @@ module tb_hf_sparing;
     for (int s = 0; s < Subch; s++) begin
       pending[s].delete();
       lock_owner[s].delete();
+      slow_failed[s].delete();
       for (int w = 0; w < WctxCount; w++) wctx_state[s][w] = WctxFree;
     end
     for (int i = 0; i < Subch * HF_RANKS; i++) begin
@@ -164,11 +185,24 @@ module tb_hf_sparing;
     return -1;
   endfunction
 
+  // Count the write contexts held from the reserve until their unlock
+  function automatic int used_wctx(int s);
+    int used;
+    used = 0;
+    for (int i = 0; i < WctxCount; i++) if (wctx_state[s][i] != WctxFree) used++;
+    return used;
+  endfunction
+
+  // Pick every slow_every-th line to be slow and to fail once
+  function automatic bit is_slow(longint line);
+    return slow_every > 0 && (line % slow_every) == 0;
+  endfunction
+
   // Inputs for the coming clock edge
   task automatic drive_inputs();
     for (int s = 0; s < Subch; s++) begin
       bg_ready[s] = ($urandom % 100) < ready_pct && pending[s].size() < max_seq &&
-          free_wctx(s) >= 0;
+          used_wctx(s) < Reserve;
       done_valid[s] = 1'b0;
       done[s] = '0;
     end
@@ -181,6 +215,9 @@ module tb_hf_sparing;
         if (!pending[s][i].started && !lock_owner[s].exists(pending[s][i].line)) begin
           pending[s][i].started = 1'b1;
           pending[s][i].due = cycle + lat_min + ($urandom % (lat_max - lat_min + 1));
+          if (slow_every > 0) begin
+            pending[s][i].due = cycle + (is_slow(pending[s][i].line) ? lat_max : lat_min);
+          end
           lock_owner[s][pending[s][i].line] = pending[s][i].wctx;
         end
       end
@@ -198,6 +235,10 @@ module tb_hf_sparing;
       done[s].wctx = HF_WCTX_W'(item.wctx);
       done[s].written = 1'b1;
       done[s].err = ($urandom % 100) < err_pct;
+      if (slow_every > 0) begin
+        done[s].err = is_slow(item.line) && !slow_failed[s].exists(item.line);
+        if (done[s].err) slow_failed[s][item.line] = 1'b1;
+      end
       if (done[s].err) begin
         wctx_state[s][item.wctx] = WctxError;
         job_errors++;
@@ -445,11 +486,12 @@ module tb_hf_sparing;
   endtask
 
   task automatic set_port(int ready, int err, int lo, int hi, int depth);
-    ready_pct = ready;
-    err_pct   = err;
-    lat_min   = lo;
-    lat_max   = hi;
-    max_seq   = depth;
+    ready_pct  = ready;
+    err_pct    = err;
+    lat_min    = lo;
+    lat_max    = hi;
+    max_seq    = depth;
+    slow_every = 0;
   endtask
 
   task automatic do_reset();
@@ -476,14 +518,33 @@ module tb_hf_sparing;
     rt_cfg = hf_default_rt_cfg(Cfg);
     set_port(100, 0, 40, 40, 64);
     do_reset();
-    $display("sparing: seed %0d", seed);
+    $display("sparing: seed %0d, %0d lines in flight, %0d reserved write contexts", seed, InFlight,
+             Reserve);
 
-    // In order at a fixed latency, to measure the rate
-    run_job("fixed latency", 0, 0, 3, 256, 0, cycles);
-    $display("[%0t] sparing rate: %0d lines in %0d cycles at a 40-cycle sequence", $time, 256,
-             cycles);
-    check(cycles < 256 * 40 / InFlight + 200, $sformatf("fixed latency run took %0d cycles", cycles
-          ));
+    // Measure the rate in order at a fixed latency
+    set_port(100, 0, RateLatency, RateLatency, 64);
+    run_job("fixed latency", 0, 0, 3, RateLines, 0, cycles);
+    begin
+      real rate;
+      rate = real'(RateLines) / real'(cycles);
+      $display(
+          "[%0t] sparing rate: %0d lines in %0d cycles at a %0d-cycle sequence, %.3f lines a cycle against a target of %.2f (%0s)",
+          $time, RateLines, cycles, RateLatency, rate, RateTarget,
+          rate >= RateTarget ? "met" : "not met");
+      check(cycles < RateLines * RateLatency / InFlight + 200, $sformatf(
+            "fixed latency run took %0d cycles", cycles));
+
+      // Hold the target wherever the window covers a whole sequence at the target rate
+      if (real'(InFlight) > real'(RateLatency) * RateTarget) begin
+        check(rate >= RateTarget, $sformatf("rate %.3f below the target %.2f", rate, RateTarget));
+      end
+    end
+
+    // Fail the slow line at the watermark once while the fast lines above it hold the reserve
+    set_port(100, 0, 4, 60, 64);
+    slow_every = 2 * InFlight;
+    run_job("retry with the reserve held", 1, 2, 4, 16 * InFlight, 0, cycles);
+    check(job_errors == 8, $sformatf("%0d error responses, expected 8", job_errors));
 
     // Random ready, out-of-order completions and error responses
     set_port(60, 5, 10, 120, 64);
