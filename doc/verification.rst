@@ -699,10 +699,12 @@ Scrubber and sparing engine unit tests
 
 ``make test-scrub`` and ``make test-sparing`` drive ``hf_scrubber`` and
 ``hf_sparing`` alone, each on seeds 1, 2 and 3, and add the results of the
-seeds into one line. Each testbench has its own behavioural model of the
-background port of every subchannel: a random ready that does not depend on
-valid, sequences that finish after a random latency in any order, one
-completion a cycle, and random outcomes. The expected behaviour comes from
+seeds into one line. ``make test-sparing`` runs the sparing testbench twice,
+once on the default configuration and once on a wide one with 16 lines in
+flight and 16 reserved write contexts. Each testbench has its own
+behavioural model of the background port of every subchannel: a random
+ready that does not depend on valid, sequences that finish after a random
+latency in any order, one completion a cycle, and random outcomes. The expected behaviour comes from
 the Scrubbing and Sparing sections of the interface specification.
 
 The scrubber model keeps the demand queue of every subchannel and the next
@@ -728,7 +730,9 @@ reset             ``rst_ni`` in mid-traffic, every output cleared, traffic
 ================= ============================================================
 
 The sparing model keeps the stored layout of every line it has written and
-the lock of every sequence. A sequence whose line is locked waits for the
+the lock of every sequence. Like the scheduler, its port takes a request
+only while fewer than ``WrCtxRsv`` write contexts are held, and frees a
+context at its unlock. A sequence whose line is locked waits for the
 unlock, as the scheduler parks it. In every cycle the testbench checks that
 the watermark never falls and passes only lines stored spared with an OKAY
 write-back, that every unlocked line near the window reads in the layout it
@@ -744,7 +748,14 @@ lock held, one ``HF_EV_SPARE_ERR`` raised per error response and one
 Test                         Stimulus and checks
 ============================ =================================================
 fixed latency                256 lines, port always ready, 40-cycle sequences,
-                             in order, rate measured
+                             in order, rate printed against 0.25 lines a
+                             cycle. It must stay within 200 cycles of 256
+                             times 40 over the lines in flight, and reach 0.25
+                             wherever the window holds more than 10 lines
+retry with the reserve held  Every 2 x ``SpareInFlight`` lines, a line takes
+                             60 cycles and fails once while the lines above it
+                             finish OKAY after 4 cycles and hold their
+                             contexts, 8 error responses in all
 random                       600 lines, ready 60%, latency 10 to 120, 5% errors
 error storm                  120 lines, 30% errors
 slow port                    80 lines, ready 30%, at most 3 sequences open
@@ -848,6 +859,12 @@ ptl_uncorr_scrub Partial writes to 24 lines with two garbled devices stored in
                  a full write. Every line must read poisoned except the fully
                  written ones, and the stored lines must carry the poison
                  marking. Runs in the minimal build too.
+spare_rate       Device 4 of subchannel 3 rank 0 is marked with 8 bad symbols
+                 per line and stays bad, and the rank is spared to line 1,023
+                 with 80-cycle reads and 20-cycle writes. ``SPARE_MARK`` must
+                 never pass a line before its OKAY write-back, and all lines
+                 must be stored spared. The rate from the first watermark read
+                 and the mean time from AR to OKAY B are printed.
 storm_dr2        Hosts 1, 2, 3 and 5 read one shared line of subchannel 0 rank
                  3 at full rate. The line holds a stored two-symbol error, and
                  the demand scrub must write it back with an OKAY response

@@ -53,6 +53,7 @@
   localparam longint StormScrubBound = 3000;
   localparam longint StormSpareBound = 40000;
   localparam longint PatrolSlack = 3000;
+  localparam real SpareRateTarget = 0.25;
 
   // AXI monitor: reads, write-backs and their responses per line
   bit line_mon_en = 1'b0;
@@ -62,6 +63,7 @@
   int mon_b_err[longint];
   longint mon_b_ok[longint];
   longint mon_first_aw[longint];
+  longint mon_first_ar[longint];
 
   function automatic longint mon_key(int subch, longint line);
     return (longint'(subch) << 32) | (line & 64'hffff_ffff);
@@ -73,6 +75,7 @@
     mon_b_err.delete();
     mon_b_ok.delete();
     mon_first_aw.delete();
+    mon_first_ar.delete();
     for (int s = 0; s < NumSubch; s++) begin
       for (int id = 0; id < (1 << HF_AXI_ID_W); id++) mon_wr_key[s][id] = -1;
     end
@@ -86,6 +89,7 @@
         if (axi_ar_valid[s] && axi_ar_ready[s]) begin
           key = mon_key(s, longint'(axi_ar[s].addr[HF_AXI_ADDR_W-1:6]));
           mon_ar[key] = mon_ar.exists(key) ? mon_ar[key] + 1 : 1;
+          if (!mon_first_ar.exists(key)) mon_first_ar[key] = cycle;
         end
         if (axi_aw_valid[s] && axi_aw_ready[s]) begin
           key = mon_key(s, longint'(axi_aw[s].addr[HF_AXI_ADDR_W-1:6]));
@@ -287,6 +291,8 @@
     longint last = 0;
     longint start = cycle;
     longint final_mark = longint'(hf_err_spare_limit()) + 1;
+    longint first_mark = -1;
+    longint first_cycle = 0;
     int reads = 0;
     int order_errors = 0;
     bit done = 1'b0;
@@ -301,6 +307,10 @@
         tb_error($sformatf("SPARE_MARK[%0d][%0d] is %0d, past the limit's %0d", subch, rank, mark,
                            final_mark));
         mark = 32'(final_mark);
+      end
+      if (first_mark < 0) begin
+        first_mark  = longint'(mark);
+        first_cycle = cycle;
       end
       if (check_order) begin
         for (longint l = last; l < longint'(mark); l++) begin
@@ -321,6 +331,11 @@
     took = cycle - start;
     $display("[%0d] %s: sparing of subch %0d rank %0d %0s after %0d cycles, %0d watermark reads, last %0d",
              cycle, test_name, subch, rank, done ? "ended" : "still running", took, reads, last);
+    if (done && last > first_mark) begin
+      $display("[%0d] %s: sparing rate %.3f lines a cycle against a target of %.2f, %0d lines in %0d cycles from the first watermark read",
+               cycle, test_name, real'(last - first_mark) / real'(cycle - first_cycle),
+               SpareRateTarget, last - first_mark, cycle - first_cycle);
+    end
     if (!done) begin
       tb_error($sformatf("sparing of subch %0d rank %0d not done within %0d cycles", subch, rank,
                          bound));
@@ -702,6 +717,54 @@
     end
     for (int i = 0; i <= Limit; i++) push(Host, HF_OP_RD, host_addr(Subch, longint'(i)));
     wait_idle();
+  endtask
+
+  // Sparing rate with a dead device and the throughput test's memory latency
+  task automatic test_spare_rate();
+    int Subch = 3;
+    int Rank = 0;
+    int Host = 0;
+    int Failing = 4;
+    int Limit = 1023;
+    longint took;
+    longint sum = 0;
+    int timed = 0;
+    longint key;
+
+    if (!needs_units(1'b1, 1'b1)) return;
+    scrub_setup(20, Limit);
+    for (int s = 0; s < NumSubch; s++) begin
+      rd_latency[s] = 80;
+      wr_latency[s] = 20;
+      latency_jitter[s] = 0;
+    end
+
+    // Mark the device and leave it dead, so that every sparing read is corrected
+    mon_start();
+    mark_device(Host, Subch, Rank, Failing, 8);
+    spare_poll(Subch, Rank, SpareBound, 1'b1, took);
+    run_cycles(ScrubSettle);
+    spare_settle(Subch, Rank, 0);
+
+    // Time each line from its read to its OKAY write-back at the AXI port
+    for (longint l = 0; l <= Limit; l++) begin
+      key = mon_key(Subch, (longint'(Rank) << 30) | l);
+      if (mon_first_ar.exists(key) && mon_b_ok.exists(key)) begin
+        sum += mon_b_ok[key] - mon_first_ar[key];
+        timed++;
+      end
+    end
+    if (timed == 0) begin
+      tb_error("spare_rate: no line was read and written back at the AXI port");
+    end else begin
+      $display("[%0d] spare_rate: %0d lines take %.1f cycles on average from AR to OKAY B, so %0d reserved write contexts allow %.3f lines a cycle",
+               cycle, timed, real'(sum) / real'(timed), Cfg.WrCtxRsv,
+               real'(Cfg.WrCtxRsv) * real'(timed) / real'(sum));
+      tb_pass();
+    end
+    collect_events(EvqStored + 1);
+    ev_got1.delete();
+    ev_got0.delete();
   endtask
 
   // Patrol alone finds stored errors and rewrites them; clean lines stay untouched

@@ -1155,6 +1155,7 @@ module hf_tb_top;
       "ptl_uncorr_scrub": test_ptl_uncorr_scrub();
       "storm_dr2": test_storm_dr2();
       "spare_bresp": test_spare_bresp();
+      "spare_rate": test_spare_rate();
       "patrol": test_patrol();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
