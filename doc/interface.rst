@@ -56,7 +56,12 @@ RdCtxHostCap    32      Read contexts one host may hold per subchannel
 WrCtxHostCap    16      Write contexts one host may hold per subchannel
 TimeoutTicks    255     Default request timeout in ticks
 TimeoutPrescale 256     Default cycles per timeout tick
-SpareInFlight   8       Lines the sparing engine re-encodes at a time
+RdCtxRsv        8       Read contexts per subchannel kept for the
+                        scrubber and the sparing engine
+WrCtxRsv        8       Write contexts per subchannel kept for the
+                        scrubber and the sparing engine
+SpareInFlight   8       Lines the sparing engine re-encodes at a time, at
+                        most ``WrCtxRsv``
 =============== ======= ===============================================
 
 Host port

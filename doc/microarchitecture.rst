@@ -705,13 +705,42 @@ spared flag of all 32 ranks are kept in flops (about 1,000 bits) and feed
 ``hf_rank_state_t`` of every subchannel. A rank that starts again continues
 from its stored watermark, because the lines below it are stored spared.
 
-A sparing line takes about a read latency, the corrector, the merge and a
-write latency. With 8 lines in flight and a 40-cycle sequence the unit
-testbench spares 256 lines in 1,417 cycles (0.18 lines a cycle, ``make
-test-sparing``), below the corrector's rate of one line every 4 cycles
-whenever a sequence takes more than 32 cycles. The subchannel keeps 8
-contexts for background sequences, so a larger ``SpareInFlight`` needs more
-reserved contexts as well.
+A sparing line takes a read latency, the corrector, the merge and a write
+latency. From its read until the watermark passes it, the line holds one of
+the ``WrCtxRsv`` write contexts that its subchannel keeps for the scrubber
+and the sparing engine. ``SpareInFlight`` must therefore not exceed
+``WrCtxRsv``, and an assertion in the engine stops the simulation at time
+zero when it does. With a wider window, the lines above a watermark line
+whose write-back failed can all complete with OKAY, hold the whole reserve
+and leave the retry without a context, so the rank never finishes. The unit
+test "retry with the reserve held" builds this case. Built with 16 lines in
+flight over 8 reserved contexts, it hung at the first retry.
+
+The sparing rate is bounded by ``WrCtxRsv`` divided by the time a line holds
+its context. That time is the sequence from AR to the OKAY B plus a few
+cycles from the watermark step to a free context in the scheduler. The
+scheduler's one background place accepts a request every 3 cycles and the
+corrector a line every 4 cycles, so neither limit is reached with 8
+contexts. The target is the corrector's rate of one line every 4 cycles
+(0.25 lines a cycle). It needs one reserved context for every 4 cycles that
+a line holds its context.
+
+============================= ======== ========= ========== ==============================
+Run                           Lines in Reserved  Lines a    Make target
+                              flight   contexts  cycle
+============================= ======== ========= ========== ==============================
+Unit, 40-cycle sequences      8        8         0.177      ``make test-sparing``
+Unit, 40-cycle sequences      16       16        0.348      ``make test-sparing`` (wide)
+Top level, 80-cycle reads     8        8         0.053      ``make test-top`` (spare_rate)
+============================= ======== ========= ========== ==============================
+
+Each unit run spares 256 lines. The top-level run spares 1,024 lines of a
+rank whose failed device still returns garbage, with 20-cycle writes. There
+a line takes 139 cycles on average from AR to OKAY B, and 8 contexts at
+0.053 lines a cycle are each held for about 150 cycles a line. The shipped
+build thus reaches about a fifth of the target. Reaching the target at the
+top level would need about 38 reserved write contexts per subchannel, taken
+from the 56 that the hosts share, and a larger read reserve as well.
 
 Assertions in the engine check that the watermark passes only a slot in the
 OKAY state and moves by at most one line, that every slot in use lies in the

@@ -96,6 +96,7 @@ the ECC vectors needs the Python packages galois and reedsolo.
 | Port reset under full traffic, request to done, abort mode / drain mode / lowest-weight host in drain mode with a garbled device | at most 2,048 cycles | 181 / 238 / 212 cycles | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
 | Other hosts' responses per cycle in the same window, with the reset against without it | at most 10% lower | 4.9%, 1.9% and 2.7% higher | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
 | Port reset while 201 of the port's reads wait behind the corrector | at most 2,048 cycles | 359 cycles | `make test-top` (prst_corrector) |
+| Sparing rate, 256 lines with 40-cycle sequences / 1,024 lines of a rank with a dead device and 80-cycle reads | one line every 4 cycles (0.25 lines a cycle) | 0.177 / 0.053 lines a cycle, limited by the 8 reserved write contexts (known issue) | `make test-sparing` / `make test-top` (spare_rate) |
 | Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | every measured unit has positive slack; corrector 69,365 cells, +1,134 ps; tracker 218,176 cells, +787 ps (see `doc/synthesis.rst`) | `make synth` |
 
 ## Known issues
@@ -105,7 +106,7 @@ the ECC vectors needs the Python packages galois and reedsolo.
 | Top-level tests | `dev_fault`, `evq_overflow` and `spare_gradual` fail and are listed with what is traced in `dv/tests/known_issues.txt`. The model applies a demand scrub at the moment of its host read, so it is exact only when the line is left alone until the scrub ends and no demand record is dropped. In `dev_fault` and `evq_overflow` full demand queues drop records that the model still scrubs. In `spare_gradual` two corrected events are neither in the queue nor counted in the overflow record, and one device's corrected count is lower than the model's, which points into the error manager. |
 | Port reset timing | The port leaves reset in the cycle in which done rises, so done and the first fresh credit can appear together. Leaving a cycle later was tried and made one seed of the host port's unit test fail on a tag generation that its model does not step during the fatal state, so it was not kept. |
 | Scrub and sparing records | Records of scrub and sparing reads are counted like host reads, so a corrected line found by a host read is counted again by its demand scrub, and sparing a rank with a failed device adds one event per line, which fills the event queue into its overflow record. |
-| Sparing rate | The unit testbench spares 256 lines in 1,417 cycles with 40-cycle sequences, 0.18 lines per cycle, below the corrector's one line every 4 cycles. Eight lines in flight and the reserved contexts set this rate. A line whose write-back always fails is retried without limit and holds the rank. |
+| Sparing rate | The target is the corrector's rate of one line every 4 cycles. A line in flight holds one of the 8 write contexts that each subchannel reserves for background sequences until the watermark passes it, so the engine keeps at most 8 lines in flight. More would let OKAY lines above a failed line hold the whole reserve and stall its retry for good. The unit testbench reaches 0.177 lines a cycle with 40-cycle sequences (0.348 with a reserve of 16), and the top level 0.053 with 80-cycle reads (`doc/microarchitecture.rst`). A line whose write-back always fails is retried without limit and holds the rank. |
 | Background slot | The scheduler of a subchannel holds one background request at a time, so a scrub parked on a hot line delays the sparing requests behind it until that line drains. A scrub of a line that sparing still holds locked ends at once without a write-back. |
 | File size | `hf_regs.sv` has about 850 lines, past the 600-line guide. |
 | Size | Eight of each slice and the shared units sum to about 2.5 M cells against the plan's 0.8 M, and one corrector is 69,365 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers and the proposed reductions. |
