@@ -2,8 +2,14 @@
 
 set build [lindex $argv 0]
 set defines {-DSYNTHESIS}
+set top hf_pmc_top
+set extra_files {}
 if {$build eq "minimal"} {
   lappend defines -DHF_BUILD_MINIMAL
+}
+if {$build eq "pnr"} {
+  set top hf_pmc_pnr_top
+  lappend extra_files syn/pnr/hf_pmc_pnr_top.sv
 }
 
 set fp [open rtl/hf_pmc.f r]
@@ -11,8 +17,8 @@ set files [split [string trim [read $fp]] "\n"]
 close $fp
 
 # Read and elaborate
-yosys read_slang {*}$defines --top hf_pmc_top {*}$files
-yosys hierarchy -check -top hf_pmc_top
+yosys read_slang {*}$defines --top $top {*}$files {*}$extra_files
+yosys hierarchy -check -top $top
 yosys proc
 yosys opt_clean
 

@@ -105,3 +105,13 @@ synth-kinds:
 	  $(PYTHON) syn/cell_kinds.py $$unit $(SYNTH_BUILD)/kinds/$$unit.txt || status=1; \
 	done; \
 	exit $$status
+
+# Lint and elaborate the layout top at its reduced sizes
+PNR_TOP_FILES := -f $(RTL_F) syn/pnr/hf_pmc_pnr_top.sv
+
+.PHONY: pnr-check
+pnr-check:
+	@mkdir -p $(BUILD)/lint $(BUILD)/elab
+	$(VERILATOR) --lint-only -Wall --top-module hf_pmc_pnr_top $(LINT_VLT) $(PNR_TOP_FILES)
+	$(SLANG) --top hf_pmc_pnr_top $(PNR_TOP_FILES) -Werror 2>&1 | tee $(BUILD)/lint/slang_pnr.log
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/pnr.log -c syn/elab.tcl -- pnr

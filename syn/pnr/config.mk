@@ -1,4 +1,4 @@
-# Layout of the two-host two-subchannel build
+# Layout of the reduced build
 
 HF_ROOT ?= $(realpath $(dir $(DESIGN_CONFIG))/../..)
 
@@ -14,6 +14,10 @@ export SDC_FILE = $(HF_ROOT)/syn/pnr/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
+
+# Map with the area script of ABC. The speed script repeats its mapping five
+# times and kept the flow's synthesis running past two hours.
+export ABC_AREA = 1
 
 # Skip full-adder cell mapping so adders keep the Kogge-Stone map of synthesis
 export ADDER_MAP_FILE =

@@ -1,4 +1,4 @@
-// Layout top at two hosts and two subchannels
+// Layout top at reduced sizes
 
 module hf_pmc_pnr_top
   import hf_pkg::*;
@@ -53,12 +53,26 @@ module hf_pmc_pnr_top
     input  logic                     msi_ready_i
 );
 
-  // Shipped build cut to the layout size
+  // Cut the shipped build to the layout size
+  // The context counts stay at full size because hf_rdbuf numbers its
+  // contexts with the full HF_RCTX_W and HF_WCTX_W.
   function automatic hf_cfg_t layout_cfg();
     hf_cfg_t cfg;
-    cfg          = HF_CFG_BUILD;
-    cfg.NumHosts = NumHosts;
-    cfg.NumSubch = NumSubch;
+    cfg               = HF_CFG_BUILD;
+    cfg.NumHosts      = NumHosts;
+    cfg.NumSubch      = NumSubch;
+    cfg.IngressDepth  = 4;
+    cfg.RspCreditMax  = 8;
+    cfg.ErrRspDepth   = 2;
+    cfg.TrkEntries    = 128;
+    cfg.TrkBanks      = 2;
+    cfg.TrkReserved   = 8;
+    cfg.TrkHostMax    = 64;
+    cfg.HostQDepth    = 4;
+    cfg.PendingDepth  = 2;
+    cfg.EventDepth    = 16;
+    cfg.PoisonDepth   = 32;
+    cfg.SpareInFlight = 2;
     return cfg;
   endfunction
 
