@@ -54,6 +54,10 @@ define SYNTH_RUN
 	@echo "synth: $(1) $$(cat $@)"
 endef
 
+# Keep each unit's status, which the report reads, although only the
+# buffered timing names it
+.PRECIOUS: $(SYNTH_BUILD)/%/status
+
 $(SYNTH_BUILD)/%/status: $(SYNTH_DEPS)
 	$(call SYNTH_RUN,$*,$(or $(SYNTH_MODE_$*),flat),)
 

@@ -16,7 +16,7 @@ export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 
 # Map with the area script of ABC. The speed script repeats its mapping five
-# times and kept the flow's synthesis running past two hours.
+# times, and with it one host port alone took about an hour in ABC.
 export ABC_AREA = 1
 
 # Skip full-adder cell mapping so adders keep the Kogge-Stone map of synthesis
