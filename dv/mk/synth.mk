@@ -116,6 +116,6 @@ PNR_TOP_FILES := -f $(RTL_F) syn/pnr/hf_pmc_pnr_top.sv
 .PHONY: pnr-check
 pnr-check:
 	@mkdir -p $(BUILD)/lint $(BUILD)/elab
-	$(VERILATOR) --lint-only -Wall --top-module hf_pmc_pnr_top $(LINT_VLT) $(PNR_TOP_FILES)
 	$(SLANG) --top hf_pmc_pnr_top $(PNR_TOP_FILES) -Werror 2>&1 | tee $(BUILD)/lint/slang_pnr.log
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/pnr.log -c syn/elab.tcl -- pnr
+	$(VERILATOR) --lint-only -Wall --top-module hf_pmc_pnr_top $(LINT_VLT) $(PNR_TOP_FILES)
