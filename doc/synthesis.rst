@@ -3,8 +3,8 @@ Synthesis and layout
 
 The block is built for ASAP7 at 425 MHz (a 2,353 ps period). Two make targets
 run outside CI. ``make synth`` maps every unit at full size to ASAP7 cells and
-times it at the slow corner. ``make pnr`` takes the two-host two-subchannel
-build through the OpenROAD flow.
+times it at the slow corner. ``make pnr`` takes a reduced build with two
+hosts and two subchannels through the OpenROAD flow.
 
 Both targets need Yosys with ``read_slang``, OpenSTA (``sta``), OpenROAD and
 the OpenROAD flow scripts, with ``FLOW_HOME`` pointing at the flow folder that
@@ -23,6 +23,9 @@ that a slice already contains) and its mapping. To add a unit, for example the
 corrector inside ``hf_subch``, you add one line::
 
     hf_corrector    0  flat
+
+On a shared machine, limit the parallel runs, for example
+``make synth SYNTH_JOBS=3``.
 
 Each unit is elaborated from ``rtl/hf_pmc.f`` with ``SYNTHESIS`` defined and
 its assertions left out, flattened and mapped by ABC against the WC corner
@@ -82,11 +85,51 @@ mapping) did not finish in ABC within ``SYNTH_TIMEOUT``. Its write buffer,
 release snapshot, find-first-set and arbiters are then mapped on their own.
 
 The full-size top is not synthesized in one piece. Its size is the sum of
-eight ``hf_host`` slices, eight ``hf_subch`` slices, ``hf_pool_map``,
-``hf_tracker`` and ``hf_rsp_switch``, which leaves out the glue in
-``hf_pmc_top``. The ``hf_host`` slice is synthesized with ``HostId`` 0 and
-stands for all eight. The two-host two-subchannel top (``hf_pmc_pnr_top``) is
-synthesized for real, with its hierarchy kept.
+the units with a non-zero count in ``syn/units.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Contains
+   * - ``hf_host``
+     - 8
+     - ``hf_host_port`` (with ``hf_ingress_fifo`` and ``hf_host_contain``),
+       ``hf_addr_decode``, ``hf_firewall``
+   * - ``hf_subch``
+     - 8
+     - ``hf_sched`` (with ``hf_ecc_enc``), ``hf_rdbuf`` (with
+       ``hf_ecc_check`` and ``hf_corrector``), ``hf_rmw``
+   * - ``hf_bg_arb``
+     - 8
+     -
+   * - ``hf_tracker``
+     - 1
+     - ``hf_trk_wbuf``, ``hf_trk_snap``
+   * - ``hf_pool_map``
+     - 1
+     - ``hf_ext_mgr``
+   * - ``hf_rsp_switch``
+     - 1
+     -
+   * - ``hf_scrubber``
+     - 1
+     -
+   * - ``hf_sparing``
+     - 1
+     -
+   * - ``hf_err_mgr``
+     - 1
+     - ``hf_err_count``, ``hf_err_poison``, ``hf_err_evq``
+   * - ``hf_regs``
+     - 1
+     -
+
+The sum leaves out the glue in ``hf_pmc_top``. The ``hf_host`` slice is
+synthesized with ``HostId`` 0 and stands for all eight. The reduced layout top
+(``hf_pmc_pnr_top``) is synthesized for real, with its hierarchy kept. The
+submodules of ``hf_sched`` and ``hf_corrector`` have no line of their own.
 
 Note that wherever ``hf_pmc_top`` drives a run-time setting from a constant,
 synthesis of a top folds away logic that the units keep when they are
@@ -97,9 +140,8 @@ Measured results
 
 All figures in this table were measured by ``make synth``. Cells include the
 RAM macros, and the area is the Liberty area of cells and macros before
-placement. Slack is the WC setup slack after buffering. The RTL was still
-changing while these runs were made, so run ``make synth`` again for current
-figures.
+placement. Slack is the WC setup slack after buffering. Every unit meets the
+2,353 ps clock after buffering, so no failing path is left to fix.
 
 .. list-table::
    :header-rows: 1
@@ -120,80 +162,154 @@ figures.
      - 3,167
      - +1,074
    * - ``hf_corrector``
-     - 69,365
+     - 68,364
      - 9
-     - 11,949
-     - +1,134
+     - 11,781
+     - +1,131
    * - ``hf_rdbuf`` (with ``hf_corrector``)
-     - 148,796
+     - 159,212
      - 22
-     - 28,168
-     - +1,075
+     - 29,778
+     - +1,015
    * - ``hf_rmw``
-     - 12,609
+     - 12,719
      - 0
-     - 2,125
-     - +1,315
-   * - ``hf_rsp_switch``
-     - 42,329
-     - 0
-     - 5,895
-     - +581
+     - 2,160
+     - +1,241
    * - ``hf_sched``
-     - 107,727
+     - 111,364
      - 0
-     - 16,533
-     - +1,137
+     - 17,140
+     - +856
+   * - ``hf_subch`` slice
+     - 275,394
+     - 22
+     - 47,834
+     - +914
+   * - ``hf_ingress_fifo``
+     - 229
+     - 0
+     - 33
+     - +1,533
+   * - ``hf_host_contain``
+     - 89
+     - 0
+     - 14
+     - +1,268
    * - ``hf_host_port``
-     - 90,629
-     - 0
-     - 14,290
-     - +679
+     - 63,556
+     - 10
+     - 12,008
+     - +738
    * - ``hf_addr_decode``
      - 4,556
      - 0
      - 655
      - +824
    * - ``hf_firewall``
-     - 4,804
+     - 4,795
      - 4
-     - 1,919
-     - +1,072
-   * - ``hf_pool_map``
-     - 52
+     - 1,916
+     - +1,060
+   * - ``hf_host`` slice
+     - 71,269
+     - 14
+     - 14,372
+     - +736
+   * - ``hf_tracker`` (hierarchical)
+     - 231,103
+     - 72
+     - 50,804
+     - +787
+   * - ``hf_rsp_switch``
+     - 42,329
+     - 0
+     - 5,895
+     - +581
+   * - ``hf_ext_mgr``
+     - 2,490
+     - 14
+     - 5,162
+     - +1,249
+   * - ``hf_pool_map`` (with ``hf_ext_mgr``)
+     - 2,664
+     - 14
+     - 5,181
+     - +1,325
+   * - ``hf_bg_arb``
+     - 85
      - 0
      - 8
-     - +1,483
-   * - ``hf_host`` slice
-     - 95,669
-     - 4
-     - 16,298
-     - +590
-   * - ``hf_subch`` slice
-     - 182,143
-     - 12
-     - 31,942
-     - +1,050
+     - +1,227
+   * - ``hf_scrubber``
+     - 18,360
+     - 0
+     - 2,901
+     - +768
+   * - ``hf_sparing``
+     - 7,140
+     - 0
+     - 972
+     - +1,095
+   * - ``hf_err_count``
+     - 5,677
+     - 3
+     - 1,637
+     - +1,129
+   * - ``hf_err_poison``
+     - 678
+     - 2
+     - 649
+     - +1,047
+   * - ``hf_err_evq``
+     - 14,075
+     - 0
+     - 2,280
+     - +1,256
+   * - ``hf_err_mgr``
+     - 37,260
+     - 5
+     - 7,122
+     - +774
+   * - ``hf_regs``
+     - 33,772
+     - 0
+     - 5,436
+     - +1,152
 
-The ``hf_corrector`` figure was measured alone, and ``hf_rdbuf`` contains
-it. The ``hf_subch`` figure above predates the corrector. The corrector's worst
-path is one Berlekamp-Massey step, from the locator register through the
-discrepancy and the update back to the register. Its cells are mostly XOR
-networks (24,000 XNOR2 and 3,200 XOR2) and 5,800 flops.
+The table was measured before the change to ``hf_ram_1r1w`` that is listed
+under Proposed reductions. Every unit that tiles macros behind that wrapper is
+a little smaller now. ``hf_tracker`` was measured again after the change and
+has 212,533 cells (area 49,116 um^2, slack +787 ps), 18,570 fewer.
 
-``hf_tracker``, mapped module by module, has 218,176 cells with 72 macros, an
-area of 49,527 um^2 and a slack of +787 ps after buffering (its worst path
-runs from ``rd_req_i`` through a bank arbiter to ``rd_gnt_o``). Its flat
-mapping did not finish within the time limit. The full-size top and the
-two-host two-subchannel top were not measured. Eight of
-each slice alone come to about 2.2 million cells, and with the tracker, the
-pool map and the response switch the sum is about 2.48 million, well above the
-0.8 million of the size budget.
+``hf_subch`` contains the corrector, inside ``hf_rdbuf``, and the ECC networks
+of ``hf_sched`` and ``hf_rdbuf``. The corrector's worst path is one
+Berlekamp-Massey step, from the locator register through the discrepancy and
+the update back to the register. Its cells are mostly XOR networks (23,865
+XNOR2 and 3,191 XOR2) and 5,588 flops. The tightest unit is ``hf_rsp_switch``
+(+581 ps, from ``host_open_i`` through the grant to ``gnt_valid_o``), followed
+by the host slice (+736 ps, from the switch response into the tag generation
+table).
 
-Without buffering, every unit except the two ECC networks and ``hf_pool_map``
-fails by 3 to 83 ns. Every such path that was inspected runs through a net with
-540 to 2,800 loads. The deepest path seen has 24 gates after its launching
-flop, in ``hf_host``.
+``hf_tracker`` is mapped module by module, because its flat netlist did not
+finish in ABC within ``SYNTH_TIMEOUT``. Its write buffer, release snapshot,
+find-first-set and arbiters are mapped on their own, so constants from the
+tracker do not reach them (see the write buffer row under Proposed
+reductions). Every other unit above finished flat, including ``hf_subch``.
+
+The full-size sum is 3,146,612 cells with 379 macros and an area of
+576,022 um^2, which is far above the 0.8 million cells of the size budget. The
+subchannel slices make up 2.2 million of it, the host slices 570,000 and the
+tracker 231,000. The response switch adds 42,000, and the error manager,
+register block, scrubber, sparing engine, pool map and the eight background
+arbiters add 100,000 together.
+
+Without buffering, 16 of the 25 units fail, by 13 ps (``hf_pool_map``) up to
+41 ns (``hf_regs``). The worst unbuffered path of each of them runs through a
+net with 192 to 7,315 loads. The largest is one address decode term of the
+register block. The two ECC networks, ``hf_ingress_fifo``,
+``hf_host_contain``, ``hf_ext_mgr``, ``hf_bg_arb``, ``hf_scrubber``,
+``hf_err_count`` and ``hf_err_poison`` pass without buffering.
 
 Where the cells go
 ------------------
@@ -202,7 +318,7 @@ Where the cells go
 mapping and counts its generic cells by kind, one bit each (a flop bit, a
 two-input multiplexer, one bit of a comparator or of an XOR gate). These
 counts are not mapped cells, but they show which kind of logic a slice is made
-of.
+of. The last column also holds the few cells of no listed kind.
 
 .. list-table::
    :header-rows: 1
@@ -214,27 +330,27 @@ of.
      - Flops
      - Comparators
      - AND/OR and adders
-   * - ``hf_subch`` slice
-     - 186,220
-     - 131,456
-     - 21,174
-     - 15,874
-     - 7,722
-     - 9,994
    * - ``hf_host`` slice
-     - 54,831
+     - 60,091
      - 0
-     - 18,537
-     - 10,374
+     - 22,171
+     - 10,388
      - 12,939
-     - 12,981
-   * - ``hf_tracker``
-     - 265,023
+     - 14,593
+   * - ``hf_subch`` slice
+     - 405,679
+     - 264,679
+     - 81,455
+     - 23,186
+     - 8,555
+     - 27,804
+   * - ``hf_pool_map``
+     - 5,383
      - 0
-     - 112,856
-     - 21,372
-     - 875
-     - 129,920
+     - 4,431
+     - 378
+     - 132
+     - 442
    * - ``hf_rsp_switch``
      - 41,728
      - 0
@@ -242,12 +358,55 @@ of.
      - 4,480
      - 504
      - 1,464
+   * - ``hf_tracker``
+     - 281,415
+     - 0
+     - 112,856
+     - 21,380
+     - 875
+     - 146,304
+   * - ``hf_bg_arb``
+     - 49
+     - 0
+     - 36
+     - 2
+     - 4
+     - 7
+   * - ``hf_scrubber``
+     - 7,232
+     - 0
+     - 1,592
+     - 2,080
+     - 528
+     - 3,032
+   * - ``hf_sparing``
+     - 4,026
+     - 0
+     - 2,044
+     - 1,260
+     - 349
+     - 373
+   * - ``hf_err_mgr``
+     - 15,675
+     - 0
+     - 7,239
+     - 1,523
+     - 1,130
+     - 5,783
+   * - ``hf_regs``
+     - 36,767
+     - 0
+     - 27,044
+     - 8,032
+     - 528
+     - 1,163
 
 In the subchannel slice the two constant XOR networks of the RS(80,64) code
 (the encoder in ``hf_sched`` and the fast check in ``hf_rdbuf``) are the
-largest block. They map to about 36,600 cells together, 20% of the slice, and
-they are set by the code, so no size setting changes them. The rest of the
-slice is the line-order check (192 line signatures of 32 bits in flops, each
+largest block. They map to about 36,600 cells together, 13% of the slice, and
+they are set by the code, so no size setting changes them. The corrector
+adds 68,364 cells. The rest of the slice is the line-order check (192 line
+signatures of 32 bits in flops, each
 compared with the arbitration winner every cycle), the eight host queues, the
 FIFOs of ``hf_rdbuf`` and the 512-bit merge of ``hf_rmw``. Note that ASAP7 has
 no flop with an enable, so every flop of a table that is written in place also
@@ -265,12 +424,13 @@ is an eight-input multiplexer over the banks, and the pool keeps five
 1,024-bit vectors (free, offered and three owner planes) with their decoders.
 The response switch is a crossbar of eight return paths to eight hosts.
 
-The 2.2 million cells against the 0.8 million of the plan are therefore mostly
-the ECC networks (about 290,000 cells for eight subchannels), flop tables that
-are read at a few places per cycle, and the crossbars between hosts, tracker
-banks and subchannels (``hf_rsp_switch`` and the read and write steering of the
-tracker's write buffer). The crossbars and the ECC networks follow from the
-architecture. The tables below can shrink.
+The 3.1 million cells against the size budget of 0.8 million are therefore
+mostly the correctors (about 550,000 cells for eight subchannels), the ECC
+networks (about 290,000), flop tables that are read at a few places per
+cycle, and the crossbars between hosts, tracker banks and subchannels
+(``hf_rsp_switch`` and the read and write steering of the tracker's write
+buffer). The crossbars and the ECC networks follow from the architecture. The
+tables below can shrink.
 
 Proposed reductions
 -------------------
@@ -329,12 +489,26 @@ top-level tests pass.
        looked up one cycle earlier from the switch grant.
      - proposed
    * - ``rtl/prim/hf_ram_1r1w.sv``
-     - Each 128 x 576 write buffer bank of the tracker costs 8,686 cells
-       around its nine macros, 2,312 of them flops, so the eight banks add
-       about 69,000 cells of wrapper logic.
-     - Find which registers and multiplexers of the wrapper's tiling cause
-       this and remove those that the macro's own timing does not need.
-     - found by ``make synth`` on ``hf_tracker``, not yet examined
+     - Each 128 x 576 write buffer bank of the tracker cost 8,686 cells with
+       its nine macros. The wrapper writes one cycle late and forwards the
+       pending bits to a read of the same word, because the macro gives no
+       defined result for a word read and written on the same edge. That
+       takes four 576-bit registers (pending data and mask, forwarded data and
+       mask), 2,312 flops in all. The pending registers also had a load
+       enable, which costs a multiplexer per bit on ASAP7. The macro's own
+       timing needs none of these registers, since it registers its address,
+       data and mask itself.
+     - The pending address, data and mask now load on every edge, because
+       they are used only while the pending valid is set. A bank drops to
+       6,369 cells and ``hf_tracker`` from 231,103 to 212,533 cells
+       (slack +787 ps, as before). Latency and behaviour are unchanged.
+       The two mask registers remain because the hierarchical mapping keeps
+       the wrapper apart from the tracker's constant all-ones mask. A
+       parameter for whole-word writes, set by ``hf_trk_wbuf``, would remove
+       them, about 1,150 flops per bank.
+     - pending registers applied (``make test-prim``, ``make test-tracker``,
+       ``make lint`` and ``make elab`` pass, top-level tests not rerun),
+       whole-word parameter proposed
    * - ``rtl/core/hf_tracker.sv``
      - The write data of each bank is an AND-OR over all eight hosts, although
        bank b is offered only to host b minus ``rot_q``.
@@ -348,9 +522,80 @@ Layout
 ------
 
 The full-size design is far beyond what one layout run can route on these
-machines, so the layout runs at two hosts and two subchannels. The wrapper
+machines, so the layout runs a reduced build. The wrapper
 ``syn/pnr/hf_pmc_pnr_top.sv`` instantiates ``hf_pmc_top`` with the shipped
-configuration cut to ``NumHosts`` = 2 and ``NumSubch`` = 2. Run it with::
+configuration and overrides the fields below. Every other field, the clock and
+the SDC are the shipped ones.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Shipped
+     - Layout
+   * - ``NumHosts``
+     - 8
+     - 2
+   * - ``NumSubch``
+     - 8
+     - 2
+   * - ``IngressDepth``
+     - 16
+     - 4
+   * - ``RspCreditMax``
+     - 32
+     - 8
+   * - ``ErrRspDepth``
+     - 4
+     - 2
+   * - ``TrkEntries``
+     - 1,024
+     - 128
+   * - ``TrkBanks``
+     - 8
+     - 2
+   * - ``TrkReserved``
+     - 32
+     - 8
+   * - ``TrkHostMax``
+     - 256
+     - 64
+   * - ``HostQDepth``
+     - 8
+     - 4
+   * - ``PendingDepth``
+     - 4
+     - 2
+   * - ``EventDepth``
+     - 64
+     - 16
+   * - ``PoisonDepth``
+     - 256
+     - 32
+   * - ``SpareInFlight``
+     - 8
+     - 2
+
+The read and write context counts stay at 128 and 64 because ``hf_rdbuf``
+numbers its contexts with the full ``HF_RCTX_W`` and ``HF_WCTX_W``. The
+256-entry tag table of each host port is set by ``HF_TAG_W``, which is not a
+configuration field, so it stays too. The ECC networks, the corrector and the
+512-bit data paths do not depend on any size.
+
+Check the reduced top before a layout run::
+
+    make pnr-check
+
+It runs slang, the Yosys elaboration check of ``make elab`` and Verilator
+``-Wall`` on ``hf_pmc_pnr_top``. Slang and Yosys pass (no latch, loop,
+undriven or multiply driven net). Verilator reports nine WIDTHTRUNC warnings,
+so the target fails. In ``hf_rdbuf``, ``hf_sparing`` and ``hf_regs`` a host
+or subchannel number of the full 3-bit width indexes a vector of two entries.
+The same nine warnings appear when only the host and subchannel counts are
+reduced, so the other reductions add none. They are fixed by cutting the index
+to the configured width in those files.
+
+Run the layout with::
 
     make pnr
 
@@ -373,14 +618,18 @@ The flow runs in ``build/pnr`` from ``syn/pnr/config.mk`` and
    * - Corners
      - WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C)
    * - Synthesis
-     - slang front end, ``-noabc``, hierarchical, no full-adder map
+     - slang front end, ``-noabc``, hierarchical, no full-adder map, ABC area
+       script
    * - Macros
      - fakeram7 and fakeregfile LEF and Liberty views from the platform
    * - Macro halo
      - 2 um by 2 um
 
 The fakeram7 and fakeregfile macros have one Liberty view, which is used at
-both corners. Their GDS is empty, which ``GDS_ALLOW_EMPTY`` accepts.
+both corners. Their GDS is empty, which ``GDS_ALLOW_EMPTY`` accepts. The
+flow's ABC speed script repeats its mapping five times, and with it one host
+port alone took about an hour, so the layout build maps with the area script
+(``ABC_AREA``). Timing is then repaired by the flow after placement.
 
 A layout of this size takes hours and most of the machine's memory. Start it
 in the background on a clean copy of the repository and keep other builds
@@ -389,27 +638,80 @@ small while it runs. The results of a layout run are written to
 routed, no router DRC violation, no negative setup or hold slack at either
 corner) are read from those reports.
 
-The layout build reduces only the host and subchannel counts. Every other
-size (tags, tracker entries, contexts, queue depths) is the shipped one. No
-reduction of those sizes would make the build fit, because the two ECC
-networks of one subchannel alone map to 36,567 cells (``hf_ecc_enc`` and
-``hf_ecc_check`` in the table above), so two subchannels need 73,000 cells
-before any other logic.
-
-Does it fit one layout run? No. About 30,000 cells route in an hour on these
-machines, and 60,000 cells on ASAP7 take about 18 GB of the 24 GB. From the
-slices measured by ``make synth``, the two-host two-subchannel build holds
-about 2 x 95,669 + 2 x 182,143 cells plus the tracker and the response switch,
-well over 550,000 cells. The layout must therefore run unit by unit, which
-the requirements allow past 40,000 cells, and units over 60,000 cells
-(``hf_sched``, ``hf_rdbuf``, ``hf_host_port``) need the reductions listed
-above or a split along their own submodules first.
-
-The layout flow's own synthesis of the two-host two-subchannel build
-(``make pnr PNR_TARGET=synth``) was stopped unfinished after two hours on a
-loaded machine, so it gives no cell count yet. It had reached the ABC mapping
-of the second ``hf_host_port``, and the first one alone had taken about an
-hour. Note that the flow names each slice instance as its own module (for
-example ``hf_host_port$hf_pmc_pnr_top.u_pmc.g_host[0].u_host.u_port``), so
+Note that the flow names each slice instance as its own module (for example
+``hf_host_port$hf_pmc_pnr_top.u_pmc.g_host[0].u_host.u_port``), so
 ``SYNTH_HIERARCHICAL`` maps every slice instance on its own instead of once
-per kind of slice. No layout run has been made.
+per kind of slice.
+
+Layout results
+~~~~~~~~~~~~~~
+
+The flow's synthesis of the reduced build (``make pnr PNR_TARGET=synth``)
+finished its mapping and statistics after 3,825 s on a loaded machine. Its
+netlist write was cut short because the disk filled up, so the next step,
+which reads the netlist into OpenROAD, failed and no layout step was started.
+The figures below come from the flow's ``synth_stat.txt`` report, which is
+written before the netlist.
+
+The reduced build maps to 1,093,363 cells with 78 macros and an area of
+168,495 um^2, of which 87,000 cells are buffers that the ABC script inserts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Share
+   * - Two ``hf_subch`` slices
+     - 712,815
+     - 65.2%
+   * - Two ``hf_host`` slices
+     - 245,377
+     - 22.4%
+   * - ``hf_err_mgr``
+     - 44,193
+     - 4.0%
+   * - ``hf_regs``
+     - 35,731
+     - 3.3%
+   * - ``hf_tracker``
+     - 34,421
+     - 3.1%
+   * - ``hf_rsp_switch``
+     - 6,571
+     - 0.6%
+   * - ``hf_scrubber``
+     - 6,048
+     - 0.6%
+   * - ``hf_sparing``
+     - 3,226
+     - 0.3%
+   * - Glue in ``hf_pmc_top``
+     - 2,540
+     - 0.2%
+   * - ``hf_pool_map``
+     - 2,441
+     - 0.2%
+
+One subchannel slice holds 356,000 cells (``hf_sched`` 121,476,
+``hf_rdbuf`` 127,140 without its corrector, the corrector 90,343 and
+``hf_rmw`` 14,497), and one host slice 123,000, of which ``hf_host_port`` is
+107,998. These are more than the flat unit figures above because the flow
+maps every module on its own with the ABC area script and buffers as it maps.
+
+The reduced build does not fit one layout run. About 30,000 cells route in an
+hour here, and 60,000 cells take about 18 GB of the 24 GB, so the build is
+18 times over the memory limit, and one subchannel slice alone is six times
+over it. The reductions only shrank the tracker (34,421 cells) and some
+queues. The slices are set by sizes that no configuration field reaches (the
+ECC networks, the corrector, the tag table and the 512-bit data paths), so a
+layout must go unit by unit, and ``hf_sched``, ``hf_rdbuf``, the corrector
+and ``hf_host_port`` each need the reductions above or a split along their
+own submodules first.
+
+Note that a RAM of 4,096 bits or less is kept in flops by the wrappers. At the
+reduced sizes the ingress FIFO (21,440 cells per host), the poison list (8,610
+cells) and, through the subchannel count, the error counter table (19,806
+cells) fall under that limit and leave their macros, so they add cells
+instead of saving them. Leave ``IngressDepth`` and ``PoisonDepth`` at their
+shipped values in the next attempt.
