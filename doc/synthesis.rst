@@ -162,15 +162,15 @@ placement. Slack is the WC setup slack after buffering. Every unit meets the
      - 3,167
      - +1,074
    * - ``hf_corrector``
-     - 68,364
+     - 67,390
      - 9
-     - 11,781
-     - +1,131
+     - 11,697
+     - +1,143
    * - ``hf_rdbuf`` (with ``hf_corrector``)
-     - 159,212
+     - 157,445
      - 22
-     - 29,778
-     - +1,015
+     - 29,622
+     - +1,047
    * - ``hf_rmw``
      - 12,719
      - 0
@@ -182,10 +182,10 @@ placement. Slack is the WC setup slack after buffering. Every unit meets the
      - 17,140
      - +856
    * - ``hf_subch`` slice
-     - 275,394
+     - 273,051
      - 22
-     - 47,834
-     - +914
+     - 47,606
+     - +978
    * - ``hf_ingress_fifo``
      - 229
      - 0
@@ -197,29 +197,29 @@ placement. Slack is the WC setup slack after buffering. Every unit meets the
      - 14
      - +1,268
    * - ``hf_host_port``
-     - 63,556
+     - 62,223
      - 10
-     - 12,008
-     - +738
+     - 11,882
+     - +754
    * - ``hf_addr_decode``
      - 4,556
      - 0
      - 655
      - +824
    * - ``hf_firewall``
-     - 4,795
+     - 4,650
      - 4
-     - 1,916
-     - +1,060
+     - 1,904
+     - +1,023
    * - ``hf_host`` slice
-     - 71,269
+     - 69,506
      - 14
-     - 14,372
-     - +736
+     - 14,185
+     - +727
    * - ``hf_tracker`` (hierarchical)
-     - 231,103
+     - 212,533
      - 72
-     - 50,804
+     - 49,116
      - +787
    * - ``hf_rsp_switch``
      - 42,329
@@ -252,44 +252,45 @@ placement. Slack is the WC setup slack after buffering. Every unit meets the
      - 972
      - +1,095
    * - ``hf_err_count``
-     - 5,677
+     - 5,705
      - 3
-     - 1,637
-     - +1,129
+     - 1,647
+     - +898
    * - ``hf_err_poison``
-     - 678
+     - 550
      - 2
-     - 649
-     - +1,047
+     - 638
+     - +1,041
    * - ``hf_err_evq``
      - 14,075
      - 0
      - 2,280
      - +1,256
    * - ``hf_err_mgr``
-     - 37,260
+     - 37,210
      - 5
-     - 7,122
-     - +774
+     - 7,132
+     - +740
    * - ``hf_regs``
      - 33,772
      - 0
      - 5,436
      - +1,152
 
-The table was measured before the change to ``hf_ram_1r1w`` that is listed
-under Proposed reductions. Every unit that tiles macros behind that wrapper is
-a little smaller now. ``hf_tracker`` was measured again after the change and
-has 212,533 cells (area 49,116 um^2, slack +787 ps), 18,570 fewer.
+Every unit that tiles macros behind ``hf_ram_1r1w`` was measured again after
+the change to that wrapper listed under Proposed reductions: the two slices,
+``hf_rdbuf``, ``hf_corrector``, ``hf_host_port``, ``hf_firewall``,
+``hf_tracker`` and the error manager with its counter and poison tables. The
+other units do not use the macro tiling, and their first figures stand.
 
 ``hf_subch`` contains the corrector, inside ``hf_rdbuf``, and the ECC networks
 of ``hf_sched`` and ``hf_rdbuf``. The corrector's worst path is one
 Berlekamp-Massey step, from the locator register through the discrepancy and
-the update back to the register. Its cells are mostly XOR networks (23,865
-XNOR2 and 3,191 XOR2) and 5,588 flops. The tightest unit is ``hf_rsp_switch``
+the update back to the register. Its cells are mostly XOR networks (23,958
+XNOR2 and 3,044 XOR2) and 5,588 flops. The tightest unit is ``hf_rsp_switch``
 (+581 ps, from ``host_open_i`` through the grant to ``gnt_valid_o``), followed
-by the host slice (+736 ps, from the switch response into the tag generation
-table).
+by the host slice (+727 ps, from the switch response into the response credit
+count).
 
 ``hf_tracker`` is mapped module by module, because its flat netlist did not
 finish in ABC within ``SYNTH_TIMEOUT``. Its write buffer, release snapshot,
@@ -297,10 +298,10 @@ find-first-set and arbiters are mapped on their own, so constants from the
 tracker do not reach them (see the write buffer row under Proposed
 reductions). Every other unit above finished flat, including ``hf_subch``.
 
-The full-size sum is 3,146,612 cells with 379 macros and an area of
-576,022 um^2, which is far above the 0.8 million cells of the size budget. The
-subchannel slices make up 2.2 million of it, the host slices 570,000 and the
-tracker 231,000. The response switch adds 42,000, and the error manager,
+The full-size sum is 3,095,144 cells with 379 macros and an area of
+571,026 um^2, which is far above the 0.8 million cells of the size budget. The
+subchannel slices make up 2.2 million of it, the host slices 556,000 and the
+tracker 213,000. The response switch adds 42,000, and the error manager,
 register block, scrubber, sparing engine, pool map and the eight background
 arbiters add 100,000 together.
 
@@ -405,7 +406,7 @@ In the subchannel slice the two constant XOR networks of the RS(80,64) code
 (the encoder in ``hf_sched`` and the fast check in ``hf_rdbuf``) are the
 largest block. They map to about 36,600 cells together, 13% of the slice, and
 they are set by the code, so no size setting changes them. The corrector
-adds 68,364 cells. The rest of the slice is the line-order check (192 line
+adds 67,390 cells. The rest of the slice is the line-order check (192 line
 signatures of 32 bits in flops, each
 compared with the arbitration winner every cycle), the eight host queues, the
 FIFOs of ``hf_rdbuf`` and the 512-bit merge of ``hf_rmw``. Note that ASAP7 has
@@ -425,7 +426,7 @@ is an eight-input multiplexer over the banks, and the pool keeps five
 The response switch is a crossbar of eight return paths to eight hosts.
 
 The 3.1 million cells against the size budget of 0.8 million are therefore
-mostly the correctors (about 550,000 cells for eight subchannels), the ECC
+mostly the correctors (about 540,000 cells for eight subchannels), the ECC
 networks (about 290,000), flop tables that are read at a few places per
 cycle, and the crossbars between hosts, tracker banks and subchannels
 (``hf_rsp_switch`` and the read and write steering of the tracker's write
@@ -698,6 +699,9 @@ One subchannel slice holds 356,000 cells (``hf_sched`` 121,476,
 ``hf_rmw`` 14,497), and one host slice 123,000, of which ``hf_host_port`` is
 107,998. These are more than the flat unit figures above because the flow
 maps every module on its own with the ABC area script and buffers as it maps.
+``make synth`` maps the same reduced top module by module with its own script
+to 822,248 cells with 78 macros and 146,100 um^2, with a slack of +769 ps
+after buffering. Both runs were made before the change to ``hf_ram_1r1w``.
 
 The reduced build does not fit one layout run. About 30,000 cells route in an
 hour here, and 60,000 cells take about 18 GB of the 24 GB, so the build is
