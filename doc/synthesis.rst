@@ -648,7 +648,8 @@ Layout results
 ~~~~~~~~~~~~~~
 
 The flow's synthesis of the reduced build (``make pnr PNR_TARGET=synth``)
-finished its mapping and statistics after 3,825 s on a loaded machine. Its
+finished its mapping and statistics after 3,825 s on a loaded machine, and
+the whole run took 3,900 s. Its
 netlist write was cut short because the disk filled up, so the next step,
 which reads the netlist into OpenROAD, failed and no layout step was started.
 The figures below come from the flow's ``synth_stat.txt`` report, which is
@@ -697,11 +698,11 @@ The reduced build maps to 1,093,363 cells with 78 macros and an area of
 One subchannel slice holds 356,000 cells (``hf_sched`` 121,476,
 ``hf_rdbuf`` 127,140 without its corrector, the corrector 90,343 and
 ``hf_rmw`` 14,497), and one host slice 123,000, of which ``hf_host_port`` is
-107,998. These are more than the flat unit figures above because the flow
-maps every module on its own with the ABC area script and buffers as it maps.
-``make synth`` maps the same reduced top module by module with its own script
-to 822,248 cells with 78 macros and 146,100 um^2, with a slack of +769 ps
-after buffering. Both runs were made before the change to ``hf_ram_1r1w``.
+107,998. These are more than the full-size unit figures above, mostly
+because of the flow's ABC script. ``make synth`` maps the same reduced top,
+also module by module, to 822,248 cells with 78 macros and 146,100 um^2, with
+a slack of +769 ps after buffering. Both runs were made before the change to
+``hf_ram_1r1w``.
 
 The reduced build does not fit one layout run. About 30,000 cells route in an
 hour here, and 60,000 cells take about 18 GB of the 24 GB, so the build is
