@@ -54,6 +54,10 @@ define SYNTH_RUN
 	@echo "synth: $(1) $$(cat $@)"
 endef
 
+# Keep each unit's status, which the report reads, although only the
+# buffered timing names it
+.PRECIOUS: $(SYNTH_BUILD)/%/status
+
 $(SYNTH_BUILD)/%/status: $(SYNTH_DEPS)
 	$(call SYNTH_RUN,$*,$(or $(SYNTH_MODE_$*),flat),)
 
@@ -105,3 +109,13 @@ synth-kinds:
 	  $(PYTHON) syn/cell_kinds.py $$unit $(SYNTH_BUILD)/kinds/$$unit.txt || status=1; \
 	done; \
 	exit $$status
+
+# Lint and elaborate the layout top at its reduced sizes
+PNR_TOP_FILES := -f $(RTL_F) syn/pnr/hf_pmc_pnr_top.sv
+
+.PHONY: pnr-check
+pnr-check:
+	@mkdir -p $(BUILD)/lint $(BUILD)/elab
+	$(SLANG) --top hf_pmc_pnr_top $(PNR_TOP_FILES) -Werror 2>&1 | tee $(BUILD)/lint/slang_pnr.log
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/pnr.log -c syn/elab.tcl -- pnr
+	$(VERILATOR) --lint-only -Wall --top-module hf_pmc_pnr_top $(LINT_VLT) $(PNR_TOP_FILES)
