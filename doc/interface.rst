@@ -572,32 +572,35 @@ Events from different sources have no order.
 Event queue and overflow
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The queue holds 64 records: up to 63 stored events and, behind them, an
-overflow record. ``evq_count_o`` (``EVQ_STATUS``) counts both, and
-``evq_overflow_o`` is set while the overflow record is at the head. A pop of
-an empty queue is ignored.
+The queue holds 64 records: stored events and overflow records.
+``evq_count_o`` (``EVQ_STATUS``) counts both, and ``evq_overflow_o`` is set
+while an overflow record is at the head. A pop of an empty queue is ignored.
 
-An event is lost when it finds 63 stored events, or when its source's input
-queue is full. The error manager takes one item a cycle and one cycle per
-device update, and each subchannel has room for four waiting records and
-every other source for two. A corrected line takes one update for each device
+An event is lost when it finds the store full, or when its source's input
+queue is full. The store holds 63 events, or 62 while a closed overflow
+record waits at the head. The error manager takes one item a cycle and one
+cycle per device update, and each subchannel has room for four waiting
+records and every other source for two. A corrected line takes one update for each device
 with corrected symbols, and an uncorrectable line takes one update, because
 every device of a rank carries the same uncorrectable count. Counts of a
 record lost at the input are lost as well. Lost events are counted as follows:
 
-* An event that finds 63 stored events opens the overflow record and is
-  counted in it.
+* An event that finds the store full opens an overflow record behind the
+  stored events and is counted in it.
 * Events lost at the input are counted at once. They open the overflow record
-  at the next event that finds the queue full, or when the error manager has
+  at the next event that finds the store full, or when the error manager has
   nothing left to process, whichever comes first. Stored events keep arriving
   until then.
 * While the overflow record is open, every new event is counted in it and
   none is stored, so the stored records and the overflow record stay in the
   order of the losses.
-* When you pop the overflow record, which is always last, the counts restart
-  from zero and new events are stored again. An event in the same cycle as
-  that pop is stored. Otherwise a pop does not make room for an event of the
-  same cycle.
+* When the open record reaches the head, it is closed and its counts stop
+  changing, so the record you read in ``EVQ_HEAD0`` and ``EVQ_HEAD1`` is the
+  one that ``EVQ_POP`` removes. New events are stored behind it from that
+  cycle on, and later losses open a new record behind them.
+* A pop of an open record, which can only happen in the cycle it reaches the
+  head, restarts the counts from zero, and an event in the same cycle is
+  stored. Otherwise a pop does not make room for an event of the same cycle.
 
 The overflow record has kind ``HF_EV_OVERFLOW``, ``hosts`` holds the number of
 lost events (saturating at 255) and ``info[4g+3:4g]`` the number lost in group

@@ -56,7 +56,13 @@ module hf_err_evq
   logic tally_eff;
   logic pop_any;
   logic pop_open;
+  logic pop_front;
+  logic store_room;
   logic push_lost;
+  logic move_front;
+  logic front_q;
+  logic [Groups-1:0][GroupW-1:0] front_group_q;
+  logic [TotalW-1:0] front_total_q;
   logic [Groups-1:0][LeafW-1:0] group_hit;
   logic [Groups-1:0][AddW-1:0] group_add;
   logic [AddW-1:0] total_add;
@@ -124,15 +130,23 @@ module hf_err_evq
       .count_o    (store_count)
   );
 
-  // Pop the head, the overflow record last
+  // Pop the head, a frozen overflow record first and an open one last
   assign pop_any = pop_i && valid_o;
-  assign store_pop = pop_i && !store_empty;
-  assign pop_open = pop_i && store_empty && open_q;
-  assign open_eff = open_q && !pop_open;
+  assign pop_front = pop_i && front_q;
+  assign store_pop = pop_i && !front_q && !store_empty;
+  assign pop_open = pop_i && !front_q && store_empty && open_q;
+
+  // Freeze an open record that reaches the head. Software reads the head and
+  // pops it in separate register accesses, so a record that still counted
+  // would lose the events counted between the read and the pop.
+  assign move_front = open_q && !front_q && store_empty && !pop_open;
+  assign open_eff = open_q && !pop_open && !move_front;
 
   // Store an event only while no overflow record is open. A pop in the same
-  // cycle does not make room.
-  assign store_push = push_i && !open_eff && !store_full;
+  // cycle does not make room. Behind a frozen record one slot stays free for
+  // the next overflow record, so the queue never holds more than its depth.
+  assign store_room = !store_full && !(front_q && store_count == StoreCountW'(StoreDepth - 1));
+  assign store_push = push_i && !open_eff && store_room;
   assign push_lost = push_i && !store_push;
 
   // Count the losses of this cycle by group, the lost push in the last leaf
@@ -151,7 +165,7 @@ module hf_err_evq
   // Losses before the queue are tallied while stored records still come.
   // The tally becomes the overflow record when a push finds no room, or
   // once the unit is idle, so a storm fills the queue before it overflows.
-  assign tally_eff = tally_q && !pop_open;
+  assign tally_eff = tally_q && !pop_open && !move_front;
 
   always_comb begin
     for (int unsigned g = 0; g < Groups; g++) begin
@@ -168,7 +182,7 @@ module hf_err_evq
       total_q       <= '0;
     end else begin
       open_q <= open_eff || push_lost || (tally_eff && idle_i);
-      if (total_add != '0 || pop_open) begin
+      if (total_add != '0 || pop_open || move_front) begin
         tally_q       <= tally_eff || total_add != '0;
         group_count_q <= group_count_d;
         total_q       <= total_d;
@@ -176,14 +190,34 @@ module hf_err_evq
     end
   end
 
+  // Hold the frozen record until it is popped
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      front_q       <= 1'b0;
+      front_group_q <= '0;
+      front_total_q <= '0;
+    end else if (move_front) begin
+      front_q       <= 1'b1;
+      front_group_q <= group_count_q;
+      front_total_q <= total_q;
+    end else if (pop_front) begin
+      front_q <= 1'b0;
+    end
+  end
+
   // Head and status
-  assign count_o    = CountW'(store_count) + CountW'(open_q);
-  assign valid_o    = !store_empty || open_q;
-  assign overflow_o = store_empty && open_q;
+  assign count_o    = CountW'(store_count) + CountW'(open_q) + CountW'(front_q);
+  assign valid_o    = front_q || !store_empty || open_q;
+  assign overflow_o = front_q || (store_empty && open_q);
 
   always_comb begin
     head_o = store_head;
-    if (store_empty) begin
+    if (front_q) begin
+      head_o       = '0;
+      head_o.kind  = HF_EV_OVERFLOW;
+      head_o.hosts = front_total_q;
+      head_o.info  = HF_EVENT_INFO_W'(front_group_q);
+    end else if (store_empty) begin
       head_o       = '0;
       head_o.kind  = HF_EV_OVERFLOW;
       head_o.hosts = total_q;
@@ -233,9 +267,20 @@ module hf_err_evq
   a_count_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_o <= CountW'(Cfg.EventDepth));
   a_open_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) overflow_o |-> count_o == CountW'(1));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   overflow_o && !front_q |-> count_o == CountW'(1));
   a_no_store_open :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) open_q && !pop_open |-> !store_push);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_eff |-> !store_push);
+  a_front_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   front_q |-> store_count < StoreCountW'(StoreDepth));
+  a_front_frozen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   front_q && !pop_front |=> front_q && $stable(
+      front_group_q
+  ) && $stable(
+      front_total_q
+  ));
   a_open_on_lost_push :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_lost |=> open_q);
   a_open_tallied :

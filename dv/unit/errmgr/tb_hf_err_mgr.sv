@@ -97,6 +97,11 @@ module tb_hf_err_mgr;
 
   // Software side: pops, MSI and sparing handshakes
   int pop_pct;
+  int pop_delay;
+  int pop_wait;
+  bit pop_armed;
+  hf_event_t armed_event;
+  bit armed_overflow;
   int msi_ready_pct;
   int spare_ready_pct;
   bit ordered;
@@ -262,11 +267,32 @@ module tb_hf_err_mgr;
 
     // Record the values this cycle will sample
     evq_pop = 1'b0;
-    if (rst_n && evq_valid && chance(pop_pct)) begin
-      evq_pop = 1'b1;
-      popped_pending = 1;
-      popped_event = evq_head;
-      popped_overflow = evq_overflow;
+    if (rst_n && pop_armed) begin
+      if (pop_wait > 0) begin
+        pop_wait--;
+      end else begin
+        // Pop the head read some cycles before, as register software does
+        check(evq_valid && evq_head == armed_event && evq_overflow == armed_overflow, $sformatf(
+              "head %s changed to %s before its pop", event_text(armed_event), event_text(evq_head)
+              ));
+        evq_pop = 1'b1;
+        popped_pending = 1;
+        popped_event = armed_event;
+        popped_overflow = armed_overflow;
+        pop_armed = 0;
+      end
+    end else if (rst_n && evq_valid && chance(pop_pct)) begin
+      if (pop_delay == 0) begin
+        evq_pop = 1'b1;
+        popped_pending = 1;
+        popped_event = evq_head;
+        popped_overflow = evq_overflow;
+      end else begin
+        pop_armed = 1;
+        pop_wait = pop_delay;
+        armed_event = evq_head;
+        armed_overflow = evq_overflow;
+      end
     end
     msi_ready = chance(msi_ready_pct);
     spare_ready = chance(spare_ready_pct);
@@ -505,6 +531,7 @@ module tb_hf_err_mgr;
     model.threshold = ThresholdOff;
     model.spare_en = rt_cfg.spare_en;
     pop_pct = 100;
+    pop_delay = 0;
     msi_ready_pct = 100;
     spare_ready_pct = 100;
     ordered = 0;
@@ -531,6 +558,7 @@ module tb_hf_err_mgr;
     model.reset();
     set_defaults();
     popped_pending = 0;
+    pop_armed = 0;
     foreach (lost_group[g]) begin
       lost_group[g] = 0;
       lost_saturated[g] = 0;
@@ -929,6 +957,35 @@ module tb_hf_err_mgr;
     end_test(failures_at_start);
   endtask
 
+  // Software reads the head and pops it eight cycles later while one device
+  // reports a corrected line every fourth cycle, so the overflow record sits
+  // at the head while further events are lost. The rate keeps each record's
+  // total below its saturation.
+  task automatic test_read_pop();
+    int failures_at_start;
+    int records_before;
+    failures_at_start = failed_checks;
+    records_before = overflow_records;
+    begin_test("read_pop");
+    apply_reset();
+    pop_pct = 30;
+    pop_delay = 8;
+    msi_ready_pct = 50;
+    ticks(400);
+    for (int i = 0; i < 8000; i++) begin
+      if (i % 4 == 0) send_corr(5, 1, 3, 8);
+      if (chance(1)) send_wr_err(urand(0, Subch - 1), urand(0, Hosts - 1));
+      tick();
+    end
+    drain_and_account();
+    check(overflow_records - records_before >= 4, $sformatf(
+          "%0d overflow records popped", overflow_records - records_before));
+    $display("errmgr: [%s] %0d overflow records popped", test_name,
+             overflow_records - records_before);
+    check_counters();
+    end_test(failures_at_start);
+  endtask
+
   // Interrupt under backpressure, enable and data changes
   task automatic test_msi();
     int failures_at_start;
@@ -1085,6 +1142,7 @@ module tb_hf_err_mgr;
     test_overflow();
     test_storm(4);
     test_storm(40);
+    test_read_pop();
     test_msi();
     test_random(seed * 101 + 1, 30000);
     test_random(seed * 101 + 2, 30000);
