@@ -460,9 +460,7 @@ You read its state through the register block (``DEV_CORR``, ``DEV_UNCORR``,
 every subchannel, the write error responses of host writes, the firewall
 violations and the events of the extent manager and the sparing engine.
 Records of scrub and sparing reads are counted like those of host reads, so a
-corrected line that a host read reports is counted again by its demand scrub,
-and every line that sparing reads on a rank with a failed device adds an
-event.
+corrected line that a host read reports is counted again by its demand scrub.
 
 Devices and counts
 ~~~~~~~~~~~~~~~~~~
@@ -476,9 +474,10 @@ Line reported                 Effect on the counts
 ============================= ===================================================
 Corrected                     Each device with corrected symbols adds them to
                               its corrected count and to its bucket.
-Corrected, failed group only  The corrected counts grow as above, and no bucket
-                              grows. This is a line whose corrections all lie
-                              on the failed device's group.
+Corrected, failed group only  The corrected counts grow as above, no bucket
+                              grows and no event is raised. This is a line
+                              whose corrections all lie on the failed device's
+                              group.
 Uncorrectable                 Every device of the rank adds one to its
                               uncorrectable count, because a failed decode
                               cannot say which devices hold the errors. No
@@ -558,16 +557,18 @@ Kind                  subch   rank    dev             hosts        info
 
 Events of other units keep the fields that the reporting unit gives them.
 
-.. [#] The lowest device on a tie, 15 when no device has a count (for example
-   a corrected line of a spared rank whose corrections lie on the dropped
-   group).
+.. [#] The lowest device on a tie, and 15 when no device has a count.
 .. [#] One bit per host, the host of the request for host reads and
    read-modify-writes, zero for scrub and sparing reads.
 
 Every correction record, write error, violation and unit event gives one
-event. A record's own event is queued before any marking event it causes, and
-``HF_EV_POISON_FULL`` follows the event of the line that filled the list.
-Events from different sources have no order.
+event, with one exception. A corrected line whose corrections all lie on the
+failed device's group raises no ``HF_EV_CORRECTED``, because once a device is
+marked every read of its rank, and every line that sparing re-encodes, would
+queue such an event with nothing new in it. A record's own event is queued
+before any marking event it causes, and ``HF_EV_POISON_FULL`` follows the
+event of the line that filled the list. Events from different sources have
+no order.
 
 Event queue and overflow
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -207,7 +207,8 @@ module hf_err_mgr
       src_item[s].from_rec = 1'b1;
       src_item[s].uncorr = rec_head[s].uncorr && !rec_head[s].axi_err;
       src_item[s].poison = rec_head[s].uncorr || rec_head[s].axi_err;
-      src_item[s].failed_only = rec_head[s].failed_only;
+      src_item[s].failed_only = rec_head[s].failed_only && !rec_head[s].axi_err &&
+                                !rec_head[s].uncorr;
       if (!rec_head[s].axi_err && !rec_head[s].uncorr)
         src_item[s].dev_count = rec_head[s].dev_count;
     end
@@ -384,7 +385,9 @@ module hf_err_mgr
       dev_left_q       <= '0;
     end else if (arb_take) begin
       cur_valid_q      <= 1'b1;
-      ev_pending_q     <= 1'b1;
+      // A line corrected on the failed group alone is counted without an
+      // event, because every read of a marked rank would raise one
+      ev_pending_q     <= !arb_item.failed_only;
       poison_pending_q <= arb_item.poison;
       full_pending_q   <= 1'b0;
       // An uncorrectable line is one update of its rank's count

@@ -173,7 +173,9 @@ package errmgr_model_pkg;
       ev.dev = (rec.axi_err || rec.uncorr) ? NoDevice : top_device(rec);
       if (rec.kind == HF_KIND_HOST || rec.kind == HF_KIND_RMW) ev.hosts = 8'(1) << rec.host;
       ev.info = rec.line;
-      events.push_back(ev);
+
+      // Skip the event of a line corrected on the failed group alone
+      if (rec.axi_err || rec.uncorr || !rec.failed_only) events.push_back(ev);
       if (rec.axi_err || rec.uncorr) add_poison(subch, rec.line);
       if (rec.axi_err) return;
       if (rec.uncorr) begin
