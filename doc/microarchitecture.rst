@@ -447,9 +447,15 @@ Event queue and interrupt
 Stored records sit in a 63-entry FIFO of ``hf_event_t`` in flops (3,339
 bits, below the size that needs the RAM wrapper). The overflow record is
 kept in separate flops as eight 4-bit group counts, an 8-bit total and an
-open flag, and it is shown at the head once the FIFO is empty. The losses of
-one cycle (the lost push and the registered input drops) are counted per
-group by an adder tree before they reach the saturating counters.
+open flag, and it is shown at the head once the FIFO is empty. In that cycle
+its counts are copied into a second set of flops that holds the closed record
+at the head until it is popped, and the first set starts counting again
+behind the FIFO. Register software reads the head and pops it in separate
+accesses, so a record that went on counting at the head would lose the events
+counted in between. The FIFO accepts only 62 events while a closed record
+waits, which keeps the queue at 64 records. The losses of one cycle (the lost
+push and the registered input drops) are counted per group by an adder tree
+before they reach the saturating counters.
 
 Storage
 ~~~~~~~

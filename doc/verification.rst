@@ -600,6 +600,10 @@ overflow         100 events without pops, the 63 stored ones in order and the
                  record after the drain
 storm4, storm40  Every source pulses every cycle for 4 and 40 cycles, input
                  queues and the event queue overflow
+read_pop         Pops eight cycles after the head is read, as register software
+                 does, under a corrected line every fourth cycle, so overflow
+                 records reach the head while events are still lost. The head
+                 must not change before its pop.
 msi              Enable low with a waiting request, a drain while disabled,
                  20,000 cycles of random events, pops, ``msi_ready_i`` and
                  settings
