@@ -102,9 +102,9 @@ the ECC vectors needs the Python packages galois and reedsolo.
 
 | Item | Reason |
 |---|---|
-| Top-level tests | `dev_fault`, `evq_overflow` and `spare_gradual` fail and are listed with what is traced in `dv/tests/known_issues.txt`. The model applies a demand scrub at the moment of its host read, so it is exact only when the line is left alone until the scrub ends and no demand record is dropped. In `dev_fault` and `evq_overflow` full demand queues drop records that the model still scrubs. In `spare_gradual` two corrected events are neither in the queue nor counted in the overflow record, and one device's corrected count is lower than the model's, which points into the error manager. |
+| Top-level tests | `dev_fault`, `evq_overflow` and `spare_gradual` fail and are listed with what is traced in `dv/tests/known_issues.txt`. The model applies a demand scrub at the moment of its host read, so it is exact only when the line is left alone until the scrub ends and no demand record is dropped. In `dev_fault` and `evq_overflow` full demand queues drop records that the model still scrubs. In `spare_gradual` the model counts the sparing reads under a fault that the test raises after sparing has started, so one device's corrected count in the model is 200 symbols above the design's. |
 | Port reset timing | The port leaves reset in the cycle in which done rises, so done and the first fresh credit can appear together. Leaving a cycle later was tried and made one seed of the host port's unit test fail on a tag generation that its model does not step during the fatal state, so it was not kept. |
-| Scrub and sparing records | Records of scrub and sparing reads are counted like host reads, so a corrected line found by a host read is counted again by its demand scrub, and sparing a rank with a failed device adds one event per line, which fills the event queue into its overflow record. |
+| Scrub and sparing records | Records of scrub and sparing reads are counted like host reads, so a corrected line found by a host read is counted again by its demand scrub. A line corrected on the failed group alone adds to the counts but raises no event. |
 | Sparing rate | The unit testbench spares 256 lines in 1,417 cycles with 40-cycle sequences, 0.18 lines per cycle, below the corrector's one line every 4 cycles. Eight lines in flight and the reserved contexts set this rate. A line whose write-back always fails is retried without limit and holds the rank. |
 | Background slot | The scheduler of a subchannel holds one background request at a time, so a scrub parked on a hot line delays the sparing requests behind it until that line drains. A scrub of a line that sparing still holds locked ends at once without a write-back. |
 | File size | `hf_regs.sv` has about 850 lines, past the 600-line guide. |
