@@ -74,6 +74,7 @@ module hf_regs
 );
 
   localparam int unsigned NumHosts = Cfg.NumHosts;
+  localparam int unsigned HostIdxW = (NumHosts > 1) ? $clog2(NumHosts) : 1;
   localparam int unsigned NumSubch = Cfg.NumSubch;
   localparam int unsigned NumDevices = NumSubch * HF_RANKS * HF_DEVICES;
   localparam int unsigned DataW = HF_APB_DATA_W;
@@ -438,9 +439,9 @@ module hf_regs
               dec_word[9] = shadow_q.port_rst_drain[dec_host];
             end else if (paddr_i[7:2] == 6'b10_0001) begin
               dec_hit = 1'b1;
-              dec_word[0] = host_fatal_i[dec_host];
-              dec_word[1] = host_rst_active_i[dec_host];
-              dec_word[2] = host_rst_done_i[dec_host];
+              dec_word[0] = host_fatal_i[HostIdxW'(dec_host)];
+              dec_word[1] = host_rst_active_i[HostIdxW'(dec_host)];
+              dec_word[2] = host_rst_done_i[HostIdxW'(dec_host)];
             end
           end
         end

@@ -46,6 +46,8 @@ module hf_sparing
   localparam int unsigned OccW = $clog2(InFlight + 1);
   localparam int unsigned NumRanks = NumSubch * HF_RANKS;
   localparam int unsigned RankIdxW = HF_SUBCH_W + HF_RANK_W;
+  localparam int unsigned RankSelW = $clog2(NumRanks);
+  localparam int unsigned SubchSelW = (NumSubch > 1) ? $clog2(NumSubch) : 1;
   // One bit above a rank line, so that the end of a whole rank can be named
   localparam int unsigned CountW = HF_RANK_LINE_W + 1;
   localparam logic [CountW-1:0] WholeRank = CountW'(1) << HF_RANK_LINE_W;
@@ -128,12 +130,12 @@ module hf_sparing
   assign start_idx = {spare_i.subch, spare_i.rank};
 
   // A spared rank continues from its end, a partial one from its watermark
-  assign start_mark = rank_spared_q[start_idx] ? WholeRank : {1'b0, rank_mark_q[start_idx]};
+  assign start_mark = rank_spared_q[RankSelW'(start_idx)] ? WholeRank : {1'b0, rank_mark_q[start_idx]};
   // The limit names the last line, so all ones ends at the whole rank
   assign start_end = {1'b0, rt_cfg_i.spare_limit} + CountW'(1);
 
   // Pick the completion of the active subchannel
-  assign done_valid = active_q && done_valid_i[subch_q];
+  assign done_valid = active_q && done_valid_i[SubchSelW'(subch_q)];
   assign done = done_i[subch_q];
   assign done_slot = done.line[SlotW-1:0];
   assign done_err = done_valid && done.err;
@@ -161,7 +163,7 @@ module hf_sparing
   end
 
   // Load the request register when it is empty or taken
-  assign req_ready = bg_ready_i[subch_q];
+  assign req_ready = bg_ready_i[SubchSelW'(subch_q)];
   assign req_take = req_valid_q && req_ready;
   assign req_free = !req_valid_q || req_take;
   assign load_retry = active_q && req_free && retry_valid;
@@ -276,7 +278,7 @@ module hf_sparing
         rank_mark_q[rank_idx] <= (mark_q + CountW'(1) == WholeRank) ? '1 :
                                  mark_q[HF_RANK_LINE_W-1:0] + HF_RANK_LINE_W'(1);
       end
-      if (finish && end_q == WholeRank) rank_spared_q[rank_idx] <= 1'b1;
+      if (finish && end_q == WholeRank) rank_spared_q[RankSelW'(rank_idx)] <= 1'b1;
     end
   end
 

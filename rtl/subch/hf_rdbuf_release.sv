@@ -58,6 +58,7 @@ module hf_rdbuf_release
 );
 
   localparam int unsigned NumHosts = Cfg.NumHosts;
+  localparam int unsigned HostIdxW = (NumHosts > 1) ? $clog2(NumHosts) : 1;
   localparam int unsigned ReadyDepth = Cfg.RdCtxHostCap;
   localparam int unsigned CplDepth = Cfg.WrCtxHostCap;
   localparam int unsigned MergeDepth = Cfg.RdCtx;
@@ -447,7 +448,7 @@ module hf_rdbuf_release
   // Removed heads come only from retiring hosts and fit their queue
   a_disc_retiring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   disc_valid_i |-> 32'(disc_i.host) < NumHosts && host_retire_i[disc_i.host]);
+                   disc_valid_i |-> 32'(disc_i.host) < NumHosts && host_retire_i[HostIdxW'(disc_i.host)]);
   a_disc_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (disc_push & disc_full) == '0);
   a_disc_for_retiring :

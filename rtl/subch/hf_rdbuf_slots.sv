@@ -45,6 +45,7 @@ module hf_rdbuf_slots
 );
 
   localparam int unsigned NumHosts = Cfg.NumHosts;
+  localparam int unsigned HostIdxW = (NumHosts > 1) ? $clog2(NumHosts) : 1;
   localparam int unsigned NumSlots = Cfg.RdCtx;
   localparam int unsigned ArrivalDepth = 4;
   localparam int unsigned ArrivalCountW = $clog2(ArrivalDepth + 1);
@@ -209,7 +210,7 @@ module hf_rdbuf_slots
   // A plain read of a retiring host is discarded at its port, so it skips the corrector. Merge
   // reads always take it, because their write-back stores the result under a valid code.
   assign arrival_skip_corr = arrival.meta.meta.kind == HF_KIND_HOST &&
-                             host_retire_i[arrival.meta.meta.host];
+                             host_retire_i[HostIdxW'(arrival.meta.meta.host)];
   assign arrival_to_corr = arrival.result == HF_CHK_CORRECT && !arrival_skip_corr;
 
   assign corr_in_valid = arrival_valid && arrival_to_corr && !corr_out_valid;
