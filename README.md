@@ -97,7 +97,7 @@ the ECC vectors needs the Python packages galois and reedsolo.
 | Other hosts' responses per cycle in the same window, with the reset against without it | at most 10% lower | 4.9%, 1.9% and 2.7% higher | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
 | Port reset while 201 of the port's reads wait behind the corrector | at most 2,048 cycles | 359 cycles | `make test-top` (prst_corrector) |
 | Sparing rate, 256 lines with 40-cycle sequences / 1,024 lines of a rank with a dead device and 80-cycle reads | one line every 4 cycles (0.25 lines a cycle) | 0.177 / 0.053 lines a cycle, limited by the 8 reserved write contexts (known issue) | `make test-sparing` / `make test-top` (spare_rate) |
-| Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | every measured unit has positive slack; corrector 69,365 cells, +1,134 ps; tracker 218,176 cells, +787 ps (see `doc/synthesis.rst`) | `make synth` |
+| Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | every one of the 25 units has positive slack, the tightest `hf_rsp_switch` at +581 ps; `hf_subch` with its corrector 273,051 cells, tracker 212,533 cells (see `doc/synthesis.rst`) | `make synth` |
 
 ## Known issues
 
@@ -108,9 +108,9 @@ the ECC vectors needs the Python packages galois and reedsolo.
 | Scrub and sparing records | Records of scrub and sparing reads are counted like host reads, so a corrected line found by a host read is counted again by its demand scrub. A line corrected on the failed group alone adds to the counts but raises no event. |
 | Sparing rate | The target is the corrector's rate of one line every 4 cycles. A line in flight holds one of the 8 write contexts that each subchannel reserves for background sequences until the watermark passes it, so the engine keeps at most 8 lines in flight. More would let OKAY lines above a failed line hold the whole reserve and stall its retry for good. The unit testbench reaches 0.177 lines a cycle with 40-cycle sequences (0.348 with a reserve of 16), and the top level 0.053 with 80-cycle reads (`doc/microarchitecture.rst`). A line whose write-back always fails is retried without limit and holds the rank. |
 | Background slot | The scheduler of a subchannel holds one background request at a time, so a scrub parked on a hot line delays the sparing requests behind it until that line drains. A scrub of a line that sparing still holds locked ends at once without a write-back. |
-| Size | Eight of each slice and the shared units sum to about 2.5 M cells against the plan's 0.8 M, and one corrector is 69,365 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers and the proposed reductions. |
-| Layout | The two-host, two-subchannel build reduces only the host and subchannel counts. The layout flow's own synthesis of it did not finish in two hours, so it has no cell count, and `make pnr` has not been run. Its two subchannels' ECC networks alone map to about 73,000 cells, more than one layout run handles here. |
-| Timing | Unit slacks are measured after buffering without wires, and `hf_subch` has not been synthesized again with the corrector inside. `host_port_rst_i` reaches the credit logic in the same cycle and needs an input delay budget. |
+| Size | The full-size sum of the slices and shared units is 3,095,144 cells (`make synth`) against the plan's 0.8 M. The eight subchannel slices make up 2.2 M of it, and one corrector is about 69,000 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers by kind and the proposed reductions, of which only the write-buffer wrapper change is applied. |
+| Layout | The two-host, two-subchannel build also reduces the tracker (128 entries in 2 banks), the ingress, response, host and pending queues, the event queue, the poison list and the sparing lines in flight. The layout flow's synthesis of it (`make pnr PNR_TARGET=synth`) gives 1,093,363 cells, 18 times what one layout run here can hold, so no layout step has been run. The netlist of that run was cut short by a full disk. |
+| Timing | Unit slacks are measured after buffering without placement or wires. `host_port_rst_i` reaches the credit logic in the same cycle and needs an input delay budget. |
 | Error manager input queues | A record storm beyond one device update per cycle overflows the per-source input queues (four records per subchannel). The lost events are counted in the overflow record, but their counts and poison entries are lost. An uncorrectable line is one update, so only corrected lines that touch several devices can cause such a storm from one subchannel. |
 | Timed-out release | An extent whose release timed out stays closed to every host, and every later command on it is refused, until the block is reset. |
 | Write contexts with several silent hosts | Four hosts that all withhold response credits can hold 64 write contexts of a subchannel, more than the 56 that host traffic may use, and then stall writes there for every host. One silent host cannot. |
