@@ -13,24 +13,25 @@ dir=$(dirname "$binary")
 jobs_file="$dir/tests.txt"
 grep -v '^#' "$list" | awk -v build="$build" 'NF >= 3 { for (i = 3; i <= NF; i++) if ($i == build) print $1, $2 }' > "$jobs_file"
 echo "top ($build): running $(wc -l < "$jobs_file") tests, $jobs at a time"
-rmdir "$dir/own_slot" 2> /dev/null
 
-# Under a make job server every run holds one of its slots, the first one free of this
-# script's own slot or a token (scripts/run_slot.py)
+# Clear the results of an earlier run, so a test that does not run cannot pass on them
+while read -r name seed; do
+  rm -f "$dir/$name.$seed.log" "$dir/$name.$seed.log.rc"
+done < "$jobs_file"
+
+# Run them in parallel, one log per test. Under a make job server each worker holds one of
+# its slots until the list is done (scripts/run_slot.py).
 slot_runner="$(cd "$(dirname "$0")/../.." && pwd)/scripts/run_slot.py"
-
-# Run them in parallel, one log per test
 run_one() {
   local log="$dir/$1.$2.log"
   local start=$SECONDS
-  python3 "$slot_runner" "$dir/own_slot" "$binary" +test="$1" +seed="$2" +verilator+seed+"$2" \
-    +verilator+rand+reset+2 > "$log" 2>&1
+  "$binary" +test="$1" +seed="$2" +verilator+seed+"$2" +verilator+rand+reset+2 > "$log" 2>&1
   echo $? > "$log.rc"
   echo "top ($build): $1 seed $2 finished in $((SECONDS - start)) s"
 }
 export -f run_one
-export binary dir build slot_runner
-xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"' < "$jobs_file"
+export binary dir build
+python3 "$slot_runner" "$jobs" bash -c 'run_one "$0" "$1"' < "$jobs_file"
 
 # Summarize; a test whose unit the build leaves out reports itself as not applicable
 status=0
