@@ -15,6 +15,10 @@ LINT_VLT := rtl/lint/hf_lint.vlt
 
 TEST_TARGETS :=
 
+# A unit test target stops at its first failing test or seed when this is set. The mutant
+# runner sets it, because one failure already kills a mutant.
+FAIL_FAST ?=
+
 include $(sort $(wildcard dv/mk/*.mk))
 
 .PHONY: all ci ci-stages lint lint-default lint-minimal elab elab-default elab-minimal test
@@ -26,7 +30,6 @@ all: lint elab test
 # machine runs two compiles at a time, however many stages are open.
 CI_JOBS ?= $(shell nproc)
 CI_LOG := $(BUILD)/ci
-CI_PROOF_JOBS := $(shell echo $$(( $(CI_JOBS) > 3 ? $(CI_JOBS) / 2 : 1 )))
 CI_TESTS := $(filter-out test-top,$(TEST_TARGETS)) test-top-default test-top-minimal
 CI_FIRST := test-top-default test-top-minimal
 CI_STAGES := $(CI_FIRST) $(filter-out $(CI_FIRST),$(CI_TESTS)) mutants-ci lint-default \
@@ -48,7 +51,7 @@ ci:
 	@echo "ci: $(CI_JOBS) job slots, object cache: $(or $(OBJCACHE),none)"
 	@start=$$(date +%s); status=0; \
 	$(MAKE) --no-print-directory -k -j $(CI_JOBS) JOBS=2 TOP_RUN_JOBS=$(CI_JOBS) MUTANT_JOBS=$(CI_JOBS) \
-	  MUTANT_PROOF_JOBS=$(CI_PROOF_JOBS) MUTANT_CI_BASELINE=--no-baseline ci-stages \
+	  MUTANT_CI_BASELINE="--no-baseline --unit-builds $(abspath $(BUILD))" ci-stages \
 	  || status=1; \
 	echo "ci: stage times"; \
 	sort -k2 -n -r $(CI_LOG)/times.txt | \

@@ -42,6 +42,22 @@ UNITS = {
     "subch": (["rtl/subch/hf_subch.sv"], "test-subch"),
 }
 
+# Build folders of each unit test target, below the build folder
+TARGET_BUILDS = {
+    "test-prim": ["prim"],
+    "test-ecc": ["ecc"],
+    "test-host": ["host"],
+    "test-tracker": ["tracker"],
+    "test-sched": ["sched"],
+    "test-subch": ["subch"],
+    "test-retpath": ["retpath"],
+    "test-errmgr": ["errmgr"],
+    "test-corr": ["corr"],
+    "test-regs": ["regs"],
+    "test-scrub": ["scrub"],
+    "test-sparing": ["sparing"],
+}
+
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
@@ -679,8 +695,16 @@ def copy_tree(files, source, target):
         shutil.copy2(origin, destination)
 
 
+def is_binary_file(path):
+    # Test binaries are the executables without a suffix
+    return (
+        path.is_file() and not path.is_symlink() and not path.suffix
+        and os.access(path, os.X_OK)
+    )
+
+
 def write_wrapper(folder):
-    # Wrap Verilator so that a failed compile or lint step is recorded
+    # Wrap Verilator so that every call and a failed compile or lint step are recorded
     real = os.environ.get("VERILATOR") or shutil.which("verilator")
     if real is None:
         sys.exit("mutants: verilator is not on PATH")
@@ -689,6 +713,7 @@ def write_wrapper(folder):
     wrapper = folder / "verilator"
     wrapper.write_text(
         "#!/bin/sh\n"
+        'if [ -n "$MUTANT_BUILD_CALLS" ]; then echo "$*" >> "$MUTANT_BUILD_CALLS"; fi\n'
         f'"{real}" "$@"\n'
         "status=$?\n"
         'if [ $status -ne 0 ] && [ -n "$MUTANT_BUILD_MARK" ]; then\n'
@@ -700,17 +725,21 @@ def write_wrapper(folder):
     return wrapper
 
 
-def run_target(copy, target, log, mark, wrapper, timeout, build_jobs):
+def run_target(copy, target, log, mark, wrapper, timeout, build_jobs, calls=None):
     env = dict(os.environ)
     env["PATH"] = f"{wrapper.parent}{os.pathsep}{env.get('PATH', '')}"
     env["MUTANT_BUILD_MARK"] = str(mark)
+    env["MUTANT_BUILD_CALLS"] = str(calls or "")
+    # Stop at the first failure even under a make -k that passes its flags down
     command = [
         "make",
+        "-S",
         "-C",
         str(copy),
         f"BUILD={copy / 'build'}",
         f"VERILATOR={wrapper}",
         f"JOBS={build_jobs}",
+        "FAIL_FAST=1",
         target,
     ]
     started = time.monotonic()
@@ -736,8 +765,9 @@ def run_target(copy, target, log, mark, wrapper, timeout, build_jobs):
     return ("survived" if status == 0 else "killed"), elapsed
 
 
-def prove(config, gold, gate, folder, timeout, jobs):
-    # Run eqy with the unmutated tree as gold and the mutated copy as gate
+def prove(config, gold, gate, folder, timeout, jobs, cancel=None, makeflags=None):
+    # Run eqy with the unmutated tree as gold and the mutated copy as gate. Given the flags
+    # of a job server, eqy's make takes its jobs from it instead of a fixed count.
     if shutil.which("eqy") is None:
         return False, "eqy is not on PATH"
     if not (gold / config).is_file():
@@ -747,22 +777,38 @@ def prove(config, gold, gate, folder, timeout, jobs):
     folder.mkdir(parents=True)
     (folder / "gold").symlink_to(gold, target_is_directory=True)
     (folder / "gate").symlink_to(gate, target_is_directory=True)
-    command = ["eqy", "-f", "-j", str(jobs), "-d", "run", str(Path("gold") / config)]
+    env = dict(os.environ)
+    env.pop("MAKEFLAGS", None)
+    if makeflags:
+        env["MAKEFLAGS"] = makeflags
+        command = ["eqy", "-f", "-d", "run", str(Path("gold") / config)]
+    else:
+        command = ["eqy", "-f", "-j", str(jobs), "-d", "run", str(Path("gold") / config)]
+    deadline = time.monotonic() + timeout
     with (folder / "eqy.log").open("w") as handle:
         process = subprocess.Popen(
-            command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
+            command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT, env=env,
             start_new_session=True,
         )
-        try:
-            status = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGTERM)
+
+        # Wait for eqy, and stop it at the time-out or when the caller cancels
+        status = None
+        while status is None:
             try:
-                process.wait(timeout=10)
+                status = process.wait(timeout=1)
             except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-            return False, f"eqy timed out after {timeout} s"
+                stopped = cancel is not None and cancel.is_set()
+                if not stopped and time.monotonic() < deadline:
+                    continue
+                os.killpg(process.pid, signal.SIGTERM)
+                try:
+                    process.wait(timeout=10)
+                except subprocess.TimeoutExpired:
+                    os.killpg(process.pid, signal.SIGKILL)
+                    process.wait()
+                if stopped:
+                    return False, "eqy stopped"
+                return False, f"eqy timed out after {timeout} s"
     if status == 0 and (folder / "run" / "PASS").exists():
         return True, "eqy PASS"
     return False, f"eqy exited with {status}, see {folder / 'eqy.log'}"
@@ -792,19 +838,25 @@ class JobSlots:
 
     def __init__(self):
         self.fifo = None
+        self.makeflags = None
         self.own_free = True
         self.lock = threading.Lock()
-        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        flags = os.environ.get("MAKEFLAGS", "")
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", flags)
         if match and Path(match.group(1)).exists():
             self.fifo = os.open(match.group(1), os.O_RDWR)
 
-    def take(self):
+            # Keep only the job server for a make that should share it and nothing else
+            slots = re.search(r"(?:^|\s)(-j\d+)", flags)
+            self.makeflags = f"{slots.group(1) if slots else '-j'} {match.group(0)}"
+
+    def take(self, cancel=None):
         # Take this script's own slot when it is free, or one from the job server. Poll
         # both, because a run that blocks on the job server alone can wait forever while
-        # the own slot lies free.
+        # the own slot lies free. Give up with None when the caller cancels.
         if self.fifo is None:
-            return None
-        while True:
+            return b""
+        while cancel is None or not cancel.is_set():
             with self.lock:
                 if self.own_free:
                     self.own_free = False
@@ -822,31 +874,10 @@ class JobSlots:
                     os.set_blocking(self.fifo, True)
             if token:
                 return token
-
-    def take_extra(self, count):
-        # Take up to count more slots for a proof's extra processes, only those free now.
-        # Waiting for them while holding a slot deadlocks when every slot is held by a
-        # run that waits in the same way.
-        if self.fifo is None:
-            return []
-        tokens = []
-        with self.lock:
-            os.set_blocking(self.fifo, False)
-            try:
-                while len(tokens) < count:
-                    try:
-                        token = os.read(self.fifo, 1)
-                    except BlockingIOError:
-                        break
-                    if not token:
-                        break
-                    tokens.append(token)
-            finally:
-                os.set_blocking(self.fifo, True)
-        return tokens
+        return None
 
     def give(self, token):
-        if token is None:
+        if token is None or self.fifo is None:
             return
         if token == b"":
             with self.lock:
@@ -907,8 +938,6 @@ def command_run(args):
                 )
             finally:
                 slots.give(token)
-            if not args.keep:
-                shutil.rmtree(folder / "src", ignore_errors=True)
             verdict = "passed" if outcome == "survived" else outcome
             print(f"mutants: baseline {unit}: {verdict} in {format_time(elapsed)}", flush=True)
             return unit, outcome, elapsed
@@ -922,19 +951,53 @@ def command_run(args):
                         if row["unit"] == unit:
                             results[row["id"]] = ("baseline-failed", 0.0, row["line"])
 
-    # Start rows with a proof and the slowest units first, so no long run is left for the end
+    # Take the test binaries of passed unit builds from the given build folder, or from the
+    # baselines
+    def unit_build(unit):
+        if args.unit_builds:
+            return Path(args.unit_builds).resolve()
+        return build / f"base-{unit}" / "src" / "build"
+
+    def binaries(row):
+        found = []
+        for folder in TARGET_BUILDS.get(row["target"], []):
+            origin = unit_build(row["unit"]) / folder
+            if origin.is_dir():
+                found += [f for f in origin.rglob("*") if is_binary_file(f)]
+        return found
+
+    # Start rows with a proof first, then the rows with the largest test binaries, so no
+    # long run is left for the end
     pending = [r for r in rows if r["id"] not in results]
-    pending.sort(key=lambda r: (r["id"] not in proofs, -baseline_time.get(r["unit"], 0)))
+    cost = {r["id"]: sum(f.stat().st_size for f in binaries(r)) for r in pending}
+    pending.sort(key=lambda r: (r["id"] not in proofs, -cost[r["id"]]))
     done = [len(results)]
 
-    def mutant(row):
-        token = slots.take()
-        try:
-            return run_mutant(row)
-        finally:
-            slots.give(token)
+    def start_proof(row, source, folder):
+        cancel = threading.Event()
+        result = {}
 
-    def run_mutant(row):
+        def run():
+            # The slot taken here is the one eqy's make uses without a token
+            token = slots.take(cancel)
+            if token is None:
+                result["verdict"] = (False, "eqy not started")
+                return
+            jobs = "the free job slots" if slots.makeflags else f"{args.proof_jobs} jobs"
+            print(f"mutants: {row['id']} running {proofs[row['id']]} on {jobs}", flush=True)
+            try:
+                result["verdict"] = prove(
+                    proofs[row["id"]], snapshot, source, folder / "eqy",
+                    args.timeout or PROVE_TIMEOUT, args.proof_jobs, cancel, slots.makeflags,
+                )
+            finally:
+                slots.give(token)
+
+        thread = threading.Thread(target=run)
+        thread.start()
+        return thread, cancel, result
+
+    def mutant(row):
         folder = build / row["id"]
         source = folder / "src"
         copy_tree(files, snapshot, source)
@@ -942,34 +1005,49 @@ def command_run(args):
         if number is None:
             outcome, elapsed = "line-gone", 0.0
         else:
+            # Reuse the unit's test binaries with their times, so that make rebuilds only
+            # those that hold the mutated file. Objects are left behind because ccache
+            # returns those of every unchanged generated file.
+            for origin in binaries(row):
+                target = source / "build" / origin.relative_to(unit_build(row["unit"]))
+                target.parent.mkdir(parents=True, exist_ok=True)
+                shutil.copy2(origin, target)
+
+            # Start the proof of a listed row beside its test, and stop it if the test kills
+            proof = None
+            started = time.monotonic()
+            if row["id"] in proofs:
+                proof = start_proof(row, source, folder)
             mark = folder / "build.fail"
             mark.unlink(missing_ok=True)
+            calls = folder / "verilator.calls"
+            calls.unlink(missing_ok=True)
             timeout = args.timeout or max(600, 4 * baseline_time.get(row["unit"], 300))
-            outcome, elapsed = run_target(
-                source, row["target"], folder / "run.log", mark, wrapper, timeout,
-                args.build_jobs,
-            )
+            token = slots.take()
+            try:
+                outcome, elapsed = run_target(
+                    source, row["target"], folder / "run.log", mark, wrapper, timeout,
+                    args.build_jobs, calls,
+                )
+            finally:
+                slots.give(token)
 
-            # Run the equivalence proof of a listed survivor on this copy
-            if outcome == "survived" and row["id"] in proofs:
-                print(f"mutants: {row['id']} survived, running {proofs[row['id']]}", flush=True)
-                started = time.monotonic()
-                proof_jobs = args.proof_jobs or args.build_jobs
-                extra = slots.take_extra(proof_jobs - 1)
-                if slots.fifo is not None:
-                    proof_jobs = 1 + len(extra)
-                try:
-                    proved, message = prove(
-                        proofs[row["id"]], snapshot, source, folder / "eqy",
-                        args.timeout or PROVE_TIMEOUT, proof_jobs,
-                    )
-                finally:
-                    for token in extra:
-                        slots.give(token)
-                elapsed += time.monotonic() - started
-                print(f"mutants: {row['id']} {message}", flush=True)
-                if proved:
-                    outcome = "equivalent"
+            # A mutant that no binary was rebuilt for was never tested
+            if outcome in ("killed", "survived") and not calls.exists():
+                outcome = "not-rebuilt"
+
+            # Wait for the proof of a survivor
+            if proof is not None:
+                thread, cancel, result = proof
+                if outcome != "survived":
+                    cancel.set()
+                thread.join()
+                if outcome == "survived":
+                    proved, message = result["verdict"]
+                    print(f"mutants: {row['id']} {message}", flush=True)
+                    if proved:
+                        outcome = "equivalent"
+                    elapsed = time.monotonic() - started
         if not args.keep:
             shutil.rmtree(source, ignore_errors=True)
         with lock:
@@ -985,6 +1063,9 @@ def command_run(args):
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for key, value in pool.map(mutant, pending):
             results[key] = value
+    if not args.keep:
+        for unit in {r["unit"] for r in rows}:
+            shutil.rmtree(build / f"base-{unit}" / "src", ignore_errors=True)
 
     # Write results and the summary
     with (build / "results.tsv").open("w") as handle:
@@ -1022,18 +1103,21 @@ def command_run(args):
     for name in proofs:
         if name in results and results[name][0] == "killed":
             print(f"mutants: equivalence row {name} is not needed, the mutant is killed")
-    for outcome in ("survived", "timeout", "baseline-failed"):
+    for outcome in ("survived", "timeout", "baseline-failed", "not-rebuilt"):
         names = [r["id"] for r in rows if results[r["id"]][0] == outcome]
         if names:
             print(f"mutants: {outcome}: {' '.join(names)}")
 
     passed = counts.get("killed", 0) + counts.get("equivalent", 0)
-    failed = sum(counts.get(o, 0) for o in ("survived", "timeout", "baseline-failed"))
+    failed = sum(
+        counts.get(o, 0) for o in ("survived", "timeout", "baseline-failed", "not-rebuilt")
+    )
     print(
         f"mutants: {counts.get('killed', 0)} killed, "
         f"{counts.get('equivalent', 0)} equivalent, {counts.get('survived', 0)} survived, "
         f"{counts.get('waived', 0)} waived, {counts.get('timeout', 0)} timed out, "
-        f"{counts.get('no-build', 0)} no-build, {counts.get('line-gone', 0)} line gone"
+        f"{counts.get('no-build', 0)} no-build, {counts.get('line-gone', 0)} line gone, "
+        f"{counts.get('not-rebuilt', 0)} not rebuilt"
     )
     print(f"results in {build / 'results.tsv'}")
     print(f"mutants: {passed} passed, {failed} failed")
@@ -1093,9 +1177,14 @@ def main():
     run.add_argument(
         "--timeout", type=int, help="seconds; default four baseline runs, and 3600 for a proof"
     )
-    run.add_argument("--proof-jobs", type=int, help="eqy jobs; default the build jobs")
+    run.add_argument(
+        "--proof-jobs", type=int, default=2, help="eqy jobs when there is no job server"
+    )
     run.add_argument("--keep", action="store_true", help="keep each mutant's copy")
     run.add_argument("--no-baseline", action="store_true")
+    run.add_argument(
+        "--unit-builds", help="build folder of passed unit tests whose binaries are reused"
+    )
 
     proof = commands.add_parser("prove", help="run the eqy proofs of listed rows")
     proof.add_argument("--ids")

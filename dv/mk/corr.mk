@@ -37,6 +37,6 @@ $(addprefix test-corr-,$(CORR_SHARDS)): test-corr-%: $(CORR_BUILD)/Vtb $(CORR_VE
 	  grep -q -E "^corr_$*: [1-9][0-9]* passed, 0 failed" $(CORR_BUILD)/$*.log || rc=1; \
 	  if [ $$rc -ne 0 ]; then echo "corr: $* failed, see $(CORR_BUILD)/$*.log"; exit 1; fi
 
-# The shards are independent, so run them side by side
+# The shards are independent, so run them side by side, or one after another under FAIL_FAST
 test-corr: $(CORR_BUILD)/Vtb
-	+$(MAKE) --no-print-directory -j3 $(addprefix test-corr-,$(CORR_SHARDS))
+	+$(MAKE) --no-print-directory $(if $(FAIL_FAST),-j1,-j3) $(addprefix test-corr-,$(CORR_SHARDS))

@@ -56,6 +56,7 @@ test-host: $(foreach test,$(HOST_TESTS),$(HOST_BUILD)/$(test)/Vtb)
 	    tail -20 $$log; \
 	    status=1; \
 	  fi; \
+	  [ -z "$(FAIL_FAST)" ] || [ $$status -eq 0 ] || break; \
 	done; \
 	exit $$status
 

@@ -33,6 +33,7 @@ test-prim: $(foreach test,$(PRIM_TESTS),$(PRIM_BUILD)/$(test)/V$(test)_tb)
 	    tail -20 $(PRIM_BUILD)/$$test/run.log; \
 	    status=1; \
 	  fi; \
+	  [ -z "$(FAIL_FAST)" ] || [ $$status -eq 0 ] || break; \
 	done; \
 	exit $$status
 

@@ -25,7 +25,7 @@ $(REGS_DIR)/minimal/Vtb_hf_regs: $(REGS_SRCS) dv/mk/regs.mk
 		rtl/core/hf_regs.sv $(REGS_TB) $(REGS_C) > $(@D)/build.log 2>&1 \
 		|| (tail -40 $(@D)/build.log; exit 1)
 
-# Run both builds, keep going after a failure and fail at the end
+# Run both builds and fail at the end, or stop at the first failure under FAIL_FAST
 test-regs: $(REGS_DIR)/default/Vtb_hf_regs $(REGS_DIR)/minimal/Vtb_hf_regs
 	@status=0; \
 	for build in default minimal; do \
@@ -39,5 +39,6 @@ test-regs: $(REGS_DIR)/default/Vtb_hf_regs $(REGS_DIR)/minimal/Vtb_hf_regs
 	    grep -m 10 -E "ERROR|%Error|%Fatal|Assertion" $$log; \
 	    status=1; \
 	  fi; \
+	  [ -z "$(FAIL_FAST)" ] || [ $$status -eq 0 ] || break; \
 	done; \
 	exit $$status

@@ -28,12 +28,13 @@ $(TRACKER_DIR)/small/Vtb_tracker: $(TRACKER_SRCS) dv/mk/tracker.mk
 	@$(VERILATOR) $(TRACKER_VFLAGS) +define+TB_SMALL --Mdir $(@D) rtl/pkg/hf_pkg.sv -f $(PRIM_F) \
 		-f $(TRACKER_F) $(TRACKER_TB) > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
-# Run every test, keep going after a failure and fail at the end
+# Run every test and fail at the end, or stop at the first failure under FAIL_FAST
 define tracker_run
 	@status=0; \
 	for t in $(TRACKER_TESTS); do \
 	  $(1)/Vtb_tracker +test=$$t $(TRACKER_RUNFLAGS) > $(1)/$$t.log 2>&1 || status=1; \
 	  grep -E "^trk_.*(passed|  )|ERROR|%Error|%Fatal" $(1)/$$t.log | head -20; \
+	  [ -z "$(FAIL_FAST)" ] || [ $$status -eq 0 ] || break; \
 	done; \
 	exit $$status
 endef
