@@ -11,7 +11,8 @@ ECC_TB_PKG := dv/unit/ecc/hf_ecc_tb_pkg.sv
 ECC_TESTS := enc check
 # Unused items of the shared package are waived, because it serves every unit
 ECC_VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
-              --x-assign unique --x-initial unique -j $(JOBS)
+              --x-assign unique --x-initial unique -j $(JOBS) \
+              -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 TEST_TARGETS += test-ecc
 

@@ -10,7 +10,7 @@ ERRMGR_TB := dv/unit/errmgr/errmgr_model_pkg.sv dv/unit/errmgr/tb_hf_err_mgr.sv
 ERRMGR_LINT_TOP := dv/unit/errmgr/hf_err_mgr_lint_top.sv
 ERRMGR_SEEDS := 1 2 3
 ERRMGR_VFLAGS := --binary --timing --assert -Wall -j $(JOBS) --x-assign unique --x-initial unique \
-                 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+                 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 $(ERRMGR_BUILD)/Vtb_hf_err_mgr: $(ERRMGR_SRCS) $(ERRMGR_TB) dv/unit/errmgr/errmgr.vlt dv/mk/errmgr.mk
 	@echo "errmgr: building testbench"

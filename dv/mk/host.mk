@@ -7,6 +7,9 @@ HOST_BUILD := $(BUILD)/host
 HOST_TESTS := addr_decode host_port firewall pool_map
 HOST_VLT := dv/unit/host/host.vlt
 HOST_VFLAGS := --binary --timing --assert -Wall -j $(JOBS) --x-assign unique --x-initial unique
+# Build the models without optimization, which halves the build that every mutant of the
+# unit repeats and costs a few seconds of run time
+HOST_VFLAGS += -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 HOST_RUN_FLAGS := +verilator+seed+1 +verilator+rand+reset+2
 
 # The host port test runs on its built-in seed and on two more

@@ -8,8 +8,11 @@ RETPATH_RTL := rtl/pkg/hf_pkg.sv $(shell cat $(PRIM_F)) \
                $(shell cat rtl/subch/retpath.f)
 RETPATH_TB_PKG := dv/unit/retpath/retpath_tb_pkg.sv
 RETPATH_TESTS := rdbuf rmw rsp_switch
+# Build the models without optimization, because the runs are short and every mutant of the
+# unit rebuilds them
 RETPATH_VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
-                  --x-assign unique --x-initial unique -j $(JOBS)
+                  --x-assign unique --x-initial unique -j $(JOBS) \
+                  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 TEST_TARGETS += test-retpath
 

@@ -5,7 +5,10 @@ SCHED_BUILD := $(BUILD)/sched
 SCHED_ENC_SV := rtl/subch/hf_ecc_tables_pkg.sv rtl/subch/hf_ecc_enc.sv
 SCHED_TB := dv/unit/sched/hf_sched_tb_pkg.sv dv/unit/sched/tb_hf_sched.sv
 SCHED_SRCS := rtl/pkg/hf_pkg.sv $(shell cat $(PRIM_F)) $(SCHED_ENC_SV) $(shell cat $(SCHED_F))
-SCHED_VFLAGS := --binary --timing --assert -Wall -j $(JOBS) --x-assign unique --x-initial unique -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+# Build the models without optimization, because the runs are short and every mutant of the
+# unit rebuilds them
+SCHED_VFLAGS := --binary --timing --assert -Wall -j $(JOBS) --x-assign unique --x-initial unique \
+                -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 SCHED_RUN_FLAGS := +verilator+seed+3 +verilator+rand+reset+2
 
 $(SCHED_BUILD)/Vtb_hf_sched: $(SCHED_SRCS) $(SCHED_TB) $(SCHED_F) dv/unit/sched/hf_sched_lint.vlt
@@ -42,7 +45,7 @@ SUBCH_TB := dv/unit/sched/hf_sched_tb_pkg.sv dv/unit/sched/tb_hf_subch.sv
 # Design warnings are reported by make lint, so only errors stop this build
 SUBCH_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
                 -j $(JOBS) --x-assign unique --x-initial unique \
-                -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+                -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 SUBCH_RUN_FLAGS := +verilator+seed+5 +verilator+rand+reset+2
 
 $(SUBCH_BUILD)/Vtb_hf_subch: $(SUBCH_SRCS) $(SUBCH_TB) dv/unit/sched/hf_sched_lint.vlt

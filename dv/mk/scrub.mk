@@ -7,7 +7,7 @@ SCRUB_SRCS := rtl/pkg/hf_pkg.sv $(shell cat $(PRIM_F)) rtl/core/hf_scrubber.sv
 SCRUB_TB := dv/unit/scrub/tb_hf_scrubber.sv
 SCRUB_SEEDS := 1 2 3
 SCRUB_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) --x-assign unique \
-                --x-initial unique -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+                --x-initial unique -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 $(SCRUB_BUILD)/Vtb_hf_scrubber: $(SCRUB_SRCS) $(SCRUB_TB) dv/mk/scrub.mk
 	@echo "scrub: building testbench"

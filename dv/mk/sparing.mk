@@ -7,7 +7,7 @@ SPARING_SRCS := rtl/pkg/hf_pkg.sv $(shell cat $(PRIM_F)) rtl/core/hf_sparing.sv
 SPARING_TB := dv/unit/sparing/tb_hf_sparing.sv
 SPARING_SEEDS := 1 2 3
 SPARING_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) --x-assign unique \
-                  --x-initial unique -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+                  --x-initial unique -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 $(SPARING_BUILD)/Vtb_hf_sparing: $(SPARING_SRCS) $(SPARING_TB) dv/mk/sparing.mk
 	@echo "sparing: building testbench"
