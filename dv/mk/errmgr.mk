@@ -29,6 +29,7 @@ test-errmgr: $(ERRMGR_BUILD)/Vtb_hf_err_mgr
 	    > $(ERRMGR_BUILD)/run_$$seed.log 2>&1 || status=1; \
 	  grep -E "^errmgr: (\[.*\] done|FAIL)|^test-errmgr|%Error" $(ERRMGR_BUILD)/run_$$seed.log; \
 	  grep -q "^test-errmgr: " $(ERRMGR_BUILD)/run_$$seed.log || { echo "errmgr: seed $$seed gave no result"; status=1; }; \
+	  grep -q "^test-errmgr: [0-9]* passed, 0 failed" $(ERRMGR_BUILD)/run_$$seed.log || status=1; \
 	  [ -z "$(FAIL_FAST)" ] || [ $$status -eq 0 ] || break; \
 	done; \
 	cat $(ERRMGR_BUILD)/run_*.log | awk '/^test-errmgr: / { p += $$2; f += $$4 } \

@@ -26,6 +26,7 @@ test-scrub: $(SCRUB_BUILD)/Vtb_hf_scrubber
 	    > $(SCRUB_BUILD)/run_$$seed.log 2>&1 || status=1; \
 	  grep -E "^\[.*\] .*(reads|dropped)|FAIL|^test-scrub|%Error" $(SCRUB_BUILD)/run_$$seed.log; \
 	  grep -q "^test-scrub: " $(SCRUB_BUILD)/run_$$seed.log || { echo "scrub: seed $$seed gave no result"; status=1; }; \
+	  grep -q "^test-scrub: [0-9]* passed, 0 failed" $(SCRUB_BUILD)/run_$$seed.log || status=1; \
 	  [ -z "$(FAIL_FAST)" ] || [ $$status -eq 0 ] || break; \
 	done; \
 	cat $(SCRUB_BUILD)/run_*.log | awk '/^test-scrub: / { p += $$2; f += $$4 } \

@@ -26,6 +26,7 @@ test-sparing: $(SPARING_BUILD)/Vtb_hf_sparing
 	    > $(SPARING_BUILD)/run_$$seed.log 2>&1 || status=1; \
 	  grep -E "^\[.*\] .*(lines in|rate)|FAIL|^test-sparing|%Error" $(SPARING_BUILD)/run_$$seed.log; \
 	  grep -q "^test-sparing: " $(SPARING_BUILD)/run_$$seed.log || { echo "sparing: seed $$seed gave no result"; status=1; }; \
+	  grep -q "^test-sparing: [0-9]* passed, 0 failed" $(SPARING_BUILD)/run_$$seed.log || status=1; \
 	  [ -z "$(FAIL_FAST)" ] || [ $$status -eq 0 ] || break; \
 	done; \
 	cat $(SPARING_BUILD)/run_*.log | awk '/^test-sparing: / { p += $$2; f += $$4 } \
