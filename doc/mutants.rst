@@ -87,20 +87,31 @@ as failures, because a kill against a broken test means nothing.
 
 For each row the snapshot is copied to ``build/mutants/<id>/src``, the recorded
 line is checked against the old text and replaced by the new text, and the
-target is run with ``make -C <copy> BUILD=<copy>/build <target>``. The log is
-kept in ``build/mutants/<id>/run.log`` and the copy is deleted afterwards
-unless you pass ``--keep``. The options ``--jobs`` (mutants in parallel) and
-``--build-jobs`` (the ``JOBS`` value of each build) share the machine between
-them. Keep their product at 4 or below when you call the script by hand.
+target is run with ``make -S -C <copy> BUILD=<copy>/build FAIL_FAST=1
+<target>``. The log is kept in ``build/mutants/<id>/run.log`` and the copy is
+deleted afterwards unless you pass ``--keep``. The options ``--jobs`` (mutants
+in parallel) and ``--build-jobs`` (the ``JOBS`` value of each build) share the
+machine between them. Keep their product at 4 or below when you call the
+script by hand.
+
+The test binaries of the unit's passed baseline (or, with ``--unit-builds
+DIR``, those in ``DIR``) are copied into the copy with their file times before
+the target runs. Make then rebuilds only the binaries whose sources include
+the mutated file and runs the others as they are. The Verilator wrapper
+records every call, and a row whose target called Verilator not once is
+reported as ``not-rebuilt``, because its fault was never compiled. With
+``FAIL_FAST=1`` a unit target stops at its first failing test or seed, and
+``-S`` keeps it so under a ``make -k`` above. A survivor still runs every test
+and seed of the target.
 
 Under ``make -j`` the script takes one slot of the make job server for every
 mutant it runs, and each mutant's build takes its compile slots from the same
 server, so ``--jobs`` then only bounds the number of open copies. Rows with an
-equivalence proof and rows of the slowest units start first, so that no long
-run is left to the end. An eqy proof runs ``--proof-jobs`` processes and holds
-a slot for each of them. ``make ci`` gives it half the slots. Because every copy builds the same testbenches, an
-object cache (``ccache``, see Continuous integration in the verification
-guide) turns most of each mutant's C++ compile into cache hits.
+equivalence proof start first, and then the rows with the largest test
+binaries, so that no long run is left to the end. An object cache does not
+make a mutant's build much cheaper: one changed line renumbers Verilator's
+temporaries, so most of the generated files of the rebuilt binary differ (32
+of 35 files for M020).
 
 If the old text is no longer on its recorded line but appears exactly once in
 the file, the mutant is applied there and the run reports the new line number.
@@ -138,6 +149,9 @@ Each row ends with one result.
      - neither
    * - baseline-failed
      - The unit's target fails without any fault
+     - failed
+   * - not-rebuilt
+     - No binary of the target was built from the mutated copy
      - failed
 
 A build failure is detected through a wrapper around Verilator that records
@@ -294,12 +308,20 @@ unit's module as top, once from ``gold/`` (the unmodified tree) and once from
 ``gate/`` (the mutated copy). The mutated RTL is never committed. The script
 makes both paths as links in the proof's folder and runs eqy there.
 
-When a listed row survives its test, ``run`` runs the proof in the mutant's
-copy before the copy is deleted. The row becomes ``equivalent`` only if eqy
-reports PASS. A failed or unfinished proof, a missing eqy and a timeout (the
-``--timeout`` value, or 3600 s, which leaves room for the M016 proof with one
-eqy job on a two-core machine) leave the row a survivor. The log is kept in
+For a listed row, ``run`` starts the proof on the mutant's copy at the same
+time as the row's test, because the proofs are the longest single runs of the
+stage. The proof is stopped when the test kills the mutant. If the test
+passes, the row becomes ``equivalent`` only if eqy reports PASS. A failed or
+unfinished proof, a missing eqy and a timeout (the ``--timeout`` value, or
+3600 s, which leaves room for the M016 proof with one eqy job on a two-core
+machine) leave the row a survivor. The log is kept in
 ``build/mutants/<id>/eqy/eqy.log``.
+
+The proof holds one job slot. Under a make job server eqy is called without
+``-j`` and with only the job server in ``MAKEFLAGS``, so its make takes a
+further slot for each partition it proves whenever one is free, and gives it
+back after that partition. Without a job server it runs ``--proof-jobs``
+processes (2 by default).
 
 You can run the proofs alone, without the unit tests::
 
@@ -444,7 +466,8 @@ a repeat of the last queued line as a drop when the queue is full, and no test
 sends such a repeat into a full queue. M055 and M056 give the patrol timer a
 reset value of all ones, and no test checks when the first patrol read after
 reset falls due. The scrub unit therefore stays out of ``make mutants-ci``
-until tests for these cases are added. The sparing and subch rows are all killed, but they are kept out of ``make mutants-ci`` because the last eight-core run used 17,101 processor seconds, more than two cores give in two hours.
+until tests for these cases are added. The sparing and subch rows are all
+killed, and both units are in ``make mutants-ci``.
 
 M010, the sweep pointer's reset value in ``hf_host_port.sv``, was waived
 before and is now killed by ``make test-host``, so its waiver was removed.

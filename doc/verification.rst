@@ -894,13 +894,13 @@ slang, Yosys and eqy are on the path, and runs::
 
 ``make ci`` runs the stages below side by side under one make job server of
 ``CI_JOBS`` slots (the core count by default). Every compile joins that job
-server, and the top-level test runner and the mutant runner take one slot for
-each simulation or proof process they start. A two-core machine therefore
-runs two compiles or simulations at a time however many stages are open, and
-an eight-core machine keeps all eight busy. The two top-level builds start
-first because they are the longest. The mutant stage starts only after every
-unit test stage has passed, so it skips the baseline runs that ``make
-mutants`` does on its own.
+server, and the top-level test runner, the mutant runner and the eqy proofs
+take a slot for each process they run. A two-core machine therefore runs two
+compiles or simulations at a time however many stages are open, and an
+eight-core machine keeps all eight busy. The two top-level builds start first
+because they are the longest. The mutant stage starts only after every unit
+test stage has passed, so it skips the baseline runs that ``make mutants``
+does on its own and reuses the unit test binaries of the same tree.
 
 ======================== =====================================================
 Stage                    Contents
@@ -913,7 +913,7 @@ Stage                    Contents
 ``test-top-default``,    Top-level build and every listed test of that build
 ``test-top-minimal``
 ``mutants-ci``           Mutant rows of the CI units, with the equivalence
-                         proofs of listed survivors
+                         proofs of listed rows
 ======================== =====================================================
 
 Every stage prints ``stage NAME: started`` and ``stage NAME: N s`` with its
@@ -943,18 +943,64 @@ build short.
   is 136 MB, and Verilator writes it in 80 seconds instead of 140.
 
 On eight cores both top-level builds finish in about six minutes side by
-side. ccache keeps the objects of every Verilator build in ``build/ccache``,
-so a mutant compiles only the few generated files that its line changes.
+side. ccache keeps the objects of every Verilator build in ``build/ccache``.
 Nothing is cached between CI runs, and the equivalence proofs run in full
 every time.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+``dv/tb/run_tests.sh`` hands the test list to ``scripts/run_slot.py``, which
+starts up to ``TOP_RUN_JOBS`` workers. Each worker takes a job slot (the
+stage's own slot or a token) and keeps it, running one test after another,
+until the list is empty. Before, a worker took a new token for every test and
+competed for it with the mutant stage each time, and a mutant build that won
+it held it for minutes. In the last eight-core run the 71 tests of the default
+build took some 560 s of wall time after the build. Run alone they take about
+660 processor seconds in all, so they had little more than one slot on
+average. The longest tests
+are ``dev_fail`` (60 processor seconds) and ``timeout`` (54), and no other
+test takes more than 25.
+
+Mutant stage
+~~~~~~~~~~~~
+
+The mutant stage spends nearly all of its time compiling testbenches, so the
+runner keeps each mutant's compile small.
+
+* Each mutant's copy gets the unit's passed test binaries with their file
+  times (``--unit-builds``), so make rebuilds only the binaries whose sources
+  include the mutated file. A mutant of ``hf_addr_decode`` rebuilds one small
+  testbench, and a mutant of ``hf_host_port`` rebuilds only the host port
+  testbench instead of all four.
+* ccache does not make the rebuilt binary much cheaper. One changed line
+  renumbers Verilator's temporaries, and 32 of the 35 generated files of the
+  scheduler testbench differed for M020 with ungrouped output (8 of 11 with
+  the default grouping).
+* The unit testbenches that run for only seconds are compiled without
+  optimization (host, scheduler, subchannel, return path, ECC, scrubber,
+  sparing, error manager, and as before the primitives and the tracker). The
+  corrector, whose rate shards run for half a minute, and the register block
+  keep their settings.
+* The runner calls each target with ``FAIL_FAST=1``, so a unit target stops at
+  its first failing test or seed, and with ``make -S``, so that the ``-k`` of
+  ``make ci`` does not carry over. A survivor still runs every test and seed.
+* The proof of a row in ``dv/mutants/equivalent.tsv`` starts beside its test
+  and is stopped if the test kills the mutant. eqy runs its partitions under
+  the CI job server, so the M016 proof (about 12,000 partitions after a
+  three-minute partition step) spreads over every slot that is free while it
+  runs.
 
 Measured stage times
 ~~~~~~~~~~~~~~~~~~~~
 
 One ``.ci/run`` from a clean clone with an empty home folder on an
-eight-core machine (eight job slots) gave these stage times. Each top-level
-build was verilated in about 100 s and compiled in about 570 s while every
-other stage ran beside it.
+eight-core machine (eight job slots) gave these stage times before the
+changes above. Each top-level build was verilated in about 100 s and compiled
+in about 570 s while every other stage ran beside it. The run took 2,566 s and
+17,101 processor seconds, of which the mutant stage took 11,507 (2,054 s of
+wall time), and the M016 proof, started while the top-level builds held the
+other slots, ran with one eqy job for 24 minutes 37 seconds.
 
 ======================== ================= ======================
 Stage                    Wall (s)          Processor (s)
@@ -972,13 +1018,62 @@ Other unit stages        12 to 121         12 to 185
 ``lint-minimal``
 ======================== ================= ======================
 
-The M016 proof started while the top-level builds held the other slots, so
-it ran with one eqy job and took 24 minutes 37 seconds. The mutant stage had
-finished 49 of its 54 rows, with no survivor other than the two waived rows,
-when this section was written, so its time and the total of that run are not
-given here. A run on two cores was not completed after these changes: the
-earlier attempts on two cores stopped in the job-slot waits described below,
-which are fixed.
+The figures below were measured after the changes, one target at a time on
+the same eight-core machine while other work loaded it (load average 15 to
+25), so only the processor seconds are given. Each build started without an
+object cache. The "before" column was measured in the same way on the tree
+before the change of optimization level.
+
+============================================= ============ ===========
+Run (processor seconds)                       Before       After
+============================================= ============ ===========
+``make test-host``                            605          260
+``make test-sparing``                         408          119
+``make test-subch``                           244          120
+``make test-errmgr``                          165          92
+``make test-retpath``                         123          76
+``make test-sched``                           91           53
+``make test-scrub``                           74           35
+``make test-ecc``                             51           42
+Host port testbench, build and one seed       390          175
+M008 with the runner and a warm object cache  226          not run
+Four mutants (M008, M020, M049, M061)         not run      408
+Four return path mutants with the M030 proof  not run      365
+M016 proof, eqy alone                         974          974
+============================================= ============ ===========
+
+A ``hf_host_port`` mutant rebuilds the host port testbench and is usually
+killed by its first seed, so the host port row gives its cost. Before, the
+runner also verilated the three other host testbenches and took their objects
+from the cache (M008). The four mutants after were run with no object cache
+and the return path mutants before that unit moved to ``-O0``.
+
+Estimate with every unit
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The full CI run was not repeated after these changes, so its total is an
+estimate. It adds the stage figures above, the earlier figures of the
+unchanged stages, and for the mutant stage about 180 processor seconds for each
+host port or extent row, 110 for a subchannel or sparing row, 150 for a
+register block row, 40 to 120 for the other rows, and 974 for the M016 proof.
+The sparing and subchannel rows are in ``make mutants-ci`` again. The extent
+and scrubber rows are not, because some of them survive.
+
+=============================================== ===============================
+Part                                            Processor seconds (estimate)
+=============================================== ===============================
+Stages other than mutants                       4,700 (top level 3,039 of it)
+Mutant stage, eleven CI units and every proof   6,300
+Mutant stage, all thirteen units                7,100
+Total with all units                            11,800
+=============================================== ===============================
+
+A two-core machine needs at least half the processor total, about 98 minutes
+with every unit in the mutant stage, which leaves about 20 minutes of the
+two-hour limit. On eight cores the total allows about 25 minutes, and the
+longest chain is the default top-level build followed by its tests (about
+twelve minutes when the build gets its share of the slots). The 30-minute aim
+is therefore expected to be met, but it was not measured.
 
 Job slots
 ~~~~~~~~~
@@ -986,16 +1081,15 @@ Job slots
 The test runner and the mutant runner each own the slot that their stage was
 started in, and take further slots from the job server. Both poll their own
 slot and the job server together, and read a token only without blocking
-after ``select`` (``scripts/run_slot.py`` for each top-level test). A shell
-``read`` with a timeout was tried first and lost tokens, and blocking reads
-after a shared ``select`` left readers waiting for tokens that another
-reader had taken. A run that waited on the job server alone
-could wait forever on a two-slot machine: both top-level stages held the two
-slots, each runner's own slot had freed, and the last test of each waited for
-a token that only the stages themselves could return. This is what stopped an
-earlier CI run at its two-hour limit. A proof takes the extra slots that are
-free when it starts and runs with that many eqy jobs, so proofs never hold a
-slot while they wait for another.
+after ``select``. A shell ``read`` with a timeout was tried first and lost
+tokens, and blocking reads after a shared ``select`` left readers waiting for
+tokens that another reader had taken. A run that waited on the job server
+alone could wait forever on a two-slot machine: both top-level stages held the
+two slots, each runner's own slot had freed, and the last test of each waited
+for a token that only the stages themselves could return. This is what
+stopped an earlier CI run at its two-hour limit. No runner waits for a second
+slot while it holds one. A mutant gives its slot back before it waits for its
+proof, and eqy's make takes further slots only as they come free.
 
 Known failures
 --------------

@@ -1,7 +1,7 @@
 # RTL mutant runs
 
 # Units whose mutants run in CI, comma separated
-MUTANT_CI_UNITS := prim,ecc,host,tracker,sched,retpath,errmgr,corr,regs
+MUTANT_CI_UNITS := prim,ecc,host,tracker,sched,retpath,errmgr,corr,regs,sparing,subch
 
 MUTANT_JOBS ?= 4
 MUTANT_BUILD_JOBS ?= 2

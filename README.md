@@ -115,5 +115,5 @@ the ECC vectors needs the Python packages galois and reedsolo.
 | Timed-out release | An extent whose release timed out stays closed to every host, and every later command on it is refused, until the block is reset. |
 | Write contexts with several silent hosts | Four hosts that all withhold response credits can hold 64 write contexts of a subchannel, more than the 56 that host traffic may use, and then stall writes there for every host. One silent host cannot. |
 | Bank conflicts | With every subchannel on one write buffer bank the round-robin wait reaches 7 cycles, not the single retry cycle the plan assumed. |
-| Mutants | M002 and M040 are waived with written reasons and no formal proof (`dv/mutants/waivers.tsv`). M016 is proved equivalent only at a reduced tracker size, and M044 only at two hosts and eight contexts. M019, M023, M025 and M026 are reported as `line-gone`: the background port rewrote the lines of M019 and M023, and the lines of M025 and M026 now occur several times, so these four rows are not exercised. The extent manager's rows M049 and M050 are killed, and M051 and M052 survive with an argument but no proof, so that unit is not in `make mutants-ci`. The scrubber's rows M054, M055 and M056 survive (a repeat into a full demand queue and the patrol timer's reset value are not tested), so the scrub unit is not in `make mutants-ci`. The sparing and subchannel rows are killed but kept out of `make mutants-ci`, because the last eight-core CI run used 17,101 processor seconds (mutants 11,507), more than a two-core machine gives in two hours. |
+| Mutants | M002 and M040 are waived with written reasons and no formal proof (`dv/mutants/waivers.tsv`). M016 is proved equivalent only at a reduced tracker size, and M044 only at two hosts and eight contexts. M019, M023, M025 and M026 are reported as `line-gone`: the background port rewrote the lines of M019 and M023, and the lines of M025 and M026 now occur several times, so these four rows are not exercised. The extent manager's rows M049 and M050 are killed, and M051 and M052 survive with an argument but no proof, so that unit is not in `make mutants-ci`. The scrubber's rows M054, M055 and M056 survive (a repeat into a full demand queue and the patrol timer's reset value are not tested), so the scrub unit is not in `make mutants-ci`. The sparing and subchannel rows are killed and run in `make mutants-ci`. |
 | Murphi models | Cut to fit five minutes. Tag generations and port reset are in neither model (`doc/models.rst`). |
