@@ -979,9 +979,9 @@ runner keeps each mutant's compile small.
   the default grouping).
 * The unit testbenches that run for only seconds are compiled without
   optimization (host, scheduler, subchannel, return path, ECC, scrubber,
-  sparing, error manager, and as before the primitives and the tracker). The
-  corrector, whose rate shards run for half a minute, and the register block
-  keep their settings.
+  sparing, error manager, register block, and as before the primitives and
+  the tracker). The corrector, whose rate shards run for half a minute, keeps
+  its settings.
 * The runner calls each target with ``FAIL_FAST=1``, so a unit target stops at
   its first failing test or seed, and with ``make -S``, so that the ``-k`` of
   ``make ci`` does not carry over. A survivor still runs every test and seed.
@@ -1031,6 +1031,7 @@ Run (processor seconds)                       Before       After
 ``make test-sparing``                         408          119
 ``make test-subch``                           244          120
 ``make test-errmgr``                          165          92
+``make test-regs``                            152          134
 ``make test-retpath``                         123          76
 ``make test-sched``                           91           53
 ``make test-scrub``                           74           35
@@ -1054,8 +1055,11 @@ Estimate with every unit
 The full CI run was not repeated after these changes, so its total is an
 estimate. It adds the stage figures above, the earlier figures of the
 unchanged stages, and for the mutant stage about 180 processor seconds for each
-host port or extent row, 110 for a subchannel or sparing row, 150 for a
-register block row, 40 to 120 for the other rows, and 974 for the M016 proof.
+host port or extent row, 100 for a register block row, 40 to 120 for the
+other rows, and 974 for the M016 proof. The eight sparing and subchannel rows
+took 1,196 processor seconds together. M058 took a third of that, because a
+sparing testbench that fails runs each seed for minutes (this run went on to
+its second seed, before seeds with failed checks stopped a FAIL_FAST run).
 The sparing and subchannel rows are in ``make mutants-ci`` again. The extent
 and scrubber rows are not, because some of them survive.
 
@@ -1063,13 +1067,13 @@ and scrubber rows are not, because some of them survive.
 Part                                            Processor seconds (estimate)
 =============================================== ===============================
 Stages other than mutants                       4,700 (top level 3,039 of it)
-Mutant stage, eleven CI units and every proof   6,300
-Mutant stage, all thirteen units                7,100
-Total with all units                            11,800
+Mutant stage, eleven CI units and every proof   6,200
+Mutant stage, all thirteen units                7,000
+Total with all units                            11,700
 =============================================== ===============================
 
 A two-core machine needs at least half the processor total, about 98 minutes
-with every unit in the mutant stage, which leaves about 20 minutes of the
+with every unit in the mutant stage, which leaves about 22 minutes of the
 two-hour limit. On eight cores the total allows about 25 minutes, and the
 longest chain is the default top-level build followed by its tests (about
 twelve minutes when the build gets its share of the slots). The 30-minute aim

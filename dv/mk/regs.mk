@@ -6,7 +6,7 @@ REGS_C := dv/tb/hf_tb_regs.c
 REGS_SRCS := rtl/pkg/hf_pkg.sv rtl/core/hf_regs.sv $(REGS_TB) $(REGS_C) sw/include/hf_pmc_regs.h
 REGS_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
 	-Wno-lint -Wno-style --timescale 1ns/1ps --top-module tb_hf_regs -j $(JOBS) \
-	-CFLAGS -I$(CURDIR)/sw/include -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+	-CFLAGS -I$(CURDIR)/sw/include -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 REGS_RUNFLAGS := +verilator+seed+1 +verilator+rand+reset+2
 
 .PHONY: test-regs
