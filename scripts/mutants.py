@@ -1006,8 +1006,8 @@ def command_run(args):
             outcome, elapsed = "line-gone", 0.0
         else:
             # Reuse the unit's test binaries with their times, so that make rebuilds only
-            # those that hold the mutated file. Objects are left behind because ccache
-            # returns those of every unchanged generated file.
+            # those that hold the mutated file. Objects are left behind, because one
+            # changed line alters nearly every generated file of a rebuilt binary.
             for origin in binaries(row):
                 target = source / "build" / origin.relative_to(unit_build(row["unit"]))
                 target.parent.mkdir(parents=True, exist_ok=True)
@@ -1043,7 +1043,7 @@ def command_run(args):
                     cancel.set()
                 thread.join()
                 if outcome == "survived":
-                    proved, message = result["verdict"]
+                    proved, message = result.get("verdict", (False, "eqy did not finish"))
                     print(f"mutants: {row['id']} {message}", flush=True)
                     if proved:
                         outcome = "equivalent"
