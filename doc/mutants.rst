@@ -94,11 +94,11 @@ in parallel) and ``--build-jobs`` (the ``JOBS`` value of each build) share the
 machine between them. Keep their product at 4 or below when you call the
 script by hand.
 
-The test binaries of the unit's passed baseline (or, with ``--unit-builds
-DIR``, those in ``DIR``) are copied into the copy with their file times before
-the target runs. Make then rebuilds only the binaries whose sources include
-the mutated file and runs the others as they are. The Verilator wrapper
-records every call, and a row whose target called Verilator not once is
+Before the target runs, the test binaries of the unit's passed baseline (or,
+with ``--unit-builds DIR``, those in ``DIR``) are placed in the mutant's copy
+with their file times. Make then rebuilds only the binaries whose sources
+include the mutated file and runs the others as they are. The Verilator
+wrapper records every call, and a row whose target never called Verilator is
 reported as ``not-rebuilt``, because its fault was never compiled. With
 ``FAIL_FAST=1`` a unit target stops at its first failing test or seed, and
 ``-S`` keeps it so under a ``make -k`` above. A survivor still runs every test
