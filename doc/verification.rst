@@ -1040,6 +1040,7 @@ Host port testbench, build and one seed       390          175
 M008 with the runner and a warm object cache  226          not run
 Four mutants (M008, M020, M049, M061)         not run      408
 Four return path mutants with the M030 proof  not run      365
+Four tracker mutants with the M016 proof      not run      892
 M016 proof, eqy alone                         974          974
 ============================================= ============ ===========
 
@@ -1047,7 +1048,10 @@ A ``hf_host_port`` mutant rebuilds the host port testbench and is usually
 killed by its first seed, so the host port row gives its cost. Before, the
 runner also verilated the three other host testbenches and took their objects
 from the cache (M008). The four mutants after were run with no object cache
-and the return path mutants before that unit moved to ``-O0``.
+and the return path mutants before that unit moved to ``-O0``. The tracker
+mutants ran under ``make -j4 mutants-ci``, where the M016 proof took 6 minutes
+14 seconds (a partition step of 2 minutes 16 seconds, then the partitions on
+up to four slots) instead of the 24 minutes 37 seconds of the CI run above.
 
 Estimate with every unit
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1056,7 +1060,7 @@ The full CI run was not repeated after these changes, so its total is an
 estimate. It adds the stage figures above, the earlier figures of the
 unchanged stages, and for the mutant stage about 180 processor seconds for each
 host port or extent row, 100 for a register block row, 40 to 120 for the
-other rows, and 974 for the M016 proof. The eight sparing and subchannel rows
+other rows, and the measured 892 for the tracker rows with the M016 proof. The eight sparing and subchannel rows
 took 1,196 processor seconds together. M058 took a third of that, because a
 sparing testbench that fails runs each seed for minutes (this run went on to
 its second seed, before seeds with failed checks stopped a FAIL_FAST run).
@@ -1067,14 +1071,14 @@ and scrubber rows are not, because some of them survive.
 Part                                            Processor seconds (estimate)
 =============================================== ===============================
 Stages other than mutants                       4,700 (top level 3,039 of it)
-Mutant stage, eleven CI units and every proof   6,200
-Mutant stage, all thirteen units                7,000
-Total with all units                            11,700
+Mutant stage, eleven CI units and every proof   5,700
+Mutant stage, all thirteen units                6,600
+Total with all units                            11,300
 =============================================== ===============================
 
-A two-core machine needs at least half the processor total, about 98 minutes
-with every unit in the mutant stage, which leaves about 22 minutes of the
-two-hour limit. On eight cores the total allows about 25 minutes, and the
+A two-core machine needs at least half the processor total, about 94 minutes
+with every unit in the mutant stage, which leaves about 26 minutes of the
+two-hour limit. On eight cores the total allows about 24 minutes, and the
 longest chain is the default top-level build followed by its tests (about
 twelve minutes when the build gets its share of the slots). The 30-minute aim
 is therefore expected to be met, but it was not measured.
