@@ -1060,10 +1060,11 @@ The full CI run was not repeated after these changes, so its total is an
 estimate. It adds the stage figures above, the earlier figures of the
 unchanged stages, and for the mutant stage about 180 processor seconds for each
 host port or extent row, 100 for a register block row, 40 to 120 for the
-other rows, and the measured 892 for the tracker rows with the M016 proof. The eight sparing and subchannel rows
-took 1,196 processor seconds together. M058 took a third of that, because a
-sparing testbench that fails runs each seed for minutes (this run went on to
-its second seed, before seeds with failed checks stopped a FAIL_FAST run).
+other rows, and the measured 892 for the tracker rows with the M016 proof.
+The eight sparing and subchannel rows took 1,196 processor seconds together.
+M058 ran for 9 minutes against about 1.5 for each other row, because a
+sparing testbench that fails runs each seed for minutes, and this run went on
+to its second seed (a seed with failed checks now stops a FAIL_FAST run).
 The sparing and subchannel rows are in ``make mutants-ci`` again. The extent
 and scrubber rows are not, because some of them survive.
 
