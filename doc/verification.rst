@@ -1041,6 +1041,7 @@ M008 with the runner and a warm object cache  226          not run
 Four mutants (M008, M020, M049, M061)         not run      408
 Four return path mutants with the M030 proof  not run      365
 Four tracker mutants with the M016 proof      not run      892
+12 corr, errmgr and regs mutants with M035    not run      676
 M016 proof, eqy alone                         974          974
 ============================================= ============ ===========
 
@@ -1059,8 +1060,9 @@ Estimate with every unit
 The full CI run was not repeated after these changes, so its total is an
 estimate. It adds the stage figures above, the earlier figures of the
 unchanged stages, and for the mutant stage about 180 processor seconds for each
-host port or extent row, 100 for a register block row, 40 to 120 for the
-other rows, and the measured 892 for the tracker rows with the M016 proof.
+host port or extent row and 40 to 120 for a row of another unit, except
+where a unit's rows were measured together (tracker, corrector, error manager,
+register block, sparing and subchannel).
 The eight sparing and subchannel rows took 1,196 processor seconds together.
 M058 ran for 9 minutes against about 1.5 for each other row, because a
 sparing testbench that fails runs each seed for minutes, and this run went on
@@ -1072,14 +1074,14 @@ and scrubber rows are not, because some of them survive.
 Part                                            Processor seconds (estimate)
 =============================================== ===============================
 Stages other than mutants                       4,700 (top level 3,039 of it)
-Mutant stage, eleven CI units and every proof   5,700
-Mutant stage, all thirteen units                6,600
-Total with all units                            11,300
+Mutant stage, eleven CI units and every proof   5,100
+Mutant stage, all thirteen units                6,000
+Total with all units                            10,700
 =============================================== ===============================
 
-A two-core machine needs at least half the processor total, about 94 minutes
-with every unit in the mutant stage, which leaves about 26 minutes of the
-two-hour limit. On eight cores the total allows about 24 minutes, and the
+A two-core machine needs at least half the processor total, about 89 minutes
+with every unit in the mutant stage, which leaves about 30 minutes of the
+two-hour limit. On eight cores the total allows about 22 minutes, and the
 longest chain is the default top-level build followed by its tests (about
 twelve minutes when the build gets its share of the slots). The 30-minute aim
 is therefore expected to be met, but it was not measured.
