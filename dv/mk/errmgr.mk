@@ -10,7 +10,7 @@ ERRMGR_TB := dv/unit/errmgr/errmgr_model_pkg.sv dv/unit/errmgr/tb_hf_err_mgr.sv
 ERRMGR_LINT_TOP := dv/unit/errmgr/hf_err_mgr_lint_top.sv
 ERRMGR_SEEDS := 1 2 3
 ERRMGR_VFLAGS := --binary --timing --assert -Wall -j $(JOBS) --x-assign unique --x-initial unique \
-                 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+                 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 $(ERRMGR_BUILD)/Vtb_hf_err_mgr: $(ERRMGR_SRCS) $(ERRMGR_TB) dv/unit/errmgr/errmgr.vlt dv/mk/errmgr.mk
 	@echo "errmgr: building testbench"
@@ -29,6 +29,8 @@ test-errmgr: $(ERRMGR_BUILD)/Vtb_hf_err_mgr
 	    > $(ERRMGR_BUILD)/run_$$seed.log 2>&1 || status=1; \
 	  grep -E "^errmgr: (\[.*\] done|FAIL)|^test-errmgr|%Error" $(ERRMGR_BUILD)/run_$$seed.log; \
 	  grep -q "^test-errmgr: " $(ERRMGR_BUILD)/run_$$seed.log || { echo "errmgr: seed $$seed gave no result"; status=1; }; \
+	  grep -q "^test-errmgr: [0-9]* passed, 0 failed" $(ERRMGR_BUILD)/run_$$seed.log || status=1; \
+	  [ -z "$(FAIL_FAST)" ] || [ $$status -eq 0 ] || break; \
 	done; \
 	cat $(ERRMGR_BUILD)/run_*.log | awk '/^test-errmgr: / { p += $$2; f += $$4 } \
 	  END { printf "test-errmgr: %d passed, %d failed\n", p, f; exit (f > 0) }' || status=1; \

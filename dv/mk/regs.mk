@@ -7,7 +7,7 @@ REGS_RTL := rtl/pkg/hf_pkg.sv rtl/core/hf_regs_pkg.sv rtl/core/hf_regs_cfg.sv rt
 REGS_SRCS := $(REGS_RTL) $(REGS_TB) $(REGS_C) sw/include/hf_pmc_regs.h
 REGS_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal \
 	-Wno-lint -Wno-style --timescale 1ns/1ps --top-module tb_hf_regs -j $(JOBS) \
-	-CFLAGS -I$(CURDIR)/sw/include -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+	-CFLAGS -I$(CURDIR)/sw/include -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 REGS_RUNFLAGS := +verilator+seed+1 +verilator+rand+reset+2
 
 .PHONY: test-regs
@@ -26,7 +26,7 @@ $(REGS_DIR)/minimal/Vtb_hf_regs: $(REGS_SRCS) dv/mk/regs.mk
 		$(REGS_TB) $(REGS_C) > $(@D)/build.log 2>&1 \
 		|| (tail -40 $(@D)/build.log; exit 1)
 
-# Run both builds, keep going after a failure and fail at the end
+# Run both builds and fail at the end, or stop at the first failure under FAIL_FAST
 test-regs: $(REGS_DIR)/default/Vtb_hf_regs $(REGS_DIR)/minimal/Vtb_hf_regs
 	@status=0; \
 	for build in default minimal; do \
@@ -40,5 +40,6 @@ test-regs: $(REGS_DIR)/default/Vtb_hf_regs $(REGS_DIR)/minimal/Vtb_hf_regs
 	    grep -m 10 -E "ERROR|%Error|%Fatal|Assertion" $$log; \
 	    status=1; \
 	  fi; \
+	  [ -z "$(FAIL_FAST)" ] || [ $$status -eq 0 ] || break; \
 	done; \
 	exit $$status

@@ -7,7 +7,7 @@ SCRUB_SRCS := rtl/pkg/hf_pkg.sv $(shell cat $(PRIM_F)) rtl/core/hf_scrubber.sv
 SCRUB_TB := dv/unit/scrub/tb_hf_scrubber.sv
 SCRUB_SEEDS := 1 2 3
 SCRUB_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) --x-assign unique \
-                --x-initial unique -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+                --x-initial unique -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 $(SCRUB_BUILD)/Vtb_hf_scrubber: $(SCRUB_SRCS) $(SCRUB_TB) dv/mk/scrub.mk
 	@echo "scrub: building testbench"
@@ -26,6 +26,8 @@ test-scrub: $(SCRUB_BUILD)/Vtb_hf_scrubber
 	    > $(SCRUB_BUILD)/run_$$seed.log 2>&1 || status=1; \
 	  grep -E "^\[.*\] .*(reads|dropped)|FAIL|^test-scrub|%Error" $(SCRUB_BUILD)/run_$$seed.log; \
 	  grep -q "^test-scrub: " $(SCRUB_BUILD)/run_$$seed.log || { echo "scrub: seed $$seed gave no result"; status=1; }; \
+	  grep -q "^test-scrub: [0-9]* passed, 0 failed" $(SCRUB_BUILD)/run_$$seed.log || status=1; \
+	  [ -z "$(FAIL_FAST)" ] || [ $$status -eq 0 ] || break; \
 	done; \
 	cat $(SCRUB_BUILD)/run_*.log | awk '/^test-scrub: / { p += $$2; f += $$4 } \
 	  END { printf "test-scrub: %d passed, %d failed\n", p, f; exit (f > 0) }' || status=1; \

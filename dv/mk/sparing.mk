@@ -8,7 +8,7 @@ SPARING_SRCS := rtl/pkg/hf_pkg.sv $(shell cat $(PRIM_F)) rtl/core/hf_sparing.sv
 SPARING_TB := dv/unit/sparing/tb_hf_sparing.sv
 SPARING_SEEDS := 1 2 3
 SPARING_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) --x-assign unique \
-                  --x-initial unique -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+                  --x-initial unique -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 # The wide build gives the engine 16 lines in flight and a background reserve of 16 contexts
 SPARING_WIDE := 16
 
@@ -38,6 +38,8 @@ test-sparing: $(SPARING_BUILD)/Vtb_hf_sparing $(SPARING_WIDE_BUILD)/Vtb_hf_spari
 	      > $$dir/run_$$seed.log 2>&1 || status=1; \
 	    grep -E "^\[.*\] .*(lines in|rate)|FAIL|^test-sparing|%Error" $$dir/run_$$seed.log; \
 	    grep -q "^test-sparing: " $$dir/run_$$seed.log || { echo "sparing: seed $$seed gave no result"; status=1; }; \
+	    grep -q "^test-sparing: [0-9]* passed, 0 failed" $$dir/run_$$seed.log || status=1; \
+	    [ -z "$(FAIL_FAST)" ] || [ $$status -eq 0 ] || break 2; \
 	  done; \
 	done; \
 	cat $(SPARING_BUILD)/run_*.log $(SPARING_WIDE_BUILD)/run_*.log | awk '/^test-sparing: / { p += $$2; f += $$4 } \
