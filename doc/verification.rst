@@ -1101,8 +1101,8 @@ The eight sparing and subchannel rows took 1,196 processor seconds together.
 M058 ran for 9 minutes against about 1.5 for each other row, because a
 sparing testbench that fails runs each seed for minutes, and this run went on
 to its second seed (a seed with failed checks now stops a FAIL_FAST run).
-The sparing and subchannel rows are in ``make mutants-ci`` again. The extent
-and scrubber rows are not, because some of them survive.
+The rows of all thirteen units are in ``make mutants-ci``, the extent and
+scrubber rows since their survivors were killed or proved equivalent.
 
 =============================================== ===============================
 Part                                            Processor seconds (estimate)
