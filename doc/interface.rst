@@ -1007,8 +1007,8 @@ Each subchannel has a patrol pointer that starts at line 0 after
 ``rst_ni``, steps through all 2^32 lines of the subchannel and wraps. While
 ``scrub_en`` is set, one patrol read falls due every ``scrub_interval``
 cycles (an interval of 0 counts as 1). The count restarts when ``scrub_en``
-is set, so the first read falls due one interval later, and a shorter
-interval takes effect at once. A read that falls due while the previous one
+is set and at ``rst_ni``, so the first read falls due one interval later,
+and a shorter interval takes effect at once. A read that falls due while the previous one
 still waits for the subchannel is dropped, so patrol reads never pile up.
 ``SCRUB_POS`` gives the next patrol line.
 
