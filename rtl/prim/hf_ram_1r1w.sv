@@ -1,9 +1,10 @@
 // One-read one-write RAM wrapper with bit mask
 
 module hf_ram_1r1w #(
-    parameter  int unsigned Depth = 128,
-    parameter  int unsigned Width = 64,
-    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Depth      = 128,
+    parameter  int unsigned Width      = 64,
+    parameter  bit          ForceMacro = 1'b0,
+    localparam int unsigned AddrW      = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
     input  logic             we_i,
@@ -15,10 +16,11 @@ module hf_ram_1r1w #(
     output logic [Width-1:0] rdata_o
 );
 
-  // Small arrays stay in flops, larger ones are tiled from the macro with the
-  // least total area. Synthesis refuses a memory over 4,096 bits.
+  // Small arrays stay in flops unless ForceMacro is set, larger ones are tiled
+  // from the macro with the least total area. Synthesis refuses a memory over
+  // 4,096 bits.
   localparam int unsigned FlopMaxBits = 4096;
-  localparam bit UseFlops = Depth * Width <= FlopMaxBits;
+  localparam bit UseFlops = !ForceMacro && Depth * Width <= FlopMaxBits;
 
   // Macro catalogue, area in units of 0.01 um^2 from the PDK's LEF
   localparam int unsigned Kind128x64 = 0;

@@ -4,6 +4,7 @@ module prim_ram_check #(
     parameter int unsigned Depth = 128,
     parameter int unsigned Width = 64,
     parameter bit OnePort = 1'b0,
+    parameter bit ForceMacro = 1'b0,
     parameter int unsigned Cycles = 10000,
     parameter logic [63:0] Seed = 64'h1
 ) (
@@ -48,8 +49,9 @@ module prim_ram_check #(
     );
   end else begin : gen_1r1w
     hf_ram_1r1w #(
-        .Depth(Depth),
-        .Width(Width)
+        .Depth     (Depth),
+        .Width     (Width),
+        .ForceMacro(ForceMacro)
     ) u_dut (
         .clk_i  (clk_i),
         .we_i   (we),
@@ -94,7 +96,8 @@ module prim_ram_check #(
   endfunction
 
   function automatic string name();
-    return $sformatf("%s %0dx%0d", OnePort ? "1p" : "1r1w", Depth, Width);
+    return $sformatf("%s %0dx%0d%s", OnePort ? "1p" : "1r1w", Depth, Width,
+                     ForceMacro ? " macro" : "");
   endfunction
 
   // Compare the written bits of the last read

@@ -10,7 +10,7 @@ module prim_ram_tb;
     forever #5 clk = ~clk;
   end
 
-  localparam int unsigned NumChecks = 14;
+  localparam int unsigned NumChecks = 15;
 
   logic [NumChecks-1:0] done;
 
@@ -130,7 +130,19 @@ module prim_ram_tb;
       .clk_i(clk)
   );
 
+  // Small array forced into a macro
+  prim_ram_check #(
+      .Depth(64),
+      .Width(60),
+      .OnePort(1'b0),
+      .ForceMacro(1'b1),
+      .Seed(64'h28)
+  ) u_2p_64x60_macro (
+      .clk_i(clk)
+  );
+
   assign done = {
+    u_2p_64x60_macro.done,
     u_2p_100x40.done,
     u_2p_64x100.done,
     u_2p_200x70.done,
@@ -156,12 +168,12 @@ module prim_ram_tb;
                    u_1p_8192x13.passed + u_1p_300x70.passed + u_1p_256x512.passed +
                    u_1p_32x64.passed + u_2p_128x576.passed + u_2p_128x512.passed +
                    u_2p_512x32.passed + u_2p_1024x13.passed + u_2p_200x70.passed +
-                   u_2p_64x100.passed + u_2p_100x40.passed;
+                   u_2p_64x100.passed + u_2p_100x40.passed + u_2p_64x60_macro.passed;
     total_failed = u_1p_512x32.failed + u_1p_1024x13.failed + u_1p_128x576.failed +
                    u_1p_8192x13.failed + u_1p_300x70.failed + u_1p_256x512.failed +
                    u_1p_32x64.failed + u_2p_128x576.failed + u_2p_128x512.failed +
                    u_2p_512x32.failed + u_2p_1024x13.failed + u_2p_200x70.failed +
-                   u_2p_64x100.failed + u_2p_100x40.failed;
+                   u_2p_64x100.failed + u_2p_100x40.failed + u_2p_64x60_macro.failed;
     $display("prim_ram: %0d passed, %0d failed", total_passed, total_failed);
     if (total_failed != 0) $fatal(1, "prim_ram failed");
     $finish;
