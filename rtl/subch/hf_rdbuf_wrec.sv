@@ -63,11 +63,13 @@ module hf_rdbuf_wrec
   localparam int unsigned NumWctx = Cfg.WrCtx;
   localparam int unsigned BgDepth = Cfg.WrCtxRsv;
   localparam int unsigned BgCountW = $clog2(BgDepth + 1);
+  localparam int unsigned RecW = $bits(hf_wr_meta_t) + HF_SUB_LINE_W;
 
   // B capture and write records
   logic b_valid_q;
   logic [HF_WCTX_W-1:0] b_wctx_q;
   logic b_err_q;
+  logic [RecW-1:0] b_word;
   hf_wr_meta_t wr_rec_q[NumWctx];
   // Tag and generation of a write are read when its completion leaves
   /* verilator lint_off UNUSEDSIGNAL */
@@ -105,25 +107,30 @@ module hf_rdbuf_wrec
 
   assign b_ready_o = 1'b1;
 
-  // Store write records at issue
+  // Store write records at issue. The completion copy stays in flops because
+  // the release stage gives its context only in the cycle of use.
   always_ff @(posedge clk_i) begin
     if (wr_issue_valid_i) wr_rec_q[wr_issue_ctx_i] <= wr_issue_meta_i;
   end
 
-  // Keep the line of every write context for the background completion
+  // Keep record and line of every write context for the B path
   hf_ram_1r1w #(
-      .Depth(NumWctx),
-      .Width(HF_SUB_LINE_W)
-  ) u_line_ram (
+      .Depth     (NumWctx),
+      .Width     (RecW),
+      .ForceMacro(1'b1)
+  ) u_rec_ram (
       .clk_i  (clk_i),
       .we_i   (wr_issue_valid_i),
       .waddr_i(wr_issue_ctx_i),
-      .wdata_i(wr_issue_line_i),
+      .wdata_i({wr_issue_meta_i, wr_issue_line_i}),
       .wmask_i('1),
       .re_i   (b_valid_i),
       .raddr_i(b_i.id[HF_WCTX_W-1:0]),
-      .rdata_o(b_line)
+      .rdata_o(b_word)
   );
+
+  assign b_rec  = hf_wr_meta_t'(b_word[RecW-1:HF_SUB_LINE_W]);
+  assign b_line = b_word[HF_SUB_LINE_W-1:0];
 
   // Capture B
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -139,7 +146,6 @@ module hf_rdbuf_wrec
   end
 
   // Queue the completion or the background free
-  assign b_rec = wr_rec_q[b_wctx_q];
   // A sparing line keeps its lock after B until the engine releases it
   assign b_to_host = b_rec.kind inside {HF_KIND_HOST, HF_KIND_RMW};
   assign b_bg = !b_to_host;
