@@ -450,16 +450,22 @@ top-level tests pass.
    * - ``rtl/subch/hf_rdbuf_wrec.sv``
      - ``wr_rec_q`` holds 64 write records in flops and is read at two places
        (``b_rec`` and ``cpl_rec_o``), both at an address that is registered one
-       cycle before use.
-     - Two ``fakeregfile_64x64`` macros behind ``hf_ram_1r1w``, each read one
-       cycle early from the value that feeds the address register. A record
-       is written only at issue and read only while its context is busy, so a
-       read never meets a write of the same context. Latency and throughput
-       stay the same, and about 2,000 flops and their 64-input multiplexers go
-       per subchannel. ``hf_ram_1r1w`` keeps arrays of up to 4,096 bits in
-       flops today, so it needs a parameter that selects the macro for a
-       smaller array.
-     - proposed
+       cycle before use. The completion address is registered inside
+       ``hf_rdbuf_release`` (``s1_cpl_data_q``), and the value that feeds it
+       reaches no port.
+     - The B path reads the record together with the line of the write
+       context from one ``fakeregfile_64x64`` macro (64 x 60 bits, set by
+       ``ForceMacro`` of ``hf_ram_1r1w``), addressed by the AXI identifier
+       as B arrives. This replaces the 64 x 32 line array in flops and the
+       64-input multiplexer of ``b_rec``. A record is written only at issue
+       and B arrives only for a busy context, so a read never meets a write
+       of the same context. The completion copy stays in flops until
+       ``hf_rdbuf_release`` gives the granted context one cycle earlier on a
+       new port. Latency and throughput are unchanged.
+     - done for the B path (``hf_rdbuf`` from 157,634 to 145,985 cells,
+       24,013 to 21,722 flops, 22 to 23 macros, 29,637 to 28,172 um^2, slack
+       +1,055 ps as before, ``make synth`` of ``hf_rdbuf`` alone), completion
+       copy proposed
    * - ``rtl/subch/hf_rdbuf_slots.sv``, ``hf_rdbuf_release.sv`` and
        ``hf_rdbuf_wrec.sv``
      - The order FIFO (128 x 11 bits), the merge FIFO (128 x 7 bits), the
