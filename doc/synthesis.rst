@@ -167,10 +167,10 @@ placement. Slack is the WC setup slack after buffering. Every unit meets the
      - 11,697
      - +1,143
    * - ``hf_rdbuf`` (with ``hf_corrector``)
-     - 157,445
-     - 22
-     - 29,622
-     - +1,047
+     - 145,985
+     - 23
+     - 28,172
+     - +1,055
    * - ``hf_rmw``
      - 12,719
      - 0
@@ -282,6 +282,10 @@ the change to that wrapper listed under Proposed reductions: the two slices,
 ``hf_rdbuf``, ``hf_corrector``, ``hf_host_port``, ``hf_firewall``,
 ``hf_tracker`` and the error manager with its counter and poison tables. The
 other units do not use the macro tiling, and their first figures stand.
+``hf_rdbuf`` was measured once more after its write records moved into a
+macro (the write-record row under Proposed reductions). The ``hf_subch`` slice
+and the full-size sum were not measured again after that change, so they still
+hold the flops that it removed, about 11,600 cells per subchannel.
 
 ``hf_subch`` contains the corrector, inside ``hf_rdbuf``, and the ECC networks
 of ``hf_sched`` and ``hf_rdbuf``. The corrector's worst path is one
