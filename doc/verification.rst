@@ -280,7 +280,8 @@ dev_fault            Faults from one symbol to a whole device on data and check
                      every rank of subchannel 7, and two failed devices. Every
                      single-device fault must return corrected data, the two
                      devices poison, and the record counts, demand scrubs
-                     included, must match the model. The bucket threshold is
+                     included, and the scrub counters must match the model.
+                     The bucket threshold is
                      set to 0xFFFF, because the scrubs lag the parallel reads
                      and the moment a device is marked would decide which
                      reads still start a scrub
@@ -639,14 +640,19 @@ record's counts, group by group and in total. Every test sets
 ``LEAK_PERIOD`` to zero, so buckets never leak, and ``SPARE_CTRL`` to zero,
 so a marked rank stays degraded.
 
-Every test turns on the model's demand switch (see the scrubber section
-below), so a read that starts a demand scrub is followed in the model by the
-scrub's own record. A corrected read therefore adds two events, and a
-device's bucket grows twice per read. The model cannot follow a demand
-record that is merged into a queued scrub of the same line or dropped from
-a full queue. A test leaves a line alone until its demand scrub has ended,
-waits 4,000 cycles after a burst, and checks that every ``SCRUB_DROP`` reads
-zero before it compares counts and events.
+The model follows every scrub that reaches a subchannel port (see the
+scrubber section below). A corrected read whose demand scrub runs therefore
+adds two events, and a device's bucket grows twice, while a demand record
+that the scrubber drops or merges adds nothing. A test leaves a line alone
+until its demand scrub has ended where the order of records matters, and
+waits 4,000 cycles after a burst. Before it compares counts and events, it
+checks the scrubs the model saw against the scrubber's counters
+(``check_scrub_follow``). ``SCRUB_DONE`` must equal the scrub reads,
+``SCRUB_WRITTEN`` the scrub write-backs, and ``SCRUB_DROP`` may not exceed
+the demand records that no scrub took. Every host read the model predicted
+must have reached the port, and no scrub read may lack a reason. dev_fail
+and patrol also require ``SCRUB_DROP`` to be zero, while the storms of
+evq_overflow and dev_fault are meant to fill the demand queues.
 
 ============ ===================================================================
 Test         Stimulus and checks
@@ -774,40 +780,68 @@ The tests in ``dv/tb/hf_tb_tests_scrub.svh`` run the scrubber and the sparing
 engine through the host, APB and AXI ports. The model follows them as
 follows.
 
+* The memory model shows the model every AR and every write as it takes
+  them. The model expects one AR for each host read and partial-write merge
+  it predicted, and takes any other read of the line as a background read.
+  It reports that read at once with no host, in the layout the line is
+  stored in, so the record's counts, events and poison entry follow the
+  scrubs and sparing reads that really happen.
+* A write must be the result of the oldest host write or merge of the line
+  that has not reached the port yet, or a write-back of what the line holds.
+  A write-back stores the corrected data re-encoded, or the poison marking
+  after an uncorrectable read or an AXI read error. A sparing write-back
+  also rewrites clean and poisoned lines, in the spared layout. Background
+  writes carry the injected pattern when the injection matches them. Any
+  other write fails the test.
+* A scrub must write back exactly when its read needed a correction outside
+  the failed device's group, was uncorrectable or got an AXI read error. A
+  background read that needed a write-back and ended without one fails the
+  test.
+* A scrub read takes a demand record due for its line, which a corrected,
+  uncorrectable or AXI-error host read leaves unless every correction lay on
+  the failed group. Otherwise it must be the patrol's next line or a later
+  one, once the test has turned the patrol on. A scrub write-back with
+  neither reason fails the test.
+* A scrub read can reach the port before a host read of the same line that
+  the model already expects. The model then takes it for the host read, and
+  finds the scrub at its write-back, where the record is reported. The host
+  read's own AR that follows is not taken for a background read.
+* On a rank being spared, a line counts as spared once its spared
+  write-back is answered OKAY, and reads of other lines up to the limit are
+  predicted in both layouts. When the testbench has seen the run end, every
+  line up to the limit must have been written back spared, and the count of
+  write-backs answered with SLVERR must be the one the test expects. Each
+  such answer raises ``HF_EV_SPARE_ERR`` in the model.
 * A line can hold errors in the stored word itself (``hf_model_corrupt``),
   which the memory model keeps and the line's versions carry like an
-  injected pattern. A scrub of a corrected line must store it clean, a scrub
-  of an uncorrectable line or of a line read with an AXI error must store
-  the poison marking, and a clean or poison-marked line must not be written.
-* Where a test turns on ``hf_model_set_scrub_demand``, every host read that
-  is corrected outside the failed device's group, uncorrectable or answered
-  with an AXI read error is followed at once by the demand scrub of its line.
-  The scrub read is reported with no host and the scrub's effect is applied.
-  Such tests leave each line alone long enough for the scrub to finish
-  before counts are compared (``scrub_serial`` waits 400 cycles).
-* A rank whose device is marked while sparing is enabled (the tests here
-  set ``SPARE_CTRL`` again after the error manager's setup) is sparing until
-  the testbench has seen the run end. Its lines up to the limit may then be
-  stored in either layout and a read is predicted in both. Line counts are
-  only predicted where both layouts report the same record. When the run
-  ends the model reads every line up to the limit in the degraded layout,
-  reports it, reads a line again for every write error on it, and from then
-  on expects those lines in the spared layout only (group f on device 9,
-  device f not compared).
+  injected pattern.
 * A write of a chosen line can be answered with SLVERR once
   (``hf_model_set_write_err_once``), leaving the line as it was.
 
-Without the demand switch, a line read as corrected in a build with the
-scrubber may also be stored clean at the end, and one read as uncorrectable
-may hold the poison marking.
+The model accepts these freedoms of the interface specification. A demand
+record may be dropped when the queue is full or merged into the same line's
+queued record, so the model keeps every record due until a scrub takes it. A
+scrub or sparing pass may land before or after a host write to the same
+line, never between. Reads of one line have no order, so a scrub read may
+pass a host read. Sparing may write a line back ahead of the watermark.
+
+A write the model cannot account for fails only the tests that compare the
+scrub counters (dev_fault, dev_fail, evq_overflow, spare_gradual and
+patrol). Other tests print the count at their end, because the model does
+not yet follow background writes through port resets, map commits and every
+injection.
 
 Sparing is enabled after ``rst_ni``, so tests that are not about sparing
 (dev_fault, inject, inject_poison and both passes of the containment target
 tests) write ``SPARE_CTRL`` to zero and tell the model, because a device
 marked under their faults would otherwise start a run that re-encodes its
-rank. corr_latency, inject and inject_poison turn on the demand switch and
-leave 400 cycles after every read that needs correction, so the model stays
-exact, and the two injection tests check that ``SCRUB_DROP`` stays zero.
+rank. dev_fault, inject and inject_poison also set the bucket threshold to
+0xFFFF, because the model marks a device when it takes a host read's
+record, before the design does, and a scrub read around the marking could
+then be decoded in either layout. corr_latency, inject and inject_poison
+leave 400 cycles after every
+read that needs correction, and the two injection tests check that
+``SCRUB_DROP`` stays zero.
 
 A monitor on every AXI port counts the reads and writes of each line and
 records the cycle of the first OKAY write response. The sparing tests read
@@ -869,9 +903,10 @@ patrol           Patrol at an interval of 8 cycles over 48 lines of subchannels
                  uncorrectable line and a line read with an AXI error on
                  subchannel 4. Every one must be rewritten within 3,512
                  cycles, no clean line of hosts 0 to 3 may be written, and the
-                 first 64 lines of subchannels 0 to 4 must be stored as the
-                 model scrubs them. All counts, the poison list, the events
-                 and a zero drop count in every ``SCRUB_DROP`` are checked.
+                 first 64 lines of subchannels 0 to 4 must match the model,
+                 which follows the patrol. The scrub counters, a zero drop
+                 count in every ``SCRUB_DROP``, all counts, the poison list
+                 and the events are checked.
 ================ ===============================================================
 
 The ``msi`` test above already holds ``msi_ready_i`` low for stretches of up
@@ -1008,11 +1043,13 @@ took each timeout at its deadline, and it passes now.
 Limits
 ------
 
-The tests written for the scrubber and the sparing engine fail until both
-are built, and they are listed as known failures until then. The error
-manager tests turn sparing off and the model's demand switch on. A storm that
-fills a demand queue drops records the model cannot pick out, so
-``evq_overflow`` fails while its storms overrun the queues.
+The error manager tests turn sparing off. The model cannot tell a dropped
+demand record from a merged one, so ``SCRUB_DROP`` is only bounded by the
+records no scrub took. A scrub that reads a line the model still expects a
+host read of, and writes nothing, is taken for that host read. Its record is
+then not reported, which changes the counts only for a line corrected on the
+failed group alone. A run that spares a whole rank is not walked at its end,
+because the model checks the lines of a sparing range only up to 2^20.
 
 Corrector unit testbench
 ========================

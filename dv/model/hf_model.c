@@ -22,6 +22,7 @@
 #define MAX_CAND 8
 #define MAX_PENDING 4096
 #define SNAP_SLOTS 65536
+#define SPARE_WALK_LINES (1u << 20)
 
 #define PERM_R 1
 #define PERM_W 2
@@ -87,6 +88,7 @@ struct pending {
     uint32_t line;
     long long seq;
     int32_t next;
+    uint8_t landed;
     uint8_t unknown;
     uint8_t count;
     struct version cand[MAX_CAND];
@@ -145,6 +147,31 @@ struct table {
     size_t size;
 };
 
+/* Kinds of background read */
+enum bg_kind { BG_OPEN, BG_DEMAND, BG_PATROL, BG_STRAY };
+
+/*
+ * Line as its subchannel port shows it: host reads the model still expects on AR, demand
+ * records due, the background read that may still write the line back, and whether the
+ * sparing engine has stored the line spared. A background read that took the AR of an
+ * expected host read leaves a credit, so the host read's own AR is not taken for another.
+ */
+struct port_rec {
+    int32_t host_reads;
+    int32_t due;
+    int32_t credit;
+    uint8_t open;
+    uint8_t need_write;
+    uint8_t may_spare;
+    uint8_t place;
+    uint8_t kind;
+    uint8_t spared;
+    uint8_t read_known;
+    uint8_t read_cls;
+    uint8_t read_failed_only;
+    uint8_t read_out[HF_RS_DATA_BYTES];
+};
+
 static int num_hosts = MAX_HOSTS;
 static int num_subch = MAX_SUBCH;
 static int corrector = HF_MODEL_CORRECTOR_DEFAULT;
@@ -158,6 +185,12 @@ static int last_undo = -1;
 static struct table lines = {0, 0, 0, 0, sizeof(struct line_rec)};
 static struct table memory = {0, 0, 0, 0, sizeof(struct mem_rec)};
 static struct table errors = {0, 0, 0, 0, sizeof(struct err_rec)};
+static struct table port = {0, 0, 0, 0, sizeof(struct port_rec)};
+static int follow[MAX_SUBCH][HF_FOLLOW_COUNT];
+static int spare_retries[MAX_SUBCH][4];
+static int follow_errors;
+static int patrol_on;
+static uint32_t patrol_next[MAX_SUBCH];
 
 /*
  * Writes that one release can refuse form a run, numbered by that release. A run starts with
@@ -290,6 +323,15 @@ static struct line_rec *line_get(int subch, uint32_t line)
     return rec;
 }
 
+static struct port_rec *port_get(int subch, uint32_t line)
+{
+    int created;
+    return (struct port_rec *)table_slot(&port, line_key(subch, line), &created);
+}
+
+static void follow_read(int subch, uint32_t line);
+static void follow_write(int subch, uint32_t line, const uint8_t got[HF_RS_CODE_BYTES], int okay);
+
 /* Record of a line, or a preloaded copy for a line never written */
 static const struct line_rec *line_view(int subch, uint32_t line, struct line_rec *spare)
 {
@@ -356,6 +398,7 @@ static void pend_push(int host, int subch, uint32_t line, struct line_rec *rec)
     p->line = line;
     p->seq = next_seq;
     p->next = 0;
+    p->landed = 0;
     p->unknown = rec->unknown;
     p->count = rec->count;
     memcpy(p->cand, rec->cand, sizeof p->cand);
@@ -448,9 +491,15 @@ void hf_model_init(int hosts, int subch, int corrector_present)
     table_clear(&lines);
     table_clear(&memory);
     table_clear(&errors);
+    table_clear(&port);
     table_clear(&undone);
     free(undo_log);
     undo_log = NULL;
+    memset(follow, 0, sizeof follow);
+    memset(spare_retries, 0, sizeof spare_retries);
+    memset(patrol_next, 0, sizeof patrol_next);
+    follow_errors = 0;
+    patrol_on = 0;
     undo_count = 0;
     undo_cap = 0;
     last_undo = -1;
@@ -649,12 +698,15 @@ static int is_zero(const uint8_t *bytes, int count)
 #define PLACE_DIRECT 1
 #define PLACE_SPARED 2
 
-/* Placements the line may be stored in; a fixed placement overrides the rank state */
-static int force_place;
-
+/* Placements the line may be stored in. On a rank being spared, a line that the sparing
+   engine has written back is spared, and any other line may still be. */
 static int placements(int subch, uint32_t line)
 {
-    return force_place ? force_place : hf_err_layouts(subch, line);
+    int mask = hf_err_layouts(subch, line);
+    const struct port_rec *a = (const struct port_rec *)table_find(&port, line_key(subch, line));
+    if (mask == (PLACE_DIRECT | PLACE_SPARED) && a && a->spared)
+        return PLACE_SPARED;
+    return mask;
 }
 
 /* Move group dev onto device 9, or back again, in the spared placement */
@@ -946,16 +998,19 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
         return status | kind;
     }
 
-    /* Predict a read, then report it; a demand scrub it starts follows the read */
+    /* Predict a read, then report it; its AR is expected on the port */
     if (opcode == HF_MODEL_OP_RD) {
         int result = predict_read(s, l, exp_data) | kind;
         hf_err_access(host, s, l, 1);
+        port_get(s, l)->host_reads++;
         return result;
     }
 
     /* Report the read of a read-modify-write */
-    if (opcode == HF_MODEL_OP_WR_PTL)
+    if (opcode == HF_MODEL_OP_WR_PTL) {
         hf_err_access(host, s, l, 0);
+        port_get(s, l)->host_reads++;
+    }
 
     /* Apply a write */
     stats[opcode == HF_MODEL_OP_WR ? HF_STAT_WRITES : HF_STAT_PARTIAL]++;
@@ -1273,24 +1328,37 @@ int hf_mem_read(int subch, long long line, svBitVecVal *data, svBitVecVal *user)
     hf_rs_to_bus(cw, wdata, wuser);
     memcpy(data, wdata, sizeof wdata);
     memcpy(user, wuser, sizeof wuser);
+    follow_read(subch, (uint32_t)line);
     const struct err_rec *err = err_find(subch, (uint32_t)line);
     return err && err->rresp ? HF_AXI_RESP_SLVERR : HF_AXI_RESP_OKAY;
 }
 
 int hf_mem_write(int subch, long long line, const svBitVecVal *data, const svBitVecVal *user)
 {
+    uint8_t wdata[HF_RS_DATA_BYTES];
+    uint8_t wuser[HF_RS_CHECK_BYTES];
+    uint8_t got[HF_RS_CODE_BYTES];
     int created;
+    int resp = HF_AXI_RESP_OKAY;
+
+    /* Decide the response first, so the model knows whether the line changes */
     struct err_rec *err = (struct err_rec *)table_find(&errors, line_key(subch, (uint32_t)line));
-    if (err && err->bresp)
-        return HF_AXI_RESP_SLVERR;
-    if (err && err->bresp_once) {
+    if (err && err->bresp) {
+        resp = HF_AXI_RESP_SLVERR;
+    } else if (err && err->bresp_once) {
         err->bresp_once = 0;
         err->once_fired++;
-        return HF_AXI_RESP_SLVERR;
+        resp = HF_AXI_RESP_SLVERR;
     }
+    memcpy(wdata, data, sizeof wdata);
+    memcpy(wuser, user, sizeof wuser);
+    hf_rs_from_bus(wdata, wuser, got);
+    follow_write(subch, (uint32_t)line, got, resp == HF_AXI_RESP_OKAY);
+    if (resp != HF_AXI_RESP_OKAY)
+        return resp;
     struct mem_rec *m = (struct mem_rec *)table_slot(&memory, line_key(subch, (uint32_t)line), &created);
-    memcpy(m->data, data, sizeof m->data);
-    memcpy(m->user, user, sizeof m->user);
+    memcpy(m->data, wdata, sizeof m->data);
+    memcpy(m->user, wuser, sizeof m->user);
     return HF_AXI_RESP_OKAY;
 }
 
@@ -1342,6 +1410,27 @@ static int same_word(const uint8_t *a, const uint8_t *b, int place_kind, int dev
     return 1;
 }
 
+/* Whether the word is what a write of the version stores: its codeword with its own stored
+   errors, or for a poisoned version the poison marking under them */
+static int word_matches(int subch, uint32_t line, const struct version *v, int place_kind,
+                        const uint8_t got[HF_RS_CODE_BYTES])
+{
+    uint8_t want[HF_RS_CODE_BYTES];
+    uint8_t clean[HF_RS_CODE_BYTES];
+    uint8_t rem[HF_RS_CHECK_BYTES];
+    int dev = hf_err_erased_device(subch, line);
+
+    if (v->poison) {
+        memcpy(clean, got, sizeof clean);
+        apply_injection(v, clean);
+        unplace(clean, place_kind, dev);
+        hf_rs_remainder(clean, rem);
+        return is_mark(rem, checked_bytes(place_kind));
+    }
+    placed_word(v, place_kind, dev, want);
+    return same_word(want, got, place_kind, dev);
+}
+
 /* Whether the stored word matches one version in one placement */
 static int line_matches(int subch, uint32_t line, const struct line_rec *rec,
                         const struct version *v, int place_kind, const uint8_t got[HF_RS_CODE_BYTES])
@@ -1353,16 +1442,7 @@ static int line_matches(int subch, uint32_t line, const struct line_rec *rec,
     int dev = hf_err_erased_device(subch, line);
     int checked = checked_bytes(place_kind);
 
-    /* Look for the poison marking under the version's own stored errors */
-    memcpy(clean, got, sizeof clean);
-    apply_injection(v, clean);
-    unplace(clean, place_kind, dev);
-    hf_rs_remainder(clean, rem);
-    int stored_poison = is_mark(rem, checked);
-    if (v->poison && stored_poison)
-        return 1;
-    placed_word(v, place_kind, dev, want);
-    if (!v->poison && same_word(want, got, place_kind, dev))
+    if (word_matches(subch, line, v, place_kind, got))
         return 1;
 
     /* Accept a scrub's rewrite: clean, or with the poison marking */
@@ -1476,84 +1556,395 @@ int hf_model_write_err_fired(int subch, long long line)
     return err ? err->once_fired : 0;
 }
 
-/* What a background write-back leaves in one version: corrected data stored clean, an
-   uncorrectable line with the poison marking. Returns 1 if the sequence writes the line. */
-static int rewrite_version(int subch, uint32_t line, struct version *v, int place_kind,
-                           int always)
+/* Record kind of a read outcome */
+static int record_of(int cls)
 {
+    static const int how[] = {HF_READ_CLEAN,  HF_READ_CORRECTED, HF_READ_POISON,
+                              HF_READ_UNCORR, HF_READ_AXI_ERR,   HF_READ_CORRECTED,
+                              -1};
+    return how[cls];
+}
+
+static void follow_error(const char *what, int subch, uint32_t line)
+{
+    if (follow_errors++ < MAX_REPORTS)
+        printf("hf_model: subch %d line 0x%08x: %s\n", subch, line, what);
+}
+
+/* Versions the memory holds now, which are those before the oldest host write that has not
+   yet reached the port */
+static struct pending *first_unlanded(const struct line_rec *rec)
+{
+    for (int32_t index = rec->first; index; index = pend[index - 1].next)
+        if (!pend[index - 1].landed)
+            return &pend[index - 1];
+    return NULL;
+}
+
+static struct version *held_versions(struct line_rec *rec, uint8_t **count, int *unknown)
+{
+    struct pending *p = first_unlanded(rec);
+    if (p) {
+        *count = &p->count;
+        *unknown = p->unknown || rec->unknown;
+        return p->cand;
+    }
+    *count = &rec->count;
+    *unknown = rec->unknown;
+    return rec->cand;
+}
+
+/* Land the oldest host write whose result the word is; 0 if the word is no host write */
+static int host_write_lands(int subch, uint32_t line, struct line_rec *rec,
+                            const uint8_t got[HF_RS_CODE_BYTES])
+{
+    int mask = placements(subch, line);
+    for (int32_t index = rec->first; index; index = pend[index - 1].next) {
+        struct pending *p = &pend[index - 1];
+        if (p->landed)
+            continue;
+        const struct version *after = p->next ? pend[p->next - 1].cand : rec->cand;
+        int count = p->next ? pend[p->next - 1].count : rec->count;
+        for (int c = 0; c < count; c++) {
+            for (int place_kind = PLACE_DIRECT; place_kind <= PLACE_SPARED; place_kind <<= 1) {
+                if ((mask & place_kind) && word_matches(subch, line, &after[c], place_kind, got)) {
+                    p->landed = 1;
+                    return 1;
+                }
+            }
+        }
+    }
+    return 0;
+}
+
+/* A write of a host whose port was reset can land after the model let it go, leaving the
+   line with several versions of which the write is one */
+static int lost_write_lands(int subch, uint32_t line, struct line_rec *rec,
+                            const uint8_t got[HF_RS_CODE_BYTES])
+{
+    uint8_t *count;
+    int unknown;
+    int mask = placements(subch, line);
+    const struct version *held = held_versions(rec, &count, &unknown);
+    for (int c = 0; *count > 1 && c < *count; c++)
+        for (int place_kind = PLACE_DIRECT; place_kind <= PLACE_SPARED; place_kind <<= 1)
+            if ((mask & place_kind) && word_matches(subch, line, &held[c], place_kind, got))
+                return 1;
+    return 0;
+}
+
+/* Give a scrub read its reason: a demand record due, or the patrol's next line */
+static void attribute(int subch, uint32_t line, struct port_rec *a)
+{
+    follow[subch][HF_FOLLOW_SCRUB_READS]++;
+    if (a->due > 0) {
+        a->due--;
+        a->kind = BG_DEMAND;
+        follow[subch][HF_FOLLOW_DEMAND_SCRUBS]++;
+    } else if (patrol_on && line >= patrol_next[subch]) {
+        patrol_next[subch] = line + 1;
+        a->kind = BG_PATROL;
+        follow[subch][HF_FOLLOW_PATROL_SCRUBS]++;
+    } else {
+        a->kind = BG_STRAY;
+        follow[subch][HF_FOLLOW_STRAY]++;
+    }
+}
+
+/* End a background read that wrote nothing */
+static void close_quiet(int subch, uint32_t line, struct port_rec *a)
+{
+    if (!a->open)
+        return;
+    a->open = 0;
+    if (a->need_write)
+        follow_error("background read that needed a write-back ended without one", subch, line);
+    if (a->kind == BG_OPEN)
+        attribute(subch, line, a);
+}
+
+/* Report a background read as the line stands and note what its write-back may be */
+static void read_background(int subch, uint32_t line, struct port_rec *a)
+{
+    struct line_rec spare;
+    struct read_report report;
     uint8_t out[HF_RS_DATA_BYTES];
-    int cls = classify_in(subch, line, v, place_kind, out, NULL);
+    uint8_t *count;
+    int unknown;
+
+    close_quiet(subch, line, a);
+    int mask = hf_err_layouts(subch, line);
+    a->may_spare = mask == (PLACE_DIRECT | PLACE_SPARED) && !a->spared;
+    a->place = (mask == PLACE_SPARED || (mask != PLACE_DIRECT && a->spared)) ? PLACE_SPARED
+                                                                             : PLACE_DIRECT;
+    a->need_write = 0;
+    a->kind = BG_OPEN;
+    a->open = 1;
+
+    struct line_rec *rec = (struct line_rec *)line_view(subch, line, &spare);
+    struct version *held = held_versions(rec, &count, &unknown);
+    int ambiguous = unknown || *count != 1;
+    a->read_known = !ambiguous;
+    if (ambiguous) {
+        count_record(subch, -1);
+    } else {
+        /* Keep what the read found, since a marking before the write-back changes the decode */
+        int cls = classify_in(subch, line, &held[0], a->place, out, &report);
+        int how = record_of(cls);
+        a->read_cls = (uint8_t)cls;
+        a->read_failed_only = (uint8_t)report.failed_only;
+        memcpy(a->read_out, out, sizeof out);
+        count_record(subch, how);
+        hf_err_record(-1, subch, line, how, report.dev_count, report.failed_only, 0);
+        a->need_write = (how == HF_READ_CORRECTED && !report.failed_only) ||
+                        how == HF_READ_UNCORR || how == HF_READ_AXI_ERR;
+    }
+
+    /* A read that sparing cannot own is a scrub from the start */
+    if (!a->may_spare) {
+        attribute(subch, line, a);
+        if (!a->need_write && !ambiguous)
+            a->open = 0;
+    }
+}
+
+static void follow_read(int subch, uint32_t line)
+{
+    struct port_rec *a = port_get(subch, line);
+    if (a->host_reads > 0)
+        a->host_reads--;
+    else if (a->credit > 0)
+        a->credit--;
+    else
+        read_background(subch, line, a);
+}
+
+/* Whether the word is a legal background write-back of the version as its read found it: the
+   corrected data re-encoded, or the poison marking. Sparing rewrites every line in the spared
+   placement, and a scrub only a line it had to correct outside the failed group or could not
+   read. The version the write leaves is returned in result. */
+static int background_matches(int subch, uint32_t line, const struct version *v,
+                              const struct port_rec *a, int write_place, int sparing,
+                              int any_group, const uint8_t got[HF_RS_CODE_BYTES],
+                              int inject_hit, struct version *result)
+{
+    struct read_report report;
+    uint8_t out[HF_RS_DATA_BYTES];
+    struct version w;
+    int cls;
+
+    memset(&w, 0, sizeof w);
+    if (a->read_known) {
+        cls = a->read_cls;
+        report.failed_only = a->read_failed_only;
+        memcpy(out, a->read_out, sizeof out);
+    } else {
+        cls = classify_in(subch, line, v, a->place, out, &report);
+    }
     switch (cls) {
+    case CLS_CLEAN:
+        if (!sparing)
+            return 0;
+        memcpy(w.data, out, sizeof out);
+        break;
     case CLS_CORRECTED:
     case CLS_MISCORRECT:
-        memcpy(v->data, out, sizeof out);
+        if (!sparing && !any_group && report.failed_only)
+            return 0;
+        memcpy(w.data, out, sizeof out);
+        break;
+    case CLS_POISON:
+        if (!sparing)
+            return 0;
+        memcpy(w.data, v->data, sizeof w.data);
+        w.poison = 1;
         break;
     case CLS_UNCORR:
     case CLS_AXI_ERR:
-        v->poison = 1;
+        memcpy(w.data, v->data, sizeof w.data);
+        w.poison = 1;
         break;
     default:
-        if (!always)
-            return 0;
-        break;
+        return 0;
     }
-    v->injected = 0;
-    memset(v->inj, 0, sizeof v->inj);
+    inject_mark(&w, inject_hit);
+    if (!word_matches(subch, line, &w, write_place, got))
+        return 0;
+    *result = w;
     return 1;
 }
 
-/* Scrub of one line: its read is reported like a host read with no host, and the line is
-   rewritten unless it is clean, poison-marked or corrected on the failed group only */
-int hf_model_scrub_line(int subch, long long line)
+/* Injection matches a write of the line; background writes take it when they are seen */
+static int inject_matches(int subch, uint32_t line)
 {
-    int count[HF_RS_DEVICES];
-    int failed_only = 0;
-    uint32_t l = (uint32_t)line;
-    int how = hf_model_read_record(subch, l, count, &failed_only);
-
-    count_record(subch, how);
-    hf_err_access(-1, subch, l, 0);
-    if (how == HF_READ_CLEAN || how == HF_READ_POISON ||
-        (how == HF_READ_CORRECTED && failed_only))
-        return 0;
-    struct line_rec *rec = line_get(subch, l);
-    if (rec->unknown)
-        return 0;
-    int mask = placements(subch, l);
-    int place_kind = (mask & PLACE_DIRECT) ? PLACE_DIRECT : PLACE_SPARED;
-    int written = 0;
-    for (int c = 0; c < rec->count; c++)
-        written |= rewrite_version(subch, l, &rec->cand[c], place_kind, 0);
-    return written;
+    return inject.enable && inject.subch == subch && inject.rank == (int)(line >> 30) &&
+           inject.device < HF_RS_DEVICES;
 }
 
-/* Sparing of lines first to last of a rank: each line is read in the degraded placement,
-   reported, and written back in the spared one. A write answered with an error is read and
-   written again. Returns the number of retried lines. */
-int hf_model_spare_lines(int subch, int rank, long long first, long long last)
+/* Classify a write seen on the port: the result of an outstanding host write, or a scrub or
+   sparing write-back of what the line holds. The write-back's read has already been
+   reported, and its new content replaces the held versions when the write is answered OKAY. */
+static void follow_write(int subch, uint32_t line, const uint8_t got[HF_RS_CODE_BYTES], int okay)
 {
-    int retries = 0;
-    for (long long i = first; i <= last; i++) {
-        uint32_t l = ((uint32_t)rank << 30) | (uint32_t)i;
-        struct err_rec *err = (struct err_rec *)table_find(&errors, line_key(subch, l));
-        int reads = 1 + (err ? err->once_fired : 0);
-        force_place = PLACE_DIRECT;
-        for (int r = 0; r < reads; r++) {
-            int count[HF_RS_DEVICES];
-            int failed_only = 0;
-            count_record(subch, hf_model_read_record(subch, l, count, &failed_only));
-            hf_err_access(-1, subch, l, 0);
-        }
-        if (reads > 1)
-            hf_err_spare_error(subch, rank, l);
-        retries += reads - 1;
-        struct line_rec *rec = line_get(subch, l);
-        if (!rec->unknown)
-            for (int c = 0; c < rec->count; c++)
-                rewrite_version(subch, l, &rec->cand[c], PLACE_DIRECT, 1);
-        force_place = 0;
+    struct version result[MAX_CAND];
+    uint8_t *count;
+    int unknown;
+    int matched = 0;
+    int sparing = 0;
+
+    struct line_rec *rec = line_get(subch, line);
+    struct port_rec *a = port_get(subch, line);
+    if (rec->unknown) {
+        a->open = 0;
+        return;
     }
-    return retries;
+    if (host_write_lands(subch, line, rec, got) || lost_write_lands(subch, line, rec, got)) {
+        close_quiet(subch, line, a);
+        return;
+    }
+
+    /* A write-back whose read was taken for a host read reports that read now */
+    if (!a->open) {
+        read_background(subch, line, a);
+        a->open = 1;
+        a->credit++;
+        follow[subch][HF_FOLLOW_LATE]++;
+    }
+
+    struct version *held = held_versions(rec, &count, &unknown);
+    int hit = inject_matches(subch, line);
+    for (int c = 0; c < *count && !unknown; c++) {
+        if (background_matches(subch, line, &held[c], a, a->place, 0, 0, got, hit,
+                               &result[matched])) {
+            matched++;
+        } else if (a->may_spare && background_matches(subch, line, &held[c], a, PLACE_SPARED,
+                                                      1, 0, got, hit, &result[matched])) {
+            matched++;
+            sparing = 1;
+        }
+    }
+    a->open = 0;
+    if (unknown)
+        return;
+    /* The model marks a device when it takes the host read's record, before the design does,
+       so a scrub read around the marking may still decode outside the failed group. Follow
+       such a write-back to keep the line, and report it. */
+    for (int c = 0; matched == 0 && c < *count && !unknown; c++) {
+        if (background_matches(subch, line, &held[c], a, a->place, 0, 1, got, hit, &result[0])) {
+            matched = 1;
+            follow_error("scrub wrote back a line its read found wrong on the failed group only",
+                         subch, line);
+        }
+    }
+    if (matched == 0) {
+        follow_error("write is neither a host write nor a legal write-back", subch, line);
+        if (follow_errors <= MAX_REPORTS)
+            printf("hf_model:   %d versions, read %s class %d%s, placement %d%s%s\n", *count,
+                   a->read_known ? "known" : "open", a->read_known ? a->read_cls : -1,
+                   a->read_failed_only ? " failed group only" : "", a->place,
+                   a->may_spare ? ", may be spared" : "", hit ? ", injection on" : "");
+        return;
+    }
+    if (hit && okay)
+        (void)inject_take(subch, line);
+
+    /* Store the new content, keeping only the versions the write can have come from */
+    if (okay) {
+        *count = 0;
+        for (int c = 0; c < matched; c++) {
+            int same = 0;
+            for (int k = 0; k < *count; k++)
+                same |= version_equal(&held[k], &result[c]);
+            if (!same)
+                held[(*count)++] = result[c];
+        }
+    }
+
+    /* Sparing owns a spared write-back; an error response sends the line round again */
+    int rank = (int)(line >> 30);
+    if (sparing) {
+        follow[subch][HF_FOLLOW_SPARE_WRITES]++;
+        if (okay) {
+            a->spared = 1;
+        } else {
+            spare_retries[subch][rank]++;
+            hf_err_spare_error(subch, rank, line);
+        }
+        return;
+    }
+    if (a->kind == BG_OPEN)
+        attribute(subch, line, a);
+    follow[subch][HF_FOLLOW_SCRUB_WRITES]++;
+    if (a->kind == BG_STRAY)
+        follow_error("scrub write-back of a line with no demand record due and off the patrol",
+                     subch, line);
+}
+
+/* A demand record of a host read; the scrubber drops it if its queue is full */
+void hf_model_demand_due(int subch, uint32_t line)
+{
+    port_get(subch, line)->due++;
+    follow[subch][HF_FOLLOW_DEMAND_RECORDS]++;
+}
+
+void hf_model_set_patrol(int enable)
+{
+    if (enable)
+        patrol_on = 1;
+}
+
+/* Forget what a reset of the block drops on one port: reads and writes in flight, expected
+   host reads, demand records and the scrub counters. The patrol starts again at line 0. */
+void hf_model_port_reset(int subch)
+{
+    for (size_t i = 0; i < port.cap; i++) {
+        if (!port.keys[i] || (int)((port.keys[i] - 1) >> 32) != subch)
+            continue;
+        struct port_rec *a = (struct port_rec *)(port.vals + i * port.size);
+        a->host_reads = 0;
+        a->due = 0;
+        a->credit = 0;
+        a->open = 0;
+    }
+    if (subch >= 0 && subch < MAX_SUBCH) {
+        patrol_next[subch] = 0;
+        memset(follow[subch], 0, sizeof follow[subch]);
+    }
+}
+
+/* End every background read still waiting for a write-back; call only with the ports idle */
+int hf_model_follow_settle(void)
+{
+    for (size_t i = 0; i < port.cap; i++) {
+        if (!port.keys[i])
+            continue;
+        uint64_t key = port.keys[i] - 1;
+        close_quiet((int)(key >> 32), (uint32_t)key,
+                    (struct port_rec *)(port.vals + i * port.size));
+    }
+    return follow_errors;
+}
+
+int hf_model_follow_errors(void)
+{
+    return follow_errors;
+}
+
+/* Counts of the background traffic the model followed on one subchannel */
+int hf_model_follow_stat(int subch, int which)
+{
+    if (subch < 0 || subch >= MAX_SUBCH || which < 0 || which >= HF_FOLLOW_COUNT)
+        return 0;
+    if (which != HF_FOLLOW_HOST_READS && which != HF_FOLLOW_DUE)
+        return follow[subch][which];
+    int total = 0;
+    for (size_t i = 0; i < port.cap; i++) {
+        if (!port.keys[i] || (int)((port.keys[i] - 1) >> 32) != subch)
+            continue;
+        const struct port_rec *a = (const struct port_rec *)(port.vals + i * port.size);
+        total += which == HF_FOLLOW_DUE ? a->due : a->host_reads;
+    }
+    return total;
 }
 
 void hf_model_features(int scrubber, int sparing)
@@ -1561,25 +1952,32 @@ void hf_model_features(int scrubber, int sparing)
     hf_err_set_features(scrubber, sparing);
 }
 
-void hf_model_set_scrub_demand(int enable)
-{
-    hf_err_set_scrub_demand(enable);
-}
-
 void hf_model_set_spare(int enable, int limit)
 {
     hf_err_set_spare(enable, limit);
 }
 
-/* End of a sparing run the testbench has seen finish: re-encode the lines up to the limit and
-   log the run's events. Returns the number of retried lines. */
+/* End of a sparing run the testbench has seen finish. Every line up to the limit must have
+   been written back spared; ranks spared whole are too large to walk. Returns the number of
+   write-backs answered with an error. */
 int hf_model_spare_finish(int subch, int rank)
 {
     if (hf_err_erased_device(subch, (uint32_t)rank << 30) < 0)
         return -1;
-    int retries = hf_model_spare_lines(subch, rank, 0, hf_err_spare_limit());
+    uint32_t limit = (uint32_t)hf_err_spare_limit();
+    int missing = 0;
+    for (uint32_t i = 0; limit < SPARE_WALK_LINES && i <= limit; i++) {
+        uint32_t l = ((uint32_t)rank << 30) | i;
+        const struct port_rec *a = (const struct port_rec *)table_find(&port, line_key(subch, l));
+        if (!a || !a->spared) {
+            if (missing++ == 0)
+                follow_error("line of the sparing range never written back spared", subch, l);
+        }
+    }
     hf_err_spare_finish(subch, rank);
-    return retries;
+    int retries = spare_retries[subch][rank];
+    spare_retries[subch][rank] = 0;
+    return missing ? -1 - missing : retries;
 }
 
 int hf_model_check_memory(int *checked)
@@ -1628,6 +2026,7 @@ void hf_model_finish(int status)
     table_clear(&lines);
     table_clear(&memory);
     table_clear(&errors);
+    table_clear(&port);
     table_clear(&undone);
     free(undo_log);
     exit(status);

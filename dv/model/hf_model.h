@@ -69,6 +69,19 @@
 #define HF_SUBCH_UNKNOWN 3
 #define HF_SUBCH_STAT_COUNT 4
 
+/* Background traffic followed per subchannel, read with hf_model_follow_stat */
+#define HF_FOLLOW_DEMAND_RECORDS 0
+#define HF_FOLLOW_DEMAND_SCRUBS 1
+#define HF_FOLLOW_PATROL_SCRUBS 2
+#define HF_FOLLOW_SCRUB_READS 3
+#define HF_FOLLOW_SCRUB_WRITES 4
+#define HF_FOLLOW_STRAY 5
+#define HF_FOLLOW_LATE 6
+#define HF_FOLLOW_SPARE_WRITES 7
+#define HF_FOLLOW_HOST_READS 8
+#define HF_FOLLOW_DUE 9
+#define HF_FOLLOW_COUNT 10
+
 #define HF_AXI_RESP_OKAY 0
 #define HF_AXI_RESP_SLVERR 2
 
@@ -120,17 +133,19 @@ void hf_model_set_fault(int subch, int rank, int device, int mode, long long pat
 void hf_model_clear_faults(void);
 void hf_model_set_resp_err(int subch, long long line, int rresp, int bresp);
 
-/* Scrubber and sparing engine */
+/* Scrubber and sparing engine, followed through the writes seen on the subchannel ports */
 void hf_model_features(int scrubber, int sparing);
-void hf_model_set_scrub_demand(int enable);
+void hf_model_set_patrol(int enable);
 void hf_model_set_spare(int enable, int limit);
 void hf_model_corrupt(int subch, long long line, int device, long long pattern);
 void hf_model_set_write_err_once(int subch, long long line);
 int hf_model_write_err_fired(int subch, long long line);
-int hf_model_scrub_line(int subch, long long line);
-int hf_model_spare_lines(int subch, int rank, long long first, long long last);
 int hf_model_spare_finish(int subch, int rank);
 int hf_model_check_lines(int subch, long long first, int count, int *checked);
+void hf_model_port_reset(int subch);
+int hf_model_follow_settle(void);
+int hf_model_follow_errors(void);
+int hf_model_follow_stat(int subch, int which);
 
 /* End-of-test checks and counters */
 int hf_model_check_memory(int *checked);

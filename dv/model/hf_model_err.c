@@ -57,7 +57,6 @@ static int poison_count;
 
 /* Scrubber and sparing engine */
 static int scrub_present;
-static int scrub_demand;
 static int sparing_present;
 static int spare_en = 1;
 static uint32_t spare_limit = RANK_LINES - 1;
@@ -78,7 +77,6 @@ void hf_err_reset(void)
     threshold = 64;
     num_events = 0;
     poison_count = 0;
-    scrub_demand = 0;
     spare_en = 1;
     spare_limit = RANK_LINES - 1;
     memset(spare_state, 0, sizeof spare_state);
@@ -95,11 +93,6 @@ void hf_err_set_features(int scrubber, int sparing)
 int hf_err_scrub_present(void)
 {
     return scrub_present;
-}
-
-void hf_err_set_scrub_demand(int enable)
-{
-    scrub_demand = enable != 0 && scrub_present;
 }
 
 void hf_err_set_spare(int enable, int limit)
@@ -237,19 +230,12 @@ static void record_uncorr(int host, int subch, uint32_t line)
     add_poison(subch, line);
 }
 
-/* Record what a read of the line reports: a host read, the read of a read-modify-write, or
-   a scrub or sparing read with no host. A host read that finds an error starts a demand scrub
-   where the model follows the scrubber. */
-void hf_err_access(int host, int subch, uint32_t line, int demand)
+/* Apply one correction record. Host -1 is a scrub or sparing read. A host read that finds an
+   error leaves a demand record for the scrubber. */
+void hf_err_record(int host, int subch, uint32_t line, int how, const int count[HF_RS_DEVICES],
+                   int failed_only, int demand)
 {
-    int count[HF_RS_DEVICES];
-    int failed_only = 0;
-
-    int how = hf_model_read_record(subch, line, count, &failed_only);
-    if (how < 0)
-        return;
-
-    /* An AXI read error is logged and poisoned, but the line counters leave it out */
+    /* Log and poison an AXI read error, which the line counters leave out */
     if (how == HF_READ_AXI_ERR) {
         add_event(EV_RD_ERR, subch, (int)(line >> 30), NO_DEVICE, host_bit(host), line);
         add_poison(subch, line);
@@ -259,11 +245,22 @@ void hf_err_access(int host, int subch, uint32_t line, int demand)
         record_corrected(host, subch, line, count, failed_only);
     }
 
-    /* Clean and poison-marked lines take the fast path and report nothing */
-    if (!demand || !scrub_demand || how == HF_READ_CLEAN || how == HF_READ_POISON ||
+    /* Queue a demand scrub unless the line is clean, marked or wrong on the failed group only */
+    if (!demand || !scrub_present || how == HF_READ_CLEAN || how == HF_READ_POISON ||
         (how == HF_READ_CORRECTED && failed_only))
         return;
-    hf_model_scrub_line(subch, (long long)line);
+    hf_model_demand_due(subch, line);
+}
+
+/* Record what a host read or the read of a read-modify-write reports */
+void hf_err_access(int host, int subch, uint32_t line, int demand)
+{
+    int count[HF_RS_DEVICES];
+    int failed_only = 0;
+
+    int how = hf_model_read_record(subch, line, count, &failed_only);
+    if (how >= 0)
+        hf_err_record(host, subch, line, how, count, failed_only, demand);
 }
 
 /* Sparing events, and the state a finished run leaves */

@@ -20,17 +20,18 @@ extern "C" {
 void hf_err_reset(void);
 int hf_err_erased_device(int subch, uint32_t line);
 void hf_err_access(int host, int subch, uint32_t line, int demand);
+void hf_err_record(int host, int subch, uint32_t line, int how, const int count[10],
+                   int failed_only, int demand);
 void hf_err_write_error(int host, int subch);
 void hf_err_firewall(int host, int subch, uint32_t line, int write);
 
 /* Record a read of the line gives with device faults and stored errors, -1 when unknown */
 int hf_model_read_record(int subch, uint32_t line, int dev_count[10], int *failed_only);
-int hf_model_scrub_line(int subch, long long line);
+void hf_model_demand_due(int subch, uint32_t line);
 
 /* Scrubber and sparing engine: build, settings, placements and the end of a sparing run */
 void hf_err_set_features(int scrubber, int sparing);
 int hf_err_scrub_present(void);
-void hf_err_set_scrub_demand(int enable);
 void hf_err_set_spare(int enable, int limit);
 int hf_err_layouts(int subch, uint32_t line);
 void hf_err_spare_error(int subch, int rank, uint32_t line);

@@ -227,6 +227,7 @@ module hf_tb_axi_mem
       // Drop transfers in flight; stored lines persist
       if (!in_reset) begin
         in_reset = 1'b1;
+        hf_model_port_reset(int'(Subch));
         rng = rng_seed(seed_i + 32'(reset_count) * 7919, 100 + Subch);
         reads.delete();
         writes.delete();

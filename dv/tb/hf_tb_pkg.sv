@@ -92,6 +92,7 @@ package hf_tb_pkg;
     output bit [HF_DATA_W-1:0] data,
     output bit [HF_CHECK_W-1:0] user
   );
+  import "DPI-C" function void hf_model_port_reset(input int subch);
   import "DPI-C" function int hf_mem_write(
     input int subch,
     input longint line,

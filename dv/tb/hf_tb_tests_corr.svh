@@ -39,7 +39,6 @@
       latency_jitter[s] = 0;
     end
     credit_pct[0] = 100;
-    hf_model_set_scrub_demand(1);
     run_cycles(PartitionLoadCycles + 50);
 
     // Read each line clean first

@@ -28,6 +28,12 @@
     input int enable,
     input int limit
   );
+  import "DPI-C" function int hf_model_follow_settle();
+  import "DPI-C" function int hf_model_follow_errors();
+  import "DPI-C" function int hf_model_follow_stat(
+    input int subch,
+    input int which
+  );
 
   // Registers
   localparam logic [HF_APB_ADDR_W-1:0] ErrRegCommit = 16'h0008;
@@ -56,6 +62,15 @@
   localparam longint SettleCycles = 400;
   localparam longint BurstSettleCycles = 4000;
   localparam int KindOverflow = 15;
+
+  // Background traffic the model followed, as hf_model_follow_stat counts it
+  localparam int FollowDemandRecords = 0;
+  localparam int FollowDemandScrubs = 1;
+  localparam int FollowScrubReads = 3;
+  localparam int FollowScrubWrites = 4;
+  localparam int FollowStray = 5;
+  localparam int FollowHostReads = 8;
+  localparam int FollowDue = 9;
 
   // Model events already compared with the queue
   int ev_base = 0;
@@ -200,7 +215,6 @@
     reg_write(ErrRegCommit, 32'h1);
     hf_err_set_threshold(threshold);
     hf_model_set_spare(0, int'(HF_RANK_LINE_W'('1)));
-    hf_model_set_scrub_demand(1);
     $display("[%0d] %s: bucket threshold %0d, leak off", cycle, test_name, threshold);
   endtask
 
@@ -383,21 +397,26 @@
     ev_base = hf_err_event_count();
   endtask
 
-  // Compare the counts of every device and subchannel with the model
-  task automatic check_counts(bit dev_exact = 1'b1);
+  // Compare the counts of every device and subchannel with the model. Records lost at a full
+  // input queue lose their counts as well, so after such losses every device count and bucket
+  // may only fall short of the model.
+  task automatic check_counts(bit input_loss = 1'b0);
     logic [HF_APB_DATA_W-1:0] value;
+    logic [HF_APB_DATA_W-1:0] want;
     int wrong = 0;
     int nonzero = 0;
     for (int d = 0; d < NumSubch * HF_RANKS * HF_DEVICES; d++) begin
       reg_read(ErrRegDevCorr + HF_APB_ADDR_W'(8 * d), value);
-      if (value != 32'(hf_err_dev_corr(d)) && (dev_exact || value > 32'(hf_err_dev_corr(d)))) begin
+      want = 32'(hf_err_dev_corr(d));
+      if (input_loss ? value > want : value != want) begin
         if (wrong++ < 8) begin
           tb_error($sformatf("DEV_CORR[%0d] 0x%08x, model 0x%08x", d, value, hf_err_dev_corr(d)));
         end
       end
       if (value != 0) nonzero++;
       reg_read(ErrRegDevUncorr + HF_APB_ADDR_W'(8 * d), value);
-      if (dev_exact && value != 32'(hf_err_dev_uncorr(d))) begin
+      want = 32'(hf_err_dev_uncorr(d));
+      if (input_loss ? value[31:16] > want[31:16] || value[15:0] > want[15:0] : value != want) begin
         if (wrong++ < 8) begin
           tb_error($sformatf("DEV_UNCORR[%0d] 0x%08x, model 0x%08x", d, value, hf_err_dev_uncorr(d)));
         end
@@ -414,14 +433,67 @@
     end
   endtask
 
-  // The model applies every demand scrub, so it is exact only while no demand record is dropped
-  task automatic check_no_scrub_drop();
-    logic [HF_APB_DATA_W-1:0] value;
-    if (!Cfg.ScrubEn) return;
+  // Compare the scrubs the model followed on the ports with the scrubber's counters. Every
+  // scrub read has a demand record due or is a patrol read, and the demand records that saw
+  // no scrub were dropped or merged, so SCRUB_DROP may not exceed them. With drop_ok clear no
+  // record may be dropped at all. Call only with the ports idle.
+  task automatic check_scrub_follow(bit drop_ok);
+    logic [HF_APB_DATA_W-1:0] done;
+    logic [HF_APB_DATA_W-1:0] written;
+    logic [HF_APB_DATA_W-1:0] dropped;
+    int records;
+    int scrubs;
+    int due;
+
+    // Close the background reads that wrote nothing
+    follow_checked = 1'b1;
+    if (hf_model_follow_settle() != 0) begin
+      tb_error($sformatf("model: %0d writes or scrubs on the ports it cannot account for",
+                         hf_model_follow_errors()));
+    end else begin
+      tb_pass();
+    end
+
     for (int s = 0; s < NumSubch; s++) begin
-      reg_read(HF_APB_ADDR_W'(reg_offset($sformatf("SCRUB_DROP[%0d]", s))), value);
-      if (value != 0) begin
-        tb_error($sformatf("SCRUB_DROP[%0d] reports %0d dropped demand records", s, value));
+      records = hf_model_follow_stat(s, FollowDemandRecords);
+      scrubs = hf_model_follow_stat(s, FollowDemandScrubs);
+      due = hf_model_follow_stat(s, FollowDue);
+      if (hf_model_follow_stat(s, FollowHostReads) != 0) begin
+        tb_error($sformatf("subch %0d: %0d host reads never seen on AR", s, hf_model_follow_stat(
+                           s, FollowHostReads)));
+      end
+      if (hf_model_follow_stat(s, FollowStray) != 0) begin
+        tb_error($sformatf("subch %0d: %0d scrub reads with no demand record due and off the patrol",
+                           s, hf_model_follow_stat(s, FollowStray)));
+      end
+      if (!Cfg.ScrubEn) begin
+        if (records != 0 || hf_model_follow_stat(s, FollowScrubReads) != 0) begin
+          tb_error($sformatf("subch %0d: scrubs without a scrubber", s));
+        end else begin
+          tb_pass();
+        end
+        continue;
+      end
+
+      // Check the counters against the scrubs seen
+      reg_read(HF_APB_ADDR_W'(reg_offset($sformatf("SCRUB_DONE[%0d]", s))), done);
+      reg_read(HF_APB_ADDR_W'(reg_offset($sformatf("SCRUB_WRITTEN[%0d]", s))), written);
+      reg_read(HF_APB_ADDR_W'(reg_offset($sformatf("SCRUB_DROP[%0d]", s))), dropped);
+      $display("[%0d] %s: subch %0d demand records %0d, scrubbed %0d (SCRUB_DONE %0d, model %0d), written back %0d (model %0d), dropped %0d, %0d dropped or merged",
+               cycle, test_name, s, records, scrubs, done, hf_model_follow_stat(
+               s, FollowScrubReads), written, hf_model_follow_stat(s, FollowScrubWrites), dropped,
+               due);
+      if (done != 32'(hf_model_follow_stat(s, FollowScrubReads)) ||
+          written != 32'(hf_model_follow_stat(s, FollowScrubWrites))) begin
+        tb_error($sformatf("subch %0d: SCRUB_DONE %0d and SCRUB_WRITTEN %0d, model %0d and %0d", s,
+                           done, written, hf_model_follow_stat(s, FollowScrubReads),
+                           hf_model_follow_stat(s, FollowScrubWrites)));
+      end else begin
+        tb_pass();
+      end
+      if (int'(dropped) > due || (!drop_ok && dropped != 0)) begin
+        tb_error($sformatf("subch %0d: SCRUB_DROP %0d with %0d demand records left unscrubbed", s,
+                           dropped, due));
       end else begin
         tb_pass();
       end
@@ -572,7 +644,7 @@
     wait_host_idle(Host);
     stop_background();
     run_cycles(BurstSettleCycles);
-    check_no_scrub_drop();
+    check_scrub_follow(1'b0);
     check_events_any_order(stored, lost);
     check_counts();
     check_poison_list(1'b1);
@@ -641,7 +713,7 @@
     run_cycles(BurstSettleCycles);
     $display("[%0d] evq_overflow: one-subchannel storm gave %0d model events", cycle,
              hf_err_event_count() - ev_base);
-    check_no_scrub_drop();
+    check_scrub_follow(1'b1);
     check_events_any_order(stored, lost);
     if (stored != EvqStored) tb_error($sformatf("evq: %0d records stored before the overflow", stored));
     check_counts();
@@ -663,9 +735,9 @@
     for (int h = 0; h < 4; h++) wait_host_idle(h);
     stop_background();
     run_cycles(BurstSettleCycles);
-    check_no_scrub_drop();
+    check_scrub_follow(1'b1);
     check_events_any_order(stored, lost);
-    check_counts(1'b0);
+    check_counts(1'b1);
     check_poison_list(1'b1);
 
     // And again after the second storm

@@ -175,20 +175,20 @@
     return 2 * rank;
   endfunction
 
-  // Follow demand scrubs in the model and turn sparing off. A marked device would otherwise
-  // start a sparing run that re-encodes its rank under the test.
+  // Turn sparing and marking off, the threshold at all ones. A device marked while reads of its
+  // rank are in flight leaves their layout open, so their records could not be predicted, and
+  // a marked device would start a sparing run that re-encodes its rank under the test.
   task automatic engines_setup();
-    hf_model_set_scrub_demand(1);
     hf_model_set_spare(0, int'(HF_RANK_LINE_W'('1)));
-    if (Cfg.SparingEn) begin
-      apb_push(1'b1, reg_offset("SPARE_CTRL"), '0);
-      apb_commit();
-      apb_wait();
-    end
+    hf_err_set_threshold(int'(reg_const("HF_PMC_BUCKET_THRESHOLD_MASK")));
+    apb_push(1'b1, reg_offset("BUCKET_THRESHOLD"), reg_const("HF_PMC_BUCKET_THRESHOLD_MASK"));
+    if (Cfg.SparingEn) apb_push(1'b1, reg_offset("SPARE_CTRL"), '0);
+    apb_commit();
+    apb_wait();
   endtask
 
   // Read the lines one at a time, each left alone until its demand scrub is over so that the
-  // model, which scrubs right after the read, stays exact and the demand queue never fills
+  // demand queue never fills
   task automatic read_each(int host, logic [HF_HOST_LINE_W-1:0] lines[$]);
     foreach (lines[i]) begin
       push(host, HF_OP_RD, lines[i]);

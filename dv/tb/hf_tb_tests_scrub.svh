@@ -5,7 +5,7 @@
     input int scrubber,
     input int sparing
   );
-  import "DPI-C" function void hf_model_set_scrub_demand(input int enable);
+  import "DPI-C" function void hf_model_set_patrol(input int enable);
   import "DPI-C" function void hf_model_corrupt(
     input int subch,
     input longint line,
@@ -17,10 +17,6 @@
     input longint line
   );
   import "DPI-C" function int hf_model_write_err_fired(
-    input int subch,
-    input longint line
-  );
-  import "DPI-C" function int hf_model_scrub_line(
     input int subch,
     input longint line
   );
@@ -134,10 +130,9 @@
     return HF_APB_ADDR_W'(reg_offset($sformatf("CORR_LINES[%0d]", subch)));
   endfunction
 
-  // Program the threshold and the sparing limit, and follow demand scrubs in the model
+  // Program the threshold and the sparing limit
   task automatic scrub_setup(int threshold, int limit);
     run_cycles(PartitionLoadCycles);
-    hf_model_set_scrub_demand(1);
     err_setup(threshold);
     if (Cfg.SparingEn) begin
       reg_write(HF_APB_ADDR_W'(reg_offset("SPARE_LIMIT")), 32'(limit));
@@ -152,6 +147,7 @@
     reg_write(HF_APB_ADDR_W'(reg_offset("SCRUB_INTERVAL")), 32'(interval));
     reg_write(HF_APB_ADDR_W'(reg_offset("SCRUB_CTRL")), {31'b0, enable});
     reg_write(HF_APB_ADDR_W'(reg_offset("COMMIT")), 32'h1);
+    hf_model_set_patrol(int'(enable));
     $display("[%0d] %s: patrol %0s, interval %0d", cycle, test_name, enable ? "on" : "off",
              interval);
   endtask
@@ -447,6 +443,7 @@
     end
     stop_background();
     run_cycles(ScrubSettle);
+    check_scrub_follow(1'b0);
     compare_events();
     check_counts();
     check_poison_list(1'b1);
@@ -514,7 +511,6 @@
     int second;
 
     run_cycles(PartitionLoadCycles);
-    if (Cfg.ScrubEn) hf_model_set_scrub_demand(1);
     err_setup(ThresholdOff);
     random_memory(70);
     for (int i = 0; i < 24; i++) begin
@@ -776,8 +772,7 @@
     end
     if (stray == 0) tb_pass();
 
-    // The model scrubs the same lines and every one of them must now be stored clean or poisoned
-    foreach (bad_lines[i]) void'(hf_model_scrub_line(bad_subch[i], bad_lines[i]));
+    // Every line the patrol rewrote must now be stored clean or poisoned
     for (int s = 0; s < 5; s++) begin
       bad = hf_model_check_lines(s, 0, int'(Span), checked);
       if (bad != 0) tb_error($sformatf("patrol: %0d of %0d lines of subch %0d differ", bad, checked, s));
@@ -785,15 +780,8 @@
     end
     stop_background();
     run_cycles(ScrubSettle);
+    check_scrub_follow(1'b0);
     check_counts();
     check_poison_list(1'b1);
     compare_events();
-    for (int s = 0; s < NumSubch; s++) begin
-      reg_read(HF_APB_ADDR_W'(reg_offset($sformatf("SCRUB_DROP[%0d]", s))), status);
-      if (status != 0) begin
-        tb_error($sformatf("patrol: SCRUB_DROP[%0d] reports %0d dropped demand records", s, status));
-      end else begin
-        tb_pass();
-      end
-    end
   endtask

@@ -22,6 +22,7 @@ module hf_tb_top;
   longint budget = 200000;
   longint watchdog_limit = WatchdogLimit;
   bit finishing = 1'b0;
+  bit follow_checked = 1'b0;
   logic [63:0] rng = 64'h1;
   logic [NumHosts-1:0] port_rst = '0;
 
@@ -216,6 +217,15 @@ module hf_tb_top;
              hf_model_stat(StatDecodeErr), hf_model_stat(StatPermErr), hf_model_stat(StatMemErr));
     $display("[%0d] apb: %0d reads %0d writes %0d refused, %0d commits", cycle, apb_reads,
              apb_writes, apb_refused, commit_count);
+    // Only tests that check the scrubs fail on a write the model cannot account for. Other
+    // tests still meet port resets, map commits and injections that it does not follow.
+    if (follow_checked && hf_model_follow_errors() != 0) begin
+      tb_error($sformatf("model: %0d writes or scrubs on the ports it cannot account for",
+                         hf_model_follow_errors()));
+    end else if (hf_model_follow_errors() != 0) begin
+      $display("[%0d] model: %0d writes or scrubs on the ports it cannot account for, not checked in this test",
+               cycle, hf_model_follow_errors());
+    end
     if (passed == 0) tb_error("no check ran");
     $display("%s: %0d passed, %0d failed", test_name, passed, failed);
     hf_model_finish((failed != 0) ? 1 : 0);
@@ -677,7 +687,6 @@ module hf_tb_top;
 
   task automatic test_dev_fault();
     logic [HF_HOST_LINE_W-1:0] addr;
-    logic [HF_APB_DATA_W-1:0] dropped;
     int faulty[6] = '{1, 2, 5, 6, 4, 7};
     hf_model_set_fault(1, 0, 3, FaultXor, 64'h01);
     hf_model_set_fault(2, 1, 8, FaultXor, longint'(rng_next(rng) | 64'h1));
@@ -692,7 +701,7 @@ module hf_tb_top;
              hf_model_corrector() != 0 ? "present" : "absent");
     if (hf_model_corrector() == 0) tb_error("dev_fault: single-device faults need the corrector");
 
-    // Follow the demand scrubs in the model and keep sparing off
+    // Keep sparing and marking off
     engines_setup();
     for (int h = 0; h < NumHosts; h++) begin
       foreach (faulty[f]) begin
@@ -710,15 +719,8 @@ module hf_tb_top;
     end
     wait_idle();
     run_cycles(CorrScrubSettle);
+    check_scrub_follow(1'b1);
     check_corr_records();
-
-    // Report the demand records the queues dropped, which the model cannot follow
-    if (Cfg.ScrubEn) begin
-      for (int s = 0; s < NumSubch; s++) begin
-        reg_read(HF_APB_ADDR_W'(reg_offset($sformatf("SCRUB_DROP[%0d]", s))), dropped);
-        if (dropped != 0) $display("[%0d] dev_fault: SCRUB_DROP[%0d] %0d", cycle, s, dropped);
-      end
-    end
   endtask
 
   task automatic test_random();
