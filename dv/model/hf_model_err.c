@@ -195,6 +195,8 @@ static int host_bit(int host)
     return host < 0 ? 0 : 1 << host;
 }
 
+/* A line corrected on the failed group only counts its symbols but raises no event and no
+   bucket, because those errors are expected once the device is marked */
 static void record_corrected(int host, int subch, uint32_t line, const int count[HF_RS_DEVICES],
                              int failed_only)
 {
@@ -210,9 +212,9 @@ static void record_corrected(int host, int subch, uint32_t line, const int count
             most = dev;
     }
     corr_lines[subch]++;
-    add_event(EV_CORRECTED, subch, rank, most, host_bit(host), line);
     if (failed_only)
         return;
+    add_event(EV_CORRECTED, subch, rank, most, host_bit(host), line);
     for (int dev = 0; dev < HF_RS_DEVICES; dev++)
         if (count[dev])
             raise_bucket(subch, rank, dev, count[dev]);
