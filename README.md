@@ -102,9 +102,9 @@ the ECC vectors needs the Python packages galois and reedsolo.
 
 | Item | Reason |
 |---|---|
-| Top-level tests | `dev_fault`, `evq_overflow` and `spare_gradual` fail and are listed with what is traced in `dv/tests/known_issues.txt`. The model applies a demand scrub at the moment of its host read, so it is exact only when the line is left alone until the scrub ends and no demand record is dropped. In `dev_fault` and `evq_overflow` full demand queues drop records that the model still scrubs. In `spare_gradual` two corrected events are neither in the queue nor counted in the overflow record, and one device's corrected count is lower than the model's, which points into the error manager. |
+| Background writes | The model follows every scrub and sparing write-back it sees on the subchannel ports. A write it cannot account for fails only the tests that compare the scrub counters (`dev_fault`, `dev_fail`, `evq_overflow`, `spare_gradual` and `patrol`). The other tests print the count at their end, because the model does not yet follow background writes through port resets, map commits and every injection. |
 | Port reset timing | The port leaves reset in the cycle in which done rises, so done and the first fresh credit can appear together. Leaving a cycle later was tried and made one seed of the host port's unit test fail on a tag generation that its model does not step during the fatal state, so it was not kept. |
-| Scrub and sparing records | Records of scrub and sparing reads are counted like host reads, so a corrected line found by a host read is counted again by its demand scrub, and sparing a rank with a failed device adds one event per line, which fills the event queue into its overflow record. |
+| Scrub and sparing records | Records of scrub and sparing reads are counted like host reads, so a corrected line found by a host read is counted again by its demand scrub. |
 | Sparing rate | The unit testbench spares 256 lines in 1,417 cycles with 40-cycle sequences, 0.18 lines per cycle, below the corrector's one line every 4 cycles. Eight lines in flight and the reserved contexts set this rate. A line whose write-back always fails is retried without limit and holds the rank. |
 | Background slot | The scheduler of a subchannel holds one background request at a time, so a scrub parked on a hot line delays the sparing requests behind it until that line drains. A scrub of a line that sparing still holds locked ends at once without a write-back. |
 | File size | `hf_regs.sv` has about 850 lines, past the 600-line guide. |
