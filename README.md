@@ -60,6 +60,7 @@ make mutants      # every mutant row
 make model        # Murphi models under Rumur (outside CI)
 make synth        # per-unit synthesis and timing on ASAP7 (outside CI)
 make synth-kinds  # generic cells of each slice by kind (outside CI)
+make pnr-check    # lint and elaboration of the two-host, two-subchannel build (outside CI)
 make pnr          # layout of the two-host, two-subchannel build (outside CI, not yet run)
 ```
 
@@ -108,7 +109,7 @@ the ECC vectors needs the Python packages galois and reedsolo.
 | Scrub and sparing records | Records of scrub and sparing reads are counted like host reads, so a corrected line found by a host read is counted again by its demand scrub. A line corrected on the failed group alone adds to the counts but raises no event. |
 | Sparing rate | The target is the corrector's rate of one line every 4 cycles. A line in flight holds one of the 8 write contexts that each subchannel reserves for background sequences until the watermark passes it, so the engine keeps at most 8 lines in flight. More would let OKAY lines above a failed line hold the whole reserve and stall its retry for good. The unit testbench reaches 0.177 lines a cycle with 40-cycle sequences (0.348 with a reserve of 16), and the top level 0.053 with 80-cycle reads (`doc/microarchitecture.rst`). A line whose write-back always fails is retried without limit and holds the rank. |
 | Background slot | The scheduler of a subchannel holds one background request at a time, so a scrub parked on a hot line delays the sparing requests behind it until that line drains. A scrub of a line that sparing still holds locked ends at once without a write-back. |
-| Size | The full-size sum of the slices and shared units is 3,095,144 cells (`make synth`) against the plan's 0.8 M. The eight subchannel slices make up 2.2 M of it, and one corrector is about 69,000 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers by kind and the proposed reductions, of which only the write-buffer wrapper change is applied. |
+| Size | The full-size sum of the slices and shared units is 3,095,144 cells (`make synth`) against the plan's 0.8 M. The eight subchannel slices make up 2.2 M of it, and one corrector is about 69,000 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers by kind and the proposed reductions, of which the write-buffer wrapper change and the move of the B path's write records into a macro are applied. |
 | Layout | The two-host, two-subchannel build also reduces the tracker (128 entries in 2 banks), the ingress, response, host and pending queues, the event queue, the poison list and the sparing lines in flight. The layout flow's synthesis of it (`make pnr PNR_TARGET=synth`) gives 1,093,363 cells, 18 times what one layout run here can hold, so no layout step has been run. The netlist of that run was cut short by a full disk. |
 | Timing | Unit slacks are measured after buffering without placement or wires. `host_port_rst_i` reaches the credit logic in the same cycle and needs an input delay budget. |
 | Error manager input queues | A record storm beyond one device update per cycle overflows the per-source input queues (four records per subchannel). The lost events are counted in the overflow record, but their counts and poison entries are lost. An uncorrectable line is one update, so only corrected lines that touch several devices can cause such a storm from one subchannel. |
