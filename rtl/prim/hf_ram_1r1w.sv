@@ -121,9 +121,10 @@ module hf_ram_1r1w #(
     // pending register. A read in the cycle of its own write sees old data.
     // The pending valid has no reset because the wrapper has no reset port.
     // It is loaded from we_i on every edge, and a stray first-edge write
-    // precedes every real write. The pending address, data and mask have no
-    // enable because they are used only while the pending valid is set, and
-    // on ASAP7 an enable costs a multiplexer per bit.
+    // precedes every real write. The pending data and mask have no enable
+    // because they are used only while the pending valid is set, and on
+    // ASAP7 an enable costs a multiplexer per bit. The address keeps its
+    // enable, so it always holds the last real write.
     logic wr_pending_q;
     logic [AddrW-1:0] wr_addr_q;
     logic [Width-1:0] wr_data_q;
@@ -148,9 +149,9 @@ module hf_ram_1r1w #(
     // Hold the write for one cycle
     always_ff @(posedge clk_i) begin
       wr_pending_q <= we_i;
-      wr_addr_q    <= waddr_i;
-      wr_data_q    <= wdata_i;
-      wr_mask_q    <= wmask_i;
+      if (we_i) wr_addr_q <= waddr_i;
+      wr_data_q <= wdata_i;
+      wr_mask_q <= wmask_i;
     end
 
     // Capture the pending bits that a read must see
