@@ -566,6 +566,17 @@ The background port rewrote the lines of M019 (the read-context total in
 exercised. M022's loop line moved to line 97 of ``hf_sched_arb.sv``, and its
 row was given the new line.
 
+The sparing rows M057 to M060 were moved two lines down, with the same old and
+new text, when two index widths were added to ``hf_sparing.sv``. M060's text
+occurs twice in that file, so it reported ``line-gone`` until it was moved.
+
+The M016 proof depends on the pending write address of ``hf_ram_1r1w``. When
+that register was loaded in every cycle without an enable, the mutant's index
+of an idle bank reached it, and eqy failed on that register in both banks,
+although the address is read only while a write is pending. The address keeps
+its enable, and the pending data and mask, which M016 does not reach, load in
+every cycle.
+
 When ``hf_rdbuf.sv`` and ``hf_regs.sv`` were split into submodules, the rows
 on them were moved to the file and line where their text now sits, with the
 same old and new text. The seven rows were run again with ``run --ids
