@@ -510,17 +510,20 @@ top-level tests pass.
        enable, which costs a multiplexer per bit on ASAP7. The macro's own
        timing needs none of these registers, since it registers its address,
        data and mask itself.
-     - The pending address, data and mask now load on every edge, because
-       they are used only while the pending valid is set. A bank drops to
-       6,369 cells and ``hf_tracker`` from 231,103 to 212,533 cells
-       (slack +787 ps, as before). Latency and behaviour are unchanged.
+     - The pending data and mask now load on every edge, because they are
+       used only while the pending valid is set. A bank dropped to 6,369
+       cells and ``hf_tracker`` from 231,103 to 212,533 cells (slack
+       +787 ps, as before) when the address loaded on every edge as well.
+       The address got its enable back, about seven multiplexers per bank,
+       because the equivalence proof of mutant M016 needs it (see
+       :doc:`mutants`), and the tracker was not measured again after that.
+       Latency and behaviour are unchanged.
        The two mask registers remain because the hierarchical mapping keeps
        the wrapper apart from the tracker's constant all-ones mask. A
        parameter for whole-word writes, set by ``hf_trk_wbuf``, would remove
        them, about 1,150 flops per bank.
-     - pending registers applied (``make test-prim``, ``make test-tracker``,
-       ``make lint`` and ``make elab`` pass, top-level tests not rerun),
-       whole-word parameter proposed
+     - pending data and mask registers applied (unit, top-level and mutant
+       runs of ``make ci`` pass), whole-word parameter proposed
    * - ``rtl/core/hf_tracker.sv``
      - The write data of each bank is an AND-OR over all eight hosts, although
        bank b is offered only to host b minus ``rot_q``.
