@@ -1123,37 +1123,38 @@ mutants ran under ``make -j4 mutants-ci``, where the M016 proof took 6 minutes
 14 seconds (a partition step of 2 minutes 16 seconds, then the partitions on
 up to four slots) instead of the 24 minutes 37 seconds of the CI run above.
 
-Estimate with every unit
-~~~~~~~~~~~~~~~~~~~~~~~~
+Last full runs
+~~~~~~~~~~~~~~
 
-The full CI run was not repeated after these changes, so its total is an
-estimate. It adds the stage figures above, the earlier figures of the
-unchanged stages, and for the mutant stage about 180 processor seconds for each
-host port or extent row and 40 to 120 for a row of another unit, except
-where a unit's rows were measured together (tracker, corrector, error manager,
-register block, sparing and subchannel).
-The eight sparing and subchannel rows took 1,196 processor seconds together.
-M058 ran for 9 minutes against about 1.5 for each other row, because a
-sparing testbench that fails runs each seed for minutes, and this run went on
-to its second seed (a seed with failed checks now stops a FAIL_FAST run).
-The rows of all thirteen units are in ``make mutants-ci``, the extent and
-scrubber rows since their survivors were killed or proved equivalent.
+Two ``.ci/run`` runs from a clean clone with an empty home folder were made
+after these changes on the eight-core machine (eight job slots), with the
+rows of all thirteen units in the mutant stage. In the first, M016's proof
+failed on a change to the RAM wrapper (see :doc:`mutants`), so its mutant stage
+failed. The second ran on the repaired tree and passed, while a separate run
+of the M016 proof with three eqy jobs loaded the machine for its first 11
+minutes.
 
-=============================================== ===============================
-Part                                            Processor seconds (estimate)
-=============================================== ===============================
-Stages other than mutants                       4,700 (top level 3,039 of it)
-Mutant stage, eleven CI units and every proof   5,100
-Mutant stage, all thirteen units                6,000
-Total with all units                            10,700
-=============================================== ===============================
+======================== ================= ================= ================= =================
+Stage                    First run wall    First run         Second run wall   Second run
+                         (s)               processor (s)     (s)               processor (s)
+======================== ================= ================= ================= =================
+``mutants-ci``           1,009 (failed)    5,726             1,326             7,086
+``test-top-default``     872               1,345             1,143             1,830
+``test-top-minimal``     674               857               934               1,083
+``test-sparing``         86                202               280               371
+``test-host``            215               225               205               237
+``elab-default``         121               137               248               191
+Other stages             10 to 178         9 to 144          10 to 234         9 to 191
+All stages               1,304 in all      9,424             1,826 in all      11,972
+======================== ================= ================= ================= =================
 
-A two-core machine needs at least half the processor total, about 89 minutes
-with every unit in the mutant stage, which leaves about 30 minutes of the
-two-hour limit. On eight cores the total allows about 22 minutes, and the
-longest chain is the default top-level build followed by its tests (about
-twelve minutes when the build gets its share of the slots). The 30-minute aim
-is therefore expected to be met, but it was not measured.
+The passing run took 30 minutes 26 seconds, just over the 30-minute aim,
+with the extra proof beside it, and the first run 21 minutes 44 seconds. The
+mutant stage ran 49 killed rows, 7 proofs (M016 in 10 to 12 minutes) and 2
+waived rows, and reported M019, M023, M025 and M026 as ``line-gone``. The
+two-core total was not measured. Half the processor time of all stages gives
+a lower bound of 79 minutes (first run) to 100 minutes (second run), under the
+two-hour limit, but the margin on two cores is not known.
 
 Job slots
 ~~~~~~~~~
