@@ -77,7 +77,8 @@ the ECC vectors needs the Python packages galois and reedsolo.
 | `doc/ecc.rst` | The code, layouts, decoder and test vectors |
 | `doc/verification.rst` | Testbenches, reference model, tests and CI |
 | `doc/design_review.rst` | Review findings and the tests that cover them |
-| `doc/models.rst` | Murphi models |
+| `doc/models.rst` | CI time | The last passing `make ci` (`.ci/run` from a clean clone) took 1,826 s on eight job slots with another proof loading the machine, against the aim of 30 minutes, and an earlier run of the same stages 1,304 s. The two-core time was not measured. Half the processor time of all stages, 9,424 to 11,972 s, puts it at 79 to 100 minutes at least (`doc/verification.rst`). |
+| Murphi models |
 | `doc/mutants.rst` | Mutant flow and results |
 | `doc/synthesis.rst` | Synthesis and layout flow |
 
