@@ -237,6 +237,28 @@ module hf_sched_arb
       cand_second_q == (b_live ? Cfg.NumHosts'(1) << b_host_q : '0));
   a_squash_host :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_squash_q |-> b_valid_q && !b_wbk_q);
+
+  // Bounded wait of a ready head. While both front entries of a host can
+  // issue and neither a write-back nor the background request is taken, every
+  // other host can hold the grant for at most one run of its weight.
+  localparam int unsigned HeadWaitBound = (Cfg.NumHosts - 1) * ((1 << HF_WEIGHT_W) - 1) + 1;
+  for (genvar host = 0; host < Cfg.NumHosts; host++) begin : gen_wait_check
+    logic head_ready;
+    logic [7:0] head_wait_q;
+
+    assign head_ready = front_valid_i[host] == 2'b11 && !parked_i[host] && rd_ok_i[host] &&
+                        wr_ok_i[host] && ar_ok_i && wq_ok_i && !wbk_take_o && !bg_take;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) head_wait_q <= '0;
+      else if (!head_ready || (b_valid_q && !b_wbk_q && !b_bg_q && b_host_q == HF_HOST_W'(host)))
+        head_wait_q <= '0;
+      else if (head_wait_q != '1) head_wait_q <= head_wait_q + 8'd1;
+    end
+
+    a_head_wait :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(head_wait_q) <= HeadWaitBound);
+  end
 `endif
 
 endmodule

@@ -560,6 +560,13 @@ module hf_sched_check
   a_bg_line_closed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pend_valid_q[BgPend] && c_valid_q && !c_bg_q |-> c_desc_q.line != pend_line_q[BgPend]);
+  // The arbiter squashes the entry behind a head that did not issue, so a
+  // host never gets a younger command past its waiting head
+  a_failed_head_squashed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_cmd && !host_issue |=> !(host_cmd && b_host_i == $past(
+      b_host_i
+  )));
   a_legal_opcode :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       host_cmd |-> b_desc_i.opcode inside {HF_OP_RD, HF_OP_WR, HF_OP_WR_PTL});
