@@ -112,6 +112,15 @@ module hf_trk_snap
   a_empty_flag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) snap_empty_o == (snap_q == '0));
 
+  // An entry that was live for a snapshot host stays in until its access is
+  // done or it is freed, so the release cannot end early
+  a_member_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      snap_start_i && (member & ~done_hit & ~entry_free_i) != '0 |=> !snap_empty_o);
+  a_snap_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !snap_start_i && (snap_q & ~done_hit & ~entry_free_i) != '0 |=> !snap_empty_o);
+
   for (genvar s = 0; s < NumSubch; s++) begin : gen_done_sva
     for (genvar k = 0; k < 2; k++) begin : gen_mark
       a_done_range :
