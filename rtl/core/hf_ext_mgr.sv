@@ -390,6 +390,19 @@ module hf_ext_mgr
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {cmd_valid_i, snap_empty_i, state_q}
   ));
+
+  // A release clears every copy, then takes its snapshot, and frees the
+  // extent only from the drain wait
+  a_release_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == MGR_APPLY && cmd_q.op == HF_EXT_RELEASE |->
+      revoke_valid_o && perm_wr_valid_o && perm_wr_data_o == '0 ##1 snap_start_o ##1
+      state_q == MGR_DRAIN);
+  a_free_after_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drain_free |-> cmd_q.op == HF_EXT_RELEASE && $past(
+      state_q
+  ) inside {MGR_SNAP, MGR_DRAIN});
 `endif
 
 endmodule

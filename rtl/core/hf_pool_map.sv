@@ -173,6 +173,26 @@ module hf_pool_map
   ) && $past(
       word_q
   ) + 1'b1 == word_q);
+
+  // Every copy write gives an extent read-write to at most one host and then
+  // nothing to any other
+  logic [HF_PERM_PER_WORD-1:0] write_conflict;
+  always_comb begin
+    for (int unsigned slot = 0; slot < HF_PERM_PER_WORD; slot++) begin
+      int unsigned writers;
+      int unsigned holders;
+      writers = 0;
+      holders = 0;
+      for (int unsigned h = 0; h < Cfg.NumHosts; h++) begin
+        if (perm_wr_data_o[h][2*slot+:2] == HF_PERM_RW) writers++;
+        if (perm_wr_data_o[h][2*slot+:2] != HF_PERM_NONE) holders++;
+      end
+      write_conflict[slot] = perm_wr_mask_o[2*slot] && writers > 0 && holders > 1;
+    end
+  end
+
+  a_write_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) perm_wr_valid_o |-> write_conflict == '0);
 `endif
 
 endmodule
