@@ -1,0 +1,191 @@
+// Tracker entry harness
+
+module hf_fv_tracker
+  import hf_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Free choices of the environment
+    input logic [1:0] take_any_i,
+    input logic [1:0] free_any_i,
+    input logic [1:0][2:0] free_entry_i,
+    input logic [1:0] done_any_i,
+    input logic [1:0][2:0] done_entry_i,
+    input logic snap_start_i,
+    input logic [1:0] snap_hosts_i,
+    input logic [2:0] watch_entry_i
+);
+
+  localparam hf_cfg_t Cfg = '{
+      NumHosts: 2,
+      NumSubch: 1,
+      IngressDepth: 4,
+      RspCreditMax: 4,
+      ErrRspDepth: 2,
+      TrkEntries: 8,
+      TrkBanks: 2,
+      TrkReserved: 1,
+      TrkHostMax: 4,
+      HostQDepth: 3,
+      RdCtx: 4,
+      WrCtx: 4,
+      RdCtxHostCap: 3,
+      WrCtxHostCap: 3,
+      RdCtxRsv: 1,
+      WrCtxRsv: 1,
+      PendingDepth: 1,
+      CplDepth: 4,
+      TimeoutPrescale: 16,
+      TimeoutTicks: 15,
+      EventDepth: 4,
+      PoisonDepth: 4,
+      SpareInFlight: 1,
+      ScrubEn: 1'b0,
+      SparingEn: 1'b0,
+      ExtentMgrEn: 1'b0
+  };
+  localparam int unsigned Hosts = Cfg.NumHosts;
+  localparam int unsigned Entries = Cfg.TrkEntries;
+
+  logic [Hosts-1:0] offer_valid;
+  logic [Hosts-1:0][HF_ENTRY_W-1:0] offer_entry;
+  logic [Hosts-1:0] take;
+  logic [Hosts-1:0] free_valid;
+  logic [Hosts-1:0][HF_ENTRY_W-1:0] free_entry;
+  logic [0:0][1:0] done_valid;
+  logic [0:0][1:0][HF_ENTRY_W-1:0] done_entry;
+  logic snap_empty;
+  logic [Hosts-1:0] snap_holders;
+
+  // Reference state of every entry
+  logic [Entries-1:0] live_q;
+  logic [Entries-1:0] owner_q;
+  logic [Entries-1:0] done_q;
+  logic watch_q;
+  logic [2:0] watch_entry_q;
+
+  // Start in reset, then leave it for good
+  logic started_q = 1'b0;
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+  always_comb assume (rst_ni == started_q);
+
+  // Take offers, free and complete live entries of the right host
+  always_comb begin
+    for (int unsigned host = 0; host < Hosts; host++) begin
+      take[host] = take_any_i[host] && offer_valid[host];
+      free_valid[host] = free_any_i[host] && live_q[free_entry_i[host]] &&
+                         owner_q[free_entry_i[host]] == host[0];
+      free_entry[host] = HF_ENTRY_W'(free_entry_i[host]);
+      done_valid[0][host] = done_any_i[host] && live_q[done_entry_i[host]];
+      done_entry[0][host] = HF_ENTRY_W'(done_entry_i[host]);
+    end
+  end
+
+  // A host never frees an entry twice, so two frees name two entries
+  always_comb begin
+    if (free_valid[0] && free_valid[1]) assume (free_entry_i[0] != free_entry_i[1]);
+  end
+
+  // Watch one entry, chosen once
+  always_ff @(posedge clk_i) begin
+    if (!started_q) watch_entry_q <= watch_entry_i;
+  end
+
+  hf_tracker #(
+      .Cfg(Cfg)
+  ) u_tracker (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .offer_valid_o (offer_valid),
+      .offer_entry_o (offer_entry),
+      .take_i        (take),
+      .take_data_i   ('0),
+      .take_mask_i   ('0),
+      .free_valid_i  (free_valid),
+      .free_entry_i  (free_entry),
+      .rd_req_i      ('0),
+      .rd_entry_i    ('0),
+      .rd_gnt_o      (),
+      .rd_valid_o    (),
+      .rd_src_o      (),
+      .rd_data_o     (),
+      .rd_mask_o     (),
+      .done_valid_i  (done_valid),
+      .done_entry_i  (done_entry),
+      .snap_start_i  (snap_start_i),
+      .snap_hosts_i  (snap_hosts_i),
+      .snap_empty_o  (snap_empty),
+      .snap_holders_o(snap_holders)
+  );
+
+  // Follow takes, frees and completions
+  logic [Entries-1:0] taken_now;
+  logic [Entries-1:0] freed_now;
+  logic [Entries-1:0] done_now;
+  logic watch_live;
+  logic watch_member;
+  always_comb begin
+    taken_now = '0;
+    freed_now = '0;
+    done_now  = '0;
+    for (int unsigned host = 0; host < Hosts; host++) begin
+      if (take[host]) taken_now[offer_entry[host][2:0]] = 1'b1;
+      if (free_valid[host]) freed_now[free_entry_i[host]] = 1'b1;
+      if (done_valid[0][host]) done_now[done_entry_i[host]] = 1'b1;
+    end
+    watch_live = live_q[watch_entry_q] || taken_now[watch_entry_q];
+    watch_member = watch_live && !(done_q[watch_entry_q] && !taken_now[watch_entry_q]) &&
+                   snap_hosts_i[owner_q[watch_entry_q]];
+    for (int unsigned host = 0; host < Hosts; host++) begin
+      if (take[host] && offer_entry[host][2:0] == watch_entry_q) begin
+        watch_member = snap_hosts_i[host];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q  <= '0;
+      owner_q <= '0;
+      done_q  <= '0;
+      watch_q <= 1'b0;
+    end else begin
+      live_q <= (live_q & ~freed_now) | taken_now;
+      done_q <= (done_q | done_now) & ~freed_now & ~taken_now;
+      for (int unsigned host = 0; host < Hosts; host++) begin
+        if (take[host]) owner_q[offer_entry[host][2:0]] <= host[0];
+      end
+      if (snap_start_i) watch_q <= watch_member;
+      if (done_now[watch_entry_q] || freed_now[watch_entry_q]) watch_q <= 1'b0;
+    end
+  end
+
+  // Check allocation and the snapshot
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (take[0]) begin
+        a_take_range_0 : assert (offer_entry[0] < HF_ENTRY_W'(Entries));
+        a_take_free_0 : assert (!live_q[offer_entry[0][2:0]]);
+      end
+      if (take[1]) begin
+        a_take_range_1 : assert (offer_entry[1] < HF_ENTRY_W'(Entries));
+        a_take_free_1 : assert (!live_q[offer_entry[1][2:0]]);
+      end
+      if (take[0] && take[1]) begin
+        a_take_distinct : assert (offer_entry[0] != offer_entry[1]);
+      end
+      a_snap_holds : assert (!watch_q || !snap_empty);
+    end
+  end
+
+  // Show that the checked cases are reached
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      c_two_takes : cover (take[0] && take[1]);
+      c_take_and_free : cover (take[0] && free_valid[0]);
+      c_watch_held : cover (watch_q && done_valid[0][0]);
+    end
+  end
+
+endmodule
