@@ -1295,3 +1295,199 @@ in 500,000
 Failed device and a second device,             theory        120 (117.9 expected)
 miscorrections in 500,000
 ============================================== ============= ====================
+
+Formal proofs
+=============
+
+``make formal`` proves with SymbiYosys, at small sizes, the properties that
+simulation misses most easily: same-line order, exclusive ownership of
+extents, tracker entries that are never allocated twice, and the bounded wait
+of a queue head. Each proof is a harness under ``dv/formal/NAME/`` with its
+``NAME.sby``. The harness instantiates the units at a small ``hf_cfg_t``,
+drives their inputs from free values under the stated assumptions, follows
+the history that a property needs in its own logic, and checks the property
+with immediate assertions, which are all that Yosys takes. The RTL is read
+with ``read_slang -DSYNTHESIS``, so the concurrent assertions of the units
+are left out of the proofs and checked in Verilator instead (see below).
+
+Every harness starts in reset for one cycle and never resets again. Every
+proof is unbounded (``abc pdr``). Each ``.sby`` also has a cover task, run
+with ``smtbmc yices`` to the depth given, that must reach every cover
+statement of the harness, so that an assumption that blocks the checked
+cases fails the target instead of passing it.
+
+Proofs
+------
+
+=========== ============================== =================== ======================== ========== =========== ======== ========
+Proof       Property                       Units               Configuration            Engine     Depth       Result   Time (s)
+=========== ============================== =================== ======================== ========== =========== ======== ========
+order       Same-line order at issue,      ``hf_sched_check``, 2 hosts, 4 read and 4    abc pdr,   unbounded,  proved   122
+            context release                ``hf_sched_ctx``    write contexts, pending  cover      cover 20
+                                                               list of 2, no background smtbmc
+tracker     No entry allocated twice,      ``hf_tracker``,     2 hosts, 8 entries in 2  abc pdr,   unbounded,  proved   21
+            snapshot held until done       ``hf_trk_snap``     banks, 1 reserved, at    cover      cover 20
+                                                               most 4 per host          smtbmc
+ownership   Exclusive copies, grants only  ``hf_ext_mgr``      2 hosts, 1 subchannel,   abc pdr,   unbounded,  proved   83
+            of free extents, every copy                        table word 0 (16         cover      cover 16
+            revoked before a release ends                      extents) kept            smtbmc
+progress    A ready head enters the check  ``hf_sched_arb``,   2 hosts, any weights     abc pdr,   unbounded,  proved   10
+            stage within 16 cycles         ``hf_wrr_arb``      fixed per run            cover      cover 24
+                                                                                        smtbmc
+=========== ============================== =================== ======================== ========== =========== ======== ========
+
+The times are wall-clock seconds of one ``make formal`` (proof and cover
+together, 236 s for all four) on the eight-core machine while other builds
+held it at a load average of about 27. The proofs run one after another on
+one core each. The time on an idle two-core machine was not measured. Each
+proof has a limit of ``FORMAL_TIMEOUT`` seconds (600 by default), and a proof
+that reaches it fails the target. The same-line proof once needed 300 s on
+this loaded machine, so the limit leaves room for the load.
+
+Same-line order
+~~~~~~~~~~~~~~~
+
+The harness loads the check stage with commands of both hosts, any opcode,
+on line 0 or line 1. It follows every read and write context from its
+record to the unmatch and the free, and releases contexts in any order and
+at any time, as the return path may. The assertions are:
+
+* A read record never meets a write context that still matches its line,
+  nor a matching read context of a partial write.
+* A write or partial-write record never meets any matching context on its
+  line.
+* Every record takes an idle context.
+
+The proof assumes the rules of the arbiter: a parked host is not offered,
+the command behind a head that did not issue is squashed, and a head is
+removed only while its host has no command in the check stage, at most one
+per cycle. The unmatch of a context is free in time, so the proof holds for
+any return path that unmatches a read once its data is in its slot and a
+write at its B. The host queues, the AXI queues and the return path are not
+part of the proof. An attempt to prove the whole of ``hf_sched`` against an
+AXI model did not finish in 15 minutes, and its bounded check reached 15
+cycles in 5 minutes, so it was not kept. The AXI memory model of the
+top-level testbench checks the order on the port in every test.
+
+Tracker entries
+~~~~~~~~~~~~~~~
+
+The hosts take their offers at random. The harness keeps its own live bit
+and owner of every entry and watches one entry, chosen freely at the start.
+The assertions are:
+
+* A taken offer names an entry in range that is not live.
+* Two hosts never take the same entry in one cycle.
+* When a snapshot starts while the watched entry is live for one of its
+  hosts and its access is not done, ``snap_empty_o`` stays low until the
+  entry is marked done or freed.
+
+The proof assumes that a host frees only a live entry of its own, never two
+hosts the same entry in one cycle, and that done marks name live entries.
+That an entry is freed exactly once is therefore not proved here. It is
+checked in simulation by ``a_free_busy`` and ``a_free_owner`` of
+``hf_tracker``.
+
+Extent ownership
+~~~~~~~~~~~~~~~~
+
+The harness keeps the permission copies that the firewalls hold for the 16
+extents of table word 0, written from the load and from the copy writes of
+the extent manager exactly as ``hf_pool_map`` forms them. The extent table
+is replaced by ``dv/formal/ownership/hf_fv_ram_1p.sv``, which keeps word 0
+and returns a free value for a read of any other word. That covers every
+content the other words can hold. The pool map's sweep of 512 words is
+replaced by a load of any words with any owner, which must include word 0
+before commands open. Commands, their extents, owners and share masks, the
+release timeout and the drain of the snapshot are free. The assertions are:
+
+* No copy gives an extent read-write while another copy gives it any
+  permission.
+* No copy holds the unused code ``10``.
+* An add or a share writes a permission only to an extent whose copies all
+  read none.
+* When the completion event of a release names a watched extent, every copy
+  of that extent reads none.
+
+The proof assumes that the tracker names holders exactly while its snapshot
+is not empty. The pool map's sweep and its load data, and the firewall's
+revoke of requests between the permission read and the check, are not part
+of the proof. ``a_one_owner`` and ``a_write_exclusive`` of ``hf_pool_map``
+check the load in simulation, and the Murphi pipeline model covers the
+revoke.
+
+Bounded wait
+~~~~~~~~~~~~
+
+The weights of both QoS classes are chosen freely and held for the run. The
+queue fronts, park flags, resources, write-backs and the background request
+are free. Host 0 is ready while both of its front entries are valid, it is
+not parked, its read and write contexts and the AR and write queues have
+room, and neither a write-back nor the background request is taken. The
+assertion is that a ready host 0 gets a command into the check stage within
+16 cycles. Host 1 can hold the grant for 15 takes at weight 15 and the check
+stage register adds one cycle, and the cover task reaches the 16th cycle, so
+the bound is exact. A write-back or a background request outranks the
+hosts, so the bound counts only cycles in which neither is taken. The
+proof assumes that a second front entry is valid only behind a valid first
+one and that the background request issues only from the check stage.
+
+Assertions in the units
+-----------------------
+
+Each proved property is also a concurrent assertion at the end of its unit,
+which Verilator checks in every unit and top-level test with ``--assert``.
+
+=========== ============================ =================================================
+Proof       Module                       Assertions
+=========== ============================ =================================================
+order       ``hf_sched_ctx``             ``a_line_order``, ``a_rd_record_busy``,
+                                         ``a_wr_record_busy``
+order       ``hf_sched_check``           ``a_failed_head_squashed``, ``a_drop_idle``,
+                                         ``a_drop_onehot``
+order       ``hf_sched_arb``             ``a_take_not_parked``
+tracker     ``hf_tracker``               ``a_offer_free``, ``a_no_double_offer``,
+                                         ``a_free_busy``, ``a_free_owner``
+tracker     ``hf_trk_snap``              ``a_member_held``, ``a_snap_held``
+ownership   ``hf_pool_map``              ``a_one_owner``, ``a_write_exclusive``
+ownership   ``hf_ext_mgr``               ``a_grant_only_free``, ``a_revoke_clears``,
+                                         ``a_release_order``, ``a_free_after_drain``
+progress    ``hf_sched_arb``             ``a_head_wait``
+=========== ============================ =================================================
+
+``a_head_wait`` applies the bound of the proof to every host at the built
+size as (NumHosts - 1) x 15 + 1 cycles, 106 at eight hosts. Only the
+two-host bound is proved.
+
+Not proved
+----------
+
+Two properties have no proof yet. That each accepted tag gets exactly one
+response would need a harness of ``hf_host_port``, whose 256-entry tag table
+is fixed by the package, and that a port reset reaches done within a bound
+depends on the whole return path. Both are checked in simulation only, by
+the host models of the top-level testbench and by the containment tests.
+
+Running the proofs
+------------------
+
+You run every proof with::
+
+    make formal
+
+and one proof with ``make formal-NAME``. Each proof writes
+``build/formal/NAME.log`` and its SymbiYosys folders
+``build/formal/NAME_prove`` and ``build/formal/NAME_cover``, and prints one
+line with its verdict (``proved``, ``failed``, ``timed out`` or ``error``)
+and its time. A failed proof also prints the assertion and the path of its
+counterexample trace. The target fails unless every proof is proved and
+every cover statement is reached. You can set ``FORMAL_TIMEOUT`` to change
+the limit of each proof.
+
+Each proof was also run once on a copy of the RTL with one fault put in, to
+show that it can fail: the check stage without the compare against the
+previous command (order), the tracker offering an entry it already offers
+and a snapshot that misses entries taken in its own cycle (tracker), an add
+accepted on an owned extent and a release that leaves a host read-only
+(ownership), and the weighted arbiter granting one take more than the weight
+(progress). Every one failed.
