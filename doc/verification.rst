@@ -1341,8 +1341,8 @@ together, 236 s for all four) on the eight-core machine while other builds
 held it at a load average of about 27. The proofs run one after another on
 one core each. The time on an idle two-core machine was not measured. Each
 proof has a limit of ``FORMAL_TIMEOUT`` seconds (600 by default), and a proof
-that reaches it fails the target. The same-line proof once needed 300 s on
-this loaded machine, so the limit leaves room for the load.
+that reaches it fails the target. The same-line proof once ran past a limit of
+300 s on this loaded machine, so the limit leaves room for the load.
 
 Same-line order
 ~~~~~~~~~~~~~~~
@@ -1462,11 +1462,20 @@ two-host bound is proved.
 Not proved
 ----------
 
-Two properties have no proof yet. That each accepted tag gets exactly one
-response would need a harness of ``hf_host_port``, whose 256-entry tag table
-is fixed by the package, and that a port reset reaches done within a bound
-depends on the whole return path. Both are checked in simulation only, by
-the host models of the top-level testbench and by the containment tests.
+Two properties have no proof yet, and both are checked in simulation only,
+by the host models of the top-level testbench and by the containment tests.
+
+* That each accepted tag gets exactly one response. A harness of
+  ``hf_host_port`` was tried that watches one tag, lets the block answer each
+  copy of its request that left the ingress queue once (an error, or a bind
+  and then one switch response), and asserts that the tag is answered only
+  while the host holds it outstanding. Its cover run reached a normal and an
+  error response, but the PDR run was stopped after 15 minutes at frame 5.
+  The 256-entry tag table, its stamps and the timeout sweep are fixed by the
+  package and stay at full size, so the harness is not part of the target.
+* That a port reset reaches done within a bound. Done waits for the last
+  entry of the port to be freed, which depends on the whole return path and
+  the memory, so no harness was written.
 
 Running the proofs
 ------------------
