@@ -1322,35 +1322,39 @@ Proofs
 =========== ============================== =================== ======================== ========== =========== ======== ========
 Proof       Property                       Units               Configuration            Engine     Depth       Result   Time (s)
 =========== ============================== =================== ======================== ========== =========== ======== ========
-order       Same-line order at issue,      ``hf_sched_check``, 2 hosts, 4 read and 4    abc pdr,   unbounded,  proved   122
+order       Same-line order at issue,      ``hf_sched_check``, 2 hosts, 4 read and 4    abc pdr,   unbounded,  proved   483
             context release                ``hf_sched_ctx``    write contexts, pending  cover      cover 20
-                                                               list of 2, no background smtbmc
-tracker     No entry allocated twice,      ``hf_tracker``,     2 hosts, 8 entries in 2  abc pdr,   unbounded,  proved   21
+                                                               list of 1, scrub and     smtbmc
+                                                               sparing requests
+tracker     No entry allocated twice,      ``hf_tracker``,     2 hosts, 8 entries in 2  abc pdr,   unbounded,  proved   20
             snapshot held until done       ``hf_trk_snap``     banks, 1 reserved, at    cover      cover 20
                                                                most 4 per host          smtbmc
-ownership   Exclusive copies, grants only  ``hf_ext_mgr``      2 hosts, 1 subchannel,   abc pdr,   unbounded,  proved   83
+ownership   Exclusive copies, grants only  ``hf_ext_mgr``      2 hosts, 1 subchannel,   abc pdr,   unbounded,  proved   54
             of free extents, every copy                        table word 0 (16         cover      cover 16
             revoked before a release ends                      extents) kept            smtbmc
-progress    A ready head enters the check  ``hf_sched_arb``,   2 hosts, any weights     abc pdr,   unbounded,  proved   10
+progress    A ready head enters the check  ``hf_sched_arb``,   2 hosts, any weights     abc pdr,   unbounded,  proved   6
             stage within 16 cycles         ``hf_wrr_arb``      fixed per run            cover      cover 24
                                                                                         smtbmc
 =========== ============================== =================== ======================== ========== =========== ======== ========
 
-The times are wall-clock seconds of one ``make formal`` (proof and cover
-together, 236 s for all four) on the eight-core machine while other builds
-held it at a load average of about 27. The proofs run one after another on
-one core each. The time on an idle two-core machine was not measured. Each
-proof has a limit of ``FORMAL_TIMEOUT`` seconds (600 by default), and a proof
-that reaches it fails the target. The same-line proof once ran past a limit of
-300 s on this loaded machine, so the limit leaves room for the load.
+The times are wall-clock seconds of one ``make -j2 formal`` (proof and cover
+together, about 485 s for all four) on the eight-core machine while other
+builds held it at a load average of about 35. Each proof runs on one
+core, and ``-j2`` runs two at a time. The time on an idle two-core machine was
+not measured. The same-line proof alone took 334 s of processor time in an
+earlier run. Each proof has a limit of ``FORMAL_TIMEOUT`` seconds (900 by
+default), and a proof that reaches it fails the target.
 
 Same-line order
 ~~~~~~~~~~~~~~~
 
 The harness loads the check stage with commands of both hosts, any opcode,
-on line 0 or line 1. It follows every read and write context from its
-record to the unmatch and the free, and releases contexts in any order and
-at any time, as the return path may. The assertions are:
+on line 0 or line 1, and with scrub and sparing requests. It follows every
+read and write context from its record to the unmatch and the free, and
+releases contexts in any order and at any time, as the return path may. The
+write contexts of background sequences are unmatched through their own
+input and can be marked held at any time while they match. The assertions
+are:
 
 * A read record never meets a write context that still matches its line,
   nor a matching read context of a partial write.
@@ -1361,7 +1365,9 @@ at any time, as the return path may. The assertions are:
 The proof assumes the rules of the arbiter: a parked host is not offered,
 the command behind a head that did not issue is squashed, and a head is
 removed only while its host has no command in the check stage, at most one
-per cycle. The unmatch of a context is free in time, so the proof holds for
+per cycle. The background request is offered only while it is not parked,
+never in two cycles in a row, and keeps its line and kind until it issues
+or is dropped. The unmatch of a context is free in time, so the proof holds for
 any return path that unmatches a read once its data is in its slot and a
 write at its B. The host queues, the AXI queues and the return path are not
 part of the proof. An attempt to prove the whole of ``hf_sched`` against an
@@ -1484,7 +1490,8 @@ You run every proof with::
 
     make formal
 
-and one proof with ``make formal-NAME``. Each proof writes
+and one proof with ``make formal-NAME``. The proofs are independent, so
+``make -j2 formal`` runs two at a time. Each proof writes
 ``build/formal/NAME.log`` and its SymbiYosys folders
 ``build/formal/NAME_prove`` and ``build/formal/NAME_cover``, and prints one
 line with its verdict (``proved``, ``failed``, ``timed out`` or ``error``)

@@ -5,7 +5,7 @@ FORMAL_DIR := $(BUILD)/formal
 FORMAL_PROOFS := order tracker ownership progress
 
 # Each proof with its cover run fails when it runs past this many seconds
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 900
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 

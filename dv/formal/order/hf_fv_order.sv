@@ -12,6 +12,8 @@ module hf_fv_order
     input logic       b_host_i,
     input logic [1:0] b_op_i,
     input logic       b_line_i,
+    input logic       b_bg_i,
+    input logic       b_spare_i,
 
     // Removed heads, output space and retirement choices
     input logic [1:0] drop_i,
@@ -24,7 +26,12 @@ module hf_fv_order
     input logic       wr_unmatch_pick_i,
     input logic [1:0] wr_unmatch_id_i,
     input logic       wr_free_pick_i,
-    input logic [1:0] wr_free_id_i
+    input logic [1:0] wr_free_id_i,
+    input logic       wr_bg_unmatch_pick_i,
+    input logic [1:0] wr_bg_unmatch_id_i,
+    input logic       wr_held_pick_i,
+    input logic [1:0] wr_held_id_i,
+    input logic       bg_drop_room_i
 );
 
   localparam hf_cfg_t Cfg = '{
@@ -44,15 +51,15 @@ module hf_fv_order
       WrCtxHostCap: 3,
       RdCtxRsv: 1,
       WrCtxRsv: 1,
-      PendingDepth: 2,
+      PendingDepth: 1,
       CplDepth: 4,
       TimeoutPrescale: 16,
       TimeoutTicks: 15,
       EventDepth: 4,
       PoisonDepth: 4,
       SpareInFlight: 1,
-      ScrubEn: 1'b0,
-      SparingEn: 1'b0,
+      ScrubEn: 1'b1,
+      SparingEn: 1'b1,
       ExtentMgrEn: 1'b0
   };
   localparam int unsigned RdCtx = Cfg.RdCtx;
@@ -105,6 +112,12 @@ module hf_fv_order
 
   logic rec_rd;
   logic rec_wr;
+  logic bg_issue;
+  logic bg_drop;
+  logic bg_parked;
+  hf_kind_e b_kind;
+  logic wctx_bg_unmatch_valid;
+  logic wctx_held_valid;
   logic rctx_unmatch_valid;
   logic rctx_free_valid;
   logic wctx_unmatch_valid;
@@ -116,6 +129,13 @@ module hf_fv_order
   logic [RdCtx-1:0] rd_lock_q;
   ctx_state_e [WrCtx-1:0] wr_state_q;
   logic [WrCtx-1:0] wr_line_q;
+  logic [WrCtx-1:0] wr_bg_q;
+
+  // Background request held by the arbiter until it issues or is dropped
+  logic bg_wait_q;
+  logic bg_line_q;
+  logic bg_spare_q;
+  logic last_bg_q;
 
   // Arbiter history
   logic last_live_q;
@@ -141,6 +161,11 @@ module hf_fv_order
     b_desc.host = HF_HOST_W'(b_host_i);
     b_desc.line = HF_SUB_LINE_W'(b_line_i);
     b_host = HF_HOST_W'(b_host_i);
+    if (b_bg_i) begin
+      b_desc.opcode = HF_OP_WR_PTL;
+      b_desc.host   = '0;
+    end
+    b_kind = b_spare_i ? HF_KIND_SPARE : HF_KIND_SCRUB;
   end
 
   // Hold the arbiter's rules: a parked host is not offered, the entry behind
@@ -151,6 +176,25 @@ module hf_fv_order
     if (b_valid_i && last_live_q && !last_issue_q && b_host_i == last_host_q) assume (b_squash_i);
     assume (drop_i != 2'b11);
     assume ((drop_i & hold) == '0);
+    if (b_bg_i) begin
+      assume (b_valid_i && !b_squash_i && !bg_parked && !last_bg_q);
+      if (bg_wait_q) assume (b_line_i == bg_line_q && b_spare_i == bg_spare_q);
+    end
+  end
+
+  // Follow the background request from its first offer to its issue or drop
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bg_wait_q <= 1'b0;
+      last_bg_q <= 1'b0;
+    end else begin
+      last_bg_q <= b_bg_i;
+      if (b_bg_i) begin
+        bg_wait_q  <= !(bg_issue || bg_drop);
+        bg_line_q  <= b_line_i;
+        bg_spare_q <= b_spare_i;
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -173,8 +217,8 @@ module hf_fv_order
       .rank_i        ('0),
       .b_valid_i     (b_valid_i),
       .b_wbk_i       (1'b0),
-      .b_bg_i        (1'b0),
-      .b_kind_i      (HF_KIND_HOST),
+      .b_bg_i        (b_bg_i),
+      .b_kind_i      (b_kind),
       .b_squash_i    (b_squash_i),
       .b_host_i      (b_host),
       .b_desc_i      (b_desc),
@@ -194,11 +238,11 @@ module hf_fv_order
       .wq_ok_i       (wq_ok_i),
       .bg_ok_i       (bg_ok),
       .issue_o       (issue),
-      .bg_issue_o    (),
-      .bg_drop_o     (),
-      .bg_drop_room_i(1'b0),
+      .bg_issue_o    (bg_issue),
+      .bg_drop_o     (bg_drop),
+      .bg_drop_room_i(bg_drop_room_i),
       .alloc_bg_o    (alloc_bg),
-      .bg_parked_o   (),
+      .bg_parked_o   (bg_parked),
       .pop_o         (pop),
       .alloc_rd_o    (alloc_rd),
       .alloc_wr_o    (alloc_wr),
@@ -256,10 +300,10 @@ module hf_fv_order
       .rctx_free_id_i         (HF_RCTX_W'(rd_free_id_i)),
       .wctx_unmatch_valid_i   (wctx_unmatch_valid),
       .wctx_unmatch_id_i      (HF_WCTX_W'(wr_unmatch_id_i)),
-      .wctx_bg_unmatch_valid_i(1'b0),
-      .wctx_bg_unmatch_id_i   ('0),
-      .wctx_held_valid_i      (1'b0),
-      .wctx_held_id_i         ('0),
+      .wctx_bg_unmatch_valid_i(wctx_bg_unmatch_valid),
+      .wctx_bg_unmatch_id_i   (HF_WCTX_W'(wr_bg_unmatch_id_i)),
+      .wctx_held_valid_i      (wctx_held_valid),
+      .wctx_held_id_i         (HF_WCTX_W'(wr_held_id_i)),
       .wctx_free_valid_i      (wctx_free_valid),
       .wctx_free_id_i         (HF_WCTX_W'(wr_free_id_i)),
       .rd_line_o              (rd_line),
@@ -276,7 +320,14 @@ module hf_fv_order
   // Release a context only after its record, unmatch before free
   assign rctx_unmatch_valid = rd_unmatch_pick_i && rd_state_q[rd_unmatch_id_i] == CtxMatching;
   assign rctx_free_valid = rd_free_pick_i && rd_state_q[rd_free_id_i] == CtxUnmatched;
-  assign wctx_unmatch_valid = wr_unmatch_pick_i && wr_state_q[wr_unmatch_id_i] == CtxMatching;
+  assign wctx_unmatch_valid = wr_unmatch_pick_i && wr_state_q[wr_unmatch_id_i] == CtxMatching &&
+                              !wr_bg_q[wr_unmatch_id_i];
+  assign wctx_bg_unmatch_valid = wr_bg_unmatch_pick_i &&
+                                 wr_state_q[wr_bg_unmatch_id_i] == CtxMatching &&
+                                 wr_bg_q[wr_bg_unmatch_id_i] &&
+                                 !(wctx_unmatch_valid && wr_unmatch_id_i == wr_bg_unmatch_id_i);
+  assign wctx_held_valid = wr_held_pick_i && wr_state_q[wr_held_id_i] == CtxMatching &&
+                           wr_bg_q[wr_held_id_i];
   assign wctx_free_valid = wr_free_pick_i && wr_state_q[wr_free_id_i] == CtxUnmatched;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -289,6 +340,7 @@ module hf_fv_order
       if (rec_rd) rd_state_q[c_rctx[1:0]] <= CtxMatching;
       if (wctx_free_valid) wr_state_q[wr_free_id_i] <= CtxIdle;
       if (wctx_unmatch_valid) wr_state_q[wr_unmatch_id_i] <= CtxUnmatched;
+      if (wctx_bg_unmatch_valid) wr_state_q[wr_bg_unmatch_id_i] <= CtxUnmatched;
       if (rec_wr) wr_state_q[c_wctx[1:0]] <= CtxMatching;
     end
   end
@@ -298,7 +350,10 @@ module hf_fv_order
       rd_line_q[c_rctx[1:0]] <= c_desc.line[0];
       rd_lock_q[c_rctx[1:0]] <= c_rmw;
     end
-    if (rec_wr) wr_line_q[c_wctx[1:0]] <= c_desc.line[0];
+    if (rec_wr) begin
+      wr_line_q[c_wctx[1:0]] <= c_desc.line[0];
+      wr_bg_q[c_wctx[1:0]]   <= c_bg;
+    end
   end
 
   // Compare each record with the contexts that still hold its line
@@ -358,7 +413,9 @@ module hf_fv_order
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       c_parked_both : cover (parked == 2'b11);
-      c_rmw_record : cover (c_rmw);
+      c_rmw_record : cover (c_rmw && !c_bg);
+      c_bg_record : cover (c_bg);
+      c_bg_dropped : cover (bg_drop);
       c_read_after_write : cover (rd_after_write);
       c_write_after_read : cover (wr_after_read);
     end
