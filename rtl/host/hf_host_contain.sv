@@ -36,6 +36,7 @@ module hf_host_contain
 
   localparam int unsigned EntryCntW = $clog2(Cfg.TrkEntries + 1);
 
+  logic                 port_rst_q;
   logic                 request;
   logic                 enter;
   logic                 leave;
@@ -57,11 +58,20 @@ module hf_host_contain
     end
   end
 
-  // Latch either request and leave once both are low and the old work is gone
-  assign request = port_rst_i || port_rst_req_i;
+  // Register the reset input, so it drives no logic in the cycle it arrives
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_rst_q <= 1'b0;
+    end else begin
+      port_rst_q <= port_rst_i;
+    end
+  end
+
+  // Latch either request, and leave once both are low and done has been shown for a cycle
+  assign request = port_rst_q || port_rst_req_i;
   assign enter = request && !active_q;
   assign retired = entries_q == '0 && idle_i;
-  assign leave = active_q && !request && retired;
+  assign leave = active_q && !request && retired && done_q;
   assign active_d = enter || (active_q && !leave);
 
   // A protocol error in the cycle of a reset request is dropped with the rest
@@ -112,8 +122,11 @@ module hf_host_contain
   assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
       active_q
   ) |-> $past(
-      entries_q == '0 && idle_i && !request
-  ) && done_q);
+      entries_q == '0 && idle_i && !request && done_q
+  ));
+  a_input_registered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !active_q && !port_rst_q && !port_rst_req_i |=> !active_q);
   a_no_take_retired :
   assert property (@(posedge clk_i) disable iff (!rst_ni) active_q && done_q |-> !take_i);
   a_fatal_not_active :

@@ -156,10 +156,15 @@ module tb_hf_host_port;
   int force_stale_delay;
   bit err_taken;
   bit fatal_grace;
+  int fatal_cycle;
+  bit fatal_probed[HF_TAGS];
+  int n_fatal_timeouts;
   bit trickle;
   int n_fatal_frees;
 
   // Port reset plan and model
+  bit port_rst_seen;
+  bit rst_seen;
   bit rst_in_plan;
   bit rst_req_plan;
   bit rst_drain_plan;
@@ -292,6 +297,7 @@ module tb_hf_host_port;
     expect_fatal  = 1'b0;
     rst_in_plan   = 1'b0;
     rst_req_plan  = 1'b0;
+    port_rst_seen = 1'b0;
     in_reset      = 1'b0;
     done_model    = 1'b0;
     retired_cycle = -1;
@@ -344,6 +350,7 @@ module tb_hf_host_port;
       end
       if (!rst_active) begin
         check(done_model, "port left reset before done");
+        check(done_model && done_cycle < cycle, "done rose with the first fresh credit");
         check(!rst_in_plan && !rst_req_plan, "port left reset with a request still high");
         in_reset = 1'b0;
         leave_cycle = cycle;
@@ -369,6 +376,8 @@ module tb_hf_host_port;
     rst_n = 1'b0;
     req_valid = 1'b0;
     rsp_credit = 1'b0;
+    port_rst = 1'b0;
+    rst_req = 1'b0;
     bind_valid = 1'b0;
     err_valid = 1'b0;
     err_taken = 1'b0;
@@ -533,13 +542,16 @@ module tb_hf_host_port;
     sw_rsp_valid = 1'b0;
     seen_credit = req_credit ? 1 : 0;
 
-    // Raise the reset requests as planned
+    // Raise the reset requests as planned. The port registers its input, so the input
+    // counts as a request one cycle after it was driven.
+    port_rst_seen = port_rst;
     port_rst = rst_in_plan;
     rst_req = rst_req_plan;
     rst_drain = rst_drain_plan;
+    rst_seen = port_rst_seen || rst_req;
 
     // A beat while the reset is requested or active is discarded
-    if (in_reset || port_rst || rst_req) begin
+    if (in_reset || rst_seen) begin
       if (junk_in_reset && next_rand() % 4 == 0) begin
         req_valid = 1'b1;
         req = '0;
@@ -588,7 +600,7 @@ module tb_hf_host_port;
 
     // Return response credits unless withheld. Those given while the reset
     // is requested or active are dropped by the port.
-    if (in_reset || port_rst || rst_req) begin
+    if (in_reset || rst_seen) begin
       rsp_credit = next_rand() % 3 == 0;
     end else if (!withhold && port_credits < CreditMax &&
                  next_rand() % (trickle ? 16 : 2) == 0) begin
@@ -675,7 +687,7 @@ module tb_hf_host_port;
       frees.push_back('{due: cycle + 1, entry: item.rsp.entry});
     end
 
-    if ((port_rst || rst_req) && !in_reset) start_reset_model();
+    if (rst_seen && !in_reset) start_reset_model();
     pipe_idle = actions.size() == 0 && err_pending.size() == 0 && !err_valid;
   endtask
 
@@ -731,6 +743,36 @@ module tb_hf_host_port;
           "tag %0d: generation %0d in port reset, expected %0d", tag, chk_gen, model_gen[tag]));
   endtask
 
+  // Probe an outstanding tag once in the fatal state, where the tag table
+  // stands still. A request can time out just before the port turns fatal,
+  // and its timeout response is then dropped with the rest, so the model
+  // steps the generation here when the lookup shows the timeout. The age at
+  // the fatal state must allow the timeout, or forbid it.
+  task automatic probe_fatal_tag(int tag);
+    int id;
+    int age;
+    id = outstanding[tag];
+    if (id < 0 || fatal_probed[tag]) return;
+    fatal_probed[tag] = 1'b1;
+    age = fatal_cycle - insts[id].accept_cycle;
+    chk_tag = HF_TAG_W'(tag);
+    #1;
+    if (chk_gen == insts[id].gen + 1'b1) begin
+      check(age > min_timeout(), $sformatf(
+            "tag %0d: timed out %0d cycles after acceptance", tag, age));
+      model_gen[tag] = model_gen[tag] + 1'b1;
+      n_fatal_timeouts++;
+    end else begin
+      check(chk_gen == insts[id].gen && age <= max_timeout(), $sformatf(
+            "tag %0d: generation %0d in the fatal state %0d cycles after acceptance, expected %0d",
+            tag,
+            chk_gen,
+            age,
+            insts[id].gen
+            ));
+    end
+  endtask
+
   // Probe one tag per cycle through the stale lookup. A request past its
   // deadline must no longer look live, whether or not its answer can leave.
   task automatic probe_deadline();
@@ -738,6 +780,10 @@ module tb_hf_host_port;
     int id;
     if (in_reset && cycle > rst_cycle && cycle - rst_cycle <= 64) begin
       probe_reset_tag((cycle - rst_cycle - 1) * 4 + rst_cycle % 4);
+      return;
+    end
+    if (expect_fatal && !in_reset) begin
+      probe_fatal_tag(cycle % HF_TAGS);
       return;
     end
     if (expect_fatal || in_reset || ticks == '0) return;
@@ -1040,12 +1086,14 @@ module tb_hf_host_port;
     endcase
     settle_transfers();
     expect_fatal = 1'b1;
-    fatal_grace = 1'b1;
+    fatal_grace  = 1'b1;
+    fatal_cycle  = cycle;
+    for (int t = 0; t < HF_TAGS; t++) fatal_probed[t] = 1'b0;
 
     // Keep the backend going, responses are dropped and entries still freed
     pipe_hold = 1'b0;
-    withhold = 1'b0;
-    sending = 1'b1;
+    withhold  = 1'b0;
+    sending   = 1'b1;
     for (int i = 0; i < 400; i++) begin
       step();
       check(sw_open, "fatal port closed to the switch");
@@ -1081,6 +1129,10 @@ module tb_hf_host_port;
     pipe_hold = 1'b0;
     rst_in_plan = 1'b0;
     rst_req_plan = 1'b0;
+
+    // A one-cycle pulse on the input reaches the port a cycle later
+    while (!in_reset && cycle - start < hold + 2) step();
+    check(in_reset, "port reset never started");
     while (in_reset && cycle - start < 4000) step();
     check(!in_reset, "port never left reset");
     check(done_cycle - start <= 2048, $sformatf("retired in %0d cycles", done_cycle - start));
@@ -1148,6 +1200,7 @@ module tb_hf_host_port;
     force_fresh_delay = -1;
     force_stale_delay = -1;
     n_fatal_frees = 0;
+    n_fatal_timeouts = 0;
     n_resets = 0;
     n_junk = 0;
     worst_retire = 0;
@@ -1236,6 +1289,7 @@ module tb_hf_host_port;
              n_accepted, n_data, n_errors, n_timeouts, n_discards);
     $display("host_port: %0d stale pops, %0d stale errors dropped", n_stale_pops, n_stale_err);
     $display("host_port: %0d requests probed past their deadline", n_deadline_probes);
+    $display("host_port: %0d timeouts found unsent in the fatal state", n_fatal_timeouts);
     $display("host_port: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "host_port failed");
     $finish;
