@@ -147,14 +147,16 @@ module hf_ext_mgr
         end
       end
       HF_EXT_RELEASE: begin
-        check_ok = check_entry.state == EXT_OWNED || check_entry.state == EXT_SHARED;
+        // A releasing extent keeps its owner or share mask, so a release that timed out
+        // can be run again on the hosts that held it
+        check_ok = check_entry.state != EXT_FREE;
         new_entry.state = EXT_RELEASING;
-        if (check_entry.state == EXT_OWNED) begin
+        if (check_entry.state == EXT_SHARED || check_entry.share != '0) begin
+          hosts_d = check_entry.share;
+        end else begin
           for (int unsigned h = 0; h < NumHosts; h++) begin
             if (check_entry.owner == HF_HOST_W'(h)) hosts_d[h] = 1'b1;
           end
-        end else begin
-          hosts_d = check_entry.share;
         end
       end
       default: check_ok = 1'b0;
@@ -376,6 +378,12 @@ module hf_ext_mgr
       perm_wr_valid_o && cmd_q.op != HF_EXT_RELEASE |-> $past(
       check_entry.state
   ) == EXT_FREE);
+  a_owned_unshared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == MGR_CHECK && check_entry.state == EXT_OWNED |-> check_entry.share == '0);
+  a_release_holders :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == MGR_CHECK && check_ok && cmd_q.op == HF_EXT_RELEASE |-> hosts_d != '0);
   a_revoke_clears :
   assert property (@(posedge clk_i) disable iff (!rst_ni) revoke_valid_o |-> perm_q == '0);
   a_no_load_overlap :

@@ -25,6 +25,7 @@ module tb_hf_pool_map;
     ext_state_e state;
     int owner;
     logic [NumHosts-1:0] share;
+    logic [NumHosts-1:0] held;
   } ext_t;
 
   logic clk;
@@ -75,6 +76,7 @@ module tb_hf_pool_map;
   logic [Entries-1:0] free;
   logic [Entries-1:0] done_hit;
   logic [Entries-1:0] stuck;
+  logic [Entries-1:0] free_now;
   logic [HostW-1:0][Entries-1:0] owner_planes;
   logic [NumSubch-1:0][1:0] done_valid;
   logic [NumSubch-1:0][1:0][HF_ENTRY_W-1:0] done_entry;
@@ -101,6 +103,7 @@ module tb_hf_pool_map;
   int count_busy;
   int count_done;
   int count_timeout;
+  int count_retry;
 
   hf_pool_map #(
       .Cfg(Cfg)
@@ -242,6 +245,8 @@ module tb_hf_pool_map;
       int e = below(Entries);
       if (below(100) < traffic_pct && live_q[e] && !stuck[e] && !done_hit[e]) free[e] = 1'b1;
     end
+    free = free | (free_now & live_q & ~take & ~done_hit);
+    free_now = free_now & live_q & ~free;
     for (int e = 0; e < Entries; e++) begin
       for (int k = 0; k < HostW; k++) owner_planes[k][e] = entry_host[e][k];
     end
@@ -336,8 +341,7 @@ module tb_hf_pool_map;
     case (op)
       HF_EXT_ADD: return table_model[ext].state == ExtFree;
       HF_EXT_SHARE: return table_model[ext].state == ExtFree && share != '0;
-      HF_EXT_RELEASE:
-      return table_model[ext].state == ExtOwned || table_model[ext].state == ExtShared;
+      HF_EXT_RELEASE: return table_model[ext].state != ExtFree;
       default: return 1'b0;
     endcase
   endfunction
@@ -346,7 +350,8 @@ module tb_hf_pool_map;
   task automatic command(hf_ext_op_e op, int ext, int owner, logic [NumHosts-1:0] share);
     hf_ext_status_t result;
     bit ok = allowed(op, ext, share);
-    logic [NumHosts-1:0] before_hosts = permitted_hosts(ext);
+    bit retry = table_model[ext].state == ExtReleasing;
+    logic [NumHosts-1:0] before_hosts = retry ? table_model[ext].held : permitted_hosts(ext);
     int writes_before = writes_seen;
     int revokes_before = revokes_seen;
     int snaps_before = snaps_seen;
@@ -380,11 +385,14 @@ module tb_hf_pool_map;
       table_model[ext].state = (op == HF_EXT_ADD) ? ExtOwned : ExtShared;
       table_model[ext].owner = owner;
       table_model[ext].share = (op == HF_EXT_ADD) ? '0 : share;
+      table_model[ext].held  = '0;
       check(writes_seen == writes_before + 1 && revokes_seen == revokes_before,
             "add wrote the copies other than once");
       check(events.size() == 0, "add raised an event");
     end else begin
-      // Release revokes, snapshots the permitted hosts and drains or times out
+      // Release revokes, snapshots the permitted hosts and drains or times out. A retry
+      // snapshots the hosts that held the extent when it was first released.
+      table_model[ext].held = before_hosts;
       check(
           writes_seen == writes_before + 1 && revokes_seen == revokes_before + 1 &&
                 snaps_seen == snaps_before + 1,
@@ -410,6 +418,7 @@ module tb_hf_pool_map;
         table_model[ext].state = ExtReleasing;
       end else begin
         count_done++;
+        if (retry) count_retry++;
         check(snap_model == '0, "release finished with entries left");
         check(
             got.kind == HF_EV_EXT_DONE && got.hosts[NumHosts-1:0] == before_hosts &&
@@ -437,6 +446,7 @@ module tb_hf_pool_map;
     live_q = '0;
     done_q = '0;
     stuck = '0;
+    free_now = '0;
     take = '0;
     free = '0;
     done_hit = '0;
@@ -446,7 +456,7 @@ module tb_hf_pool_map;
     static_writes = 0;
     for (int e = 0; e < HF_EXTENTS; e++) begin
       int group = (e % Slots) / 128;
-      table_model[e] = '{state: ExtOwned, owner: group, share: '0};
+      table_model[e] = '{state: ExtOwned, owner: group, share: '0, held: '0};
       for (int h = 0; h < NumHosts; h++) copy_model[h][e] = 2'bxx;
     end
     status_busy_q = 1'b0;
@@ -528,6 +538,17 @@ module tb_hf_pool_map;
     command(HF_EXT_RELEASE, ext_a, 0, '0);
     check(status.timeout && status.holders == 8'b0001_0000, "timeout status");
     command(HF_EXT_ADD, ext_a, 1, '0);
+    command(HF_EXT_SHARE, ext_a, 0, 8'h03);
+
+    // A retry while the holder stays stuck times out again, one after it lets go completes
+    command(HF_EXT_RELEASE, ext_a, 0, '0);
+    check(status.timeout && status.holders == 8'b0001_0000, "retry timeout status");
+    check(table_model[ext_a].state == ExtReleasing, "retry with a stuck holder drained");
+    free_now = stuck;
+    stuck = '0;
+    command(HF_EXT_RELEASE, ext_a, 0, '0);
+    check(!status.timeout && table_model[ext_a].state == ExtFree, "retry after the holder let go");
+    command(HF_EXT_ADD, ext_a, 1, '0);
     command(HF_EXT_RELEASE, ext_a, 0, '0);
 
     // A command while a release drains is refused and the release goes on
@@ -575,14 +596,14 @@ module tb_hf_pool_map;
       logic [NumHosts-1:0] share = NumHosts'(next_rand());
       if (below(10) == 0) share = '0;
 
-      // Mostly pick a command the state allows, and retire closed extents
-      if (table_model[ext].state == ExtReleasing && below(3) != 0) begin
+      // Mostly pick a command the state allows, and retire half the closed extents
+      if (table_model[ext].state == ExtReleasing && below(2) != 0) begin
         pool[index] = below(NumSubch) * Slots + below(Slots);
         ext = pool[index];
       end
       if (below(5) != 0) begin
         if (table_model[ext].state == ExtFree) op = below(2) == 0 ? HF_EXT_ADD : HF_EXT_SHARE;
-        else if (table_model[ext].state != ExtReleasing) op = HF_EXT_RELEASE;
+        else op = HF_EXT_RELEASE;
       end
       traffic_pct = 20 + below(80);
       release_timeout = HF_PERIOD_W'(below(6) == 0 ? below(20) : 200 + below(400));
@@ -607,6 +628,7 @@ module tb_hf_pool_map;
     count_busy = 0;
     count_done = 0;
     count_timeout = 0;
+    count_retry = 0;
     writes_seen = 0;
     revokes_seen = 0;
     snaps_seen = 0;
@@ -614,6 +636,7 @@ module tb_hf_pool_map;
     release_timeout = 1000;
     for (int e = 0; e < Entries; e++) entry_host[e] = 0;
     owner_planes = '0;
+    free_now = '0;
     $display("pool_map: start");
     reset_and_load();
     directed();
@@ -627,9 +650,11 @@ module tb_hf_pool_map;
 
     $display("pool_map: %0d grants, %0d state refusals, %0d busy refusals", count_ok, count_err,
              count_busy);
-    $display("pool_map: %0d releases drained, %0d timed out", count_done, count_timeout);
-    check(count_ok > 50 && count_err > 50 && count_done > 30 && count_timeout > 10,
-          "command mix too thin");
+    $display("pool_map: %0d releases drained, %0d of them retries, %0d timed out", count_done,
+             count_retry, count_timeout);
+    check(
+        count_ok > 50 && count_err > 50 && count_done > 30 && count_timeout > 10 && count_retry > 5,
+        "command mix too thin");
     $display("pool_map: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "pool_map failed");
     $finish;
