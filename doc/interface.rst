@@ -169,9 +169,9 @@ response credits without further checks and sends no responses. A response
 chosen in the cycle of the error can still leave in the first cycle of
 ``host_fatal_o``. The port retires its outstanding work as an abort-mode port
 reset does (see below), but keeps every tag busy and answers none of them.
-Only a port reset leaves the fatal state. ``host_fatal_o`` falls in the
-cycle after the reset is requested, and the reset then runs as described
-below. The other ports keep running.
+Only a port reset leaves the fatal state. ``host_fatal_o`` falls in cycle
+``t + 1`` of that reset, and the reset then runs as described below. The
+other ports keep running.
 
 Timeouts
 ~~~~~~~~
@@ -190,8 +190,13 @@ A port reset retires everything the port has accepted and brings the port
 back with free tags and fresh credits, while the other ports keep running.
 You request it with ``host_port_rst_i`` or with the port reset bit of the
 port's ``HOST_CTRL`` register. Either request is latched, so a request of one
-cycle runs the whole reset. Let ``t`` be the first cycle in which either
-request is high. Every request accepted before ``t`` is an old request.
+cycle runs the whole reset. The port registers ``host_port_rst_i`` before it
+uses it, so the input takes effect one cycle after it is driven. Let ``t`` be
+the earlier of the cycle after the first cycle in which ``host_port_rst_i``
+is high and the first cycle in which the register request is high. In the
+cycle in which the input rises the port still runs as usual, and it checks
+and accepts request beats and response credits given in that cycle. Every
+request accepted before ``t`` is an old request.
 
 ============================= ==============================================
 Cycle                         Port
@@ -200,14 +205,17 @@ Cycle                         Port
                               A request beat or response credit given in
                               ``t`` is discarded.
 ``t + 1`` until the port      No request credit and no response. Request
-leaves                        beats are discarded without protocol checks,
-                              response credits are ignored and
-                              ``host_port_rst_done_o`` is low.
+leaves                        beats are discarded without protocol checks
+                              and response credits are ignored.
+                              ``host_port_rst_done_o`` is low from
+                              ``t + 1``.
 After the last old            ``host_port_rst_done_o`` rises and stays high
-transaction is retired        until the next port reset is requested.
-Both requests low and the     The port leaves reset. Done and the first
-old work retired              fresh request credit can rise in the same
-                              cycle, and the credit never comes before done.
+transaction is retired        until ``t + 1`` of the next port reset.
+The cycle after one in which  The port leaves reset and grants its first
+done is high, the register    fresh request credit, so the credit comes at
+request is low and            least one cycle after done.
+``host_port_rst_i`` was low
+in the cycle before
 After leaving                 One fresh request credit per cycle up to
                               ``IngressDepth``.
 ============================= ==============================================
@@ -302,7 +310,7 @@ Add (0)            free                       The owner gets read and write
                                               permission at once
 Share (1)          free, and the mask names   Every host in the mask gets read
                    at least one host          permission at once
-Release (2)        owned or shared            Every permission is revoked at once,
+Release (2)        owned, shared or releasing Every permission is revoked at once,
                                               then the extent drains and is freed
 ================== ========================== =====================================
 
@@ -324,9 +332,24 @@ If the accesses have not completed ``RELEASE_TIMEOUT`` + 2 cycles after the
 revoke, the release ends with ``done`` and ``timeout`` set, ``holders`` names
 the hosts that still have accesses waiting, and an ``HF_EV_EXT_TIMEOUT``
 event carries the same hosts. The extent then stays releasing and closed to
-every host. An add, share or release of it is refused from then on, because
-a late access of the old holder could still reach memory. Only a reset of
-the block frees it.
+every host, because a late access of a holder could still reach memory. An
+add or share of it is refused.
+
+A release of a releasing extent runs the release again. It revokes nothing
+new, waits for every memory access that the hosts which held the extent
+have allocated and not completed when the retry starts, and then ends as the
+first release does, freeing the extent or timing out. Its ``HF_EV_EXT_DONE``
+event names the hosts that held the extent. To get back an extent that a
+silent host holds, reset that host's port (see Port reset), wait for
+``host_port_rst_done_o`` and release the extent again. A retry while a
+holder still has accesses waiting times out again.
+
+The block neither clears nor scrubs an extent when it is released or added.
+A host that gets an extent through an add or share reads what the extent
+held before, which is the data of its previous holders, poisoned lines
+included. If that data must not reach the new host, software must clear the
+extent, for example by having the new owner write every line before it
+reads any.
 
 ``EXT_STATUS`` reads as follows.
 

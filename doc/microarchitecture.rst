@@ -119,7 +119,9 @@ State        Action
 ``SNAP``     Start the tracker snapshot for the hosts that had permission.
 ``DRAIN``    Wait for the snapshot to empty, then write the entry free and
              log the done event, or stop at ``RELEASE_TIMEOUT`` and log the
-             holders. The entry stays releasing after a timeout.
+             holders. The entry stays releasing after a timeout and keeps
+             its owner or share mask, and a later release snapshots the
+             hosts they name.
 ============ =============================================================
 
 The copy write and ``revoke`` leave from flops, because they fan out to the
@@ -497,10 +499,13 @@ Containment
 
 ``hf_host_contain`` holds the containment state of one port: the fatal flag,
 the latched port reset, the drain mode sampled at the request and a count of
-the tracker entries the port holds (allocations in, releases out). The port
-is retiring while it is fatal or in port reset. The reset is done, and may
-end, once the count is zero, the ingress FIFO, decoder and firewall stages
-hold no request of the port and no switch match is outstanding.
+the tracker entries the port holds (allocations in, releases out). The reset
+input is registered there before it is used, so it has a whole cycle to
+reach the port. The port is retiring while it is fatal or in port reset. The
+reset is done once the count is zero, the ingress FIFO, decoder and firewall
+stages hold no request of the port and no switch match is outstanding, and it
+ends at the earliest one cycle after done rises, so that done always comes
+before the first fresh credit.
 
 A retiring port works like this:
 

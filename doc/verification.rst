@@ -216,7 +216,8 @@ for 5,000 cycles, and every test has a cycle budget.
 
 Port reset adds these checks in the host model. The reset window opens at the
 clock edge where the host link first sees its port's reset request (the
-input, or the commit of a register request). From the next edge on, a
+input one cycle after it is driven, because the port registers it, or the
+commit of a register request). From the next edge on, a
 response or a request credit is an error until the port leaves reset. The
 port has left reset at its first request credit, which must come after
 ``host_port_rst_done_o`` has been seen and after a cycle with the request
@@ -255,14 +256,21 @@ ext_stall_dr8        Release while host 7's writes wait in the check stage
                      behind a stopped subchannel, then add to host 0
 ext_withhold_dr9     Release beside a host that withholds responses, then the
                      release of that host's extent times out naming it, with
-                     commands refused while it runs
+                     commands refused while it runs, and a retry while the
+                     host is still silent times out again
 ext_reassign_r21     Handoff from a host that withholds responses, the new
                      owner's accesses must finish within 2,000 cycles
 ext_share            Read-only share read by two hosts, writes of a third host
                      and of the sharers refused, share released under reads
 ext_events           Status and events of a release and of refused commands
 ext_timeout_closed   Release held by a 3,000-cycle memory times out, the extent
-                     stays closed to commands and hosts
+                     stays closed to adds and hosts, a retry times out again,
+                     and a retry after memory answered frees it for an add
+ext_release_retry    Release of host 2's extent times out while host 2 takes
+                     no responses, and so does a retry. After a port reset of
+                     host 2 a retried release completes, host 4 gets the
+                     extent, reads host 2's data and writes and reads its own,
+                     and host 2 is refused
 ext_random           Twelve random handoffs of pool extents under random
                      traffic from every host
 axi_rresp            Lines that answer reads with SLVERR, read poisoned also
@@ -383,6 +391,11 @@ prst_target_low    The containment target in drain mode for the lowest-weight
                    subchannel
 prst_corrector     A port reset while the host has 200 reads outstanding to
                    lines with a garbled device
+prst_timing        Three resets by the input: from a running port, while done
+                   of the last reset is still high, and from the fatal state.
+                   Done and fatal must hold in the cycle after the input rises
+                   and be low one cycle later, and done must come at least one
+                   cycle before the first fresh credit
 ================== ============================================================
 
 The target tests run the traffic of the throughput test twice from

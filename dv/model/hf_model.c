@@ -1205,7 +1205,8 @@ int hf_model_ext_cmd(int op, int ext, int owner, int share)
         ok = ok && e->state == EXT_FREE && hosts != 0;
         break;
     case HF_MODEL_EXT_RELEASE:
-        ok = ok && (e->state == EXT_OWNED || e->state == EXT_SHARED);
+        /* A release that timed out may be run again */
+        ok = ok && e->state != EXT_FREE;
         break;
     default:
         ok = 0;
@@ -1224,8 +1225,10 @@ int hf_model_ext_cmd(int op, int ext, int owner, int share)
         e->owner = 0;
         e->share_mask = (uint8_t)hosts;
     } else {
+        /* A retry revokes nothing, so it starts no new run of refused writes */
+        if (e->state != EXT_RELEASING)
+            releases[ext]++;
         e->state = EXT_RELEASING;
-        releases[ext]++;
         release_running = 1;
     }
     return HF_MODEL_EXT_OK;

@@ -209,6 +209,82 @@
     drain();
   endtask
 
+  // Raise the input and check that the port registers it: done and fatal hold through the
+  // cycle after the rising input and fall one cycle later
+  task automatic raise_registered(int host, string label);
+    bit done_before;
+    bit fatal_before;
+    @(negedge clk);
+    done_before  = host_port_rst_done[host];
+    fatal_before = host_fatal[host];
+    port_rst[host] = 1'b1;
+    @(negedge clk);
+    if (host_port_rst_done[host] != done_before || host_fatal[host] != fatal_before) begin
+      tb_error($sformatf("%s: host %0d done %0d fatal %0d in the cycle after the input rose, was %0d %0d",
+                         label, host, host_port_rst_done[host], host_fatal[host], done_before,
+                         fatal_before));
+    end else begin
+      tb_pass();
+    end
+    @(negedge clk);
+    if (host_port_rst_done[host] || host_fatal[host]) begin
+      tb_error($sformatf("%s: host %0d done %0d fatal %0d two cycles after the input rose", label,
+                         host, host_port_rst_done[host], host_fatal[host]));
+    end else begin
+      tb_pass();
+    end
+    while (!prst_active[host]) @(negedge clk);
+  endtask
+
+  // Done must be seen at least one cycle before the first fresh credit
+  function automatic void check_done_first(int host, string label);
+    if (prst_done_cycle[host] < 0 || prst_exit_cycle[host] < 0) begin
+      tb_error($sformatf("%s: host %0d done at %0d, first credit at %0d", label, host,
+                         prst_done_cycle[host], prst_exit_cycle[host]));
+    end else if (prst_done_cycle[host] >= prst_exit_cycle[host]) begin
+      tb_error($sformatf("%s: host %0d done at cycle %0d, not before the first credit at %0d",
+                         label, host, prst_done_cycle[host], prst_exit_cycle[host]));
+    end else begin
+      tb_pass();
+    end
+  endfunction
+
+  // Port reset input timing: a reset from a running port, a second one while done is still
+  // high, and one from the fatal state. Each holds the input for a random time or to done.
+  task automatic test_prst_timing();
+    int victim = rng_below(rng, NumHosts);
+    string label;
+    random_memory(70);
+    for (int h = 0; h < NumHosts; h++) random_traffic(h);
+    for (int h = 0; h < NumHosts; h++) miss_pct[h] = 0;
+    run_cycles(1500);
+    for (int round = 0; round < 3; round++) begin
+      label = $sformatf("prst_timing round %0d", round);
+      if (round == 2) begin
+        expect_fatal[victim] = 1'b1;
+        push_violation(victim, 3'(3 + rng_below(rng, 5)), any_addr(), '1, AnyTag, 1'b0, 1'b0);
+        while (!fatal_seen[victim] && dir_q[victim].size() > 0) run_cycles(1);
+        run_cycles(FatalLimit);
+        if (!fatal_seen[victim]) tb_error($sformatf("%s: host %0d not fatal", label, victim));
+        dir_q[victim].delete();
+        run_cycles(rng_below(rng, 200));
+      end
+      $display("[%0d] %s: host %0d, done %0d, fatal %0d", cycle, label, victim,
+               host_port_rst_done[victim], host_fatal[victim]);
+      raise_registered(victim, label);
+      expect_fatal[victim] = 1'b0;
+      push_first(victim);
+      if (round == 1) hold_until_done(victim);
+      else lower_port_reset(victim, rng_below(rng, 40));
+      wait_port_back(victim);
+      check_retire(victim, label);
+      check_done_first(victim, label);
+      check_first_request(victim, label);
+      run_cycles(500 + rng_below(rng, 500));
+    end
+    drain();
+  endtask
+
   // rst_ni in mid-traffic with a request and an APB access in the first cycle after release
   task automatic test_rst_first();
     apb_op_t op;

@@ -291,9 +291,9 @@
     ext_refused_busy(HF_EXT_RELEASE, pool_ext(0, 0), 0);
     ext_finish(own, result, 1'b1, 8'h04);
 
-    // The extent stays closed to every host
+    // The extent stays closed to every host, and a retry while host 2 is silent times out again
     ext_command(HF_EXT_ADD, own, 3, '0);
-    ext_command(HF_EXT_RELEASE, own, 0, '0);
+    ext_command(HF_EXT_RELEASE, own, 0, '0, 1'b1, 8'h04);
     credit_hold[2] = 1'b0;
     wait_host_idle(2);
     push(3, HF_OP_RD, pool_addr(3, 5, 0));
@@ -386,8 +386,22 @@
     wait_idle();
   endtask
 
-  // A release held by memory times out, a second release is refused, and the extent stays
-  // closed after memory answers
+  // Pop firewall records, then check the extent record at the head
+  task automatic expect_ext_event(hf_event_e kind, logic [7:0] hosts);
+    logic [HF_APB_DATA_W-1:0] head;
+    int skipped = 0;
+    apb_read_wait(RegEvqHead1, head);
+    while (head[31] && head[3:0] == HF_EV_FIREWALL && skipped < 64) begin
+      apb_write_wait(RegEvqPop, 32'h1);
+      skipped++;
+      apb_read_wait(RegEvqHead1, head);
+    end
+    if (skipped > 0) $display("[%0d] ext: %0d firewall records passed over", cycle, skipped);
+    expect_event(kind, hosts);
+  endtask
+
+  // A release held by memory times out and leaves the extent closed. A retry while memory
+  // still holds it times out again, and one after memory has answered frees the extent.
   task automatic test_ext_timeout_closed();
     int ext = pool_ext(7, 7);
     open_pool();
@@ -399,15 +413,73 @@
     run_cycles(100);
     ext_command(HF_EXT_RELEASE, ext, 0, '0, 1'b1, 8'h80);
     expect_event(HF_EV_EXT_TIMEOUT, 8'h80);
-    ext_command(HF_EXT_RELEASE, ext, 0, '0);
+    ext_command(HF_EXT_ADD, ext, 2, '0);
     expect_event(HF_EV_EXT_ERR);
+    ext_command(HF_EXT_RELEASE, ext, 0, '0, 1'b1, 8'h80);
+    expect_event(HF_EV_EXT_TIMEOUT, 8'h80);
+    for (int h = 0; h < NumHosts; h++) push(h, HF_OP_RD, pool_addr(7, 7, 1));
     wait_host_idle(7);
     rd_latency[7] = 20;
     ext_command(HF_EXT_RELEASE, ext, 0, '0);
-    expect_event(HF_EV_EXT_ERR);
+    expect_ext_event(HF_EV_EXT_DONE, 8'h80);
     ext_command(HF_EXT_ADD, ext, 2, '0);
-    expect_event(HF_EV_EXT_ERR);
     for (int h = 0; h < NumHosts; h++) push(h, HF_OP_RD, pool_addr(7, 7, 1));
+    wait_idle();
+  endtask
+
+  // A release times out behind a host that takes no responses. After that host's port reset a
+  // retried release completes, and the next owner reads the old contents and writes its own.
+  task automatic test_ext_release_retry();
+    int ext = pool_ext(3, 5);
+    int silent = 2;
+    int next_owner = 4;
+    open_pool();
+    ext_command(HF_EXT_RELEASE, ext, 0, '0);
+    expect_ext_event(HF_EV_EXT_DONE, 8'h80);
+    ext_command(HF_EXT_ADD, ext, silent, '0);
+    apb_write_wait(RegReleaseTimeout, 32'd3000);
+    apb_write_wait(RegCommit, 32'h1);
+
+    // The holder writes known contents, then fills its contexts and takes no responses
+    for (int i = 0; i < 16; i++) push(silent, HF_OP_WR, pool_addr(3, 5, i));
+    wait_host_idle(silent);
+    timeout_ok[silent]  = 1'b1;
+    credit_hold[silent] = 1'b1;
+    for (int i = 0; i < 120; i++) begin
+      push(silent, i % 2 == 0 ? HF_OP_RD : HF_OP_WR, pool_addr(3, 5, 16 + i % 40));
+    end
+    run_cycles(500);
+
+    // The release times out naming the holder, and so does a retry while it stays silent
+    ext_command(HF_EXT_RELEASE, ext, 0, '0, 1'b1, 8'(1 << silent));
+    expect_ext_event(HF_EV_EXT_TIMEOUT, 8'(1 << silent));
+    ext_command(HF_EXT_ADD, ext, next_owner, '0);
+    expect_ext_event(HF_EV_EXT_ERR, 8'h00);
+    ext_command(HF_EXT_RELEASE, ext, 0, '0, 1'b1, 8'(1 << silent));
+    expect_ext_event(HF_EV_EXT_TIMEOUT, 8'(1 << silent));
+
+    // Reset the holder's port, then retry
+    $display("[%0d] ext: port reset of host %0d with %0d requests open", cycle, silent,
+             outstanding[silent]);
+    raise_port_reset(silent);
+    dir_q[silent].delete();
+    credit_hold[silent] = 1'b0;
+    lower_port_reset(silent, 1);
+    wait_port_back(silent);
+    check_retire(silent, "ext_release_retry");
+    ext_command(HF_EXT_RELEASE, ext, 0, '0);
+    expect_ext_event(HF_EV_EXT_DONE, 8'(1 << silent));
+
+    // The next owner finds the old contents and its own writes land
+    ext_command(HF_EXT_ADD, ext, next_owner, '0);
+    for (int i = 0; i < 56; i++) push(next_owner, HF_OP_RD, pool_addr(3, 5, i));
+    for (int i = 0; i < 56; i++) begin
+      push(next_owner, i % 4 == 0 ? HF_OP_WR_PTL : HF_OP_WR, pool_addr(3, 5, i),
+           rng_next(rng) | 64'h1);
+      push(next_owner, HF_OP_RD, pool_addr(3, 5, i));
+    end
+    push(silent, HF_OP_RD, pool_addr(3, 5, 0));
+    push(silent, HF_OP_WR, pool_addr(3, 5, 1));
     wait_idle();
   endtask
 

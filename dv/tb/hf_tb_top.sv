@@ -113,6 +113,14 @@ module hf_tb_top;
       .msi_ready_i         (msi_ready)
   );
 
+  // Show the host links the port reset input a cycle late, as the host ports register it
+  logic [NumHosts-1:0] port_rst_seen;
+
+  always @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) port_rst_seen <= '0;
+    else port_rst_seen <= port_rst;
+  end
+
   for (genvar h = 0; h < NumHosts; h++) begin : g_host
     hf_tb_host #(
         .Host(h)
@@ -127,7 +135,7 @@ module hf_tb_top;
         .rsp_i       (host_rsp[h]),
         .rsp_credit_o   (host_rsp_credit[h]),
         .fatal_i        (host_fatal[h]),
-        .port_rst_i     (port_rst[h] || reg_rst[h]),
+        .port_rst_i     (port_rst_seen[h] || reg_rst[h]),
         .port_rst_done_i(host_port_rst_done[h])
     );
   end
@@ -1104,6 +1112,7 @@ module hf_tb_top;
       "ext_events": test_ext_events();
       "ext_timeout_closed": test_ext_timeout_closed();
       "ext_random": test_ext_random();
+      "ext_release_retry": test_ext_release_retry();
       "axi_rresp": test_axi_rresp();
       "axi_bresp": test_axi_bresp();
       "same_line": test_same_line();
@@ -1141,6 +1150,7 @@ module hf_tb_top;
       "prst_target_drain": test_prst_target(TargetDrain);
       "prst_target_low": test_prst_target(TargetLowWeight);
       "prst_corrector": test_prst_corrector();
+      "prst_timing": test_prst_timing();
       "reg_map": test_reg_map();
       "reg_commit": test_reg_commit();
       "reg_reset": test_reg_reset();
