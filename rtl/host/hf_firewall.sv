@@ -3,14 +3,16 @@
 module hf_firewall
   import hf_pkg::*;
 #(
-    parameter hf_cfg_t Cfg = HF_CFG_DEFAULT,
-    parameter int unsigned HostId = 0
+    parameter hf_cfg_t Cfg = HF_CFG_DEFAULT
 ) (
     input logic clk_i,
     // Reset is both the flop reset and the assertion disable
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+
+    // Host number written into every descriptor
+    input logic [HF_HOST_W-1:0] host_id_i,
 
     // Decoded requests
     input  logic     in_valid_i,
@@ -246,7 +248,7 @@ module hf_firewall
   always_comb begin
     q_desc_o        = '0;
     q_desc_o.opcode = s2_q.opcode;
-    q_desc_o.host   = HF_HOST_W'(HostId);
+    q_desc_o.host   = host_id_i;
     q_desc_o.tag    = s2_q.tag;
     q_desc_o.gen    = s2_q.gen;
     q_desc_o.entry  = trk_offer_entry_i;

@@ -5,11 +5,13 @@ module hf_host
 #(
     parameter hf_cfg_t Cfg = HF_CFG_DEFAULT,
     parameter type req_t = hf_host_req_t,
-    parameter type rsp_t = hf_host_rsp_t,
-    parameter int unsigned HostId = 0
+    parameter type rsp_t = hf_host_rsp_t
 ) (
     input logic clk_i,
     input logic rst_ni,
+
+    // Slice number, tied to a constant by the top
+    input logic [HF_HOST_W-1:0] host_id_i,
 
     // Host link
     input  logic req_valid_i,
@@ -157,11 +159,11 @@ module hf_host
   );
 
   hf_firewall #(
-      .Cfg   (Cfg),
-      .HostId(HostId)
+      .Cfg(Cfg)
   ) u_firewall (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .host_id_i        (host_id_i),
       .in_valid_i       (dec_valid),
       .in_i             (dec),
       .in_ready_o       (dec_ready),

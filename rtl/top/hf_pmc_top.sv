@@ -278,11 +278,11 @@ module hf_pmc_top
     hf_host #(
         .Cfg   (Cfg),
         .req_t (req_t),
-        .rsp_t (rsp_t),
-        .HostId(h)
+        .rsp_t(rsp_t)
     ) u_host (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
+        .host_id_i         (HF_HOST_W'(h)),
         .req_valid_i       (host_req_valid_i[h]),
         .req_i             (host_req_i[h]),
         .req_credit_o      (host_req_credit_o[h]),

@@ -190,11 +190,11 @@ module tb_hf_firewall;
   assign perm_wr_mask  = map_wr_valid ? map_wr_mask : tb_wr_mask;
 
   hf_firewall #(
-      .Cfg   (Cfg),
-      .HostId(HostId)
+      .Cfg(Cfg)
   ) u_dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
+      .host_id_i        (HF_HOST_W'(HostId)),
       .in_valid_i       (in_valid),
       .in_i             (in_req),
       .in_ready_o       (in_ready),
