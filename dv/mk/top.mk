@@ -3,8 +3,9 @@
 TOP_DIR := $(BUILD)/top
 TOP_MIN_DIR := $(BUILD)/top_min
 TOP_RTL_F ?= $(RTL_F)
-TOP_TB_FILES := dv/tb/hf_tb.vlt dv/tb/hf_tb_pkg.sv dv/tb/hf_tb_host.sv dv/tb/hf_tb_axi_mem.sv \
-                dv/tb/hf_tb_apb.sv dv/tb/hf_tb_top.sv
+TOP_COVER_FILES := $(shell cat dv/cover/hf_cover.f)
+TOP_TB_FILES := dv/tb/hf_tb.vlt dv/cover/hf_cover.vlt $(TOP_COVER_FILES) dv/tb/hf_tb_pkg.sv \
+                dv/tb/hf_tb_host.sv dv/tb/hf_tb_axi_mem.sv dv/tb/hf_tb_apb.sv dv/tb/hf_tb_top.sv
 TOP_C_FILES := dv/model/hf_rs.c dv/model/hf_model.c dv/model/hf_model_err.c dv/tb/hf_tb_regs.c
 TOP_LIST := dv/tests/top_tests.txt
 TOP_KNOWN := dv/tests/known_issues.txt
@@ -13,14 +14,18 @@ TOP_SRCS := $(shell cat $(TOP_RTL_F)) $(TOP_TB_FILES) $(TOP_C_FILES) dv/model/hf
             dv/model/hf_model.h dv/tb/hf_tb_tests_regs.svh dv/tb/hf_tb_tests_ext.svh \
             dv/tb/hf_tb_tests_contain.svh dv/tb/hf_tb_tests_corr.svh sw/include/hf_pmc_regs.h \
             dv/tb/cold_objs.mk
-TOP_SRCS += dv/model/hf_model_err.h dv/tb/hf_tb_tests_err.svh dv/tb/hf_tb_tests_scrub.svh
+TOP_SRCS += dv/cover/hf_cover.f dv/model/hf_model_err.h dv/tb/hf_tb_tests_err.svh dv/tb/hf_tb_tests_scrub.svh
+# Line, branch and cover property counts are built into both binaries, so make test writes
+# the data that make coverage reads. Per-instance counts keep each host's and each
+# subchannel's cover points apart.
+TOP_COVER_FLAGS ?= --coverage-line --coverage-user --coverage-per-instance
 # Design warnings are reported by make lint, so only errors stop this build. Verilator only
 # writes the model here, one C++ file per piece without grouping, and the compile runs under
 # the calling make's job server. Code that runs once at start-up, and the test program
 # (dv/tb/cold_objs.mk), is compiled without optimization to save build time.
 TOP_VFLAGS := +incdir+$(CURDIR)/dv/tb --cc --exe --main --timing --assert --x-assign unique \
               --x-initial unique -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
-              --top-module hf_tb_top --output-groups 0 -CFLAGS -I$(CURDIR)/dv/model \
+              --top-module hf_tb_top --output-groups 0 $(TOP_COVER_FLAGS) -CFLAGS -I$(CURDIR)/dv/model \
               -CFLAGS -I$(CURDIR)/sw/include
 TOP_CXX_FLAGS := -f Vhf_tb_top.mk -f $(CURDIR)/dv/tb/cold_objs.mk VM_PARALLEL_BUILDS=1 \
                  OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2

@@ -14,9 +14,10 @@ jobs_file="$dir/tests.txt"
 grep -v '^#' "$list" | awk -v build="$build" 'NF >= 3 { for (i = 3; i <= NF; i++) if ($i == build) print $1, $2 }' > "$jobs_file"
 echo "top ($build): running $(wc -l < "$jobs_file") tests, $jobs at a time"
 
-# Clear the results of an earlier run, so a test that does not run cannot pass on them
+# Clear the results and coverage data of an earlier run, so a test that does not run cannot
+# pass on them
 while read -r name seed; do
-  rm -f "$dir/$name.$seed.log" "$dir/$name.$seed.log.rc"
+  rm -f "$dir/$name.$seed.log" "$dir/$name.$seed.log.rc" "$dir/$name.$seed.dat"
 done < "$jobs_file"
 
 # Run them in parallel, one log per test. Under a make job server each worker holds one of
@@ -25,7 +26,8 @@ slot_runner="$(cd "$(dirname "$0")/../.." && pwd)/scripts/run_slot.py"
 run_one() {
   local log="$dir/$1.$2.log"
   local start=$SECONDS
-  "$binary" +test="$1" +seed="$2" +verilator+seed+"$2" +verilator+rand+reset+2 > "$log" 2>&1
+  "$binary" +test="$1" +seed="$2" +verilator+seed+"$2" +verilator+rand+reset+2 \
+    +verilator+coverage+file+"$dir/$1.$2.dat" > "$log" 2>&1
   echo $? > "$log.rc"
   echo "top ($build): $1 seed $2 finished in $((SECONDS - start)) s"
 }
