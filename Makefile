@@ -33,7 +33,7 @@ CI_LOG := $(BUILD)/ci
 CI_TESTS := $(filter-out test-top,$(TEST_TARGETS)) test-top-default test-top-minimal
 CI_FIRST := test-top-default test-top-minimal
 CI_STAGES := $(CI_FIRST) $(filter-out $(CI_FIRST),$(CI_TESTS)) mutants-ci lint-default \
-             lint-minimal elab-default elab-minimal
+             lint-minimal elab-default elab-minimal coverage
 
 # Reuse object files across testbench and mutant builds when ccache is installed
 OBJCACHE ?= $(if $(shell command -v ccache),ccache)
@@ -67,6 +67,9 @@ ci:
 ci-stages: $(addprefix ci-stage-,$(CI_STAGES))
 
 ci-stage-mutants-ci: $(addprefix ci-stage-,$(filter-out $(CI_FIRST) test-rs,$(CI_TESTS)))
+
+# Coverage reads the data files of the top-level tests
+ci-stage-coverage: $(addprefix ci-stage-,$(CI_FIRST))
 
 ci-stage-%:
 	+@scripts/ci_stage.sh $* $(CI_LOG) $(MAKE) --no-print-directory $*
