@@ -1,8 +1,7 @@
 // Cover point binds
 
 bind hf_pmc_top hf_cover_top #(
-    .Cfg  (Cfg),
-    .rsp_t(rsp_t)
+    .Cfg(Cfg)
 ) u_cover (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),

@@ -3,13 +3,12 @@
 module hf_cover_top
   import hf_pkg::*;
 #(
-    parameter hf_cfg_t Cfg = HF_CFG_DEFAULT,
-    parameter type rsp_t = hf_host_rsp_t
+    parameter hf_cfg_t Cfg = HF_CFG_DEFAULT
 ) (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input logic [Cfg.NumHosts-1:0] rsp_valid_i,
-    input rsp_t [Cfg.NumHosts-1:0] rsp_i
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic         [Cfg.NumHosts-1:0] rsp_valid_i,
+    input hf_host_rsp_t [Cfg.NumHosts-1:0] rsp_i
 );
 
   // Count every kind of response of every host
