@@ -120,7 +120,7 @@ bind hf_corrector hf_cover_corrector u_cover (
     .rst_ni           (rst_ni),
     .in_valid_i       (in_valid_i),
     .in_ready_i       (in_ready_o),
-    .in_layout_i      (in_layout_i),
+    .in_mode_i        (in_layout_i.mode),
     .out_valid_i      (out_valid_o),
     .out_ready_i      (out_ready_i),
     .out_uncorr_i     (out_uncorr_o),

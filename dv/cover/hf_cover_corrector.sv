@@ -3,15 +3,15 @@
 module hf_cover_corrector
   import hf_pkg::*;
 (
-    input logic       clk_i,
-    input logic       rst_ni,
-    input logic       in_valid_i,
-    input logic       in_ready_i,
-    input hf_layout_t in_layout_i,
-    input logic       out_valid_i,
-    input logic       out_ready_i,
-    input logic       out_uncorr_i,
-    input logic       out_failed_only_i
+    input logic            clk_i,
+    input logic            rst_ni,
+    input logic            in_valid_i,
+    input logic            in_ready_i,
+    input hf_layout_mode_e in_mode_i,
+    input logic            out_valid_i,
+    input logic            out_ready_i,
+    input logic            out_uncorr_i,
+    input logic            out_failed_only_i
 );
 
   logic accept;
@@ -19,14 +19,11 @@ module hf_cover_corrector
 
   // Layouts
   layout_normal :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      accept && in_layout_i.mode == HF_LAYOUT_NORMAL);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) accept && in_mode_i == HF_LAYOUT_NORMAL);
   layout_degraded :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      accept && in_layout_i.mode == HF_LAYOUT_DEGRADED);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) accept && in_mode_i == HF_LAYOUT_DEGRADED);
   layout_spared :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      accept && in_layout_i.mode == HF_LAYOUT_SPARED);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) accept && in_mode_i == HF_LAYOUT_SPARED);
 
   // Outcomes and stalls
   out_corrected :
