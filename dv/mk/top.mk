@@ -6,7 +6,8 @@ TOP_RTL_F ?= $(RTL_F)
 TOP_COVER_FILES := $(shell cat dv/cover/hf_cover.f)
 TOP_TB_FILES := dv/tb/hf_tb.vlt dv/cover/hf_cover.vlt $(TOP_COVER_FILES) dv/tb/hf_tb_pkg.sv \
                 dv/tb/hf_tb_host.sv dv/tb/hf_tb_axi_mem.sv dv/tb/hf_tb_apb.sv dv/tb/hf_tb_top.sv
-TOP_C_FILES := dv/model/hf_rs.c dv/model/hf_model.c dv/model/hf_model_err.c dv/tb/hf_tb_regs.c
+TOP_C_FILES := dv/model/hf_rs.c dv/model/hf_model.c dv/model/hf_model_err.c dv/tb/hf_tb_regs.c \
+               dv/cover/hf_cover_exit.cpp
 TOP_LIST := dv/tests/top_tests.txt
 TOP_KNOWN := dv/tests/known_issues.txt
 TOP_RUN_JOBS ?= $(JOBS)
@@ -17,8 +18,9 @@ TOP_SRCS := $(shell cat $(TOP_RTL_F)) $(TOP_TB_FILES) $(TOP_C_FILES) dv/model/hf
 TOP_SRCS += dv/cover/hf_cover.f dv/model/hf_model_err.h dv/tb/hf_tb_tests_err.svh dv/tb/hf_tb_tests_scrub.svh
 # Line, branch and cover property counts are built into both binaries, so make test writes
 # the data that make coverage reads. Per-instance counts keep each host's and each
-# subchannel's cover points apart.
-TOP_COVER_FLAGS ?= --coverage-line --coverage-user --coverage-per-instance
+# subchannel's cover points apart. A test ends through exit() in the model, so the link
+# wraps exit() to write the data first (dv/cover/hf_cover_exit.cpp).
+TOP_COVER_FLAGS ?= --coverage-line --coverage-user --coverage-per-instance -LDFLAGS -Wl,--wrap=exit
 # Design warnings are reported by make lint, so only errors stop this build. Verilator only
 # writes the model here, one C++ file per piece without grouping, and the compile runs under
 # the calling make's job server. Code that runs once at start-up, and the test program
