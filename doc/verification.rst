@@ -951,6 +951,278 @@ In the minimal build, which has neither unit, every test here except
 ptl_uncorr_scrub prints that it is not applicable and ends. The run script
 reports such a test as ``SKIP`` and counts it apart from the passes.
 
+Coverage
+--------
+
+Both top-level builds are compiled with Verilator's line, branch and user
+coverage (``--coverage-line --coverage-user --coverage-per-instance``), so the
+binaries that ``make test-top`` runs are the ones that are measured, and no
+second build is needed. Every test writes ``NAME.SEED.dat`` beside its log.
+The testbench and the models are left out of the count by
+``dv/cover/hf_cover.vlt``. You get the report with::
+
+    make coverage
+
+It builds nothing. ``scripts/coverage_report.py`` merges the data files of
+every test of each build with ``verilator_coverage`` into
+``build/cover/default.dat`` and ``build/cover/minimal.dat``, counts the line
+and branch points of the files under ``rtl/`` and prints a table per file and
+build. It also writes ``build/cover.log``. Verilator marks ``if``, ``else``
+and both arms of ``?:`` as branch points, and every block and ``case`` item as
+a line point. A point counts as hit when any instance of its module hits it.
+
+The target fails when one of these holds:
+
+* line or branch coverage of either build is below 90% after the exclusions;
+* a cover point of the table below is missed in both builds, is not built, or
+  a cover point is built that the table does not list;
+* a test that passed wrote no data file, a data file or the merged file is
+  missing or has a line that cannot be parsed, or ``verilator_coverage``
+  fails;
+* an exclusion matches no point.
+
+The instrumentation has a price in build and simulation time. The figures
+below were measured on the default build on an eight-core machine shared with
+other builds (load average 30 to 34), with ``JOBS=3`` and no object cache, so
+wall times are long and only the processor seconds and sizes compare. The
+uninstrumented build was verilated on the same tree but not compiled, and its
+test times are those of the CI runs above.
+
+============================================ ============== ================
+Figure                                       Uninstrumented Instrumented
+============================================ ============== ================
+Generated C++ of the default model           150.8 MB,      198.8 MB,
+                                             111 files      147 files
+``hf_subch`` class / root class              48.4 / 98.4 MB 68.2 / 126.7 MB
+Verilator, processor seconds                 115            not separated
+Verilator and compile, processor seconds     not measured   3,273
+``dev_fail`` seed 60, processor seconds      60             at least 171
+``timeout`` seed 25, processor seconds       54             at least 134
+============================================ ============== ================
+
+The instrumented test times are the last samples of the process's processor
+time, taken every 5 seconds, so they can be low by up to 5 seconds.
+``throughput`` ended before the sampling started and took 195 s of wall time.
+The instrumentation thus makes the model a third larger and the long tests
+about two and a half times as slow, on a loaded machine. A second, plain
+build of each configuration for ``test`` would add the compile of another
+model, about 1,200 processor seconds in the CI runs above (``test-top-default``
+took 1,830 with 660 of tests), while the slower tests add roughly 1,000
+processor seconds to the 660 of the default list. The two costs are close,
+and one build per configuration keeps ``make coverage`` free of any build, so
+both builds stay instrumented. Note that both costs add to the CI time on two
+cores, which has not been measured with the coverage stage.
+
+Every test ends through ``exit()`` in the reference model, which skips the
+write at the end of Verilator's generated main. The link therefore wraps
+``exit()`` (``dv/cover/hf_cover_exit.cpp``), so the data is written whatever
+the test's status. A test that crashes writes no data file, and the report
+then goes on without it only when the test is listed in
+``dv/tests/known_issues.txt``.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements in the modules of
+``dv/cover``, which ``dv/cover/hf_cover_bind.sv`` binds into the design units,
+so no RTL file carries them. The bind ports connect only to signals of the
+unit they are bound into. A cover point is named by its place in the design
+with the indices of the design's own generate blocks merged, so a queue that
+fills in any subchannel counts once. The response kinds are kept apart per
+host (``each_host[h]``). Cover points are counted over both builds together,
+because the minimal build runs fewer tests and has no extent manager,
+scrubber or sparing engine.
+
+=================================== =================== ============================================
+Cover point                         Bound into          Hit when
+=================================== =================== ============================================
+``rsp_read_ok``                     ``hf_pmc_top``      A read response with ``HF_ST_OK`` and no
+                                                        poison, for every host
+``rsp_read_poison``                 ``hf_pmc_top``      A read response with ``HF_ST_OK`` and
+                                                        poison, for every host
+``rsp_write_ok``                    ``hf_pmc_top``      A write completion with ``HF_ST_OK``, for
+                                                        every host
+``rsp_decode_err``                  ``hf_pmc_top``      ``HF_ST_DECODE_ERR``, for every host
+``rsp_perm_err``                    ``hf_pmc_top``      ``HF_ST_PERM_ERR``, for every host
+``rsp_timeout``                     ``hf_pmc_top``      ``HF_ST_TIMEOUT``, for every host
+``rsp_mem_err``                     ``hf_pmc_top``      A write completion with ``HF_ST_MEM_ERR``,
+                                                        for every host
+``req_credits_exhausted``           ``hf_host_port``    The ingress queue is full, so the host has
+                                                        spent every request credit
+``rsp_credits_exhausted``           ``hf_host_port``    A local response waits while the port holds
+                                                        no response credit
+``tag_table_full``                  ``hf_host_port``    All 256 tags are in use
+``timeout_fired``                   ``hf_host_port``    The sweep times out a tag
+``proto_no_credit``                 ``hf_host_port``    A request without a credit
+``proto_bad_opcode``                ``hf_host_port``    A request with an illegal opcode
+``proto_bad_mask``                  ``hf_host_port``    A request with an illegal mask
+``proto_tag_busy``                  ``hf_host_port``    A request with a tag in use
+``proto_rsp_credit``                ``hf_host_port``    A response credit above ``RspCreditMax``
+``state_fatal``                     ``hf_host_contain`` The port is in the fatal state
+``state_reset_abort``               ``hf_host_contain`` The port retires its work in abort mode
+``state_reset_drain``               ``hf_host_contain`` The port retires its work in drain mode
+``state_reset_done``                ``hf_host_contain`` Done is signalled and the port waits for the
+                                                        request to clear
+``normal_to_fatal``                 ``hf_host_contain`` A protocol error turns the port fatal
+``reset_to_done``                   ``hf_host_contain`` The last old entry is retired
+``done_held``                       ``hf_host_contain`` The request is still high after done
+``reset_to_normal``                 ``hf_host_contain`` The port leaves reset
+``request_dropped_early``           ``hf_host_contain`` The request clears before the old work is
+                                                        retired
+``abort_from_idle``                 ``hf_host_contain`` Abort mode entered with no entry held
+``abort_from_busy``                 ``hf_host_contain`` Abort mode entered with entries held
+``abort_from_fatal``                ``hf_host_contain`` Abort mode entered from the fatal state
+``drain_from_idle``                 ``hf_host_contain`` Drain mode entered with no entry held
+``drain_from_busy``                 ``hf_host_contain`` Drain mode entered with entries held
+``drain_from_fatal``                ``hf_host_contain`` Drain mode entered from the fatal state
+``reset_with_200_entries``          ``hf_host_contain`` A port reset entered while the port holds at
+                                                        least 200 tracker entries
+``host_at_max``                     ``hf_tracker``      A host holds 256 entries
+``shared_pool_closed``              ``hf_tracker``      The shared part of the pool is closed
+``no_offer``                        ``hf_tracker``      No host has an entry on offer
+``release_with_entries``            ``hf_trk_snap``     A release snapshot starts with live entries
+``release_write_in_flight``         ``hf_trk_snap``     A write held by a release snapshot completes
+                                                        while the release drains
+``release_read_in_flight``          ``hf_trk_snap``     The same for a read
+``state_idle``                      ``hf_ext_mgr``      The extent manager is idle
+``state_check``                     ``hf_ext_mgr``      It checks a command
+``state_apply``                     ``hf_ext_mgr``      It applies a command
+``state_snap``                      ``hf_ext_mgr``      It takes a release snapshot
+``state_drain``                     ``hf_ext_mgr``      It waits for the snapshot to drain
+``idle_to_check``                   ``hf_ext_mgr``      A command is taken
+``check_to_idle``                   ``hf_ext_mgr``      A command is refused by its check
+``check_to_apply``                  ``hf_ext_mgr``      A command passes its check
+``apply_add_to_idle``               ``hf_ext_mgr``      An add is applied
+``apply_share_to_idle``             ``hf_ext_mgr``      A share is applied
+``apply_to_snap``                   ``hf_ext_mgr``      A release is applied
+``snap_to_drain``                   ``hf_ext_mgr``      The snapshot is taken
+``drain_wait``                      ``hf_ext_mgr``      The drain waits
+``drain_to_idle``                   ``hf_ext_mgr``      The snapshot drains
+``drain_timeout_to_idle``           ``hf_ext_mgr``      The release times out
+``command_refused_busy``            ``hf_ext_mgr``      A command arrives while another runs
+``state_load``                      ``hf_pool_map``     The static partition is loaded after reset
+``load_to_ready``                   ``hf_pool_map``     The load ends
+``state_rank_active``               ``hf_sparing``      A rank is being spared
+``slot_free_to_issued``             ``hf_sparing``      A line slot issues a new line
+``slot_issued_to_okay``             ``hf_sparing``      Its write-back is answered OKAY
+``slot_issued_to_retry``            ``hf_sparing``      Its write-back is answered with an error
+``slot_retry_to_issued``            ``hf_sparing``      The line is issued again
+``slot_okay_to_free``               ``hf_sparing``      The watermark passes the line and frees the
+                                                        slot
+``window_full``                     ``hf_sparing``      Every line slot is in use
+``scrub_waits_for_line``            ``hf_sched_check``  A scrub parks on a busy line
+``host_write_waits_for_background`` ``hf_sched_check``  A host write waits for a parked scrub or
+                                                        sparing request of its line
+``host_write_parks``                ``hf_sched_check``  A host write parks on a busy line
+``spare_waits_for_line``            ``hf_sched_check``  A sparing request parks on a busy line
+``scrub_yields_to_spare``           ``hf_sched_check``  A scrub ends unwritten at a line that
+                                                        sparing holds
+``layout_normal``                   ``hf_corrector``    A line is taken in the normal layout
+``layout_degraded``                 ``hf_corrector``    A line is taken in the degraded layout
+``layout_spared``                   ``hf_corrector``    A line is taken in the spared layout
+``out_corrected``                   ``hf_corrector``    A line leaves corrected
+``out_failed_only``                 ``hf_corrector``    A line leaves corrected on the failed group
+                                                        alone
+``out_uncorrectable``               ``hf_corrector``    A line leaves uncorrectable
+``input_full``                      ``hf_corrector``    A line waits at the full corrector
+``partial_on_uncorrectable``        ``hf_rmw``          A partial write is merged onto an
+                                                        uncorrectable line
+``partial_on_poisoned``             ``hf_rmw``          A partial write is merged onto a poisoned
+                                                        line
+``partial_on_corrected``            ``hf_rmw``          A partial write is merged onto a corrected
+                                                        line
+``scrub_of_uncorrectable``          ``hf_rmw``          A scrub writes back an uncorrectable line
+``queue_full``                      ``hf_err_evq``      The event queue store is full
+``overflow_record``                 ``hf_err_evq``      The event queue holds an overflow record
+``msi_held``                        ``hf_err_evq``      A message waits for ``msi_ready_i``
+``queue_full``                      ``hf_fifo``         Each instance fills, counted as one point
+                                                        over the hosts or subchannels
+``queue_full``                      ``hf_ingress_fifo`` The ingress queue of a host fills
+``queue_full``                      ``hf_err_poison``   The poison list fills
+=================================== =================== ============================================
+
+The five corner cases of the requirements map to these cover points:
+
+======================================================== =====================================
+Corner case                                              Cover points
+======================================================== =====================================
+An extent is released with writes in flight              ``release_write_in_flight``
+A partial write lands on an uncorrectable line           ``partial_on_uncorrectable``
+A scrub write-back races a host write to the same line   ``scrub_waits_for_line``,
+                                                         ``host_write_waits_for_background``
+The event queue overflows in an error storm              ``overflow_record``
+A port reset with 200 reads behind the corrector         ``reset_with_200_entries`` together
+                                                         with ``input_full``
+======================================================== =====================================
+
+Note that ``reset_with_200_entries`` counts tracker entries of the port, not
+reads at the corrector, because the bind ports see only the unit they are
+bound into. ``prst_corrector`` is the test that places the reads behind the
+corrector.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is one line of ``dv/cover/exclusions.txt`` with its kind, its
+target and its reason. A ``file`` or ``line`` or ``branch`` exclusion removes
+points of ``rtl/`` from the percentages, and a ``cover`` exclusion removes a
+cover point from the hit check. An exclusion that matches nothing fails the
+target, so the file cannot keep stale lines.
+
+The file holds four exclusions, the line and branch points of the macro
+selection functions in ``hf_ram_1p`` and ``hf_ram_1r1w``. Verilator counts
+them, but they run only at elaboration to set local parameters. No cover
+point is excluded.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+The figures below come from every test of the default build in
+``dv/tests/top_tests.txt`` (72 runs on their listed seeds, all passing), run
+on the instrumented binary and merged by ``scripts/coverage_report.py`` with
+``--build default`` only. The minimal build was not built or run with
+coverage, so ``make coverage`` itself stops at its missing ``tests.txt`` and
+fails, and the cover points were counted on the default build alone.
+
+==================================== ========== ==========================
+Figure (default build)               Goal       Measured
+==================================== ========== ==========================
+Line points of ``rtl/``              90%        98.2% (596 of 607)
+Branch points of ``rtl/``            90%        97.9% (959 of 980)
+Cover points                         all        138 of 159
+==================================== ========== ==========================
+
+The uncovered line and branch points are few and spread out. The largest
+group is the overflow record's type grouping in ``hf_err_evq`` (eight
+``case`` items of event kinds that no storm loses), then five ``else`` arms
+in ``hf_corr_chien`` and four branches of ``hf_subch``. The 21 missed cover
+points, and the tests that would hit them, are these:
+
+================================================ ==================================================
+Missed cover point                               Test that would hit it
+================================================ ==================================================
+``abort_from_idle``, ``drain_from_idle``         A port reset of a port that holds no entry, in
+                                                 both modes. Every port reset test runs under
+                                                 traffic.
+``drain_from_fatal``                             A drain-mode reset of a fatal port. The fatal
+                                                 tests reset in abort mode.
+``reset_with_200_entries``                       ``prst_corrector`` requests the reset with 200
+                                                 requests outstanding, but fewer than 200 of them
+                                                 hold tracker entries in that cycle. A few more
+                                                 reads would hit it.
+``rsp_timeout`` of hosts 1 to 7                  ``timeout`` on every host. Only host 0 withholds
+                                                 its credits today.
+``layout_spared``                                A spared line with a further error. Spared lines
+                                                 at the top level pass the fast check, and only
+                                                 the corrector unit test decodes this layout.
+``scrub_yields_to_spare``                        A scrub of a line that sparing holds locked, as
+                                                 in the subchannel unit test ``spare``
+``queue_full`` of ``u_merge``, ``u_order``,      Not analysed yet. Several of these queues are
+``u_bg_free``, ``u_bg_rel``, ``u_out`` of        sized by the contexts or slots they serve and may
+``hf_rmw``, ``u_fetch_fifo``, the error          never fill. Each needs a test or an exclusion
+manager's violation queues and the poison list   with its reason.
+================================================ ==================================================
+
 Continuous integration
 ----------------------
 
@@ -969,7 +1241,9 @@ compiles or simulations at a time however many stages are open, and an
 eight-core machine keeps all eight busy. The two top-level builds start first
 because they are the longest. The mutant stage starts only after every unit
 test stage has passed, so it skips the baseline runs that ``make mutants``
-does on its own and reuses the unit test binaries of the same tree.
+does on its own and reuses the unit test binaries of the same tree. The
+coverage stage starts once both top-level stages have passed, because it reads
+the data files of their tests.
 
 ======================== =====================================================
 Stage                    Contents
@@ -979,8 +1253,10 @@ Stage                    Contents
 ``elab-default``,        Yosys elaboration checks on one build
 ``elab-minimal``
 ``test-UNIT``            One unit's testbenches, every seed
-``test-top-default``,    Top-level build and every listed test of that build
-``test-top-minimal``
+``test-top-default``,    Instrumented top-level build and every listed test of
+``test-top-minimal``     that build, each writing its coverage data
+``coverage``             Merge of the coverage data of both top-level builds
+                         and the checks of ``make coverage``
 ``mutants-ci``           Mutant rows of the CI units, with the equivalence
                          proofs of listed rows
 ======================== =====================================================
@@ -1011,8 +1287,23 @@ build short.
   own 18 MB of model code, and the model was 236 MB of C++. Called, the model
   is 136 MB, and Verilator writes it in 80 seconds instead of 140.
 
-On eight cores both top-level builds finish in about six minutes side by
-side. ccache keeps the objects of every Verilator build in ``build/ccache``.
+Verilator already writes one class for ``hf_subch``, which the eight
+subchannel instances share, so the subchannel code is compiled once. The
+eight host slices differ in their ``HostId`` parameter and are inlined into
+the root class one by one. In the uninstrumented default model 331,214 of the
+root's 1,024,054 lines belong to them. Making ``HostId`` an input of
+``hf_host`` and ``hf_firewall`` (the firewall only writes it into the
+descriptor's host field), tied to the slice index in ``hf_pmc_top``, would
+let them share one class as well, and would make ``hf_host`` usable as a
+Verilator ``hier_block``. That RTL change has not been made. A trial of
+``--hierarchical`` with ``hf_subch`` as a ``hier_block`` verilated the block
+on its own, but the top-level model still held its own ``hf_subch`` class
+(148.7 MB of C++ against 150.8 MB flat), so it would have saved no compile
+work and was not compiled.
+
+Before the coverage instrumentation, both top-level builds finished in
+about six minutes side by side on eight cores (see Coverage for what the
+instrumentation adds). ccache keeps the objects of every Verilator build in ``build/ccache``.
 Nothing is cached between CI runs, and the equivalence proofs run in full
 every time.
 
