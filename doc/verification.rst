@@ -1182,7 +1182,12 @@ The figures below come from every test of the default build in
 on the instrumented binary and merged by ``scripts/coverage_report.py`` with
 ``--build default`` only. The minimal build was not built or run with
 coverage, so ``make coverage`` itself stops at its missing ``tests.txt`` and
-fails, and the cover points were counted on the default build alone.
+fails, and the cover points were counted on the default build alone. The
+binary was built before the last two edits of the cover modules (the
+response type of ``hf_cover_top`` and the layout port of
+``hf_cover_corrector``, which change no cover point) and was linked with the
+exit wrapper by hand, so the committed make rules have not yet built a
+complete binary.
 
 ==================================== ========== ==========================
 Figure (default build)               Goal       Measured
