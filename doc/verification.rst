@@ -994,13 +994,14 @@ Figure                                       Uninstrumented Instrumented
 Generated C++ of the default model           150.8 MB,      198.8 MB,
                                              111 files      147 files
 ``hf_subch`` class / root class              48.4 / 98.4 MB 68.2 / 126.7 MB
-Verilator, processor seconds                 115            not separated
+Verilator, processor seconds                 116            106
 Verilator and compile, processor seconds     not measured   3,273
 ``dev_fail`` seed 60, processor seconds      60             at least 171
 ``timeout`` seed 25, processor seconds       54             at least 134
 ============================================ ============== ================
 
-The instrumented test times are the last samples of the process's processor
+Verilator's processor time is its own report and varies with the load more
+than with the instrumentation. The instrumented test times are the last samples of the process's processor
 time, taken every 5 seconds, so they can be low by up to 5 seconds.
 ``throughput`` ended before the sampling started and took 195 s of wall time.
 The instrumentation thus makes the model a third larger and the long tests
@@ -1186,8 +1187,9 @@ fails, and the cover points were counted on the default build alone. The
 binary was built before the last two edits of the cover modules (the
 response type of ``hf_cover_top`` and the layout port of
 ``hf_cover_corrector``, which change no cover point) and was linked with the
-exit wrapper by hand, so the committed make rules have not yet built a
-complete binary.
+exit wrapper by hand. The committed make rules were verilated (147 C++ files
+with the exit wrapper and the wrapped link in the generated makefile) but not
+compiled.
 
 ==================================== ========== ==========================
 Figure (default build)               Goal       Measured
