@@ -986,7 +986,7 @@ below were measured on the default build on an eight-core machine shared with
 other builds (load average 30 to 34), with ``JOBS=3`` and no object cache, so
 wall times are long and only the processor seconds and sizes compare. The
 uninstrumented build was verilated on the same tree but not compiled, and its
-test times are those of the CI runs above.
+test times are those of the CI runs under Continuous integration.
 
 ============================================ ============== ================
 Figure                                       Uninstrumented Instrumented
@@ -1001,13 +1001,14 @@ Verilator and compile, processor seconds     not measured   3,273
 ============================================ ============== ================
 
 Verilator's processor time is its own report and varies with the load more
-than with the instrumentation. The instrumented test times are the last samples of the process's processor
-time, taken every 5 seconds, so they can be low by up to 5 seconds.
+than with the instrumentation. The instrumented test times are the last
+samples of the process's processor time, taken every 5 seconds, so they can
+be low by up to 5 seconds.
 ``throughput`` ended before the sampling started and took 195 s of wall time.
 The instrumentation thus makes the model a third larger and the long tests
 about two and a half times as slow, on a loaded machine. A second, plain
 build of each configuration for ``test`` would add the compile of another
-model, about 1,200 processor seconds in the CI runs above (``test-top-default``
+model, about 1,200 processor seconds in the CI runs (``test-top-default``
 took 1,830 with 660 of tests), while the slower tests add roughly 1,000
 processor seconds to the 660 of the default list. The two costs are close,
 and one build per configuration keeps ``make coverage`` free of any build, so
