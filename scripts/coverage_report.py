@@ -131,6 +131,19 @@ def read_exclusions(path):
     return rules
 
 
+def read_misses(path):
+    """Every known miss is a cover point pattern and the reason it is not hit yet."""
+    misses = []
+    for number, text in enumerate(Path(path).read_text().splitlines(), 1):
+        if not text.strip() or text.startswith("#"):
+            continue
+        fields = text.split(None, 1)
+        if len(fields) < 2:
+            raise CoverageError(f"{path}:{number}: expected 'PATTERN REASON'")
+        misses.append({"target": fields[0], "reason": fields[1], "where": f"{path}:{number}"})
+    return misses
+
+
 def excluded(rules, kind, source, line):
     """Match a line or branch point of rtl/ against the file, line and branch rules."""
     for rule in rules:
@@ -237,6 +250,7 @@ def main():
                         required=True, help="a build and its test folder")
     parser.add_argument("--known", required=True, help="known issues of the top level")
     parser.add_argument("--exclusions", required=True, help="exclusion file")
+    parser.add_argument("--misses", required=True, help="cover points known to be missed")
     parser.add_argument("--plan", required=True, help="document with the cover point table")
     parser.add_argument("--out", required=True, help="folder for the merged data")
     parser.add_argument("--tool", default="verilator_coverage")
@@ -249,6 +263,7 @@ def main():
             raise CoverageError(f"{args.tool} is not on the path")
         known = read_known(args.known)
         rules = read_exclusions(args.exclusions)
+        misses = read_misses(args.misses)
         plan = read_plan(args.plan)
 
         # Merge and count each build
@@ -310,20 +325,26 @@ def main():
         failures.append(f"cover point {label} is not listed in the plan")
         print(f"FAIL  {label}: built but not listed in the plan")
     hit_count = 0
+    known_count = 0
     for name in sorted(groups):
         group = groups[name]
         rule = next((r for r in rules if r["kind"] == "cover" and
                      fnmatch.fnmatchcase(name, r["target"])), None)
+        miss = next((m for m in misses if fnmatch.fnmatchcase(name, m["target"])), None)
         if group["count"]:
             hit_count += 1
-            print(f"HIT   {name} {group['count']}")
+            note = f" (listed as a known miss in {miss['where']})" if miss else ""
+            print(f"HIT   {name} {group['count']}{note}")
+        elif miss:
+            known_count += 1
+            print(f"KNOWN {name}: {miss['reason']}")
         elif rule:
             rule["used"] += 1
             print(f"EXCL  {name}: {rule['reason']}")
         else:
             failures.append(f"cover point {name} missed")
             print(f"MISS  {name}")
-    print(f"coverage: {hit_count} of {len(groups)} cover points hit")
+    print(f"coverage: {hit_count} of {len(groups)} cover points hit, {known_count} known misses")
 
     # Every exclusion must still match something
     for rule in rules:
