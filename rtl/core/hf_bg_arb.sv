@@ -66,7 +66,7 @@ module hf_bg_arb
   ));
   a_spare_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      spare_valid_i |-> spare_i.kind == HF_KIND_SPARE);
+      spare_valid_i |-> spare_i.kind == HF_KIND_SPARE && !spare_i.demand);
   a_scrub_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       scrub_valid_i |-> scrub_i.kind == HF_KIND_SCRUB);

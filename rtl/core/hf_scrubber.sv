@@ -70,6 +70,7 @@ module hf_scrubber
 
     // Request register
     logic req_valid_q;
+    logic req_demand_q;
     logic [HF_SUB_LINE_W-1:0] req_line_q;
     logic req_take;
     logic req_free;
@@ -132,20 +133,23 @@ module hf_scrubber
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        req_valid_q <= 1'b0;
-        req_line_q  <= '0;
-        patrol_q    <= '0;
+        req_valid_q  <= 1'b0;
+        req_demand_q <= 1'b0;
+        req_line_q   <= '0;
+        patrol_q     <= '0;
       end else begin
         if (req_free) req_valid_q <= demand_pop || load_patrol;
+        if (req_free) req_demand_q <= demand_pop;
         if (demand_pop) req_line_q <= demand_head;
         else if (load_patrol) req_line_q <= patrol_q;
         if (load_patrol) patrol_q <= patrol_q + HF_SUB_LINE_W'(1);
       end
     end
 
-    assign bg_valid_o[s] = req_valid_q;
-    assign bg_o[s].kind  = HF_KIND_SCRUB;
-    assign bg_o[s].line  = req_line_q;
+    assign bg_valid_o[s]  = req_valid_q;
+    assign bg_o[s].kind   = HF_KIND_SCRUB;
+    assign bg_o[s].demand = req_demand_q;
+    assign bg_o[s].line   = req_line_q;
 
     // Count sequences and their outcomes
     always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -251,6 +251,7 @@ module hf_sparing
   for (genvar s = 0; s < NumSubch; s++) begin : g_port
     assign bg_valid_o[s]     = req_valid_q && subch_q == HF_SUBCH_W'(s);
     assign bg_o[s].kind      = HF_KIND_SPARE;
+    assign bg_o[s].demand    = 1'b0;
     assign bg_o[s].line      = {rank_q, req_line_q};
     assign unlock_valid_o[s] = unlock2_q.valid && unlock2_q.subch == HF_SUBCH_W'(s);
     assign unlock_wctx_o[s]  = unlock2_q.wctx;

@@ -317,6 +317,7 @@ package hf_pkg;
 
   typedef struct packed {
     hf_kind_e                 kind;
+    logic                     demand;
     logic [HF_HOST_W-1:0]     host;
     logic [HF_TAG_W-1:0]      tag;
     logic [HF_GEN_W-1:0]      gen;
@@ -410,6 +411,7 @@ package hf_pkg;
   // The subchannel is given by the port it arrives on.
   typedef struct packed {
     hf_kind_e                                     kind;
+    logic                                         demand;
     logic [HF_HOST_W-1:0]                         host;
     logic [HF_SUB_LINE_W-1:0]                     line;
     logic                                         uncorr;
@@ -418,9 +420,11 @@ package hf_pkg;
     logic                                         failed_only;
   } hf_corr_rec_t;
 
-  // Background read issued by the scrubber or the sparing engine
+  // Background read issued by the scrubber or the sparing engine. A demand
+  // scrub re-reads a line whose host read was already reported.
   typedef struct packed {
     hf_kind_e                 kind;
+    logic                     demand;
     logic [HF_SUB_LINE_W-1:0] line;
   } hf_bg_req_t;
 

@@ -315,6 +315,7 @@ module hf_rdbuf_slots
   always_ff @(posedge clk_i) begin
     if (corr_out_valid) begin
       rec_q.kind        <= corr_out_meta.meta.kind;
+      rec_q.demand      <= corr_out_meta.meta.demand;
       rec_q.host        <= corr_out_meta.meta.host;
       rec_q.line        <= corr_out_meta.meta.line;
       rec_q.uncorr      <= corr_out_uncorr;
@@ -323,6 +324,7 @@ module hf_rdbuf_slots
       rec_q.failed_only <= corr_out_failed_only;
     end else if (arrival_write) begin
       rec_q.kind        <= arrival.meta.meta.kind;
+      rec_q.demand      <= arrival.meta.meta.demand;
       rec_q.host        <= arrival.meta.meta.host;
       rec_q.line        <= arrival.meta.meta.line;
       rec_q.uncorr      <= 1'b1;

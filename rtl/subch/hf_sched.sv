@@ -100,6 +100,7 @@ module hf_sched
   logic b_wbk;
   logic b_bg;
   hf_kind_e b_kind;
+  logic b_demand;
   logic b_squash;
   logic [HF_HOST_W-1:0] b_host;
   hf_desc_t b_desc;
@@ -125,6 +126,7 @@ module hf_sched
   logic c_rmw;
   logic c_bg;
   hf_kind_e c_kind;
+  logic c_demand;
   logic [HF_HOST_W-1:0] c_host;
   hf_desc_t c_desc;
   logic [HF_RCTX_W-1:0] c_rctx;
@@ -207,6 +209,7 @@ module hf_sched
       .b_wbk_o      (b_wbk),
       .b_bg_o       (b_bg),
       .b_kind_o     (b_kind),
+      .b_demand_o   (b_demand),
       .b_squash_o   (b_squash),
       .b_host_o     (b_host),
       .b_desc_o     (b_desc)
@@ -222,6 +225,7 @@ module hf_sched
       .b_wbk_i       (b_wbk),
       .b_bg_i        (b_bg),
       .b_kind_i      (b_kind),
+      .b_demand_i    (b_demand),
       .b_squash_i    (b_squash),
       .b_host_i      (b_host),
       .b_desc_i      (b_desc),
@@ -260,6 +264,7 @@ module hf_sched
       .c_rmw_o       (c_rmw),
       .c_bg_o        (c_bg),
       .c_kind_o      (c_kind),
+      .c_demand_o    (c_demand),
       .c_host_o      (c_host),
       .c_desc_o      (c_desc),
       .c_rctx_o      (c_rctx),
@@ -366,6 +371,7 @@ module hf_sched
     rd_issue_ctx_o         = c_rctx;
     rd_issue_meta_o        = '0;
     rd_issue_meta_o.kind   = c_bg ? c_kind : c_rmw ? HF_KIND_RMW : HF_KIND_HOST;
+    rd_issue_meta_o.demand = c_bg && c_demand;
     rd_issue_meta_o.host   = c_host;
     rd_issue_meta_o.tag    = c_desc.tag;
     rd_issue_meta_o.gen    = c_desc.gen;
@@ -406,6 +412,9 @@ module hf_sched
   a_bg_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       c_bg |-> c_rmw && c_kind inside {HF_KIND_SCRUB, HF_KIND_SPARE});
+  a_demand_scrub :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_issue_valid_o && rd_issue_meta_o.demand |-> rd_issue_meta_o.kind == HF_KIND_SCRUB);
 
   // Bounded progress of a background request. While it waits no new
   // command issues on its line, so only contexts that matched when it parked

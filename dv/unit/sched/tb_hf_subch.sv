@@ -69,6 +69,7 @@ module tb_hf_subch;
 
   typedef struct {
     hf_kind_e kind;
+    bit       demand;
     line_t    line;
     int       accept;
     int       expect_written;
@@ -81,6 +82,7 @@ module tb_hf_subch;
     logic axi_err;
     logic failed_only;
     hf_kind_e kind;
+    logic demand;
   } rec_log_t;
 
   // DUT connections
@@ -653,9 +655,10 @@ module tb_hf_subch;
 
   // Background requests and their completions
 
-  function automatic void queue_bg(hf_kind_e kind, line_t line, int expect_written);
-    bgs.push_back('{kind: kind, line: line, accept: -1, expect_written: expect_written,
-                  done: 1'b0});
+  function automatic void queue_bg(hf_kind_e kind, line_t line, int expect_written,
+                                   bit demand = 1'b0);
+    bgs.push_back('{kind: kind, demand: demand, line: line, accept: -1,
+                  expect_written: expect_written, done: 1'b0});
     bg_queue.push_back(bgs.size() - 1);
   endfunction
 
@@ -668,6 +671,7 @@ module tb_hf_subch;
     bg = '0;
     if (bg_active) begin
       bg.kind = bgs[bg_cur].kind;
+      bg.demand = bgs[bg_cur].demand;
       bg.line = bgs[bg_cur].line;
     end
     bg_unlock_valid = 1'b0;
@@ -734,7 +738,8 @@ module tb_hf_subch;
     end
     if (rec_valid) begin
       rec_log.push_back('{line: rec.line, uncorr: rec.uncorr, axi_err: rec.axi_err,
-                        failed_only: rec.failed_only, kind: rec.kind});
+                        failed_only: rec.failed_only, kind: rec.kind, demand: rec.demand});
+      check(!rec.demand || rec.kind == HF_KIND_SCRUB, "demand flag on a record of no scrub");
     end
     if (bg_done_valid) begin
       int pick;
@@ -793,8 +798,8 @@ module tb_hf_subch;
     check(done.written, "sparing line not written");
     if (done.err) begin
       unlock_q.push_back('{due: cycle + 1, id: int'(done.wctx)});
-      bgs.push_back('{kind: HF_KIND_SPARE, line: done.line, accept: -1, expect_written: 1,
-                    done: 1'b0});
+      bgs.push_back('{kind: HF_KIND_SPARE, demand: 1'b0, line: done.line, accept: -1,
+                    expect_written: 1, done: 1'b0});
       bg_queue.push_front(bgs.size() - 1);
       return;
     end
@@ -991,12 +996,13 @@ module tb_hf_subch;
   endtask
 
   function automatic int count_recs(line_t line, hf_kind_e kind, bit uncorr, bit axi_err,
-                                    bit failed_only);
+                                    bit failed_only, bit demand = 1'b0);
     int count;
     count = 0;
     foreach (rec_log[idx]) begin
       if (rec_log[idx].line == line && rec_log[idx].kind == kind && rec_log[idx].uncorr == uncorr &&
-          rec_log[idx].axi_err == axi_err && rec_log[idx].failed_only == failed_only) begin
+          rec_log[idx].axi_err == axi_err && rec_log[idx].failed_only == failed_only &&
+          rec_log[idx].demand == demand) begin
         count++;
       end
     end
@@ -1077,10 +1083,10 @@ module tb_hf_subch;
     phys_data[l_degraded][64*5+:16] ^= 16'h3c5a;
 
     queue_bg(HF_KIND_SCRUB, l_clean, 0);
-    queue_bg(HF_KIND_SCRUB, l_corr, 1);
+    queue_bg(HF_KIND_SCRUB, l_corr, 1, 1'b1);
     queue_bg(HF_KIND_SCRUB, l_corr_err, 1);
-    queue_bg(HF_KIND_SCRUB, l_uncorr, 1);
-    queue_bg(HF_KIND_SCRUB, l_axi, 1);
+    queue_bg(HF_KIND_SCRUB, l_uncorr, 1, 1'b1);
+    queue_bg(HF_KIND_SCRUB, l_axi, 1, 1'b1);
     queue_bg(HF_KIND_SCRUB, l_poison, 0);
     queue_bg(HF_KIND_SCRUB, l_failed, 0);
     queue_bg(HF_KIND_SCRUB, l_degraded, 1);
@@ -1089,9 +1095,10 @@ module tb_hf_subch;
     // Records of the scrub reads
     check(count_line_recs(l_clean) == 0 && count_line_recs(l_poison) == 0,
           "record for a clean or poisoned line");
-    check(count_recs(l_corr, HF_KIND_SCRUB, 0, 0, 0) == 1, "record of the corrected line");
-    check(count_recs(l_uncorr, HF_KIND_SCRUB, 1, 0, 0) == 1, "record of the uncorrectable line");
-    check(count_recs(l_axi, HF_KIND_SCRUB, 1, 1, 0) == 1, "record of the AXI error line");
+    check(count_recs(l_corr, HF_KIND_SCRUB, 0, 0, 0, 1) == 1, "record of the corrected line");
+    check(count_recs(l_corr_err, HF_KIND_SCRUB, 0, 0, 0) == 1, "record of the patrol line");
+    check(count_recs(l_uncorr, HF_KIND_SCRUB, 1, 0, 0, 1) == 1, "record of the uncorrectable line");
+    check(count_recs(l_axi, HF_KIND_SCRUB, 1, 1, 0, 1) == 1, "record of the AXI error line");
     check(count_recs(l_failed, HF_KIND_SCRUB, 0, 0, 1) == 1, "record of the failed-group line");
     check(count_recs(l_degraded, HF_KIND_SCRUB, 0, 0, 0) == 1, "record of the degraded line");
 

@@ -124,6 +124,7 @@ module tb_hf_scrubber;
     r = '0;
     kind = $urandom % 10;
     r.kind = (kind < 7) ? HF_KIND_HOST : hf_kind_e'(1 + kind % 3);
+    r.demand = r.kind == HF_KIND_SCRUB && ($urandom % 2) == 0;
     r.host = HF_HOST_W'($urandom);
     r.line = (hot_lines > 0) ? HF_SUB_LINE_W'($urandom % hot_lines) : HF_SUB_LINE_W'($urandom);
     case ($urandom % 4)
@@ -200,6 +201,7 @@ module tb_hf_scrubber;
                 bg[s].line,
                 demand[s][0]
                 ));
+          check(bg[s].demand, $sformatf("subchannel %0d demand read without the demand flag", s));
           void'(demand[s].pop_front());
           demand_reads[s]++;
         end else begin
@@ -209,6 +211,7 @@ module tb_hf_scrubber;
                 bg[s].line,
                 next_patrol[s]
                 ));
+          check(!bg[s].demand, $sformatf("subchannel %0d patrol read with the demand flag", s));
           check(rt_cfg.scrub_en || prev_rt_en, "patrol read while disabled");
           next_patrol[s] = (next_patrol[s] + 1) & 64'hffff_ffff;
           patrol_reads[s]++;
