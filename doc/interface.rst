@@ -464,15 +464,51 @@ You read its state through the register block (``DEV_CORR``, ``DEV_UNCORR``,
 ``RANK_STATE``, ``POISON_*`` and ``EVQ_*``). It takes the correction records of
 every subchannel, the write error responses of host writes, the firewall
 violations and the events of the extent manager and the sparing engine.
-Records of scrub and sparing reads are counted like those of host reads, so a
-corrected line that a host read reports is counted again by its demand scrub.
+
+Correction records
+~~~~~~~~~~~~~~~~~~
+
+A subchannel sends a record for every line read that needed the corrector,
+was uncorrectable or was answered with an AXI read error. The read is a host
+read, the read of a partial write (merge read), a scrub read or a sparing
+read. A scrub read taken from the demand queue is a demand scrub, and every
+other scrub read is a patrol read (see Scrubbing).
+
+Each detection of an error on a line counts once. Host, merge, patrol and
+sparing reads detect the errors they find. A demand scrub re-reads a line
+whose host read has already been reported, so its record changes no count,
+bucket or line counter and raises no event. It only enters an uncorrectable
+line or a line read with an AXI error in the poison list, because the scrub
+writes such a line back with the poison marking. This entry is skipped like
+any repeat of the last entry when it follows the host read's own entry.
+
+=================== ============ ================ ============== ==========
+Record of           Device       ``CORR_LINES``,  Poison list    Event
+                    counts and   ``UNCORR_LINES``
+                    buckets
+=================== ============ ================ ============== ==========
+Host read           yes          yes              yes            yes
+Merge read          yes          yes              yes            yes
+Patrol read         yes          yes              yes            yes
+Sparing read        yes          yes              yes            yes
+Demand scrub        no           no               yes            no
+=================== ============ ================ ============== ==========
+
+The poison list column applies to uncorrectable lines and AXI read errors
+only. The tables below give the effect of each record that counts. A demand
+scrub's record of a corrected line is not queued in the error manager at all.
+Its record of an uncorrectable line or an AXI read error is queued, and if
+it finds the subchannel's input queue full it is lost without a count in
+the overflow record, because it has no event.
 
 Devices and counts
 ~~~~~~~~~~~~~~~~~~
 
 Device ``d`` of rank ``r`` on subchannel ``s`` has the index ``40 s + 10 r +
 d``, 320 devices in the default build. Each device has three 16-bit counts
-that saturate at 65,535 and are cleared only by ``rst_ni``.
+that saturate at 65,535 and are cleared only by ``rst_ni``. The table gives
+the effect of a record that counts, which is every record except that of a
+demand scrub.
 
 ============================= ===================================================
 Line reported                 Effect on the counts
@@ -564,15 +600,16 @@ Events of other units keep the fields that the reporting unit gives them.
 
 .. [#] The lowest device on a tie, and 15 when no device has a count.
 .. [#] One bit per host, the host of the request for host reads and
-   read-modify-writes, zero for scrub and sparing reads.
+   read-modify-writes, zero for patrol and sparing reads.
 
 Every correction record, write error, violation and unit event gives one
-event, with one exception. A corrected line whose corrections all lie on the
+event, with two exceptions. A demand scrub's record raises none, as stated
+under Correction records. A corrected line whose corrections all lie on the
 failed device's group raises no ``HF_EV_CORRECTED``, because once a device is
 marked every read of its rank, and every line that sparing re-encodes, would
 queue such an event with nothing new in it. A record's own event is queued
 before any marking event it causes, and ``HF_EV_POISON_FULL`` follows the
-event of the line that filled the list. Events from different sources have
+event of the line that filled the list, if that line raised one. Events from different sources have
 no order.
 
 Event queue and overflow
@@ -972,8 +1009,8 @@ meaning given under Address map and extents. ``HOST_CTRL`` bit 8 is the
 register request for a port reset described under Port reset.
 
 ``CORR_LINES`` and ``UNCORR_LINES`` count the corrector's records of host,
-merge, scrub and sparing reads. Records of AXI read errors are counted in
-neither. Both counters saturate at 0xFFFFFFFF and clear only at ``rst_ni``,
+merge, patrol and sparing reads. Records of demand scrubs and of AXI read
+errors are counted in neither. Both counters saturate at 0xFFFFFFFF and clear only at ``rst_ni``,
 and so do the ``SCRUB_*`` counters. The other 16-bit counts saturate as well.
 
 Error injection

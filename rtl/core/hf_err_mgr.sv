@@ -79,6 +79,7 @@ module hf_err_mgr
     logic                                    uncorr;
     logic                                    poison;
     logic                                    failed_only;
+    logic                                    no_event;
     logic [HF_DEVICES-1:0][HF_DEV_CNT_W-1:0] dev_count;
   } item_t;
 
@@ -172,9 +173,14 @@ module hf_err_mgr
   // Correction records
   for (genvar s = 0; s < NumSubch; s++) begin : gen_rec
     logic [HF_SUBCH_W-1:0] subch;
+    logic rec_keep;
     assign subch = HF_SUBCH_W'(s);
 
-    assign src_valid[s] = rec_valid_i[s];
+    // Keep a demand scrub's record only for its poison entry
+    // Its host read has already been counted and logged, so a corrected re-read carries
+    // nothing new. It raises no event, so a loss at a full queue is not counted either.
+    assign rec_keep = !rec_i[s].demand || rec_i[s].uncorr || rec_i[s].axi_err;
+    assign src_valid[s] = rec_valid_i[s] && !rec_i[s].demand;
     assign src_kind[s] = rec_i[s].axi_err ? HF_EV_RD_ERR :
                          rec_i[s].uncorr ? HF_EV_UNCORR : HF_EV_CORRECTED;
 
@@ -185,7 +191,7 @@ module hf_err_mgr
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .flush_i    (1'b0),
-        .push_i     (rec_valid_i[s] && !src_full[s]),
+        .push_i     (rec_valid_i[s] && rec_keep && !src_full[s]),
         .push_data_i(rec_i[s]),
         .full_o     (src_full[s]),
         .pop_i      (src_pop[s]),
@@ -211,6 +217,13 @@ module hf_err_mgr
                                 !rec_head[s].uncorr;
       if (!rec_head[s].axi_err && !rec_head[s].uncorr)
         src_item[s].dev_count = rec_head[s].dev_count;
+
+      // Enter a demand scrub's line in the poison list and change nothing else
+      if (rec_head[s].demand) begin
+        src_item[s].uncorr    = 1'b0;
+        src_item[s].no_event  = 1'b1;
+        src_item[s].dev_count = '0;
+      end
     end
   end
 
@@ -387,7 +400,7 @@ module hf_err_mgr
       cur_valid_q      <= 1'b1;
       // A line corrected on the failed group alone is counted without an
       // event, because every read of a marked rank would raise one
-      ev_pending_q     <= !arb_item.failed_only;
+      ev_pending_q     <= !arb_item.failed_only && !arb_item.no_event;
       poison_pending_q <= arb_item.poison;
       full_pending_q   <= 1'b0;
       // An uncorrectable line is one update of its rank's count
@@ -521,6 +534,10 @@ module hf_err_mgr
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_go |-> !ev_pending_q || push_rec_ev);
   a_done_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cur_done |-> dev_left_d == '0);
+  a_demand_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arb_take && arb_item.no_event |-> arb_item.poison && arb_item.dev_count == '0 &&
+                                        !arb_item.uncorr);
   a_stat_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(stat_rd_i));
   a_stat_one_source :

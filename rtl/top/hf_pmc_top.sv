@@ -75,6 +75,7 @@ module hf_pmc_top
   logic [NumSubch-1:0][HF_RANKS-1:0][HF_DEV_W-1:0] failed_dev;
   logic [NumSubch-1:0] corr_rec_valid;
   hf_corr_rec_t [NumSubch-1:0] corr_rec;
+  logic [NumSubch-1:0] line_rec_valid;
   logic [NumSubch-1:0] wr_err_valid;
   logic [NumSubch-1:0][HF_HOST_W-1:0] wr_err_host;
   logic [NumHosts-1:0] host_rst_active;
@@ -129,6 +130,11 @@ module hf_pmc_top
   logic [1:0] stat_sel;
   logic [8:0] stat_idx;
 
+  // Count lines without demand scrubs, whose host reads were counted already
+  for (genvar s = 0; s < NumSubch; s++) begin : g_line_rec
+    assign line_rec_valid[s] = corr_rec_valid[s] && !corr_rec[s].demand;
+  end
+
   hf_regs #(
       .Cfg(Cfg)
   ) u_regs (
@@ -157,7 +163,7 @@ module hf_pmc_top
       .evq_pop_o        (evq_pop),
       .poison_count_i   (poison_count),
       .poison_full_i    (poison_full),
-      .corr_valid_i     (corr_rec_valid),
+      .corr_valid_i     (line_rec_valid),
       .corr_rec_i       (corr_rec),
       .rank_i           (rank_state_all),
       .spare_busy_i     (spare_busy),

@@ -166,6 +166,13 @@ package errmgr_model_pkg;
       hf_event_t ev;
       int rank;
       rank = int'(rec.line[HF_SUB_LINE_W-1-:HF_RANK_W]);
+
+      // A demand scrub only enters a line it could not read in the poison list
+      if (rec.demand) begin
+        if (rec.axi_err || rec.uncorr) add_poison(subch, rec.line);
+        return;
+      end
+
       ev = '0;
       ev.kind = rec.axi_err ? HF_EV_RD_ERR : rec.uncorr ? HF_EV_UNCORR : HF_EV_CORRECTED;
       ev.subch = HF_SUBCH_W'(subch);

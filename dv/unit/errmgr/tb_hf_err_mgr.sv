@@ -366,6 +366,7 @@ module tb_hf_err_mgr;
     int devices;
     value = make_rec(urand(0, 3), urand(0, (1 << 30) - 1), hf_kind_e'(urand(0, 3)),
                      urand(0, Hosts - 1));
+    value.demand = value.kind == HF_KIND_SCRUB && chance(50);
     if (chance(axi_pct)) begin
       value.axi_err = 1'b1;
     end else if (chance(uncorr_pct)) begin
@@ -745,6 +746,91 @@ module tb_hf_err_mgr;
     check(model.spares.size() == 0, $sformatf("%0d spare requests not seen", model.spares.size()));
     check_counters();
     $display("errmgr: [%s] %0d spare requests taken", test_name, spare_count);
+    drain_and_account();
+    end_test(failures_at_start);
+  endtask
+
+  // Demand scrub records count nothing and raise no event, patrol and sparing records count
+  task automatic test_demand();
+    int failures_at_start;
+    hf_corr_rec_t value;
+    failures_at_start = failed_checks;
+    begin_test("demand");
+    apply_reset();
+    ordered = 1;
+    spare_ready_pct = 50;
+    set_threshold(10);
+    ticks(400);
+
+    // A host read and its demand scrub leave device 4 at 6, below the threshold
+    value = make_rec(2, 'h2000, HF_KIND_HOST, 6);
+    value.dev_count[4] = 4'd6;
+    send_rec(3, value);
+    ticks(20);
+    value.kind = HF_KIND_SCRUB;
+    value.demand = 1'b1;
+    value.host = '0;
+    send_rec(3, value);
+    ticks(20);
+    settle();
+    check(!failed[3][2], "demand scrub left the rank unmarked");
+    check_counters();
+
+    // A patrol read of another line is a detection and marks the device
+    value.line[HF_RANK_LINE_W-1:0] = 'h2001;
+    value.demand = 1'b0;
+    send_rec(3, value);
+    ticks(20);
+    settle();
+    check(failed[3][2] && failed_dev[3][2] == 4'd4, "patrol record marked device 4");
+
+    // A sparing read counts as well
+    value = make_rec(1, 'h77, HF_KIND_SPARE, 0);
+    value.dev_count[8] = 4'd3;
+    value.dev_count[1] = 4'd1;
+    send_rec(5, value);
+    ticks(20);
+
+    // A demand scrub that cannot read its line enters it in the poison list only, and a
+    // repeat of the host read's entry is skipped
+    value = make_rec(0, 'h3000, HF_KIND_SCRUB, 0);
+    value.demand = 1'b1;
+    value.uncorr = 1'b1;
+    send_rec(1, value);
+    ticks(20);
+    value = make_rec(0, 'h3001, HF_KIND_HOST, 2);
+    value.uncorr = 1'b1;
+    send_rec(1, value);
+    ticks(20);
+    value.kind = HF_KIND_SCRUB;
+    value.demand = 1'b1;
+    send_rec(1, value);
+    ticks(20);
+    value = make_rec(3, 'h3002, HF_KIND_SCRUB, 0);
+    value.demand = 1'b1;
+    value.uncorr = 1'b1;
+    value.axi_err = 1'b1;
+    send_rec(6, value);
+    ticks(20);
+    settle();
+    check(int'(poison_count) == 3, $sformatf("%0d poison entries, expected 3", poison_count));
+    check(model.events.size() == 0, $sformatf("%0d events not seen", model.events.size()));
+    check_poison(0);
+    check_counters();
+
+    // Demand records every cycle take no input queue room and lose no event
+    ordered = 0;
+    for (int i = 0; i < 200; i++) begin
+      value = make_rec(1, 'h5000 + i, HF_KIND_SCRUB, 0);
+      value.demand = 1'b1;
+      value.dev_count[i%HF_DEVICES] = 4'd8;
+      send_rec(2, value);
+      if (i % 8 == 0) send_corr(2, 0, 5, 1);
+      tick();
+    end
+    settle();
+    check(lost_total == 0 && !evq_overflow, $sformatf("%0d events lost", lost_total));
+    check_counters();
     drain_and_account();
     end_test(failures_at_start);
   endtask
@@ -1137,6 +1223,7 @@ module tb_hf_err_mgr;
     test_reset_access();
     test_counts();
     test_marking();
+    test_demand();
     test_leak();
     test_poison();
     test_overflow();
