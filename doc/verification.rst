@@ -320,8 +320,8 @@ inject               Injection into a data device and a check device on every
                      uncorrectable (the data-device lines are stored again
                      after their first reads), and a once-injection with
                      ``INJ_STATUS``. The model expects the corrector, and the
-                     line counters must match the model's records, demand
-                     scrubs included, with no demand record dropped
+                     line counters must match the model's records, which
+                     leave out demand scrubs, with no demand record dropped
 inject_poison        Injection into device 3 on full and partial writes, read
                      back corrected, stored again the same way (the demand
                      scrubs rewrote the lines clean), then read over a memory
@@ -466,7 +466,9 @@ scrub_kinds   Scrubs of a clean, a corrected, an uncorrectable, an AXI read
               error, a poisoned, a failed-group-only and a degraded line, and
               a write-back with an error response. Checks ``written`` and
               ``err``, the correction records, the stored lines and later
-              host reads.
+              host reads. The corrected, uncorrectable and AXI error lines
+              are demand scrubs, and their records must carry the demand
+              flag, which no other record may carry.
 spare         24 lines of a rank with a garbage device, spared in order
               within a window of ``SpareInFlight`` lines with out-of-order B,
               one slow line, two error responses and retries, and a
@@ -605,6 +607,13 @@ read_pop         Pops eight cycles after the head is read, as register software
                  does, under a corrected line every fourth cycle, so overflow
                  records reach the head while events are still lost. The head
                  must not change before its pop.
+demand           Demand scrub records beside host, patrol and sparing records.
+                 A host read and its demand scrub leave a bucket below the
+                 threshold, and a patrol record then marks the device. A
+                 demand scrub of an uncorrectable or unreadable line enters
+                 the poison list without an event, a repeat of the host read's
+                 entry is skipped, and 200 back-to-back demand records lose no
+                 event
 msi              Enable low with a waiting request, a drain while disabled,
                  20,000 cycles of random events, pops, ``msi_ready_i`` and
                  settings
@@ -645,9 +654,10 @@ record's counts, group by group and in total. Every test sets
 so a marked rank stays degraded.
 
 The model follows every scrub that reaches a subchannel port (see the
-scrubber section below). A corrected read whose demand scrub runs therefore
-adds two events, and a device's bucket grows twice, while a demand record
-that the scrubber drops or merges adds nothing. A test leaves a line alone
+scrubber section below). A demand scrub's record only enters an uncorrectable
+or unreadable line in the poison list, so a corrected read counts once and
+raises one event whether its demand scrub runs, is merged or is dropped. A
+test leaves a line alone
 until its demand scrub has ended where the order of records matters, and
 waits 4,000 cycles after a burst. Before it compares counts and events, it
 checks the scrubs the model saw against the scrubber's counters
@@ -689,7 +699,11 @@ counts       Correctable lines on two devices, a tie between two devices,
              uncorrectable lines, a line read with an AXI error three times
              (once after another entry), write errors, and reads, writes and
              partial writes of host 0 through a window onto host 1's extents.
-             Every ``DEV_CORR`` and
+             Then six reads with two bad symbols on device 5 of subchannel 2
+             rank 1 at a threshold of 16, which the device must stay below.
+             Every read with an error runs its demand scrub. The scrubs the
+             ports showed must match the scrubber's counters with none
+             dropped, and at least one must have run. Every ``DEV_CORR`` and
              ``DEV_UNCORR``, every ``CORR_LINES`` and ``UNCORR_LINES``, every
              poison entry and one past the last, and the events in order.
 ptl_uncorr   Partial writes to uncorrectable lines in the normal layout, in the
@@ -700,9 +714,8 @@ ptl_uncorr   Partial writes to uncorrectable lines in the normal layout, in the
 
 The MSI monitor runs in every test. It fails a message whose valid drops or
 whose data changes before ``msi_ready_i``. In the MSI test a message must
-also carry ``MSI_DATA`` as committed when it was raised. The MSI test counts
-the records each event adds from the model, because the demand scrub of the
-read adds one.
+also carry ``MSI_DATA`` as committed when it was raised. The MSI test takes
+the number of records each read adds from the model.
 
 Scrubber and sparing engine unit tests
 --------------------------------------
@@ -719,7 +732,8 @@ the Scrubbing and Sparing sections of the interface specification.
 
 The scrubber model keeps the demand queue of every subchannel and the next
 patrol line. Each request that the scrubber loads must be the head of the
-model's queue, or the next patrol line when the queue is empty. Records of
+model's queue, or the next patrol line when the queue is empty, and must
+carry the demand flag exactly when it comes from the queue. Records of
 every kind, failed-group-only corrections and repeats of a hot line are fed
 in, and at the end of each test the port is drained and the four counters
 and ``SCRUB_POS`` are compared with the model.
@@ -813,7 +827,9 @@ follows.
   it predicted, and takes any other read of the line as a background read.
   It reports that read at once with no host, in the layout the line is
   stored in, so the record's counts, events and poison entry follow the
-  scrubs and sparing reads that really happen.
+  scrubs and sparing reads that really happen. The read is reported as a
+  demand scrub when a demand record of the line is due and sparing cannot
+  own the line, and as a patrol or sparing read otherwise.
 * A write must be the result of the oldest host write or merge of the line
   that has not reached the port yet, or a write-back of what the line holds.
   A write-back stores the corrected data re-encoded, or the poison marking
@@ -1185,11 +1201,15 @@ Limits
 
 The error manager tests turn sparing off. The model cannot tell a dropped
 demand record from a merged one, so ``SCRUB_DROP`` is only bounded by the
-records no scrub took. A scrub that reads a line the model still expects a
-host read of, and writes nothing, is taken for that host read. Its record is
-then not reported, which changes the counts only for a line corrected on the
-failed group alone. A run that spares a whole rank is not walked at its end,
-because the model checks the lines of a sparing range only up to 2^20.
+records no scrub took. A demand record that no scrub took stays due, so a
+later patrol read of its line is reported as a demand scrub and its record is
+not counted. A demand scrub of a line that sparing may still re-encode is
+reported as a sparing read and is counted. A scrub that reads a line the model
+still expects a host read of, and writes nothing, is taken for that host read.
+Its record is then not reported, which changes the counts only for a line
+corrected on the failed group alone. A run that spares a whole rank is not
+walked at its end, because the model checks the lines of a sparing range only
+up to 2^20.
 
 Corrector unit testbench
 ========================

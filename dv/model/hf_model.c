@@ -1001,14 +1001,14 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
     /* Predict a read, then report it; its AR is expected on the port */
     if (opcode == HF_MODEL_OP_RD) {
         int result = predict_read(s, l, exp_data) | kind;
-        hf_err_access(host, s, l, 1);
+        hf_err_access(host, s, l, HF_SRC_HOST);
         port_get(s, l)->host_reads++;
         return result;
     }
 
     /* Report the read of a read-modify-write */
     if (opcode == HF_MODEL_OP_WR_PTL) {
-        hf_err_access(host, s, l, 0);
+        hf_err_access(host, s, l, HF_SRC_MERGE);
         port_get(s, l)->host_reads++;
     }
 
@@ -1695,7 +1695,10 @@ static void read_background(int subch, uint32_t line, struct port_rec *a)
         a->read_failed_only = (uint8_t)report.failed_only;
         memcpy(a->read_out, out, sizeof out);
         count_record(subch, how);
-        hf_err_record(-1, subch, line, how, report.dev_count, report.failed_only, 0);
+        /* A scrub read with a demand record due is taken for that demand scrub, but a read
+           that sparing may own counts as a sparing read */
+        int source = !a->may_spare && a->due > 0 ? HF_SRC_DEMAND : HF_SRC_BACKGROUND;
+        hf_err_record(-1, subch, line, how, report.dev_count, report.failed_only, source);
         a->need_write = (how == HF_READ_CORRECTED && !report.failed_only) ||
                         how == HF_READ_UNCORR || how == HF_READ_AXI_ERR;
     }

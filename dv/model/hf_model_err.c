@@ -235,8 +235,16 @@ static void record_uncorr(int host, int subch, uint32_t line)
 /* Apply one correction record. Host -1 is a scrub or sparing read. A host read that finds an
    error leaves a demand record for the scrubber. */
 void hf_err_record(int host, int subch, uint32_t line, int how, const int count[HF_RS_DEVICES],
-                   int failed_only, int demand)
+                   int failed_only, int source)
 {
+    /* A demand scrub re-reads what its host read reported, so it only enters a line it could
+       not read in the poison list */
+    if (source == HF_SRC_DEMAND) {
+        if (how == HF_READ_UNCORR || how == HF_READ_AXI_ERR)
+            add_poison(subch, line);
+        return;
+    }
+
     /* Log and poison an AXI read error, which the line counters leave out */
     if (how == HF_READ_AXI_ERR) {
         add_event(EV_RD_ERR, subch, (int)(line >> 30), NO_DEVICE, host_bit(host), line);
@@ -248,21 +256,21 @@ void hf_err_record(int host, int subch, uint32_t line, int how, const int count[
     }
 
     /* Queue a demand scrub unless the line is clean, marked or wrong on the failed group only */
-    if (!demand || !scrub_present || how == HF_READ_CLEAN || how == HF_READ_POISON ||
+    if (source != HF_SRC_HOST || !scrub_present || how == HF_READ_CLEAN || how == HF_READ_POISON ||
         (how == HF_READ_CORRECTED && failed_only))
         return;
     hf_model_demand_due(subch, line);
 }
 
 /* Record what a host read or the read of a read-modify-write reports */
-void hf_err_access(int host, int subch, uint32_t line, int demand)
+void hf_err_access(int host, int subch, uint32_t line, int source)
 {
     int count[HF_RS_DEVICES];
     int failed_only = 0;
 
     int how = hf_model_read_record(subch, line, count, &failed_only);
     if (how >= 0)
-        hf_err_record(host, subch, line, how, count, failed_only, demand);
+        hf_err_record(host, subch, line, how, count, failed_only, source);
 }
 
 /* Sparing events, and the state a finished run leaves */

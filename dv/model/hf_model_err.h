@@ -16,12 +16,19 @@ extern "C" {
 #define HF_READ_UNCORR 3
 #define HF_READ_AXI_ERR 4
 
+/* Reads that report to the error manager: a patrol or sparing read is a background read, and
+   a demand scrub re-reads a line whose host read has reported already */
+#define HF_SRC_HOST 0
+#define HF_SRC_MERGE 1
+#define HF_SRC_BACKGROUND 2
+#define HF_SRC_DEMAND 3
+
 /* Hooks of the request model; host -1 is a scrub or sparing read */
 void hf_err_reset(void);
 int hf_err_erased_device(int subch, uint32_t line);
-void hf_err_access(int host, int subch, uint32_t line, int demand);
+void hf_err_access(int host, int subch, uint32_t line, int source);
 void hf_err_record(int host, int subch, uint32_t line, int how, const int count[10],
-                   int failed_only, int demand);
+                   int failed_only, int source);
 void hf_err_write_error(int host, int subch);
 void hf_err_firewall(int host, int subch, uint32_t line, int write);
 

@@ -911,8 +911,18 @@
     reg_check(ErrRegEvqStatus, 32'h0, "evq: status at the end");
   endtask
 
-  // Read the counts after a known set of correctable, uncorrectable and failed accesses
+  // Read the counts after a known set of correctable, uncorrectable and failed accesses. Each
+  // read that finds an error starts a demand scrub, which re-reads the error and must add
+  // nothing to the counts, the buckets or the line counters.
   task automatic test_err_counts();
+    int BucketSubch = 2;
+    int BucketRank = 1;
+    int BucketHost = 3;
+    int BucketDevice = 5;
+    int BucketSymbols = 2;
+    int BucketReads = 6;
+    int BucketThreshold = 16;
+    int demand_scrubs = 0;
     logic [HF_HOST_LINE_W-1:0] addr;
     logic [HF_HOST_LINE_W-1:0] repeat_addr;
 
@@ -963,11 +973,32 @@
       serial(0, hf_opcode_e'(i % 3), addr, 64'hff00);
     end
 
+    // A bucket below the threshold stays there, where counting each demand scrub as well would
+    // take it past the threshold and mark the device
+    reg_write(ErrRegThreshold, 32'(BucketThreshold));
+    reg_write(ErrRegCommit, 32'h1);
+    hf_err_set_threshold(BucketThreshold);
+    hf_model_set_fault(BucketSubch, BucketRank, BucketDevice, FaultXor, symbol_pattern(
+                       BucketSymbols));
+    for (int i = 0; i < BucketReads; i++) begin
+      serial(BucketHost, HF_OP_RD, rank_line(BucketHost, BucketSubch));
+    end
+    $display("[%0d] counts: bucket of device %0d at %0d in the model, threshold %0d", cycle,
+             BucketDevice, hf_err_dev_uncorr(40 * BucketSubch + 10 * BucketRank + BucketDevice) >>
+             16, BucketThreshold);
+    check_rank(BucketSubch, BucketRank);
+
     stop_background();
     run_cycles(SettleCycles);
     $display("[%0d] counts: model reads %0d corrected %0d uncorrectable %0d miscorrected %0d", cycle,
              hf_model_stat(StatReads), hf_model_stat(StatCorrected), hf_model_stat(StatUncorr),
              hf_model_stat(StatMiscorrect));
+
+    // Every scrub the ports showed must be one the model expected, none dropped
+    check_scrub_follow(1'b0);
+    for (int s = 0; s < NumSubch; s++) demand_scrubs += hf_model_follow_stat(s, FollowDemandScrubs);
+    $display("[%0d] counts: %0d demand scrubs seen on the ports", cycle, demand_scrubs);
+    if (Cfg.ScrubEn && demand_scrubs == 0) tb_error("counts: no demand scrub ran");
     check_counts();
     check_poison_list();
     check_events_in_order();

@@ -304,7 +304,7 @@
     apb_wait();
     read_each(host + 1, lines);
 
-    // The line counters follow the corrector's records, demand scrubs included
+    // The line counters follow the corrector's records, without those of demand scrubs
     $display("[%0d] inject: model counts %0d corrected and %0d uncorrectable reads", cycle,
              hf_model_stat(StatCorrected) - start_corrected,
              hf_model_stat(StatUncorr) - start_uncorr);
