@@ -570,6 +570,12 @@ The sparing rows M057 to M060 were moved two lines down, with the same old and
 new text, when two index widths were added to ``hf_sparing.sv``. M060's text
 occurs twice in that file, so it reported ``line-gone`` until it was moved.
 
+When the demand flag of scrub reads was added, the text of M022 (line 99 of
+``hf_sched_arb.sv``), M036 (line 243 of ``hf_err_mgr.sv``), M055 and M056
+(lines 88 and 91 of ``hf_scrubber.sv``) moved down. Each text occurs more than
+once in its file, so the rows were given their new lines with the same old and
+new text. They were not run again after the move.
+
 The M016 proof depends on the pending write address of ``hf_ram_1r1w``. When
 that register was loaded in every cycle without an enable, the mutant's index
 of an idle bank reached it, and eqy failed on that register in both banks,
