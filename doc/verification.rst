@@ -635,12 +635,11 @@ through the host ports, the APB port and the MSI port. Its reference model is
 ``dv/model/hf_model_err.c``. The request model calls it for every read, every
 read of a partial write, every write answered with an AXI error and every
 access refused by the firewall, at the moment the request is sent. It then
-keeps the device counts, the buckets, the failed-device table, the line
-counts of every subchannel (``UNCORR_LINES`` includes AXI read errors, as
-the corrector's record does), the poison list and the list of expected events,
-all by the rules of the interface specification's error reporting section.
-Reads of a rank with a failed device are predicted in erasure mode from the
-request after the marking on.
+keeps the device counts, the buckets, the failed-device table, the line counts
+of every subchannel (which leave out AXI read errors and demand scrubs), the
+poison list and the list of expected events, all by the rules of the interface
+specification's error reporting section. Reads of a rank with a failed device
+are predicted in erasure mode from the request after the marking on.
 
 The model records in request order, and the design records in the order its
 correctors finish. Where the order of records matters (the bucket that
