@@ -477,10 +477,13 @@ other scrub read is a patrol read (see Scrubbing).
 Each detection of an error on a line counts once. Host, merge, patrol and
 sparing reads detect the errors they find. A demand scrub re-reads a line
 whose host read has already been reported, so its record changes no count,
-bucket or line counter and raises no event. It only enters an uncorrectable
-line or a line read with an AXI error in the poison list, because the scrub
-writes such a line back with the poison marking. This entry is skipped like
-any repeat of the last entry when it follows the host read's own entry.
+bucket or line counter and raises no event, whatever it finds. A line that was
+corrected by its host read and has become uncorrectable by its demand scrub is
+therefore counted as corrected only. A demand scrub only enters an
+uncorrectable line or a line read with an AXI error in the poison list,
+because the scrub writes such a line back with the poison marking. This entry
+is skipped like any repeat of the last entry when it follows the host read's
+own entry.
 
 =================== ============ ================ ============== ==========
 Record of           Device       ``CORR_LINES``,  Poison list    Event
