@@ -652,6 +652,15 @@ record's counts, group by group and in total. Every test sets
 ``LEAK_PERIOD`` to zero, so buckets never leak, and ``SPARE_CTRL`` to zero,
 so a marked rank stays degraded.
 
+The demand scrub of a read that marks a device races the marking. Its read can
+reach the port before the failed-device table shows the device, so it reads
+the line in the normal layout and writes it back, while the model decodes it
+in the degraded layout and expects no write-back. The tests that mark a device
+by its own corrections (dev_fail, dev_refused, ptl_uncorr and spare_gradual,
+and spare_bresp and spare_rate through ``mark_device``) therefore send the
+access that the model predicts to mark it as a partial write, whose merge read
+starts no demand scrub.
+
 The model follows every scrub that reaches a subchannel port (see the
 scrubber section below). A demand scrub's record only enters an uncorrectable
 or unreadable line in the poison list, so a corrected read counts once and

@@ -125,6 +125,11 @@ void hf_err_set_threshold(int value)
     threshold = (uint32_t)value & COUNT_MAX;
 }
 
+int hf_err_threshold(void)
+{
+    return (int)threshold;
+}
+
 int hf_err_erased_device(int subch, uint32_t line)
 {
     if (subch < 0 || subch >= ERR_SUBCH)

@@ -48,6 +48,7 @@ int hf_err_spare_limit(void);
 
 /* Settings and register words for the testbench */
 void hf_err_set_threshold(int value);
+int hf_err_threshold(void);
 int hf_err_dev_corr(int dev);
 int hf_err_dev_uncorr(int dev);
 int hf_err_rank_state(int subch, int rank);

@@ -2,6 +2,7 @@
 
   // Reference model of the error manager
   import "DPI-C" function void hf_err_set_threshold(input int value);
+  import "DPI-C" function int hf_err_threshold();
   import "DPI-C" function int hf_err_dev_corr(input int dev);
   import "DPI-C" function int hf_err_dev_uncorr(input int dev);
   import "DPI-C" function int hf_err_rank_state(
@@ -239,6 +240,15 @@
     addr = any_line(subch);
     if (sub_line(host, addr) >> 30 != longint'(host / 2)) tb_error("rank_line: wrong rank");
     return addr;
+  endfunction
+
+  // Whether one more line with this many symbols corrected on the device marks it. The demand
+  // scrub of a read that marks a device races the marking, and the model cannot tell in which
+  // layout that scrub reads its line, so the tests send such an access as a partial write,
+  // whose merge read starts no demand scrub.
+  function automatic bit marks_device(int subch, int rank, int device, int symbols);
+    return hf_err_rank_state(subch, rank) == 0 &&
+        (hf_err_dev_uncorr(40 * subch + 10 * rank + device) >> 16) + symbols > hf_err_threshold();
   endfunction
 
   // Run one request alone so that its record reaches the error manager before the next
@@ -589,7 +599,13 @@
     for (int step = 1; step <= 8 && marked_step == 0; step++) begin
       hf_model_clear_faults();
       hf_model_set_fault(Subch, Rank, Failing, FaultXor, symbol_pattern(step));
-      for (int i = 0; i < 3; i++) serial(Host, HF_OP_RD, rank_line(Host, Subch));
+      for (int i = 0; i < 3; i++) begin
+        if (marks_device(Subch, Rank, Failing, step)) begin
+          serial(Host, HF_OP_WR_PTL, rank_line(Host, Subch), rng_next(rng) | 64'h1);
+        end else begin
+          serial(Host, HF_OP_RD, rank_line(Host, Subch));
+        end
+      end
       serial(Host, HF_OP_WR_PTL, rank_line(Host, Subch), rng_next(rng) | 64'h1);
       $display("[%0d] dev_fail: %0d bad symbols per line, bucket %0d in the model", cycle, step,
                hf_err_dev_uncorr(40 * Subch + 10 * Rank + Failing) >> 16);
@@ -667,7 +683,11 @@
     err_setup(threshold);
     hf_model_set_fault(Subch, Rank, Failing, FaultXor, symbol_pattern(8));
     while (hf_err_rank_state(Subch, Rank) == 0 && reads < 20) begin
-      serial(Host, HF_OP_RD, rank_line(Host, Subch));
+      if (marks_device(Subch, Rank, Failing, 8)) begin
+        serial(Host, HF_OP_WR_PTL, rank_line(Host, Subch), rng_next(rng) | 64'h1);
+      end else begin
+        serial(Host, HF_OP_RD, rank_line(Host, Subch));
+      end
       reads++;
     end
     $display("[%0d] dev_refused: device %0d marked after %0d reads", cycle, Failing, reads);
@@ -1034,7 +1054,11 @@
     // Degraded layout: a failed device plus five further symbol errors
     hf_model_set_fault(7, 1, 4, FaultXor, symbol_pattern(8));
     while (hf_err_rank_state(7, 1) == 0 && reads < 10) begin
-      serial(2, HF_OP_RD, rank_line(2, 7));
+      if (marks_device(7, 1, 4, 8)) begin
+        serial(2, HF_OP_WR_PTL, rank_line(2, 7), rng_next(rng) | 64'h1);
+      end else begin
+        serial(2, HF_OP_RD, rank_line(2, 7));
+      end
       reads++;
     end
     check_rank(7, 1);

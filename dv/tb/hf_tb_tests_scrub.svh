@@ -370,7 +370,11 @@
     int reads = 0;
     hf_model_set_fault(subch, rank, device, FaultXor, symbol_pattern(symbols));
     while (hf_err_rank_state(subch, rank) == 0 && reads < 40) begin
-      scrub_serial(host, HF_OP_RD, rank_line(host, subch));
+      if (marks_device(subch, rank, device, symbols)) begin
+        scrub_serial(host, HF_OP_WR_PTL, rank_line(host, subch), rng_next(rng) | 64'h1);
+      end else begin
+        scrub_serial(host, HF_OP_RD, rank_line(host, subch));
+      end
       reads++;
     end
     $display("[%0d] %s: device %0d of subch %0d rank %0d marked after %0d reads", cycle,
@@ -409,7 +413,13 @@
     for (int step = 1; step <= 8 && marked_step == 0; step++) begin
       hf_model_clear_faults();
       hf_model_set_fault(Subch, Rank, Failing, FaultXor, symbol_pattern(step));
-      for (int i = 0; i < 3; i++) scrub_serial(Host, HF_OP_RD, rank_line(Host, Subch));
+      for (int i = 0; i < 3; i++) begin
+        if (marks_device(Subch, Rank, Failing, step)) begin
+          scrub_serial(Host, HF_OP_WR_PTL, rank_line(Host, Subch), rng_next(rng) | 64'h1);
+        end else begin
+          scrub_serial(Host, HF_OP_RD, rank_line(Host, Subch));
+        end
+      end
       scrub_serial(Host, HF_OP_WR_PTL, rank_line(Host, Subch), rng_next(rng) | 64'h1);
       $display("[%0d] spare_gradual: %0d bad symbols per line, bucket %0d in the model", cycle,
                step, hf_err_dev_uncorr(40 * Subch + 10 * Rank + Failing) >> 16);
