@@ -58,6 +58,7 @@ module hf_regs
     // Rank state and sparing
     input hf_rank_state_t [Cfg.NumSubch-1:0][HF_RANKS-1:0] rank_i,
     input logic           [Cfg.NumSubch-1:0][HF_RANKS-1:0] spare_busy_i,
+    input logic           [Cfg.NumSubch-1:0][HF_RANKS-1:0] spare_stopped_i,
 
     // Scrubber status
     input logic [Cfg.NumSubch-1:0][HF_SUB_LINE_W-1:0] scrub_patrol_i,
@@ -117,6 +118,7 @@ module hf_regs
   localparam logic [HF_APB_ADDR_W-1:0] AddrEvqPop = 16'h006C;
   localparam logic [HF_APB_ADDR_W-1:0] AddrPoisonStatus = 16'h0070;
   localparam logic [HF_APB_ADDR_W-1:0] AddrSpareLimit = 16'h0074;
+  localparam logic [HF_APB_ADDR_W-1:0] AddrSpareRetry = 16'h0078;
 
   // Scrubber status arrays, selected by paddr[7:5] in page 0x06
   localparam logic [3:0] PageScrub = 4'h6;
@@ -175,6 +177,8 @@ module hf_regs
   logic [HF_PERIOD_W-1:0] scrub_interval_shadow;
   logic spare_en_shadow;
   logic [HF_RANK_LINE_W-1:0] spare_limit_shadow;
+  logic [HF_SPARE_RETRY_W-1:0] spare_retry_shadow;
+  logic spare_restart_shadow;
   logic [HF_PERIOD_W-1:0] release_timeout_shadow;
   logic [HF_EXT_W-1:0] ext_target_shadow;
   logic [HF_HOST_W-1:0] ext_owner_shadow;
@@ -273,6 +277,7 @@ module hf_regs
               dec_present = Cfg.SparingEn;
               dec_flat.spare_ctrl = 1'b1;
               dec_word[0] = spare_en_shadow;
+              dec_word[31] = spare_restart_shadow;
             end
             AddrReleaseTimeout: begin
               dec_present = Cfg.ExtentMgrEn;
@@ -365,6 +370,11 @@ module hf_regs
               dec_flat.spare_limit = 1'b1;
               dec_word[HF_RANK_LINE_W-1:0] = spare_limit_shadow;
             end
+            AddrSpareRetry: begin
+              dec_present = Cfg.SparingEn;
+              dec_flat.spare_retry = 1'b1;
+              dec_word[HF_SPARE_RETRY_W-1:0] = spare_retry_shadow;
+            end
             default: begin
               dec_hit = 1'b0;
               dec_access = AccessRo;
@@ -386,6 +396,7 @@ module hf_regs
                   dec_word[4+:HF_DEV_W] = rank_i[subch][rank].dev;
                   dec_word[8] = rank_i[subch][rank].spared;
                   dec_word[9] = spare_busy_i[subch][rank];
+                  dec_word[10] = spare_stopped_i[subch][rank];
                 end else begin
                   dec_present = Cfg.SparingEn;
                   dec_word[HF_RANK_LINE_W-1:0] = rank_i[subch][rank].watermark;
@@ -529,6 +540,8 @@ module hf_regs
       .scrub_interval_shadow_o (scrub_interval_shadow),
       .spare_en_shadow_o       (spare_en_shadow),
       .spare_limit_shadow_o    (spare_limit_shadow),
+      .spare_retry_shadow_o    (spare_retry_shadow),
+      .spare_restart_shadow_o  (spare_restart_shadow),
       .release_timeout_shadow_o(release_timeout_shadow),
       .ext_target_shadow_o     (ext_target_shadow),
       .ext_owner_shadow_o      (ext_owner_shadow),

@@ -26,18 +26,20 @@ module hf_regs_cfg
     input logic      [HF_APB_DATA_W-1:0] wdata_i,
 
     // Shadow copies for read-back
-    output hf_rt_cfg_t                      shadow_o,
-    output logic                            inj_status_o,
-    output logic                            scrub_en_shadow_o,
-    output logic       [   HF_PERIOD_W-1:0] scrub_interval_shadow_o,
-    output logic                            spare_en_shadow_o,
-    output logic       [HF_RANK_LINE_W-1:0] spare_limit_shadow_o,
-    output logic       [   HF_PERIOD_W-1:0] release_timeout_shadow_o,
-    output logic       [      HF_EXT_W-1:0] ext_target_shadow_o,
-    output logic       [     HF_HOST_W-1:0] ext_owner_shadow_o,
-    output logic       [  HF_MAX_HOSTS-1:0] ext_share_shadow_o,
-    output hf_ext_op_e                      ext_op_shadow_o,
-    output logic                            ext_go_shadow_o,
+    output hf_rt_cfg_t                        shadow_o,
+    output logic                              inj_status_o,
+    output logic                              scrub_en_shadow_o,
+    output logic       [     HF_PERIOD_W-1:0] scrub_interval_shadow_o,
+    output logic                              spare_en_shadow_o,
+    output logic       [  HF_RANK_LINE_W-1:0] spare_limit_shadow_o,
+    output logic       [HF_SPARE_RETRY_W-1:0] spare_retry_shadow_o,
+    output logic                              spare_restart_shadow_o,
+    output logic       [     HF_PERIOD_W-1:0] release_timeout_shadow_o,
+    output logic       [        HF_EXT_W-1:0] ext_target_shadow_o,
+    output logic       [       HF_HOST_W-1:0] ext_owner_shadow_o,
+    output logic       [    HF_MAX_HOSTS-1:0] ext_share_shadow_o,
+    output hf_ext_op_e                        ext_op_shadow_o,
+    output logic                              ext_go_shadow_o,
 
     // Active settings
     output hf_rt_cfg_t rt_cfg_o,
@@ -65,6 +67,10 @@ module hf_regs_cfg
   logic spare_en_active;
   logic [HF_RANK_LINE_W-1:0] spare_limit_shadow;
   logic [HF_RANK_LINE_W-1:0] spare_limit_active;
+  logic [HF_SPARE_RETRY_W-1:0] spare_retry_shadow;
+  logic [HF_SPARE_RETRY_W-1:0] spare_retry_active;
+  logic spare_restart_shadow;
+  logic spare_restart_q;
   logic [HF_PERIOD_W-1:0] release_timeout_shadow;
   logic [HF_PERIOD_W-1:0] release_timeout_active;
   logic [HF_EXT_W-1:0] ext_target_shadow;
@@ -165,30 +171,47 @@ module hf_regs_cfg
     assign scrub_interval_active = Defaults.scrub_interval;
   end
 
-  // Sparing settings
+  // Sparing settings and restart
+  // The restart pulses one cycle after its commit, like the extent command's go.
   if (Cfg.SparingEn) begin : g_spare
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        spare_en_shadow    <= Defaults.spare_en;
-        spare_en_active    <= Defaults.spare_en;
-        spare_limit_shadow <= Defaults.spare_limit;
-        spare_limit_active <= Defaults.spare_limit;
+        spare_en_shadow      <= Defaults.spare_en;
+        spare_en_active      <= Defaults.spare_en;
+        spare_limit_shadow   <= Defaults.spare_limit;
+        spare_limit_active   <= Defaults.spare_limit;
+        spare_retry_shadow   <= Defaults.spare_retry;
+        spare_retry_active   <= Defaults.spare_retry;
+        spare_restart_shadow <= 1'b0;
+        spare_restart_q      <= 1'b0;
       end else begin
-        if (write_flat_i.spare_ctrl) spare_en_shadow <= wdata_i[0];
+        if (write_flat_i.spare_ctrl) begin
+          spare_en_shadow      <= wdata_i[0];
+          spare_restart_shadow <= wdata_i[31];
+        end
         if (write_flat_i.spare_limit) spare_limit_shadow <= wdata_i[HF_RANK_LINE_W-1:0];
+        if (write_flat_i.spare_retry) spare_retry_shadow <= wdata_i[HF_SPARE_RETRY_W-1:0];
+        spare_restart_q <= commit_i && spare_restart_shadow;
         if (commit_i) begin
-          spare_en_active    <= spare_en_shadow;
-          spare_limit_active <= spare_limit_shadow;
+          spare_en_active      <= spare_en_shadow;
+          spare_limit_active   <= spare_limit_shadow;
+          spare_retry_active   <= spare_retry_shadow;
+          spare_restart_shadow <= 1'b0;
         end
       end
     end
   end else begin : g_no_spare
     logic unused_writes;
-    assign unused_writes      = write_flat_i.spare_ctrl ^ write_flat_i.spare_limit;
-    assign spare_en_shadow    = Defaults.spare_en;
-    assign spare_en_active    = Defaults.spare_en;
+    assign unused_writes = ^{write_flat_i.spare_ctrl, write_flat_i.spare_limit,
+                             write_flat_i.spare_retry};
+    assign spare_en_shadow = Defaults.spare_en;
+    assign spare_en_active = Defaults.spare_en;
     assign spare_limit_shadow = Defaults.spare_limit;
     assign spare_limit_active = Defaults.spare_limit;
+    assign spare_retry_shadow = Defaults.spare_retry;
+    assign spare_retry_active = Defaults.spare_retry;
+    assign spare_restart_shadow = 1'b0;
+    assign spare_restart_q = 1'b0;
   end
 
   // Extent manager settings and command
@@ -264,6 +287,8 @@ module hf_regs_cfg
     rt_cfg_o.scrub_interval  = scrub_interval_active;
     rt_cfg_o.spare_en        = spare_en_active;
     rt_cfg_o.spare_limit     = spare_limit_active;
+    rt_cfg_o.spare_retry     = spare_retry_active;
+    rt_cfg_o.spare_restart   = spare_restart_q;
     rt_cfg_o.release_timeout = release_timeout_active;
   end
 
@@ -274,6 +299,8 @@ module hf_regs_cfg
   assign scrub_interval_shadow_o  = scrub_interval_shadow;
   assign spare_en_shadow_o        = spare_en_shadow;
   assign spare_limit_shadow_o     = spare_limit_shadow;
+  assign spare_retry_shadow_o     = spare_retry_shadow;
+  assign spare_restart_shadow_o   = spare_restart_shadow;
   assign release_timeout_shadow_o = release_timeout_shadow;
   assign ext_target_shadow_o      = ext_target_shadow;
   assign ext_owner_shadow_o       = ext_owner_shadow;
@@ -302,11 +329,14 @@ module hf_regs_cfg
         scrub_interval_active,
         spare_en_active,
         spare_limit_active,
+        spare_retry_active,
         release_timeout_active
       }
   ));
   a_ext_cmd_on_commit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ext_cmd_valid_o |-> $past(commit_i));
+  a_spare_restart_on_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spare_restart_q |-> $past(commit_i));
 `endif
 
 endmodule

@@ -15,6 +15,7 @@ package hf_regs_pkg;
     logic scrub_interval;
     logic spare_ctrl;
     logic spare_limit;
+    logic spare_retry;
     logic release_timeout;
     logic msi_ctrl;
     logic msi_data;

@@ -143,9 +143,10 @@ module hf_scrubber
       end
     end
 
-    assign bg_valid_o[s] = req_valid_q;
-    assign bg_o[s].kind  = HF_KIND_SCRUB;
-    assign bg_o[s].line  = req_line_q;
+    assign bg_valid_o[s]  = req_valid_q;
+    assign bg_o[s].kind   = HF_KIND_SCRUB;
+    assign bg_o[s].line   = req_line_q;
+    assign bg_o[s].revert = 1'b0;
 
     // Count sequences and their outcomes
     always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -64,6 +64,7 @@ package hf_pkg;
   // Error manager, scrubber and extent manager settings
   localparam int unsigned HF_BUCKET_W = 16;
   localparam int unsigned HF_PERIOD_W = 24;
+  localparam int unsigned HF_SPARE_RETRY_W = 8;
   localparam int unsigned HF_INJ_W = 8 * HF_DEV_BYTES;
   localparam int unsigned HF_EVENT_INFO_W = HF_SUB_LINE_W;
 
@@ -240,6 +241,9 @@ package hf_pkg;
     logic [HF_PERIOD_W-1:0]                        scrub_interval;
     logic                                          spare_en;
     logic [HF_RANK_LINE_W-1:0]                     spare_limit;
+    logic [HF_SPARE_RETRY_W-1:0]                   spare_retry;
+    // Restart of stopped sparing passes, high for one cycle after its commit
+    logic                                          spare_restart;
     logic [HF_PERIOD_W-1:0]                        release_timeout;
     hf_inj_t                                       inj;
     logic                                          msi_en;
@@ -422,6 +426,8 @@ package hf_pkg;
   typedef struct packed {
     hf_kind_e                 kind;
     logic [HF_SUB_LINE_W-1:0] line;
+    // Sparing only: read the spared layout and write the line back degraded
+    logic                     revert;
   } hf_bg_req_t;
 
   // End of a background sequence, after its write-back B or when no
@@ -485,6 +491,7 @@ package hf_pkg;
     HF_EV_EXT_ERR     = 4'd10,
     HF_EV_EXT_TIMEOUT = 4'd11,
     HF_EV_POISON_FULL = 4'd12,
+    HF_EV_SPARE_STOP  = 4'd13,
     HF_EV_OVERFLOW    = 4'd15
   } hf_event_e;
 
@@ -537,6 +544,7 @@ package hf_pkg;
     rt.scrub_interval   = HF_PERIOD_W'(65536);
     rt.spare_en         = 1'b1;
     rt.spare_limit      = '1;
+    rt.spare_retry      = HF_SPARE_RETRY_W'(15);
     rt.release_timeout  = HF_PERIOD_W'(65536);
     rt.msi_en           = 1'b1;
     return rt;

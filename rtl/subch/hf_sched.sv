@@ -100,6 +100,7 @@ module hf_sched
   logic b_wbk;
   logic b_bg;
   hf_kind_e b_kind;
+  logic b_revert;
   logic b_squash;
   logic [HF_HOST_W-1:0] b_host;
   hf_desc_t b_desc;
@@ -207,6 +208,7 @@ module hf_sched
       .b_wbk_o      (b_wbk),
       .b_bg_o       (b_bg),
       .b_kind_o     (b_kind),
+      .b_revert_o   (b_revert),
       .b_squash_o   (b_squash),
       .b_host_o     (b_host),
       .b_desc_o     (b_desc)
@@ -222,6 +224,7 @@ module hf_sched
       .b_wbk_i       (b_wbk),
       .b_bg_i        (b_bg),
       .b_kind_i      (b_kind),
+      .b_revert_i    (b_revert),
       .b_squash_i    (b_squash),
       .b_host_i      (b_host),
       .b_desc_i      (b_desc),

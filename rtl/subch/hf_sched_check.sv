@@ -18,6 +18,7 @@ module hf_sched_check
     input logic                     b_wbk_i,
     input logic                     b_bg_i,
     input hf_kind_e                 b_kind_i,
+    input logic                     b_revert_i,
     input logic                     b_squash_i,
     input logic     [HF_HOST_W-1:0] b_host_i,
     input hf_desc_t                 b_desc_i,
@@ -108,6 +109,8 @@ module hf_sched_check
   logic full_wr;
   logic [Cfg.RdCtx-1:0] rd_hit;
   logic [Cfg.WrCtx-1:0] wr_hit;
+  logic [Cfg.WrCtx-1:0] wr_own;
+  logic revert_cmd;
   logic prev_hit;
   logic [PendSlots-1:0] pend_hit;
   logic conflict;
@@ -213,7 +216,11 @@ module hf_sched_check
   assign prev_hit = c_valid_q && (c_desc_q.line == b_desc_i.line) &&
                     (write_class || c_write_q || c_rmw_q);
 
-  assign conflict = (|rd_hit) || (|wr_hit) || prev_hit;
+  // A revert passes the lock that sparing already holds on its line, so no host access
+  // gets in between while the line is still stored spared above the watermark
+  assign revert_cmd = bg_cmd && b_kind_i == HF_KIND_SPARE && b_revert_i;
+  assign wr_own = revert_cmd ? wr_held_i : '0;
+  assign conflict = (|rd_hit) || (|(wr_hit & ~wr_own)) || prev_hit;
   assign hold = |pend_hit;
 
   // Check resources under caps, reserve and output space
@@ -255,7 +262,7 @@ module hf_sched_check
     layout = '0;
     if (rank.failed) begin
       layout.dev = rank.dev;
-      if (rank.spared || (b_desc_i.line[HF_RANK_LINE_W-1:0] < rank.watermark)) begin
+      if (rank.spared || (b_desc_i.line[HF_RANK_LINE_W-1:0] < rank.watermark) || revert_cmd) begin
         layout.mode = HF_LAYOUT_SPARED;
       end else begin
         layout.mode = HF_LAYOUT_DEGRADED;
@@ -263,11 +270,12 @@ module hf_sched_check
     end
   end
 
-  // Encode a sparing write-back in the spared layout of the failed device
+  // Encode a sparing write-back in the spared layout of the failed device, a revert in the
+  // degraded one
   always_comb begin
     wr_layout = layout;
     if (bg_cmd && b_kind_i == HF_KIND_SPARE && rank.failed) begin
-      wr_layout.mode = HF_LAYOUT_SPARED;
+      wr_layout.mode = revert_cmd ? HF_LAYOUT_DEGRADED : HF_LAYOUT_SPARED;
       wr_layout.dev  = rank.dev;
     end
   end
@@ -318,7 +326,7 @@ module hf_sched_check
   // Remember what the parked head matched, the last command included
   always_comb begin
     park_rd_hit_d = rd_hit;
-    park_wr_hit_d = wr_hit;
+    park_wr_hit_d = wr_hit & ~wr_own;
     if (prev_hit && c_read_q) park_rd_hit_d[c_rctx_q] = 1'b1;
     if (prev_hit && (c_write_q || c_rmw_q)) park_wr_hit_d[c_wctx_q] = 1'b1;
   end

@@ -81,6 +81,7 @@ module hf_pmc_top
 
   // Sparing state of every rank
   logic [NumSubch-1:0][HF_RANKS-1:0] spare_busy;
+  logic [NumSubch-1:0][HF_RANKS-1:0] spare_stopped;
   logic [NumSubch-1:0][HF_RANKS-1:0] spare_spared;
   logic [NumSubch-1:0][HF_RANKS-1:0][HF_RANK_LINE_W-1:0] spare_watermark;
 
@@ -161,6 +162,7 @@ module hf_pmc_top
       .corr_rec_i       (corr_rec),
       .rank_i           (rank_state_all),
       .spare_busy_i     (spare_busy),
+      .spare_stopped_i  (spare_stopped),
       .scrub_patrol_i   (scrub_patrol),
       .scrub_done_i     (scrub_done_count),
       .scrub_written_i  (scrub_written_count),
@@ -514,6 +516,7 @@ module hf_pmc_top
         .spared_o      (spare_spared),
         .watermark_o   (spare_watermark),
         .busy_o        (spare_busy),
+        .stopped_o     (spare_stopped),
         .event_valid_o (spare_event_valid),
         .event_o       (spare_event)
     );
@@ -529,6 +532,7 @@ module hf_pmc_top
     assign spare_spared      = '0;
     assign spare_watermark   = '0;
     assign spare_busy        = '0;
+    assign spare_stopped     = '0;
     assign spare_event_valid = 1'b0;
     assign spare_event       = '0;
   end
