@@ -484,6 +484,10 @@ package hf_tb_pkg;
       reg_shadow[ext_cmd] &= ~reg_const("HF_PMC_EXT_CMD_GO");
       reg_active[ext_cmd] &= ~reg_const("HF_PMC_EXT_CMD_GO");
     end
+    if (Cfg.SparingEn) begin
+      reg_shadow[reg_offset("SPARE_CTRL")] &= ~reg_const("HF_PMC_SPARE_CTRL_RESTART");
+      reg_active[reg_offset("SPARE_CTRL")] &= ~reg_const("HF_PMC_SPARE_CTRL_RESTART");
+    end
     for (int h = 0; h < NumHosts; h++) begin
       for (int w = 0; w < HF_WINDOWS; w++) begin
         base = reg_active[reg_offset($sformatf("WIN_BASE[%0d][%0d]", h, w))];

@@ -78,13 +78,19 @@
 /* Sparing engine (absent in the minimal build) */
 #define HF_PMC_SPARE_CTRL 0x0030u
 #define HF_PMC_SPARE_CTRL_EN 0x00000001u
-#define HF_PMC_SPARE_CTRL_MASK 0x00000001u
+#define HF_PMC_SPARE_CTRL_RESTART 0x80000000u
+#define HF_PMC_SPARE_CTRL_MASK 0x80000001u
 #define HF_PMC_SPARE_CTRL_RESET 0x00000001u
 
 /* Lines of a rank to re-encode, all ones for the whole rank */
 #define HF_PMC_SPARE_LIMIT 0x0074u
 #define HF_PMC_SPARE_LIMIT_MASK 0x3fffffffu
 #define HF_PMC_SPARE_LIMIT_RESET 0x3fffffffu
+
+/* Retries of a line's write-back before the pass stops */
+#define HF_PMC_SPARE_RETRY 0x0078u
+#define HF_PMC_SPARE_RETRY_MASK 0x000000ffu
+#define HF_PMC_SPARE_RETRY_RESET 0x0000000fu
 
 /* Extent manager (absent in the minimal build) */
 #define HF_PMC_RELEASE_TIMEOUT 0x0034u
@@ -197,6 +203,7 @@
 #define HF_PMC_RANK_STATE_DEV_MASK 0x000000f0u
 #define HF_PMC_RANK_STATE_SPARED 0x00000100u
 #define HF_PMC_RANK_STATE_SPARING 0x00000200u
+#define HF_PMC_RANK_STATE_STOPPED 0x00000400u
 
 /* Sparing watermark (absent in the minimal build) */
 #define HF_PMC_SPARE_MARK(s, r) (0x0480u + 4u * (4u * (s) + (r)))
