@@ -79,6 +79,7 @@ module tb_hf_regs;
   hf_corr_rec_t [NumSubch-1:0] corr_rec = '0;
   hf_rank_state_t [NumSubch-1:0][HF_RANKS-1:0] rank_state = '0;
   logic [NumSubch-1:0][HF_RANKS-1:0] spare_busy = '0;
+  logic [NumSubch-1:0][HF_RANKS-1:0] spare_stopped = '0;
   logic [NumSubch-1:0][HF_SUB_LINE_W-1:0] scrub_patrol = '0;
   logic [NumSubch-1:0][31:0] scrub_done = '0;
   logic [NumSubch-1:0][31:0] scrub_written = '0;
@@ -96,6 +97,9 @@ module tb_hf_regs;
   bit inj_status = 1'b0;
   int ext_cmds = 0;
   hf_ext_cmd_t last_ext_cmd;
+  int restarts = 0;
+  bit restart_due = 1'b0;
+  time restart_time = 0;
   int pops = 0;
   int pops_expected = 0;
   int stat_reads = 0;
@@ -103,7 +107,9 @@ module tb_hf_regs;
   longint corr_count[NumSubch];
   longint uncorr_count[NumSubch];
 
-  always #5 clk = ~clk;
+  localparam time ClockPeriod = 10;
+
+  always #(ClockPeriod / 2) clk = ~clk;
 
   hf_regs #(
       .Cfg(Cfg)
@@ -137,6 +143,7 @@ module tb_hf_regs;
       .corr_rec_i       (corr_rec),
       .rank_i           (rank_state),
       .spare_busy_i     (spare_busy),
+      .spare_stopped_i  (spare_stopped),
       .scrub_patrol_i   (scrub_patrol),
       .scrub_done_i     (scrub_done),
       .scrub_written_i  (scrub_written),
@@ -250,6 +257,10 @@ module tb_hf_regs;
     cfg.spare_en = (active[offset_of("SPARE_CTRL")] & hconst("HF_PMC_SPARE_CTRL_EN")) != 0;
     cfg.spare_limit =
         HF_RANK_LINE_W'(active[offset_of("SPARE_LIMIT")] & hconst("HF_PMC_SPARE_LIMIT_MASK"));
+    cfg.spare_retry =
+        HF_SPARE_RETRY_W'(active[offset_of("SPARE_RETRY")] & hconst("HF_PMC_SPARE_RETRY_MASK"));
+    // The restart pulses in the cycle after the commit that carried it
+    cfg.spare_restart = restart_due && ($time - restart_time) < ClockPeriod;
     cfg.release_timeout = HF_PERIOD_W'(active[offset_of("RELEASE_TIMEOUT")]);
     word = active[offset_of("INJ_CTRL")];
     cfg.inj.en = (word & hconst("HF_PMC_INJ_CTRL_EN")) != 0;
@@ -354,6 +365,13 @@ module tb_hf_regs;
       shadow[cmd] &= ~hconst("HF_PMC_EXT_CMD_GO");
       active[cmd] &= ~hconst("HF_PMC_EXT_CMD_GO");
     end
+    cmd = offset_of("SPARE_CTRL");
+    if (present(UnitSparing) && (shadow[cmd] & hconst("HF_PMC_SPARE_CTRL_RESTART")) != 0) begin
+      shadow[cmd] &= ~hconst("HF_PMC_SPARE_CTRL_RESTART");
+      active[cmd] &= ~hconst("HF_PMC_SPARE_CTRL_RESTART");
+      restart_due  = 1'b1;
+      restart_time = $time;
+    end
   endfunction
 
   task automatic write_reg(int addr, logic [31:0] data, bit expect_err = 1'b0);
@@ -452,6 +470,7 @@ module tb_hf_regs;
           word = rank_state[s][r].failed ? hconst("HF_PMC_RANK_STATE_FAILED") : 0;
           word |= 32'(rank_state[s][r].dev) << hconst("HF_PMC_RANK_STATE_DEV_SHIFT");
           word |= rank_state[s][r].spared ? hconst("HF_PMC_RANK_STATE_SPARED") : 0;
+          word |= spare_stopped[s][r] ? hconst("HF_PMC_RANK_STATE_STOPPED") : 0;
           return word | (spare_busy[s][r] ? hconst("HF_PMC_RANK_STATE_SPARING") : 0);
         end
         if (entry.name == $sformatf("SPARE_MARK[%0d][%0d]", s, r)) begin
@@ -504,6 +523,7 @@ module tb_hf_regs;
       ext_cmds++;
       last_ext_cmd = ext_cmd;
     end
+    if (rst_n && rt_cfg.spare_restart) restarts++;
     if (rst_n && evq_pop) begin
       pops++;
       if (!(psel && penable && pwrite)) check(1'b0, "evq_pop_o outside a write access");
@@ -538,7 +558,6 @@ module tb_hf_regs;
     int holes[$];
     holes = '{
         'h000C,
-        'h0078,
         'h007C,
         'h00C0,
         'h00FC,
@@ -637,6 +656,38 @@ module tb_hf_regs;
     check_all("after extent commands");
   endtask
 
+  // A commit with the restart bit set pulses the restart once and clears the bit
+  task automatic test_restart();
+    logic [31:0] data;
+    int ctrl;
+    int start;
+    ctrl  = offset_of("SPARE_CTRL");
+    start = restarts;
+    write_reg(ctrl, hconst("HF_PMC_SPARE_CTRL_RESTART") | hconst("HF_PMC_SPARE_CTRL_EN"),
+              !Cfg.SparingEn);
+    read_reg(ctrl, data, !Cfg.SparingEn);
+    if (Cfg.SparingEn) begin
+      check(data == (hconst("HF_PMC_SPARE_CTRL_RESTART") | hconst("HF_PMC_SPARE_CTRL_EN")),
+            $sformatf("SPARE_CTRL reads 0x%08x with the restart written", data));
+    end
+    repeat (3) @(negedge clk);
+    check(restarts == start, "restart before the commit");
+    write_reg(offset_of("COMMIT"), hconst("HF_PMC_COMMIT_GO"));
+    repeat (3) @(negedge clk);
+    if (Cfg.SparingEn) begin
+      check(restarts == start + 1, $sformatf("%0d restarts after one commit", restarts - start));
+      read_reg(ctrl, data);
+      check(data == hconst("HF_PMC_SPARE_CTRL_EN"), $sformatf(
+            "SPARE_CTRL reads 0x%08x after the restart's commit", data));
+      write_reg(offset_of("COMMIT"), hconst("HF_PMC_COMMIT_GO"));
+      repeat (3) @(negedge clk);
+      check(restarts == start + 1, "restart bit did not clear itself");
+    end else begin
+      check(restarts == start, "restart in a build without the sparing engine");
+    end
+    check_all("after restarts");
+  endtask
+
   // Pulse inj_fired_i for one cycle and follow it in the model
   task automatic fire();
     int ctrl;
@@ -707,6 +758,7 @@ module tb_hf_regs;
           noise = {$urandom, $urandom, $urandom, $urandom};
           rank_state[s][r] = noise[$bits(hf_rank_state_t)-1:0];
           spare_busy[s][r] = 1'($urandom);
+          spare_stopped[s][r] = 1'($urandom);
         end
         scrub_patrol[s] = HF_SUB_LINE_W'($urandom);
         scrub_done[s] = $urandom;
@@ -822,6 +874,7 @@ module tb_hf_regs;
     test_refused();
     test_commit();
     test_go();
+    test_restart();
     test_inject();
     test_status();
     test_counters();
