@@ -405,7 +405,9 @@ write to the same line                    after the pass's read and
                                           never overwritten by older data
 A host request meets a sparing line       Waits until the line is stored in
                                           the spared layout and the
-                                          watermark has passed it
+                                          watermark has passed it, or until
+                                          a stopped pass has written it back
+                                          in the degraded layout
 ========================================= ===================================
 
 A line is correctable when the decoder of :doc:`ecc` decodes it: up to 8
@@ -557,6 +559,7 @@ Kind                  subch   rank    dev             hosts        info
 ``HF_EV_SPARE_DONE``  s       r       failed device   0            watermark
                                                                    reached
 ``HF_EV_SPARE_ERR``   s       r       failed device   0            line address
+``HF_EV_SPARE_STOP``  s       r       failed device   0            line given up
 ``HF_EV_OVERFLOW``    0       0       0               lost events  group counts
 ===================== ======= ======= =============== ============ =============
 
@@ -621,7 +624,7 @@ Group Kinds
 3     ``HF_EV_WR_ERR``
 4     ``HF_EV_FIREWALL``
 5     ``HF_EV_DEV_FAILED``, ``HF_EV_DEV_REFUSED``, ``HF_EV_POISON_FULL``
-6     ``HF_EV_SPARE_DONE``, ``HF_EV_SPARE_ERR``
+6     ``HF_EV_SPARE_DONE``, ``HF_EV_SPARE_ERR``, ``HF_EV_SPARE_STOP``
 7     ``HF_EV_EXT_DONE``, ``HF_EV_EXT_ERR``, ``HF_EV_EXT_TIMEOUT`` and
       every other kind
 ===== ==============================================================
@@ -698,11 +701,14 @@ new map, every later one does too. Commit a change of windows only between
 extents a host owns, because a request already decoded by the old map still
 completes on the old line.
 
-Two active bits change without a commit:
+Three active bits change without a commit:
 
 * ``EXT_CMD`` go: a commit with go set starts the extent command with the
   committed ``EXT_TARGET``, ``EXT_OWNER`` and ``EXT_CMD`` in the next cycle,
   and clears go in both copies. Each such commit starts exactly one command.
+* ``SPARE_CTRL`` restart: a commit with restart set requests, in the next
+  cycle, a restart of every rank that is stopped at that moment, and clears
+  restart in both copies. Each such commit makes exactly one request.
 * ``INJ_CTRL`` enable with once set: the first matching write clears the
   active enable and sets ``INJ_STATUS``. The shadow keeps its enable bit, so
   the next commit arms the injection again unless you clear the bit first.
@@ -787,7 +793,8 @@ marked scrubber, sparing and extent manager.
      - ``SPARE_CTRL``
      - CFG, sparing
      - 0x00000001
-     - [0] start sparing when a device is marked failed
+     - [0] start sparing when a device is marked failed, [31] restart every
+       stopped rank at the commit
    * - 0x0034
      - ``RELEASE_TIMEOUT``
      - CFG, extent manager
@@ -875,6 +882,11 @@ marked scrubber, sparing and extent manager.
      - CFG, sparing
      - 0x3FFFFFFF
      - [29:0] last line of a rank to re-encode, all ones for the whole rank
+   * - 0x0078
+     - ``SPARE_RETRY``
+     - CFG, sparing
+     - 0x0000000F
+     - [7:0] retries of a line's write-back before the pass stops
    * - 0x0080 + 4s
      - ``CORR_LINES[s]``
      - RO
@@ -889,7 +901,8 @@ marked scrubber, sparing and extent manager.
      - ``RANK_STATE[s][r]``
      - RO
      -
-     - [0] failed, [7:4] failed device, [8] spared, [9] sparing running
+     - [0] failed, [7:4] failed device, [8] spared, [9] sparing running,
+       [10] sparing stopped at the retry limit
    * - 0x0480 + 4(4s+r)
      - ``SPARE_MARK[s][r]``
      - RO, sparing
@@ -1047,23 +1060,57 @@ until the watermark passes it, so every access reads a line in the layout it
 is stored in. A host request to such a line waits for that.
 
 A write-back answered with an AXI error raises ``HF_EV_SPARE_ERR`` with the
-line, and the line is re-encoded again. The engine retries for as long as the
-errors last, so a line that always fails holds the watermark and the rank.
-An error storm can lose ``HF_EV_SPARE_ERR`` events, which are then counted in
+line, and the line is re-encoded again. The line is taken to be stored as it
+was before the failed write, so it still reads in the degraded layout. An
+error storm can lose ``HF_EV_SPARE_ERR`` events, which are then counted in
 the overflow record.
 
 When the watermark passes the limit, ``HF_EV_SPARE_DONE`` is raised with the
 watermark in ``info``. With a limit of all ones ``RANK_STATE`` bit 8 (spared)
 is set and ``SPARE_MARK`` reads 0x3FFFFFFF. With a smaller limit the
 watermark stays at the limit plus one with bit 8 clear, and the lines above
-the limit keep the degraded layout for good. If the rank is started again after the next marking, sparing goes
-on from its watermark. All sparing state is cleared by ``rst_ni``, together
-with the failed-device table.
+the limit keep the degraded layout for good. A rank that is started again
+goes on from its watermark. All sparing state is cleared by ``rst_ni``,
+together with the failed-device table.
+
+Each line may be retried ``SPARE_RETRY`` times, so its write-back fails at
+most ``SPARE_RETRY`` + 1 times. The retry count is taken when the rank
+starts. When a line's last allowed write-back fails, the pass stops:
+
+* No new line is started. Lines below the given-up line that wait for a
+  retry are still retried, each up to its own limit, and the watermark goes
+  on over lines answered with OKAY. It stops at the lowest line given up.
+* Every line above the watermark that was written back in the spared layout
+  is read in the spared layout and written back in the degraded layout, a
+  write called a revert. Its lock is held from the sparing write-back until
+  the revert has been answered with OKAY, so no access sees the line in
+  between. A failed revert raises ``HF_EV_SPARE_ERR`` and is retried
+  without a limit.
+* Lines above the watermark that still wait for a retry are dropped, since
+  they are still stored degraded.
+
+Once every lock of the pass is released, ``HF_EV_SPARE_STOP`` is raised with
+the watermark, which is the line given up, in ``info``. ``RANK_STATE`` bit 9
+is then clear and bit 10 set, and ``SPARE_MARK`` names the line given up.
+The rank stays online in a mixed layout, spared below the watermark and
+degraded from it on. Host requests to the rank are served throughout, and a
+request that waits for a line of the pass waits at most for the retries of
+the lines in flight and the reverts. After the stop event the engine takes
+the next rank.
+
+You restart stopped ranks by writing ``SPARE_CTRL`` with bits 0 and 31 set
+and then 1 to ``COMMIT``. Every rank stopped at that moment is restarted, one
+at a time and ahead of ranks that the error manager has queued, whenever
+``spare_en`` is set and the engine is idle. A restarted rank clears bit 10,
+goes on from its watermark and takes ``SPARE_LIMIT`` and ``SPARE_RETRY`` as
+they are when it starts. A restart of a rank whose fault is still present
+stops again at the same line. A restart with no rank stopped does nothing.
 
 Without the sparing engine a failed rank stays in the degraded layout,
-``SPARE_MARK`` and ``SPARE_LIMIT`` answer with ``PSLVERR``, and ``SPARE_CTRL``
-too. Without the scrubber the ``SCRUB_*`` registers answer with ``PSLVERR``
-and no line is scrubbed.
+``RANK_STATE`` bits 9 and 10 read zero, and ``SPARE_MARK``, ``SPARE_LIMIT``,
+``SPARE_RETRY`` and ``SPARE_CTRL`` answer with ``PSLVERR``. Without the
+scrubber the ``SCRUB_*`` registers answer with ``PSLVERR`` and no line is
+scrubbed.
 
 Interrupt port
 --------------

@@ -210,7 +210,8 @@ Signal                Dir Meaning
 ===================== === ===================================================
 ``bg_valid_i``        in  Request valid
 ``bg_i``              in  ``hf_bg_req_t``: ``HF_KIND_SCRUB`` or
-                          ``HF_KIND_SPARE`` and the subchannel line
+                          ``HF_KIND_SPARE``, the subchannel line and
+                          ``revert`` (sparing only)
 ``bg_ready_o``        out Request taken when valid and ready. Registered,
                           low in reset, independent of ``bg_valid_i``
 ``bg_done_valid_o``   out One pulse for every taken request, in any order
@@ -242,8 +243,13 @@ test-subch``, storm).
 
 The read uses the layout that the rank state gives for the line. A scrub
 writes back in the same layout, and a sparing line is encoded in the spared
-layout of the rank's failed device. ``hf_rmw`` decides the write-back from
-the state of the line in its slot:
+layout of the rank's failed device. A sparing request with ``revert`` set is
+the exception. It reads the spared layout and writes the line back in the
+degraded layout, and it is not held by a matching write context that
+sparing still holds (``wr_held``), because that lock belongs to the same
+pass and covers the line until the revert has landed. Any other conflict
+parks it as usual. ``hf_rmw`` decides the write-back from the state of the
+line in its slot:
 
 =================================== ================== ==================
 Line after the read                 Scrub              Sparing
@@ -697,26 +703,56 @@ Sparing engine
 
 The engine holds one rank: its subchannel, rank and device, the end line,
 the next line to issue and the watermark, as 31-bit counts so that the end
-of a whole rank (2^30) can be named. Lines in flight sit in a window of
+of a whole rank (2^30) can be named, and the retry limit taken from
+``spare_retry`` at the start. Lines in flight sit in a window of
 ``Cfg.SpareInFlight`` slots (8, a power of two) indexed by the low bits of
 the rank line. The window holds exactly the lines from the watermark to the
 next line, so lines in flight are distinct by construction and a slot needs
-only a state (free, issued, OKAY, retry) and a write context, not a line.
+only a state, a write context and an 8-bit error count, not a line.
 
 =========================== ================================================
 Event                       Action
 =========================== ================================================
-Request register free       Load a retry slot (lowest first), else the next
-                            line if the window has room and the end is not
-                            reached
+Request register free       Load a retry or revert slot (lowest first), else
+                            the next line if the window has room, the end is
+                            not reached and the pass is not stopping
 ``bg_done`` with OKAY       Slot to OKAY, keep its write context
-``bg_done`` with an error   Slot to retry, unlock the write context, raise
-                            ``HF_EV_SPARE_ERR``
+``bg_done`` with an error   Unlock the write context, raise
+                            ``HF_EV_SPARE_ERR``. Slot to retry and count the
+                            error, or to failed when the count has reached
+                            the limit, which starts the stop
 Slot at the watermark OKAY  Advance the watermark by one, free the slot,
                             unlock its write context
 Watermark at the end        Raise ``HF_EV_SPARE_DONE``, set spared for a
                             whole rank, accept the next rank
 =========================== ================================================
+
+A stopped pass runs in two steps. From the first failed slot on, no new line
+is loaded, and only retry slots below the lowest failed line (the stop line)
+are issued again, because the watermark can still reach them. The watermark
+goes on over OKAY lines as usual. Once it stands on a failed slot, which is
+then the stop line, the engine unwinds the window. Failed and retry slots
+are freed, since their lines are still stored degraded and their locks were
+released with their errors. Every OKAY slot above the watermark holds a line
+stored spared, which the watermark will not pass, so it becomes a revert
+slot. Issued slots become revert slots or free slots when their completions
+arrive. A revert slot is issued with ``revert`` set and its old lock still
+held. A revert that fails is issued again without a limit. One that
+completes with OKAY unlocks the old write context in the same step and goes
+to a release slot that keeps the revert's own lock. A release slot unlocks
+that context when the unlock stage is free and then becomes free. When every
+slot is free, the request register is empty and the unlock stages have
+drained, the engine raises ``HF_EV_SPARE_STOP`` with the watermark in
+``info``, marks the rank stopped and goes idle. The watermark is not moved
+by any of this, so the rank is left spared below it and degraded from it on.
+
+A restart sets a pending bit for every stopped rank. While idle and
+``spare_en`` is set, the engine starts the lowest pending rank before it
+accepts a start from the error manager, with the failed device it kept from
+that rank's first start and the ``spare_limit`` and ``spare_retry`` of that
+moment. A started rank loses its stopped and pending bits. Stopped bits,
+pending bits and kept devices (about 200 flops for 32 ranks) are cleared
+only by ``rst_ni``.
 
 The watermark advances at most one line a cycle and waits a cycle when an
 error unlock needs the unlock stage. Unlocks pass two registers, so the
@@ -735,7 +771,10 @@ zero when it does. With a wider window, the lines above a watermark line
 whose write-back failed can all complete with OKAY, hold the whole reserve
 and leave the retry without a context, so the rank never finishes. The unit
 test "retry with the reserve held" builds this case. Built with 16 lines in
-flight over 8 reserved contexts, it hung at the first retry.
+flight over 8 reserved contexts, it hung at the first retry. A revert of a
+stopped pass takes a second context while its line still holds the first.
+The stop line holds none by then, so the same bound leaves a context free
+for at least one revert at a time.
 
 The sparing rate is bounded by ``WrCtxRsv`` divided by the time a line holds
 its context. That time is the sequence from AR to the OKAY B plus a few
@@ -766,5 +805,10 @@ from the 56 that the hosts share, and a larger read reserve as well.
 Assertions in the engine check that the watermark passes only a slot in the
 OKAY state and moves by at most one line, that every slot in use lies in the
 window, that a new line takes a free slot, that completions belong to an
-issued line of the active rank, that an OKAY line is unlocked only when the
-watermark is past it, and that requests are held stable until taken.
+issued or reverting line of the active rank, that an OKAY line is unlocked
+only when the watermark is past it, and that requests are held stable until
+taken. For a stopped pass they check that no new line is loaded, that the
+watermark stays at or below the stop line, that only lines above the
+watermark are reverted, that the unwind starts with the watermark on the
+stop line, and that the stop event leaves no slot busy and no unlock in
+flight.
