@@ -126,6 +126,7 @@ module hf_sched
   logic c_rmw;
   logic c_bg;
   hf_kind_e c_kind;
+  logic c_revert;
   logic [HF_HOST_W-1:0] c_host;
   hf_desc_t c_desc;
   logic [HF_RCTX_W-1:0] c_rctx;
@@ -263,6 +264,7 @@ module hf_sched
       .c_rmw_o       (c_rmw),
       .c_bg_o        (c_bg),
       .c_kind_o      (c_kind),
+      .c_revert_o    (c_revert),
       .c_host_o      (c_host),
       .c_desc_o      (c_desc),
       .c_rctx_o      (c_rctx),
@@ -292,6 +294,7 @@ module hf_sched
       .rec_rd_lock_i          (c_rmw),
       .rec_wr_i               (c_write || c_rmw),
       .rec_bg_i               (c_bg),
+      .rec_revert_i           (c_revert),
       .rec_rctx_i             (c_rctx),
       .rec_wctx_i             (c_wctx),
       .rec_line_i             (c_desc.line),

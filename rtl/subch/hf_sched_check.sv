@@ -67,6 +67,7 @@ module hf_sched_check
     output logic                       c_rmw_o,
     output logic                       c_bg_o,
     output hf_kind_e                   c_kind_o,
+    output logic                       c_revert_o,
     output logic       [HF_HOST_W-1:0] c_host_o,
     output hf_desc_t                   c_desc_o,
     output logic       [HF_RCTX_W-1:0] c_rctx_o,
@@ -133,6 +134,7 @@ module hf_sched_check
   logic c_rmw_q;
   logic c_bg_q;
   hf_kind_e c_kind_q;
+  logic c_revert_q;
   logic [HF_HOST_W-1:0] c_host_q;
   hf_desc_t c_desc_q;
   logic [HF_RCTX_W-1:0] c_rctx_q;
@@ -302,6 +304,7 @@ module hf_sched_check
     if (req_issue) begin
       c_host_q      <= bg_cmd ? '0 : b_host_i;
       c_kind_q      <= bg_cmd ? b_kind_i : HF_KIND_HOST;
+      c_revert_q    <= revert_cmd;
       c_desc_q      <= b_desc_i;
       c_rctx_q      <= rd_free_idx_i;
       c_wctx_q      <= wr_free_idx_i;
@@ -316,6 +319,7 @@ module hf_sched_check
   assign c_rmw_o       = c_rmw_q;
   assign c_bg_o        = c_bg_q;
   assign c_kind_o      = c_kind_q;
+  assign c_revert_o    = c_revert_q;
   assign c_host_o      = c_host_q;
   assign c_desc_o      = c_desc_q;
   assign c_rctx_o      = c_rctx_q;

@@ -34,6 +34,10 @@ module hf_sched_ctx
     input logic                           rec_rd_lock_i,
     input logic                           rec_wr_i,
     input logic                           rec_bg_i,
+    // Only checked by the line-order assertion
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                           rec_revert_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic       [    HF_RCTX_W-1:0] rec_rctx_i,
     input logic       [    HF_WCTX_W-1:0] rec_wctx_i,
     input logic       [HF_SUB_LINE_W-1:0] rec_line_i,
@@ -368,7 +372,8 @@ module hf_sched_ctx
   assign wbk_layout_o = wr_layout_q[wbk_wctx_i];
 
 `ifndef SYNTHESIS
-  // Same-line conflict of a new record with any context still matching
+  // Same-line conflict of a new record with any context still matching. A sparing revert
+  // shares its line with the lock that its own pass still holds.
   logic order_violation;
   always_comb begin
     order_violation = 1'b0;
@@ -378,7 +383,8 @@ module hf_sched_ctx
       end
     end
     for (int unsigned ctx = 0; ctx < Cfg.WrCtx; ctx++) begin
-      if (wr_match_q[ctx] && wr_line_q[ctx] == rec_line_i && (rec_rd_i || rec_wr_i)) begin
+      if (wr_match_q[ctx] && wr_line_q[ctx] == rec_line_i && (rec_rd_i || rec_wr_i) &&
+          !(rec_revert_i && wr_held_q[ctx])) begin
         order_violation = 1'b1;
       end
     end
