@@ -87,6 +87,7 @@ module hf_sparing
   logic [OccW-1:0] occ_q;
   logic [RetryW-1:0] retry_limit_q;
   logic start;
+  logic pass_done;
   logic finish;
   logic [RankIdxW-1:0] start_idx;
   logic [HF_DEV_W-1:0] start_dev;
@@ -251,12 +252,13 @@ module hf_sparing
   assign advance = active_q && !unwind_q && occ_q != '0 && slot_q[mark_slot] == SlotOkay &&
                    !done_unlock;
   assign release_unlock = release_valid && !done_unlock && !advance;
-  assign finish = active_q && !stop_q && mark_q >= end_q;
+  assign pass_done = active_q && !stop_q && mark_q >= end_q;
 
   // Unwind once the watermark stands on the line given up, and stop when every lock is gone
   assign unwind_start = stop_q && !unwind_q && slot_q[mark_slot] == SlotFailed;
   assign stop_done = unwind_q && !(|slot_busy) && !req_valid_q && !unlock1_q.valid &&
                      !unlock2_q.valid;
+  assign finish = pass_done || stop_done;
 
   always_comb begin
     unlock_d = '0;
@@ -286,36 +288,43 @@ module hf_sparing
   // Active rank and window
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q      <= 1'b0;
-      subch_q       <= '0;
-      rank_q        <= '0;
-      dev_q         <= '0;
-      end_q         <= '0;
-      next_q        <= '0;
-      mark_q        <= '0;
-      occ_q         <= '0;
+      active_q <= 1'b0;
+      subch_q  <= '0;
+      rank_q   <= '0;
+      dev_q    <= '0;
+      end_q    <= '0;
+      next_q   <= '0;
+      mark_q   <= '0;
+      occ_q    <= '0;
+    end else if (start) begin
+      active_q <= 1'b1;
+      subch_q  <= start_idx[RankIdxW-1:HF_RANK_W];
+      rank_q   <= start_idx[HF_RANK_W-1:0];
+      dev_q    <= start_dev;
+      end_q    <= start_end;
+      next_q   <= start_mark;
+      mark_q   <= start_mark;
+      occ_q    <= '0;
+    end else begin
+      if (finish) active_q <= 1'b0;
+      if (load_new) next_q <= next_q + CountW'(1);
+      if (advance) mark_q <= mark_q + CountW'(1);
+      occ_q <= occ_q + OccW'(load_new) - OccW'(advance);
+    end
+  end
+
+  // Retry limit and stop of the active rank
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       retry_limit_q <= '0;
       stop_q        <= 1'b0;
       unwind_q      <= 1'b0;
       stop_line_q   <= '0;
     end else if (start) begin
-      active_q      <= 1'b1;
-      subch_q       <= start_idx[RankIdxW-1:HF_RANK_W];
-      rank_q        <= start_idx[HF_RANK_W-1:0];
-      dev_q         <= start_dev;
-      end_q         <= start_end;
-      next_q        <= start_mark;
-      mark_q        <= start_mark;
-      occ_q         <= '0;
       retry_limit_q <= rt_cfg_i.spare_retry;
       stop_q        <= 1'b0;
       unwind_q      <= 1'b0;
     end else begin
-      if (finish || stop_done) active_q <= 1'b0;
-      if (load_new) next_q <= next_q + CountW'(1);
-      if (advance) mark_q <= mark_q + CountW'(1);
-      occ_q <= occ_q + OccW'(load_new) - OccW'(advance);
-
       // Stop at the lowest line given up
       if (give_up) begin
         stop_q <= 1'b1;
@@ -421,7 +430,7 @@ module hf_sparing
         rank_mark_q[rank_idx] <= (mark_q + CountW'(1) == WholeRank) ? '1 :
                                  mark_q[HF_RANK_LINE_W-1:0] + HF_RANK_LINE_W'(1);
       end
-      if (finish && end_q == WholeRank) rank_spared_q[RankSelW'(rank_idx)] <= 1'b1;
+      if (pass_done && end_q == WholeRank) rank_spared_q[RankSelW'(rank_idx)] <= 1'b1;
     end
   end
 
@@ -458,7 +467,7 @@ module hf_sparing
       event_valid_o <= 1'b0;
       event_o       <= '0;
     end else begin
-      event_valid_o <= done_err || finish || stop_done;
+      event_valid_o <= done_err || finish;
       event_o.kind  <= done_err ? HF_EV_SPARE_ERR : stop_done ? HF_EV_SPARE_STOP : HF_EV_SPARE_DONE;
       event_o.subch <= subch_q;
       event_o.rank  <= rank_q;
@@ -532,16 +541,18 @@ module hf_sparing
     ));
   end
   a_one_event :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({done_err, finish, stop_done}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {done_err, pass_done, stop_done}
+  ));
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !active_q && !req_valid_q);
   a_finish_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      finish |-> occ_q == '0 && !req_valid_q && !issue_valid && !(|slot_busy));
+      pass_done |-> occ_q == '0 && !req_valid_q && !issue_valid && !(|slot_busy));
 
   // A stopped pass takes no new line, and its watermark stays at or below the line given up
   a_stop_no_new :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stop_q |-> !load_new && !finish);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stop_q |-> !load_new && !pass_done);
   a_stop_mark :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stop_q |-> mark_q <= stop_line_q);
   a_unwind_at_stop_line :
