@@ -45,6 +45,7 @@ module tb_hf_sparing
   logic [Subch-1:0][HF_RANKS-1:0] spared;
   logic [Subch-1:0][HF_RANKS-1:0][HF_RANK_LINE_W-1:0] watermark;
   logic [Subch-1:0][HF_RANKS-1:0] busy;
+  logic [Subch-1:0][HF_RANKS-1:0] stopped;
   logic event_valid;
   hf_event_t event_rec;
 
@@ -67,6 +68,7 @@ module tb_hf_sparing
       .spared_o      (spared),
       .watermark_o   (watermark),
       .busy_o        (busy),
+      .stopped_o     (stopped),
       .event_valid_o (event_valid),
       .event_o       (event_rec)
   );
@@ -94,6 +96,8 @@ module tb_hf_sparing
   typedef struct {
     longint line;
     int wctx;
+    int held_wctx;
+    bit revert;
     bit started;
     int due;
   } seq_t;
@@ -120,6 +124,10 @@ module tb_hf_sparing
   int lock_owner[Subch][longint];
   // Lines that already took their one slow error response
   bit slow_failed[Subch][longint];
+  // Lines whose every write-back fails, and error responses per line
+  bit always_fail[Subch][longint];
+  int line_errors[Subch][longint];
+  int revert_err_pct;
 
   // Stored layout: lines spared in memory, per rank {subch, rank}
   bit stored_spared[Subch*HF_RANKS][int];
@@ -139,6 +147,11 @@ module tb_hf_sparing
   int job_errors;
   int job_err_events;
   int job_done_events;
+  int job_stop_events;
+  int job_stop_line;
+  int job_stop_info;
+  int job_reverts;
+  bit busy_unknown;
   longint err_lines[$];
 
   function automatic int rank_of(int s, int r);
@@ -164,6 +177,8 @@ module tb_hf_sparing
       pending[s].delete();
       lock_owner[s].delete();
       slow_failed[s].delete();
+      always_fail[s].delete();
+      line_errors[s].delete();
       for (int w = 0; w < WctxCount; w++) wctx_state[s][w] = WctxFree;
     end
     for (int i = 0; i < Subch * HF_RANKS; i++) begin
@@ -172,8 +187,19 @@ module tb_hf_sparing
       last_mark[i] = 0;
       last_spared[i] = 1'b0;
     end
-    job_active = 1'b0;
+    job_active   = 1'b0;
+    busy_unknown = 1'b0;
     err_lines.delete();
+  endfunction
+
+  // Contexts other than w that hold the lock of a line
+  function automatic int other_holders(int s, int w, longint line);
+    int count;
+    count = 0;
+    for (int i = 0; i < WctxCount; i++) begin
+      if (i != w && wctx_state[s][i] != WctxFree && wctx_line[s][i] == line) count++;
+    end
+    return count;
   endfunction
 
   function automatic int free_wctx(int s);
@@ -210,10 +236,17 @@ module tb_hf_sparing
       int   ready_idx[$];
       int   pick;
       seq_t item;
-      // Start sequences whose line lock is free
+      // Start sequences whose line lock is free. A revert passes the lock its line already
+      // holds, and takes it over until it ends.
       foreach (pending[s][i]) begin
-        if (!pending[s][i].started && !lock_owner[s].exists(pending[s][i].line)) begin
+        if (!pending[s][i].started && (!lock_owner[s].exists(
+                pending[s][i].line
+            ) || pending[s][i].revert)) begin
           pending[s][i].started = 1'b1;
+          if (pending[s][i].revert) begin
+            pending[s][i].held_wctx = lock_owner[s].exists(pending[s][i].line) ?
+                lock_owner[s][pending[s][i].line] : -1;
+          end
           pending[s][i].due = cycle + lat_min + ($urandom % (lat_max - lat_min + 1));
           if (slow_every > 0) begin
             pending[s][i].due = cycle + (is_slow(pending[s][i].line) ? lat_max : lat_min);
@@ -239,10 +272,20 @@ module tb_hf_sparing
         done[s].err = is_slow(item.line) && !slow_failed[s].exists(item.line);
         if (done[s].err) slow_failed[s][item.line] = 1'b1;
       end
+      if (item.revert) done[s].err = ($urandom % 100) < revert_err_pct;
+      if (always_fail[s].exists(item.line)) done[s].err = 1'b1;
       if (done[s].err) begin
         wctx_state[s][item.wctx] = WctxError;
         job_errors++;
         err_lines.push_back(item.line);
+        line_errors[s][item.line] = line_errors[s].exists(item.line) ?
+            line_errors[s][item.line] + 1 : 1;
+        // A failed revert leaves the line spared under the lock it had before
+        if (item.revert && item.held_wctx >= 0) lock_owner[s][item.line] = item.held_wctx;
+      end else if (item.revert) begin
+        wctx_state[s][item.wctx] = WctxOkay;
+        forget_spared(s, item.line);
+        job_reverts++;
       end else begin
         wctx_state[s][item.wctx] = WctxOkay;
         stored_spared[rank_of(s, int'(item.line>>HF_RANK_LINE_W))][int'(item.line&(RankLines-1))] =
@@ -250,6 +293,15 @@ module tb_hf_sparing
       end
     end
   endtask
+
+  // A revert leaves its line stored degraded
+  function automatic void forget_spared(int s, longint line);
+    int idx;
+    int rline;
+    idx   = rank_of(s, int'(line >> HF_RANK_LINE_W));
+    rline = int'(line & (RankLines - 1));
+    stored_spared[idx].delete(rline);
+  endfunction
 
   // Lines locked by a sequence of the model
   function automatic bit locked(int s, int r, int line);
@@ -274,21 +326,33 @@ module tb_hf_sparing
               "request line %0d outside %0d to %0d", rline, job_first, job_end));
         check(rline >= int'(watermark[s][job_rank]), $sformatf(
               "request line %0d below the watermark %0d", rline, watermark[s][job_rank]));
-        check(!is_spared_stored(rank_of(s, job_rank), rline) || !lock_owner[s].exists(line),
-              $sformatf("request line %0d already spared and held", rline));
         // Distinct lines: a line may repeat only behind its own errored sequence
         foreach (pending[s][i]) begin
           check(pending[s][i].line != line, $sformatf("line %0d issued twice in flight", rline));
         end
-        if (lock_owner[s].exists(line)) begin
-          check(wctx_state[s][lock_owner[s][line]] == WctxError, $sformatf(
-                "line %0d issued while its OKAY sequence holds the lock", rline));
+        if (bg[s].revert) begin
+          // Only a line stored spared above the line given up goes back to degraded
+          check(rline > job_stop_line, $sformatf(
+                "revert of line %0d, not above the line %0d given up", rline, job_stop_line));
+          check(is_spared_stored(rank_of(s, job_rank), rline), $sformatf(
+                "revert of line %0d, which is not stored spared", rline));
+          check(lock_owner[s].exists(line) && wctx_state[s][lock_owner[s][line]] == WctxOkay,
+                $sformatf("revert of line %0d without the lock of its sparing write", rline));
+        end else begin
+          check(!is_spared_stored(rank_of(s, job_rank), rline) || !lock_owner[s].exists(line),
+                $sformatf("request line %0d already spared and held", rline));
+          if (lock_owner[s].exists(line)) begin
+            check(wctx_state[s][lock_owner[s][line]] == WctxError, $sformatf(
+                  "line %0d issued while its OKAY sequence holds the lock", rline));
+          end
         end
         wctx = free_wctx(s);
         wctx_state[s][wctx] = WctxBusy;
         wctx_line[s][wctx] = line;
         item.line = line;
         item.wctx = wctx;
+        item.held_wctx = -1;
+        item.revert = bg[s].revert;
         item.started = 1'b0;
         item.due = 0;
         pending[s].push_back(item);
@@ -307,10 +371,15 @@ module tb_hf_sparing
         r = int'(line >> HF_RANK_LINE_W);
         check(wctx_state[s][w] inside {WctxOkay, WctxError}, $sformatf(
               "unlock of write context %0d in state %s", w, wctx_state[s][w].name()));
-        if (wctx_state[s][w] == WctxOkay) begin
-          check(reads_spared(s, r, int'(line & (RankLines - 1))), $sformatf(
-                "line %0d unlocked before the watermark %0d passed it",
+        // The last lock of a line goes only once it reads in its stored layout
+        if (other_holders(s, w, line) == 0) begin
+          check(reads_spared(s, r, int'(line & (RankLines - 1))) == is_spared_stored(
+                rank_of(s, r), int'(line & (RankLines - 1))), $sformatf(
+                "line %0d unlocked stored %0s with the watermark at %0d",
                 line & (RankLines - 1),
+                is_spared_stored(
+                    rank_of(s, r), int'(line & (RankLines - 1))
+                ) ? "spared" : "degraded",
                 watermark[s][r]
                 ));
         end
@@ -368,9 +437,12 @@ module tb_hf_sparing
       for (int r = 0; r < HF_RANKS; r++) begin
         bit expect_busy;
         expect_busy = job_active && s == job_subch && r == job_rank && job_done_events == 0 &&
-            !(event_valid && event_rec.kind == HF_EV_SPARE_DONE);
-        check(busy[s][r] == expect_busy, $sformatf(
-              "rank %0d.%0d busy %0d, expected %0d", s, r, busy[s][r], expect_busy));
+            job_stop_events == 0 &&
+            !(event_valid && event_rec.kind inside {HF_EV_SPARE_DONE, HF_EV_SPARE_STOP});
+        if (!busy_unknown) begin
+          check(busy[s][r] == expect_busy, $sformatf(
+                "rank %0d.%0d busy %0d, expected %0d", s, r, busy[s][r], expect_busy));
+        end
         if (expect_busy) check(!spare_ready, "start accepted while a rank is being spared");
       end
     end
@@ -388,6 +460,9 @@ module tb_hf_sparing
         line = (err_lines.size() > 0) ? err_lines.pop_front() : -1;
         check(longint'(event_rec.info) == line, $sformatf(
               "error event for line 0x%08x, expected 0x%08x", event_rec.info, line));
+      end else if (event_rec.kind == HF_EV_SPARE_STOP) begin
+        job_stop_events++;
+        job_stop_info = int'(event_rec.info);
       end else begin
         check(event_rec.kind == HF_EV_SPARE_DONE, $sformatf(
               "unexpected event kind %0d", event_rec.kind));
@@ -431,6 +506,9 @@ module tb_hf_sparing
     job_errors = 0;
     job_err_events = 0;
     job_done_events = 0;
+    job_stop_events = 0;
+    job_stop_line = RankLines;
+    job_reverts = 0;
     job_start = cycle;
     @(posedge clk);
     #1;
@@ -485,9 +563,126 @@ module tb_hf_sparing
     finish_job(cycles);
   endtask
 
+  // Step until the running rank stops or ends
+  task automatic wait_end();
+    while (job_done_events == 0 && job_stop_events == 0 && cycle - job_start < TimeLimit) step();
+  endtask
+
+  // Run a rank with lines whose every write-back fails, and check it once it has stopped
+  task automatic run_stop_job(string name, int s, int r, int dev, int limit_lines, int first_line,
+                              int retries, int fail_lines[$], output int cycles);
+    int stop_line;
+    int errors;
+    rt_cfg.spare_retry = HF_SPARE_RETRY_W'(retries);
+    stop_line = RankLines;
+    foreach (fail_lines[i]) begin
+      always_fail[s][sub_line(r, fail_lines[i])] = 1'b1;
+      if (fail_lines[i] >= first_line && fail_lines[i] < limit_lines && fail_lines[i] < stop_line)
+        stop_line = fail_lines[i];
+    end
+    start_job(name, s, r, dev, limit_lines, first_line);
+    job_stop_line = stop_line;
+    wait_end();
+    cycles = cycle - job_start;
+    check(job_stop_events == 1 && job_done_events == 0, $sformatf(
+          "%0d stop and %0d done events in %0d cycles", job_stop_events, job_done_events, cycles));
+    check(job_stop_info == stop_line, $sformatf(
+          "stop event names line %0d, expected %0d", job_stop_info, stop_line));
+
+    // Let the last unlocks leave, then every lock and context must be free
+    for (int i = 0; i < 4; i++) step();
+    job_active = 1'b0;
+    check(lock_owner[s].size() == 0, $sformatf(
+          "%0d line locks left after the stop", lock_owner[s].size()));
+    check(used_wctx(s) == 0, $sformatf("%0d write contexts held after the stop", used_wctx(s)));
+    check(pending[s].size() == 0, "sequences left after the stop");
+    check(job_err_events == job_errors, $sformatf(
+          "%0d error events for %0d error responses", job_err_events, job_errors));
+    errors = line_errors[s].exists(sub_line(r, stop_line)) ?
+        line_errors[s][sub_line(r, stop_line)] : 0;
+    check(errors == retries + 1, $sformatf(
+          "line %0d failed %0d times, expected %0d", stop_line, errors, retries + 1));
+    check(!spared[s][r] && int'(watermark[s][r]) == stop_line, $sformatf(
+          "watermark %0d, expected %0d", watermark[s][r], stop_line));
+    check(stopped[s][r], "rank not reported stopped");
+    check(busy == '0, "busy after the stop");
+
+    // Spared below the watermark, degraded from it on
+    for (int line = first_line; line < job_end; line++) begin
+      check(is_spared_stored(rank_of(s, r), line) == (line < stop_line), $sformatf(
+            "line %0d stored %0s with the watermark at %0d",
+            line,
+            is_spared_stored(
+                rank_of(s, r), line
+            ) ? "spared" : "degraded",
+            stop_line
+            ));
+    end
+    $display(
+        "[%0t] %s: stopped at line %0d after %0d cycles, %0d error responses, %0d lines written back degraded",
+        $time, test_name, stop_line, cycles, job_errors, job_reverts);
+    rt_cfg.spare_retry = hf_default_rt_cfg(Cfg).spare_retry;
+  endtask
+
+  // Lift every fault and restart the stopped ranks with one request. They run one at a time
+  // and each goes on from its watermark, ahead of a start presented once the request is in.
+  // spare_en drops while each rank runs, so the next one waits until this one is checked.
+  task automatic restart_stopped(string name, int subchs[$], int ranks[$], int devs[$],
+                                 int limit_lines, bit waiting_start);
+    int waited;
+    int found;
+    int cycles;
+    for (int s = 0; s < Subch; s++) always_fail[s].delete();
+    test_name = name;
+    rt_cfg.spare_limit = (limit_lines >= RankLines) ? AllLines : HF_RANK_LINE_W'(limit_lines - 1);
+    busy_unknown = 1'b1;
+    rt_cfg.spare_restart = 1'b1;
+    step();
+    rt_cfg.spare_restart = 1'b0;
+    spare_valid = waiting_start;
+    while (subchs.size() > 0) begin
+      waited = 0;
+      found  = -1;
+      while (found < 0 && waited < 10) begin
+        step();
+        waited++;
+        foreach (subchs[i]) if (busy[subchs[i]][ranks[i]]) found = i;
+      end
+      check(found >= 0 && busy != '0, $sformatf("no stopped rank restarted, busy 0x%0h", busy));
+      if (found < 0) break;
+      check($countones(busy) == 1, "more than one rank busy");
+      job_active = 1'b1;
+      job_subch = subchs[found];
+      job_rank = ranks[found];
+      job_dev = devs[found];
+      job_first = int'(watermark[job_subch][job_rank]);
+      job_end = limit_lines;
+      job_issued = 0;
+      job_errors = 0;
+      job_err_events = 0;
+      job_done_events = 0;
+      job_stop_events = 0;
+      job_stop_line = RankLines;
+      job_reverts = 0;
+      job_start = cycle;
+      busy_unknown = 1'b0;
+      check(!stopped[job_subch][job_rank], "stopped flag kept after the restart");
+      rt_cfg.spare_en = 1'b0;
+      wait_done();
+      finish_job(cycles);
+      rt_cfg.spare_en = 1'b1;
+      busy_unknown = 1'b1;
+      subchs.delete(found);
+      ranks.delete(found);
+      devs.delete(found);
+    end
+    busy_unknown = 1'b0;
+  endtask
+
   task automatic set_port(int ready, int err, int lo, int hi, int depth);
     ready_pct  = ready;
     err_pct    = err;
+    revert_err_pct = 0;
     lat_min    = lo;
     lat_max    = hi;
     max_seq    = depth;
@@ -573,6 +768,37 @@ module tb_hf_sparing
     check(cycles > 150 / InFlight, "first rank finished too early");
     run_job("second start", 6, 0, 5, 80, 0, cycles);
 
+    // A line that always fails stops the pass, and the OKAY lines above it go back to degraded
+    set_port(100, 0, 5, 60, 64);
+    run_stop_job("stop at one line", 1, 0, 2, 200, 0, 3, '{37}, cycles);
+
+    // Two lines that always fail among random errors, reverts failing too: the lower one wins
+    set_port(60, 5, 1, 80, 64);
+    revert_err_pct = 20;
+    run_stop_job("stop at the lower of two lines", 3, 1, 5, 200, 0, 8, '{73, 70}, cycles);
+
+    // One restart request resumes both ranks ahead of a waiting start
+    spare.subch = 5;
+    spare.rank  = 2;
+    spare.dev   = 1;
+    restart_stopped("restart", '{1, 3}, '{0, 1}, '{2, 5}, 200, 1'b1);
+    run_job("start after the restarts", 5, 2, 1, 100, 0, cycles);
+
+    // A restart with no rank stopped does nothing
+    test_name = "nothing to restart";
+    rt_cfg.spare_restart = 1'b1;
+    step();
+    rt_cfg.spare_restart = 1'b0;
+    for (int i = 0; i < 20; i++) begin
+      step();
+      check(spare_ready && busy == '0 && bg_valid == '0, "restart without a stopped rank");
+    end
+
+    // No retries at all, with the line given up at the start of the rank
+    set_port(100, 0, 5, 40, 64);
+    run_stop_job("retry limit of zero", 4, 3, 7, 50, 0, 0, '{0}, cycles);
+    for (int s = 0; s < Subch; s++) always_fail[s].delete();
+
     // Starts are held while spare_en is low, a running rank goes on
     test_name = "spare_en low";
     rt_cfg.spare_en = 1'b0;
@@ -600,8 +826,10 @@ module tb_hf_sparing
           "reset not in mid-rank, watermark %0d", watermark[2][1]));
     do_reset();
     #1;
-    check(watermark == '0 && spared == '0 && busy == '0 && bg_valid == '0 && unlock_valid == '0,
-          "state left after reset");
+    check(
+        watermark == '0 && spared == '0 && busy == '0 && bg_valid == '0 && unlock_valid == '0 &&
+          stopped == '0,
+        "state left after reset");
     check(spare_ready, "not ready after reset");
     run_job("after reset", 2, 1, 6, 100, 0, cycles);
 
