@@ -163,6 +163,7 @@ struct port_rec {
     uint8_t open;
     uint8_t need_write;
     uint8_t may_spare;
+    uint8_t may_revert;
     uint8_t place;
     uint8_t kind;
     uint8_t spared;
@@ -1675,6 +1676,7 @@ static void read_background(int subch, uint32_t line, struct port_rec *a)
     close_quiet(subch, line, a);
     int mask = hf_err_layouts(subch, line);
     a->may_spare = mask == (PLACE_DIRECT | PLACE_SPARED) && !a->spared;
+    a->may_revert = mask == (PLACE_DIRECT | PLACE_SPARED) && a->spared;
     a->place = (mask == PLACE_SPARED || (mask != PLACE_DIRECT && a->spared)) ? PLACE_SPARED
                                                                              : PLACE_DIRECT;
     a->need_write = 0;
@@ -1701,7 +1703,7 @@ static void read_background(int subch, uint32_t line, struct port_rec *a)
     }
 
     /* A read that sparing cannot own is a scrub from the start */
-    if (!a->may_spare) {
+    if (!a->may_spare && !a->may_revert) {
         attribute(subch, line, a);
         if (!a->need_write && !ambiguous)
             a->open = 0;
@@ -1791,6 +1793,7 @@ static void follow_write(int subch, uint32_t line, const uint8_t got[HF_RS_CODE_
     int unknown;
     int matched = 0;
     int sparing = 0;
+    int revert = 0;
 
     struct line_rec *rec = line_get(subch, line);
     struct port_rec *a = port_get(subch, line);
@@ -1821,6 +1824,11 @@ static void follow_write(int subch, uint32_t line, const uint8_t got[HF_RS_CODE_
                                                       1, 0, got, hit, &result[matched])) {
             matched++;
             sparing = 1;
+        } else if (a->may_revert && background_matches(subch, line, &held[c], a, PLACE_DIRECT,
+                                                       1, 0, got, hit, &result[matched])) {
+            matched++;
+            sparing = 1;
+            revert = 1;
         }
     }
     a->open = 0;
@@ -1860,12 +1868,13 @@ static void follow_write(int subch, uint32_t line, const uint8_t got[HF_RS_CODE_
         }
     }
 
-    /* Sparing owns a spared write-back; an error response sends the line round again */
+    /* Sparing owns a spared write-back, and a stopped pass writes a line back degraded; an
+       error response sends the line round again */
     int rank = (int)(line >> 30);
     if (sparing) {
         follow[subch][HF_FOLLOW_SPARE_WRITES]++;
         if (okay) {
-            a->spared = 1;
+            a->spared = (uint8_t)!revert;
         } else {
             spare_retries[subch][rank]++;
             hf_err_spare_error(subch, rank, line);
@@ -1978,6 +1987,14 @@ int hf_model_spare_finish(int subch, int rank)
     int retries = spare_retries[subch][rank];
     spare_retries[subch][rank] = 0;
     return missing ? -1 - missing : retries;
+}
+
+/* Whether the last sparing write-back of a line answered OKAY left it spared */
+int hf_model_line_spared(int subch, long long line)
+{
+    const struct port_rec *a =
+        (const struct port_rec *)table_find(&port, line_key(subch, (uint32_t)line));
+    return a ? a->spared : 0;
 }
 
 int hf_model_check_memory(int *checked)

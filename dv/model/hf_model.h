@@ -141,6 +141,7 @@ void hf_model_corrupt(int subch, long long line, int device, long long pattern);
 void hf_model_set_write_err_once(int subch, long long line);
 int hf_model_write_err_fired(int subch, long long line);
 int hf_model_spare_finish(int subch, int rank);
+int hf_model_line_spared(int subch, long long line);
 int hf_model_check_lines(int subch, long long first, int count, int *checked);
 void hf_model_port_reset(int subch);
 int hf_model_follow_settle(void);
