@@ -432,6 +432,8 @@ commit that misses a field fails at once. The test covers:
   change nothing, and a commit that must move every setting at once;
 * the extent command with go, which must leave once with the committed
   fields, and go clearing itself;
+* the sparing restart, which must pulse ``spare_restart`` once in the cycle
+  after its commit and clear itself, and never pulse in the minimal build;
 * once and repeating injections against ``inj_fired_i``, with ``INJ_STATUS``;
 * every status input randomized six times and read back, and 3,000 cycles of
   correction records on all subchannels against the line counters;
@@ -762,10 +764,18 @@ write-back, that every unlocked line near the window reads in the layout it
 is stored in, that an OKAY line is unlocked only after the watermark has
 passed it, that no line is issued twice while in flight, that every request
 lies between the watermark and the limit, and that the busy flag and the
-start handshake follow the running rank. At the end of a rank every line
-below the limit must be stored spared, the line at the limit untouched, no
-lock held, one ``HF_EV_SPARE_ERR`` raised per error response and one
-``HF_EV_SPARE_DONE``.
+start handshake follow the running rank. The last lock of a line may go only
+when the line reads in the layout it is stored in. A revert may only be
+issued for a line stored spared above the line given up, while the lock of
+its sparing write-back still holds the line, and it takes that lock over
+until it ends. At the end of a rank every line below the limit must be
+stored spared, the line at the limit untouched, no lock held, one
+``HF_EV_SPARE_ERR`` raised per error response and one ``HF_EV_SPARE_DONE``.
+Lines can be set to fail every write-back. When such a rank stops, the
+testbench checks one ``HF_EV_SPARE_STOP`` naming the lowest such line, that
+line failed exactly ``spare_retry`` + 1 times, the watermark on it, the
+stopped flag, no lock and no write context held, no request left, and every
+line spared below the watermark and degraded from it on.
 
 ============================ =================================================
 Test                         Stimulus and checks
@@ -792,6 +802,23 @@ spare_en low                 A start held for 200 cycles, then a rank that
                              keeps running after ``spare_en`` drops
 reset                        ``rst_ni`` in mid-rank, every output cleared,
                              the rank again from line 0
+stop at one line             200 lines, line 37 always fails, 3 retries,
+                             latency 5 to 60 in any order. The OKAY lines
+                             above it are reverted
+stop at the lower of two     200 lines, lines 73 and 70 always fail, 8
+lines                        retries, ready 60%, latency 1 to 80, 5% errors
+                             elsewhere and 20% on reverts. Stops at line 70
+restart                      One restart pulse with both ranks stopped and a
+                             start waiting from the error manager. The two
+                             ranks run one after the other from their
+                             watermarks to line 199 and finish, then the
+                             waiting start runs
+nothing to restart           A restart pulse with no rank stopped, nothing
+                             starts for 20 cycles
+retry limit of zero          Line 0 always fails, the first error stops the
+                             rank with the watermark at 0. The rank stays
+                             stopped until the reset test, whose reset must
+                             clear the stopped flag
 whole rank                   Watermark loaded 200 lines below the end of the
                              rank, limit all ones, spared flag and a watermark
                              of all ones at the end
@@ -836,7 +863,9 @@ follows.
   read's own AR that follows is not taken for a background read.
 * On a rank being spared, a line counts as spared once its spared
   write-back is answered OKAY, and reads of other lines up to the limit are
-  predicted in both layouts. When the testbench has seen the run end, every
+  predicted in both layouts. A line counts as degraded again once a revert
+  of a stopped pass, a write-back of a spared line in the degraded layout,
+  is answered OKAY. When the testbench has seen the run end, every
   line up to the limit must have been written back spared, and the count of
   write-backs answered with SLVERR must be the one the test expects. Each
   such answer raises ``HF_EV_SPARE_ERR`` in the model.
@@ -932,6 +961,22 @@ spare_bresp      Subchannel 6 rank 0 is spared to line 95 with write responses
                  be written again, one ``HF_EV_SPARE_ERR`` and one
                  ``HF_EV_SPARE_DONE`` logged, and all 96 lines stored spared and
                  read back correct.
+spare_stop       Subchannel 2 rank 0 is spared to line 127 with
+                 ``SPARE_RETRY`` 5 and every write of line 45 answered with
+                 SLVERR, while device 6 stays dead, host 0 reads lines of the
+                 range and host 1 runs random traffic on the rank above it.
+                 The pass must stop within 40,000 cycles with ``SPARE_MARK``
+                 never past 45 and then at 45, ``RANK_STATE`` failed and
+                 stopped only, line 45 written exactly 6 times, 6
+                 ``HF_EV_SPARE_ERR`` and one ``HF_EV_SPARE_STOP`` naming line
+                 45, no ``HF_EV_SPARE_DONE``. The writes on the port must leave
+                 lines 0 to 44 spared and 45 to 127 degraded, and every line of
+                 the range must then read back correct. The fault is lifted and
+                 a restart committed through ``SPARE_CTRL`` bit 31, which must
+                 read back clear. The rank must then finish as in spare_bresp
+                 with 6 write-backs answered with SLVERR, no new error event,
+                 one done event and the stopped bit clear. No host request
+                 may take longer than its timeout.
 patrol           Patrol at an interval of 8 cycles over 48 lines of subchannels
                  0 to 3 with one to three stored symbol errors, an
                  uncorrectable line and a line read with an AXI error on

@@ -35,6 +35,10 @@
     input int rank
   );
   import "DPI-C" function int hf_err_spare_limit();
+  import "DPI-C" function int hf_model_line_spared(
+    input int subch,
+    input longint line
+  );
 
   // SPARE_LIMIT names the last line re-encoded, so a run that ends below the last line of the
   // rank leaves SPARE_MARK at SPARE_LIMIT + 1 with spared clear. The patrol pointer of every
@@ -44,6 +48,8 @@
 
   localparam int KindSpareDone = 7;
   localparam int KindSpareErr = 8;
+  localparam int KindSpareStop = 13;
+  localparam longint SpareStopBound = 40000;
   localparam longint ScrubSettle = 400;
   localparam longint SpareBound = 60000;
   localparam longint StormScrubBound = 3000;
@@ -761,6 +767,198 @@
     collect_events(EvqStored + 1);
     ev_got1.delete();
     ev_got0.delete();
+  endtask
+
+  // Wait until the sparing pass of a rank stops at its retry limit, reading the watermark as it
+  // goes. SPARE_MARK must only grow and must never pass the line that cannot be written.
+  task automatic spare_wait_stop(int subch, int rank, longint stuck, output bit stopped);
+    logic [HF_APB_DATA_W-1:0] mark;
+    logic [HF_APB_DATA_W-1:0] state;
+    longint last = 0;
+    longint start = cycle;
+    stopped = 1'b0;
+    while (!stopped && cycle - start < SpareStopBound) begin
+      reg_read(spare_mark_reg(subch, rank), mark);
+      mark &= reg_const("HF_PMC_SPARE_MARK_MASK");
+      if (longint'(mark) < last || longint'(mark) > stuck) begin
+        tb_error($sformatf("SPARE_MARK[%0d][%0d] went from %0d to %0d with line %0d unwritable",
+                           subch, rank, last, mark, stuck));
+      end
+      last = longint'(mark);
+      reg_read(rank_state_reg(subch, rank), state);
+      stopped = (state & reg_const("HF_PMC_RANK_STATE_STOPPED")) != 0;
+      collect_events(32);
+      run_cycles(8);
+    end
+    $display("[%0d] %s: sparing of subch %0d rank %0d %0s after %0d cycles, watermark %0d",
+             cycle, test_name, subch, rank, stopped ? "stopped" : "still running", cycle - start,
+             last);
+    if (!stopped) begin
+      tb_error($sformatf("sparing of subch %0d rank %0d did not stop within %0d cycles", subch,
+                         rank, SpareStopBound));
+    end else begin
+      tb_pass();
+    end
+  endtask
+
+  // A line whose write-back always fails stops the pass at its retry limit while host traffic
+  // runs on the rank. Every lock is released, the lines above the watermark are stored
+  // degraded again, and a restart finishes the rank once the fault is lifted.
+  task automatic test_spare_stop();
+    int Subch = 2;
+    int Rank = 0;
+    int Host = 0;
+    int Other = 1;
+    int Failing = 6;
+    int Limit = 127;
+    int Retries = 5;
+    longint ErrLine = 45;
+    longint key;
+    longint took;
+    longint line;
+    bit stopped;
+    int errors = 0;
+    int dones = 0;
+    int stops = 0;
+    int wrong_info = 0;
+    int reverted = 0;
+    int bad_layout = 0;
+    logic [HF_APB_DATA_W-1:0] value;
+    logic [HF_APB_DATA_W-1:0] expect_state;
+
+    if (!needs_units(1'b1, 1'b1)) return;
+    scrub_setup(20, Limit);
+    reg_write(HF_APB_ADDR_W'(reg_offset("SPARE_RETRY")), 32'(Retries));
+    reg_write(HF_APB_ADDR_W'(reg_offset("COMMIT")), 32'h1);
+    reg_check(HF_APB_ADDR_W'(reg_offset("SPARE_RETRY")), 32'(Retries), "SPARE_RETRY");
+    $display("[%0d] spare_stop: %0d retries, every write of line %0d answered with SLVERR", cycle,
+             Retries, ErrLine);
+
+    // Host data in the range, then a write fault on one line
+    for (int i = 0; i <= Limit; i++) push(Host, HF_OP_WR, host_addr(Subch, longint'(i)));
+    wait_host_idle(Host);
+    hf_model_set_resp_err(Subch, ErrLine, 0, 1);
+    key = mon_key(Subch, ErrLine);
+    collect_events(EvqStored + 1);
+    ev_got1.delete();
+    ev_got0.delete();
+    mon_start();
+
+    // Mark a device and leave it dead, then run traffic on the rank while the pass runs
+    mark_device(Host, Subch, Rank, Failing, 8);
+    random_traffic(Other);
+    miss_pct[Other] = 0;
+    poison_pct[Other] = 0;
+    hot_pct[Other] = 0;
+    for (int i = 0; i < 64; i++) begin
+      line = longint'(rng_below(rng, Limit + 1));
+      if (line != ErrLine) push(Host, HF_OP_RD, host_addr(Subch, line));
+    end
+    spare_wait_stop(Subch, Rank, ErrLine, stopped);
+
+    // The registers of the stopped rank
+    expect_state = reg_const("HF_PMC_RANK_STATE_FAILED") | reg_const("HF_PMC_RANK_STATE_STOPPED") |
+                   (32'(Failing) << reg_const("HF_PMC_RANK_STATE_DEV_SHIFT"));
+    reg_check(rank_state_reg(Subch, Rank), expect_state, $sformatf("RANK_STATE[%0d][%0d]", Subch,
+                                                                   Rank));
+    reg_check(spare_mark_reg(Subch, Rank), 32'(ErrLine), $sformatf("SPARE_MARK[%0d][%0d]", Subch,
+                                                                   Rank));
+
+    // One error event per failed write of the line, and one stop event naming it
+    collect_events(EvqStored + 1);
+    foreach (ev_got1[i]) begin
+      if (int'(ev_got1[i][6:4]) != Subch || int'(ev_got1[i][9:8]) != Rank) continue;
+      if (int'(ev_got1[i][3:0]) == KindSpareErr) begin
+        errors++;
+        if (longint'(ev_got0[i]) != ErrLine) wrong_info++;
+      end
+      if (int'(ev_got1[i][3:0]) == KindSpareStop) begin
+        stops++;
+        if (longint'(ev_got0[i]) != ErrLine) wrong_info++;
+      end
+      if (int'(ev_got1[i][3:0]) == KindSpareDone) dones++;
+    end
+    ev_got1.delete();
+    ev_got0.delete();
+    $display("[%0d] spare_stop: line %0d written %0d times with %0d error responses, %0d SPARE_ERR, %0d SPARE_STOP and %0d SPARE_DONE events",
+             cycle, ErrLine, mon_count(mon_aw, key), mon_count(mon_b_err, key), errors, stops,
+             dones);
+    if (mon_count(mon_aw, key) != Retries + 1 || mon_count(mon_b_err, key) != Retries + 1) begin
+      tb_error($sformatf("spare_stop: line %0d written %0d times, expected %0d", ErrLine, mon_count(
+                         mon_aw, key), Retries + 1));
+    end else begin
+      tb_pass();
+    end
+    if (errors != Retries + 1 || stops != 1 || dones != 0 || wrong_info != 0) begin
+      tb_error($sformatf("spare_stop: %0d SPARE_ERR, %0d SPARE_STOP, %0d SPARE_DONE, %0d naming another line, expected %0d, 1, 0 and 0",
+                         errors, stops, dones, wrong_info, Retries + 1));
+    end else begin
+      tb_pass();
+    end
+
+    // Lines below the watermark are stored spared and the others degraded, as the writes on the
+    // port left them
+    for (longint l = 0; l <= Limit; l++) begin
+      line = (longint'(Rank) << 30) | l;
+      if (l > ErrLine && mon_count(mon_aw, mon_key(Subch, line)) > 1) reverted++;
+      if (hf_model_line_spared(Subch, line) != int'(l < ErrLine)) begin
+        if (bad_layout++ < 4) begin
+          tb_error($sformatf("spare_stop: line %0d is stored %0s with the watermark at %0d", l,
+                             hf_model_line_spared(Subch, line) != 0 ? "spared" : "degraded",
+                             ErrLine));
+        end
+      end
+    end
+    $display("[%0d] spare_stop: %0d lines above the watermark written back degraded, %0d lines in the wrong layout",
+             cycle, reverted, bad_layout);
+    if (bad_layout == 0) tb_pass();
+
+    // Every lock is gone: every line of the range reads back, the failing one included
+    for (int i = 0; i <= Limit; i++) push(Host, HF_OP_RD, host_addr(Subch, longint'(i)));
+    wait_host_idle(Host);
+    gen_en[Other] = 1'b0;
+    credit_pct[Other] = 100;
+    wait_host_idle(Other);
+    run_cycles(ScrubSettle);
+
+    // Lift the fault and restart the pass
+    hf_model_set_resp_err(Subch, ErrLine, 0, 0);
+    reg_write(HF_APB_ADDR_W'(reg_offset("SPARE_CTRL")), reg_const("HF_PMC_SPARE_CTRL_EN") |
+              reg_const("HF_PMC_SPARE_CTRL_RESTART"));
+    reg_write(HF_APB_ADDR_W'(reg_offset("COMMIT")), 32'h1);
+    reg_check(HF_APB_ADDR_W'(reg_offset("SPARE_CTRL")), reg_const("HF_PMC_SPARE_CTRL_EN"),
+              "SPARE_CTRL after the restart");
+    $display("[%0d] spare_stop: fault lifted and restart committed", cycle);
+    random_traffic(Other);
+    miss_pct[Other] = 0;
+    poison_pct[Other] = 0;
+    hot_pct[Other] = 0;
+    spare_poll(Subch, Rank, SpareBound, 1'b1, took);
+    gen_en[Other] = 1'b0;
+    credit_pct[Other] = 100;
+    wait_host_idle(Other);
+    run_cycles(ScrubSettle);
+    if (!mon_b_ok.exists(key)) begin
+      tb_error($sformatf("spare_stop: line %0d never written with an OKAY response", ErrLine));
+    end else begin
+      tb_pass();
+    end
+    spare_settle(Subch, Rank, Retries + 1);
+    count_spare_events(Subch, Rank, errors, dones);
+    if (errors != 0 || dones != 1) begin
+      tb_error($sformatf("spare_stop: %0d SPARE_ERR and %0d SPARE_DONE events after the restart, expected 0 and 1",
+                         errors, dones));
+    end else begin
+      tb_pass();
+    end
+    for (int i = 0; i <= Limit; i++) push(Host, HF_OP_RD, host_addr(Subch, longint'(i)));
+    wait_idle();
+    reg_read(rank_state_reg(Subch, Rank), value);
+    if ((value & reg_const("HF_PMC_RANK_STATE_STOPPED")) != 0) begin
+      tb_error("spare_stop: the stopped bit stayed set after the restart");
+    end else begin
+      tb_pass();
+    end
   endtask
 
   // Patrol alone finds stored errors and rewrites them; clean lines stay untouched

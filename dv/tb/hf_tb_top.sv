@@ -1158,6 +1158,7 @@ module hf_tb_top;
       "storm_dr2": test_storm_dr2();
       "spare_bresp": test_spare_bresp();
       "spare_rate": test_spare_rate();
+      "spare_stop": test_spare_stop();
       "patrol": test_patrol();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
