@@ -3,6 +3,7 @@
 #include "hf_model.h"
 
 #include <limits.h>
+#include <stdarg.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -77,6 +78,7 @@ struct line_rec {
     uint8_t count;
     int32_t first;
     int32_t last;
+    long long lost_seq;
     struct version cand[MAX_CAND];
 };
 
@@ -150,15 +152,27 @@ struct table {
 /* Kinds of background read */
 enum bg_kind { BG_OPEN, BG_DEMAND, BG_PATROL, BG_STRAY };
 
+/* What a background read found in one layout, with the symbols it corrected per device */
+struct bg_read {
+    uint8_t cls;
+    uint8_t failed_only;
+    uint8_t count[HF_RS_DEVICES];
+    uint8_t out[HF_RS_DATA_BYTES];
+};
+
 /*
  * Line as its subchannel port shows it: host reads the model still expects on AR, demand
  * records due, the background read that may still write the line back, and whether the
  * sparing engine has stored the line spared. A background read that took the AR of an
  * expected host read leaves a credit, so the host read's own AR is not taken for another.
+ * A read of a rank whose marking the design may not have made yet is decoded in both
+ * layouts (either), and its write-back or the lack of one decides which record it gave.
+ * Demand records that only the normal layout gives are kept apart (maybe_due).
  */
 struct port_rec {
     int32_t host_reads;
     int32_t due;
+    int32_t maybe_due;
     int32_t credit;
     uint8_t open;
     uint8_t need_write;
@@ -167,9 +181,10 @@ struct port_rec {
     uint8_t kind;
     uint8_t spared;
     uint8_t read_known;
-    uint8_t read_cls;
-    uint8_t read_failed_only;
-    uint8_t read_out[HF_RS_DATA_BYTES];
+    uint8_t either;
+    uint8_t lost;
+    uint8_t shared_land;
+    struct bg_read read[2];
 };
 
 static int num_hosts = MAX_HOSTS;
@@ -191,6 +206,10 @@ static int spare_retries[MAX_SUBCH][4];
 static int follow_errors;
 static int patrol_on;
 static uint32_t patrol_next[MAX_SUBCH];
+
+/* Markings the model has made, and those the ports have not yet shown the design making */
+static uint8_t mark_seen[MAX_SUBCH][4];
+static uint8_t mark_open[MAX_SUBCH][4];
 
 /*
  * Writes that one release can refuse form a run, numbered by that release. A run starts with
@@ -238,6 +257,29 @@ static uint64_t mix(uint64_t x)
 static uint64_t line_key(int subch, uint32_t line)
 {
     return ((uint64_t)subch << 32) | line;
+}
+
+/* Print what happens to one line, named by HF_MODEL_TRACE=subch:line (line in hex) */
+static int trace_state = -1;
+static uint64_t trace_key;
+
+static void trace(int subch, uint32_t line, const char *fmt, ...)
+{
+    if (trace_state < 0) {
+        const char *name = getenv("HF_MODEL_TRACE");
+        unsigned int trace_subch = 0;
+        unsigned int trace_line = 0;
+        trace_state = name && sscanf(name, "%u:%x", &trace_subch, &trace_line) == 2;
+        trace_key = line_key((int)trace_subch, trace_line);
+    }
+    if (!trace_state || line_key(subch, line) != trace_key)
+        return;
+    va_list args;
+    va_start(args, fmt);
+    printf("hf_model trace: subch %d line 0x%08x: ", subch, line);
+    vprintf(fmt, args);
+    printf("\n");
+    va_end(args);
 }
 
 static void table_clear(struct table *t)
@@ -330,6 +372,7 @@ static struct port_rec *port_get(int subch, uint32_t line)
 }
 
 static void follow_read(int subch, uint32_t line);
+static void expect_host_read(int subch, uint32_t line);
 static void follow_write(int subch, uint32_t line, const uint8_t got[HF_RS_CODE_BYTES], int okay);
 
 /* Record of a line, or a preloaded copy for a line never written */
@@ -498,6 +541,8 @@ void hf_model_init(int hosts, int subch, int corrector_present)
     memset(follow, 0, sizeof follow);
     memset(spare_retries, 0, sizeof spare_retries);
     memset(patrol_next, 0, sizeof patrol_next);
+    memset(mark_seen, 0, sizeof mark_seen);
+    memset(mark_open, 0, sizeof mark_open);
     follow_errors = 0;
     patrol_on = 0;
     undo_count = 0;
@@ -745,15 +790,14 @@ struct read_report {
 };
 
 /* Outcome of reading one version of a line, stored in one placement, through the faults and
-   the check path */
-static int classify_in(int subch, uint32_t line, const struct version *v, int place_kind,
+   the check path, with device dev erased (-1 for the normal layout) */
+static int classify_as(int subch, uint32_t line, const struct version *v, int place_kind, int dev,
                        uint8_t out[HF_RS_DATA_BYTES], struct read_report *report)
 {
     uint8_t cw[HF_RS_CODE_BYTES];
     uint8_t rx[HF_RS_CODE_BYTES];
     uint8_t rem[HF_RS_CHECK_BYTES];
     struct read_report unused;
-    int dev = hf_err_erased_device(subch, line);
     int checked = checked_bytes(place_kind);
 
     if (!report)
@@ -787,6 +831,13 @@ static int classify_in(int subch, uint32_t line, const struct version *v, int pl
         return CLS_UNCORR;
     }
     return memcmp(out, cw, HF_RS_DATA_BYTES) == 0 ? CLS_CORRECTED : CLS_MISCORRECT;
+}
+
+/* Outcome in the layout the model's failed-device table gives */
+static int classify_in(int subch, uint32_t line, const struct version *v, int place_kind,
+                       uint8_t out[HF_RS_DATA_BYTES], struct read_report *report)
+{
+    return classify_as(subch, line, v, place_kind, hf_err_erased_device(subch, line), out, report);
 }
 
 /* Outcome in the first placement the line may have */
@@ -991,6 +1042,8 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
     }
     if (race)
         kind |= HF_EXP_RACE;
+    trace(s, l, "request of host %d, opcode %d, seq %lld, status %d%s", host, opcode, next_seq,
+          status, race ? ", racing a command" : "");
     if (status == HF_MODEL_ST_PERM_ERR)
         hf_err_firewall(host, s, l, opcode != HF_MODEL_OP_RD);
     if (status != HF_MODEL_ST_OK) {
@@ -1002,7 +1055,7 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
     if (opcode == HF_MODEL_OP_RD) {
         int result = predict_read(s, l, exp_data) | kind;
         hf_err_access(host, s, l, 1);
-        port_get(s, l)->host_reads++;
+        expect_host_read(s, l);
         return result;
     }
 
@@ -1085,6 +1138,7 @@ void hf_model_write_done(int subch, long long line, long long seq)
     struct line_rec *rec = (struct line_rec *)table_find(&lines, line_key(subch, (uint32_t)line));
     if (!rec)
         return;
+    trace(subch, (uint32_t)line, "write seq %lld completed", seq);
     while (rec->first && pend[rec->first - 1].seq <= seq) {
         int32_t index = rec->first - 1;
         rec->first = pend[index].next;
@@ -1099,6 +1153,9 @@ void hf_model_host_lost(int host)
     for (int i = 0; i < MAX_PENDING; i++) {
         if (!pend[i].used || pend[i].host != host)
             continue;
+        port_get(pend[i].subch, pend[i].line)->lost = 1;
+        trace(pend[i].subch, pend[i].line, "pending write seq %lld of host %d lost", pend[i].seq,
+              host);
         struct line_rec *rec = line_get(pend[i].subch, pend[i].line);
         pend_spread(rec);
     }
@@ -1269,6 +1326,7 @@ void hf_model_undo(int id)
         return;
     const struct undo_rec *u = &undo_log[id];
     struct line_rec *rec = line_get((int)(u->key >> 32), (uint32_t)u->key);
+    trace((int)(u->key >> 32), (uint32_t)u->key, "write seq %lld refused and taken back", u->seq);
     int32_t *link = &rec->first;
     int32_t prev = 0;
     while (*link) {
@@ -1294,6 +1352,13 @@ void hf_model_undo(int id)
     if (id < r->first)
         r->first = id;
     const struct undo_rec *earliest = &undo_log[r->first];
+
+    /* Contents lost after the earliest refused write dropped the pending writes the saved
+       versions need, so they stay lost */
+    if (rec->lost_seq >= earliest->seq) {
+        rec->unknown = 1;
+        return;
+    }
     rec->unknown = earliest->old.unknown;
     rec->maybe_poison = earliest->old.maybe_poison;
     rec->count = earliest->old.count;
@@ -1303,8 +1368,10 @@ void hf_model_undo(int id)
 void hf_model_line_lost(int subch, long long line)
 {
     struct line_rec *rec = line_get(subch, (uint32_t)line);
+    trace(subch, (uint32_t)line, "contents lost");
     pend_drop(rec);
     rec->unknown = 1;
+    rec->lost_seq = next_seq;
 }
 
 int hf_model_decode(int host, long long addr, int *subch, long long *line)
@@ -1605,6 +1672,12 @@ static int host_write_lands(int subch, uint32_t line, struct line_rec *rec,
             continue;
         const struct version *after = p->next ? pend[p->next - 1].cand : rec->cand;
         int count = p->next ? pend[p->next - 1].count : rec->count;
+
+        /* A write whose result the model lost can be any word */
+        if (p->next ? pend[p->next - 1].unknown : rec->unknown) {
+            p->landed = 1;
+            return 1;
+        }
         for (int c = 0; c < count; c++) {
             for (int place_kind = PLACE_DIRECT; place_kind <= PLACE_SPARED; place_kind <<= 1) {
                 if ((mask & place_kind) && word_matches(subch, line, &after[c], place_kind, got)) {
@@ -1617,28 +1690,123 @@ static int host_write_lands(int subch, uint32_t line, struct line_rec *rec,
     return 0;
 }
 
-/* A write of a host whose port was reset can land after the model let it go, leaving the
-   line with several versions of which the write is one */
+/* A write of a host whose port was reset can land after the model let it go. The line then
+   holds one of several versions of which the write is one, or the write stores again what
+   the line holds already. */
 static int lost_write_lands(int subch, uint32_t line, struct line_rec *rec,
-                            const uint8_t got[HF_RS_CODE_BYTES])
+                            const struct port_rec *a, const uint8_t got[HF_RS_CODE_BYTES])
 {
     uint8_t *count;
     int unknown;
     int mask = placements(subch, line);
     const struct version *held = held_versions(rec, &count, &unknown);
-    for (int c = 0; *count > 1 && c < *count; c++)
+    if (*count < 2 && !a->lost)
+        return 0;
+    for (int c = 0; c < *count; c++)
         for (int place_kind = PLACE_DIRECT; place_kind <= PLACE_SPARED; place_kind <<= 1)
             if ((mask & place_kind) && word_matches(subch, line, &held[c], place_kind, got))
                 return 1;
     return 0;
 }
 
+/* Markings the ports have not shown yet */
+
+/* The model marks a device when it takes the record of a host read, at the request. The
+   design marks it when its error manager takes the record, after the read has returned, and
+   never if a port reset removed the read first. A background read of the rank can therefore
+   use the normal layout until the ports show the design in the degraded one: a read that
+   would need a write-back only in the normal layout ends without one, or a line of the rank
+   is written back spared. */
+static int marking_open(int subch, uint32_t line)
+{
+    int rank = (int)(line >> 30);
+    if (subch < 0 || subch >= MAX_SUBCH || hf_err_erased_device(subch, line) < 0)
+        return 0;
+    if (!mark_seen[subch][rank]) {
+        mark_seen[subch][rank] = 1;
+        mark_open[subch][rank] = 1;
+    }
+    return mark_open[subch][rank];
+}
+
+static void marking_shown(int subch, uint32_t line)
+{
+    if (subch >= 0 && subch < MAX_SUBCH)
+        mark_open[subch][line >> 30] = 0;
+}
+
+/* Decode one version as a background read finds it, with device dev erased */
+static void decode_read(int subch, uint32_t line, const struct version *v, int place_kind,
+                        int dev, struct bg_read *r)
+{
+    struct read_report report;
+    memset(r, 0, sizeof *r);
+    r->cls = (uint8_t)classify_as(subch, line, v, place_kind, dev, r->out, &report);
+    r->failed_only = (uint8_t)report.failed_only;
+    for (int d = 0; d < HF_RS_DEVICES; d++)
+        r->count[d] = (uint8_t)report.dev_count[d];
+}
+
+static int read_needs_write(const struct bg_read *r)
+{
+    int how = record_of(r->cls);
+    return (how == HF_READ_CORRECTED && !r->failed_only) || how == HF_READ_UNCORR ||
+           how == HF_READ_AXI_ERR;
+}
+
+/* Report the record of a background read, which has no host */
+static void report_read(int subch, uint32_t line, const struct bg_read *r)
+{
+    int count[HF_RS_DEVICES];
+    int how = record_of(r->cls);
+    for (int d = 0; d < HF_RS_DEVICES; d++)
+        count[d] = r->count[d];
+    count_record(subch, how);
+    hf_err_record(-1, subch, line, how, count, r->failed_only, 0);
+}
+
+/* Expect the AR of a host read. A read whose record the model cannot predict, because the
+   line holds several versions or may be stored in either placement, may leave a demand record
+   that the model's own record does not. So may a read while the marking of its rank is open,
+   because the design may still decode it in the normal layout, where a correction on the
+   failed device is not on the failed group. */
+static void expect_host_read(int subch, uint32_t line)
+{
+    struct line_rec spare;
+    struct bg_read model_read;
+    struct bg_read normal_read;
+    int count[HF_RS_DEVICES];
+    int failed_only;
+    struct port_rec *a = port_get(subch, line);
+
+    a->host_reads++;
+    if (!hf_err_scrub_present())
+        return;
+    if (hf_model_read_record(subch, line, count, &failed_only) < 0) {
+        a->maybe_due++;
+        return;
+    }
+    if (!marking_open(subch, line) || !(placements(subch, line) & PLACE_DIRECT))
+        return;
+    const struct line_rec *rec = line_view(subch, line, &spare);
+    if (rec->unknown || rec->count != 1)
+        return;
+    decode_read(subch, line, &rec->cand[0], PLACE_DIRECT, hf_err_erased_device(subch, line),
+                &model_read);
+    decode_read(subch, line, &rec->cand[0], PLACE_DIRECT, -1, &normal_read);
+    if (!read_needs_write(&model_read) && read_needs_write(&normal_read))
+        a->maybe_due++;
+}
+
 /* Give a scrub read its reason: a demand record due, or the patrol's next line */
 static void attribute(int subch, uint32_t line, struct port_rec *a)
 {
     follow[subch][HF_FOLLOW_SCRUB_READS]++;
-    if (a->due > 0) {
-        a->due--;
+    if (a->due > 0 || a->maybe_due > 0) {
+        if (a->due > 0)
+            a->due--;
+        else
+            a->maybe_due--;
         a->kind = BG_DEMAND;
         follow[subch][HF_FOLLOW_DEMAND_SCRUBS]++;
     } else if (patrol_on && line >= patrol_next[subch]) {
@@ -1651,14 +1819,27 @@ static void attribute(int subch, uint32_t line, struct port_rec *a)
     }
 }
 
-/* End a background read that wrote nothing */
+/* End a background read that wrote nothing. A read decoded in both layouts took the one that
+   needs no write-back, which shows the marking when only the normal layout needed one. */
 static void close_quiet(int subch, uint32_t line, struct port_rec *a)
 {
     if (!a->open)
         return;
     a->open = 0;
-    if (a->need_write)
+    if (a->either) {
+        int pick = !read_needs_write(&a->read[0]) ? 0 : !read_needs_write(&a->read[1]) ? 1 : -1;
+        a->either = 0;
+        if (pick < 0) {
+            follow_error("background read that needed a write-back in either layout ended without one",
+                         subch, line);
+            pick = 0;
+        } else if (pick == 0 && read_needs_write(&a->read[1])) {
+            marking_shown(subch, line);
+        }
+        report_read(subch, line, &a->read[pick]);
+    } else if (a->need_write) {
         follow_error("background read that needed a write-back ended without one", subch, line);
+    }
     if (a->kind == BG_OPEN)
         attribute(subch, line, a);
 }
@@ -1667,8 +1848,6 @@ static void close_quiet(int subch, uint32_t line, struct port_rec *a)
 static void read_background(int subch, uint32_t line, struct port_rec *a)
 {
     struct line_rec spare;
-    struct read_report report;
-    uint8_t out[HF_RS_DATA_BYTES];
     uint8_t *count;
     int unknown;
 
@@ -1678,6 +1857,7 @@ static void read_background(int subch, uint32_t line, struct port_rec *a)
     a->place = (mask == PLACE_SPARED || (mask != PLACE_DIRECT && a->spared)) ? PLACE_SPARED
                                                                              : PLACE_DIRECT;
     a->need_write = 0;
+    a->either = 0;
     a->kind = BG_OPEN;
     a->open = 1;
 
@@ -1685,25 +1865,27 @@ static void read_background(int subch, uint32_t line, struct port_rec *a)
     struct version *held = held_versions(rec, &count, &unknown);
     int ambiguous = unknown || *count != 1;
     a->read_known = !ambiguous;
+    trace(subch, line, "background read of %d versions%s", *count, unknown ? ", unknown" : "");
     if (ambiguous) {
         count_record(subch, -1);
     } else {
         /* Keep what the read found, since a marking before the write-back changes the decode */
-        int cls = classify_in(subch, line, &held[0], a->place, out, &report);
-        int how = record_of(cls);
-        a->read_cls = (uint8_t)cls;
-        a->read_failed_only = (uint8_t)report.failed_only;
-        memcpy(a->read_out, out, sizeof out);
-        count_record(subch, how);
-        hf_err_record(-1, subch, line, how, report.dev_count, report.failed_only, 0);
-        a->need_write = (how == HF_READ_CORRECTED && !report.failed_only) ||
-                        how == HF_READ_UNCORR || how == HF_READ_AXI_ERR;
+        decode_read(subch, line, &held[0], a->place, hf_err_erased_device(subch, line),
+                    &a->read[0]);
+        if (a->place == PLACE_DIRECT && marking_open(subch, line)) {
+            decode_read(subch, line, &held[0], PLACE_DIRECT, -1, &a->read[1]);
+            a->either = memcmp(&a->read[0], &a->read[1], sizeof a->read[0]) != 0;
+        }
+        if (!a->either) {
+            report_read(subch, line, &a->read[0]);
+            a->need_write = (uint8_t)read_needs_write(&a->read[0]);
+        }
     }
 
     /* A read that sparing cannot own is a scrub from the start */
     if (!a->may_spare) {
         attribute(subch, line, a);
-        if (!a->need_write && !ambiguous)
+        if (!a->need_write && !a->either && !ambiguous)
             a->open = 0;
     }
 }
@@ -1711,6 +1893,8 @@ static void read_background(int subch, uint32_t line, struct port_rec *a)
 static void follow_read(int subch, uint32_t line)
 {
     struct port_rec *a = port_get(subch, line);
+    trace(subch, line, "AR with %d host reads, %d credits and %d demand records due",
+          a->host_reads, a->credit, a->due + a->maybe_due);
     if (a->host_reads > 0)
         a->host_reads--;
     else if (a->credit > 0)
@@ -1719,27 +1903,30 @@ static void follow_read(int subch, uint32_t line)
         read_background(subch, line, a);
 }
 
-/* Whether the word is a legal background write-back of the version as its read found it: the
-   corrected data re-encoded, or the poison marking. Sparing rewrites every line in the spared
-   placement, and a scrub only a line it had to correct outside the failed group or could not
-   read. The version the write leaves is returned in result. */
+/* Whether the word is a legal background write-back of the version as its read found it (r,
+   or decoded again when the read could not be predicted): the corrected data re-encoded, or
+   the poison marking. Sparing rewrites every line in the spared placement, and a scrub only
+   a line it had to correct outside the failed group or could not read. The version the write
+   leaves is returned in result. */
 static int background_matches(int subch, uint32_t line, const struct version *v,
-                              const struct port_rec *a, int write_place, int sparing,
-                              int any_group, const uint8_t got[HF_RS_CODE_BYTES],
+                              const struct bg_read *r, int read_place, int write_place,
+                              int sparing, int any_group, const uint8_t got[HF_RS_CODE_BYTES],
                               int inject_hit, struct version *result)
 {
     struct read_report report;
     uint8_t out[HF_RS_DATA_BYTES];
     struct version w;
     int cls;
+    int failed_only;
 
     memset(&w, 0, sizeof w);
-    if (a->read_known) {
-        cls = a->read_cls;
-        report.failed_only = a->read_failed_only;
-        memcpy(out, a->read_out, sizeof out);
+    if (r) {
+        cls = r->cls;
+        failed_only = r->failed_only;
+        memcpy(out, r->out, sizeof out);
     } else {
-        cls = classify_in(subch, line, v, a->place, out, &report);
+        cls = classify_in(subch, line, v, read_place, out, &report);
+        failed_only = report.failed_only;
     }
     switch (cls) {
     case CLS_CLEAN:
@@ -1749,7 +1936,7 @@ static int background_matches(int subch, uint32_t line, const struct version *v,
         break;
     case CLS_CORRECTED:
     case CLS_MISCORRECT:
-        if (!sparing && !any_group && report.failed_only)
+        if (!sparing && !any_group && failed_only)
             return 0;
         memcpy(w.data, out, sizeof out);
         break;
@@ -1781,9 +1968,55 @@ static int inject_matches(int subch, uint32_t line)
            inject.device < HF_RS_DEVICES;
 }
 
-/* Classify a write seen on the port: the result of an outstanding host write, or a scrub or
-   sparing write-back of what the line holds. The write-back's read has already been
-   reported, and its new content replaces the held versions when the write is answered OKAY. */
+/* Match the word against every write-back the open background read allows, in the model's
+   layout first and then in the normal one. Returns the number of versions it can have come
+   from, with the layout that matched and whether it is a sparing write-back. */
+static int match_background(int subch, uint32_t line, const struct port_rec *a,
+                            const struct version *held, int count, int any_group,
+                            const uint8_t got[HF_RS_CODE_BYTES], int hit,
+                            struct version result[MAX_CAND], int *sparing, int *layout)
+{
+    int matched = 0;
+    *sparing = 0;
+    *layout = 0;
+    for (int k = 0; k < (a->either ? 2 : 1) && matched == 0; k++) {
+        const struct bg_read *r = a->read_known ? &a->read[k] : NULL;
+        for (int c = 0; c < count; c++) {
+            if (background_matches(subch, line, &held[c], r, a->place, a->place, 0, any_group,
+                                   got, hit, &result[matched])) {
+                matched++;
+            } else if (k == 0 && a->may_spare &&
+                       background_matches(subch, line, &held[c], r, a->place, PLACE_SPARED, 1,
+                                          any_group, got, hit, &result[matched])) {
+                matched++;
+                *sparing = 1;
+            }
+        }
+        *layout = k;
+    }
+    return matched;
+}
+
+/* Whether the word can be the poison marking a scrub writes over the held version */
+static int scrub_could_poison(int subch, uint32_t line, const struct line_rec *rec,
+                              const struct port_rec *a, const uint8_t got[HF_RS_CODE_BYTES])
+{
+    struct version marked;
+    uint8_t out[HF_RS_DATA_BYTES];
+    if (a->due + a->maybe_due <= 0 || rec->unknown || rec->count != 1)
+        return 0;
+    int cls = classify(subch, line, &rec->cand[0], out);
+    if (cls != CLS_UNCORR && cls != CLS_AXI_ERR)
+        return 0;
+    memset(&marked, 0, sizeof marked);
+    marked.poison = 1;
+    return word_matches(subch, line, &marked, PLACE_DIRECT, got);
+}
+
+/* Classify a write seen on the port: the write-back of the background read open on its line,
+   the result of an outstanding host write, or a scrub or sparing write-back of what the line
+   holds. The write-back's read has already been reported, and its new content replaces the
+   held versions when the write is answered OKAY. */
 static void follow_write(int subch, uint32_t line, const uint8_t got[HF_RS_CODE_BYTES], int okay)
 {
     struct version result[MAX_CAND];
@@ -1791,59 +2024,106 @@ static void follow_write(int subch, uint32_t line, const uint8_t got[HF_RS_CODE_
     int unknown;
     int matched = 0;
     int sparing = 0;
+    int layout = 0;
 
     struct line_rec *rec = line_get(subch, line);
     struct port_rec *a = port_get(subch, line);
+    int shared_land = a->shared_land;
+    a->shared_land = 0;
+    trace(subch, line, "write%s, %s background read, %d versions%s", okay ? "" : " with an error",
+          a->open ? "open" : "no open", rec->count, rec->unknown ? ", unknown" : "");
     if (rec->unknown) {
         a->open = 0;
+        a->either = 0;
         return;
     }
-    if (host_write_lands(subch, line, rec, got) || lost_write_lands(subch, line, rec, got)) {
-        close_quiet(subch, line, a);
-        return;
-    }
-
-    /* A write-back whose read was taken for a host read reports that read now */
-    if (!a->open) {
-        read_background(subch, line, a);
-        a->open = 1;
-        a->credit++;
-        follow[subch][HF_FOLLOW_LATE]++;
-    }
-
-    struct version *held = held_versions(rec, &count, &unknown);
     int hit = inject_matches(subch, line);
-    for (int c = 0; c < *count && !unknown; c++) {
-        if (background_matches(subch, line, &held[c], a, a->place, 0, 0, got, hit,
-                               &result[matched])) {
-            matched++;
-        } else if (a->may_spare && background_matches(subch, line, &held[c], a, PLACE_SPARED,
-                                                      1, 0, got, hit, &result[matched])) {
-            matched++;
-            sparing = 1;
+
+    /* The line lock keeps every other command off the line between a background read and its
+       write-back */
+    struct version *held = held_versions(rec, &count, &unknown);
+    if (a->open && !unknown)
+        matched = match_background(subch, line, a, held, *count, 0, got, hit, result, &sparing,
+                                   &layout);
+    if (matched == 0) {
+        /* A poison marking that lands a host merge may instead have been a scrub's, whose
+           merge then follows with the same marking */
+        int could_poison = scrub_could_poison(subch, line, rec, a, got);
+        if (host_write_lands(subch, line, rec, got)) {
+            trace(subch, line, "host write landed");
+            a->shared_land = (uint8_t)could_poison;
+            close_quiet(subch, line, a);
+            return;
         }
+        if (lost_write_lands(subch, line, rec, a, got)) {
+            trace(subch, line, "lost host write landed");
+            close_quiet(subch, line, a);
+            return;
+        }
+
+        /* A write-back whose read was taken for a host read reports that read now */
+        if (!a->open) {
+            read_background(subch, line, a);
+            a->open = 1;
+            a->credit++;
+            follow[subch][HF_FOLLOW_LATE]++;
+        }
+        held = held_versions(rec, &count, &unknown);
+        if (!unknown)
+            matched = match_background(subch, line, a, held, *count, 0, got, hit, result,
+                                       &sparing, &layout);
     }
     a->open = 0;
-    if (unknown)
+    if (unknown) {
+        a->either = 0;
         return;
-    /* The model marks a device when it takes the host read's record, before the design does,
-       so a scrub read around the marking may still decode outside the failed group. Follow
-       such a write-back to keep the line, and report it. */
-    for (int c = 0; matched == 0 && c < *count && !unknown; c++) {
-        if (background_matches(subch, line, &held[c], a, a->place, 0, 1, got, hit, &result[0])) {
-            matched = 1;
+    }
+
+    /* A write-back of a correction on the failed group alone needs the normal layout, which
+       the read had the chance to use only while the marking was open */
+    if (matched == 0) {
+        matched = match_background(subch, line, a, held, *count, 1, got, hit, result, &sparing,
+                                   &layout);
+        if (matched)
             follow_error("scrub wrote back a line its read found wrong on the failed group only",
                          subch, line);
+    }
+    if (matched == 0 && shared_land) {
+        for (int c = 0; c < *count && matched == 0; c++)
+            if (held[c].poison && word_matches(subch, line, &held[c], PLACE_DIRECT, got))
+                matched = -1;
+        if (matched < 0) {
+            if (a->either)
+                report_read(subch, line, &a->read[0]);
+            a->either = 0;
+            follow[subch][HF_FOLLOW_SCRUB_WRITES]++;
+            return;
         }
     }
     if (matched == 0) {
         follow_error("write is neither a host write nor a legal write-back", subch, line);
         if (follow_errors <= MAX_REPORTS)
-            printf("hf_model:   %d versions, read %s class %d%s, placement %d%s%s\n", *count,
-                   a->read_known ? "known" : "open", a->read_known ? a->read_cls : -1,
-                   a->read_failed_only ? " failed group only" : "", a->place,
-                   a->may_spare ? ", may be spared" : "", hit ? ", injection on" : "");
+            printf("hf_model:   %d versions, read %s class %d%s%s, placement %d%s%s, %d host reads and %d demand records due\n",
+                   *count, a->read_known ? "known" : "open", a->read_known ? a->read[0].cls : -1,
+                   a->read[0].failed_only ? " failed group only" : "",
+                   a->either ? " (normal layout open)" : "", a->place,
+                   a->may_spare ? ", may be spared" : "", hit ? ", injection on" : "",
+                   a->host_reads, a->due + a->maybe_due);
+        for (int32_t index = rec->first; index && follow_errors <= MAX_REPORTS;
+             index = pend[index - 1].next)
+            printf("hf_model:   pending write seq %lld of host %d%s%s\n", pend[index - 1].seq,
+                   pend[index - 1].host, pend[index - 1].landed ? ", landed" : "",
+                   pend[index - 1].unknown ? ", replaced lost contents" : "");
+        if (a->either)
+            report_read(subch, line, &a->read[0]);
+        a->either = 0;
         return;
+    }
+    trace(subch, line, "background write-back of %d versions, layout %d%s", matched, layout,
+          sparing ? ", sparing" : "");
+    if (a->either) {
+        report_read(subch, line, &a->read[layout]);
+        a->either = 0;
     }
     if (hit && okay)
         (void)inject_take(subch, line);
@@ -1860,9 +2140,11 @@ static void follow_write(int subch, uint32_t line, const uint8_t got[HF_RS_CODE_
         }
     }
 
-    /* Sparing owns a spared write-back; an error response sends the line round again */
+    /* Sparing owns a spared write-back, which shows the marking; an error response sends the
+       line round again */
     int rank = (int)(line >> 30);
     if (sparing) {
+        marking_shown(subch, line);
         follow[subch][HF_FOLLOW_SPARE_WRITES]++;
         if (okay) {
             a->spared = 1;
@@ -1883,6 +2165,7 @@ static void follow_write(int subch, uint32_t line, const uint8_t got[HF_RS_CODE_
 /* A demand record of a host read; the scrubber drops it if its queue is full */
 void hf_model_demand_due(int subch, uint32_t line)
 {
+    trace(subch, line, "demand record due");
     port_get(subch, line)->due++;
     follow[subch][HF_FOLLOW_DEMAND_RECORDS]++;
 }
@@ -1903,8 +2186,11 @@ void hf_model_port_reset(int subch)
         struct port_rec *a = (struct port_rec *)(port.vals + i * port.size);
         a->host_reads = 0;
         a->due = 0;
+        a->maybe_due = 0;
         a->credit = 0;
         a->open = 0;
+        a->either = 0;
+        a->shared_land = 0;
     }
     if (subch >= 0 && subch < MAX_SUBCH) {
         patrol_next[subch] = 0;
@@ -1942,7 +2228,7 @@ int hf_model_follow_stat(int subch, int which)
         if (!port.keys[i] || (int)((port.keys[i] - 1) >> 32) != subch)
             continue;
         const struct port_rec *a = (const struct port_rec *)(port.vals + i * port.size);
-        total += which == HF_FOLLOW_DUE ? a->due : a->host_reads;
+        total += which == HF_FOLLOW_DUE ? a->due + a->maybe_due : a->host_reads;
     }
     return total;
 }
