@@ -64,6 +64,9 @@ module hf_tb_axi_mem
   hf_axi_ax_t aw_prev;
   hf_axi_w_t w_prev;
 
+  // Commands taken and not yet answered, for the end-of-test checks
+  int open_cmds = 0;
+
   function automatic string port_name();
     return $sformatf("subch %0d", Subch);
   endfunction
@@ -115,6 +118,7 @@ module hf_tb_axi_mem
     end
     rd_busy[ar.id] = 1'b1;
     rd_line[ar.id] = line;
+    open_cmds++;
     readers[line] = readers.exists(line) ? readers[line] + 1 : 1;
     entry.id = ar.id;
     entry.line = line;
@@ -136,6 +140,7 @@ module hf_tb_axi_mem
     end
     wr_busy[aw.id] = 1'b1;
     wr_line[aw.id] = line;
+    open_cmds++;
     writer[line] = 1'b1;
     entry.id = aw.id;
     entry.line = line;
@@ -169,6 +174,7 @@ module hf_tb_axi_mem
   function automatic void retire_read(logic [HF_AXI_ID_W-1:0] id);
     longint line = rd_line[id];
     rd_busy[id] = 1'b0;
+    open_cmds--;
     last_r_cycle[Subch] = cycle;
     if (readers.exists(line)) begin
       readers[line] = readers[line] - 1;
@@ -179,6 +185,7 @@ module hf_tb_axi_mem
   function automatic void retire_write(logic [HF_AXI_ID_W-1:0] id);
     longint line = wr_line[id];
     wr_busy[id] = 1'b0;
+    open_cmds--;
     if (writer.exists(line)) writer.delete(line);
   endfunction
 
@@ -235,8 +242,9 @@ module hf_tb_axi_mem
         w_q.delete();
         readers.delete();
         writer.delete();
-        rd_busy = '{default: 1'b0};
-        wr_busy = '{default: 1'b0};
+        rd_busy   = '{default: 1'b0};
+        wr_busy   = '{default: 1'b0};
+        open_cmds = 0;
       end
       ar_hold = 1'b0;
       aw_hold = 1'b0;

@@ -14,6 +14,8 @@ module hf_tb_top;
   localparam real ThroughputTarget = 0.85;
   localparam longint LatencyTarget = 20;
   localparam real WithholdDropLimit = 0.10;
+  localparam longint SettleQuiet = 200;
+  localparam longint SettleLimit = 4000;
 
   logic clk = 1'b0;
   logic rst_ni = 1'b1;
@@ -217,14 +219,15 @@ module hf_tb_top;
              hf_model_stat(StatDecodeErr), hf_model_stat(StatPermErr), hf_model_stat(StatMemErr));
     $display("[%0d] apb: %0d reads %0d writes %0d refused, %0d commits", cycle, apb_reads,
              apb_writes, apb_refused, commit_count);
-    // Only tests that check the scrubs fail on a write the model cannot account for. Other
-    // tests still meet port resets, map commits and injections that it does not follow.
-    if (follow_checked && hf_model_follow_errors() != 0) begin
-      tb_error($sformatf("model: %0d writes or scrubs on the ports it cannot account for",
-                         hf_model_follow_errors()));
-    end else if (hf_model_follow_errors() != 0) begin
-      $display("[%0d] model: %0d writes or scrubs on the ports it cannot account for, not checked in this test",
-               cycle, hf_model_follow_errors());
+    if (hf_model_follow_errors() != 0) begin
+      tb_error(
+          $sformatf(
+          "model: %0d writes or scrubs on the ports it cannot account for", hf_model_follow_errors()
+          ));
+    end else begin
+      $display("[%0d] model: every write and scrub on the ports accounted for%s", cycle,
+               follow_checked ? "" : ", background reads still open were not closed");
+      tb_pass();
     end
     if (passed == 0) tb_error("no check ran");
     $display("%s: %0d passed, %0d failed", test_name, passed, failed);
@@ -288,6 +291,40 @@ module hf_tb_top;
     end
     apb_q.delete();
   endfunction
+
+  // Subchannel ports with no command outstanding
+  int mem_open_cmds[NumSubch];
+  for (genvar s = 0; s < NumSubch; s++) begin : g_mem_open
+    assign mem_open_cmds[s] = g_mem[s].u_mem.open_cmds;
+  end
+
+  function automatic bit ports_idle();
+    for (int s = 0; s < NumSubch; s++) begin
+      if (mem_open_cmds[s] != 0 || axi_ar_valid[s] || axi_aw_valid[s] || axi_w_valid[s]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Wait for the scrubber and the sparing engine to go quiet, then close the background reads
+  // that wrote nothing, so a missing write-back fails the test. A test that leaves a sparing run
+  // going keeps its ports busy, and its open reads stay open.
+  task automatic settle_background();
+    longint start = cycle;
+    longint quiet = 0;
+    while (quiet < SettleQuiet && cycle - start < SettleLimit) begin
+      run_cycles(1);
+      quiet = ports_idle() ? quiet + 1 : 0;
+    end
+    if (quiet < SettleQuiet) begin
+      $display("[%0d] model: subchannel ports still busy %0d cycles after the last response",
+               cycle, SettleLimit);
+      return;
+    end
+    follow_checked = 1'b1;
+    void'(hf_model_follow_settle());
+  endtask
 
   task automatic apply_reset(int cycles);
     @(negedge clk);
@@ -1162,6 +1199,7 @@ module hf_tb_top;
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     drain();
+    settle_background();
     finish(1'b1);
   end
 
