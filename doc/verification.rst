@@ -148,7 +148,11 @@ them. The model keeps every write until its completion as a pending write
 with the versions it replaced, and at a reset it turns the pending writes of
 the port into the set of versions of each line. A later read must match one
 of them, a partial write is merged into each of them, and a full write
-leaves one. A line with more than eight versions becomes unknown.
+leaves one. A line with more than eight versions becomes unknown. A write of
+the reset port that reaches memory after the model has let it go must store
+one of the line's versions. It may also store the version the line already
+holds, because a test that repeats its traffic after ``rst_ni`` writes the
+same data again.
 
 Timed-out writes and writes answered with an AXI error leave their line
 unknown. A read of an unknown line is checked for its status only, until a
@@ -161,6 +165,7 @@ disarms itself at its first write. The pattern is kept with the version of
 the line that the write made, so a line with several versions after a port
 reset carries the injection of each. Reads of such lines are classified like
 any other.
+
 The model holds the extent table and each host's windows. A window or an
 extent command changes them when the testbench sends the commit, and the
 extent stays changing until the testbench has read the command's end in
@@ -177,19 +182,28 @@ any order and while the host is still sending, so a write of the run can be
 applied after an earlier refusal was taken back. Every refusal therefore
 restores the state before the run's earliest refused write. A refusal of a
 write sent during an add, or one that arrives after a later run has written
-the line, cannot be taken back exactly and leaves the line unknown.
+the line, cannot be taken back exactly and leaves the line unknown. So does a
+refusal of a line whose contents were lost after the earliest refused write,
+for example at the commit of an extent command, because the pending writes
+that the saved versions depend on were dropped with them. A host write whose
+earlier contents were lost is taken as landed with any word.
 Every other access to an extent the host does not hold at send time must be
 refused, which is how the scoreboard checks that no host observes an extent
 it does not own.
 
-Timed-out writes, writes answered with an AXI error and writes in flight at a
-reset or at a fatal error leave their line unknown. A read of an unknown line
-is checked for its status only, until a full write makes the line known
-again.
-
 At the end of every test the model compares every stored line with the
 codeword it expects. A line that may have been rewritten by a scrub with the
 poison marking is also accepted in that form.
+
+Every top-level test fails on a write that the model cannot account for
+(see Scrubber and sparing tests at the top level). Before its end checks the
+testbench waits up to 4,000 cycles for every subchannel port to have no
+command outstanding for 200 cycles in a row. It then ends the background
+reads that wrote nothing, so a read that needed a write-back and got none
+fails the test as well. A test that ends with a sparing run still going keeps
+its ports busy, and its log says that open reads were not closed. You can
+follow one line through the model by setting ``HF_MODEL_TRACE`` to the
+subchannel and the line address in hex (for example ``1:e7ef33e2``).
 
 Scoreboard
 ~~~~~~~~~~
@@ -820,7 +834,9 @@ follows.
   after an uncorrectable read or an AXI read error. A sparing write-back
   also rewrites clean and poisoned lines, in the spared layout. Background
   writes carry the injected pattern when the injection matches them. Any
-  other write fails the test.
+  other write fails the test. While a background read of the line is open,
+  a write is first matched as its write-back, because the line lock keeps
+  every other command off the line in between.
 * A scrub must write back exactly when its read needed a correction outside
   the failed device's group, was uncorrectable or got an AXI read error. A
   background read that needed a write-back and ended without one fails the
@@ -829,11 +845,26 @@ follows.
   uncorrectable or AXI-error host read leaves unless every correction lay on
   the failed group. Otherwise it must be the patrol's next line or a later
   one, once the test has turned the patrol on. A scrub write-back with
-  neither reason fails the test.
+  neither reason fails the test. A host read whose record the model cannot
+  predict, because the line holds several versions or may be stored in
+  either placement, leaves a possible demand record, and so does a read that
+  only the normal layout of a rank with an open marking (below) finds
+  corrected outside the failed group.
+* The model marks a device when it takes the record of a host read, at the
+  request. The design marks it when its error manager takes the record, after
+  the read has returned, and never when a port reset removed the read first.
+  Until the ports show the marking, a background read of the rank is decoded
+  in both the normal and the degraded layout, and its write-back or the lack
+  of one decides which record it gave. The marking is shown once a read that
+  only the normal layout would write back ends without a write-back, or once
+  a line of the rank is written back spared.
 * A scrub read can reach the port before a host read of the same line that
   the model already expects. The model then takes it for the host read, and
   finds the scrub at its write-back, where the record is reported. The host
-  read's own AR that follows is not taken for a background read.
+  read's own AR that follows is not taken for a background read. When a
+  poison-marked write could be either such a scrub's write-back or a partial
+  write's merge, which stores the same marking, the model lands the merge and
+  accepts the second marking that follows as the merge.
 * On a rank being spared, a line counts as spared once its spared
   write-back is answered OKAY, and reads of other lines up to the limit are
   predicted in both layouts. When the testbench has seen the run end, every
@@ -853,11 +884,8 @@ scrub or sparing pass may land before or after a host write to the same
 line, never between. Reads of one line have no order, so a scrub read may
 pass a host read. Sparing may write a line back ahead of the watermark.
 
-A write the model cannot account for fails only the tests that compare the
-scrub counters (dev_fault, dev_fail, evq_overflow, spare_gradual and
-patrol). Other tests print the count at their end, because the model does
-not yet follow background writes through port resets, map commits and every
-injection.
+A write the model cannot account for fails every top-level test, whether or
+not it compares the scrub counters.
 
 Sparing is enabled after ``rst_ni``, so tests that are not about sparing
 (dev_fault, inject, inject_poison and both passes of the containment target
@@ -1185,11 +1213,19 @@ Limits
 
 The error manager tests turn sparing off. The model cannot tell a dropped
 demand record from a merged one, so ``SCRUB_DROP`` is only bounded by the
-records no scrub took. A scrub that reads a line the model still expects a
-host read of, and writes nothing, is taken for that host read. Its record is
-then not reported, which changes the counts only for a line corrected on the
-failed group alone. A run that spares a whole rank is not walked at its end,
-because the model checks the lines of a sparing range only up to 2^20.
+records no scrub took. The subchannel port does not show whether a read is a
+host's or a background sequence's, because the interface specification keeps
+``RdCtxRsv`` read contexts for the scrubber and the sparing engine but does
+not say which ARIDs they are. A scrub that reads a line the model still
+expects a host read of, and writes nothing, is therefore taken for that host
+read, and its record is not reported. That changes the counts only for a
+line corrected on the failed group alone, and a host read removed by a port
+reset leaves such an expectation behind for good. While the marking of a
+rank is open, a demand record that only the normal layout gives is counted
+as possible, so a scrub of such a line is accepted whether or not the
+design made the record. A run that spares a whole rank is not walked at its
+end, because the model checks the lines of a sparing range only up to 2^20,
+and a test that ends with such a run going leaves its background reads open.
 
 Corrector unit testbench
 ========================
