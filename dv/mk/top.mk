@@ -13,7 +13,8 @@ TOP_SRCS := $(shell cat $(TOP_RTL_F)) $(TOP_TB_FILES) $(TOP_C_FILES) dv/model/hf
             dv/model/hf_model.h dv/tb/hf_tb_tests_regs.svh dv/tb/hf_tb_tests_ext.svh \
             dv/tb/hf_tb_tests_contain.svh dv/tb/hf_tb_tests_corr.svh sw/include/hf_pmc_regs.h \
             dv/tb/cold_objs.mk
-TOP_SRCS += dv/model/hf_model_err.h dv/tb/hf_tb_tests_err.svh dv/tb/hf_tb_tests_scrub.svh
+TOP_SRCS += dv/model/hf_model_err.h dv/tb/hf_tb_tests_err.svh dv/tb/hf_tb_tests_scrub.svh \
+            dv/tb/hf_tb_tests_random.svh
 # Design warnings are reported by make lint, so only errors stop this build. Verilator only
 # writes the model here, one C++ file per piece without grouping, and the compile runs under
 # the calling make's job server. Code that runs once at start-up, and the test program

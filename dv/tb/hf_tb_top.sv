@@ -1069,6 +1069,7 @@ module hf_tb_top;
 
   `include "hf_tb_tests_ext.svh"
   `include "hf_tb_tests_scrub.svh"
+  `include "hf_tb_tests_random.svh"
 
   initial begin
     int corrector;
@@ -1159,6 +1160,7 @@ module hf_tb_top;
       "spare_bresp": test_spare_bresp();
       "spare_rate": test_spare_rate();
       "patrol": test_patrol();
+      "random_all": test_random_all();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     drain();
