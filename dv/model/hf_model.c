@@ -1147,6 +1147,13 @@ int hf_model_peek(int host, int opcode, long long addr, int *subch, long long *l
         if (!(permission(host, s, l) & need))
             status = HF_MODEL_ST_PERM_ERR;
     }
+
+    /* A write to a line that answers writes with an error gets HF_ST_MEM_ERR, as a request does */
+    if (status == HF_MODEL_ST_OK && opcode != HF_MODEL_OP_RD) {
+        const struct err_rec *err = err_find(s, l);
+        if (err && err->bresp)
+            status = HF_MODEL_ST_MEM_ERR;
+    }
     if (status != HF_MODEL_ST_OK || opcode != HF_MODEL_OP_RD)
         return status | kind;
 
