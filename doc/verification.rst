@@ -338,6 +338,8 @@ corr_latency         Forty unloaded reads from host 0 over every subchannel,
 throughput_dead      The throughput test with one device garbled in rank 0 of
                      every subchannel, so that a quarter of all reads need
                      correction
+random_all           Every mechanism of the build at once under random traffic
+                     (see Random test of every mechanism)
 ==================== ============================================================
 
 Containment tests
@@ -950,6 +952,118 @@ so no separate MSI test was added.
 In the minimal build, which has neither unit, every test here except
 ptl_uncorr_scrub prints that it is not applicable and ends. The run script
 reports such a test as ``SKIP`` and counts it apart from the passes.
+
+Random test of every mechanism
+------------------------------
+
+``random_all`` (``dv/tb/hf_tb_tests_random.svh``) runs every mechanism of
+the build at the same time under random traffic of all eight hosts. It uses
+the host, memory, APB, extent, port reset and sparing helpers of the other
+tests, and the scoreboard, the APB checker, the AXI protocol checks, the
+memory walk at the end and every assertion of the design stay on. The main
+thread takes one random action every 64 cycles for 30,000 cycles, while a
+second thread resets ports and turns them fatal without the APB port. The
+test then stops the traffic, waits for the sparing pass to end and checks
+the spared rank.
+
+======================== ======================================================
+Mechanism                Stimulus
+======================== ======================================================
+Traffic                  Random reads, full and partial writes, poisoned writes
+                         and decode misses from every host, 40% of them to the
+                         host's hot lines and to probes of the pool extents,
+                         with random credits and memory backpressure
+Device faults            Six ranks each carry at most one bad device, whose
+                         fault changes under traffic, in turn to one to eight
+                         bad bytes, stuck, garbage and none. One more rank has
+                         two bad devices from the start, so its lines are
+                         uncorrectable
+Stored errors            One to three bad symbols stored in a fresh line,
+                         which its owner then reads, merges and reads again,
+                         and in lines ahead of the patrol pointer
+AXI errors               Two hot lines answer reads with SLVERR and two answer
+                         writes with SLVERR
+Injection                Armed and disarmed on one rank, on every matching
+                         write, with one to eight bytes of one device
+Failed device            A device returns garbage and the bucket threshold is
+                         committed down to 16 until both the design and the
+                         model have marked it, then back to 65,535
+Sparing                  The marked rank is spared up to a limit of 255 to 510
+                         under traffic. ``SPARE_MARK`` is read every step and
+                         may only grow, every line below it must have had an
+                         OKAY write-back, and at the end every line up to the
+                         limit must be stored spared
+Scrubs                   Patrol every 8 to 24 cycles from the start, and the
+                         demand scrubs of corrected host reads
+Port resets              A free port every 200 to 1,000 cycles: an input pulse,
+                         an input held up to 300 cycles or until done, in the
+                         mode committed for the port, and resets requested and
+                         cleared through ``HOST_CTRL``. Every reset must retire
+                         within 2,048 cycles, and the port must send in the
+                         cycle of its first credit
+Fatal errors             A third of the port turns send an illegal opcode, a
+                         bad mask, a reused tag or an extra response credit,
+                         hold the fatal state for 100 to 600 cycles and reset
+                         the port
+Extents                  A random pool extent released under traffic, then
+                         added to a random host or shared by two or more
+Commits                  QoS classes and reset modes of every host, leak
+                         periods and the thresholds above, and twice a run
+                         window 0 of some hosts switched between 4 KB and 256 B
+                         interleave
+Register port            Random reads checked by the register model, and pops
+                         of the event queue
+======================== ======================================================
+
+The model predicts a read when it is sent, from the faults of that moment,
+and it marks a device when it takes a host read's record, before the design
+does. The test therefore gives each rank a role, so that every prediction
+stays exact.
+
+* No rank has a correctable error until the failing device is marked,
+  because the low threshold would mark any device that reports one. After
+  the marking the threshold is off, so no other device is marked.
+* A rank whose fault changes under traffic carries no other error. A read in
+  flight then meets one bad device at most, and returns the same data
+  whichever fault it meets.
+* Stored errors and injection go only to ranks without a device fault, and
+  stored errors only to fresh lines that no host writes. The failing rank
+  carries only its garbled device, and no AXI error line lies in it.
+* Injection is never armed once. A once-injection changes the first matching
+  write that the block encodes, which with several hosts and the scrubber
+  writing the rank need not be the first one sent, and the model can only
+  take the first one sent.
+* A window commit has no other commit within 2,500 cycles before or after
+  it. The host models predict the requests in flight at a commit under both
+  maps and check that no host uses the old map after the new one, and a
+  second commit while those requests are open predicts them again.
+
+The device counts, the events, the poison list and the scrub counters are
+not compared, because the design records in the order its correctors finish
+and the model does not follow background writes through port resets and
+commits. The log gives the number of such writes, as in the other tests. At
+the end the test prints each mechanism with its count (resets by mode, fatal
+errors by kind, commits, extents moved, lines spared, patrol reads, demand
+scrubs and others) and fails if any mechanism that the build has never ran.
+On the minimal build the extent commands, the scrubs and the sparing pass are
+skipped, and the log names each. The device is still marked there and its
+rank stays degraded.
+
+You run one seed with::
+
+    build/top/Vhf_tb_top +test=random_all +seed=81 +verilator+seed+81 +verilator+rand+reset+2
+
+Add ``+trace_subch=S +trace_line=L`` (L in hexadecimal) to print every AR,
+AW and B of one line. Every write answered with an error is printed in any
+case. The runs below were made one binary per build, four runs at a time on a
+machine that other builds loaded to a load average of about 30, so the wall
+time was several times the processor time given.
+
+======== ========== ======================================= ================
+Build    Seeds      Result                                  Processor time
+======== ========== ======================================= ================
+minimal  81 to 84   all pass, 191,426 to 222,517 checks     38 to 40 s
+======== ========== ======================================= ================
 
 Continuous integration
 ----------------------
