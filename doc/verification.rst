@@ -1062,8 +1062,15 @@ time was several times the processor time given.
 ======== ========== ======================================= ================
 Build    Seeds      Result                                  Processor time
 ======== ========== ======================================= ================
+default  81 to 88   all pass, 199,674 to 275,903 checks     41 to 45 s
 minimal  81 to 84   all pass, 191,426 to 222,517 checks     38 to 40 s
 ======== ========== ======================================= ================
+
+In the default runs 8.6% to 10.2% of the reads met a line that the model no
+longer knew (after a write in flight at a port reset or a window commit, or a
+write answered with an AXI error), and those reads were checked for their
+status only. The model reported 28 to 1,838 writes per run that it could not
+account for, and 1 to 6 in the minimal runs, which this test does not check.
 
 Continuous integration
 ----------------------
