@@ -1114,6 +1114,7 @@ module hf_tb_top;
 
   `include "hf_tb_tests_ext.svh"
   `include "hf_tb_tests_scrub.svh"
+  `include "hf_tb_tests_random.svh"
 
   initial begin
     int corrector;
@@ -1207,6 +1208,7 @@ module hf_tb_top;
       "spare_rate": test_spare_rate();
       "spare_stop": test_spare_stop();
       "patrol": test_patrol();
+      "random_all": test_random_all();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     drain();
