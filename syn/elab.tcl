@@ -9,7 +9,7 @@ if {$build eq "minimal"} {
 }
 if {$build eq "pnr"} {
   set top hf_pmc_pnr_top
-  lappend extra_files syn/pnr/hf_pmc_pnr_top.sv
+  lappend extra_files syn/pnr/hf_pnr_pkg.sv syn/pnr/hf_pmc_pnr_top.sv
 }
 
 set fp [open rtl/hf_pmc.f r]

@@ -19,6 +19,7 @@ SYNTH_FULL_COUNTS := $(foreach row,$(filter-out %:0:flat %:0:hier,$(SYNTH_ROWS))
 $(foreach row,$(SYNTH_ROWS),$(eval SYNTH_MODE_$(word 1,$(subst :, ,$(row))) := \
   $(word 3,$(subst :, ,$(row)))))
 SYNTH_TOPS := hf_pmc_pnr_top
+PNR_TOP_SOURCES := syn/pnr/hf_pnr_pkg.sv syn/pnr/hf_pmc_pnr_top.sv
 SYNTH_DEPS := $(wildcard $(shell cat $(SYNTH_F))) $(SYNTH_F) syn/synth_unit.tcl syn/sta_unit.tcl \
   $(SYNTH_TABLE) $(SYNTH_BUILD)/lib/done
 
@@ -71,8 +72,8 @@ $(SYNTH_BUILD)/%/buffered: $(SYNTH_BUILD)/%/status syn/sta_buffered.tcl
 	fi
 	@if grep -qs "^slack" $(@D)/sta_buffered.txt; then echo ok > $@; else echo FAILED > $@; fi
 
-$(SYNTH_BUILD)/hf_pmc_pnr_top/status: $(SYNTH_DEPS) syn/pnr/hf_pmc_pnr_top.sv
-	$(call SYNTH_RUN,hf_pmc_pnr_top,hier,syn/pnr/hf_pmc_pnr_top.sv)
+$(SYNTH_BUILD)/hf_pmc_pnr_top/status: $(SYNTH_DEPS) $(PNR_TOP_SOURCES)
+	$(call SYNTH_RUN,hf_pmc_pnr_top,hier,$(PNR_TOP_SOURCES))
 
 .PHONY: synth synth-runs
 synth-runs: $(foreach unit,$(SYNTH_UNITS) $(SYNTH_TOPS),$(SYNTH_BUILD)/$(unit)/buffered)
@@ -86,16 +87,74 @@ synth:
 	@$(MAKE) --no-print-directory -j $(SYNTH_JOBS) synth-runs
 	@$(PYTHON) syn/synth_report.py $(SYNTH_BUILD) "$(SYNTH_UNITS)" "$(SYNTH_TOPS)" "$(SYNTH_FULL_COUNTS)"
 
-# Layout of the two-host two-subchannel build with the OpenROAD flow
+# Layout of the two-host, two-subchannel build with the OpenROAD flow, one
+# listed top at a time
 PNR_BUILD := $(BUILD)/pnr
+PNR_TOPS_FILE := syn/pnr/tops.txt
+PNR_TOPS ?= $(shell awk '!/^\#/ && NF { print $$1 }' $(PNR_TOPS_FILE))
+PNR_TOP ?=
 PNR_TARGET ?= finish
+PNR_CORES ?= 2
 
-.PHONY: pnr
+# Run every top even after a failure, then fail if any top did
+.PHONY: pnr pnr-report
 pnr:
-	@echo "pnr: running the flow to $(PNR_TARGET) in $(PNR_BUILD)"
-	@mkdir -p $(PNR_BUILD)
-	cd $(PNR_BUILD) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
-	  HF_ROOT=$(CURDIR) NUM_CORES=$$(nproc) $(PNR_TARGET)
+	@status=0; \
+	for top in $(or $(PNR_TOP),$(PNR_TOPS)); do \
+	  echo "pnr: $$top to $(PNR_TARGET) in $(PNR_BUILD)/$$top"; \
+	  mkdir -p $(PNR_BUILD)/$$top; \
+	  start=$$(date +%s); \
+	  if $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	      DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk HF_ROOT=$(CURDIR) PNR_TOP=$$top \
+	      WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$$top NUM_CORES=$(PNR_CORES) $(PNR_TARGET) \
+	      > $(PNR_BUILD)/$$top/flow.log 2>&1; then \
+	    echo "pnr: $$top done in $$(($$(date +%s) - start)) s"; \
+	  else \
+	    echo "pnr: $$top FAILED after $$(($$(date +%s) - start)) s, see $(PNR_BUILD)/$$top/flow.log"; \
+	    status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+pnr-report:
+	@$(PYTHON) syn/pnr_report.py $(PNR_BUILD) $(PNR_TOPS_FILE)
+
+# Reset of the synthesized two-host, two-subchannel netlist from X in Icarus,
+# with cell models written by Yosys from the WC Liberty files
+GATE_BUILD := $(BUILD)/gate
+GATE_NETLIST := $(SYNTH_BUILD)/hf_pmc_pnr_top/netlist.v
+GATE_MACROS := $(wildcard rtl/prim/macros/*.sv)
+IVERILOG ?= iverilog
+VVP ?= vvp
+
+$(GATE_BUILD)/cells.v: $(SYNTH_BUILD)/lib/done
+	@mkdir -p $(@D)
+	@echo "gate: writing cell models from the Liberty files"
+	@$(YOSYS) -q -l $(@D)/cells.log -p "read_liberty $(wildcard $(SYNTH_BUILD)/lib/*.lib); \
+	  write_verilog -noattr $@"
+
+# Take the port widths of the top from its netlist
+$(GATE_BUILD)/ports.vh: $(GATE_NETLIST)
+	@mkdir -p $(@D)
+	@awk '/^module hf_pmc_pnr_top\(/ { top = 1 } top && /^endmodule/ { exit } \
+	  top && ($$1 == "input" || $$1 == "output") { \
+	    name = $$NF; sub(/;$$/, "", name); width = 1; \
+	    if ($$2 ~ /^\[/) { split(substr($$2, 2, length($$2) - 2), range, ":"); \
+	      width = range[1] - range[2] + 1 } \
+	    print "`define HF_GATE_W_" name " " width }' $< > $@
+	@test -s $@ || { echo "gate: no ports of hf_pmc_pnr_top in $<"; exit 1; }
+
+.PHONY: gate-xreset
+gate-xreset: $(GATE_BUILD)/cells.v
+	@grep -qs ok $(SYNTH_BUILD)/hf_pmc_pnr_top/status || \
+	  { echo "gate-xreset: FAILED, no synthesized hf_pmc_pnr_top, run make synth first"; exit 1; }
+	@$(MAKE) --no-print-directory $(GATE_BUILD)/ports.vh
+	@echo "gate-xreset: compiling $(GATE_NETLIST)"
+	@$(IVERILOG) -g2012 -o $(GATE_BUILD)/xreset.vvp -s hf_gate_xreset_tb $(GATE_BUILD)/ports.vh \
+	  $(GATE_BUILD)/cells.v $(GATE_MACROS) $(GATE_NETLIST) dv/gate/hf_gate_xreset_tb.sv \
+	  > $(GATE_BUILD)/compile.log 2>&1 || { tail -20 $(GATE_BUILD)/compile.log; exit 1; }
+	@$(VVP) -n $(GATE_BUILD)/xreset.vvp 2>&1 | tee $(GATE_BUILD)/xreset.log
+	@grep -q "^gate_xreset: [0-9]* passed, 0 failed" $(GATE_BUILD)/xreset.log
 
 # Generic cells of every part of the full-size sum by kind, before mapping
 .PHONY: synth-kinds
@@ -111,7 +170,7 @@ synth-kinds:
 	exit $$status
 
 # Lint and elaborate the layout top at its reduced sizes
-PNR_TOP_FILES := -f $(RTL_F) syn/pnr/hf_pmc_pnr_top.sv
+PNR_TOP_FILES := -f $(RTL_F) $(PNR_TOP_SOURCES)
 
 .PHONY: pnr-check
 pnr-check:

@@ -1,16 +1,28 @@
-# Layout of the reduced build
+# Layout of one top of the two-host, two-subchannel build
 
 HF_ROOT ?= $(realpath $(dir $(DESIGN_CONFIG))/../..)
+PNR_TOP ?= hf_pmc_pnr_top
+
+# Look up the top's floorplan utilization in the list of layout tops
+PNR_TOP_ROW := $(shell awk '$$1 == "$(PNR_TOP)"' $(HF_ROOT)/syn/pnr/tops.txt)
+ifeq ($(PNR_TOP_ROW),)
+  $(error $(PNR_TOP) is not listed in syn/pnr/tops.txt)
+endif
 
 export PLATFORM = asap7
-export DESIGN_NAME = hf_pmc_pnr_top
-export DESIGN_NICKNAME = hf_pmc
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_TOP)
 
+ifeq ($(PNR_TOP),hf_pmc_pnr_top)
+  PNR_TOP_FILE = $(HF_ROOT)/syn/pnr/hf_pmc_pnr_top.sv
+else
+  PNR_TOP_FILE = $(HF_ROOT)/syn/pnr/tops/$(PNR_TOP).sv
+endif
 export VERILOG_FILES = $(addprefix $(HF_ROOT)/,$(shell cat $(HF_ROOT)/rtl/hf_pmc.f)) \
-  $(HF_ROOT)/syn/pnr/hf_pmc_pnr_top.sv
+  $(HF_ROOT)/syn/pnr/hf_pnr_pkg.sv $(PNR_TOP_FILE)
 export SDC_FILE = $(HF_ROOT)/syn/pnr/constraint.sdc
 
-# Read with slang and keep repeated slices as one module
+# Read with slang, keep repeated modules as one, and leave ABC to the mapping
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
@@ -46,7 +58,12 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION = 35
+# A unit with many ports and little logic gets a low utilization, because
+# its die must be wide enough to take every port on its edge.
+export CORE_UTILIZATION = $(word 3,$(PNR_TOP_ROW))
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# Write the sign-off figures of every corner after the final report
+export POST_FINAL_REPORT_TCL = $(HF_ROOT)/syn/pnr_signoff.tcl

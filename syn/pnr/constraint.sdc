@@ -1,11 +1,16 @@
 # Layout constraints at 425 MHz
 
-current_design hf_pmc_pnr_top
-
 set clk_name core_clock
 set clk_period 2353.0
 
 # Port budgets as fractions of the period
+# Every layout top is a unit whose ports face another unit on the same clock.
+# The input budget of 20% stands for the driving unit's clock-to-output and
+# the wire between the units, and the output budget of 20% for the wire and
+# the receiving flop's setup. A path between a port and a flop therefore keeps
+# 80% of the period, and a path straight through the unit 60%. The 5% minimum
+# stands for the earliest change of a neighbouring flop and the shortest path
+# in front of the receiving one, so hold is checked against real arrivals.
 set in_max [expr {0.20 * $clk_period}]
 set in_min [expr {0.05 * $clk_period}]
 set out_max [expr {0.20 * $clk_period}]

@@ -2,9 +2,11 @@
 
 module hf_pmc_pnr_top
   import hf_pkg::*;
+  import hf_pnr_pkg::*;
 #(
-    localparam int unsigned NumHosts = 2,
-    localparam int unsigned NumSubch = 2
+    localparam hf_cfg_t Cfg = HF_PNR_CFG,
+    localparam int unsigned NumHosts = Cfg.NumHosts,
+    localparam int unsigned NumSubch = Cfg.NumSubch
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -52,31 +54,6 @@ module hf_pmc_pnr_top
     output logic [HF_MSI_DATA_W-1:0] msi_data_o,
     input  logic                     msi_ready_i
 );
-
-  // Cut the shipped build to the layout size
-  // The context counts stay at full size because hf_rdbuf numbers its
-  // contexts with the full HF_RCTX_W and HF_WCTX_W.
-  function automatic hf_cfg_t layout_cfg();
-    hf_cfg_t cfg;
-    cfg               = HF_CFG_BUILD;
-    cfg.NumHosts      = NumHosts;
-    cfg.NumSubch      = NumSubch;
-    cfg.IngressDepth  = 4;
-    cfg.RspCreditMax  = 8;
-    cfg.ErrRspDepth   = 2;
-    cfg.TrkEntries    = 128;
-    cfg.TrkBanks      = 2;
-    cfg.TrkReserved   = 8;
-    cfg.TrkHostMax    = 64;
-    cfg.HostQDepth    = 4;
-    cfg.PendingDepth  = 2;
-    cfg.EventDepth    = 16;
-    cfg.PoisonDepth   = 32;
-    cfg.SpareInFlight = 2;
-    return cfg;
-  endfunction
-
-  localparam hf_cfg_t Cfg = layout_cfg();
 
   hf_pmc_top #(
       .Cfg(Cfg)

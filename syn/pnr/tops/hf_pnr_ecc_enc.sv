@@ -1,0 +1,43 @@
+// Layout top of the ECC encoder
+
+module hf_pnr_ecc_enc
+  import hf_pkg::*;
+  import hf_ecc_tables_pkg::*;
+  import hf_pnr_pkg::*;
+#(
+    localparam type meta_t = logic [HF_WCTX_W+HF_SUB_LINE_W-1:0]
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                                  in_valid_i,
+    input logic       [           HF_DATA_W-1:0] in_data_i,
+    input logic                                  in_poison_i,
+    input hf_layout_t                            in_layout_i,
+    input logic       [HF_DATA_W+HF_CHECK_W-1:0] in_inject_i,
+    input meta_t                                 in_meta_i,
+
+    output logic                   out_valid_o,
+    output logic  [ HF_DATA_W-1:0] out_data_o,
+    output logic  [HF_CHECK_W-1:0] out_user_o,
+    output meta_t                  out_meta_o
+);
+
+  hf_ecc_enc #(
+      .meta_t(meta_t)
+  ) u_unit (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (in_valid_i),
+      .in_data_i  (in_data_i),
+      .in_poison_i(in_poison_i),
+      .in_layout_i(in_layout_i),
+      .in_inject_i(in_inject_i),
+      .in_meta_i  (in_meta_i),
+      .out_valid_o(out_valid_o),
+      .out_data_o (out_data_o),
+      .out_user_o (out_user_o),
+      .out_meta_o (out_meta_o)
+  );
+
+endmodule

@@ -1,0 +1,92 @@
+// Layout top of the error manager
+
+module hf_pnr_err_mgr
+  import hf_pkg::*;
+  import hf_pnr_pkg::*;
+#(
+    localparam hf_cfg_t Cfg = HF_PNR_CFG,
+    localparam int unsigned NumEvSrc = HF_PNR_EV_SRC
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input hf_rt_cfg_t rt_cfg_i,
+
+    // Correction records, write errors, firewall violations and other units' events
+    input logic         [Cfg.NumSubch-1:0]                rec_valid_i,
+    input hf_corr_rec_t [Cfg.NumSubch-1:0]                rec_i,
+    input logic         [Cfg.NumSubch-1:0]                wr_err_valid_i,
+    input logic         [Cfg.NumSubch-1:0][HF_HOST_W-1:0] wr_err_host_i,
+    input logic         [Cfg.NumHosts-1:0]                viol_valid_i,
+    input hf_viol_t     [Cfg.NumHosts-1:0]                viol_i,
+    input logic         [    NumEvSrc-1:0]                ev_valid_i,
+    input hf_event_t    [    NumEvSrc-1:0]                ev_i,
+
+    // Failed-device table
+    output logic [Cfg.NumSubch-1:0][HF_RANKS-1:0]               failed_o,
+    output logic [Cfg.NumSubch-1:0][HF_RANKS-1:0][HF_DEV_W-1:0] failed_dev_o,
+
+    // Sparing start
+    output logic          spare_valid_o,
+    output hf_spare_req_t spare_o,
+    input  logic          spare_ready_i,
+
+    // Event queue
+    input  logic            evq_pop_i,
+    output logic            evq_valid_o,
+    output hf_event_t       evq_head_o,
+    output logic            evq_overflow_o,
+    output logic      [6:0] evq_count_o,
+
+    output logic [8:0] poison_count_o,
+    output logic       poison_full_o,
+
+    // Indirect reads
+    input  logic        stat_rd_i,
+    input  logic [ 1:0] stat_sel_i,
+    input  logic [ 8:0] stat_idx_i,
+    output logic [31:0] stat_data_o,
+
+    // Interrupt
+    output logic                     msi_valid_o,
+    output logic [HF_MSI_DATA_W-1:0] msi_data_o,
+    input  logic                     msi_ready_i
+);
+
+  hf_err_mgr #(
+      .Cfg     (Cfg),
+      .NumEvSrc(NumEvSrc)
+  ) u_unit (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rt_cfg_i      (rt_cfg_i),
+      .rec_valid_i   (rec_valid_i),
+      .rec_i         (rec_i),
+      .wr_err_valid_i(wr_err_valid_i),
+      .wr_err_host_i (wr_err_host_i),
+      .viol_valid_i  (viol_valid_i),
+      .viol_i        (viol_i),
+      .ev_valid_i    (ev_valid_i),
+      .ev_i          (ev_i),
+      .failed_o      (failed_o),
+      .failed_dev_o  (failed_dev_o),
+      .spare_valid_o (spare_valid_o),
+      .spare_o       (spare_o),
+      .spare_ready_i (spare_ready_i),
+      .evq_pop_i     (evq_pop_i),
+      .evq_valid_o   (evq_valid_o),
+      .evq_head_o    (evq_head_o),
+      .evq_overflow_o(evq_overflow_o),
+      .evq_count_o   (evq_count_o),
+      .poison_count_o(poison_count_o),
+      .poison_full_o (poison_full_o),
+      .stat_rd_i     (stat_rd_i),
+      .stat_sel_i    (stat_sel_i),
+      .stat_idx_i    (stat_idx_i),
+      .stat_data_o   (stat_data_o),
+      .msi_valid_o   (msi_valid_o),
+      .msi_data_o    (msi_data_o),
+      .msi_ready_i   (msi_ready_i)
+  );
+
+endmodule
