@@ -3,7 +3,7 @@
 # Load the routed design when run on its own, after the flow's final report
 if {[ord::get_db_block] eq "NULL"} {
   source $::env(SCRIPTS_DIR)/load.tcl
-  load_design 6_final.odb 6_final.sdc
+  load_design 6_final.odb 6_1_fill.sdc
   set_propagated_clock [all_clocks]
   read_spef $::env(RESULTS_DIR)/6_final.spef
 }
@@ -49,16 +49,27 @@ foreach net [$block getNets] {
 }
 puts $out "unrouted $unrouted"
 
-# Take the worst setup and hold slack of every corner
-foreach corner $::env(CORNERS) {
-  foreach {check min_max} {setup max hold min} {
-    sta::redirect_string_begin
-    report_worst_slack -$min_max -corner $corner -digits 1
-    set text [sta::redirect_string_end]
-    if {![regexp {worst slack\s+(\S+)} $text -> slack]} {
-      error "signoff: no $check slack for corner $corner"
+# Take the worst slack over every path group of one check and corner
+proc worst_group_slack {min_max corner} {
+  sta::redirect_string_begin
+  report_checks -path_delay $min_max -corner $corner -format slack_only
+  set text [sta::redirect_string_end]
+  set worst ""
+  foreach line [split $text "\n"] {
+    if {[regexp {^\S+\s+(-?[0-9.]+)\s*$} $line -> slack]} {
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
     }
-    puts $out "${check}_$corner $slack"
   }
+  if {$worst eq ""} {
+    error "signoff: no $min_max slack for corner $corner"
+  }
+  return $worst
+}
+
+foreach corner $::env(CORNERS) {
+  puts $out "setup_$corner [worst_group_slack max $corner]"
+  puts $out "hold_$corner [worst_group_slack min $corner]"
 }
 close $out
