@@ -27,9 +27,4 @@ package hf_pnr_pkg;
   endfunction
 
   localparam hf_cfg_t HF_PNR_CFG = hf_pnr_cfg();
-
-  // Sources of the error manager's input queues in hf_pmc_top
-  localparam int unsigned HF_PNR_EV_SRC = 2;
-  localparam int unsigned HF_PNR_ERR_SRC = 2 * HF_PNR_CFG.NumSubch + HF_PNR_CFG.NumHosts
-      + HF_PNR_EV_SRC;
 endpackage

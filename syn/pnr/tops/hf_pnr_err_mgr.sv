@@ -5,7 +5,8 @@ module hf_pnr_err_mgr
   import hf_pnr_pkg::*;
 #(
     localparam hf_cfg_t Cfg = HF_PNR_CFG,
-    localparam int unsigned NumEvSrc = HF_PNR_EV_SRC
+    // Event sources of hf_pmc_top: the extent manager and the sparing engine
+    localparam int unsigned NumEvSrc = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
