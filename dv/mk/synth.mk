@@ -120,7 +120,9 @@ pnr-report:
 	@$(PYTHON) syn/pnr_report.py $(PNR_BUILD) $(PNR_TOPS_FILE)
 
 # Reset of the synthesized two-host, two-subchannel netlist from X in Icarus,
-# with cell models written by Yosys from the WC Liberty files
+# with cell models written by Yosys from the WC Liberty files. The clock gates
+# have no function in their Liberty view and are written with undriven
+# outputs, which synthesis never uses.
 GATE_BUILD := $(BUILD)/gate
 GATE_NETLIST := $(SYNTH_BUILD)/hf_pmc_pnr_top/netlist.v
 GATE_MACROS := $(wildcard rtl/prim/macros/*.sv)
@@ -130,7 +132,7 @@ VVP ?= vvp
 $(GATE_BUILD)/cells.v: $(SYNTH_BUILD)/lib/done
 	@mkdir -p $(@D)
 	@echo "gate: writing cell models from the Liberty files"
-	@$(YOSYS) -q -l $(@D)/cells.log -p "read_liberty $(wildcard $(SYNTH_BUILD)/lib/*.lib); \
+	@$(YOSYS) -q -l $(@D)/cells.log -p "read_liberty -ignore_miss_func $(wildcard $(SYNTH_BUILD)/lib/*.lib); \
 	  write_verilog -noattr $@"
 
 # Take the port widths of the top from its netlist
