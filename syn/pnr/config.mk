@@ -1,7 +1,6 @@
 # Layout of one top of the two-host, two-subchannel build
 
 HF_ROOT ?= $(realpath $(dir $(DESIGN_CONFIG))/../..)
-PNR_TOP ?= hf_pmc_pnr_top
 
 # Look up the top's floorplan utilization in the list of layout tops
 PNR_TOP_ROW := $(shell awk '$$1 == "$(PNR_TOP)"' $(HF_ROOT)/syn/pnr/tops.txt)
@@ -13,13 +12,8 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(PNR_TOP)
 export DESIGN_NICKNAME = $(PNR_TOP)
 
-ifeq ($(PNR_TOP),hf_pmc_pnr_top)
-  PNR_TOP_FILE = $(HF_ROOT)/syn/pnr/hf_pmc_pnr_top.sv
-else
-  PNR_TOP_FILE = $(HF_ROOT)/syn/pnr/tops/$(PNR_TOP).sv
-endif
 export VERILOG_FILES = $(addprefix $(HF_ROOT)/,$(shell cat $(HF_ROOT)/rtl/hf_pmc.f)) \
-  $(HF_ROOT)/syn/pnr/hf_pnr_pkg.sv $(PNR_TOP_FILE)
+  $(HF_ROOT)/syn/pnr/hf_pnr_pkg.sv $(HF_ROOT)/syn/pnr/tops/$(PNR_TOP).sv
 export SDC_FILE = $(HF_ROOT)/syn/pnr/constraint.sdc
 
 # Read with slang, keep repeated modules as one, and leave ABC to the mapping
@@ -64,6 +58,14 @@ export CORE_UTILIZATION = $(word 3,$(PNR_TOP_ROW))
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# Place the ports of a port-heavy top on two layers each way. With M4 and M5
+# alone its die grows to hundreds of microns, and detailed routing of such a
+# die took 5.7 GB for 3,000 cells.
+ifeq ($(word 4,$(PNR_TOP_ROW)),dense)
+  export IO_PLACER_H = M4 M6
+  export IO_PLACER_V = M5 M7
+endif
 
 # Write the sign-off figures of every corner after the final report
 export POST_FINAL_REPORT_TCL = $(HF_ROOT)/syn/pnr_signoff.tcl
