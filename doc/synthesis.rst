@@ -3,8 +3,8 @@ Synthesis and layout
 
 The block is built for ASAP7 at 425 MHz (a 2,353 ps period). Two make targets
 run outside CI. ``make synth`` maps every unit at full size to ASAP7 cells and
-times it at the slow corner. ``make pnr`` takes a reduced build with two
-hosts and two subchannels through the OpenROAD flow.
+times it at the slow corner. ``make pnr`` lays out a reduced build with two
+hosts and two subchannels through the OpenROAD flow, unit by unit.
 
 Both targets need Yosys with ``read_slang``, OpenSTA (``sta``), OpenROAD and
 the OpenROAD flow scripts, with ``FLOW_HOME`` pointing at the flow folder that
@@ -537,10 +537,11 @@ Layout
 ------
 
 The full-size design is far beyond what one layout run can route on these
-machines, so the layout runs a reduced build. The wrapper
-``syn/pnr/hf_pmc_pnr_top.sv`` instantiates ``hf_pmc_top`` with the shipped
-configuration and overrides the fields below. Every other field, the clock and
-the SDC are the shipped ones.
+machines, so ``make pnr`` lays out a reduced build with two hosts and two
+subchannels, unit by unit, from one ``config.mk`` and one SDC. Its
+configuration ``HF_PNR_CFG`` is defined once, in ``syn/pnr/hf_pnr_pkg.sv``,
+and both the reduced top ``hf_pmc_pnr_top`` and every layout top use it. It
+takes the shipped configuration and overrides the fields below.
 
 .. list-table::
    :header-rows: 1
@@ -554,9 +555,6 @@ the SDC are the shipped ones.
    * - ``NumSubch``
      - 8
      - 2
-   * - ``IngressDepth``
-     - 16
-     - 4
    * - ``RspCreditMax``
      - 32
      - 8
@@ -584,40 +582,205 @@ the SDC are the shipped ones.
    * - ``EventDepth``
      - 64
      - 16
-   * - ``PoisonDepth``
-     - 256
-     - 32
    * - ``SpareInFlight``
      - 8
      - 2
 
-The read and write context counts stay at 128 and 64 because ``hf_rdbuf``
-numbers its contexts with the full ``HF_RCTX_W`` and ``HF_WCTX_W``. The
-256-entry tag table of each host port is set by ``HF_TAG_W``, which is not a
-configuration field, so it stays too. The ECC networks, the corrector and the
-512-bit data paths do not depend on any size.
+``IngressDepth`` and ``PoisonDepth`` keep their shipped values, because at
+4 and 32 entries the ingress FIFO and the poison list fall under the RAM
+wrappers' limit of 4,096 bits and move from their macros into flops (21,440
+and 8,610 cells in the flow's synthesis). The read and write context counts
+stay at 128 and 64 because ``hf_rdbuf`` numbers its contexts with the full
+``HF_RCTX_W`` and ``HF_WCTX_W``. The 256-entry tag table of each host port is
+set by ``HF_TAG_W``, which is not a configuration field, so it stays too. The
+ECC networks, the corrector and the 512-bit data paths do not depend on any
+size.
 
 Check the reduced top before a layout run::
 
     make pnr-check
 
 It runs slang, the Yosys elaboration check of ``make elab`` and Verilator
-``-Wall`` on ``hf_pmc_pnr_top``. Slang and Yosys pass (no latch, loop,
-undriven or multiply driven net). Verilator reports nine WIDTHTRUNC warnings,
-so the target fails. In ``hf_rdbuf``, ``hf_sparing`` and ``hf_regs`` a host
-or subchannel number of the full 3-bit width indexes a vector of two entries.
-The same nine warnings appear when only the host and subchannel counts are
-reduced, so the other reductions add none. They are fixed by cutting the index
-to the configured width in those files.
+``-Wall`` on ``hf_pmc_pnr_top``. All three pass.
 
-Run the layout with::
+Layout tops
+~~~~~~~~~~~
+
+The flow's own synthesis maps the whole reduced build to 1,093,363 cells
+(``make pnr PNR_TARGET=synth`` on ``hf_pmc_pnr_top``, measured before the
+change to ``hf_ram_1r1w`` and with the ingress FIFO and the poison list in
+flops). One layout run here holds about 60,000 cells on ASAP7 (18 GB of the
+machine's 24 GB) and routes about 30,000 cells an hour, so the build is laid
+out unit by unit. Each unit is its own layout top, a wrapper in
+``syn/pnr/tops`` that instantiates the unit with ``HF_PNR_CFG``, the same
+parameters that ``hf_pmc_pnr_top`` gives it and its own ports as the top's
+ports. A unit over about 40,000 cells is laid out by its submodules instead.
+The list is ``syn/pnr/tops.txt``, with the core utilization of each top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout top
+     - Unit
+     - Part of
+     - Cells (estimate)
+   * - ``hf_pnr_host_port``
+     - ``hf_host_port`` with ``hf_ingress_fifo`` and ``hf_host_contain``
+     - host slice
+     - 62,223
+   * - ``hf_pnr_addr_decode``
+     - ``hf_addr_decode``
+     - host slice
+     - 4,556
+   * - ``hf_pnr_firewall``
+     - ``hf_firewall``
+     - host slice
+     - 4,650
+   * - ``hf_pnr_sched_queues``
+     - ``hf_sched_queues``
+     - ``hf_sched``
+     - 1,309
+   * - ``hf_pnr_sched_arb``
+     - ``hf_sched_arb``
+     - ``hf_sched``
+     - 588
+   * - ``hf_pnr_sched_check``
+     - ``hf_sched_check``
+     - ``hf_sched``
+     - 23,437
+   * - ``hf_pnr_sched_ctx``
+     - ``hf_sched_ctx``
+     - ``hf_sched``
+     - 18,471
+   * - ``hf_pnr_sched_issue``
+     - ``hf_sched_issue`` with ``hf_ecc_enc``
+     - ``hf_sched``
+     - over 18,239
+   * - ``hf_pnr_ecc_enc``
+     - ``hf_ecc_enc``
+     - ``hf_sched_issue``
+     - 18,239
+   * - ``hf_pnr_ecc_check``
+     - ``hf_ecc_check``
+     - ``hf_rdbuf_slots``
+     - 18,328
+   * - ``hf_pnr_corr_syn``
+     - ``hf_corr_syn``
+     - ``hf_corrector``
+     - 4,179
+   * - ``hf_pnr_corr_bm``
+     - ``hf_corr_bm``, one of the four Berlekamp-Massey units
+     - ``hf_corrector``
+     - 7,097
+   * - ``hf_pnr_corr_omega``
+     - ``hf_corr_omega``
+     - ``hf_corrector``
+     - 5,204
+   * - ``hf_pnr_corr_chien``
+     - ``hf_corr_chien``
+     - ``hf_corrector``
+     - 24,342
+   * - ``hf_pnr_rdbuf_slots``
+     - ``hf_rdbuf_slots`` with ``hf_ecc_check`` and ``hf_corrector``
+     - ``hf_rdbuf``
+     - over 85,000
+   * - ``hf_pnr_rdbuf_wrec``
+     - ``hf_rdbuf_wrec``
+     - ``hf_rdbuf``
+     - 15,036
+   * - ``hf_pnr_rdbuf_release``
+     - ``hf_rdbuf_release``
+     - ``hf_rdbuf``
+     - 8,247
+   * - ``hf_pnr_rmw``
+     - ``hf_rmw``
+     - subchannel slice
+     - 12,719
+   * - ``hf_pnr_tracker``
+     - ``hf_tracker``
+     - shared
+     - 34,421
+   * - ``hf_pnr_rsp_switch``
+     - ``hf_rsp_switch``
+     - shared
+     - 6,571
+   * - ``hf_pnr_pool_map``
+     - ``hf_pool_map`` with ``hf_ext_mgr``
+     - shared
+     - 2,441
+   * - ``hf_pnr_err_mgr``
+     - ``hf_err_mgr``
+     - shared
+     - 35,583
+   * - ``hf_pnr_scrubber``
+     - ``hf_scrubber``
+     - shared
+     - 6,048
+   * - ``hf_pnr_sparing``
+     - ``hf_sparing``
+     - shared
+     - 3,226
+   * - ``hf_pnr_regs``
+     - ``hf_regs``
+     - shared
+     - 35,731
+   * - ``hf_pnr_bg_arb``
+     - ``hf_bg_arb``, one per subchannel
+     - shared
+     - 85
+
+The estimates come from three sources: the flow's synthesis of the whole
+reduced build for the shared units (the error manager less its poison list
+in flops), ``make synth`` at full size for the host slice's units, the ECC
+networks, the merge and the background arbiter, and a generic Yosys mapping
+of the wrapper for the submodules, which no other report names. The generic
+mapping synthesizes the macro models into flops, so it overstates
+``hf_rdbuf_wrec``. The measured counts are in the results table below.
+
+The scheduler is laid out by its five submodules. The corrector is laid out
+by its syndrome, Berlekamp-Massey, evaluator and Chien parts, and the return
+buffer by its slots, write records and release. Note that the logic of a
+split unit outside its listed submodules is not laid out by any top. This is
+the glue of ``hf_sched``, ``hf_rdbuf`` and ``hf_corrector`` (the corrector's
+line store and unit selection, for example), and of the slices and
+``hf_pmc_top``.
+
+Two tops cannot be split along their submodules. The bulk of
+``hf_host_port`` is its own tag table, and ``hf_rdbuf_slots`` contains the
+fast check and the corrector. Both are listed whole, above the size that one
+run holds.
+
+A top with many ports and little logic gets a low utilization, because its
+die must be wide enough for every port on its edge. On M4 and M5 the pin
+placer puts about 9.7 pins on each micron of the edge (two tracks apart). A
+top marked ``dense`` in the list also places pins on M6 and M7, about 18 to
+the micron, because a die sized for M4 and M5 alone grows to hundreds of
+microns and is slow and large to route. Detailed routing of the sparing
+engine (3,000 cells, 4,210 port bits) on such a die took 5.7 GB. For example
+``hf_sched_ctx`` with 10,419 port bits gets a core about 165 um wide for
+3,200 um^2 of cells, a utilization of 11%.
+
+Running the layout
+~~~~~~~~~~~~~~~~~~
+
+You run every listed top, in list order, with::
 
     make pnr
 
-The flow runs in ``build/pnr`` from ``syn/pnr/config.mk`` and
-``syn/pnr/constraint.sdc``. ``PNR_TARGET`` picks the flow step to stop at
-(``finish`` by default, for example ``PNR_TARGET=synth`` or
-``PNR_TARGET=grt``).
+and one top, for example the scheduler's arbiter, with::
+
+    make pnr PNR_TOP=hf_pnr_sched_arb
+
+``PNR_TOPS`` takes a list of tops, ``PNR_TARGET`` the flow step to stop at
+(``finish`` by default, for example ``synth`` or ``grt``) and ``PNR_CORES``
+the cores of each run (2 by default). Each top runs in its own folder,
+``build/pnr/TOP``, with the flow's output in ``flow.log`` and the flow's
+``logs``, ``reports`` and ``results`` folders. A failing top is reported and
+the next one is started, and the target fails at the end.
+
+A layout takes most of an hour per 30,000 cells. Start it in the background
+on a clean copy of the repository, not in a tree that you are editing, run at
+most two tops at a time and keep other builds small meanwhile.
 
 .. list-table::
    :header-rows: 1
@@ -633,104 +796,200 @@ The flow runs in ``build/pnr`` from ``syn/pnr/config.mk`` and
    * - Corners
      - WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C)
    * - Synthesis
-     - slang front end, ``-noabc``, hierarchical, no full-adder map, ABC area
-       script
+     - slang front end, ``-noabc`` for Yosys's own ``synth``, then the flow's
+       ABC mapping with its area script, hierarchical, no full-adder map
    * - Macros
      - fakeram7 and fakeregfile LEF and Liberty views from the platform
    * - Macro halo
      - 2 um by 2 um
+   * - Utilization
+     - per top, from ``syn/pnr/tops.txt``
+   * - Placement density
+     - 0.55
+
+Every port of a layout top faces another unit on the same clock, so the
+input and output budgets of ``syn/pnr/constraint.sdc`` stand for the
+neighbouring unit. The maximum of 20% of the period covers the driving
+flop's clock-to-output and the wire on the input side, and the wire and the
+receiving flop's setup on the output side. A path between a port and a flop
+therefore keeps 80% of the period and a path straight through a unit 60%.
+The minimum of 5% stands for the earliest change of a neighbouring flop, so
+hold is checked against a real arrival. The SDC has no timing exception.
 
 The fakeram7 and fakeregfile macros have one Liberty view, which is used at
-both corners. Their GDS is empty, which ``GDS_ALLOW_EMPTY`` accepts. The
-flow's ABC speed script repeats its mapping five times, and with it one host
-port alone took about an hour, so the layout build maps with the area script
-(``ABC_AREA``). Timing is then repaired by the flow after placement.
+both corners. OpenSTA reads it once and warns when the BC corner names it
+again. Their GDS is empty,
+which ``GDS_ALLOW_EMPTY`` accepts. The flow's ABC speed script repeats its
+mapping five times, and with it one host port alone took about an hour, so
+the layout maps with the area script (``ABC_AREA``). Timing is then repaired
+by the flow after placement.
 
-A layout of this size takes hours and most of the machine's memory. Start it
-in the background on a clean copy of the repository and keep other builds
-small while it runs. The results of a layout run are written to
-``build/pnr/reports`` and ``build/pnr/logs``. The release criteria (every net
-routed, no router DRC violation, no negative setup or hold slack at either
-corner) are read from those reports.
+Sign-off figures
+~~~~~~~~~~~~~~~~
 
-Note that the flow names each slice instance as its own module (for example
-``hf_host_port$hf_pmc_pnr_top.u_pmc.g_host[0].u_host.u_port``), so
-``SYNTH_HIERARCHICAL`` maps every slice instance on its own instead of once
-per kind of slice.
+After the flow's final report, ``syn/pnr_signoff.tcl`` writes
+``hf_signoff.rpt`` in the top's reports folder. It holds the number of
+logic cells (taps and fill left out) and macros, their area, the
+utilization of the core, the number of signal nets with two or more pins
+and no wire, and the worst setup and hold slack at each corner over every
+path group (the clock and the asynchronous reset), timed with the SPEF that
+the flow extracts from the routed design. You print one table of every
+listed top with::
+
+    make pnr-report
+
+It reads ``hf_signoff.rpt`` and the router's ``5_route_drc.rpt`` (one entry
+per violation) of each top. A top passes with no DRC violation, no unrouted
+net and no negative slack. A top that has not run, a missing report or a
+line that cannot be parsed is listed as such and fails the target.
 
 Layout results
 ~~~~~~~~~~~~~~
 
-The flow's synthesis of the reduced build (``make pnr PNR_TARGET=synth``)
-finished its mapping and statistics after 3,825 s on a loaded machine, and
-the whole run took 3,900 s. Its
-netlist write was cut short because the disk filled up, so the next step,
-which reads the netlist into OpenROAD, failed and no layout step was started.
-The figures below come from the flow's ``synth_stat.txt`` report, which is
-written before the netlist.
-
-The reduced build maps to 1,093,363 cells with 78 macros and an area of
-168,495 um^2, of which 87,000 cells are buffers that the ABC script inserts.
+The table below was printed by ``make pnr-report`` after ``make pnr`` had
+run the listed tops two at a time, with two cores each, on a machine shared
+with other builds. Every top that has finished passes: every net is routed,
+the router reports no DRC violation and no slack is negative at either
+corner. The cells include the buffers that the flow adds to repair setup and
+hold, which is why they exceed the estimates above. The tightest figure is
+the BC hold slack of ``hf_pnr_pool_map``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Part
+   * - Top
      - Cells
-     - Share
-   * - Two ``hf_subch`` slices
-     - 712,815
-     - 65.2%
-   * - Two ``hf_host`` slices
-     - 245,377
-     - 22.4%
-   * - ``hf_err_mgr``
-     - 44,193
-     - 4.0%
-   * - ``hf_regs``
-     - 35,731
-     - 3.3%
-   * - ``hf_tracker``
-     - 34,421
-     - 3.1%
-   * - ``hf_rsp_switch``
-     - 6,571
-     - 0.6%
-   * - ``hf_scrubber``
-     - 6,048
-     - 0.6%
-   * - ``hf_sparing``
-     - 3,226
-     - 0.3%
-   * - Glue in ``hf_pmc_top``
-     - 2,540
-     - 0.2%
-   * - ``hf_pool_map``
-     - 2,441
-     - 0.2%
+     - Macros
+     - Area (um^2)
+     - Util. (%)
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Unrouted
+     - Result
+   * - ``hf_pnr_addr_decode``
+     - 9,216
+     - 0
+     - 1,048.1
+     - 33.4
+     - +614.2
+     - +31.0
+     - +1325.0
+     - +49.9
+     - 0
+     - 0
+     - pass
+   * - ``hf_pnr_corr_syn``
+     - 6,362
+     - 0
+     - 917.6
+     - 36.0
+     - +606.1
+     - +27.1
+     - +1281.7
+     - +51.6
+     - 0
+     - 0
+     - pass
+   * - ``hf_pnr_pool_map``
+     - 3,422
+     - 8
+     - 3,173.9
+     - 25.6
+     - +883.2
+     - +64.5
+     - +1397.7
+     - +0.7
+     - 0
+     - 0
+     - pass
+   * - ``hf_pnr_bg_arb``
+     - 240
+     - 0
+     - 20.7
+     - 6.4
+     - +1089.6
+     - +45.2
+     - +1269.2
+     - +54.7
+     - 0
+     - 0
+     - pass
 
-One subchannel slice holds 356,000 cells (``hf_sched`` 121,476,
-``hf_rdbuf`` 127,140 without its corrector, the corrector 90,343 and
-``hf_rmw`` 14,497), and one host slice 123,000, of which ``hf_host_port`` is
-107,998. These are more than the full-size unit figures above, mostly
-because of the flow's ABC script. ``make synth`` maps the same reduced top,
-also module by module, to 822,248 cells with 78 macros and 146,100 um^2, with
-a slack of +769 ps after buffering. Both runs were made before the change to
-``hf_ram_1r1w``.
+The other 22 tops have not been laid out yet, so ``make pnr-report``
+lists them as not run, or as missing a report while a run is still going,
+and fails.
 
-The reduced build does not fit one layout run. About 30,000 cells route in an
-hour here, and 60,000 cells take about 18 GB of the 24 GB, so the build is
-18 times over the memory limit, and one subchannel slice alone is six times
-over it. The reductions only shrank the tracker (34,421 cells) and some
-queues. The slices are set by sizes that no configuration field reaches (the
-ECC networks, the corrector, the tag table and the 512-bit data paths), so a
-layout must go unit by unit, and ``hf_sched``, ``hf_rdbuf``, the corrector
-and ``hf_host_port`` each need the reductions above or a split along their
-own submodules first.
+``hf_pnr_host_port``, ``hf_pnr_firewall``, ``hf_pnr_sched_queues``,
+``hf_pnr_sched_arb``, ``hf_pnr_sched_check``, ``hf_pnr_sched_ctx``,
+``hf_pnr_sched_issue``, ``hf_pnr_ecc_enc``, ``hf_pnr_ecc_check``,
+``hf_pnr_corr_bm``, ``hf_pnr_corr_omega``, ``hf_pnr_corr_chien``,
+``hf_pnr_rdbuf_slots``, ``hf_pnr_rdbuf_wrec``, ``hf_pnr_rdbuf_release``,
+``hf_pnr_rmw``, ``hf_pnr_tracker``, ``hf_pnr_rsp_switch``, ``hf_pnr_err_mgr``,
+``hf_pnr_scrubber``, ``hf_pnr_sparing``, ``hf_pnr_regs``.
 
-Note that a RAM of 4,096 bits or less is kept in flops by the wrappers. At the
-reduced sizes the ingress FIFO (21,440 cells per host), the poison list (8,610
-cells) and, through the subchannel count, the error counter table (19,806
-cells) fall under that limit and leave their macros, so they add cells
-instead of saving them. Leave ``IngressDepth`` and ``PoisonDepth`` at their
-shipped values in the next attempt.
+Each finished top took 4 to 48 minutes (``hf_pnr_addr_decode`` the longest)
+and at most 3.6 GB. At that rate the remaining tops need several more hours,
+most of it in ``hf_pnr_tracker``, ``hf_pnr_regs``, ``hf_pnr_err_mgr`` and
+the scheduler's parts. ``hf_pnr_host_port`` (62,000 cells) and
+``hf_pnr_rdbuf_slots`` (over 85,000) exceed what one run holds and need the
+machine to themselves or a change in the RTL first.
+
+Gate-level checks
+-----------------
+
+The reset check runs the netlist of ``hf_pmc_pnr_top`` that ``make synth``
+writes (``build/synth/hf_pmc_pnr_top/netlist.v``, Yosys with slang, mapped by
+ABC to the WC Liberty files, hierarchy kept) in Icarus Verilog::
+
+    make synth
+    make gate-xreset
+
+The cell models are written by Yosys from the platform's WC Liberty files
+(``read_liberty``, then ``write_verilog``), because the platform has no
+Verilog models of its standard cells. The RAM macros run on the project's
+own models in ``rtl/prim/macros``. Icarus starts every flop at X. The
+testbench (``dv/gate/hf_gate_xreset_tb.sv``) runs three clocks with the
+reset high, asserts ``rst_ni`` for 10 clocks and releases it. All inputs are
+held at known idle values (no request, no credit, no port reset, AXI ready
+asserted, no B or R beat, APB idle, MSI ready). From the release on, every
+clock, it checks that the outputs below are 0 or 1 for 4,000 clocks, with one
+APB read of offset 0 after 3,000 clocks. It also requires each host to get at
+least one request credit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Bits
+   * - ``host_req_credit_o``, ``host_rsp_valid_o``, ``host_fatal_o``,
+       ``host_port_rst_done_o``
+     - one per host
+   * - ``axi_aw_valid_o``, ``axi_w_valid_o``, ``axi_b_ready_o``,
+       ``axi_ar_valid_o``, ``axi_r_ready_o``
+     - one per subchannel
+   * - ``apb_pready_o``, ``apb_pslverr_o``, ``msi_valid_o``
+     - one each
+
+The netlist of this check was written by ``make synth`` (unit
+``hf_pmc_pnr_top``). It has 768,419 cells with 102 macros and 144,226 um^2
+of cell and macro area. An earlier run, before the change to
+``hf_ram_1r1w`` and with the ingress FIFO and the poison list in flops, gave
+822,248 cells and 78 macros.
+
+The check has not passed yet, because it has not run to the end. Compiling
+that netlist in Icarus took 8.8 GB, where it levelled off after two minutes.
+It had not finished after six minutes, when it was stopped because the
+shared machine's free memory had fallen below 2.5 GB. A
+second attempt, which inlines the cell models with a Yosys ``flatten`` to
+give Icarus plain assignments instead of 768,419 module instances, ran out
+of a 6 GB limit while Yosys read the netlist. Run ``make gate-xreset`` on a
+machine with about 16 GB free.
+
+The gate-level top-level test (the top-level testbench at two hosts and two
+subchannels against the reference model, on this netlist) has not been run.
+The testbench takes its configuration from ``HF_CFG_BUILD`` and instantiates
+``hf_pmc_top``, so it needs a build option that selects ``HF_PNR_CFG`` and
+the netlist of ``hf_pmc_pnr_top`` first.
