@@ -778,9 +778,11 @@ the cores of each run (2 by default). Each top runs in its own folder,
 ``logs``, ``reports`` and ``results`` folders. A failing top is reported and
 the next one is started, and the target fails at the end.
 
-A layout takes most of an hour per 30,000 cells. Start it in the background
-on a clean copy of the repository, not in a tree that you are editing, run at
-most two tops at a time and keep other builds small meanwhile.
+A layout takes about an hour per 30,000 cells, and longer on a loaded
+machine. Start it in the background on a clean copy of the repository, not
+in a tree that you are editing, and keep other builds small meanwhile. The
+tops of one ``make pnr`` run one after another, so to run two at a time you
+start two, each with its own ``PNR_TOPS``.
 
 .. list-table::
    :header-rows: 1
@@ -818,11 +820,10 @@ hold is checked against a real arrival. The SDC has no timing exception.
 
 The fakeram7 and fakeregfile macros have one Liberty view, which is used at
 both corners. OpenSTA reads it once and warns when the BC corner names it
-again. Their GDS is empty,
-which ``GDS_ALLOW_EMPTY`` accepts. The flow's ABC speed script repeats its
-mapping five times, and with it one host port alone took about an hour, so
-the layout maps with the area script (``ABC_AREA``). Timing is then repaired
-by the flow after placement.
+again. Their GDS is empty, which ``GDS_ALLOW_EMPTY`` accepts. The flow's ABC
+speed script repeats its mapping five times, and with it one host port alone
+took about an hour, so the layout maps with the area script (``ABC_AREA``).
+Timing is then repaired by the flow after placement.
 
 Sign-off figures
 ~~~~~~~~~~~~~~~~
