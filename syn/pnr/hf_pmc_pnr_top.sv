@@ -1,4 +1,4 @@
-// Layout top at reduced sizes
+// Two-host, two-subchannel top
 
 module hf_pmc_pnr_top
   import hf_pkg::*;
