@@ -756,7 +756,8 @@ placer puts about 9.7 pins on each micron of the edge (two tracks apart). A
 top marked ``dense`` in the list also places pins on M6 and M7, about 18 to
 the micron, because a die sized for M4 and M5 alone grows to hundreds of
 microns and is slow and large to route. Detailed routing of the sparing
-engine (3,000 cells, 4,210 port bits) on such a die took 5.7 GB. For example
+engine (3,000 cells, 4,210 port bits) on such a die took 5.7 GB, and the
+whole layout 2.9 GB with its ports on four layers. For example
 ``hf_sched_ctx`` with 10,419 port bits gets a core about 165 um wide for
 3,200 um^2 of cells, a utilization of 11%.
 
@@ -906,6 +907,18 @@ the BC hold slack of ``hf_pnr_pool_map``.
      - 0
      - 0
      - pass
+   * - ``hf_pnr_sparing``
+     - 3,625
+     - 0
+     - 452.9
+     - 9.9
+     - +1251.4
+     - +23.5
+     - +1365.9
+     - +28.5
+     - 0
+     - 0
+     - pass
    * - ``hf_pnr_bg_arb``
      - 240
      - 0
@@ -919,7 +932,7 @@ the BC hold slack of ``hf_pnr_pool_map``.
      - 0
      - pass
 
-The other 22 tops have not been laid out yet, so ``make pnr-report``
+The other 21 tops have not been laid out yet, so ``make pnr-report``
 lists them as not run, or as missing a report while a run is still going,
 and fails.
 
@@ -929,7 +942,7 @@ and fails.
 ``hf_pnr_corr_bm``, ``hf_pnr_corr_omega``, ``hf_pnr_corr_chien``,
 ``hf_pnr_rdbuf_slots``, ``hf_pnr_rdbuf_wrec``, ``hf_pnr_rdbuf_release``,
 ``hf_pnr_rmw``, ``hf_pnr_tracker``, ``hf_pnr_rsp_switch``, ``hf_pnr_err_mgr``,
-``hf_pnr_scrubber``, ``hf_pnr_sparing``, ``hf_pnr_regs``.
+``hf_pnr_scrubber``, ``hf_pnr_regs``.
 
 Each finished top took 4 to 48 minutes (``hf_pnr_addr_decode`` the longest)
 and at most 3.6 GB. At that rate the remaining tops need several more hours,
