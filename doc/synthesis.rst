@@ -601,7 +601,9 @@ Check the reduced top before a layout run::
     make pnr-check
 
 It runs slang, the Yosys elaboration check of ``make elab`` and Verilator
-``-Wall`` on ``hf_pmc_pnr_top``. All three pass.
+``-Wall`` on ``hf_pmc_pnr_top``, and slang on every layout top, so that a
+wrapper whose unit has changed its ports fails before a run. All of them
+pass.
 
 Layout tops
 ~~~~~~~~~~~

@@ -171,7 +171,8 @@ synth-kinds:
 	done; \
 	exit $$status
 
-# Lint and elaborate the layout top at its reduced sizes
+# Lint and elaborate the reduced top, and elaborate every layout top so that
+# a wrapper that no longer matches its unit's ports is found before a run
 PNR_TOP_FILES := -f $(RTL_F) $(PNR_TOP_SOURCES)
 
 .PHONY: pnr-check
@@ -180,3 +181,8 @@ pnr-check:
 	$(SLANG) --top hf_pmc_pnr_top $(PNR_TOP_FILES) -Werror 2>&1 | tee $(BUILD)/lint/slang_pnr.log
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/pnr.log -c syn/elab.tcl -- pnr
 	$(VERILATOR) --lint-only -Wall --top-module hf_pmc_pnr_top $(LINT_VLT) $(PNR_TOP_FILES)
+	@for top in $(PNR_TOPS); do \
+	  echo "pnr-check: elaborating $$top"; \
+	  $(SLANG) --top $$top -f $(RTL_F) syn/pnr/hf_pnr_pkg.sv syn/pnr/tops/$$top.sv -Werror -q \
+	    > $(BUILD)/lint/slang_$$top.log 2>&1 || { cat $(BUILD)/lint/slang_$$top.log; exit 1; }; \
+	done
