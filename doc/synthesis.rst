@@ -909,6 +909,18 @@ the BC hold slack of ``hf_pnr_pool_map``.
      - 0
      - 0
      - pass
+   * - ``hf_pnr_scrubber``
+     - 6,519
+     - 0
+     - 918.3
+     - 14.1
+     - +1154.8
+     - +28.5
+     - +1579.5
+     - +36.1
+     - 0
+     - 0
+     - pass
    * - ``hf_pnr_sparing``
      - 3,625
      - 0
@@ -934,7 +946,7 @@ the BC hold slack of ``hf_pnr_pool_map``.
      - 0
      - pass
 
-The other 21 tops have not been laid out yet, so ``make pnr-report``
+The other 20 tops have not been laid out yet, so ``make pnr-report``
 lists them as not run, or as missing a report while a run is still going,
 and fails.
 
@@ -944,7 +956,15 @@ and fails.
 ``hf_pnr_corr_bm``, ``hf_pnr_corr_omega``, ``hf_pnr_corr_chien``,
 ``hf_pnr_rdbuf_slots``, ``hf_pnr_rdbuf_wrec``, ``hf_pnr_rdbuf_release``,
 ``hf_pnr_rmw``, ``hf_pnr_tracker``, ``hf_pnr_rsp_switch``, ``hf_pnr_err_mgr``,
-``hf_pnr_scrubber``, ``hf_pnr_regs``.
+``hf_pnr_regs``.
+
+``hf_pnr_firewall`` stopped in clock tree synthesis with "Max buffer count
+reached" after 1,808 hold buffers, at a WC hold slack of -84 ps on the stage
+register ``s1_q`` that its inputs feed. The input minimum of 117 ps is taken
+from the ideal clock while the capturing flops see the propagated clock tree,
+so a neighbour that launches from the same tree is modelled as early as no
+neighbour can be. This is a fault of the SDC's boundary model, not of the
+RTL, and it is not fixed yet.
 
 Each finished top took 4 to 48 minutes (``hf_pnr_addr_decode`` the longest)
 and at most 3.6 GB. At that rate the remaining tops need several more hours,
