@@ -4,8 +4,7 @@ module hf_pnr_firewall
   import hf_pkg::*;
   import hf_pnr_pkg::*;
 #(
-    localparam hf_cfg_t Cfg = HF_PNR_CFG,
-    localparam int unsigned HostId = 0
+    localparam hf_cfg_t Cfg = HF_PNR_CFG
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -61,12 +60,13 @@ module hf_pnr_firewall
     output hf_viol_t viol_o
 );
 
+  // Tie the slice number as the top does, so host 0 is laid out
   hf_firewall #(
-      .Cfg   (Cfg),
-      .HostId(HostId)
+      .Cfg(Cfg)
   ) u_unit (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .host_id_i        ('0),
       .in_valid_i       (in_valid_i),
       .in_i             (in_i),
       .in_ready_o       (in_ready_o),

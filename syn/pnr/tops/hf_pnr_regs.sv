@@ -55,6 +55,7 @@ module hf_pnr_regs
     // Rank state and sparing
     input hf_rank_state_t [Cfg.NumSubch-1:0][HF_RANKS-1:0] rank_i,
     input logic           [Cfg.NumSubch-1:0][HF_RANKS-1:0] spare_busy_i,
+    input logic           [Cfg.NumSubch-1:0][HF_RANKS-1:0] spare_stopped_i,
 
     // Scrubber status
     input logic [Cfg.NumSubch-1:0][HF_SUB_LINE_W-1:0] scrub_patrol_i,
@@ -102,6 +103,7 @@ module hf_pnr_regs
       .corr_rec_i       (corr_rec_i),
       .rank_i           (rank_i),
       .spare_busy_i     (spare_busy_i),
+      .spare_stopped_i  (spare_stopped_i),
       .scrub_patrol_i   (scrub_patrol_i),
       .scrub_done_i     (scrub_done_i),
       .scrub_written_i  (scrub_written_i),
