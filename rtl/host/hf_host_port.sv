@@ -716,6 +716,55 @@ module hf_host_port
     ) + 1'b1);
   end
 
+  // Follow the tags that the host holds outstanding, as the host sees them.
+  // The host drops them all when it sees a port reset request.
+  logic [HF_TAGS-1:0] host_open_q;
+  logic [HF_TAGS-1:0] accept_tag;
+  logic [HF_TAGS-1:0] rsp_tag;
+
+  assign accept_tag = acc_fire ? HF_TAGS'(1) << req_i.tag : '0;
+  assign rsp_tag = rsp_valid_o ? HF_TAGS'(1) << rsp_o.tag : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_open_q <= '0;
+    end else begin
+      host_open_q <= accept_tag | (rst_request ? '0 : host_open_q & ~rsp_tag);
+    end
+  end
+
+  // Answer each accepted tag once, and keep it in the table until then
+  a_rsp_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o |-> host_open_q[rsp_o.tag]);
+  a_open_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !retire_q |-> (host_open_q & ~rsp_tag & ~tag_busy_q) == '0);
+
+  // Count the cycles of a port reset in which nothing of the port is left
+  // outside it and nothing new arrives
+  localparam int unsigned DoneLag = Cfg.IngressDepth + 1;
+  localparam int unsigned SettledW = $clog2(DoneLag + 1);
+  logic                settled;
+  logic [SettledW-1:0] settled_cycles_q;
+
+  assign settled = rst_active_q && 32'(u_contain.entries_q) == 32'(trk_free_valid_q) &&
+                   commit_q == '0 && !bind_valid_i && !sw_match_i && !sw_rsp_valid_i &&
+                   pipe_idle_i && pipe_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_cycles_q <= '0;
+    end else if (!settled) begin
+      settled_cycles_q <= '0;
+    end else if (32'(settled_cycles_q) < DoneLag) begin
+      settled_cycles_q <= settled_cycles_q + 1'b1;
+    end
+  end
+
+  a_reset_done_lag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(settled_cycles_q) == DoneLag |-> port_rst_done_o);
+
   a_ctrl_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {
