@@ -1314,8 +1314,9 @@ Formal proofs
 
 ``make formal`` proves with SymbiYosys, at small sizes, the properties that
 simulation misses most easily: same-line order, exclusive ownership of
-extents, tracker entries that are never allocated twice, and the bounded wait
-of a queue head. Each proof is a harness under ``dv/formal/NAME/`` with its
+extents, tracker entries that are never allocated twice, the bounded wait
+of a queue head, one response for every accepted tag, and the time a port
+reset takes to reach done. Each proof is a harness under ``dv/formal/NAME/`` with its
 ``NAME.sby``. The harness instantiates the units at a small ``hf_cfg_t``,
 drives their inputs from free values under the stated assumptions, follows
 the history that a property needs in its own logic, and checks the property
@@ -1324,7 +1325,8 @@ with ``read_slang -DSYNTHESIS``, so the concurrent assertions of the units
 are left out of the proofs and checked in Verilator instead (see below).
 
 Every harness starts in reset for one cycle and never resets again. Every
-proof is unbounded (``abc pdr``). Each ``.sby`` also has a cover task, run
+proof is unbounded, by ``abc pdr`` or, for the tag proof, by k-induction
+with ``smtbmc yices``. Each ``.sby`` also has a cover task, run
 with ``smtbmc yices`` to the depth given, that must reach every cover
 statement of the harness, so that an assumption that blocks the checked
 cases fails the target instead of passing it.
@@ -1348,11 +1350,22 @@ ownership   Exclusive copies, grants only  ``hf_ext_mgr``      2 hosts, 1 subcha
 progress    A ready head enters the check  ``hf_sched_arb``,   2 hosts, any weights     abc pdr,   unbounded,  proved   6
             stage within 16 cycles         ``hf_wrr_arb``      fixed per run            cover      cover 24
                                                                                         smtbmc
+tags        One response per accepted      ``hf_host_port``    2-deep ingress and       smtbmc     k-induction proved   345
+            tag, tag held in the table                         error queue, 2 response  yices,     at 8,
+            until its response                                 credits, full 256-entry  cover      cover 16
+                                                               tag table                smtbmc
+reset       Done within the retirement     ``hf_host_port``,   2-deep ingress, 4        abc pdr,   unbounded,  proved   271
+            time plus 3 cycles after the   ``hf_host_contain`` tracker entries, full    cover      cover 24
+            port enters reset                                  tag table                smtbmc
 =========== ============================== =================== ======================== ========== =========== ======== ========
 
 The times are wall-clock seconds of one ``make -j2 formal`` (proof and cover
-together, about 485 s for all four) on the eight-core machine while other
-builds held it at a load average of about 35. Each proof runs on one
+together, about 485 s for the first four) on the eight-core machine while other
+builds held it at a load average of about 35. The tag and port reset proofs
+were timed later under the same load with ``make formal-tags`` and
+``make formal-reset``, which ran side by side with a unit build. The
+k-induction of the tag proof took 59 s of processor time in an earlier run
+of the same assertions. Each proof runs on one
 core, and ``-j2`` runs two at a time. The time on an idle two-core machine was
 not measured. The same-line proof alone took 334 s of processor time in an
 earlier run. Each proof has a limit of ``FORMAL_TIMEOUT`` seconds (900 by
@@ -1451,6 +1464,72 @@ hosts, so the bound counts only cycles in which neither is taken. The
 proof assumes that a second front entry is valid only behind a valid first
 one and that the background request issues only from the check stage.
 
+Tag responses
+~~~~~~~~~~~~~
+
+The harness drives every input of ``hf_host_port`` freely, so the host may
+break the protocol, reuse tags, withhold or overflow response credits and
+request port resets in either form, and the timeout settings change at will.
+It watches one tag, chosen freely at the start, and follows it as the host
+sees it: outstanding from its acceptance until a response with that tag
+leaves the port, and dropped when the port sees a reset request. Requests of
+every other tag, and the binds, error responses and switch responses that
+name them, are free. Each copy of the watched tag that leaves the ingress
+queue is answered at most once by the environment (an error, or a bind and
+then one switch response with the generation and entry of that bind), and a
+copy can be dropped at any time. At most two copies are followed at once,
+and a further copy is dropped. The switch matches only while the port is
+open and responds only to a committed match. The assertions are:
+
+* A response with the watched tag leaves only while the tag is outstanding,
+  so each acceptance is answered at most once.
+* While the tag is outstanding and the port is neither retiring nor sending
+  its response, the tag is busy in the tag table, so it cannot be lost
+  before its response or its timeout.
+
+The tag table stays at its full 256 entries, because the tag width is a
+package constant. A PDR run of an earlier harness of the same port did not
+finish in 15 minutes, so this proof is by k-induction at depth 8. It needs
+the harness to assert, and so prove, invariants that link the watched tag to
+the port's state, read by hierarchical name. The tag is busy only while
+outstanding, pending only while busy, and bound only while busy and not
+pending. It waits in at most one of the error queue, the timeout wait set
+and the timeout head, and does so exactly while pending. The port is never
+fatal and in reset at once, and a port in reset holds neither the tag nor an
+outstanding copy of it. The cover task reaches a switch response, an error
+response and a timeout response of the watched tag, a reset that drops it,
+and a second acceptance of it.
+
+That every busy tag is answered is not proved. It rests on the timeout
+sweep, which visits every tag once every 256 cycles while a timeout is
+programmed, and on the host returning response credits. The top-level
+scoreboard checks it in every test.
+
+Port reset progress
+~~~~~~~~~~~~~~~~~~~
+
+The harness again drives every input of ``hf_host_port`` freely, under the
+tracker's limit of 4 entries and the switch rules above. It counts the
+entries bound to the port and not yet answered by the switch. A retirement
+time N from 0 to 31 is chosen freely at the start. The proof assumes that
+from N cycles after the port enters reset (the cycle in which it sees the
+request, one cycle after ``port_rst_i`` rises) the environment holds no
+entry and no committed match of the port, binds and matches nothing, and
+keeps the pipeline idle and ready. The assertions are:
+
+* Done is high once N + IngressDepth + 1 cycles have passed since the port
+  entered reset (N + 3 at the proof size).
+* Done is high after IngressDepth + 1 consecutive cycles of reset in which
+  the environment holds nothing of the port, which is the form that the
+  unit assertion ``a_reset_done_lag`` checks in simulation.
+
+The lag is the drain of the ingress queue at one request per cycle and the
+cycle in which done is registered. The cover task reaches a port that enters
+reset with two entries outside, and reaches the last cycle before each bound
+with done still low, so both bounds are exact. The time the real return path
+takes to retire the port's entries is not part of the proof. The containment
+tests measure it against the specification's limit of 2,048 cycles.
+
 Assertions in the units
 -----------------------
 
@@ -1472,29 +1551,30 @@ ownership   ``hf_pool_map``              ``a_one_owner``, ``a_write_exclusive``
 ownership   ``hf_ext_mgr``               ``a_grant_only_free``, ``a_revoke_clears``,
                                          ``a_release_order``, ``a_free_after_drain``
 progress    ``hf_sched_arb``             ``a_head_wait``
+tags        ``hf_host_port``             ``a_rsp_open``, ``a_open_held``
+reset       ``hf_host_port``             ``a_reset_done_lag``
 =========== ============================ =================================================
 
 ``a_head_wait`` applies the bound of the proof to every host at the built
 size as (NumHosts - 1) x 15 + 1 cycles, 106 at eight hosts. Only the
-two-host bound is proved.
+two-host bound is proved. ``a_rsp_open`` and ``a_open_held`` follow every
+tag, not one. ``a_reset_done_lag`` uses IngressDepth + 1 cycles, 17 at the
+built size, and only the lag at an ingress depth of 2 is proved. The unit
+test of the host port passes with all three, but how often it holds a port
+reset settled long enough for ``a_reset_done_lag`` to fire was not measured,
+and the top-level tests were not run with them.
 
 Not proved
 ----------
 
-Two properties have no proof yet, and both are checked in simulation only,
-by the host models of the top-level testbench and by the containment tests.
+Two parts of the containment properties are checked in simulation only, by
+the host models of the top-level testbench and by the containment tests.
 
-* That each accepted tag gets exactly one response. A harness of
-  ``hf_host_port`` was tried that watches one tag, lets the block answer each
-  copy of its request that left the ingress queue once (an error, or a bind
-  and then one switch response), and asserts that the tag is answered only
-  while the host holds it outstanding. Its cover run reached a normal and an
-  error response, but the PDR run was stopped after 15 minutes at frame 5.
-  The 256-entry tag table, its stamps and the timeout sweep are fixed by the
-  package and stay at full size, so the harness is not part of the target.
-* That a port reset reaches done within a bound. Done waits for the last
-  entry of the port to be freed, which depends on the whole return path and
-  the memory, so no harness was written.
+* That every busy tag gets its response within the timeout. The tag proof
+  shows that a tag is answered at most once and stays in the table until it
+  is answered, but not that the sweep reaches it.
+* That the return path retires the port's entries within a bound. The reset
+  proof takes that time as an assumption.
 
 Running the proofs
 ------------------
@@ -1520,3 +1600,12 @@ and a snapshot that misses entries taken in its own cycle (tracker), an add
 accepted on an owned extent and a release that leaves a host read-only
 (ownership), and the weighted arbiter granting one take more than the weight
 (progress). Every one failed.
+
+The two host port proofs were checked the same way. With the timeout sweep
+allowed to time out a tag in the cycle of its switch response (tags), the
+induction failed, and a bounded run of the same harness to 16 steps found a
+trace in which the switch response and the timeout of one tag meet in step
+6 and the tag is left pending after its response, which would send it a
+second response. With done held back until the reset request is low (reset),
+PDR found a trace in which the request stays high for the first cycles of
+the reset and done is still low at the bound.
