@@ -1350,11 +1350,11 @@ ownership   Exclusive copies, grants only  ``hf_ext_mgr``      2 hosts, 1 subcha
 progress    A ready head enters the check  ``hf_sched_arb``,   2 hosts, any weights     abc pdr,   unbounded,  proved   6
             stage within 16 cycles         ``hf_wrr_arb``      fixed per run            cover      cover 24
                                                                                         smtbmc
-tags        One response per accepted      ``hf_host_port``    2-deep ingress and       smtbmc     k-induction proved   345
+tags        One response per accepted      ``hf_host_port``    2-deep ingress and       smtbmc     k-induction proved   203
             tag, tag held in the table                         error queue, 2 response  yices,     at 8,
             until its response                                 credits, full 256-entry  cover      cover 16
                                                                tag table                smtbmc
-reset       Done within the retirement     ``hf_host_port``,   2-deep ingress, 4        abc pdr,   unbounded,  proved   271
+reset       Done within the retirement     ``hf_host_port``,   2-deep ingress, 4        abc pdr,   unbounded,  proved   158
             time plus 3 cycles after the   ``hf_host_contain`` tracker entries, full    cover      cover 24
             port enters reset                                  tag table                smtbmc
 =========== ============================== =================== ======================== ========== =========== ======== ========
@@ -1362,8 +1362,8 @@ reset       Done within the retirement     ``hf_host_port``,   2-deep ingress, 4
 The times are wall-clock seconds of one ``make -j2 formal`` (proof and cover
 together, about 485 s for the first four) on the eight-core machine while other
 builds held it at a load average of about 35. The tag and port reset proofs
-were timed later under the same load with ``make formal-tags`` and
-``make formal-reset``, which ran side by side with a unit build. The
+were timed later under the same load with one
+``make -j2 formal-tags formal-reset`` (about 205 s for both). The
 k-induction of the tag proof took 59 s of processor time in an earlier run
 of the same assertions. Each proof runs on one
 core, and ``-j2`` runs two at a time. The time on an idle two-core machine was
