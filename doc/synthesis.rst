@@ -127,7 +127,7 @@ the units with a non-zero count in ``syn/units.txt``.
      -
 
 The sum leaves out the glue in ``hf_pmc_top``. The ``hf_host`` slice is
-synthesized with ``HostId`` 0 and stands for all eight. The reduced layout top
+synthesized once, with its slice number as an input, and stands for all eight. The reduced layout top
 (``hf_pmc_pnr_top``) is synthesized for real, with its hierarchy kept. The
 submodules of ``hf_sched`` and ``hf_corrector`` have no line of their own.
 
@@ -945,6 +945,12 @@ the BC hold slack of ``hf_pnr_pool_map``.
      - 0
      - 0
      - pass
+
+The layouts were made on the RTL before the latest changes to the sparing
+engine (retry limit, stop and revert), the scrubber and the scheduler stages
+(the demand and revert bits of a background request) and the slice number of
+the host slice, so ``hf_pnr_sparing`` and ``hf_pnr_scrubber`` must be run
+again, and the other finished tops are unchanged by them.
 
 The other 20 tops have not been laid out yet, so ``make pnr-report``
 lists them as not run, or as missing a report while a run is still going,
