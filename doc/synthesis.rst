@@ -127,9 +127,9 @@ the units with a non-zero count in ``syn/units.txt``.
      -
 
 The sum leaves out the glue in ``hf_pmc_top``. The ``hf_host`` slice is
-synthesized once, with its slice number as an input, and stands for all eight. The reduced layout top
-(``hf_pmc_pnr_top``) is synthesized for real, with its hierarchy kept. The
-submodules of ``hf_sched`` and ``hf_corrector`` have no line of their own.
+synthesized once, with its slice number as an input, and stands for all
+eight. The reduced layout top (``hf_pmc_pnr_top``) is synthesized for real,
+with its hierarchy kept. The submodules of ``hf_sched`` and ``hf_corrector`` have no line of their own.
 
 Note that wherever ``hf_pmc_top`` drives a run-time setting from a constant,
 synthesis of a top folds away logic that the units keep when they are
