@@ -383,6 +383,7 @@ def unit_files(unit):
 
 def candidate_lines(path):
     lines = (ROOT / path).read_text().splitlines()
+    repeats = {text for text in lines if lines.count(text) > 1}
     found = []
     in_comment = False
     in_header = False
@@ -457,6 +458,9 @@ def candidate_lines(path):
             in_declaration = first in CONTINUED_START and not code.endswith(";")
             continue
         if DECLARATION_RE.match(stripped) or PARAM_OVERRIDE_RE.match(stripped):
+            continue
+        # Skip a line whose text recurs in its file, because a run could not find it once it moves
+        if text in repeats:
             continue
         if not any(mutation_sites(text).values()):
             continue
