@@ -58,11 +58,26 @@ TARGET_BUILDS = {
     "test-sparing": ["sparing"],
 }
 
+# Make variable of each unit target that selects one run (a test, a seed or both)
+RUN_VARIABLES = {
+    "test-prim": "PRIM_RUNS",
+    "test-ecc": "ECC_RUNS",
+    "test-host": "HOST_RUNS",
+    "test-tracker": "TRACKER_RUNS",
+    "test-retpath": "RETPATH_RUNS",
+    "test-errmgr": "ERRMGR_RUNS",
+    "test-corr": "CORR_RUNS",
+    "test-regs": "REGS_RUNS",
+    "test-scrub": "SCRUB_RUNS",
+    "test-sparing": "SPARING_RUNS",
+}
+WHOLE_TARGET = "all"
+
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.tsv"
-COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "target"]
+COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "target", "run"]
 WAIVER_COLUMNS = ["id", "reason", "proof"]
 EQUIVALENT_COLUMNS = ["id", "eqy", "note"]
 PROVE_TIMEOUT = 3600
@@ -494,6 +509,8 @@ def read_table(path):
             sys.exit(f"mutants: malformed row in {path}: {text[:60]}")
         row = dict(zip(COLUMNS, (unescape(f) for f in fields)))
         row["line"] = int(row["line"])
+        if row["run"] != WHOLE_TARGET and row["target"] not in RUN_VARIABLES:
+            sys.exit(f"mutants: {row['id']} names run {row['run']}, but {row['target']} has one run")
         rows.append(row)
     return rows
 
@@ -660,6 +677,7 @@ def command_draw(args):
                     "old": text,
                     "new": new,
                     "target": UNITS[unit][1],
+                    "run": WHOLE_TARGET,
                 }
                 next_id += 1
                 rows.append(row)
@@ -729,7 +747,7 @@ def write_wrapper(folder):
     return wrapper
 
 
-def run_target(copy, target, log, mark, wrapper, timeout, build_jobs, calls=None):
+def run_target(copy, target, log, mark, wrapper, timeout, build_jobs, calls=None, run=None):
     env = dict(os.environ)
     env["PATH"] = f"{wrapper.parent}{os.pathsep}{env.get('PATH', '')}"
     env["MUTANT_BUILD_MARK"] = str(mark)
@@ -746,6 +764,8 @@ def run_target(copy, target, log, mark, wrapper, timeout, build_jobs, calls=None
         "FAIL_FAST=1",
         target,
     ]
+    if run is not None and run != WHOLE_TARGET:
+        command.append(f"{RUN_VARIABLES[target]}={run}")
     started = time.monotonic()
     with log.open("w") as handle:
         process = subprocess.Popen(
@@ -905,6 +925,9 @@ def command_run(args):
     if args.units:
         wanted = set(args.units.split(","))
         rows = [r for r in rows if r["unit"] in wanted]
+    if args.whole:
+        for row in rows:
+            row["run"] = WHOLE_TARGET
     if not rows:
         print("mutants: no rows selected")
         print("mutants: 0 passed, 1 failed")
@@ -976,6 +999,7 @@ def command_run(args):
     cost = {r["id"]: sum(f.stat().st_size for f in binaries(r)) for r in pending}
     pending.sort(key=lambda r: (r["id"] not in proofs, -cost[r["id"]]))
     done = [len(results)]
+    missed = []
 
     def start_proof(row, source, folder):
         cancel = threading.Event()
@@ -1027,12 +1051,24 @@ def command_run(args):
             calls = folder / "verilator.calls"
             calls.unlink(missing_ok=True)
             timeout = args.timeout or max(600, 4 * baseline_time.get(row["unit"], 300))
+            # Run the row's own test and seed first, and the whole target only if it passes
             token = slots.take()
             try:
                 outcome, elapsed = run_target(
                     source, row["target"], folder / "run.log", mark, wrapper, timeout,
-                    args.build_jobs, calls,
+                    args.build_jobs, calls, row["run"],
                 )
+                if outcome == "survived" and row["run"] != WHOLE_TARGET:
+                    print(
+                        f"mutants: {row['id']} survived {row['run']}, running all of "
+                        f"{row['target']}", flush=True,
+                    )
+                    outcome, more = run_target(
+                        source, row["target"], folder / "run_all.log", mark, wrapper, timeout,
+                        args.build_jobs, calls,
+                    )
+                    elapsed += more
+                    missed.append(row["id"])
             finally:
                 slots.give(token)
 
@@ -1107,6 +1143,8 @@ def command_run(args):
     for name in proofs:
         if name in results and results[name][0] == "killed":
             print(f"mutants: equivalence row {name} is not needed, the mutant is killed")
+    if missed:
+        print(f"mutants: run all of the target after their own run passed: {' '.join(sorted(missed))}")
     for outcome in ("survived", "timeout", "baseline-failed", "not-rebuilt"):
         names = [r["id"] for r in rows if results[r["id"]][0] == outcome]
         if names:
@@ -1176,6 +1214,9 @@ def main():
     run = commands.add_parser("run", help="apply and test each row")
     run.add_argument("--ids")
     run.add_argument("--units")
+    run.add_argument(
+        "--whole", action="store_true", help="run every row against its whole target"
+    )
     run.add_argument("--jobs", type=int, default=2)
     run.add_argument("--build-jobs", type=int, default=2)
     run.add_argument(

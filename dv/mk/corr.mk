@@ -9,6 +9,8 @@ CORR_TB := dv/unit/corrector/tb_hf_corrector.sv
 CORR_C := dv/model/hf_rs.c dv/unit/corrector/corr_dpi.c
 CORR_VECTORS := dv/tests/cases/corr_vectors.txt
 CORR_SHARDS := main rate_normal rate_erasure
+# Select shards by name, for example CORR_RUNS=main, to run only those
+CORR_RUNS ?= $(CORR_SHARDS)
 CORR_SEED := 5
 # Design warnings are reported by make lint, so only errors stop this build. Unused items of the
 # shared package are waived, because it serves every unit.
@@ -39,4 +41,4 @@ $(addprefix test-corr-,$(CORR_SHARDS)): test-corr-%: $(CORR_BUILD)/Vtb $(CORR_VE
 
 # The shards are independent, so run them side by side, or one after another under FAIL_FAST
 test-corr: $(CORR_BUILD)/Vtb
-	+$(MAKE) --no-print-directory $(if $(FAIL_FAST),-j1,-j3) $(addprefix test-corr-,$(CORR_SHARDS))
+	+$(MAKE) --no-print-directory $(if $(FAIL_FAST),-j1,-j3) $(addprefix test-corr-,$(CORR_RUNS))

@@ -9,6 +9,8 @@ ECC_BUILD := $(BUILD)/ecc
 ECC_VECTORS ?= dv/tests/cases/ecc_vectors.txt
 ECC_TB_PKG := dv/unit/ecc/hf_ecc_tb_pkg.sv
 ECC_TESTS := enc check
+# Select testbenches by name, for example ECC_RUNS=enc, to build and run only those
+ECC_RUNS ?= $(ECC_TESTS)
 # Unused items of the shared package are waived, because it serves every unit
 ECC_VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
               --x-assign unique --x-initial unique -j $(JOBS) \
@@ -18,7 +20,7 @@ TEST_TARGETS += test-ecc
 
 .PHONY: test-ecc ecc-tables-check $(addprefix test-ecc-,$(ECC_TESTS))
 
-test-ecc: $(addprefix test-ecc-,$(ECC_TESTS))
+test-ecc: $(addprefix test-ecc-,$(ECC_RUNS))
 
 # Build and run one testbench
 $(foreach test,$(ECC_TESTS),$(ECC_BUILD)/$(test)/Vtb): $(ECC_BUILD)/%/Vtb: \

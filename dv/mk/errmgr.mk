@@ -9,6 +9,8 @@ ERRMGR_SRCS := rtl/pkg/hf_pkg.sv $(shell cat $(PRIM_F)) $(ERRMGR_RTL)
 ERRMGR_TB := dv/unit/errmgr/errmgr_model_pkg.sv dv/unit/errmgr/tb_hf_err_mgr.sv
 ERRMGR_LINT_TOP := dv/unit/errmgr/hf_err_mgr_lint_top.sv
 ERRMGR_SEEDS := 1 2 3
+# Select seeds, for example ERRMGR_RUNS=2, to run only those
+ERRMGR_RUNS ?= $(ERRMGR_SEEDS)
 ERRMGR_VFLAGS := --binary --timing --assert -Wall -j $(JOBS) --x-assign unique --x-initial unique \
                  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
@@ -23,7 +25,8 @@ $(ERRMGR_BUILD)/Vtb_hf_err_mgr: $(ERRMGR_SRCS) $(ERRMGR_TB) dv/unit/errmgr/errmg
 .PHONY: test-errmgr lint-errmgr elab-errmgr
 test-errmgr: $(ERRMGR_BUILD)/Vtb_hf_err_mgr
 	@status=0; \
-	for seed in $(ERRMGR_SEEDS); do \
+	rm -f $(ERRMGR_BUILD)/run_*.log; \
+	for seed in $(ERRMGR_RUNS); do \
 	  echo "errmgr: running seed $$seed"; \
 	  $(ERRMGR_BUILD)/Vtb_hf_err_mgr +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
 	    > $(ERRMGR_BUILD)/run_$$seed.log 2>&1 || status=1; \

@@ -14,7 +14,10 @@ HOST_RUN_FLAGS := +verilator+seed+1 +verilator+rand+reset+2
 
 # The host port test runs on its built-in seed and on two more
 HOST_PORT_SEEDS := default deadbeefcafef00d 2468ace013579bdf
-HOST_RUNS := addr_decode $(addprefix host_port:,$(HOST_PORT_SEEDS)) firewall pool_map
+# Select runs as test or test:seed, for example HOST_RUNS=host_port:deadbeefcafef00d, to build
+# and run only those
+HOST_RUNS ?= addr_decode $(addprefix host_port:,$(HOST_PORT_SEEDS)) firewall pool_map
+HOST_RUN_TESTS := $(sort $(foreach run,$(HOST_RUNS),$(firstword $(subst :, ,$(run)))))
 
 HOST_RTL_addr_decode := rtl/host/hf_addr_decode.sv
 HOST_RTL_host_port := rtl/host/hf_ingress_fifo.sv rtl/host/hf_host_contain.sv rtl/host/hf_host_port.sv
@@ -34,7 +37,7 @@ endef
 $(foreach test,$(HOST_TESTS),$(eval $(call HOST_TEST_RULE,$(test))))
 
 .PHONY: test-host
-test-host: $(foreach test,$(HOST_TESTS),$(HOST_BUILD)/$(test)/Vtb)
+test-host: $(foreach test,$(HOST_RUN_TESTS),$(HOST_BUILD)/$(test)/Vtb)
 	@status=0; \
 	for run in $(HOST_RUNS); do \
 	  test=$${run%%:*}; \

@@ -8,6 +8,8 @@ PRIM_VFLAGS := --binary --timing --assert -Wall -j $(JOBS) --x-assign unique --x
 # Build the models without optimization because every run is short
 PRIM_VFLAGS += -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 PRIM_RUN_FLAGS := +verilator+seed+1 +verilator+rand+reset+2
+# Select tests by name, for example PRIM_RUNS=prim_fifo, to build and run only those
+PRIM_RUNS ?= $(PRIM_TESTS)
 
 define PRIM_TEST_RULE
 $(PRIM_BUILD)/$(1)/V$(1)_tb: $(PRIM_SRCS) $(wildcard dv/unit/prim/$(1)_*.sv) $(PRIM_F)
@@ -21,9 +23,9 @@ endef
 $(foreach test,$(PRIM_TESTS),$(eval $(call PRIM_TEST_RULE,$(test))))
 
 .PHONY: test-prim
-test-prim: $(foreach test,$(PRIM_TESTS),$(PRIM_BUILD)/$(test)/V$(test)_tb)
+test-prim: $(foreach test,$(PRIM_RUNS),$(PRIM_BUILD)/$(test)/V$(test)_tb)
 	@status=0; \
-	for test in $(PRIM_TESTS); do \
+	for test in $(PRIM_RUNS); do \
 	  echo "prim: running $$test"; \
 	  $(PRIM_BUILD)/$$test/V$${test}_tb $(PRIM_RUN_FLAGS) > $(PRIM_BUILD)/$$test/run.log 2>&1; \
 	  rc=$$?; \

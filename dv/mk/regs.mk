@@ -9,6 +9,8 @@ REGS_VFLAGS := --binary --timing --assert --x-assign unique --x-initial unique -
 	-Wno-lint -Wno-style --timescale 1ns/1ps --top-module tb_hf_regs -j $(JOBS) \
 	-CFLAGS -I$(CURDIR)/sw/include -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 REGS_RUNFLAGS := +verilator+seed+1 +verilator+rand+reset+2
+# Select builds, for example REGS_RUNS=minimal, to build and run only those
+REGS_RUNS ?= default minimal
 
 .PHONY: test-regs
 TEST_TARGETS += test-regs
@@ -27,9 +29,9 @@ $(REGS_DIR)/minimal/Vtb_hf_regs: $(REGS_SRCS) dv/mk/regs.mk
 		|| (tail -40 $(@D)/build.log; exit 1)
 
 # Run both builds and fail at the end, or stop at the first failure under FAIL_FAST
-test-regs: $(REGS_DIR)/default/Vtb_hf_regs $(REGS_DIR)/minimal/Vtb_hf_regs
+test-regs: $(foreach build,$(REGS_RUNS),$(REGS_DIR)/$(build)/Vtb_hf_regs)
 	@status=0; \
-	for build in default minimal; do \
+	for build in $(REGS_RUNS); do \
 	  echo "regs: running the $$build build"; \
 	  log=$(REGS_DIR)/$$build/run.log; \
 	  $(REGS_DIR)/$$build/Vtb_hf_regs $(REGS_RUNFLAGS) > $$log 2>&1; \

@@ -8,6 +8,8 @@ RETPATH_RTL := rtl/pkg/hf_pkg.sv $(shell cat $(PRIM_F)) \
                $(shell cat rtl/subch/retpath.f)
 RETPATH_TB_PKG := dv/unit/retpath/retpath_tb_pkg.sv
 RETPATH_TESTS := rdbuf rmw rsp_switch
+# Select testbenches by name, for example RETPATH_RUNS=rmw, to build and run only those
+RETPATH_RUNS ?= $(RETPATH_TESTS)
 # Build the models without optimization, because the runs are short and every mutant of the
 # unit rebuilds them
 RETPATH_VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL \
@@ -18,7 +20,7 @@ TEST_TARGETS += test-retpath
 
 .PHONY: test-retpath lint-retpath $(addprefix test-retpath-,$(RETPATH_TESTS))
 
-test-retpath: $(addprefix test-retpath-,$(RETPATH_TESTS))
+test-retpath: $(addprefix test-retpath-,$(RETPATH_RUNS))
 
 # Build and run one testbench
 $(foreach test,$(RETPATH_TESTS),$(RETPATH_BUILD)/$(test)/Vtb): $(RETPATH_BUILD)/%/Vtb: \

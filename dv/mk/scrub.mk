@@ -6,6 +6,8 @@ SCRUB_BUILD := $(BUILD)/scrub
 SCRUB_SRCS := rtl/pkg/hf_pkg.sv $(shell cat $(PRIM_F)) rtl/core/hf_scrubber.sv
 SCRUB_TB := dv/unit/scrub/tb_hf_scrubber.sv
 SCRUB_SEEDS := 1 2 3
+# Select seeds, for example SCRUB_RUNS=2, to run only those
+SCRUB_RUNS ?= $(SCRUB_SEEDS)
 SCRUB_VFLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) --x-assign unique \
                 --x-initial unique -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
@@ -20,7 +22,8 @@ $(SCRUB_BUILD)/Vtb_hf_scrubber: $(SCRUB_SRCS) $(SCRUB_TB) dv/mk/scrub.mk
 .PHONY: test-scrub
 test-scrub: $(SCRUB_BUILD)/Vtb_hf_scrubber
 	@status=0; \
-	for seed in $(SCRUB_SEEDS); do \
+	rm -f $(SCRUB_BUILD)/run_*.log; \
+	for seed in $(SCRUB_RUNS); do \
 	  echo "scrub: running seed $$seed"; \
 	  $(SCRUB_BUILD)/Vtb_hf_scrubber +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
 	    > $(SCRUB_BUILD)/run_$$seed.log 2>&1 || status=1; \

@@ -6,6 +6,8 @@ TRACKER_TB := dv/unit/tracker/tb_tracker.sv
 TRACKER_SMALL_TOP := dv/unit/tracker/hf_tracker_small.sv
 TRACKER_TESTS := alloc wbuf bank snap reset
 TRACKER_SEED ?= 1
+# Select tests by name, for example TRACKER_RUNS=snap, to run only those
+TRACKER_RUNS ?= $(TRACKER_TESTS)
 TRACKER_SRCS := rtl/pkg/hf_pkg.sv $(shell cat $(PRIM_F) $(TRACKER_F)) $(TRACKER_TB)
 TRACKER_VFLAGS := --binary --timing --assert --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	--timescale 1ns/1ps --top-module tb_tracker -j $(JOBS) \
@@ -31,7 +33,7 @@ $(TRACKER_DIR)/small/Vtb_tracker: $(TRACKER_SRCS) dv/mk/tracker.mk
 # Run every test and fail at the end, or stop at the first failure under FAIL_FAST
 define tracker_run
 	@status=0; \
-	for t in $(TRACKER_TESTS); do \
+	for t in $(TRACKER_RUNS); do \
 	  $(1)/Vtb_tracker +test=$$t $(TRACKER_RUNFLAGS) > $(1)/$$t.log 2>&1 || status=1; \
 	  grep -E "^trk_.*(passed|  )|ERROR|%Error|%Fatal" $(1)/$$t.log | head -20; \
 	  [ -z "$(FAIL_FAST)" ] || [ $$status -eq 0 ] || break; \
