@@ -23,7 +23,8 @@ module tb_hf_sched;
     ScenWeights,
     ScenRate8,
     ScenRate1,
-    ScenRetire
+    ScenRetire,
+    ScenInject
   } scen_e;
 
   typedef struct {
@@ -122,7 +123,9 @@ module tb_hf_sched;
   logic w_valid;
   hf_axi_w_t w;
   logic w_ready;
+  logic inj_hit;
   logic inj_fired;
+  int inj_writes;
 
   hf_sched #(
       .Cfg(Cfg)
@@ -181,7 +184,7 @@ module tb_hf_sched;
       .w_valid_o              (w_valid),
       .w_o                    (w),
       .w_ready_i              (w_ready),
-      .inj_hit_i              (1'b0),
+      .inj_hit_i              (inj_hit),
       .inj_fired_o            (inj_fired)
   );
 
@@ -898,8 +901,9 @@ module tb_hf_sched;
   function automatic void step();
     cycle++;
 
-    // Keep injection off, so it never fires, and no background request exists
-    if (inj_fired) fail("inj_fired_o asserted without an injection hit");
+    // Injection never fires, because any armed device is past the last one, and no background
+    // request exists
+    if (inj_fired) fail("inj_fired_o asserted with no device armed");
     if (bg_drop_valid) fail($sformatf("background drop of line %h with no request", bg_drop_line));
     for (int host = 0; host < Hosts; host++) begin
       if (retire_plan[host] && !host_retire[host]) retire_since[host] = cycle;
@@ -1404,8 +1408,43 @@ module tb_hf_sched;
     finish_scenario();
   endtask
 
+  // Count writes that reach the encoder while an injection is armed
+  always @(posedge clk) begin
+    if (inj_hit && wr_issue_valid && wr_issue_line[HF_SUB_LINE_W-1-:HF_RANK_W] == rt_cfg.inj.rank) begin
+      inj_writes++;
+    end
+  end
+
+  // Injection into a device number past the last device, which matches no write
+  task automatic run_inject();
+    scen = ScenInject;
+    scen_name = "inject";
+    set_defaults();
+    set_ranks();
+    apply_reset(5);
+    for (int dev = HF_DEVICES; dev < 2 ** HF_DEV_W; dev++) begin
+      rt_cfg.inj.rank = HF_RANK_W'(dev % 4);
+      rt_cfg.inj.dev = HF_DEV_W'(dev);
+      rt_cfg.inj.pattern = {$urandom(), $urandom()} | HF_INJ_W'(1);
+      inj_writes = 0;
+      inj_hit = 1'b1;
+      for (int host = 0; host < 4; host++) begin
+        create(host, HF_OP_WR, make_line(dev % 4, 'h40 + host));
+        create(host + 4, HF_OP_WR_PTL, make_line(dev % 4, 'h50 + host));
+      end
+      drain(2000, 1'b0);
+      inj_hit = 1'b0;
+      $display("sched: device %0d armed on rank %0d over %0d writes", dev, dev % 4, inj_writes);
+      check(inj_writes >= 8, $sformatf("only %0d writes while device %0d was armed", inj_writes,
+            dev));
+    end
+    finish_scenario();
+  endtask
+
   initial begin
     void'($urandom(Seed));
+    inj_hit = 1'b0;
+    inj_writes = 0;
     rs_init();
     cycle = 0;
     passed = 0;
@@ -1440,6 +1479,7 @@ module tb_hf_sched;
     run_weights();
     run_rate(8, 0.95);
     run_rate(1, 0.90);
+    run_inject();
 
     $display("sched: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sched: failures");
