@@ -2,14 +2,15 @@ Mutation testing
 ================
 
 The mutant flow measures whether the unit tests notice a broken design. It
-plants 62 one-line faults in the RTL, one at a time, and runs the owning unit's
-own test target against each. A fault whose test fails is killed. A fault whose
-test still passes has survived, and it shows a gap in the tests that must be
+plants 63 one-line faults in the RTL, one at a time, and runs each against
+the one test and seed of its unit that its row names, or against the unit's
+whole test target. A fault whose test fails is killed. A fault that passes its
+own test and then the whole target has survived, and it shows a gap in the tests that must be
 closed by a new test or by a proof that the fault changes nothing.
 
 The faults are kept in one table, ``dv/mutants/mutants.tsv``. Each row holds
-the exact line of RTL, the line with its fault, and the make target that must
-catch it. The lines are drawn once by ``scripts/mutants.py draw`` and the table
+the exact line of RTL, the line with its fault, the make target that must
+catch it and the run of that target that kills it. The lines are drawn once by ``scripts/mutants.py draw`` and the table
 is committed before any run, so the choice of lines never depends on the
 results. A fault is applied to a copy of the tree in the build folder, never to
 the work tree and never as an option of the design.
@@ -104,6 +105,54 @@ reported as ``not-rebuilt``, because its fault was never compiled. With
 ``-S`` keeps it so under a ``make -k`` above. A survivor still runs every test
 and seed of the target.
 
+Most rows name one run of their target in the ``run`` column, for example
+``host_port:deadbeefcafef00d`` or ``default:1``. The runner passes it to make
+in the unit's run variable, so only that test binary is rebuilt and only that
+test and seed are run. If the mutant passes that run, the whole target is run
+on the same copy before the row can count as a survivor, and the summary
+lists such rows so that you can correct their run. ``all`` runs the whole
+target at once. It is used for units whose target is a single run and for the
+rows that are expected to survive (the proved and waived rows). With
+``--whole`` every row runs its whole target, which is how you find a run for
+new rows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Run variable
+     - A run is
+   * - ``test-prim``
+     - ``PRIM_RUNS``
+     - a test, for example ``prim_fifo``
+   * - ``test-ecc``
+     - ``ECC_RUNS``
+     - ``enc`` or ``check``
+   * - ``test-host``
+     - ``HOST_RUNS``
+     - a test, or ``host_port:`` and a seed (``default`` for the built-in one)
+   * - ``test-tracker``
+     - ``TRACKER_RUNS``
+     - a test of the default configuration, for example ``snap``
+   * - ``test-retpath``
+     - ``RETPATH_RUNS``
+     - ``rdbuf``, ``rmw`` or ``rsp_switch``
+   * - ``test-errmgr``, ``test-scrub``
+     - ``ERRMGR_RUNS``, ``SCRUB_RUNS``
+     - a seed
+   * - ``test-corr``
+     - ``CORR_RUNS``
+     - a shard, for example ``main``
+   * - ``test-regs``
+     - ``REGS_RUNS``
+     - ``default`` or ``minimal``
+   * - ``test-sparing``
+     - ``SPARING_RUNS``
+     - ``default`` or ``wide``, a colon and a seed
+   * - ``test-sched``, ``test-subch``
+     - none
+     - ``all`` only
+
 Under ``make -j`` the script takes one slot of the make job server for every
 mutant it runs, and each mutant's build takes its compile slots from the same
 server, so ``--jobs`` then only bounds the number of open copies. Rows with an
@@ -195,13 +244,16 @@ backslash inside a line of RTL is written as ``\t`` or ``\\``.
      - The line with the fault
    * - target
      - Make target that must kill the fault
+   * - run
+     - The run of the target that kills the fault, or ``all``
 
 The table is changed only in three ways. A draw appends rows, and the ids
 continue from the highest one in the table. A row is removed when it does not
 build or its line is gone. When code moves, a row is given the file and line
 where its old text now sits. Its old and new text are never edited, so a
 survivor is answered by a new test or a proof and never by choosing another
-fault.
+fault. The run column is not part of the fault, and you can set it at any
+time to a run that kills the row.
 
 Drawing lines
 -------------
@@ -216,8 +268,10 @@ whose RTL arrives late. Lines that already have a row are never drawn again.
 A line is a candidate if at least one operator below applies to it. Comments,
 blank lines, declarations (including the rest of a declaration that spans
 lines), module headers and port lists, parameter overrides, preprocessor lines,
-the assertion blocks between ```ifndef SYNTHESIS`` and ```endif``, and lines
-that name ``rst_ni`` or an assertion or system task are skipped. A candidate is
+the assertion blocks between ```ifndef SYNTHESIS`` and ```endif``, lines
+that name ``rst_ni`` or an assertion or system task, and lines whose exact
+text occurs more than once in their file are skipped. The last rule keeps out
+lines that a run could not find again once they move. A candidate is
 ``control`` if it holds ``if``, ``else`` or ``case``, or a name that contains
 state, valid, ready, enable, grant, credit, busy, full, empty, count or pointer
 (and their usual abbreviations). Every other candidate is ``data``.
@@ -378,6 +432,17 @@ the bank's host map to its write enable and write address are left unmatched,
 because eqy would otherwise cut them apart and find a bank index that is read
 in a cycle where no host is offered the bank. The run times were measured with
 two eqy jobs on a shared machine.
+
+The M016 configuration was not reduced further, because the write buffer's
+data width, which drives the partition step, is a package constant that
+``-G`` cannot change. Merging the partitions of the
+write buffer's data and mask nets was tried to cut the 12,000 partitions. With
+every net of the write buffer merged, the partition step crashed. With only
+the data and mask nets merged, it gave 2,394 partitions after an 80-second
+partition step, but the merged read data partition was still not proved after
+three and a half minutes, so the run was stopped and the configuration was
+left as it was. The M052 proof was not reduced either, because the size of
+the extent table is also a package constant.
 
 M044 changes the reset value of a flop, so its proof is sequential and starts
 from a known state. The configuration gives the pending flags their reset value
@@ -557,13 +622,99 @@ before and is now killed by ``make test-host``, so its waiver was removed.
 The sched rows M025 and M026 now report ``line-gone``. Both fault the line
 ``.flush_i (1'b0),`` of ``hf_sched_issue.sv``, which moved when error
 injection was added and occurs seven times in the file, so the run cannot
-tell which one was drawn. They are left in the table and are not run until the
-lookup can place them.
+tell which one was drawn.
 
 The background port rewrote the lines of M019 (the read-context total in
 ``hf_sched_ctx.sv``) and M023 (the parked flag of a host in
-``hf_sched_check.sv``), so both report ``line-gone`` as well and are not
-exercised. M022's loop line moved to line 97 of ``hf_sched_arb.sv``, and its
+``hf_sched_check.sv``), so both report ``line-gone`` as well.
+
+These four rows were then removed from the table, as its rules allow for a
+row whose line is gone. Because all four were scheduler rows, four scheduler
+rows were drawn in their place, two control and two data, with::
+
+    python3 scripts/mutants.py draw --count 4 --seed sched-2 --units sched
+
+The draw skipped lines whose text occurs more than once in their file, and the
+table was committed before any run of the new rows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Kind
+     - Line
+     - Fault
+   * - M065
+     - control
+     - ``hf_sched_arb.sv``, line 114
+     - The write queue term of the eligibility check is dropped
+   * - M066
+     - control
+     - ``hf_sched_arb.sv``, line 126
+     - The background ready flag is cleared to one
+   * - M067
+     - data
+     - ``hf_sched_ctx.sv``, line 239
+     - The background context flag is cleared to one
+   * - M068
+     - data
+     - ``hf_sched_queues.sv``, line 131
+     - The queue total is cleared to all ones
+
+M065 leaves two signals unused, which Verilator rejects under ``-Wall``, so it
+was a no-build and was removed. A second draw of two rows, one control and one
+data, keeps two new control rows in the table::
+
+    python3 scripts/mutants.py draw --count 2 --seed sched-3 --units sched
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Kind
+     - Line
+     - Fault
+   * - M069
+     - control
+     - ``hf_sched_check.sv``, line 213
+     - The line compare of the previous-command check is dropped
+   * - M070
+     - data
+     - ``hf_sched_issue.sv``, line 327
+     - The device range term of the injection flag is dropped
+
+M066, M068 and M069 are killed by ``make test-sched``. M067 survives it and
+is still a survivor, so ``make mutants-ci`` fails on it. The flag gates the
+taking and the issue of a background request, and neither can happen in the
+cycle after reset, because the holding register is empty and its ready flag
+is low, so no test at the ports can see the fault. An eqy proof in
+``hf_sched`` was tried at two hosts and eight read and write contexts, from
+reset values of the flag and of the background holding and issue flops, with
+the encoder, the write-side FIFOs and the RAM macros as black boxes. Its
+partition step took 12 minutes on the loaded machine and gave 16,297
+partitions. The sat strategy could not prove the background issue partition,
+because matched guard nets (``b_valid``, ``bg_valid``) cut it, and the run was
+stopped before PDR reached it. The proof needs those nets unmatched as well,
+or a smaller scope, and it is not part of the flow.
+
+M070 survived the first run, because the scheduler testbench held
+``inj_hit_i`` low in every test. Its ``inject`` test now arms each device
+number from 10 to 15 on a rank while eight writes go to that rank, and fails
+if ``inj_fired_o`` rises, because a device number past the last device
+matches no write. The W beats are checked against the testbench's own encoder
+as in every test. The test kills M070 (``run --ids M070``).
+
+The run column was filled from the testbench that holds each row's file and
+the first test or seed of its target, and it is checked by the runs
+themselves. A row whose named run does not kill it still runs the whole
+target, so a wrong entry costs time but cannot hide a survivor. Runs with the
+column confirmed M001, M003 to M008, M011, M012, M027 to M029 and M066 to
+M070 (``all`` for the scheduler rows). M010 passed its first entry (the host
+port's default seed) and was killed by seed ``2468ace013579bdf`` in the
+whole target, so its run was changed to that seed. M051 passed its whole
+target and its proof. The other rows were not run with their named runs in
+this landing. The cost of the column is measured in the verification guide
+(see :doc:`verification`, "Mutant stage with one run per row"). M022's loop line moved to line 97 of ``hf_sched_arb.sv``, and its
 row was given the new line.
 
 The sparing rows M057 to M060 were moved two lines down, with the same old and
@@ -621,11 +772,17 @@ M027,M028,M029,M045,M046,M047,M048 --jobs 2`` and are all still killed.
 Run time
 --------
 
-Every mutant rebuilds its unit's testbenches from scratch, so a mutant costs
-about as much as one run of the unit target. On the prim unit a baseline run
-of ``test-prim`` took about 2 minutes and a killed mutant 2 to 2.5 minutes
-with two Verilator jobs each on a shared 8-core machine. A no-build mutant
-stops after about 1 minute.
+A mutant's cost is the rebuild of the test binary that holds its file, and
+its run. With the run column, a row rebuilds one binary where it rebuilt every
+binary of its target that includes the file before: one of five for a
+primitive row, one of three for a return path row, one of two for a register
+block, sparing or ECC row, and one of the firewall and pool map testbenches
+for an extent row. Rows of the tracker, scheduler, subchannel, corrector,
+error manager and scrubber units build one binary either way and save only
+the runs of other tests and seeds. The equivalence proofs are not shortened
+by the run column, because a proved row must still pass its whole target.
+
+Measured run times are given under Results.
 
 Limitations
 -----------

@@ -1051,6 +1051,14 @@ runner keeps each mutant's compile small.
   sparing, error manager, register block, and as before the primitives and
   the tracker). The corrector, whose rate shards run for half a minute, keeps
   its settings.
+* Each row names the one test and seed of its target that kills it, and the
+  runner selects that run through the unit's run variable (``HOST_RUNS``,
+  ``REGS_RUNS``, ``SPARING_RUNS`` and so on), so make builds only that test
+  binary and runs only that seed. The whole target runs only for a row that
+  passes its own run (see :doc:`mutants`). The register block and sparing
+  rows build one of two testbenches and the primitive rows one of five. The
+  ECC and return path targets already built one testbench at a time and
+  stopped at the first failure.
 * The runner calls each target with ``FAIL_FAST=1``, so a unit target stops at
   its first failing test or seed, and with ``make -S``, so that the ``-k`` of
   ``make ci`` does not carry over. A survivor still runs every test and seed.
@@ -1155,6 +1163,49 @@ waived rows, and reported M019, M023, M025 and M026 as ``line-gone``. The
 two-core total was not measured. Half the processor time of all stages gives
 a lower bound of 79 minutes (first run) to 100 minutes (second run), under the
 two-hour limit, but the margin on two cores is not known.
+
+Mutant stage with one run per row
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The before figures are the mutant stages of the two runs above, 5,726 and
+7,086 processor seconds, with every row built and run against its whole
+target. The aim is to cut the stage by at least 2,500 processor seconds
+without dropping a row.
+
+The stage over all rows was not measured with the one-run selection. A run
+of the script over the primitive, ECC, host and extent rows with ``--jobs 2
+--build-jobs 1`` on the shared machine (load average about 35) was still
+going at the time of writing. The table compares the same rows run first
+against their whole targets (``--whole``) and then against their own runs,
+one mutant at a time with ``--build-jobs 1``, no object cache and the unit
+binaries of a passed tree, side by side on the same loaded machine.
+
+=================================================== ============ ===========
+Rows (processor seconds)                            Whole target Own run
+=================================================== ============ ===========
+M001, M003, M004 (prim), M005, M006 (ecc),          485          256
+M027, M028, M029 (retpath)
+=================================================== ============ ===========
+
+Every row of that set was killed by its own run. A primitive row took 14 to
+17 s of wall time instead of 103 to 122 s, because ``test-prim`` builds all
+five testbenches before it runs any. The return path and ECC rows save little, because their
+targets already build one testbench, run it and stop at the first failure
+under ``FAIL_FAST``. Only a row killed by a later testbench (M006) saves the
+earlier build. The same holds for every unit whose target builds all of its
+binaries first: the host rows of ``hf_ext_mgr`` and ``hf_pool_map`` (two
+testbenches), the register block rows and the sparing rows (two builds each).
+The tracker, scheduler, subchannel, corrector, error manager and scrubber
+rows build one binary either way.
+
+REGS_PLACEHOLDER
+
+Scaled to the whole stage, the one-run selection saves roughly one build per
+register block, sparing and extent row and four per primitive row, which is
+well short of the 2,500 processor seconds aimed at. Most of the stage is the
+tracker, host port, scheduler, subchannel and corrector rows, which build one
+binary per mutant as before, and the M016 and M052 proofs, which were not
+shortened. The two-core CI time was not measured.
 
 Job slots
 ~~~~~~~~~
