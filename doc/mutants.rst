@@ -708,12 +708,14 @@ The run column was filled from the testbench that holds each row's file and
 the first test or seed of its target, and it is checked by the runs
 themselves. A row whose named run does not kill it still runs the whole
 target, so a wrong entry costs time but cannot hide a survivor. Runs with the
-column confirmed M001, M003 to M008, M011, M012, M027 to M029 and M066 to
-M070 (``all`` for the scheduler rows). M010 passed its first entry (the host
-port's default seed) and was killed by seed ``2468ace013579bdf`` in the
-whole target, so its run was changed to that seed. M051 passed its whole
-target and its proof. The other rows were not run with their named runs in
-this landing. The cost of the column is measured in the verification guide
+column killed M001, M003 to M008, M011 to M013, M027 to M029, M031, M041,
+M042, M045 to M050 and M066, M068 to M070 (``all`` for the scheduler rows).
+M010 passed its first entry (the host port's default seed) and was killed by
+seed ``2468ace013579bdf`` in the whole target, so its run was changed to that
+seed. M051 and M052 passed their whole target and their proofs, and M002 its
+whole target. The other rows (tracker, corrector, error manager, scrubber,
+sparing, subchannel and the older scheduler rows) were not run with the
+column in this landing. The cost of the column is measured in the verification guide
 (see :doc:`verification`, "Mutant stage with one run per row"). M022's loop line moved to line 97 of ``hf_sched_arb.sv``, and its
 row was given the new line.
 

@@ -1172,19 +1172,19 @@ The before figures are the mutant stages of the two runs above, 5,726 and
 target. The aim is to cut the stage by at least 2,500 processor seconds
 without dropping a row.
 
-The stage over all rows was not measured with the one-run selection. A run
-of the script over the primitive, ECC, host and extent rows with ``--jobs 2
---build-jobs 1`` on the shared machine (load average about 35) was still
-going at the time of writing. The table compares the same rows run first
-against their whole targets (``--whole``) and then against their own runs,
-one mutant at a time with ``--build-jobs 1``, no object cache and the unit
-binaries of a passed tree, side by side on the same loaded machine.
+The stage over all rows was not measured with the one-run selection, so the
+after figure of the whole stage is not known. The table below compares rows
+run first against their whole targets (``--whole``) and then against their
+own runs, one mutant at a time with ``--build-jobs 1``, no object cache and
+the unit binaries of a passed tree, side by side on the same loaded machine
+(load average about 35).
 
 =================================================== ============ ===========
 Rows (processor seconds)                            Whole target Own run
 =================================================== ============ ===========
 M001, M003, M004 (prim), M005, M006 (ecc),          485          256
 M027, M028, M029 (retpath)
+M045 to M048 (regs)                                 554          377
 =================================================== ============ ===========
 
 Every row of that set was killed by its own run. A primitive row took 14 to
@@ -1198,7 +1198,16 @@ testbenches), the register block rows and the sparing rows (two builds each).
 The tracker, scheduler, subchannel, corrector, error manager and scrubber
 rows build one binary either way.
 
-REGS_PLACEHOLDER
+The 12 rows together went from 1,039 to 633 processor seconds. A register
+block row took about 1 minute 50 seconds of wall time instead of 2 minutes
+15 to 45 seconds.
+
+The 19 rows of the primitive, ECC, host and extent units were also run with
+their own runs in one call (``--units prim,ecc,host,extent --jobs 2
+--build-jobs 1 --proof-jobs 1 --no-baseline``, shared object cache). All 19
+passed (16 killed, M051 and M052 equivalent, M002 waived) in 2,309 s of wall
+time and 3,728 processor seconds, of which the M052 proof alone took 1,574
+on one eqy job. No before figure of these units alone exists.
 
 Scaled to the whole stage, the one-run selection saves roughly one build per
 register block, sparing and extent row and four per primitive row, which is
