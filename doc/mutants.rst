@@ -187,6 +187,11 @@ Each row ends with one result.
    * - waived
      - Survived, and the row is listed in the waivers file
      - neither
+   * - known-survivor
+     - Survived, and the row is listed in ``dv/mutants/known_survivors.tsv``
+       with its reason. This is not a waiver: the row still lacks a test or a
+       proof, and the README lists it as a known issue.
+     - neither
    * - timeout
      - The target ran past the wall-clock limit and was stopped
      - failed

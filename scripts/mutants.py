@@ -76,6 +76,7 @@ WHOLE_TARGET = "all"
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+KNOWN_SURVIVORS = ROOT / "dv" / "mutants" / "known_survivors.tsv"
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.tsv"
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "target", "run"]
 WAIVER_COLUMNS = ["id", "reason", "proof"]
@@ -544,6 +545,25 @@ def read_waivers(path):
     return waivers
 
 
+def read_known_survivors(path):
+    # Survivors with neither a test nor a proof yet. They are not waivers: the summary names
+    # each one, and the README lists them as known issues.
+    if not path.exists():
+        return {}
+    lines = path.read_text().splitlines()
+    if not lines or lines[0].split("\t") != ["id", "reason"]:
+        sys.exit(f"mutants: {path} does not start with the header id reason")
+    known = {}
+    for text in lines[1:]:
+        if not text.strip():
+            continue
+        fields = text.split("\t")
+        if len(fields) != 2 or not fields[1].strip():
+            sys.exit(f"mutants: known survivor needs an id and a reason: {text[:60]}")
+        known[fields[0]] = fields[1]
+    return known
+
+
 def read_equivalent(path):
     if not path.exists():
         return {}
@@ -918,6 +938,7 @@ def command_run(args):
     build = Path(args.build).resolve()
     rows = read_table(Path(args.table))
     waivers = read_waivers(Path(args.waivers))
+    known_survivors = read_known_survivors(KNOWN_SURVIVORS)
     proofs = read_equivalent(Path(args.equivalent))
     if args.ids:
         wanted = set(args.ids.split(","))
@@ -1114,6 +1135,8 @@ def command_run(args):
             outcome, elapsed, number = results[row["id"]]
             if outcome == "survived" and row["id"] in waivers:
                 outcome = "waived"
+            elif outcome == "survived" and row["id"] in known_survivors:
+                outcome = "known-survivor"
             results[row["id"]] = (outcome, elapsed, number)
             handle.write(
                 f"{row['id']}\t{row['unit']}\t{row['kind']}\t{row['file']}\t{number}\t"
@@ -1140,6 +1163,11 @@ def command_run(args):
     for name in waivers:
         if name in results and results[name][0] != "waived":
             print(f"mutants: waiver {name} is not needed, the mutant is {results[name][0]}")
+    for name, reason in known_survivors.items():
+        if name in results and results[name][0] == "known-survivor":
+            print(f"mutants: known survivor {name}, not counted as passed: {reason}")
+        elif name in results:
+            print(f"mutants: known survivor {name} is now {results[name][0]}, remove its line")
     for name in proofs:
         if name in results and results[name][0] == "killed":
             print(f"mutants: equivalence row {name} is not needed, the mutant is killed")
@@ -1157,7 +1185,8 @@ def command_run(args):
     print(
         f"mutants: {counts.get('killed', 0)} killed, "
         f"{counts.get('equivalent', 0)} equivalent, {counts.get('survived', 0)} survived, "
-        f"{counts.get('waived', 0)} waived, {counts.get('timeout', 0)} timed out, "
+        f"{counts.get('waived', 0)} waived, {counts.get('known-survivor', 0)} known survivors, "
+        f"{counts.get('timeout', 0)} timed out, "
         f"{counts.get('no-build', 0)} no-build, {counts.get('line-gone', 0)} line gone, "
         f"{counts.get('not-rebuilt', 0)} not rebuilt"
     )
