@@ -897,6 +897,30 @@ the BC hold slack of ``hf_pnr_pool_map``.
      - 0
      - 0
      - pass
+   * - ``hf_pnr_sched_queues``
+     - 3,353
+     - 0
+     - 470.5
+     - 36.9
+     - +1053.7
+     - +17.7
+     - +1237.0
+     - +40.3
+     - 0
+     - 0
+     - pass
+   * - ``hf_pnr_corr_omega``
+     - 7,128
+     - 0
+     - 884.1
+     - 36.1
+     - +857.0
+     - +24.4
+     - +1350.9
+     - +49.4
+     - 0
+     - 0
+     - pass
    * - ``hf_pnr_pool_map``
      - 3,422
      - 8
@@ -952,17 +976,18 @@ engine (retry limit, stop and revert), the scrubber and the scheduler stages
 the host slice, so ``hf_pnr_sparing`` and ``hf_pnr_scrubber`` must be run
 again, and the other finished tops are unchanged by them.
 
-The other 20 tops have not been laid out yet, so ``make pnr-report``
-lists them as not run, or as missing a report while a run is still going,
-and fails.
+The other 18 tops have not been laid out, so ``make pnr-report`` lists
+them as not run, or as missing a report where a run was stopped, and fails.
+``hf_pnr_firewall`` failed (below), and the runs of ``hf_pnr_rmw``,
+``hf_pnr_corr_bm`` and ``hf_pnr_ecc_check`` were stopped unfinished when the
+machine was needed for the CI run. These have no layout:
 
-``hf_pnr_host_port``, ``hf_pnr_firewall``, ``hf_pnr_sched_queues``,
-``hf_pnr_sched_arb``, ``hf_pnr_sched_check``, ``hf_pnr_sched_ctx``,
-``hf_pnr_sched_issue``, ``hf_pnr_ecc_enc``, ``hf_pnr_ecc_check``,
-``hf_pnr_corr_bm``, ``hf_pnr_corr_omega``, ``hf_pnr_corr_chien``,
-``hf_pnr_rdbuf_slots``, ``hf_pnr_rdbuf_wrec``, ``hf_pnr_rdbuf_release``,
-``hf_pnr_rmw``, ``hf_pnr_tracker``, ``hf_pnr_rsp_switch``, ``hf_pnr_err_mgr``,
-``hf_pnr_regs``.
+``hf_pnr_host_port``, ``hf_pnr_firewall``, ``hf_pnr_sched_arb``,
+``hf_pnr_sched_check``, ``hf_pnr_sched_ctx``, ``hf_pnr_sched_issue``,
+``hf_pnr_ecc_enc``, ``hf_pnr_ecc_check``, ``hf_pnr_corr_bm``,
+``hf_pnr_corr_chien``, ``hf_pnr_rdbuf_slots``, ``hf_pnr_rdbuf_wrec``,
+``hf_pnr_rdbuf_release``, ``hf_pnr_rmw``, ``hf_pnr_tracker``,
+``hf_pnr_rsp_switch``, ``hf_pnr_err_mgr``, ``hf_pnr_regs``.
 
 ``hf_pnr_firewall`` stopped in clock tree synthesis with "Max buffer count
 reached" after 1,808 hold buffers, at a WC hold slack of -84 ps on the stage
