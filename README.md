@@ -24,10 +24,10 @@ ASAP7.
 | Feature | State |
 |---|---|
 | Host ports: request and response credits, 256-entry tag table with 5-bit generations, opcode and mask checks, poison in and out, per-request timeout, fatal state on protocol errors | built |
-| Port reset in abort and drain mode from `host_port_rst_i` or `HOST_CTRL`, and retirement of the fatal state: queued descriptors removed at the scheduler heads, responses of issued commands dropped with their entries freed, plain reads of the port skip the corrector, tag generations stepped, fresh credits once the last old entry is freed | built |
+| Port reset in abort and drain mode from `host_port_rst_i` (registered at the port, so it takes effect one cycle after it rises) or `HOST_CTRL`, and retirement of the fatal state: queued descriptors removed at the scheduler heads, responses of issued commands dropped with their entries freed, plain reads of the port skip the corrector, tag generations stepped, fresh credits once the last old entry is freed | built |
 | Address decode: eight windows per host, 1-, 2-, 4- or 8-way interleave at 256 B or 4 KB | built |
 | Pool map with an 8,192-entry extent table and the static partition loaded after reset | built |
-| Extent manager: add, read-only share and release through `EXT_CMD`, revoke of requests between permission read and allocation, release snapshot drained by completed memory accesses, release timeout naming the holding hosts | built (left out of the minimal build) |
+| Extent manager: add, read-only share and release through `EXT_CMD`, revoke of requests between permission read and allocation, release snapshot drained by completed memory accesses, release timeout naming the holding hosts, and a retried release of a timed-out extent that completes once its holders have drained | built (left out of the minimal build) |
 | Firewall: per-host permission copies, ownership and write checks, error response without data, violation records to the error manager | built |
 | Tracker: 1,024 entries in eight banks, 32 reserved and at most 256 per host, 64 KB write buffer in SRAM macros | built |
 | Scheduler: eight host queues, weighted round robin by QoS class, line-order check against every busy context, pending list, per-host context caps | built |
@@ -35,11 +35,11 @@ ASAP7.
 | Corrector in every subchannel: syndromes, four inversion-free Berlekamp-Massey units, Chien search at 20 positions a cycle with Forney beside it, erasure mode for a failed device, one line every 4 cycles, responses still in R arrival order | built |
 | Read-modify-write for byte-masked writes, merging the corrected old line | built |
 | Return buffers with in-order release and a response switch (one iSLIP iteration) | built |
-| Error manager: per-device counts and leaky buckets in SRAM, failed-device marking that switches the rank to erasure mode, 256-entry poison list, 64-record event queue with an overflow record, MSI | built |
+| Error manager: per-device counts and leaky buckets in SRAM, each detection of an error counted once (a demand scrub's record adds nothing), failed-device marking that switches the rank to erasure mode, 256-entry poison list, 64-record event queue with an overflow record, MSI | built |
 | Register block: APB3 without wait states, shadow and active copy of every setting with one atomic commit, status, counters, event queue and poison list, error injection into the encoded line of chosen writes | built |
 | C register header `sw/include/hf_pmc_regs.h` with offsets, fields and reset values | built, read by the top-level testbench for every register access |
 | Patrol and demand scrubber: a patrol pointer per subchannel, an 8-line demand queue fed by corrected, uncorrectable and AXI-error host reads, write-back of corrected lines and poison marking of uncorrectable ones under the line lock | built (left out of the minimal build) |
-| Sparing engine: re-encodes a marked rank up to `SPARE_LIMIT` in the spared layout while it stays online, eight lines in flight, a watermark that passes only OKAY write-backs, locks held until the watermark passes, retry on error responses | built (left out of the minimal build) |
+| Sparing engine: re-encodes a marked rank up to `SPARE_LIMIT` in the spared layout while it stays online, eight lines in flight, a watermark that passes only OKAY write-backs, locks held until the watermark passes, up to `SPARE_RETRY` retries of a failed write-back, then a stop that writes the spared lines above the watermark back degraded, releases every lock and raises `HF_EV_SPARE_STOP`, and a restart of stopped ranks through `SPARE_CTRL` | built (left out of the minimal build) |
 | Background port on every subchannel: scrub and sparing sequences as write-class sequences from reserved contexts, parked and served like partial writes so a hot line cannot starve them | built |
 
 Two builds ship, selected at compile time through the configuration struct
@@ -52,21 +52,28 @@ PSLVERR. Both builds have the same ports.
 ## Running
 
 ```
-make ci           # lint, elab, test and the landed units' mutants, as run by .ci/run
+make ci           # lint, elab, test, coverage, formal and mutants-ci, as run by .ci/run
 make lint         # Verilator -Wall and slang on the default and minimal builds
 make elab         # Yosys elaboration: no latches, loops, undriven or multiply driven nets
-make test         # unit and top-level tests
-make mutants      # every mutant row
+make test         # unit and top-level tests, writing coverage data
+make coverage     # line, branch and cover point report of the last make test
+make formal       # SymbiYosys proofs at small sizes
+make mutants      # every mutant row (make ci runs them as mutants-ci)
 make model        # Murphi models under Rumur (outside CI)
 make synth        # per-unit synthesis and timing on ASAP7 (outside CI)
 make synth-kinds  # generic cells of each slice by kind (outside CI)
-make pnr-check    # lint and elaboration of the two-host, two-subchannel build (outside CI)
-make pnr          # layout of the two-host, two-subchannel build (outside CI, not yet run)
+make pnr-check    # lint and elaboration of the two-host, two-subchannel build and its layout tops
+make pnr PNR_TOP=hf_pnr_sched_queues   # layout of one layout top (outside CI)
+make pnr-report   # sign-off table of every layout top (outside CI)
+make gate-xreset  # X-start reset check of the synthesized netlist in Icarus (outside CI)
 ```
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, eqy, gcc,
-ccache and Python 3. `.ci/run` installs what Debian provides. Regenerating
-the ECC vectors needs the Python packages galois and reedsolo.
+CI runs `.ci/run`, which installs what Debian provides and calls `make ci`.
+The tools are Verilator 5.052 with `verilator_coverage`, slang, Yosys with
+`read_slang`, SymbiYosys with yices and abc, eqy, gcc, ccache and Python 3.
+Outside CI you also need the OpenROAD flow scripts (`FLOW_HOME`), OpenSTA,
+Icarus Verilog and Rumur. Regenerating the ECC vectors needs the Python
+packages galois and reedsolo.
 
 ## Documents
 
@@ -75,12 +82,28 @@ the ECC vectors needs the Python packages galois and reedsolo.
 | `doc/interface.rst` | Ports, registers, protocol, ordering and outcomes |
 | `doc/microarchitecture.rst` | Units, their contracts and the stage budgets |
 | `doc/ecc.rst` | The code, layouts, decoder and test vectors |
-| `doc/verification.rst` | Testbenches, reference model, tests and CI |
+| `doc/verification.rst` | Testbenches, reference model, tests, coverage, formal proofs and CI |
 | `doc/design_review.rst` | Review findings and the tests that cover them |
-| `doc/models.rst` | CI time | The last passing `make ci` (`.ci/run` from a clean clone) took 1,826 s on eight job slots with another proof loading the machine, against the aim of 30 minutes, and an earlier run of the same stages 1,304 s. The two-core time was not measured. Half the processor time of all stages, 9,424 to 11,972 s, puts it at 79 to 100 minutes at least (`doc/verification.rst`). |
-| Murphi models |
+| `doc/models.rst` | Murphi models |
 | `doc/mutants.rst` | Mutant flow and results |
-| `doc/synthesis.rst` | Synthesis and layout flow |
+| `doc/synthesis.rst` | Synthesis, layout and gate-level checks |
+
+## Layout
+
+The two-host, two-subchannel build maps to 1,093,363 cells in the layout
+flow's own synthesis, about 18 times what one layout run holds on these
+machines (24 GB, about 60,000 cells on ASAP7). So `make pnr` lays that build
+out unit by unit, from one `config.mk` and one SDC (`syn/pnr`). The layout
+tops, listed in `syn/pnr/tops.txt`, are `hf_pnr_host_port`,
+`hf_pnr_addr_decode`, `hf_pnr_firewall`, `hf_pnr_sched_queues`,
+`hf_pnr_sched_arb`, `hf_pnr_sched_check`, `hf_pnr_sched_ctx`,
+`hf_pnr_sched_issue`, `hf_pnr_ecc_enc`, `hf_pnr_ecc_check`,
+`hf_pnr_corr_syn`, `hf_pnr_corr_bm`, `hf_pnr_corr_omega`,
+`hf_pnr_corr_chien`, `hf_pnr_rdbuf_slots`, `hf_pnr_rdbuf_wrec`,
+`hf_pnr_rdbuf_release`, `hf_pnr_rmw`, `hf_pnr_tracker`, `hf_pnr_rsp_switch`,
+`hf_pnr_pool_map`, `hf_pnr_err_mgr`, `hf_pnr_scrubber`, `hf_pnr_sparing`,
+`hf_pnr_regs` and `hf_pnr_bg_arb`. The scheduler, the corrector and the
+return buffer are laid out by their submodules.
 
 ## Measured results
 
