@@ -1496,8 +1496,9 @@ Stage                    Contents
 ``test-top-minimal``     that build, each writing its coverage data
 ``coverage``             Merge of the coverage data of both top-level builds
                          and the checks of ``make coverage``
-``mutants-ci``           Mutant rows of the CI units, with the equivalence
-                         proofs of listed rows
+``formal``               Every SymbiYosys proof of ``make formal``
+``mutants-ci``           Every mutant row, with the equivalence proofs of
+                         listed rows
 ======================== =====================================================
 
 Every stage prints ``stage NAME: started`` and ``stage NAME: N s`` with its
