@@ -1978,6 +1978,12 @@ are:
   line.
 * Every record takes an idle context.
 
+The revert of a stopped sparing pass is not part of the proof: the harness
+drives its bit low, because a revert passes the lock that its own pass holds
+on the line by design. The unit assertion ``a_line_order`` of
+``hf_sched_ctx`` leaves reverts out for the same reason, so a revert is
+checked only by the sparing tests.
+
 The proof assumes the rules of the arbiter: a parked host is not offered,
 the command behind a head that did not issue is squashed, and a head is
 removed only while its host has no command in the check stage, at most one

@@ -89,6 +89,7 @@ module hf_fv_order
   logic c_rmw;
   logic c_bg;
   hf_kind_e c_kind;
+  logic c_revert;
   logic [HF_HOST_W-1:0] c_host;
   hf_desc_t c_desc;
   logic [HF_RCTX_W-1:0] c_rctx;
@@ -219,6 +220,8 @@ module hf_fv_order
       .b_wbk_i       (1'b0),
       .b_bg_i        (b_bg_i),
       .b_kind_i      (b_kind),
+      .b_demand_i    (1'b0),
+      .b_revert_i    (1'b0),
       .b_squash_i    (b_squash_i),
       .b_host_i      (b_host),
       .b_desc_i      (b_desc),
@@ -257,6 +260,8 @@ module hf_fv_order
       .c_rmw_o       (c_rmw),
       .c_bg_o        (c_bg),
       .c_kind_o      (c_kind),
+      .c_demand_o    (),
+      .c_revert_o    (c_revert),
       .c_host_o      (c_host),
       .c_desc_o      (c_desc),
       .c_rctx_o      (c_rctx),
@@ -289,6 +294,7 @@ module hf_fv_order
       .rec_rd_lock_i          (c_rmw),
       .rec_wr_i               (rec_wr),
       .rec_bg_i               (c_bg),
+      .rec_revert_i           (c_revert),
       .rec_rctx_i             (c_rctx),
       .rec_wctx_i             (c_wctx),
       .rec_line_i             (c_desc.line),

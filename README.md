@@ -128,17 +128,21 @@ return buffer are laid out by their submodules.
 
 | Item | Reason |
 |---|---|
-| Background writes | The model follows every scrub and sparing write-back it sees on the subchannel ports. A write it cannot account for fails only the tests that compare the scrub counters (`dev_fault`, `dev_fail`, `evq_overflow`, `spare_gradual` and `patrol`). The other tests print the count at their end, because the model does not yet follow background writes through port resets, map commits and every injection. Fourteen runs report such writes and none is traced: `random` (two seeds), `throughput_dead` (11 write-backs of lines corrected on the failed group alone, which the model marks earlier than the design), the `prst_rmw_*` and `prst_target_*` tests, `prst_corrector`, `reg_commit`, `ext_withhold_dr9`, `ptl_uncorr_scrub` (one missing write-back) and `spare_bresp` (one unmatched sparing write). A scrub read that writes nothing and reaches the port ahead of an expected host read is taken for that host read. |
-| Port reset timing | The port leaves reset in the cycle in which done rises, so done and the first fresh credit can appear together. Leaving a cycle later was tried and made one seed of the host port's unit test fail on a tag generation that its model does not step during the fatal state, so it was not kept. |
-| Scrub and sparing records | Records of scrub and sparing reads are counted like host reads, so a corrected line found by a host read is counted again by its demand scrub. A line corrected on the failed group alone adds to the counts but raises no event. |
-| Sparing rate | The target is the corrector's rate of one line every 4 cycles. A line in flight holds one of the 8 write contexts that each subchannel reserves for background sequences until the watermark passes it, so the engine keeps at most 8 lines in flight. More would let OKAY lines above a failed line hold the whole reserve and stall its retry for good. The unit testbench reaches 0.177 lines a cycle with 40-cycle sequences (0.348 with a reserve of 16), and the top level 0.053 with 80-cycle reads (`doc/microarchitecture.rst`). A line whose write-back always fails is retried without limit and holds the rank. |
+| Background writes | The model follows every scrub and sparing write-back through port resets, map and extent commits, early failed-device marking and error injection, and every top-level test fails on a write it cannot account for. The subchannel port does not show which reads belong to a background sequence, because the interface specification reserves contexts for them but not their IDs. A scrub read that writes nothing can therefore be taken for an expected host read, and until the ports show a marking the model accepts a scrub with or without the normal layout's demand record. A test that ends with a whole-rank sparing run going (`random`, `throughput_dead`, `prst_rmw_*`, `prst_corrector`) does not close its open reads (`doc/verification.rst`, Limits). |
+| Demand scrub records | A demand scrub's record changes no count, bucket, line counter or event, and only enters an uncorrectable or unreadable line in the poison list. A line corrected by its host read that has become uncorrectable by its demand scrub is poisoned and listed, but counts as corrected only. Such a record lost at a full input queue of the error manager loses its poison entry without an overflow count. The demand scrub of the read that marks a device can read in either layout, which the model cannot follow, so the tests mark devices with a partial write. A line corrected on the failed group alone adds to the counts on every read without an event. |
+| Sparing rate | The target is the corrector's rate of one line every 4 cycles. A line in flight holds one of the 8 write contexts that each subchannel reserves for background sequences until the watermark passes it, so the engine keeps at most 8 lines in flight. More would let OKAY lines above a failed line hold the whole reserve and stall its retry for good. The unit testbench reaches 0.177 lines a cycle with 40-cycle sequences (0.348 with a reserve of 16), and the top level 0.053 with 80-cycle reads (`doc/microarchitecture.rst`). |
+| Sparing stop | A revert of a stopped pass whose write-back always fails is retried without limit and keeps its line locked, so that rank's pass never ends. This takes a second line that fails for good after its sparing write-back was answered OKAY. A write-back answered with an error is taken to leave the line as stored before. |
 | Background slot | The scheduler of a subchannel holds one background request at a time, so a scrub parked on a hot line delays the sparing requests behind it until that line drains. A scrub of a line that sparing still holds locked ends at once without a write-back. |
 | Size | The full-size sum of the slices and shared units is 3,095,144 cells (`make synth`) against the plan's 0.8 M. The eight subchannel slices make up 2.2 M of it, and one corrector is about 69,000 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers by kind and the proposed reductions, of which the write-buffer wrapper change and the move of the B path's write records into a macro are applied. |
-| Layout | The two-host, two-subchannel build also reduces the tracker (128 entries in 2 banks), the ingress, response, host and pending queues, the event queue, the poison list and the sparing lines in flight. The layout flow's synthesis of it (`make pnr PNR_TARGET=synth`) gives 1,093,363 cells, 18 times what one layout run here can hold, so no layout step has been run. The netlist of that run was cut short by a full disk. |
-| Timing | Unit slacks are measured after buffering without placement or wires. `host_port_rst_i` reaches the credit logic in the same cycle and needs an input delay budget. |
+| Layout | Of the 26 layout tops, 8 pass sign-off (every net routed, no DRC violation, no negative setup or hold slack at WC and BC), `hf_pnr_firewall` failed in clock tree synthesis on a WC hold slack of -84 ps at its input stage, and 17 have not been laid out (`make pnr-report`, `doc/synthesis.rst`). `hf_pnr_sparing` and `hf_pnr_scrubber` were laid out before their last RTL changes. `hf_pnr_host_port` (about 62,000 cells) and `hf_pnr_rdbuf_slots` (over 85,000) exceed one run and have no submodules to split on, and the glue of `hf_sched`, `hf_rdbuf`, `hf_corrector`, the slices and `hf_pmc_top` is in no layout top. The firewall's hold failure comes from the SDC's boundary model, which takes the minimum input delay from the ideal clock. The macros have one Liberty view for both corners. |
+| Gate-level checks | The X-start reset check (`make gate-xreset`) did not finish, because Icarus needs more than 8.8 GB for the 768,419-cell netlist of the two-host, two-subchannel build. The gate-level top-level test was not run, because the top-level testbench is fixed to the shipped configuration and `hf_pmc_top`. |
+| Timing | Unit slacks are measured after buffering without placement or wires. `make synth` was not run again after this release's RTL changes, so its figures predate them. |
 | Error manager input queues | A record storm beyond one device update per cycle overflows the per-source input queues (four records per subchannel). The lost events are counted in the overflow record, but their counts and poison entries are lost. An uncorrectable line is one update, so only corrected lines that touch several devices can cause such a storm from one subchannel. |
-| Timed-out release | An extent whose release timed out stays closed to every host, and every later command on it is refused, until the block is reset. |
 | Write contexts with several silent hosts | Four hosts that all withhold response credits can hold 64 write contexts of a subchannel, more than the 56 that host traffic may use, and then stall writes there for every host. One silent host cannot. |
 | Bank conflicts | With every subchannel on one write buffer bank the round-robin wait reaches 7 cycles, not the single retry cycle the plan assumed. |
-| Mutants | M002 and M040 are waived with written reasons and no formal proof (`dv/mutants/waivers.tsv`). M016 is proved equivalent only at a reduced tracker size, and M044 only at two hosts and eight contexts. M019, M023, M025 and M026 are reported as `line-gone`: the background port rewrote the lines of M019 and M023, and the lines of M025 and M026 now occur several times, so these four rows are not exercised. The extent manager's rows M051 and M052 are proved equivalent, M052 only in `hf_pool_map` and with the table macro split into a black-box array and its read register. The scrubber's row M055 is killed only while `scrub_en` is held set across `rst_ni` in the unit test, which the whole block never does. Every unit's rows run in `make mutants-ci`. |
+| Mutants | M067 survives with neither a test nor a proof and is listed in `dv/mutants/known_survivors.tsv`, which is not a waiver: it resets a flag that no consumer reads in the first cycle after reset, and its eqy proof in `hf_sched` did not finish. M002 and M040 are waived with written reasons and no formal proof (`dv/mutants/waivers.tsv`). M016 is proved equivalent only at a reduced tracker size, and M044 only at two hosts and eight contexts. M019, M023, M025 and M026 left the table as line-gone and M065 as a no-build, and two draws added M066 to M070. M052 is proved only in `hf_pool_map` with the table macro split into a black-box array and its read register. M055 is killed only while `scrub_en` is held set across `rst_ni` in the unit test. Each row runs its own test and seed first, which saved much less processor time than the 2,500 s aimed at. |
+| Formal proofs | The tag proof shows at most one response per acceptance and that a tag stays busy until answered, for one watched tag with at most two copies in flight, but not that every busy tag is answered. The port reset bound is proved relative to an assumed retirement time of the return path, and its lag only at an ingress depth of 2. The order proof covers the check stage and the context tables, the ownership proof one table word through a RAM model, the bounded wait two hosts only, and the tracker proof assumes legal frees (`doc/verification.rst`, Formal proofs). |
+| Coverage | COVERAGE_PLACEHOLDER |
+| Random test | `random_all` spaces its window commits, because the host models' map-order check holds for one commit at a time, and arms only repeating injections, because the model applies a once-injection to the first matching write sent, not the first one encoded. About a tenth of its reads hit lines the model no longer knows after port resets, commits and write errors, and are checked for status only. |
+| CI time | CI_PLACEHOLDER |
 | Murphi models | Cut to fit five minutes. Tag generations and port reset are in neither model (`doc/models.rst`). |
