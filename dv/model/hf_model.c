@@ -182,6 +182,7 @@ struct port_rec {
     uint8_t kind;
     uint8_t spared;
     uint8_t read_known;
+    uint8_t read_demand;
     uint8_t either;
     uint8_t lost;
     uint8_t shared_land;
@@ -1270,7 +1271,8 @@ int hf_model_ext_cmd(int op, int ext, int owner, int share)
         ok = ok && e->state == EXT_FREE && hosts != 0;
         break;
     case HF_MODEL_EXT_RELEASE:
-        ok = ok && (e->state == EXT_OWNED || e->state == EXT_SHARED);
+        /* A release that timed out may be run again */
+        ok = ok && e->state != EXT_FREE;
         break;
     default:
         ok = 0;
@@ -1289,8 +1291,10 @@ int hf_model_ext_cmd(int op, int ext, int owner, int share)
         e->owner = 0;
         e->share_mask = (uint8_t)hosts;
     } else {
+        /* A retry revokes nothing, so it starts no new run of refused writes */
+        if (e->state != EXT_RELEASING)
+            releases[ext]++;
         e->state = EXT_RELEASING;
-        releases[ext]++;
         release_running = 1;
     }
     return HF_MODEL_EXT_OK;
@@ -1772,9 +1776,7 @@ static void report_read(int subch, uint32_t line, const struct port_rec *a,
         count[d] = r->count[d];
     count_record(subch, how);
 
-    /* A scrub read with a demand record due is taken for that demand scrub, but a read that
-       sparing may own counts as a sparing read */
-    int source = !a->may_spare && a->due > 0 ? HF_SRC_DEMAND : HF_SRC_BACKGROUND;
+    int source = a->read_demand ? HF_SRC_DEMAND : HF_SRC_BACKGROUND;
     hf_err_record(-1, subch, line, how, count, r->failed_only, source);
 }
 
@@ -1868,6 +1870,11 @@ static void read_background(int subch, uint32_t line, struct port_rec *a)
     int mask = hf_err_layouts(subch, line);
     a->may_spare = mask == (PLACE_DIRECT | PLACE_SPARED) && !a->spared;
     a->may_revert = mask == (PLACE_DIRECT | PLACE_SPARED) && a->spared;
+
+    /* A scrub read with a demand record due is taken for that demand scrub, but a read that
+       sparing may own counts as a sparing read. Decide it now, because the record may be
+       reported only at the write-back, after the demand record was taken. */
+    a->read_demand = (uint8_t)(!a->may_spare && a->due > 0);
     a->place = (mask == PLACE_SPARED || (mask != PLACE_DIRECT && a->spared)) ? PLACE_SPARED
                                                                              : PLACE_DIRECT;
     a->need_write = 0;
