@@ -330,7 +330,8 @@ def main():
         group = groups[name]
         rule = next((r for r in rules if r["kind"] == "cover" and
                      fnmatch.fnmatchcase(name, r["target"])), None)
-        miss = next((m for m in misses if fnmatch.fnmatchcase(name, m["target"])), None)
+        miss = next((m for m in misses if name == m["target"] or
+                     fnmatch.fnmatchcase(name, m["target"])), None)
         if group["count"]:
             hit_count += 1
             note = f" (listed as a known miss in {miss['where']})" if miss else ""
