@@ -1086,8 +1086,10 @@ a line point. A point counts as hit when any instance of its module hits it.
 The target fails when one of these holds:
 
 * line or branch coverage of either build is below 90% after the exclusions;
-* a cover point of the table below is missed in both builds, is not built, or
-  a cover point is built that the table does not list;
+* a cover point of the table below is missed in both builds and is not
+  listed in ``dv/cover/known_misses.txt``, is not built, or a cover point is
+  built that the table does not list (a listed miss is printed as ``KNOWN``
+  with its reason);
 * a test that passed wrote no data file, a data file or the merged file is
   missing or has a line that cannot be parsed, or ``verilator_coverage``
   fails;

@@ -110,7 +110,7 @@ return buffer are laid out by their submodules.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Throughput, eight hosts, random 64 B lines, 2:1 read:write, 80-cycle memory read latency, 20,000 cycles after warm-up | at least 0.85 of line rate | 0.903 AXI commands per cycle per port | `make test-top` (throughput) |
-| The same with one device returning garbage in one rank of every subchannel | 0.85, as planned | 0.882, a quarter of the reads corrected | `make test-top` (throughput_dead) |
+| The same with one device returning garbage in one rank of every subchannel | 0.85, as planned | 0.867, a quarter of the reads corrected | `make test-top` (throughput_dead) |
 | Unloaded read with a zero remainder, accept to first response beat, memory time excluded | at most 20 cycles | 17 cycles | `make test-top` (latency) |
 | Cycles added to a corrected read at an unloaded port | at most 48 cycles | 29 cycles | `make test-top` (corr_latency) |
 | Corrector latency, input handshake to output valid | at most 48 cycles | 29 (normal layout) and 22 (erasure) at one line every 4 cycles, 44 with lines offered every cycle | `make test-corr` |
@@ -118,10 +118,13 @@ return buffer are laid out by their submodules.
 | Every single-device error pattern corrected | all | every single-symbol error at all 80 positions, 10,000 patterns of 1 to 8 symbols per device, and every failed device in erasure mode with up to 4 more errors, against the C codec | `make test-corr` |
 | Two-device miscorrections against theory, 500,000 trials each | agreement within statistics | normal layout 0 (1.5e-9 expected), failed device plus one garbled device 120 (117.9 expected) | `make test-corr` |
 | Responses per cycle of hosts 1 to 7 while host 0 withholds its response credits | no more than 10% below the run without host 0 | 5.85 without, 6.18 with | `make test-top` (withhold) |
-| Port reset under full traffic, request to done, abort mode / drain mode / lowest-weight host in drain mode with a garbled device | at most 2,048 cycles | 181 / 238 / 212 cycles | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
-| Other hosts' responses per cycle in the same window, with the reset against without it | at most 10% lower | 4.9%, 1.9% and 2.7% higher | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
-| Port reset while 201 of the port's reads wait behind the corrector | at most 2,048 cycles | 359 cycles | `make test-top` (prst_corrector) |
+| Port reset under full traffic, request to done, abort mode / drain mode / lowest-weight host in drain mode with a garbled device | at most 2,048 cycles | 180 / 241 / 207 cycles | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
+| Other hosts' responses per cycle in the same window, with the reset against without it | at most 10% lower | 5.0%, 1.1% and 1.9% higher | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
+| Port reset while 200 of the port's reads wait behind the corrector | at most 2,048 cycles | 329 cycles | `make test-top` (prst_corrector) |
 | Sparing rate, 256 lines with 40-cycle sequences / 1,024 lines of a rank with a dead device and 80-cycle reads | one line every 4 cycles (0.25 lines a cycle) | 0.177 / 0.053 lines a cycle, limited by the 8 reserved write contexts (known issue) | `make test-sparing` / `make test-top` (spare_rate) |
+| Line and branch coverage of `rtl/` from the top-level tests | at least 90% each, every cover point hit | default 98.3% / 97.7%, minimal 97.9% / 94.0%; 141 of 159 cover points hit, 18 listed as known misses | `make coverage` |
+| Formal proofs (order, tracker, ownership, progress, tags, reset) | every property proved | 6 of 6 proved, order 352 s alone | `make formal` |
+| Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC | every top routed, no DRC, no negative slack | 8 of 26 layout tops pass, 1 failed, 17 not run | `make pnr`, `make pnr-report` |
 | Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | every one of the 25 units has positive slack, the tightest `hf_rsp_switch` at +581 ps; `hf_subch` with its corrector 273,051 cells, tracker 212,533 cells (see `doc/synthesis.rst`) | `make synth` |
 
 ## Known issues
@@ -142,7 +145,7 @@ return buffer are laid out by their submodules.
 | Bank conflicts | With every subchannel on one write buffer bank the round-robin wait reaches 7 cycles, not the single retry cycle the plan assumed. |
 | Mutants | M067 survives with neither a test nor a proof and is listed in `dv/mutants/known_survivors.tsv`, which is not a waiver: it resets a flag that no consumer reads in the first cycle after reset, and its eqy proof in `hf_sched` did not finish. M002 and M040 are waived with written reasons and no formal proof (`dv/mutants/waivers.tsv`). M016 is proved equivalent only at a reduced tracker size, and M044 only at two hosts and eight contexts. M019, M023, M025 and M026 left the table as line-gone and M065 as a no-build, and two draws added M066 to M070. M052 is proved only in `hf_pool_map` with the table macro split into a black-box array and its read register. M055 is killed only while `scrub_en` is held set across `rst_ni` in the unit test. Each row runs its own test and seed first, which saved much less processor time than the 2,500 s aimed at. |
 | Formal proofs | The tag proof shows at most one response per acceptance and that a tag stays busy until answered, for one watched tag with at most two copies in flight, but not that every busy tag is answered. The port reset bound is proved relative to an assumed retirement time of the return path, and its lag only at an ingress depth of 2. The order proof covers the check stage and the context tables, the ownership proof one table word through a RAM model, the bounded wait two hosts only, and the tracker proof assumes legal frees (`doc/verification.rst`, Formal proofs). |
-| Coverage | COVERAGE_PLACEHOLDER |
+| Coverage | 18 of the 159 cover points are missed and listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` reports as KNOWN: the idle-port resets in both modes, timeouts of hosts 1 to 7, the spared layout at the corrector, a scrub meeting a sparing lock, and seven queues never seen full. The instrumented models are about a third larger, and long tests take about two and a half times the processor time measured before on a loaded machine. |
 | Random test | `random_all` spaces its window commits, because the host models' map-order check holds for one commit at a time, and arms only repeating injections, because the model applies a once-injection to the first matching write sent, not the first one encoded. About a tenth of its reads hit lines the model no longer knows after port resets, commits and write errors, and are checked for status only. |
-| CI time | CI_PLACEHOLDER |
+| CI time | The two-core time of `.ci/run` was not measured. One eight-core run of the merged tree took over 45 minutes with other builds on the machine, well above the 30-minute aim, and the processor time of its stages is above what two cores give in 100 minutes. The top-level builds with coverage took 1,739 s and 1,945 s of wall time, and the mutant stage cut less than the 2,500 processor seconds aimed at. |
 | Murphi models | Cut to fit five minutes. Tag generations and port reset are in neither model (`doc/models.rst`). |
