@@ -60,6 +60,11 @@ module hf_tracker_small
     output logic                    snap_empty_o
 );
 
+  // The testbench checks the snapshot through snap_empty_o only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Cfg.NumHosts-1:0] snap_holders;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   hf_tracker #(
       .Cfg(Cfg)
   ) u_tracker (
@@ -83,7 +88,8 @@ module hf_tracker_small
       .done_entry_i (done_entry_i),
       .snap_start_i (snap_start_i),
       .snap_hosts_i (snap_hosts_i),
-      .snap_empty_o (snap_empty_o)
+      .snap_empty_o  (snap_empty_o),
+      .snap_holders_o(snap_holders)
   );
 
 endmodule
