@@ -147,5 +147,5 @@ return buffer are laid out by their submodules.
 | Formal proofs | The tag proof shows at most one response per acceptance and that a tag stays busy until answered, for one watched tag with at most two copies in flight, but not that every busy tag is answered. The port reset bound is proved relative to an assumed retirement time of the return path, and its lag only at an ingress depth of 2. The order proof covers the check stage and the context tables, the ownership proof one table word through a RAM model, the bounded wait two hosts only, and the tracker proof assumes legal frees (`doc/verification.rst`, Formal proofs). |
 | Coverage | 18 of the 159 cover points are missed and listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` reports as KNOWN: the idle-port resets in both modes, timeouts of hosts 1 to 7, the spared layout at the corrector, a scrub meeting a sparing lock, and seven queues never seen full. The instrumented models are about a third larger, and long tests take about two and a half times the processor time measured before on a loaded machine. |
 | Random test | `random_all` spaces its window commits, because the host models' map-order check holds for one commit at a time, and arms only repeating injections, because the model applies a once-injection to the first matching write sent, not the first one encoded. About a tenth of its reads hit lines the model no longer knows after port resets, commits and write errors, and are checked for status only. |
-| CI time | The two-core time of `.ci/run` was not measured. One eight-core run of the merged tree took over 45 minutes with other builds on the machine, well above the 30-minute aim, and the processor time of its stages is above what two cores give in 100 minutes. The top-level builds with coverage took 1,739 s and 1,945 s of wall time, and the mutant stage cut less than the 2,500 processor seconds aimed at. |
+| CI time | The two-core time of `.ci/run` was not measured. One eight-core `.ci/run` of the merged tree, before the last model and formal fixes, took 3,118 s (52 minutes) against the 30-minute aim, and its stages used 20,338 processor seconds, of which the mutant stage took 9,521 and the two instrumented top-level stages 7,619. That is far more than two cores give in 100 minutes, so on a two-core machine `.ci/run` would pass the two-hour limit. |
 | Murphi models | Cut to fit five minutes. Tag generations and port reset are in neither model (`doc/models.rst`). |
