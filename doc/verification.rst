@@ -1749,6 +1749,33 @@ tracker, host port, scheduler, subchannel and corrector rows, which build one
 binary per mutant as before, and the M016 and M052 proofs, which were not
 shortened. The two-core CI time was not measured.
 
+Run of the merged tree
+~~~~~~~~~~~~~~~~~~~~~~
+
+One ``.ci/run`` from a clean clone on the eight-core machine (eight job slots),
+on the tree with coverage, formal proofs and every mutant row in CI but before
+the last fixes of the model's merge and of the order proof's harness, took
+3,118 s. Its stages used 20,338 processor seconds. The top-level stages
+failed on tests that the model fixes repair, the order proof failed on the
+revert bit that its harness left free, and the coverage stage therefore did
+not run. The two-core time was not measured, and these figures put it far
+beyond 100 minutes.
+
+======================== ========== ==============
+Stage                    Wall (s)   Processor (s)
+======================== ========== ==============
+``test-top-default``     2,579      4,336
+``test-top-minimal``     2,534      3,283
+``mutants-ci``           2,110      9,521
+``test-host``            615        469
+``test-sparing``         587        719
+``formal``               235        256
+Other stages             22 to 370  12 to 212
+======================== ========== ==============
+
+The instrumented top-level builds compiled in 1,739 s and 1,945 s of wall
+time while the unit stages ran beside them.
+
 Job slots
 ~~~~~~~~~
 
