@@ -34,8 +34,9 @@ still to come.
      - A parked write-class head enters the pending list, and matching
        reads wait behind it.
      - ``test-sched`` read storm with a parked write (bounded progress).
-       ``test-top`` storm_dr2 for a demand scrub and a sparing pass under a
-       read storm (known failure until both units are built).
+       ``test-top`` storm_dr2: four hosts read one shared line at full rate
+       while its demand scrub must write it back within 3,000 cycles and a
+       sparing pass over it must end within 40,000 cycles.
    * - DR-3
      - A saturating reader count reaches zero with reads outstanding or
        never returns to zero.
