@@ -2,7 +2,11 @@
 
 module hf_fv_order
   import hf_pkg::*;
-(
+#(
+    // Free the revert bit, with a second reserved write context so that a
+    // revert can meet the lock that its own pass holds
+    parameter bit Reverts = 1'b0
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -14,6 +18,8 @@ module hf_fv_order
     input logic       b_line_i,
     input logic       b_bg_i,
     input logic       b_spare_i,
+    input logic       b_demand_i,
+    input logic       b_revert_i,
 
     // Removed heads, output space and retirement choices
     input logic [1:0] drop_i,
@@ -34,7 +40,7 @@ module hf_fv_order
     input logic       bg_drop_room_i
 );
 
-  localparam hf_cfg_t Cfg = '{
+  localparam hf_cfg_t CfgOrder = '{
       NumHosts: 2,
       NumSubch: 1,
       IngressDepth: 4,
@@ -45,10 +51,10 @@ module hf_fv_order
       TrkReserved: 1,
       TrkHostMax: 8,
       HostQDepth: 3,
-      RdCtx: 4,
-      WrCtx: 4,
-      RdCtxHostCap: 3,
-      WrCtxHostCap: 3,
+      RdCtx: 3,
+      WrCtx: 3,
+      RdCtxHostCap: 2,
+      WrCtxHostCap: 2,
       RdCtxRsv: 1,
       WrCtxRsv: 1,
       PendingDepth: 1,
@@ -62,8 +68,39 @@ module hf_fv_order
       SparingEn: 1'b1,
       ExtentMgrEn: 1'b0
   };
+  localparam hf_cfg_t CfgRevert = '{
+      NumHosts: 2,
+      NumSubch: 1,
+      IngressDepth: 4,
+      RspCreditMax: 4,
+      ErrRspDepth: 2,
+      TrkEntries: 16,
+      TrkBanks: 2,
+      TrkReserved: 1,
+      TrkHostMax: 8,
+      HostQDepth: 3,
+      RdCtx: 3,
+      WrCtx: 3,
+      RdCtxHostCap: 2,
+      WrCtxHostCap: 1,
+      RdCtxRsv: 1,
+      WrCtxRsv: 2,
+      PendingDepth: 1,
+      CplDepth: 4,
+      TimeoutPrescale: 16,
+      TimeoutTicks: 15,
+      EventDepth: 4,
+      PoisonDepth: 4,
+      SpareInFlight: 1,
+      ScrubEn: 1'b1,
+      SparingEn: 1'b1,
+      ExtentMgrEn: 1'b0
+  };
+  localparam hf_cfg_t Cfg = Reverts ? CfgRevert : CfgOrder;
   localparam int unsigned RdCtx = Cfg.RdCtx;
   localparam int unsigned WrCtx = Cfg.WrCtx;
+  localparam int unsigned RdIdxW = $clog2(RdCtx);
+  localparam int unsigned WrIdxW = $clog2(WrCtx);
 
   // Context states seen from the ports
   typedef enum logic [1:0] {
@@ -131,11 +168,14 @@ module hf_fv_order
   ctx_state_e [WrCtx-1:0] wr_state_q;
   logic [WrCtx-1:0] wr_line_q;
   logic [WrCtx-1:0] wr_bg_q;
+  logic [WrCtx-1:0] wr_held_q;
 
   // Background request held by the arbiter until it issues or is dropped
   logic bg_wait_q;
   logic bg_line_q;
   logic bg_spare_q;
+  logic bg_demand_q;
+  logic bg_revert_q;
   logic last_bg_q;
 
   // Arbiter history
@@ -179,7 +219,10 @@ module hf_fv_order
     assume ((drop_i & hold) == '0);
     if (b_bg_i) begin
       assume (b_valid_i && !b_squash_i && !bg_parked && !last_bg_q);
-      if (bg_wait_q) assume (b_line_i == bg_line_q && b_spare_i == bg_spare_q);
+      if (bg_wait_q) begin
+        assume (b_line_i == bg_line_q && b_spare_i == bg_spare_q);
+        assume (b_demand_i == bg_demand_q && b_revert_i == bg_revert_q);
+      end
     end
   end
 
@@ -191,9 +234,11 @@ module hf_fv_order
     end else begin
       last_bg_q <= b_bg_i;
       if (b_bg_i) begin
-        bg_wait_q  <= !(bg_issue || bg_drop);
-        bg_line_q  <= b_line_i;
-        bg_spare_q <= b_spare_i;
+        bg_wait_q   <= !(bg_issue || bg_drop);
+        bg_line_q   <= b_line_i;
+        bg_spare_q  <= b_spare_i;
+        bg_demand_q <= b_demand_i;
+        bg_revert_q <= b_revert_i;
       end
     end
   end
@@ -220,8 +265,8 @@ module hf_fv_order
       .b_wbk_i       (1'b0),
       .b_bg_i        (b_bg_i),
       .b_kind_i      (b_kind),
-      .b_demand_i    (1'b0),
-      .b_revert_i    (1'b0),
+      .b_demand_i    (b_demand_i),
+      .b_revert_i    (b_revert_i && Reverts),
       .b_squash_i    (b_squash_i),
       .b_host_i      (b_host),
       .b_desc_i      (b_desc),
@@ -324,41 +369,52 @@ module hf_fv_order
   );
 
   // Release a context only after its record, unmatch before free
-  assign rctx_unmatch_valid = rd_unmatch_pick_i && rd_state_q[rd_unmatch_id_i] == CtxMatching;
-  assign rctx_free_valid = rd_free_pick_i && rd_state_q[rd_free_id_i] == CtxUnmatched;
-  assign wctx_unmatch_valid = wr_unmatch_pick_i && wr_state_q[wr_unmatch_id_i] == CtxMatching &&
+  // A lock is never marked held in the cycle that releases it, because the
+  // sparing engine unlocks a line only after its B has marked it.
+  assign rctx_unmatch_valid = rd_unmatch_pick_i && 32'(rd_unmatch_id_i) < RdCtx &&
+                              rd_state_q[rd_unmatch_id_i] == CtxMatching;
+  assign rctx_free_valid = rd_free_pick_i && 32'(rd_free_id_i) < RdCtx &&
+                           rd_state_q[rd_free_id_i] == CtxUnmatched;
+  assign wctx_unmatch_valid = wr_unmatch_pick_i && 32'(wr_unmatch_id_i) < WrCtx &&
+                              wr_state_q[wr_unmatch_id_i] == CtxMatching &&
                               !wr_bg_q[wr_unmatch_id_i];
-  assign wctx_bg_unmatch_valid = wr_bg_unmatch_pick_i &&
+  assign wctx_bg_unmatch_valid = wr_bg_unmatch_pick_i && 32'(wr_bg_unmatch_id_i) < WrCtx &&
                                  wr_state_q[wr_bg_unmatch_id_i] == CtxMatching &&
                                  wr_bg_q[wr_bg_unmatch_id_i] &&
                                  !(wctx_unmatch_valid && wr_unmatch_id_i == wr_bg_unmatch_id_i);
-  assign wctx_held_valid = wr_held_pick_i && wr_state_q[wr_held_id_i] == CtxMatching &&
-                           wr_bg_q[wr_held_id_i];
-  assign wctx_free_valid = wr_free_pick_i && wr_state_q[wr_free_id_i] == CtxUnmatched;
+  assign wctx_held_valid = wr_held_pick_i && 32'(wr_held_id_i) < WrCtx &&
+                           wr_state_q[wr_held_id_i] == CtxMatching &&
+                           wr_bg_q[wr_held_id_i] &&
+                           !(wctx_bg_unmatch_valid && wr_bg_unmatch_id_i == wr_held_id_i);
+  assign wctx_free_valid = wr_free_pick_i && 32'(wr_free_id_i) < WrCtx &&
+                           wr_state_q[wr_free_id_i] == CtxUnmatched;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_state_q <= {RdCtx{CtxIdle}};
       wr_state_q <= {WrCtx{CtxIdle}};
+      wr_held_q  <= '0;
     end else begin
       if (rctx_free_valid) rd_state_q[rd_free_id_i] <= CtxIdle;
       if (rctx_unmatch_valid) rd_state_q[rd_unmatch_id_i] <= CtxUnmatched;
-      if (rec_rd) rd_state_q[c_rctx[1:0]] <= CtxMatching;
+      if (rec_rd) rd_state_q[c_rctx[RdIdxW-1:0]] <= CtxMatching;
       if (wctx_free_valid) wr_state_q[wr_free_id_i] <= CtxIdle;
       if (wctx_unmatch_valid) wr_state_q[wr_unmatch_id_i] <= CtxUnmatched;
       if (wctx_bg_unmatch_valid) wr_state_q[wr_bg_unmatch_id_i] <= CtxUnmatched;
-      if (rec_wr) wr_state_q[c_wctx[1:0]] <= CtxMatching;
+      if (rec_wr) wr_state_q[c_wctx[WrIdxW-1:0]] <= CtxMatching;
+      if (wctx_bg_unmatch_valid) wr_held_q[wr_bg_unmatch_id_i] <= 1'b0;
+      if (wctx_held_valid) wr_held_q[wr_held_id_i] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rec_rd) begin
-      rd_line_q[c_rctx[1:0]] <= c_desc.line[0];
-      rd_lock_q[c_rctx[1:0]] <= c_rmw;
+      rd_line_q[c_rctx[RdIdxW-1:0]] <= c_desc.line[0];
+      rd_lock_q[c_rctx[RdIdxW-1:0]] <= c_rmw;
     end
     if (rec_wr) begin
-      wr_line_q[c_wctx[1:0]] <= c_desc.line[0];
-      wr_bg_q[c_wctx[1:0]]   <= c_bg;
+      wr_line_q[c_wctx[WrIdxW-1:0]] <= c_desc.line[0];
+      wr_bg_q[c_wctx[WrIdxW-1:0]]   <= c_bg;
     end
   end
 
@@ -369,7 +425,8 @@ module hf_fv_order
     rd_conflict = 1'b0;
     wr_conflict = 1'b0;
     for (int unsigned ctx = 0; ctx < WrCtx; ctx++) begin
-      if (wr_state_q[ctx] == CtxMatching && wr_line_q[ctx] == c_desc.line[0]) begin
+      if (wr_state_q[ctx] == CtxMatching && wr_line_q[ctx] == c_desc.line[0] &&
+          !(c_revert && wr_held_q[ctx])) begin
         rd_conflict = 1'b1;
         wr_conflict = 1'b1;
       end
@@ -387,12 +444,13 @@ module hf_fv_order
     if (rst_ni) begin
       if (rec_rd) begin
         a_read_order : assert (!rd_conflict);
-        a_read_ctx_idle : assert (c_rctx < HF_RCTX_W'(RdCtx) && rd_state_q[c_rctx[1:0]] == CtxIdle);
+        a_read_ctx_idle :
+        assert (c_rctx < HF_RCTX_W'(RdCtx) && rd_state_q[c_rctx[RdIdxW-1:0]] == CtxIdle);
       end
       if (rec_wr) begin
         a_write_order : assert (!wr_conflict);
         a_write_ctx_idle :
-        assert (c_wctx < HF_WCTX_W'(WrCtx) && wr_state_q[c_wctx[1:0]] == CtxIdle);
+        assert (c_wctx < HF_WCTX_W'(WrCtx) && wr_state_q[c_wctx[WrIdxW-1:0]] == CtxIdle);
       end
       a_line_known : assert (!c_valid || c_desc.line[HF_SUB_LINE_W-1:1] == '0);
     end
@@ -401,12 +459,18 @@ module hf_fv_order
   // Show that the checked cases are reached
   logic rd_after_write;
   logic wr_after_read;
+  logic revert_on_held;
   always_comb begin
     rd_after_write = 1'b0;
     wr_after_read  = 1'b0;
+    revert_on_held = 1'b0;
     for (int unsigned ctx = 0; ctx < WrCtx; ctx++) begin
       if (wr_state_q[ctx] == CtxUnmatched && wr_line_q[ctx] == c_desc.line[0] && c_read) begin
         rd_after_write = 1'b1;
+      end
+      if (wr_state_q[ctx] == CtxMatching && wr_held_q[ctx] && wr_line_q[ctx] == c_desc.line[0] &&
+          rec_wr && c_revert) begin
+        revert_on_held = 1'b1;
       end
     end
     for (int unsigned ctx = 0; ctx < RdCtx; ctx++) begin
@@ -424,6 +488,12 @@ module hf_fv_order
       c_bg_dropped : cover (bg_drop);
       c_read_after_write : cover (rd_after_write);
       c_write_after_read : cover (wr_after_read);
+    end
+  end
+
+  if (Reverts) begin : gen_revert_cover
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) c_revert_on_held : cover (revert_on_held);
     end
   end
 
