@@ -1932,11 +1932,13 @@ Formal proofs
 =============
 
 ``make formal`` proves with SymbiYosys, at small sizes, the properties that
-simulation misses most easily: same-line order, exclusive ownership of
+simulation misses most easily: same-line order, with and without the revert
+of a stopped sparing pass, exclusive ownership of
 extents, tracker entries that are never allocated twice, the bounded wait
 of a queue head, one response for every accepted tag, and the time a port
 reset takes to reach done. Each proof is a harness under ``dv/formal/NAME/`` with its
-``NAME.sby``. The harness instantiates the units at a small ``hf_cfg_t``,
+``NAME.sby``, except the revert proof, whose ``revert.sby`` runs the order
+harness with other parameters. The harness instantiates the units at a small ``hf_cfg_t``,
 drives their inputs from free values under the stated assumptions, follows
 the history that a property needs in its own logic, and checks the property
 with immediate assertions, which are all that Yosys takes. The RTL is read
@@ -1953,42 +1955,62 @@ cases fails the target instead of passing it.
 Proofs
 ------
 
-=========== ============================== =================== ======================== ========== =========== ======== ========
-Proof       Property                       Units               Configuration            Engine     Depth       Result   Time (s)
-=========== ============================== =================== ======================== ========== =========== ======== ========
-order       Same-line order at issue,      ``hf_sched_check``, 2 hosts, 4 read and 4    abc pdr,   unbounded,  proved   483
-            context release                ``hf_sched_ctx``    write contexts, pending  cover      cover 20
-                                                               list of 1, scrub and     smtbmc
+=========== ============================== =================== ======================== ========== =========== ========
+Proof       Property                       Units               Configuration            Engine     Depth       Result
+=========== ============================== =================== ======================== ========== =========== ========
+order       Same-line order at issue,      ``hf_sched_check``, 2 hosts, 3 read and 3    abc pdr,   unbounded,  proved
+            context release                ``hf_sched_ctx``    write contexts (1 of     cover      cover 20
+                                                               each reserved), pending  smtbmc
+                                                               list of 1, scrub and
                                                                sparing requests
-tracker     No entry allocated twice,      ``hf_tracker``,     2 hosts, 8 entries in 2  abc pdr,   unbounded,  proved   20
+revert      Same-line order with the       ``hf_sched_check``, 2 hosts, 2 read and 3    abc pdr,   unbounded,  proved
+            revert of a stopped sparing    ``hf_sched_ctx``    write contexts (1 read   cover      cover 20
+            pass free                                          and 2 write reserved),   smtbmc
+                                                               revert bit free
+tracker     No entry allocated twice,      ``hf_tracker``,     2 hosts, 8 entries in 2  abc pdr,   unbounded,  proved
             snapshot held until done       ``hf_trk_snap``     banks, 1 reserved, at    cover      cover 20
                                                                most 4 per host          smtbmc
-ownership   Exclusive copies, grants only  ``hf_ext_mgr``      2 hosts, 1 subchannel,   abc pdr,   unbounded,  proved   54
+ownership   Exclusive copies, grants only  ``hf_ext_mgr``      2 hosts, 1 subchannel,   abc pdr,   unbounded,  proved
             of free extents, every copy                        table word 0 (16         cover      cover 16
             revoked before a release ends                      extents) kept            smtbmc
-progress    A ready head enters the check  ``hf_sched_arb``,   2 hosts, any weights     abc pdr,   unbounded,  proved   6
+progress    A ready head enters the check  ``hf_sched_arb``,   2 hosts, any weights     abc pdr,   unbounded,  proved
             stage within 16 cycles         ``hf_wrr_arb``      fixed per run            cover      cover 24
                                                                                         smtbmc
-tags        One response per accepted      ``hf_host_port``    2-deep ingress and       smtbmc     k-induction proved   203
+tags        One response per accepted      ``hf_host_port``    2-deep ingress and       smtbmc     k-induction proved
             tag, tag held in the table                         error queue, 2 response  yices,     at 8,
             until its response                                 credits, full 256-entry  cover      cover 16
                                                                tag table                smtbmc
-reset       Done within the retirement     ``hf_host_port``,   2-deep ingress, 4        abc pdr,   unbounded,  proved   158
+reset       Done within the retirement     ``hf_host_port``,   2-deep ingress, 4        abc pdr,   unbounded,  proved
             time plus 3 cycles after the   ``hf_host_contain`` tracker entries, full    cover      cover 24
             port enters reset                                  tag table                smtbmc
-=========== ============================== =================== ======================== ========== =========== ======== ========
+=========== ============================== =================== ======================== ========== =========== ========
 
-The times are wall-clock seconds of one ``make -j2 formal`` (proof and cover
-together, about 485 s for the first four) on the eight-core machine while other
-builds held it at a load average of about 35. The tag and port reset proofs
-were timed later under the same load with one
-``make -j2 formal-tags formal-reset`` (about 205 s for both). The
-k-induction of the tag proof took 59 s of processor time in an earlier run
-of the same assertions. Each proof runs on one
-core, and ``-j2`` runs two at a time. The time on an idle two-core machine was
-not measured. The same-line proof alone took 334 s of processor time in an
-earlier run. Each proof has a limit of ``FORMAL_TIMEOUT`` seconds (900 by
-default), and a proof that reaches it fails the target.
+Each proof runs on one core. The table gives the time of every proof, proof
+and cover task together, from one ``make formal-NAME`` per proof under
+``/usr/bin/time``, two proofs at a time, on the eight-core machine while
+other builds raised its load average from near zero to about 12. The
+processor time is the user and system time of the target.
+
+=========== ========== ==============
+Proof       Wall (s)   Processor (s)
+=========== ========== ==============
+order       26         26
+revert      69         68
+tracker     7          7
+ownership   33         32
+progress    3          3
+tags        198        161
+reset       108        100
+=========== ========== ==============
+
+The tag proof is the longest. Its k-induction (74 s) and its cover task
+(85 s) each spend most of their time in the unrolled 256-entry tag table.
+Its cover task with bitwuzla or boolector was stopped after reaching the
+same steps two to three times slower than with yices. Every proof needs
+less than a fifth of the limit of ``FORMAL_TIMEOUT`` seconds (900 by
+default) in processor time, so it would finish within the limit even with
+a quarter of one core. A proof that reaches the limit fails the target.
+The time on a two-core machine was not measured.
 
 Same-line order
 ~~~~~~~~~~~~~~~
@@ -2007,11 +2029,59 @@ are:
   line.
 * Every record takes an idle context.
 
-The revert of a stopped sparing pass is not part of the proof: the harness
-drives its bit low, because a revert passes the lock that its own pass holds
-on the line by design. The unit assertion ``a_line_order`` of
-``hf_sched_ctx`` leaves reverts out for the same reason, so a revert is
-checked only by the sparing tests.
+A revert of a stopped sparing pass is the one exception. It passes the lock
+that its own pass still holds on the line, so a revert record may also meet
+write contexts that are marked held, and nothing else. The unit assertion
+``a_line_order`` of ``hf_sched_ctx`` makes the same exception. The harness
+marks a background write context held in any cycle while it matches, except
+in the cycle that unmatches it, because the sparing engine unlocks a line
+only after the B response that marked it.
+
+Same-line order is proved in two runs of the one harness
+(``dv/formal/order/hf_fv_order.sv``). The order proof ties the revert bit
+low. The revert proof (``dv/formal/revert/revert.sby``) sets the harness
+parameter ``Reverts`` and frees the bit. A revert can meet its held lock only
+if a second background sequence can start while the first holds its write
+context, so that proof keeps two write contexts for background sequences
+and leaves the hosts one write context between them. It has two read
+contexts, one of them reserved. The demand bit is free in both runs.
+
+Three contexts of each kind are enough for the order proof, for these
+reasons:
+
+* Every context is compared with the record by the same logic, and a record
+  conflicts when any one context conflicts with it. A record that passes
+  wrongly is therefore passed by one context, so a fault shows in a pair of
+  one record and one matching context.
+* The pairs are a host command against a context of the same host, of the
+  other host or of a background sequence, for each kind of record and
+  context. With three contexts of each kind, one of them reserved, both hosts
+  can hold a context of either kind at once, or one host two, beside a
+  background sequence, so every pair can occur, and the command issued in the
+  cycle before can be any of them.
+* The free search of the hosts sees an empty table, one free context and a
+  full one, and a host's cap (2) equals the host share of the table, so the
+  cap and the reserve both stop a record, as they do at the built size.
+* The line is one bit, so a record either matches a context or does not,
+  which is all that the comparison distinguishes.
+
+Three contexts leave out the states that need more live contexts, such as
+both hosts at their cap at once. The logic of each context does not depend
+on the table size, so no such state adds a pair, but the proof does not
+cover the counts and caps at those fill levels. The unit assertions
+``a_rd_alloc_ok``, ``a_wr_alloc_ok`` and ``a_bg_reserve`` of
+``hf_sched_ctx`` check them at the built size in simulation. At four read
+and four write contexts the order proof took 352 s on a quiet machine, which
+left too little margin to the limit under load.
+
+The same reasoning holds for the revert proof. There a revert record can
+meet a host read, a host write, a background sequence that is not held and a
+held one, and a host command can meet a held context. Two read contexts, one
+of them reserved, give every read pair, so the proof keeps only the write
+table at three.
+
+The harness follows each context by the index that the check stage records,
+so it makes no assumption about where in a table the reserved contexts sit.
 
 The proof assumes the rules of the arbiter: a parked host is not offered,
 the command behind a head that did not issue is squashed, and a head is
@@ -2169,6 +2239,7 @@ order       ``hf_sched_ctx``             ``a_line_order``, ``a_rd_record_busy``,
 order       ``hf_sched_check``           ``a_failed_head_squashed``, ``a_drop_idle``,
                                          ``a_drop_onehot``
 order       ``hf_sched_arb``             ``a_take_not_parked``
+revert      ``hf_sched_ctx``             ``a_line_order``
 tracker     ``hf_tracker``               ``a_offer_free``, ``a_no_double_offer``,
                                          ``a_free_busy``, ``a_free_owner``
 tracker     ``hf_trk_snap``              ``a_member_held``, ``a_snap_held``
@@ -2220,11 +2291,13 @@ the limit of each proof.
 
 Each proof was also run once on a copy of the RTL with one fault put in, to
 show that it can fail: the check stage without the compare against the
-previous command (order), the tracker offering an entry it already offers
+previous command (order), a revert that passes every matching write context
+and not only the held ones (revert), the tracker offering an entry it already offers
 and a snapshot that misses entries taken in its own cycle (tracker), an add
 accepted on an owned extent and a release that leaves a host read-only
 (ownership), and the weighted arbiter granting one take more than the weight
-(progress). Every one failed.
+(progress). Every one failed. The order and revert faults were run at the
+sizes given above.
 
 The two host port proofs were checked the same way. With the timeout sweep
 allowed to time out a tag in the cycle of its switch response (tags), the
