@@ -73,6 +73,30 @@ A pool-map revoke clears the permission held by any request of the revoked
 extent in either firewall stage, and the permission copy forwards a write to
 a read of the same word in the same cycle.
 
+Timeout sweep
+~~~~~~~~~~~~~
+
+The host port finds timed-out requests with a sweep that reads one tag's
+acceptance stamp per cycle. Cycles are counted here from the first cycle in
+which ``rst_ni`` is high (cycle 0). A port reset moves neither the sweep nor
+the tick count, and only ``rst_ni`` restarts them.
+
+* The tick count in cycle ``n`` is ``floor(n / P) mod 65536`` while
+  ``timeout_prescale`` has held the value ``P`` since reset. A request
+  accepted in cycle ``a`` is stamped with the tick count of cycle ``a``.
+* In cycle ``n`` (``n >= 1``) the sweep judges tag ``(n - 1) mod 256`` against
+  the stamp that it read in cycle ``n - 1``. A tag accepted in cycle ``n - 1``
+  is skipped at that visit, because its stamp was written too late for the read.
+* The tag is due when it is busy, has no timeout pending, the port is neither
+  in reset nor retiring, ``timeout_ticks`` is not zero, and the tick count minus the stamp,
+  modulo 65536, is at least ``timeout_ticks``. A switch response for the tag
+  in the same cycle wins over the timeout.
+* A due tag is marked pending at the end of its visit and staged for the
+  output in the next cycle, lowest waiting tag first. In the cycle after that
+  it is sent when no error response waits, no switch response arrives and the
+  port holds an uncommitted response credit, so ``rsp_valid_o`` carries it
+  three cycles after the visit. Otherwise it waits for such a cycle.
+
 Tracker
 -------
 

@@ -724,6 +724,20 @@ column in this landing. The cost of the column is measured in the verification g
 (see :doc:`verification`, "Mutant stage with one run per row"). M022's loop line moved to line 97 of ``hf_sched_arb.sv``, and its
 row was given the new line.
 
+M010 survived every seed of ``make test-host`` after the port began to
+register ``host_port_rst_i``. The mutant starts the timeout sweep at tag 255,
+so every visit of the sweep comes one cycle later, and a timeout response
+still leaves within the bounds that the interface specification gives. The
+sweep order is now stated in the microarchitecture description (see
+:doc:`microarchitecture`, "Timeout sweep"). From it the host port testbench
+computes the cycle of the timeout response of a single request on a tag drawn
+from the seed, for four requests after a reset of ``rst_ni``, and checks it
+exactly. The mutant sends each of those responses one cycle late, so the
+row's seed kills it, and the row left
+``dv/mutants/known_survivors.tsv``. The check is a check of the documented
+microarchitecture, and a design with another sweep order that keeps the
+interface bounds would fail it as well.
+
 The sparing rows M057 to M060 were moved two lines down, with the same old and
 new text, when two index widths were added to ``hf_sparing.sv``. M060's text
 occurs twice in that file, so it reported ``line-gone`` until it was moved.

@@ -173,6 +173,7 @@ module tb_hf_host_port;
   bit done_model;
   bit junk_in_reset;
   int rst_cycle;
+  int release_cycle;
   int retired_cycle;
   int leave_cycle;
   int done_cycle;
@@ -387,6 +388,7 @@ module tb_hf_host_port;
     clear_model();
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
+    release_cycle = cycle;
 
     // Return a response credit in the first cycle after reset
     rsp_credit = 1'b1;
@@ -984,6 +986,46 @@ module tb_hf_host_port;
              cycle - start);
   endtask
 
+  // Time out single requests and check the cycle of each timeout response
+  // against the sweep order that the microarchitecture description gives.
+  // Cycle n counts the edges since rst_ni rose. The tag is due at its first
+  // visit, in a cycle n with (n - 1) mod 256 equal to the tag, that comes at
+  // least two cycles after acceptance and sees the timeout in ticks of
+  // floor(n / prescale). The response leaves three cycles after that visit.
+  task automatic directed_sweep(int count);
+    int id;
+    int tag;
+    int accept;
+    int visit;
+    $display("host_port: %0d timeouts timed against the sweep at cycle %0d", count, cycle);
+    apply_reset(3);
+    pipe_hold = 1'b1;
+    for (int i = 0; i < count; i++) begin
+      // Vary the acceptance against the sweep and the tick
+      repeat (rand_range(0, 300)) step();
+      while (port_credits == 0) step();
+      tag = rand_range(0, HF_TAGS - 1);
+      send_one(tag, id);
+
+      // Find the visit that times the tag out
+      accept = insts[id].accept_cycle - release_cycle;
+      visit = accept + 2;
+      while ((visit - 1) % HF_TAGS != tag ||
+             visit / int'(prescale) - accept / int'(prescale) < int'(ticks)) begin
+        visit++;
+      end
+
+      wait_done(id, max_timeout() + 16);
+      check(insts[id].rsp_status == HF_ST_TIMEOUT, $sformatf(
+            "tag %0d: answered with status %0d instead of a timeout", tag, insts[id].rsp_status));
+      check(cycle - release_cycle == visit + 3, $sformatf(
+            "tag %0d accepted in cycle %0d: timeout response in cycle %0d, expected %0d",
+            tag, accept, cycle - release_cycle, visit + 3));
+    end
+    pipe_hold = 1'b0;
+    drain(4000);
+  endtask
+
   // Shuffle a fixed mix of windows, so that every seed gets the same amount
   // of free traffic and of each stress mode. Two in five windows are free,
   // and every mode runs with both tag spans.
@@ -1217,6 +1259,9 @@ module tb_hf_host_port;
     directed_reuse(8, 1, 1'b0, HF_OP_WR_PTL);
     directed_reuse(9, 2, 1'b0, HF_OP_RD);
     ticks = 16'd3;
+
+    // Timeout responses in the cycle the sweep order gives
+    directed_sweep(4);
 
     // Timeouts while the host takes no responses
     directed_withheld(40);
