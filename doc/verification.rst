@@ -1985,32 +1985,40 @@ reset       Done within the retirement     ``hf_host_port``,   2-deep ingress, 4
             port enters reset                                  tag table                smtbmc
 =========== ============================== =================== ======================== ========== =========== ========
 
-Each proof runs on one core. The table gives the time of every proof, proof
-and cover task together, from one ``make formal-NAME`` per proof under
-``/usr/bin/time``, two proofs at a time, on the eight-core machine while
-other builds raised its load average from near zero to about 12. The
-processor time is the user and system time of the target.
+Each proof runs on one core. The table gives two runs of every proof, proof
+and cover task together, on the eight-core machine. In the first run each
+proof ran as one ``make formal-NAME`` under ``/usr/bin/time``, two proofs at
+a time, while other builds raised the load average from near zero to about
+12. Its processor time is the user and system time of the target. The
+second run is one ``make -j2 formal`` at a load average of 25 to 29, so
+each of the eight cores was shared three to four times over. It took 774 s
+of wall time and 490 processor seconds for all seven proofs. Its wall times
+are those that the target prints, and its processor times are those in the
+SymbiYosys summaries.
 
-=========== ========== ==============
-Proof       Wall (s)   Processor (s)
-=========== ========== ==============
-order       26         26
-revert      69         68
-tracker     7          7
-ownership   33         32
-progress    3          3
-tags        198        161
-reset       108        100
-=========== ========== ==============
+=========== ========== ============== ========== ==============
+Proof       First run                 Second run, loaded
+----------- ------------------------- -------------------------
+\           Wall (s)   Processor (s)  Wall (s)   Processor (s)
+=========== ========== ============== ========== ==============
+order       26         26             113        34
+revert      69         68             347        109
+tracker     7          7              25         7
+ownership   33         32             93         33
+progress    3          3              11         2
+tags        198        161            486        172
+reset       108        100            375        114
+=========== ========== ============== ========== ==============
 
-The tag proof is the longest. Its k-induction (74 s) and its cover task
-(85 s) each spend most of their time in the unrolled 256-entry tag table.
-Its cover task with bitwuzla or boolector was stopped after reaching the
-same steps two to three times slower than with yices. Every proof needs
-less than a fifth of the limit of ``FORMAL_TIMEOUT`` seconds (900 by
-default) in processor time, so it would finish within the limit even with
-a quarter of one core. A proof that reaches the limit fails the target.
-The time on a two-core machine was not measured.
+The tag proof is the longest. Its k-induction (74 s in the first run) and
+its cover task (85 s) each spend most of their time in the unrolled
+256-entry tag table. Its cover task with bitwuzla or boolector was stopped
+after reaching the same steps two to three times slower than with yices.
+PDR's time on the revert proof varies between runs (68 and 109 processor
+seconds here). Every proof needs less than a fifth of the limit of
+``FORMAL_TIMEOUT`` seconds (900 by default) in processor time, and the
+longest took 486 s on the loaded machine. A proof that reaches the limit
+fails the target. The time on a two-core machine was not measured.
 
 Same-line order
 ~~~~~~~~~~~~~~~

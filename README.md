@@ -123,7 +123,7 @@ return buffer are laid out by their submodules.
 | Port reset while 200 of the port's reads wait behind the corrector | at most 2,048 cycles | 329 cycles | `make test-top` (prst_corrector) |
 | Sparing rate, 256 lines with 40-cycle sequences / 1,024 lines of a rank with a dead device and 80-cycle reads | one line every 4 cycles (0.25 lines a cycle) | 0.177 / 0.053 lines a cycle, limited by the 8 reserved write contexts (known issue) | `make test-sparing` / `make test-top` (spare_rate) |
 | Line and branch coverage of `rtl/` from the top-level tests | at least 90% each, every cover point hit | default 98.3% / 97.7%, minimal 97.9% / 94.0%; 141 of 159 cover points hit, 18 listed as known misses | `make coverage` |
-| Formal proofs (order, revert, tracker, ownership, progress, tags, reset) | every property proved | 7 of 7 proved, the longest (tags) in 198 s and 161 processor seconds | `make formal-NAME` each |
+| Formal proofs (order, revert, tracker, ownership, progress, tags, reset) | every property proved | 7 of 7 proved, the longest (tags) in 198 s and 161 processor seconds, and in 486 s at a load average of 25 to 29 | `make formal-NAME` each, `make -j2 formal` |
 | Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC | every top routed, no DRC, no negative slack | 8 of 26 layout tops pass, 1 failed, 17 not run | `make pnr`, `make pnr-report` |
 | Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | every one of the 25 units has positive slack, the tightest `hf_rsp_switch` at +581 ps; `hf_subch` with its corrector 273,051 cells, tracker 212,533 cells (see `doc/synthesis.rst`) | `make synth` |
 
