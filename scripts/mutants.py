@@ -791,31 +791,48 @@ def run_target(copy, target, log, mark, wrapper, timeout, build_jobs, calls=None
         process = subprocess.Popen(
             command, stdout=handle, stderr=subprocess.STDOUT, env=env, start_new_session=True
         )
-        try:
-            status = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGTERM)
-            try:
-                process.wait(timeout=10)
-            except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-            status = None
+        status, cpu = wait_child(process, time.monotonic() + timeout)
     elapsed = time.monotonic() - started
     if status is None:
-        return "timeout", elapsed
+        return "timeout", elapsed, cpu
     if mark.exists():
-        return "no-build", elapsed
-    return ("survived" if status == 0 else "killed"), elapsed
+        return "no-build", elapsed, cpu
+    return ("survived" if status == 0 else "killed"), elapsed, cpu
+
+
+def wait_child(process, deadline, cancel=None):
+    # Wait for a child started in its own session and return its status and the processor
+    # seconds of it and every descendant it waited for. The status is None when the child
+    # was stopped at the deadline or on cancel.
+    stopped = False
+    while True:
+        pid, status, usage = os.wait4(process.pid, 0 if stopped else os.WNOHANG)
+        if pid == process.pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            cpu = usage.ru_utime + usage.ru_stime
+            return (None if stopped else process.returncode), cpu
+        if not stopped and (time.monotonic() > deadline or (cancel is not None and cancel.is_set())):
+            os.killpg(process.pid, signal.SIGTERM)
+            stopped = True
+            threading.Timer(10, kill_group, (process.pid,)).start()
+            continue
+        time.sleep(0.2)
+
+
+def kill_group(pid):
+    try:
+        os.killpg(pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
 
 
 def prove(config, gold, gate, folder, timeout, jobs, cancel=None, makeflags=None):
     # Run eqy with the unmutated tree as gold and the mutated copy as gate. Given the flags
     # of a job server, eqy's make takes its jobs from it instead of a fixed count.
     if shutil.which("eqy") is None:
-        return False, "eqy is not on PATH"
+        return False, "eqy is not on PATH", 0.0
     if not (gold / config).is_file():
-        return False, f"{config} is missing"
+        return False, f"{config} is missing", 0.0
     if folder.exists():
         shutil.rmtree(folder)
     folder.mkdir(parents=True)
@@ -836,26 +853,15 @@ def prove(config, gold, gate, folder, timeout, jobs, cancel=None, makeflags=None
         )
 
         # Wait for eqy, and stop it at the time-out or when the caller cancels
-        status = None
-        while status is None:
-            try:
-                status = process.wait(timeout=1)
-            except subprocess.TimeoutExpired:
-                stopped = cancel is not None and cancel.is_set()
-                if not stopped and time.monotonic() < deadline:
-                    continue
-                os.killpg(process.pid, signal.SIGTERM)
-                try:
-                    process.wait(timeout=10)
-                except subprocess.TimeoutExpired:
-                    os.killpg(process.pid, signal.SIGKILL)
-                    process.wait()
-                if stopped:
-                    return False, "eqy stopped"
-                return False, f"eqy timed out after {timeout} s"
+        status, cpu = wait_child(process, deadline, cancel)
+    (folder / "cpu").write_text(f"{cpu:.1f}\n")
+    if status is None:
+        if cancel is not None and cancel.is_set():
+            return False, "eqy stopped", cpu
+        return False, f"eqy timed out after {timeout} s", cpu
     if status == 0 and (folder / "run" / "PASS").exists():
-        return True, "eqy PASS"
-    return False, f"eqy exited with {status}, see {folder / 'eqy.log'}"
+        return True, f"eqy PASS in {cpu:.0f} processor seconds", cpu
+    return False, f"eqy exited with {status}, see {folder / 'eqy.log'}", cpu
 
 
 def apply_row(path, row):
@@ -980,7 +986,7 @@ def command_run(args):
             token = slots.take()
             print(f"mutants: baseline {unit}: make {target}", flush=True)
             try:
-                outcome, elapsed = run_target(
+                outcome, elapsed, _ = run_target(
                     folder / "src", target, folder / "run.log", mark, wrapper,
                     args.timeout or 3600, args.build_jobs,
                 )
@@ -1020,6 +1026,7 @@ def command_run(args):
     cost = {r["id"]: sum(f.stat().st_size for f in binaries(r)) for r in pending}
     pending.sort(key=lambda r: (r["id"] not in proofs, -cost[r["id"]]))
     done = [len(results)]
+    usage = {}
     missed = []
 
     def start_proof(row, source, folder):
@@ -1030,7 +1037,7 @@ def command_run(args):
             # The slot taken here is the one eqy's make uses without a token
             token = slots.take(cancel)
             if token is None:
-                result["verdict"] = (False, "eqy not started")
+                result["verdict"] = (False, "eqy not started", 0.0)
                 return
             jobs = "the free job slots" if slots.makeflags else f"{args.proof_jobs} jobs"
             print(f"mutants: {row['id']} running {proofs[row['id']]} on {jobs}", flush=True)
@@ -1051,6 +1058,7 @@ def command_run(args):
         source = folder / "src"
         copy_tree(files, snapshot, source)
         number = apply_row(source / row["file"], row)
+        cpu = {"test": 0.0, "eqy": 0.0}
         if number is None:
             outcome, elapsed = "line-gone", 0.0
         else:
@@ -1075,7 +1083,7 @@ def command_run(args):
             # Run the row's own test and seed first, and the whole target only if it passes
             token = slots.take()
             try:
-                outcome, elapsed = run_target(
+                outcome, elapsed, cpu["test"] = run_target(
                     source, row["target"], folder / "run.log", mark, wrapper, timeout,
                     args.build_jobs, calls, row["run"],
                 )
@@ -1084,11 +1092,12 @@ def command_run(args):
                         f"mutants: {row['id']} survived {row['run']}, running all of "
                         f"{row['target']}", flush=True,
                     )
-                    outcome, more = run_target(
+                    outcome, more, more_cpu = run_target(
                         source, row["target"], folder / "run_all.log", mark, wrapper, timeout,
                         args.build_jobs, calls,
                     )
                     elapsed += more
+                    cpu["test"] += more_cpu
                     missed.append(row["id"])
             finally:
                 slots.give(token)
@@ -1103,8 +1112,9 @@ def command_run(args):
                 if outcome != "survived":
                     cancel.set()
                 thread.join()
+                cpu["eqy"] = result.get("verdict", (False, "", 0.0))[2]
                 if outcome == "survived":
-                    proved, message = result.get("verdict", (False, "eqy did not finish"))
+                    proved, message, _ = result.get("verdict", (False, "eqy did not finish", 0.0))
                     print(f"mutants: {row['id']} {message}", flush=True)
                     if proved:
                         outcome = "equivalent"
@@ -1116,9 +1126,11 @@ def command_run(args):
             moved = "" if number in (None, row["line"]) else f" (now line {number})"
             print(
                 f"mutants: [{done[0]}/{len(rows)}] {row['id']} {row['unit']} "
-                f"{row['file']}:{row['line']}{moved} {outcome} in {format_time(elapsed)}",
+                f"{row['file']}:{row['line']}{moved} {outcome} in {format_time(elapsed)}, "
+                f"processor {cpu['test']:.0f} s" + (f" and eqy {cpu['eqy']:.0f} s" if cpu["eqy"] else ""),
                 flush=True,
             )
+        usage[row["id"]] = cpu
         return row["id"], (outcome, elapsed, number or row["line"])
 
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
@@ -1130,7 +1142,9 @@ def command_run(args):
 
     # Write results and the summary
     with (build / "results.tsv").open("w") as handle:
-        handle.write("id\tunit\tkind\tfile\tline\ttarget\tresult\tseconds\n")
+        handle.write(
+            "id\tunit\tkind\tfile\tline\ttarget\tresult\tseconds\ttest_cpu\teqy_cpu\n"
+        )
         for row in rows:
             outcome, elapsed, number = results[row["id"]]
             if outcome == "survived" and row["id"] in waivers:
@@ -1140,7 +1154,9 @@ def command_run(args):
             results[row["id"]] = (outcome, elapsed, number)
             handle.write(
                 f"{row['id']}\t{row['unit']}\t{row['kind']}\t{row['file']}\t{number}\t"
-                f"{row['target']}\t{outcome}\t{elapsed:.0f}\n"
+                f"{row['target']}\t{outcome}\t{elapsed:.0f}\t"
+                f"{usage.get(row['id'], {}).get('test', 0.0):.0f}\t"
+                f"{usage.get(row['id'], {}).get('eqy', 0.0):.0f}\n"
             )
 
     print()
@@ -1190,6 +1206,11 @@ def command_run(args):
         f"{counts.get('no-build', 0)} no-build, {counts.get('line-gone', 0)} line gone, "
         f"{counts.get('not-rebuilt', 0)} not rebuilt"
     )
+    test_cpu = sum(u["test"] for u in usage.values())
+    eqy_cpu = sum(u["eqy"] for u in usage.values())
+    print(
+        f"mutants: processor time {test_cpu:.0f} s in builds and runs, {eqy_cpu:.0f} s in eqy"
+    )
     print(f"results in {build / 'results.tsv'}")
     print(f"mutants: {passed} passed, {failed} failed")
     return 1 if failed else 0
@@ -1216,7 +1237,7 @@ def command_prove(args):
             continue
         print(f"mutants: {name} running {proofs[name]}", flush=True)
         started = time.monotonic()
-        proved, message = prove(
+        proved, message, _ = prove(
             proofs[name], ROOT, gate, build / name / "eqy", args.timeout, args.jobs
         )
         print(f"mutants: {name} {message} in {format_time(time.monotonic() - started)}")
