@@ -33,3 +33,9 @@ gold-nomatch *.we_i
 [strategy sat]
 use sat
 depth 5
+
+# Prove every net as a whole instead of bit by bit. eqy starts one solver
+# process per partition, and per-bit partitions of the wide data nets cost
+# a thousand or more of them for a few seconds of solving.
+[collect *]
+join *
