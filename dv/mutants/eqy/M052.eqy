@@ -73,3 +73,9 @@ depth 2
 [strategy pdr]
 use sby
 engine abc pdr
+
+# Prove every net as a whole instead of bit by bit. eqy starts one solver
+# process per partition, and per-bit partitions of the wide data nets cost
+# a thousand or more of them for a few seconds of solving.
+[collect *]
+join *
