@@ -767,11 +767,71 @@ def write_wrapper(folder):
     return wrapper
 
 
+def write_object_cache(folder, store):
+    # Wrap the compiler so that the Verilator runtime objects are compiled once per set of
+    # flags. Every mutant build compiles the same runtime files again, and they cost more
+    # than a small unit's own model.
+    real = os.environ.get("VERILATOR") or shutil.which("verilator")
+    result = subprocess.run(
+        [real, "--getenv", "VERILATOR_ROOT"], capture_output=True, text=True
+    )
+    root = result.stdout.strip()
+    if result.returncode != 0 or not root:
+        sys.exit("mutants: verilator --getenv VERILATOR_ROOT failed")
+    store.mkdir(parents=True, exist_ok=True)
+    cache = folder / "objcache"
+    cache.write_text(
+        "#!/bin/sh\n"
+        "# Runtime object cache of the mutant builds\n"
+        f'store="{store}"\n'
+        f'runtime="{Path(root).resolve() / "include"}"\n'
+        "\n"
+        "# Find the output and the source\n"
+        'output=""\n'
+        'previous=""\n'
+        'for argument in "$@"; do\n'
+        '  if [ "$previous" = "-o" ]; then output=$argument; fi\n'
+        "  previous=$argument\n"
+        "done\n"
+        'case "$argument" in\n'
+        '  "$runtime"/*.cpp) ;;\n'
+        '  *) exec $MUTANT_OBJCACHE_NEXT "$@" ;;\n'
+        "esac\n"
+        'case "$output" in\n'
+        "  *.o) ;;\n"
+        '  *) exec $MUTANT_OBJCACHE_NEXT "$@" ;;\n'
+        "esac\n"
+        "\n"
+        "# Key on the flags, with the mutant's own folder left out, and on the source\n"
+        'key=$( { printf "%s\\n" "$@" | sed "s|$MUTANT_SOURCE|@|g"; cat "$argument"; } '
+        "| sha256sum | cut -c1-40)\n"
+        'depend="${output%.o}.d"\n'
+        'if [ -f "$store/$key.o" ] && [ -f "$store/$key.d" ]; then\n'
+        '  cp "$store/$key.d" "$depend" && cp "$store/$key.o" "$output" && exit 0\n'
+        "fi\n"
+        "\n"
+        "# Compile and keep the object, renamed into place so that builds side by side never\n"
+        "# copy half a file\n"
+        '$MUTANT_OBJCACHE_NEXT "$@" || exit $?\n'
+        'if [ -f "$depend" ]; then\n'
+        '  cp "$depend" "$store/$key.d.$$" && mv "$store/$key.d.$$" "$store/$key.d"\n'
+        '  cp "$output" "$store/$key.o.$$" && mv "$store/$key.o.$$" "$store/$key.o"\n'
+        "fi\n"
+        "exit 0\n"
+    )
+    cache.chmod(0o755)
+    return cache
+
+
 def run_target(copy, target, log, mark, wrapper, timeout, build_jobs, calls=None, run=None):
     env = dict(os.environ)
     env["PATH"] = f"{wrapper.parent}{os.pathsep}{env.get('PATH', '')}"
     env["MUTANT_BUILD_MARK"] = str(mark)
     env["MUTANT_BUILD_CALLS"] = str(calls or "")
+    env["MUTANT_SOURCE"] = str(copy)
+    env["MUTANT_OBJCACHE_NEXT"] = os.environ.get("OBJCACHE") or (
+        "ccache" if shutil.which("ccache") else ""
+    )
     # Stop at the first failure even under a make -k that passes its flags down
     command = [
         "make",
@@ -782,6 +842,10 @@ def run_target(copy, target, log, mark, wrapper, timeout, build_jobs, calls=None
         f"VERILATOR={wrapper}",
         f"JOBS={build_jobs}",
         "FAIL_FAST=1",
+        f"OBJCACHE={wrapper.parent / 'objcache'}",
+        # Compile each model as one file, which takes a third of the processor time of the
+        # split files and their precompiled headers
+        "VM_PARALLEL_BUILDS=0",
         target,
     ]
     if run is not None and run != WHOLE_TARGET:
@@ -963,6 +1027,7 @@ def command_run(args):
     # Snapshot the work tree once
     build.mkdir(parents=True, exist_ok=True)
     wrapper = write_wrapper(build / "bin")
+    write_object_cache(build / "bin", build / "objects")
     files = tree_files()
     snapshot = build / "tree"
     print(f"mutants: copying {len(files)} files to {snapshot}")
