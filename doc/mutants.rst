@@ -157,10 +157,26 @@ Under ``make -j`` the script takes one slot of the make job server for every
 mutant it runs, and each mutant's build takes its compile slots from the same
 server, so ``--jobs`` then only bounds the number of open copies. Rows with an
 equivalence proof start first, and then the rows with the largest test
-binaries, so that no long run is left to the end. An object cache does not
-make a mutant's build much cheaper: one changed line renumbers Verilator's
-temporaries, so most of the generated files of the rebuilt binary differ (32
-of 35 files for M020).
+binaries, so that no long run is left to the end.
+
+A mutant's model is compiled as one C++ file. The runner passes
+``VM_PARALLEL_BUILDS=0`` on its make command line, and make hands it down to
+the make that Verilator starts. Split files would not save a compile, because
+one changed line also changes the layout of the model's root class, whose
+header every file includes. M020, for example, changes only 5 of the 32 files
+of the scheduler testbench, but every file is compiled again. One file also
+parses the headers once and needs no precompiled header. The ECC encoder
+testbench compiled in 6 processor seconds as one file and in 24 as split
+files.
+
+The Verilator runtime (``verilated.cpp``, ``verilated_threads.cpp`` and
+``verilated_timing.cpp``) is compiled once for each set of compiler flags.
+The runner sets ``OBJCACHE`` to a small wrapper, which keys each runtime
+object on its compiler arguments (with the mutant's own folder left out) and
+on the runtime source, keeps it in ``build/mutants/objects``, and copies it
+into every later build with the same key. Every other compile is passed on to
+ccache when it is installed, or run directly. The runtime took about 12
+processor seconds in each build, more than the whole model of a small unit.
 
 If the old text is no longer on its recorded line but appears exactly once in
 the file, the mutant is applied there and the run reports the new line number.
@@ -215,8 +231,10 @@ wall-clock timeout is never a kill. Only a testbench's own cycle watchdog turns
 a hang into a failed test. The default limit is four times the unit's baseline
 time, and at least 600 s.
 
-The run prints each mutant as it finishes and a summary table, writes
-``build/mutants/results.tsv``, and ends with the line
+The run prints each mutant as it finishes, with the processor time (user
+and system) of its build and run and of its eqy proof, and a summary table. It
+writes ``build/mutants/results.tsv``, which holds these times in the columns
+``test_cpu`` and ``eqy_cpu``, prints their totals, and ends with the line
 ``mutants: N passed, M failed``. It exits nonzero if any row failed, and a run
 that selects no rows fails. No-build
 and line-gone rows are listed separately, and you must remove them from the
@@ -393,36 +411,36 @@ You can run the proofs alone, without the unit tests::
 
    * - Id
      - Unit and module
-     - Run time
+     - Processor time
      - Scope
    * - M016
      - tracker, ``hf_tracker``
-     - about 19 min
+     - 95 s
      - 2 hosts, 2 banks, 16 entries, one subchannel, RAM macros as black
        boxes
    * - M022
      - sched, ``hf_sched_arb``
-     - about 1 min
+     - 18 s
      - default configuration
    * - M030
      - retpath, ``hf_rmw``
-     - about 2 min
+     - 14 s
      - default configuration
    * - M035
      - errmgr, ``hf_err_evq``
-     - about 1 min
+     - 21 s
      - default configuration, event FIFO mapped to flops
    * - M044
      - sched, ``hf_sched_check``
-     - about 40 s
+     - 18 s
      - 2 hosts, 8 read and 8 write contexts, pending flags start at zero
    * - M051
      - extent, ``hf_ext_mgr``
-     - about 2 min
+     - 14 s
      - default configuration, table RAM macros as black boxes
    * - M052
      - extent, ``hf_pool_map``
-     - about 15 min
+     - 509 s
      - default configuration, table macro split into a black-box array and
        its read register, manager starts idle
 
@@ -435,19 +453,27 @@ argument does not depend on the host count. The RAM macros are black boxes,
 so the proof also shows that their ports see identical values. The nets from
 the bank's host map to its write enable and write address are left unmatched,
 because eqy would otherwise cut them apart and find a bank index that is read
-in a cycle where no host is offered the bank. The run times were measured with
-two eqy jobs on a shared machine.
+in a cycle where no host is offered the bank.
+
+Every configuration ends with a ``[collect *]`` section that joins the bits of
+each matched net into one partition. By default eqy proves each bit of a
+matched net as a partition of its own and starts a solver process for each,
+and with 512-bit lines nearly all of a proof's time went into starting those
+processes. Joined, M016 has 329 partitions instead of about 12,000 and M030
+40 instead of 1,668, and M030 fell from 121 to 14 processor seconds. The
+joined M030 configuration reports FAIL for a gate whose merge loop takes the
+byte where the mask is clear, so the proof is not vacuous. The processor times
+in the table were measured with one eqy job on a shared machine, each with the
+unit's own copy of the RTL as gold and the mutated copy as gate (``prove
+--ids``).
 
 The M016 configuration was not reduced further, because the write buffer's
-data width, which drives the partition step, is a package constant that
-``-G`` cannot change. Merging the partitions of the
-write buffer's data and mask nets was tried to cut the 12,000 partitions. With
-every net of the write buffer merged, the partition step crashed. With only
-the data and mask nets merged, it gave 2,394 partitions after an 80-second
-partition step, but the merged read data partition was still not proved after
-three and a half minutes, so the run was stopped and the configuration was
-left as it was. The M052 proof was not reduced either, because the size of
-the extent table is also a package constant.
+data width is a package constant that ``-G`` cannot change. Merging whole
+groups of partitions in a ``[partition]`` section was tried first and did not
+help. With every net of the write buffer merged, the partition step crashed,
+and with only the data and mask nets merged, the merged read data partition
+was not proved within three and a half minutes. The M052 proof was not reduced
+either, because the size of the extent table is also a package constant.
 
 M044 changes the reset value of a flop, so its proof is sequential and starts
 from a known state. The configuration gives the pending flags their reset value

@@ -1575,10 +1575,13 @@ runner keeps each mutant's compile small.
   include the mutated file. A mutant of ``hf_addr_decode`` rebuilds one small
   testbench, and a mutant of ``hf_host_port`` rebuilds only the host port
   testbench instead of all four.
-* ccache does not make the rebuilt binary much cheaper. One changed line
-  renumbers Verilator's temporaries, and 32 of the 35 generated files of the
-  scheduler testbench differed for M020 with ungrouped output (8 of 11 with
-  the default grouping).
+* Each mutant's model is compiled as one C++ file (``VM_PARALLEL_BUILDS=0``),
+  and the Verilator runtime objects are compiled once per set of flags and
+  then copied, through a compiler wrapper in ``OBJCACHE`` (see
+  :doc:`mutants`, Running the mutants). ccache would not help the model
+  itself. M020 changes 5 of the 32 generated files of the scheduler
+  testbench, but it also changes the member layout in the root class header,
+  which every file includes, so all of them are compiled again.
 * The unit testbenches that run for only seconds are compiled without
   optimization (host, scheduler, subchannel, return path, ECC, scrubber,
   sparing, error manager, register block, and as before the primitives and
@@ -1597,9 +1600,14 @@ runner keeps each mutant's compile small.
   ``make ci`` does not carry over. A survivor still runs every test and seed.
 * The proof of a row in ``dv/mutants/equivalent.tsv`` starts beside its test
   and is stopped if the test kills the mutant. eqy runs its partitions under
-  the CI job server, so the M016 proof (about 12,000 partitions after a
-  three-minute partition step) spreads over every slot that is free while it
+  the CI job server, so a proof spreads over every slot that is free while it
   runs.
+* Each proof joins the bits of every matched net into one partition, because
+  eqy starts a solver process per partition and the per-bit partitions of the
+  512-bit data nets made up nearly all of a proof's time (see
+  :doc:`mutants`, Equivalence proofs).
+* The runner reports the processor time of every row's build and run and of
+  its proof, and the totals of the stage.
 
 Measured stage times
 ~~~~~~~~~~~~~~~~~~~~

@@ -843,8 +843,8 @@ def run_target(copy, target, log, mark, wrapper, timeout, build_jobs, calls=None
         f"JOBS={build_jobs}",
         "FAIL_FAST=1",
         f"OBJCACHE={wrapper.parent / 'objcache'}",
-        # Compile each model as one file, which takes a third of the processor time of the
-        # split files and their precompiled headers
+        # Compile each model as one file. A mutant changes the root header that every split
+        # file includes, so split files only add header parses and precompiled headers.
         "VM_PARALLEL_BUILDS=0",
         target,
     ]
