@@ -27,13 +27,16 @@ TOP_COVER_FLAGS ?= --coverage-line --coverage-user --coverage-per-instance -LDFL
 # the calling make's job server. Code that runs once at start-up, and the test program
 # (dv/tb/cold_objs.mk), is compiled without optimization to save build time. The model
 # itself is compiled at -O1, because gcc spends about four times as long on the generated
-# files at -O2 and that costs more than the slower tests.
+# files at -O2 and that costs more than the slower tests. The alias query limit stops gcc's
+# value numbering from walking the long straight-line evaluation functions, which took half
+# the compile time of the largest files and barely changes the object code.
 TOP_VFLAGS := +incdir+$(CURDIR)/dv/tb --cc --exe --main --timing --assert --x-assign unique \
               --x-initial unique -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
               --top-module hf_tb_top --output-groups 0 $(TOP_COVER_FLAGS) -CFLAGS -I$(CURDIR)/dv/model \
               -CFLAGS -I$(CURDIR)/sw/include
 TOP_CXX_FLAGS := -f Vhf_tb_top.mk -f $(CURDIR)/dv/tb/cold_objs.mk VM_PARALLEL_BUILDS=1 \
-                 OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2
+                 "OPT_FAST=-O1 --param=sccvn-max-alias-queries-per-access=50" OPT_SLOW=-O0 \
+                 OPT_GLOBAL=-O2
 
 # Verilate and compile one build; a make without a job server compiles JOBS files at a time
 define TOP_BUILD
