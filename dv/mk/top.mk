@@ -11,6 +11,9 @@ TOP_C_FILES := dv/model/hf_rs.c dv/model/hf_model.c dv/model/hf_model_err.c dv/t
 TOP_LIST := dv/tests/top_tests.txt
 TOP_KNOWN := dv/tests/known_issues.txt
 TOP_RUN_JOBS ?= $(JOBS)
+# The longest tests, started first in this order
+TOP_FIRST := timeout random_all prst_rmw_abort prst_rmw_drain prst_rmw_fatal throughput_dead \
+             prst_target_low throughput random prst_target_drain prst_target_abort withhold
 TOP_SRCS := $(shell cat $(TOP_RTL_F)) $(TOP_TB_FILES) $(TOP_C_FILES) dv/model/hf_rs.h \
             dv/model/hf_model.h dv/tb/hf_tb_tests_regs.svh dv/tb/hf_tb_tests_ext.svh \
             dv/tb/hf_tb_tests_contain.svh dv/tb/hf_tb_tests_corr.svh sw/include/hf_pmc_regs.h \
@@ -64,15 +67,15 @@ $(TOP_MIN_DIR)/Vhf_tb_top: $(TOP_SRCS) dv/mk/top.mk
 	$(call TOP_BUILD,minimal,+define+HF_BUILD_MINIMAL)
 
 test-top-default: $(TOP_DIR)/Vhf_tb_top
-	dv/tb/run_tests.sh $< $(TOP_LIST) $(TOP_KNOWN) default $(TOP_RUN_JOBS)
+	dv/tb/run_tests.sh $< $(TOP_LIST) $(TOP_KNOWN) default $(TOP_RUN_JOBS) "$(TOP_FIRST)"
 
 test-top-minimal: $(TOP_MIN_DIR)/Vhf_tb_top
-	dv/tb/run_tests.sh $< $(TOP_LIST) $(TOP_KNOWN) minimal $(TOP_RUN_JOBS)
+	dv/tb/run_tests.sh $< $(TOP_LIST) $(TOP_KNOWN) minimal $(TOP_RUN_JOBS) "$(TOP_FIRST)"
 
 # Build both binaries side by side, then run the tests
 test-top:
 	+$(MAKE) -j$(JOBS) --no-print-directory $(TOP_DIR)/Vhf_tb_top $(TOP_MIN_DIR)/Vhf_tb_top
 	@status=0; \
-	dv/tb/run_tests.sh $(TOP_DIR)/Vhf_tb_top $(TOP_LIST) $(TOP_KNOWN) default $(TOP_RUN_JOBS) || status=1; \
-	dv/tb/run_tests.sh $(TOP_MIN_DIR)/Vhf_tb_top $(TOP_LIST) $(TOP_KNOWN) minimal $(TOP_RUN_JOBS) || status=1; \
+	dv/tb/run_tests.sh $(TOP_DIR)/Vhf_tb_top $(TOP_LIST) $(TOP_KNOWN) default $(TOP_RUN_JOBS) "$(TOP_FIRST)" || status=1; \
+	dv/tb/run_tests.sh $(TOP_MIN_DIR)/Vhf_tb_top $(TOP_LIST) $(TOP_KNOWN) minimal $(TOP_RUN_JOBS) "$(TOP_FIRST)" || status=1; \
 	exit $$status

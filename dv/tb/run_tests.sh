@@ -7,6 +7,7 @@ list=$2
 known=$3
 build=$4
 jobs=${5:-4}
+first=${6:-}
 dir=$(dirname "$binary")
 
 # Pick the tests of this build
@@ -19,6 +20,13 @@ echo "top ($build): running $(wc -l < "$jobs_file") tests, $jobs at a time"
 while read -r name seed; do
   rm -f "$dir/$name.$seed.log" "$dir/$name.$seed.log.rc" "$dir/$name.$seed.dat"
 done < "$jobs_file"
+
+# Start the tests named in the first list ahead of the rest, longest first, so that no long
+# test starts last and runs alone at the end
+order_file="$dir/tests_order.txt"
+awk -v first="$first" 'BEGIN { n = split(first, names, " "); for (i = 1; i <= n; i++) rank[names[i]] = i }
+  { print ($1 in rank ? rank[$1] : n + 1), NR, $0 }' "$jobs_file" | sort -k1,1n -k2,2n |
+  cut -d " " -f 3- > "$order_file"
 
 # Run them in parallel, one log per test. Under a make job server each worker holds one of
 # its slots until the list is done (scripts/run_slot.py).
@@ -33,7 +41,7 @@ run_one() {
 }
 export -f run_one
 export binary dir build
-python3 "$slot_runner" "$jobs" bash -c 'run_one "$0" "$1"' < "$jobs_file"
+python3 "$slot_runner" "$jobs" bash -c 'run_one "$0" "$1"' < "$order_file"
 
 # Summarize; a test whose unit the build leaves out reports itself as not applicable
 status=0
