@@ -1276,6 +1276,41 @@ reads at the corrector, because the bind ports see only the unit they are
 bound into. ``prst_corrector`` is the test that places the reads behind the
 corrector.
 
+Queues that cannot fill
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Three of the queues that carry ``queue_full`` cannot fill by construction.
+Their cover points are excluded, and each is replaced by a concurrent
+assertion in the unit, so every test checks the argument below.
+
+=============================== ============================================== ========================
+Queue                           Why it cannot fill                             Assertion
+=============================== ============================================== ========================
+Write data fetch queue          Write buffer data returns exactly 2 cycles     ``a_fetch_timing``,
+(``u_fetch_fifo`` of            after its grant, so at most 2 of the 3         ``a_fetch_count``
+``hf_sched_issue``)             entries are ever in use
+Merge queue (``u_merge`` of     Every merge slot belongs to a partial write,   ``a_merge_wctx_bound``,
+``hf_rdbuf_release``)           scrub or sparing sequence (opcode              ``a_merge_never_full``
+                                ``HF_OP_WR_PTL``), which holds one write
+                                context from its issue until after its
+                                write-back has left the merge unit. The 64
+                                write contexts bound the 128 entries
+Order queue (``u_order`` of     The release waits only for a slot that is in   ``a_order_never_full``
+``hf_rdbuf_slots``)             the corrector. While a line waits for the
+                                corrector's input, nothing behind it is
+                                written, and once it is taken it returns
+                                within the corrector's latency (29 to 44
+                                cycles in ``make test-corr``), because the
+                                corrector takes at most one line every 4
+                                cycles and its output is never stalled. At
+                                most one line arrives per cycle, so the queue
+                                holds about 50 of its 128 entries at most
+=============================== ============================================== ========================
+
+The order queue argument rests on the corrector's latency, which is
+measured and asserted (48 cycles) only for a line that enters an empty
+corrector. ``a_order_never_full`` checks the consequence in every test.
+
 Exclusions
 ~~~~~~~~~~
 
@@ -1285,10 +1320,11 @@ points of ``rtl/`` from the percentages, and a ``cover`` exclusion removes a
 cover point from the hit check. An exclusion that matches nothing fails the
 target, so the file cannot keep stale lines.
 
-The file holds four exclusions, the line and branch points of the macro
-selection functions in ``hf_ram_1p`` and ``hf_ram_1r1w``. Verilator counts
-them, but they run only at elaboration to set local parameters. No cover
-point is excluded.
+The file holds seven exclusions. Four are the line and branch points of the
+macro selection functions in ``hf_ram_1p`` and ``hf_ram_1r1w``. Verilator
+counts them, but they run only at elaboration to set local parameters. The
+other three are the ``queue_full`` points of the queues that cannot fill
+(see Queues that cannot fill).
 
 Coverage results
 ~~~~~~~~~~~~~~~~

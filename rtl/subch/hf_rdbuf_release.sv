@@ -432,6 +432,13 @@ module hf_rdbuf_release
   assert property (@(posedge clk_i) disable iff (!rst_ni) (cpl_push & cpl_full) == '0);
   a_merge_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) merge_push |-> !merge_full);
+
+  // Every merge slot belongs to a sequence that holds a write context until its write-back
+  // has left the merge unit, so the queue holds at most WrCtx slots and never fills
+  a_merge_wctx_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(merge_count) <= Cfg.WrCtx);
+  a_merge_never_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !merge_full);
   a_skid_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) skid_push |-> !skid_full);
 

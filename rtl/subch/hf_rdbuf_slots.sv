@@ -408,6 +408,11 @@ module hf_rdbuf_slots
   // Queues never overflow because of the context caps
   a_order_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) arrival_write |-> !order_full);
+
+  // Only a slot that waits for the corrector holds up the release, and the corrector
+  // returns each line within its latency, so far fewer lines than slots arrive meanwhile
+  a_order_never_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !order_full);
   a_arrival_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) arrival_push |-> !arrival_full);
   a_r_hold :
