@@ -382,7 +382,9 @@ rst_first          ``rst_ni`` in mid-traffic, twice. An ID read has its setup
                    cycle of its first credit
 prst_abort         Every port in turn reset in abort mode under random
                    traffic, with a request in the cycle of the first credit
-                   and progress of the other hosts during the reset
+                   and progress of the other hosts during the reset, then
+                   one more reset of a port that has stopped its traffic and
+                   holds no entry
 prst_drain         The same in drain mode
 prst_pulse         A 20-cycle pulse on the reset input with slow memory, then
                    every tag that was outstanding reused at once, twice

@@ -325,7 +325,32 @@
     drain();
   endtask
 
-  // Reset every port in turn in one mode under random traffic
+  // Reset a port that holds no entry while the others keep their traffic. The settle time
+  // lets the last tracker frees of the port's answered requests arrive first.
+  task automatic idle_port_reset(int host, string label);
+    longint others = others_responses(host);
+    gen_en[host] = 1'b0;
+    wait_host_idle(host);
+    run_cycles(100);
+    $display("[%0d] %s: idle reset of host %0d", cycle, label, host);
+    raise_port_reset(host);
+    if (prst_old[host] != 0) begin
+      tb_error($sformatf("%s: host %0d had %0d requests outstanding at its idle reset", label, host,
+                         prst_old[host]));
+    end
+    push_first(host);
+    lower_port_reset(host, 1 + rng_below(rng, 60));
+    wait_port_back(host);
+    check_retire(host, label);
+    check_first_request(host, label);
+    if (others_responses(host) == others) begin
+      tb_error($sformatf("%s: other hosts made no progress while host %0d reset", label, host));
+    end
+    wait_host_idle(host);
+    gen_en[host] = 1'b1;
+  endtask
+
+  // Reset every port in turn in one mode under random traffic, then one idle port
   task automatic test_prst_each(bit drain_mode);
     longint others;
     string label = drain_mode ? "prst_drain" : "prst_abort";
@@ -346,6 +371,8 @@
       end
       run_cycles(800 + rng_below(rng, 400));
     end
+    idle_port_reset(rng_below(rng, NumHosts), label);
+    run_cycles(500);
     drain();
   endtask
 
