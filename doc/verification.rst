@@ -1313,6 +1313,23 @@ The order queue argument rests on the corrector's latency, which is
 measured and asserted (48 cycles) only for a line that enters an empty
 corrector. ``a_order_never_full`` checks the consequence in every test.
 
+Cover point tests
+~~~~~~~~~~~~~~~~~
+
+The short tests in ``dv/tb/hf_tb_tests_cover.svh`` reach cover points that
+the other tests miss. They run on the default build, and their responses
+are checked against the model like those of every other test.
+
+============= ===================================================================
+Test          Stimulus and checks
+============= ===================================================================
+rmw_backup    Twelve partial writes from each of hosts 0 and 1, and reads of
+              hosts 2 and 3, on subchannel 4 while its AW channel is stopped
+              for 400 cycles. No partial write may complete meanwhile. The
+              write-backs fill the merge unit's output queue. After AW is
+              released every line is read, merged and read again
+============= ===================================================================
+
 Exclusions
 ~~~~~~~~~~
 

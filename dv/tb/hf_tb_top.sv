@@ -1115,6 +1115,7 @@ module hf_tb_top;
   `include "hf_tb_tests_ext.svh"
   `include "hf_tb_tests_scrub.svh"
   `include "hf_tb_tests_random.svh"
+  `include "hf_tb_tests_cover.svh"
 
   initial begin
     int corrector;
@@ -1209,6 +1210,7 @@ module hf_tb_top;
       "spare_stop": test_spare_stop();
       "patrol": test_patrol();
       "random_all": test_random_all();
+      "rmw_backup": test_rmw_backup();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     drain();
