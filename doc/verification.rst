@@ -1328,6 +1328,15 @@ rmw_backup    Twelve partial writes from each of hosts 0 and 1, and reads of
               for 400 cycles. No partial write may complete meanwhile. The
               write-backs fill the merge unit's output queue. After AW is
               released every line is read, merged and read again
+spare_patrol  Sparing of 384 lines of subchannel 6 rank 0, whose line 37
+              fails its first sparing write-back, with the patrol running
+              every 2 cycles from line 0, so that a patrol scrub may meet a
+              line that sparing holds locked. Then a second device of the
+              spared rank flips one symbol, and reads and partial writes of
+              spared lines are corrected in the spared layout. The rank,
+              ``SPARE_MARK``, the stored lines and the scrub counters are
+              compared with the model. The test fails on the model's check
+              of background writes (see ``dv/tests/known_issues.txt``)
 ============= ===================================================================
 
 Exclusions

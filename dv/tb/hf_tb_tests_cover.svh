@@ -49,3 +49,87 @@
     end
     wait_idle();
   endtask
+
+  // A patrol that runs into the sparing window, then a further error on the spared lines.
+  // Sparing of one rank starts with a write-back that fails once, so the lines above it stay
+  // locked until its retry passes. The patrol, started at line 0 behind the watermark, catches
+  // up with those lines, and a scrub of one must end unwritten. Once the rank is spared, a
+  // second device of the rank flips a symbol, so reads of the spared lines are corrected in
+  // the spared layout.
+  task automatic test_spare_patrol();
+    int Subch = 6;
+    int Rank = 0;
+    int Host = 0;
+    int Failing = 2;
+    int Second = 7;
+    int Limit = 383;
+    longint ErrLine = 37;
+    longint took;
+    logic [HF_APB_DATA_W-1:0] lines_before;
+    logic [HF_APB_DATA_W-1:0] lines_after;
+
+    if (!needs_units(1'b1, 1'b1)) return;
+    scrub_setup(20, Limit);
+    for (int i = 0; i <= Limit; i++) push(Host, HF_OP_WR, host_addr(Subch, longint'(i)));
+    wait_host_idle(Host);
+    wr_latency[Subch] = 10;
+    latency_jitter[Subch] = 80;
+    reorder[Subch] = 1'b1;
+    hf_model_set_write_err_once(Subch, ErrLine);
+    collect_events(EvqStored + 1);
+    ev_got1.delete();
+    ev_got0.delete();
+    mon_start();
+    mark_device(Host, Subch, Rank, Failing, 8);
+
+    // Clear the fault so the patrol reads write nothing back, then start the patrol
+    hf_model_clear_faults();
+    set_patrol(1'b1, 2);
+    for (int i = 0; i < 32; i++) begin
+      push(Host, HF_OP_RD, host_addr(Subch, longint'(rng_below(rng, Limit + 1))));
+    end
+    spare_poll(Subch, Rank, SpareBound, 1'b1, took);
+    set_patrol(1'b0, 2);
+    wait_idle();
+    run_cycles(ScrubSettle);
+    if (hf_model_write_err_fired(Subch, ErrLine) != 1) begin
+      tb_error("spare_patrol: the sparing write-back of the errored line never failed");
+    end else begin
+      tb_pass();
+    end
+    spare_settle(Subch, Rank, 1);
+    collect_events(EvqStored + 1);
+    ev_got1.delete();
+    ev_got0.delete();
+
+    // One flipped symbol on a second device of the spared rank. The threshold is raised
+    // first, because the second device must not be marked.
+    err_setup(ThresholdOff);
+    reg_read(corr_lines_reg(Subch), lines_before);
+    hf_model_set_fault(Subch, Rank, Second, FaultXor, symbol_pattern(1));
+    for (int i = 0; i < 24; i++) push(Host, HF_OP_RD, host_addr(Subch, longint'(16 * i)));
+    for (int i = 0; i < 8; i++) begin
+      push(Host, HF_OP_WR_PTL, host_addr(Subch, longint'(16 * i + 1)), rng_next(rng) | 64'h1);
+      push(Host, HF_OP_RD, host_addr(Subch, longint'(16 * i + 1)));
+    end
+    wait_host_idle(Host);
+    run_cycles(ScrubSettle);
+    reg_read(corr_lines_reg(Subch), lines_after);
+    $display("[%0d] spare_patrol: CORR_LINES[%0d] %0d before and %0d after the reads of spared lines",
+             cycle, Subch, lines_before, lines_after);
+    if (lines_after == lines_before) begin
+      tb_error("spare_patrol: no read of a spared line was corrected");
+    end else begin
+      tb_pass();
+    end
+
+    // Read the lines again without the fault
+    hf_model_clear_faults();
+    for (int i = 0; i < 24; i++) push(Host, HF_OP_RD, host_addr(Subch, longint'(16 * i)));
+    wait_host_idle(Host);
+    run_cycles(ScrubSettle);
+    check_scrub_follow(1'b1);
+    collect_events(EvqStored + 1);
+    ev_got1.delete();
+    ev_got0.delete();
+  endtask

@@ -1211,6 +1211,7 @@ module hf_tb_top;
       "patrol": test_patrol();
       "random_all": test_random_all();
       "rmw_backup": test_rmw_backup();
+      "spare_patrol": test_spare_patrol();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     drain();

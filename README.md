@@ -132,6 +132,7 @@ return buffer are laid out by their submodules.
 | Item | Reason |
 |---|---|
 | Background writes | The model follows every scrub and sparing write-back through port resets, map and extent commits, early failed-device marking and error injection, and every top-level test fails on a write it cannot account for. The subchannel port does not show which reads belong to a background sequence, because the interface specification reserves contexts for them but not their IDs. A scrub read that writes nothing can therefore be taken for an expected host read, and until the ports show a marking the model accepts a scrub with or without the normal layout's demand record. A test that ends with a whole-rank sparing run going (`random`, `throughput_dead`, `prst_rmw_*`, `prst_corrector`) does not close its open reads (`doc/verification.rst`, Limits). |
+| Spared-line scrubs | `spare_patrol` fails. Demand scrubs of host reads that a second device makes correctable on a spared rank write back lines the model takes for lines with no demand record due, and the patrol on the subchannel being spared shows scrub reads the model cannot place, as in `random_all`. Whether the model or the design is at fault is not known (`dv/tests/known_issues.txt`). |
 | Demand scrub records | A demand scrub's record changes no count, bucket, line counter or event, and only enters an uncorrectable or unreadable line in the poison list. A line corrected by its host read that has become uncorrectable by its demand scrub is poisoned and listed, but counts as corrected only. Such a record lost at a full input queue of the error manager loses its poison entry without an overflow count. The demand scrub of the read that marks a device can read in either layout, which the model cannot follow, so the tests mark devices with a partial write. A line corrected on the failed group alone adds to the counts on every read without an event. |
 | Sparing rate | The target is the corrector's rate of one line every 4 cycles. A line in flight holds one of the 8 write contexts that each subchannel reserves for background sequences until the watermark passes it, so the engine keeps at most 8 lines in flight. More would let OKAY lines above a failed line hold the whole reserve and stall its retry for good. The unit testbench reaches 0.177 lines a cycle with 40-cycle sequences (0.348 with a reserve of 16), and the top level 0.053 with 80-cycle reads (`doc/microarchitecture.rst`). |
 | Sparing stop | A revert of a stopped pass whose write-back always fails is retried without limit and keeps its line locked, so that rank's pass never ends. This takes a second line that fails for good after its sparing write-back was answered OKAY. A write-back answered with an error is taken to leave the line as stored before. |
