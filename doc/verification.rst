@@ -350,9 +350,12 @@ inject_poison        Injection into device 3 on full and partial writes, read
                      fault on device 8 of the same rank. The model must find
                      every first read corrected and every second read
                      uncorrectable, and the second reads must return poison
-timeout              Host 0 withholds its response credits past the timeout, then
-                     every held request must end with ``HF_ST_TIMEOUT`` and its
-                     tags are reused at once
+timeout              Checked random traffic of hosts 1 to 7, then every host
+                     withholds its response credits past the timeout (40
+                     requests of host 0 and 8 of each other host). Every held
+                     request must end with ``HF_ST_TIMEOUT``, and the tags are
+                     reused at once. No response moves during the hold, so
+                     the stall watchdog is stretched over it
 corr_latency         Forty unloaded reads from host 0 over every subchannel,
                      first clean and then with one device of the line's rank
                      garbled (each device in turn). The cycles added by

@@ -1064,33 +1064,62 @@ module hf_tb_top;
     proto_finish(victim);
   endtask
 
-  // Requests held past their timeout by withheld response credits
+  // Requests held past their timeout by withheld response credits, on every host
   task automatic test_timeout();
-    int count = 40;
+    int count[NumHosts];
+    longint traffic_count[NumHosts];
+
+    // Checked traffic of hosts 1 to 7 before the hold
     for (int h = 1; h < NumHosts; h++) begin
       random_traffic(h);
       issue_pct[h] = 5;
       miss_pct[h]  = 0;
+      traffic_count[h] = rsp_count[h];
     end
-    timeout_ok[0]  = 1'b1;
-    credit_hold[0] = 1'b1;
-    for (int i = 0; i < count; i++) begin
-      push(0, hf_opcode_e'(rng_below(rng, 3)), any_addr(), rng_next(rng) | 64'h1);
+    run_cycles(PartitionLoadCycles + 1500);
+    for (int h = 1; h < NumHosts; h++) gen_en[h] = 1'b0;
+    wait_idle();
+    for (int h = 1; h < NumHosts; h++) begin
+      if (rsp_count[h] == traffic_count[h]) begin
+        tb_error($sformatf("timeout: host %0d got no response before the hold", h));
+      end
     end
-    run_cycles(PartitionLoadCycles + TimeoutCycles + 4 * Cfg.TimeoutPrescale);
-    $display("[%0d] timeout: host 0 returns its response credits", cycle);
-    credit_hold[0] = 1'b0;
-    credit_pct[0]  = 100;
-    wait_host_idle(0);
-    if (timeout_count[0] != longint'(count)) begin
-      tb_error($sformatf("timeout: %0d of %0d held requests timed out", timeout_count[0], count));
-    end else begin
-      tb_pass();
+
+    // Every host withholds its response credits. A port still holding credits of the traffic
+    // before answers that many requests normally, so each host sends as many more. No
+    // response can move once they are used, so the watchdog is stretched over the hold.
+    for (int h = 0; h < NumHosts; h++) begin
+      count[h] = (h == 0) ? 40 : 8;
+      timeout_ok[h] = 1'b1;
+      credit_hold[h] = 1'b1;
+      for (int i = 0; i < count[h] + rsp_given[h]; i++) begin
+        push(h, hf_opcode_e'(rng_below(rng, 3)), any_addr(), rng_next(rng) | 64'h1);
+      end
+    end
+    watchdog_limit = TimeoutCycles + 4 * Cfg.TimeoutPrescale + WatchdogLimit;
+    run_cycles(TimeoutCycles + 4 * Cfg.TimeoutPrescale);
+    $display("[%0d] timeout: every host returns its response credits", cycle);
+    for (int h = 0; h < NumHosts; h++) begin
+      credit_hold[h] = 1'b0;
+      credit_pct[h]  = 100;
+    end
+    wait_idle();
+    watchdog_limit = WatchdogLimit;
+    for (int h = 0; h < NumHosts; h++) begin
+      if (timeout_count[h] != longint'(count[h])) begin
+        tb_error($sformatf("timeout: host %0d, %0d of %0d held requests timed out", h,
+                           timeout_count[h], count[h]));
+      end else begin
+        tb_pass();
+      end
     end
 
     // Reuse the tags at once
     for (int i = 0; i < 32; i++) push(0, hf_opcode_e'(rng_below(rng, 3)), any_addr(), 64'hff);
-    wait_host_idle(0);
+    for (int h = 1; h < NumHosts; h++) begin
+      for (int i = 0; i < 8; i++) push(h, hf_opcode_e'(rng_below(rng, 3)), any_addr(), 64'hff);
+    end
+    wait_idle();
     drain();
   endtask
 
