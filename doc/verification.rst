@@ -1340,6 +1340,11 @@ spare_patrol  Sparing of 384 lines of subchannel 6 rank 0, whose line 37
               ``SPARE_MARK``, the stored lines and the scrub counters are
               compared with the model. The test fails on the model's check
               of background writes (see ``dv/tests/known_issues.txt``)
+spare_merge   Sparing of 64 lines of subchannel 2 rank 0 without the patrol,
+              then partial writes to every fourth spared line while a second
+              device of the rank flips one symbol, so the merge reads are
+              corrected in the spared layout and start no demand scrub. The
+              lines are read back once the fault is gone
 ============= ===================================================================
 
 Exclusions
@@ -1384,32 +1389,33 @@ Cover points                         all        138 of 159
 The uncovered line and branch points are few and spread out. The largest
 group is the overflow record's type grouping in ``hf_err_evq`` (eight
 ``case`` items of event kinds that no storm loses), then five ``else`` arms
-in ``hf_corr_chien`` and four branches of ``hf_subch``. The 21 missed cover
-points, and the tests that would hit them, are these:
+in ``hf_corr_chien`` and four branches of ``hf_subch``. That run missed 21
+cover points, and a later full run missed 18 (141 of 159 hit). The table
+below gives their state now. The hits of the changed and new tests were
+found in the data files of those tests alone, merged with
+``verilator_coverage``, from a default build compiled at ``-O0`` to save
+build time. ``make coverage`` has not been run since.
 
 ================================================ ==================================================
-Missed cover point                               Test that would hit it
+Cover point                                      State
 ================================================ ==================================================
-``abort_from_idle``, ``drain_from_idle``         A port reset of a port that holds no entry, in
-                                                 both modes. Every port reset test runs under
-                                                 traffic.
-``drain_from_fatal``                             A drain-mode reset of a fatal port. The fatal
-                                                 tests reset in abort mode.
-``reset_with_200_entries``                       ``prst_corrector`` requests the reset with 200
-                                                 requests outstanding, but fewer than 200 of them
-                                                 hold tracker entries in that cycle. A few more
-                                                 reads would hit it.
-``rsp_timeout`` of hosts 1 to 7                  ``timeout`` on every host. Only host 0 withholds
-                                                 its credits today.
-``layout_spared``                                A spared line with a further error. Spared lines
-                                                 at the top level pass the fast check, and only
-                                                 the corrector unit test decodes this layout.
-``scrub_yields_to_spare``                        A scrub of a line that sparing holds locked, as
-                                                 in the subchannel unit test ``spare``
-``queue_full`` of ``u_merge``, ``u_order``,      Not analysed yet. Several of these queues are
-``u_bg_free``, ``u_bg_rel``, ``u_out`` of        sized by the contexts or slots they serve and may
-``hf_rmw``, ``u_fetch_fifo``, the error          never fill. Each needs a test or an exclusion
-manager's violation queues and the poison list   with its reason.
+``drain_from_fatal``,                            Hit in the later full run
+``reset_with_200_entries``, ``queue_full`` of
+the poison list
+``abort_from_idle``, ``drain_from_idle``         Hit by the idle port reset at the end of
+                                                 ``prst_abort`` and ``prst_drain``
+``rsp_timeout`` of hosts 1 to 7                  Hit by ``timeout``, where every host withholds
+                                                 its response credits
+``queue_full`` of ``u_out`` of ``hf_rmw``        Hit by ``rmw_backup``
+``layout_spared``                                Hit by ``spare_merge`` and ``spare_patrol``
+``queue_full`` of ``u_merge``, ``u_order`` and   Excluded and replaced by assertions (see Queues
+``u_fetch_fifo``                                 that cannot fill)
+``scrub_yields_to_spare``                        Missed. ``spare_patrol`` runs the patrol through
+                                                 a sparing run and never met a held line on its
+                                                 seed
+``queue_full`` of ``u_bg_free``, ``u_bg_rel``    Missed, and not shown unable to fill (see
+and the error manager's event source queues      ``dv/cover/known_misses.txt``)
+(``gen_ev``)
 ================================================ ==================================================
 
 Random test of every mechanism

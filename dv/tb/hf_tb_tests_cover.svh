@@ -133,3 +133,61 @@
     ev_got1.delete();
     ev_got0.delete();
   endtask
+
+  // Partial writes to spared lines while a second device of the rank flips a symbol. The
+  // merge reads are corrected in the spared layout and start no demand scrub. The lines are
+  // read back once the fault is gone.
+  task automatic test_spare_merge();
+    int Subch = 2;
+    int Rank = 0;
+    int Host = 0;
+    int Failing = 5;
+    int Second = 1;
+    int Limit = 63;
+    longint took;
+    logic [HF_APB_DATA_W-1:0] lines_before;
+    logic [HF_APB_DATA_W-1:0] lines_after;
+
+    if (!needs_units(1'b1, 1'b1)) return;
+    scrub_setup(20, Limit);
+    for (int i = 0; i <= Limit; i++) push(Host, HF_OP_WR, host_addr(Subch, longint'(i)));
+    wait_host_idle(Host);
+    mon_start();
+    mark_device(Host, Subch, Rank, Failing, 8);
+    hf_model_clear_faults();
+    spare_poll(Subch, Rank, SpareBound, 1'b1, took);
+    wait_idle();
+    run_cycles(ScrubSettle);
+    spare_settle(Subch, Rank, 0);
+    collect_events(EvqStored + 1);
+    ev_got1.delete();
+    ev_got0.delete();
+
+    // Merge onto spared lines with one flipped symbol on the second device
+    err_setup(ThresholdOff);
+    reg_read(corr_lines_reg(Subch), lines_before);
+    hf_model_set_fault(Subch, Rank, Second, FaultXor, symbol_pattern(1));
+    for (int i = 0; i <= Limit; i += 4) begin
+      push(Host, HF_OP_WR_PTL, host_addr(Subch, longint'(i)), rng_next(rng) | 64'h1);
+    end
+    wait_host_idle(Host);
+    run_cycles(ScrubSettle);
+    reg_read(corr_lines_reg(Subch), lines_after);
+    $display("[%0d] spare_merge: CORR_LINES[%0d] %0d before and %0d after the merges onto spared lines",
+             cycle, Subch, lines_before, lines_after);
+    if (lines_after == lines_before) begin
+      tb_error("spare_merge: no merge read of a spared line was corrected");
+    end else begin
+      tb_pass();
+    end
+
+    // Read the merged lines without the fault
+    hf_model_clear_faults();
+    for (int i = 0; i <= Limit; i += 4) push(Host, HF_OP_RD, host_addr(Subch, longint'(i)));
+    wait_host_idle(Host);
+    run_cycles(ScrubSettle);
+    check_scrub_follow(1'b0);
+    collect_events(EvqStored + 1);
+    ev_got1.delete();
+    ev_got0.delete();
+  endtask

@@ -1241,6 +1241,7 @@ module hf_tb_top;
       "random_all": test_random_all();
       "rmw_backup": test_rmw_backup();
       "spare_patrol": test_spare_patrol();
+      "spare_merge": test_spare_merge();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     drain();

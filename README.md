@@ -122,7 +122,7 @@ return buffer are laid out by their submodules.
 | Other hosts' responses per cycle in the same window, with the reset against without it | at most 10% lower | 5.0%, 1.1% and 1.9% higher | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
 | Port reset while 200 of the port's reads wait behind the corrector | at most 2,048 cycles | 329 cycles | `make test-top` (prst_corrector) |
 | Sparing rate, 256 lines with 40-cycle sequences / 1,024 lines of a rank with a dead device and 80-cycle reads | one line every 4 cycles (0.25 lines a cycle) | 0.177 / 0.053 lines a cycle, limited by the 8 reserved write contexts (known issue) | `make test-sparing` / `make test-top` (spare_rate) |
-| Line and branch coverage of `rtl/` from the top-level tests | at least 90% each, every cover point hit | default 98.3% / 97.7%, minimal 97.9% / 94.0%; 141 of 159 cover points hit, 18 listed as known misses | `make coverage` |
+| Line and branch coverage of `rtl/` from the top-level tests | at least 90% each, every cover point hit | default 98.3% / 97.7%, minimal 97.9% / 94.0%; 141 of 159 cover points hit, 18 listed as known misses, in the last full run, which predates the cover point tests | `make coverage` |
 | Formal proofs (order, tracker, ownership, progress, tags, reset) | every property proved | 6 of 6 proved, order 352 s alone | `make formal` |
 | Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC | every top routed, no DRC, no negative slack | 8 of 26 layout tops pass, 1 failed, 17 not run | `make pnr`, `make pnr-report` |
 | Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | every one of the 25 units has positive slack, the tightest `hf_rsp_switch` at +581 ps; `hf_subch` with its corrector 273,051 cells, tracker 212,533 cells (see `doc/synthesis.rst`) | `make synth` |
@@ -146,7 +146,7 @@ return buffer are laid out by their submodules.
 | Bank conflicts | With every subchannel on one write buffer bank the round-robin wait reaches 7 cycles, not the single retry cycle the plan assumed. |
 | Mutants | M067 and M010 survive with neither a test nor a proof and are listed in `dv/mutants/known_survivors.tsv`, which is not a waiver. M067 resets a flag that no consumer reads in the first cycle after reset, and its eqy proof in `hf_sched` did not finish. M010, the reset value of the timeout sweep pointer, was killed before the port reset changes of this release and survives every host port seed since, untraced. M002 and M040 are waived with written reasons and no formal proof (`dv/mutants/waivers.tsv`). M016 is proved equivalent only at a reduced tracker size, and M044 only at two hosts and eight contexts. M019, M023, M025 and M026 left the table as line-gone and M065 as a no-build, and two draws added M066 to M070. M052 is proved only in `hf_pool_map` with the table macro split into a black-box array and its read register. M055 is killed only while `scrub_en` is held set across `rst_ni` in the unit test. Each row runs its own test and seed first, which saved much less processor time than the 2,500 s aimed at. |
 | Formal proofs | The tag proof shows at most one response per acceptance and that a tag stays busy until answered, for one watched tag with at most two copies in flight, but not that every busy tag is answered. The port reset bound is proved relative to an assumed retirement time of the return path, and its lag only at an ingress depth of 2. The order proof covers the check stage and the context tables, the ownership proof one table word through a RAM model, the bounded wait two hosts only, and the tracker proof assumes legal frees (`doc/verification.rst`, Formal proofs). |
-| Coverage | 18 of the 159 cover points are missed and listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` reports as KNOWN: the idle-port resets in both modes, timeouts of hosts 1 to 7, the spared layout at the corrector, a scrub meeting a sparing lock, and seven queues never seen full. The instrumented models are about a third larger, and long tests take about two and a half times the processor time measured before on a loaded machine. |
+| Coverage | Four of the 159 cover points stay missed and are listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` reports as KNOWN: a scrub meeting a sparing lock (`scrub_yields_to_spare`), which `spare_patrol` did not reach, and the background free and release queues and the event source queues of the error manager, never seen full and not shown unable to fill. Three queues that cannot fill (write data fetch, merge and order queues) have their points excluded and replaced by assertions (`doc/verification.rst`, Queues that cannot fill). The other points listed before were hit by the changed `timeout`, `prst_abort` and `prst_drain` tests and the new `rmw_backup`, `spare_patrol` and `spare_merge`, which was checked with `verilator_coverage` on the data of those tests alone, from a default build compiled at `-O0`. The minimal build was not run with these changes, and `make coverage` has not been run since. The instrumented models are about a third larger, and long tests take about two and a half times the processor time measured before on a loaded machine. |
 | Random test | `random_all` spaces its window commits, because the host models' map-order check holds for one commit at a time, and arms only repeating injections, because the model applies a once-injection to the first matching write sent, not the first one encoded. About a tenth of its reads hit lines the model no longer knows after port resets, commits and write errors, and are checked for status only. |
 | CI time | The two-core time of `.ci/run` was not measured. One eight-core `.ci/run` of the merged tree, before the last model and formal fixes, took 3,118 s (52 minutes) against the 30-minute aim, and its stages used 20,338 processor seconds, of which the mutant stage took 9,521 and the two instrumented top-level stages 7,619. That is far more than two cores give in 100 minutes, so on a two-core machine `.ci/run` would pass the two-hour limit. |
 | Murphi models | Cut to fit five minutes. Tag generations and port reset are in neither model (`doc/models.rst`). |
