@@ -350,9 +350,12 @@ inject_poison        Injection into device 3 on full and partial writes, read
                      fault on device 8 of the same rank. The model must find
                      every first read corrected and every second read
                      uncorrectable, and the second reads must return poison
-timeout              Host 0 withholds its response credits past the timeout, then
-                     every held request must end with ``HF_ST_TIMEOUT`` and its
-                     tags are reused at once
+timeout              Checked random traffic of hosts 1 to 7, then every host
+                     withholds its response credits past the timeout (40
+                     requests of host 0 and 8 of each other host). Every held
+                     request must end with ``HF_ST_TIMEOUT``, and the tags are
+                     reused at once. No response moves during the hold, so
+                     the stall watchdog is stretched over it
 corr_latency         Forty unloaded reads from host 0 over every subchannel,
                      first clean and then with one device of the line's rank
                      garbled (each device in turn). The cycles added by
@@ -382,7 +385,9 @@ rst_first          ``rst_ni`` in mid-traffic, twice. An ID read has its setup
                    cycle of its first credit
 prst_abort         Every port in turn reset in abort mode under random
                    traffic, with a request in the cycle of the first credit
-                   and progress of the other hosts during the reset
+                   and progress of the other hosts during the reset, then
+                   one more reset of a port that has stopped its traffic and
+                   holds no entry
 prst_drain         The same in drain mode
 prst_pulse         A 20-cycle pulse on the reset input with slow memory, then
                    every tag that was outstanding reused at once, twice
@@ -1276,6 +1281,72 @@ reads at the corrector, because the bind ports see only the unit they are
 bound into. ``prst_corrector`` is the test that places the reads behind the
 corrector.
 
+Queues that cannot fill
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Three of the queues that carry ``queue_full`` cannot fill by construction.
+Their cover points are excluded, and each is replaced by a concurrent
+assertion in the unit, so every test checks the argument below.
+
+=============================== ============================================== ========================
+Queue                           Why it cannot fill                             Assertion
+=============================== ============================================== ========================
+Write data fetch queue          Write buffer data returns exactly 2 cycles     ``a_fetch_timing``,
+(``u_fetch_fifo`` of            after its grant, so at most 2 of the 3         ``a_fetch_count``
+``hf_sched_issue``)             entries are ever in use
+Merge queue (``u_merge`` of     Every merge slot belongs to a partial write,   ``a_merge_wctx_bound``,
+``hf_rdbuf_release``)           scrub or sparing sequence (opcode              ``a_merge_never_full``
+                                ``HF_OP_WR_PTL``), which holds one write
+                                context from its issue until after its
+                                write-back has left the merge unit. The 64
+                                write contexts bound the 128 entries
+Order queue (``u_order`` of     The release waits only for a slot that is in   ``a_order_never_full``
+``hf_rdbuf_slots``)             the corrector. While a line waits for the
+                                corrector's input, nothing behind it is
+                                written, and once it is taken it returns
+                                within the corrector's latency (29 to 44
+                                cycles in ``make test-corr``), because the
+                                corrector takes at most one line every 4
+                                cycles and its output is never stalled. At
+                                most one line arrives per cycle, so the queue
+                                holds about 50 of its 128 entries at most
+=============================== ============================================== ========================
+
+The order queue argument rests on the corrector's latency, which is
+measured and asserted (48 cycles) only for a line that enters an empty
+corrector. ``a_order_never_full`` checks the consequence in every test.
+
+Cover point tests
+~~~~~~~~~~~~~~~~~
+
+The short tests in ``dv/tb/hf_tb_tests_cover.svh`` reach cover points that
+the other tests miss. They run on the default build, and their responses
+are checked against the model like those of every other test.
+
+============= ===================================================================
+Test          Stimulus and checks
+============= ===================================================================
+rmw_backup    Twelve partial writes from each of hosts 0 and 1, and reads of
+              hosts 2 and 3, on subchannel 4 while its AW channel is stopped
+              for 400 cycles. No partial write may complete meanwhile. The
+              write-backs fill the merge unit's output queue. After AW is
+              released every line is read, merged and read again
+spare_patrol  Sparing of 384 lines of subchannel 6 rank 0, whose line 37
+              fails its first sparing write-back, with the patrol running
+              every 2 cycles from line 0, so that a patrol scrub may meet a
+              line that sparing holds locked. Then a second device of the
+              spared rank flips one symbol, and reads and partial writes of
+              spared lines are corrected in the spared layout. The rank,
+              ``SPARE_MARK``, the stored lines and the scrub counters are
+              compared with the model. The test fails on the model's check
+              of background writes (see ``dv/tests/known_issues.txt``)
+spare_merge   Sparing of 64 lines of subchannel 2 rank 0 without the patrol,
+              then partial writes to every fourth spared line while a second
+              device of the rank flips one symbol, so the merge reads are
+              corrected in the spared layout and start no demand scrub. The
+              lines are read back once the fault is gone
+============= ===================================================================
+
 Exclusions
 ~~~~~~~~~~
 
@@ -1285,10 +1356,11 @@ points of ``rtl/`` from the percentages, and a ``cover`` exclusion removes a
 cover point from the hit check. An exclusion that matches nothing fails the
 target, so the file cannot keep stale lines.
 
-The file holds four exclusions, the line and branch points of the macro
-selection functions in ``hf_ram_1p`` and ``hf_ram_1r1w``. Verilator counts
-them, but they run only at elaboration to set local parameters. No cover
-point is excluded.
+The file holds seven exclusions. Four are the line and branch points of the
+macro selection functions in ``hf_ram_1p`` and ``hf_ram_1r1w``. Verilator
+counts them, but they run only at elaboration to set local parameters. The
+other three are the ``queue_full`` points of the queues that cannot fill
+(see Queues that cannot fill).
 
 Coverage results
 ~~~~~~~~~~~~~~~~
@@ -1317,32 +1389,33 @@ Cover points                         all        138 of 159
 The uncovered line and branch points are few and spread out. The largest
 group is the overflow record's type grouping in ``hf_err_evq`` (eight
 ``case`` items of event kinds that no storm loses), then five ``else`` arms
-in ``hf_corr_chien`` and four branches of ``hf_subch``. The 21 missed cover
-points, and the tests that would hit them, are these:
+in ``hf_corr_chien`` and four branches of ``hf_subch``. That run missed 21
+cover points, and a later full run missed 18 (141 of 159 hit). The table
+below gives their state now. The hits of the changed and new tests were
+found in the data files of those tests alone, merged with
+``verilator_coverage``, from a default build compiled at ``-O0`` to save
+build time. ``make coverage`` has not been run since.
 
 ================================================ ==================================================
-Missed cover point                               Test that would hit it
+Cover point                                      State
 ================================================ ==================================================
-``abort_from_idle``, ``drain_from_idle``         A port reset of a port that holds no entry, in
-                                                 both modes. Every port reset test runs under
-                                                 traffic.
-``drain_from_fatal``                             A drain-mode reset of a fatal port. The fatal
-                                                 tests reset in abort mode.
-``reset_with_200_entries``                       ``prst_corrector`` requests the reset with 200
-                                                 requests outstanding, but fewer than 200 of them
-                                                 hold tracker entries in that cycle. A few more
-                                                 reads would hit it.
-``rsp_timeout`` of hosts 1 to 7                  ``timeout`` on every host. Only host 0 withholds
-                                                 its credits today.
-``layout_spared``                                A spared line with a further error. Spared lines
-                                                 at the top level pass the fast check, and only
-                                                 the corrector unit test decodes this layout.
-``scrub_yields_to_spare``                        A scrub of a line that sparing holds locked, as
-                                                 in the subchannel unit test ``spare``
-``queue_full`` of ``u_merge``, ``u_order``,      Not analysed yet. Several of these queues are
-``u_bg_free``, ``u_bg_rel``, ``u_out`` of        sized by the contexts or slots they serve and may
-``hf_rmw``, ``u_fetch_fifo``, the error          never fill. Each needs a test or an exclusion
-manager's violation queues and the poison list   with its reason.
+``drain_from_fatal``,                            Hit in the later full run
+``reset_with_200_entries``, ``queue_full`` of
+the poison list
+``abort_from_idle``, ``drain_from_idle``         Hit by the idle port reset at the end of
+                                                 ``prst_abort`` and ``prst_drain``
+``rsp_timeout`` of hosts 1 to 7                  Hit by ``timeout``, where every host withholds
+                                                 its response credits
+``queue_full`` of ``u_out`` of ``hf_rmw``        Hit by ``rmw_backup``
+``layout_spared``                                Hit by ``spare_merge`` and ``spare_patrol``
+``queue_full`` of ``u_merge``, ``u_order`` and   Excluded and replaced by assertions (see Queues
+``u_fetch_fifo``                                 that cannot fill)
+``scrub_yields_to_spare``                        Missed. ``spare_patrol`` runs the patrol through
+                                                 a sparing run and never met a held line on its
+                                                 seed
+``queue_full`` of ``u_bg_free``, ``u_bg_rel``    Missed, and not shown unable to fill (see
+and the error manager's event source queues      ``dv/cover/known_misses.txt``)
+(``gen_ev``)
 ================================================ ==================================================
 
 Random test of every mechanism
