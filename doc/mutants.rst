@@ -689,18 +689,37 @@ data, keeps two new control rows in the table::
      - The device range term of the injection flag is dropped
 
 M066, M068 and M069 are killed by ``make test-sched``. M067 survives it and
-is still a survivor, so ``make mutants-ci`` fails on it. The flag gates the
-taking and the issue of a background request, and neither can happen in the
-cycle after reset, because the holding register is empty and its ready flag
-is low, so no test at the ports can see the fault. An eqy proof in
-``hf_sched`` was tried at two hosts and eight read and write contexts, from
-reset values of the flag and of the background holding and issue flops, with
-the encoder, the write-side FIFOs and the RAM macros as black boxes. Its
-partition step took 12 minutes on the loaded machine and gave 16,297
-partitions. The sat strategy could not prove the background issue partition,
-because matched guard nets (``b_valid``, ``bg_valid``) cut it, and the run was
-stopped before PDR reached it. The proof needs those nets unmatched as well,
-or a smaller scope, and it is not part of the flow.
+is still a survivor, listed in ``dv/mutants/known_survivors.tsv``, because
+its proof ``dv/mutants/eqy/M067.eqy`` has not ended with a pass. The flag leaves
+``hf_sched_ctx`` as ``bg_ok_o``, so the context tables alone are not
+equivalent, and the proof takes ``hf_sched`` as top. The flag is read by the
+arbiter only while its background slot (``bg_valid_q``) is valid and by the
+check stage only while it holds a background request (``b_bg_q``). Both
+flops are reset to 0, and the flag is loaded from the reserve counts at the
+first edge after reset, so no reader sees its reset value.
+
+An earlier attempt at two hosts and eight read and write contexts gave 16,297
+partitions after a 12-minute partition step and cut the guards apart,
+because their nets were matched. The proof now runs at two hosts with two
+read and two write contexts, one of each reserved. The queues, the issue
+stage, the weighted arbiter, the FIFOs and the encoder are black boxes, so
+their ports must match exactly. The flag, its two guards and every net
+between them and a matched net are unmatched, so that each reader of the
+flag sits in one partition with its guard (the arbiter's take, the
+background issue and the host issue). The guards start at their reset value of 0, and every other flop,
+the flag included, starts free, with the reset input free in every cycle.
+The sat strategy proves every partition, the one of the arbiter's take
+included, and PDR is not needed. With the reset and start value of
+``bg_valid_q`` set to 1 in both designs, sat cannot prove the partition of
+the arbiter's take, and PDR finds a trace in which it differs, so the proof
+depends on the guard. That check ran the three partitions that hold the flag
+after the setup step of eqy, and the other two were still proved.
+
+The first run of the proof, with a limit of 3,000 s at a load average of
+about 25, proved every one of its 9,592 partitions with sat and was stopped
+by the limit before eqy wrote its summary. A second run did not finish in
+the time available. The proof is therefore not listed in
+``dv/mutants/equivalent.tsv`` and does not run in the mutant stage.
 
 M070 survived the first run, because the scheduler testbench held
 ``inj_hit_i`` low in every test. Its ``inject`` test now arms each device
