@@ -18,7 +18,8 @@ echo "top ($build): running $(wc -l < "$jobs_file") tests, $jobs at a time"
 # Clear the results and coverage data of an earlier run, so a test that does not run cannot
 # pass on them
 while read -r name seed; do
-  rm -f "$dir/$name.$seed.log" "$dir/$name.$seed.log.rc" "$dir/$name.$seed.dat"
+  rm -f "$dir/$name.$seed.log" "$dir/$name.$seed.log.rc" "$dir/$name.$seed.log.times" \
+    "$dir/$name.$seed.dat"
 done < "$jobs_file"
 
 # Start the tests named in the first list ahead of the rest, longest first, so that no long
@@ -37,7 +38,16 @@ run_one() {
   "$binary" +test="$1" +seed="$2" +verilator+seed+"$2" +verilator+rand+reset+2 \
     +verilator+coverage+file+"$dir/$1.$2.dat" > "$log" 2>&1
   echo $? > "$log.rc"
-  echo "top ($build): $1 seed $2 finished in $((SECONDS - start)) s"
+
+  # Report the processor time of the test with its wall time
+  times > "$log.times"
+  local cpu
+  cpu=$(awk 'NR == 2 {
+    total = 0
+    for (i = 1; i <= 2; i++) { split($i, part, /[ms]/); total += part[1] * 60 + part[2] }
+    printf "%d", total + 0.5
+  }' "$log.times")
+  echo "top ($build): $1 seed $2 finished in $((SECONDS - start)) s, processor $cpu s"
 }
 export -f run_one
 export binary dir build
