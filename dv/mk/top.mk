@@ -12,8 +12,9 @@ TOP_LIST := dv/tests/top_tests.txt
 TOP_KNOWN := dv/tests/known_issues.txt
 TOP_RUN_JOBS ?= $(JOBS)
 # The longest tests, started first in this order
-TOP_FIRST := timeout random_all prst_rmw_abort prst_rmw_drain prst_rmw_fatal throughput_dead \
-             prst_target_low throughput random prst_target_drain prst_target_abort withhold
+TOP_FIRST := timeout msi ext_random counts evq_overflow ptl_uncorr reg_map inject prst_rmw_drain \
+             prst_rmw_abort dev_refused prst_rmw_fatal dev_fail throughput_dead prst_target_low \
+             throughput random
 TOP_SRCS := $(shell cat $(TOP_RTL_F)) $(TOP_TB_FILES) $(TOP_C_FILES) dv/model/hf_rs.h \
             dv/model/hf_model.h dv/tb/hf_tb_tests_regs.svh dv/tb/hf_tb_tests_ext.svh \
             dv/tb/hf_tb_tests_contain.svh dv/tb/hf_tb_tests_corr.svh sw/include/hf_pmc_regs.h \
