@@ -1529,8 +1529,10 @@ build short.
   own 18 MB of model code, and the model was 236 MB of C++. Called, the model
   is 136 MB, and Verilator writes it in 80 seconds instead of 140.
 
-Verilator already writes one class for ``hf_subch``, which the eight
-subchannel instances share, so the subchannel code is compiled once. The
+Verilator writes one class for ``hf_subch``, but in the instrumented model
+each of its evaluation functions is written once per instance (eight copies),
+because each copy reads the signals that drive its own instance's ports
+directly. The subchannel code is therefore compiled eight times. The
 eight host slices differ in their ``HostId`` parameter and are inlined into
 the root class one by one. In the uninstrumented default model 331,214 of the
 root's 1,024,054 lines belong to them. Making ``HostId`` an input of
@@ -1563,6 +1565,14 @@ build took some 560 s of wall time after the build. Run alone they take about
 average. The longest tests
 are ``dev_fail`` (60 processor seconds) and ``timeout`` (54), and no other
 test takes more than 25.
+
+The runner starts the tests named in ``TOP_FIRST`` (``dv/mk/top.mk``) ahead
+of the rest of the list, in that order, and keeps the list order for the
+others and for the summary. The names are the tests that took longest in the
+default run of Top-level stage cost below, and ``dev_fail``, so that none of
+them starts last and runs alone at the end of the stage. ``random_all`` had
+not been timed when the list was made and is not in it. Every test prints its
+wall and processor time when it ends.
 
 Mutant stage
 ~~~~~~~~~~~~
@@ -1775,6 +1785,87 @@ Other stages             22 to 370  12 to 212
 
 The instrumented top-level builds compiled in 1,739 s and 1,945 s of wall
 time while the unit stages ran beside them.
+
+Top-level stage cost
+~~~~~~~~~~~~~~~~~~~~
+
+The two top-level stages set the length of CI. In the last eight-core CI run
+read before the changes below, with the model compiled at ``-O2``,
+``test-top-default`` took 2,250 s and 3,838 processor seconds, and
+``test-top-minimal`` 2,288 s and 2,828. The default stage was then measured
+alone on the tree that compiles the model at ``-O1``, with ``make
+test-top-default JOBS=3 TOP_RUN_JOBS=3`` and no object cache, on the
+eight-core machine while other work loaded it (load average 20 to 30). Wall
+times under that load are four to ten times the processor times, so only the
+processor times compare.
+
+==================================== ========= =========== ==============
+Part of the default build            Size (MB) Level       Processor (s)
+==================================== ========= =========== ==============
+Verilator                                                  133
+Evaluation code, 92 files            97.6      ``-O1``     964
+Start-up code, 62 files              83.1      ``-O0``     330
+Test program, one function           25.9      ``-O0``     102
+Precompiled headers                                        28
+Verilator runtime and C models                             44
+==================================== ========= =========== ==============
+
+The compile took 2,022 s of wall time on three jobs. The test program is one
+coroutine of 347,524 lines, because Verilator inlines every testbench task at
+each call (``run_cycles`` alone 2,080 times). A ``perf`` sample of ``random``
+(seed 12) spreads the run time over the evaluation functions, none above 2%,
+except Verilator's check that an assertion is enabled (``assertCtlGet``, 7%),
+which is called at every assertion evaluation, and ``gf_mul_flat`` (5%).
+Compiling the evaluation code at ``-O0`` would therefore slow every test.
+
+gcc was timed on one evaluation file of 2.6 MB with two functions.
+``-ftime-report`` put 18.0 of its 37.4 s at ``-O1`` in alias statement
+walking, which ``--param=sccvn-max-alias-queries-per-access`` bounds.
+
+=================================================== ============== ============
+Options (one file)                                  Processor (s)  Object bytes
+=================================================== ============== ============
+``-O0``                                             6.8
+``-O1``                                             32.9           509,304
+``-O1``, alias query limit 50                       17.2           508,368
+``-O1``, alias query limit 10                       16.6           509,720
+``-O1 -fno-tree-fre -fno-tree-dominator-opts``      15.6           519,952
+``-Og``                                             17.2           539,888
+``-O2``, alias query limit 50                       56.9           455,800
+``-O2``                                             not finished
+                                                    in 24 minutes
+=================================================== ============== ============
+
+On a 1.76 MB subchannel file the limit of 50 took ``-O1`` from 18.8 to 16.9
+processor seconds. The model is now compiled at ``-O1`` with that limit, and
+the longest tests start first (see Top-level tests).
+
+The same target was run again after the change, from clean and under the
+same kind of load. When this was written it had compiled 37 of the 92
+evaluation files, which took 337 processor seconds against 540 before (38%
+less), while the unchanged files took 5% longer than before because of the
+load. The after stage had not finished, the minimal stage was not run before
+or after, and ``make coverage`` was not run on either, so the stage totals
+and the saving against the CI figures above are not known. The two-core CI
+time was not measured.
+
+These were tried or considered and not adopted:
+
+* A ``no_inline_task`` pragma on ``run_cycles``, the register and APB access
+  tasks and ``tb_error`` would split the test program, but Verilator 5.052
+  refuses a task that is not inlined when it uses module variables
+  (``IMPURE``), and every one of them does. A ``no_inline`` line for a task in
+  a ``.vlt`` file is not supported.
+* ``-fno-expand`` keeps wide operations as library calls. Verilated, it cut
+  the evaluation code from 97.6 to 66.7 MB and the start-up code from 83.1 to
+  67.5 MB. It was neither compiled nor run, so its effect on the test times is
+  not known.
+* Hierarchical verilation was not tried again. The host slices are inlined
+  one by one because of their ``HostId`` parameter, and the subchannel
+  functions are already written per instance (see Top-level build), so
+  neither would share code without RTL and binding changes.
+* ``--threads`` was not tried, because it adds processor time to every test
+  and the stage already runs three tests at a time.
 
 Job slots
 ~~~~~~~~~
