@@ -1841,11 +1841,11 @@ processor seconds. The model is now compiled at ``-O1`` with that limit, and
 the longest tests start first (see Top-level tests).
 
 The same target was run again after the change, from clean and under the
-same kind of load. When this was written it had compiled 37 of the 92
-evaluation files, which took 337 processor seconds against 540 before (38%
+same kind of load. When this was written it had compiled 70 of the 92
+evaluation files, which took 560 processor seconds against 810 before (31%
 less), while the unchanged files took 5% longer than before because of the
-load. The after stage had not finished, the minimal stage was not run before
-or after, and ``make coverage`` was not run on either, so the stage totals
+load. Neither default run had finished its tests (the first had run 74 of its
+83, without ``random_all``), the minimal stage was not run before or after, and ``make coverage`` was not run on either, so the stage totals
 and the saving against the CI figures above are not known. The two-core CI
 time was not measured.
 
