@@ -453,6 +453,7 @@ Field           Use
 =============== ===========================================================
 AWID, ARID      8 bits. ARID is a read context (0 to 127), AWID a write
                 context (0 to 63). IDs are reused only after their response.
+                The ranges of each kind of command are given below.
 AWADDR, ARADDR  38 bits, the subchannel line address times 64
 AxLEN           0 (one beat)
 AxSIZE          6 (64 B)
@@ -462,6 +463,31 @@ WLAST           1
 WUSER, RUSER    The 16 check bytes, check byte ``j`` in bits ``8j+7`` to ``8j``
 BRESP, RRESP    OKAY, or an error as described above
 =============== ===========================================================
+
+The ID of a command tells you which sequence it belongs to. The top
+``RdCtxRsv`` read contexts and the top ``WrCtxRsv`` write contexts of every
+subchannel are kept for the scrubber and the sparing engine, and host
+traffic never uses them. With the shipped sizes the ranges are these:
+
+================================================ ========== ==========
+Command                                          ARID       AWID
+================================================ ========== ==========
+Host read                                        0 to 119
+Read of a partial write (merge read)             0 to 119
+Host full write                                             0 to 55
+Write-back of a partial write                               0 to 55
+Patrol or demand scrub read                      120 to 127
+Scrub write-back (correction or poison marking)             56 to 63
+Sparing read                                     120 to 127
+Sparing write-back and revert                               56 to 63
+================================================ ========== ==========
+
+In general a host command uses an ID below ``RdCtx`` minus ``RdCtxRsv``
+(ARID) or ``WrCtx`` minus ``WrCtxRsv`` (AWID), and a scrub or sparing
+command an ID at or above it. A write-back uses the AWID its sequence took
+with its read, so it is in the same group as the read. The scrub and sparing
+IDs are not told apart from each other, and neither are a host read and a
+merge read. The minimal build never uses the top ranges.
 
 The block keeps ``axi_b_ready_o`` high. ``axi_r_ready_o`` can drop for a
 few cycles while lines that need correction are returned, and for longer

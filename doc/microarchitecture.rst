@@ -181,7 +181,11 @@ holds a line.
 A host may hold at most ``rd_ctx_cap`` read contexts and ``wr_ctx_cap`` write
 contexts of one subchannel. Host traffic, partial writes included, may use
 all but ``RdCtxRsv`` read and ``WrCtxRsv`` write contexts, which are kept for
-scrub and sparing sequences.
+scrub and sparing sequences. The kept contexts are the top ones of each
+table. ``hf_sched_ctx`` searches the host part and the kept part of each
+table with separate find-first-set trees and allocates from the part that
+matches the issued command, so a verifier at the port can tell a background
+sequence from host traffic by its ID.
 
 The line layout is chosen at issue from ``rank_i[line[31:30]]``:
 

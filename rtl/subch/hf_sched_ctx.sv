@@ -75,8 +75,14 @@ module hf_sched_ctx
   localparam int unsigned HostIdxW = (Cfg.NumHosts > 1) ? $clog2(Cfg.NumHosts) : 1;
   localparam int unsigned RdCntW = $clog2(Cfg.RdCtx + 1);
   localparam int unsigned WrCntW = $clog2(Cfg.WrCtx + 1);
-  localparam int unsigned RdFfsW = (Cfg.RdCtx > 1) ? $clog2(Cfg.RdCtx) : 1;
-  localparam int unsigned WrFfsW = (Cfg.WrCtx > 1) ? $clog2(Cfg.WrCtx) : 1;
+  localparam int unsigned RdRsv = Cfg.RdCtxRsv;
+  localparam int unsigned WrRsv = Cfg.WrCtxRsv;
+  localparam int unsigned RdHostCtx = Cfg.RdCtx - RdRsv;
+  localparam int unsigned WrHostCtx = Cfg.WrCtx - WrRsv;
+  localparam int unsigned RdHostFfsW = (RdHostCtx > 1) ? $clog2(RdHostCtx) : 1;
+  localparam int unsigned WrHostFfsW = (WrHostCtx > 1) ? $clog2(WrHostCtx) : 1;
+  localparam int unsigned RdBgFfsW = (RdRsv > 1) ? $clog2(RdRsv) : 1;
+  localparam int unsigned WrBgFfsW = (WrRsv > 1) ? $clog2(WrRsv) : 1;
   localparam logic [RdCntW-1:0] RdLimit = RdCntW'(Cfg.RdCtx - Cfg.RdCtxRsv);
   localparam logic [WrCntW-1:0] WrLimit = WrCntW'(Cfg.WrCtx - Cfg.WrCtxRsv);
   localparam int unsigned BgRdCntW = $clog2(Cfg.RdCtxRsv + 1);
@@ -145,36 +151,73 @@ module hf_sched_ctx
   logic wr_pool_ok_q;
   logic [Cfg.RdCtx-1:0] rd_alloc_onehot;
   logic [Cfg.WrCtx-1:0] wr_alloc_onehot;
-  logic [RdFfsW-1:0] rd_alloc_idx;
-  logic [WrFfsW-1:0] wr_alloc_idx;
+  logic rd_host_free_valid;
+  logic wr_host_free_valid;
+  logic rd_bg_free_valid;
+  logic wr_bg_free_valid;
+  logic [RdHostFfsW-1:0] rd_host_idx;
+  logic [WrHostFfsW-1:0] wr_host_idx;
+  logic [RdBgFfsW-1:0] rd_bg_idx;
+  logic [WrBgFfsW-1:0] wr_bg_idx;
+  logic [RdHostCtx-1:0] rd_host_onehot;
+  logic [WrHostCtx-1:0] wr_host_onehot;
+  logic [RdRsv-1:0] rd_bg_onehot;
+  logic [WrRsv-1:0] wr_bg_onehot;
 
-  // Find free contexts
+  // Find free contexts, host ones below the reserve and background ones in it
+  // The reserve is kept at the top of each table, so ARID and AWID tell a
+  // background sequence from host traffic at the port.
   hf_ffs #(
-      .W(Cfg.RdCtx)
+      .W(RdHostCtx)
   ) u_rd_ffs (
-      .in_i    (~rd_busy_q),
-      .valid_o (rd_free_valid),
-      .idx_o   (rd_alloc_idx),
-      .onehot_o(rd_alloc_onehot)
+      .in_i    (~rd_busy_q[RdHostCtx-1:0]),
+      .valid_o (rd_host_free_valid),
+      .idx_o   (rd_host_idx),
+      .onehot_o(rd_host_onehot)
   );
 
   hf_ffs #(
-      .W(Cfg.WrCtx)
-  ) u_wr_ffs (
-      .in_i    (~wr_busy_q),
-      .valid_o (wr_free_valid),
-      .idx_o   (wr_alloc_idx),
-      .onehot_o(wr_alloc_onehot)
+      .W(RdRsv)
+  ) u_rd_bg_ffs (
+      .in_i    (~rd_busy_q[Cfg.RdCtx-1:RdHostCtx]),
+      .valid_o (rd_bg_free_valid),
+      .idx_o   (rd_bg_idx),
+      .onehot_o(rd_bg_onehot)
   );
 
-  assign rd_free_idx_o  = HF_RCTX_W'(rd_alloc_idx);
-  assign wr_free_idx_o  = HF_WCTX_W'(wr_alloc_idx);
+  hf_ffs #(
+      .W(WrHostCtx)
+  ) u_wr_ffs (
+      .in_i    (~wr_busy_q[WrHostCtx-1:0]),
+      .valid_o (wr_host_free_valid),
+      .idx_o   (wr_host_idx),
+      .onehot_o(wr_host_onehot)
+  );
+
+  hf_ffs #(
+      .W(WrRsv)
+  ) u_wr_bg_ffs (
+      .in_i    (~wr_busy_q[Cfg.WrCtx-1:WrHostCtx]),
+      .valid_o (wr_bg_free_valid),
+      .idx_o   (wr_bg_idx),
+      .onehot_o(wr_bg_onehot)
+  );
+
+  // Select the range of this cycle's allocation
+  assign rd_free_valid = alloc_bg_i ? rd_bg_free_valid : rd_host_free_valid;
+  assign wr_free_valid = alloc_bg_i ? wr_bg_free_valid : wr_host_free_valid;
+  assign rd_alloc_onehot = alloc_bg_i ? {rd_bg_onehot, RdHostCtx'(0)} : {RdRsv'(0), rd_host_onehot};
+  assign wr_alloc_onehot = alloc_bg_i ? {wr_bg_onehot, WrHostCtx'(0)} : {WrRsv'(0), wr_host_onehot};
+  assign rd_free_idx_o = alloc_bg_i ? HF_RCTX_W'(RdHostCtx) + HF_RCTX_W'(rd_bg_idx) :
+                                      HF_RCTX_W'(rd_host_idx);
+  assign wr_free_idx_o = alloc_bg_i ? HF_WCTX_W'(WrHostCtx) + HF_WCTX_W'(wr_bg_idx) :
+                                      HF_WCTX_W'(wr_host_idx);
 
   // Split allocations and frees between hosts and background sequences
-  assign alloc_host_rd  = alloc_rd_i && !alloc_bg_i;
-  assign alloc_host_wr  = alloc_wr_i && !alloc_bg_i;
-  assign rd_free_bg     = rd_bg_q[rd_free_id_q];
-  assign wr_free_bg     = wr_bg_q[wr_free_id_q];
+  assign alloc_host_rd = alloc_rd_i && !alloc_bg_i;
+  assign alloc_host_wr = alloc_wr_i && !alloc_bg_i;
+  assign rd_free_bg = rd_bg_q[rd_free_id_q];
+  assign wr_free_bg = wr_bg_q[wr_free_id_q];
   assign rd_free_host_q = rd_free_q && !rd_free_bg;
   assign wr_free_host_q = wr_free_q && !wr_free_bg;
 
@@ -396,6 +439,12 @@ module hf_sched_ctx
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_rd_i |-> rd_free_valid);
   a_wr_alloc_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_wr_i |-> wr_free_valid);
+  a_rd_record_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_rd_i |-> rec_bg_i == (32'(rec_rctx_i) >= RdHostCtx));
+  a_wr_record_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_wr_i |-> rec_bg_i == (32'(rec_wctx_i) >= WrHostCtx));
   a_rd_alloc_ok :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_host_rd |-> rd_ok_o[HostIdxW'(alloc_host_i)]);

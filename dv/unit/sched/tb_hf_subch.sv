@@ -756,6 +756,8 @@ module tb_hf_subch;
       end
       bgs[pick].done = 1'b1;
       bg_open--;
+      check(int'(bg_done.wctx) >= WrCtx - int'(Cfg.WrCtxRsv),
+            $sformatf("background sequence in host write context %0d", bg_done.wctx));
       if (bgs[pick].expect_written >= 0) begin
         check(bg_done.written == 1'(bgs[pick].expect_written), $sformatf(
               "%s of line %h written %0d, expected %0d",
