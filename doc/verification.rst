@@ -887,22 +887,26 @@ engine through the host, APB and AXI ports. The model follows them as
 follows.
 
 * The memory model shows the model every AR and every write as it takes
-  them. The model expects one AR for each host read and partial-write merge
-  it predicted, and takes any other read of the line as a background read.
-  It reports that read at once with no host, in the layout the line is
-  stored in, so the record's counts, events and poison entry follow the
-  scrubs and sparing reads that really happen. The read is reported as a
-  demand scrub when a demand record of the line is due and sparing cannot
-  own the line, and as a patrol or sparing read otherwise.
-* A write must be the result of the oldest host write or merge of the line
-  that has not reached the port yet, or a write-back of what the line holds.
-  A write-back stores the corrected data re-encoded, or the poison marking
-  after an uncorrectable read or an AXI read error. A sparing write-back
-  also rewrites clean and poisoned lines, in the spared layout. Background
-  writes carry the injected pattern when the injection matches them. Any
-  other write fails the test. While a background read of the line is open,
-  a write is first matched as its write-back, because the line lock keeps
-  every other command off the line in between.
+  them, with its ID. The model sorts them by the ID ranges of the interface
+  specification (Subchannel ports). A read with a host ARID must be one of
+  the host reads and partial-write merges the model predicted for the line,
+  and any other fails the test. When a map commit catches a read or partial
+  write before its decode, its AR may come on the line of either map, and
+  the model takes it on whichever it comes. A read with a background ARID is
+  reported at once with no host, in the layout the line is stored in, so the
+  record's counts, events and poison entry follow the scrubs and sparing
+  reads that really happen. It fails the test in a build with neither the
+  scrubber nor the sparing engine. The read is reported as a demand scrub
+  when a demand record of the line is due and sparing cannot own the line,
+  and as a patrol or sparing read otherwise.
+* A write with a host AWID must be the result of the oldest host write or
+  merge of the line that has not reached the port yet. A write with a
+  background AWID must be the write-back of the background read open on the
+  line. It stores the corrected data re-encoded, or the poison marking after
+  an uncorrectable read or an AXI read error. A sparing write-back also
+  rewrites clean and poisoned lines, in the spared layout. Background writes
+  carry the injected pattern when the injection matches them. Any other
+  write fails the test.
 * A scrub must write back exactly when its read needed a correction outside
   the failed device's group, was uncorrectable or got an AXI read error. A
   background read that needed a write-back and ended without one fails the
@@ -924,13 +928,6 @@ follows.
   of one decides which record it gave. The marking is shown once a read that
   only the normal layout would write back ends without a write-back, or once
   a line of the rank is written back spared.
-* A scrub read can reach the port before a host read of the same line that
-  the model already expects. The model then takes it for the host read, and
-  finds the scrub at its write-back, where the record is reported. The host
-  read's own AR that follows is not taken for a background read. When a
-  poison-marked write could be either such a scrub's write-back or a partial
-  write's merge, which stores the same marking, the model lands the merge and
-  accepts the second marking that follows as the merge.
 * On a rank being spared, a line counts as spared once its spared
   write-back is answered OKAY, and reads of other lines up to the limit are
   predicted in both layouts. A line counts as degraded again once a revert
@@ -1808,17 +1805,12 @@ demand record from a merged one, so ``SCRUB_DROP`` is only bounded by the
 records no scrub took. A demand record that no scrub took stays due, so a
 later patrol read of its line is reported as a demand scrub and its record is
 not counted. A demand scrub of a line that sparing may still re-encode is
-reported as a sparing read and is counted. The subchannel port does not show
-whether a read is a host's or a background sequence's, because the interface
-specification keeps ``RdCtxRsv`` read contexts for the scrubber and the
-sparing engine but does not say which ARIDs they are. A scrub that reads a
-line the model still expects a host read of, and writes nothing, is therefore
-taken for that host read, and its record is not reported. That changes the
-counts only for a line corrected on the failed group alone, and a host read
-removed by a port reset leaves such an expectation behind for good. While the
-marking of a rank is open, a demand record that only the normal layout gives
-is counted as possible, so a scrub of such a line is accepted whether or not
-the design made the record. A run that spares a whole rank is not walked at
+reported as a sparing read and is counted. A host read removed by a port
+reset leaves its expected AR behind for good, so a later unexpected host read
+of that line goes unnoticed, and so does one on a line that a read moved by
+a map commit could have used. While the marking of a rank is open, a demand
+record that only the normal layout gives is counted as possible, so a scrub
+of such a line is accepted whether or not the design made the record. A run that spares a whole rank is not walked at
 its end, because the model checks the lines of a sparing range only up to
 2^20, and a test that ends with such a run going leaves its background reads
 open.

@@ -163,17 +163,16 @@ struct bg_read {
 /*
  * Line as its subchannel port shows it: host reads the model still expects on AR, demand
  * records due, the background read that may still write the line back, and whether the
- * sparing engine has stored the line spared. A background read that took the AR of an
- * expected host read leaves a credit, so the host read's own AR is not taken for another.
- * A read of a rank whose marking the design may not have made yet is decoded in both
- * layouts (either), and its write-back or the lack of one decides which record it gave.
- * Demand records that only the normal layout gives are kept apart (maybe_due).
+ * sparing engine has stored the line spared. The ID of a command tells a background
+ * sequence from host traffic. A read of a rank whose marking the design may not have made
+ * yet is decoded in both layouts (either), and its write-back or the lack of one decides
+ * which record it gave. Demand records that only the normal layout gives are kept apart
+ * (maybe_due).
  */
 struct port_rec {
     int32_t host_reads;
     int32_t due;
     int32_t maybe_due;
-    int32_t credit;
     uint8_t open;
     uint8_t need_write;
     uint8_t may_spare;
@@ -185,8 +184,18 @@ struct port_rec {
     uint8_t read_demand;
     uint8_t either;
     uint8_t lost;
-    uint8_t shared_land;
     struct bg_read read[2];
+};
+
+/* Host read or merge read whose request a map commit caught before its decode, so its AR
+   may come on any of its lines, or on none whose decode failed */
+#define MAX_MOVED 4096
+#define MOVED_LINES 4
+
+struct moved_read {
+    long long seq;
+    int count;
+    uint64_t keys[MOVED_LINES];
 };
 
 static int num_hosts = MAX_HOSTS;
@@ -206,6 +215,9 @@ static struct table port = {0, 0, 0, 0, sizeof(struct port_rec)};
 static int follow[MAX_SUBCH][HF_FOLLOW_COUNT];
 static int spare_retries[MAX_SUBCH][4];
 static int follow_errors;
+static int background_present;
+static struct moved_read moved[MAX_MOVED];
+static int moved_count;
 static int patrol_on;
 static uint32_t patrol_next[MAX_SUBCH];
 
@@ -373,9 +385,10 @@ static struct port_rec *port_get(int subch, uint32_t line)
     return (struct port_rec *)table_slot(&port, line_key(subch, line), &created);
 }
 
-static void follow_read(int subch, uint32_t line);
+static void follow_read(int subch, uint32_t line, int background);
 static void expect_host_read(int subch, uint32_t line);
-static void follow_write(int subch, uint32_t line, const uint8_t got[HF_RS_CODE_BYTES], int okay);
+static void follow_write(int subch, uint32_t line, int background,
+                         const uint8_t got[HF_RS_CODE_BYTES], int okay);
 
 /* Record of a line, or a preloaded copy for a line never written */
 static const struct line_rec *line_view(int subch, uint32_t line, struct line_rec *spare)
@@ -1396,7 +1409,7 @@ int hf_model_decode(int host, long long addr, int *subch, long long *line)
     return status;
 }
 
-int hf_mem_read(int subch, long long line, svBitVecVal *data, svBitVecVal *user)
+int hf_mem_read(int subch, long long line, int id, svBitVecVal *data, svBitVecVal *user)
 {
     uint8_t cw[HF_RS_CODE_BYTES];
     uint8_t wdata[HF_RS_DATA_BYTES];
@@ -1407,12 +1420,13 @@ int hf_mem_read(int subch, long long line, svBitVecVal *data, svBitVecVal *user)
     hf_rs_to_bus(cw, wdata, wuser);
     memcpy(data, wdata, sizeof wdata);
     memcpy(user, wuser, sizeof wuser);
-    follow_read(subch, (uint32_t)line);
+    follow_read(subch, (uint32_t)line, id >= HF_MODEL_BG_ARID_FIRST);
     const struct err_rec *err = err_find(subch, (uint32_t)line);
     return err && err->rresp ? HF_AXI_RESP_SLVERR : HF_AXI_RESP_OKAY;
 }
 
-int hf_mem_write(int subch, long long line, const svBitVecVal *data, const svBitVecVal *user)
+int hf_mem_write(int subch, long long line, int id, const svBitVecVal *data,
+                 const svBitVecVal *user)
 {
     uint8_t wdata[HF_RS_DATA_BYTES];
     uint8_t wuser[HF_RS_CHECK_BYTES];
@@ -1432,7 +1446,8 @@ int hf_mem_write(int subch, long long line, const svBitVecVal *data, const svBit
     memcpy(wdata, data, sizeof wdata);
     memcpy(wuser, user, sizeof wuser);
     hf_rs_from_bus(wdata, wuser, got);
-    follow_write(subch, (uint32_t)line, got, resp == HF_AXI_RESP_OKAY);
+    follow_write(subch, (uint32_t)line, id >= HF_MODEL_BG_AWID_FIRST, got,
+                 resp == HF_AXI_RESP_OKAY);
     if (resp != HF_AXI_RESP_OKAY)
         return resp;
     struct mem_rec *m = (struct mem_rec *)table_slot(&memory, line_key(subch, (uint32_t)line), &created);
@@ -1911,17 +1926,82 @@ static void read_background(int subch, uint32_t line, struct port_rec *a)
     }
 }
 
-static void follow_read(int subch, uint32_t line)
+/* Take the AR of a read that a map commit moved; 0 if no such read may use the line */
+static int moved_take(int subch, uint32_t line)
+{
+    uint64_t key = line_key(subch, line);
+    for (int i = 0; i < moved_count; i++) {
+        for (int k = 0; k < moved[i].count; k++) {
+            if (moved[i].keys[k] != key)
+                continue;
+            trace(subch, line, "AR of read seq %lld moved by a map commit", moved[i].seq);
+            moved[i] = moved[--moved_count];
+            return 1;
+        }
+    }
+    return 0;
+}
+
+/* Add a line to a moved read */
+static void moved_add(struct moved_read *m, int subch, uint32_t line)
+{
+    uint64_t key = line_key(subch, line);
+    for (int k = 0; k < m->count; k++)
+        if (m->keys[k] == key)
+            return;
+    if (m->count < MOVED_LINES)
+        m->keys[m->count++] = key;
+    trace(subch, line, "read seq %lld may use the line after a map commit", m->seq);
+}
+
+/* A map commit caught an outstanding read or partial write before its decode. Its AR may then
+   come on the line of either map, and never under a map whose decode fails (ok 0). The first
+   commit that moves it takes its expected AR off the line it was predicted on. */
+void hf_model_read_moved(long long seq, int subch, long long line, int ok, int new_subch,
+                         long long new_line, int new_ok)
+{
+    struct moved_read *m = NULL;
+    for (int i = 0; i < moved_count && !m; i++)
+        if (moved[i].seq == seq)
+            m = &moved[i];
+    if (!m) {
+        if (ok == new_ok && (!ok || (subch == new_subch && line == new_line)))
+            return;
+        if (moved_count == MAX_MOVED) {
+            fprintf(stderr, "hf_model: more than %d reads moved by map commits\n", MAX_MOVED);
+            exit(2);
+        }
+        m = &moved[moved_count++];
+        memset(m, 0, sizeof *m);
+        m->seq = seq;
+        if (ok) {
+            struct port_rec *a = port_get(subch, (uint32_t)line);
+            if (a->host_reads > 0)
+                a->host_reads--;
+            moved_add(m, subch, (uint32_t)line);
+        }
+    }
+    if (new_ok)
+        moved_add(m, new_subch, (uint32_t)new_line);
+}
+
+/* Take an AR as the ID shows it: a host read or merge read the model expects, or a scrub or
+   sparing read */
+static void follow_read(int subch, uint32_t line, int background)
 {
     struct port_rec *a = port_get(subch, line);
-    trace(subch, line, "AR with %d host reads, %d credits and %d demand records due",
-          a->host_reads, a->credit, a->due + a->maybe_due);
-    if (a->host_reads > 0)
-        a->host_reads--;
-    else if (a->credit > 0)
-        a->credit--;
-    else
+    trace(subch, line, "%s AR with %d host reads and %d demand records due",
+          background ? "background" : "host", a->host_reads, a->due + a->maybe_due);
+    if (background) {
+        if (!background_present)
+            follow_error("background read in a build without the scrubber and the sparing engine",
+                         subch, line);
         read_background(subch, line, a);
+    } else if (a->host_reads > 0) {
+        a->host_reads--;
+    } else if (!moved_take(subch, line)) {
+        follow_error("host read the model did not expect", subch, line);
+    }
 }
 
 /* Whether the word is a legal background write-back of the version as its read found it (r,
@@ -2026,27 +2106,12 @@ static int match_background(int subch, uint32_t line, const struct port_rec *a,
     return matched;
 }
 
-/* Whether the word can be the poison marking a scrub writes over the held version */
-static int scrub_could_poison(int subch, uint32_t line, const struct line_rec *rec,
-                              const struct port_rec *a, const uint8_t got[HF_RS_CODE_BYTES])
-{
-    struct version marked;
-    uint8_t out[HF_RS_DATA_BYTES];
-    if (a->due + a->maybe_due <= 0 || rec->unknown || rec->count != 1)
-        return 0;
-    int cls = classify(subch, line, &rec->cand[0], out);
-    if (cls != CLS_UNCORR && cls != CLS_AXI_ERR)
-        return 0;
-    memset(&marked, 0, sizeof marked);
-    marked.poison = 1;
-    return word_matches(subch, line, &marked, PLACE_DIRECT, got);
-}
-
-/* Classify a write seen on the port: the write-back of the background read open on its line,
-   the result of an outstanding host write, or a scrub or sparing write-back of what the line
-   holds. The write-back's read has already been reported, and its new content replaces the
-   held versions when the write is answered OKAY. */
-static void follow_write(int subch, uint32_t line, const uint8_t got[HF_RS_CODE_BYTES], int okay)
+/* Classify a write seen on the port by its ID: the result of an outstanding host write or
+   merge, or the write-back of the background read open on its line. The write-back's read has
+   already been reported, and its new content replaces the held versions when the write is
+   answered OKAY. */
+static void follow_write(int subch, uint32_t line, int background,
+                         const uint8_t got[HF_RS_CODE_BYTES], int okay)
 {
     struct version result[MAX_CAND];
     uint8_t *count;
@@ -2058,9 +2123,8 @@ static void follow_write(int subch, uint32_t line, const uint8_t got[HF_RS_CODE_
 
     struct line_rec *rec = line_get(subch, line);
     struct port_rec *a = port_get(subch, line);
-    int shared_land = a->shared_land;
-    a->shared_land = 0;
-    trace(subch, line, "write%s, %s background read, %d versions%s", okay ? "" : " with an error",
+    trace(subch, line, "%s write%s, %s background read, %d versions%s",
+          background ? "background" : "host", okay ? "" : " with an error",
           a->open ? "open" : "no open", rec->count, rec->unknown ? ", unknown" : "");
     if (rec->unknown) {
         a->open = 0;
@@ -2069,45 +2133,38 @@ static void follow_write(int subch, uint32_t line, const uint8_t got[HF_RS_CODE_
     }
     int hit = inject_matches(subch, line);
 
-    /* The line lock keeps every other command off the line between a background read and its
-       write-back */
+    /* Land a host write or merge, which ends a background read that wrote nothing */
     struct version *held = held_versions(rec, &count, &unknown);
-    if (a->open && !unknown)
-        matched = match_background(subch, line, a, held, *count, 0, got, hit, result, &sparing,
-                                   &revert, &layout);
-    if (matched == 0) {
-        /* A poison marking that lands a host merge may instead have been a scrub's, whose
-           merge then follows with the same marking */
-        int could_poison = scrub_could_poison(subch, line, rec, a, got);
+    if (!background) {
         if (host_write_lands(subch, line, rec, got)) {
             trace(subch, line, "host write landed");
-            a->shared_land = (uint8_t)could_poison;
-            close_quiet(subch, line, a);
-            return;
-        }
-        if (lost_write_lands(subch, line, rec, a, got)) {
+        } else if (lost_write_lands(subch, line, rec, a, got)) {
             trace(subch, line, "lost host write landed");
-            close_quiet(subch, line, a);
-            return;
+        } else {
+            follow_error("host write that is none of the line's outstanding writes", subch, line);
+            for (int32_t index = rec->first; index && follow_errors <= MAX_REPORTS;
+                 index = pend[index - 1].next)
+                printf("hf_model:   pending write seq %lld of host %d%s%s\n", pend[index - 1].seq,
+                       pend[index - 1].host, pend[index - 1].landed ? ", landed" : "",
+                       pend[index - 1].unknown ? ", replaced lost contents" : "");
         }
+        close_quiet(subch, line, a);
+        return;
+    }
 
-        /* A write-back whose read was taken for a host read reports that read now */
-        if (!a->open) {
-            read_background(subch, line, a);
-            a->open = 1;
-            a->credit++;
-            follow[subch][HF_FOLLOW_LATE]++;
-        }
-        held = held_versions(rec, &count, &unknown);
-        if (!unknown)
-            matched = match_background(subch, line, a, held, *count, 0, got, hit, result,
-                                       &sparing, &revert, &layout);
+    /* The line lock keeps every other command off the line between a background read and its
+       write-back */
+    if (!a->open) {
+        follow_error("background write with no background read of the line open", subch, line);
+        return;
     }
     a->open = 0;
     if (unknown) {
         a->either = 0;
         return;
     }
+    matched = match_background(subch, line, a, held, *count, 0, got, hit, result, &sparing,
+                               &revert, &layout);
 
     /* A write-back of a correction on the failed group alone needs the normal layout, which
        the read had the chance to use only while the marking was open */
@@ -2118,20 +2175,8 @@ static void follow_write(int subch, uint32_t line, const uint8_t got[HF_RS_CODE_
             follow_error("scrub wrote back a line its read found wrong on the failed group only",
                          subch, line);
     }
-    if (matched == 0 && shared_land) {
-        for (int c = 0; c < *count && matched == 0; c++)
-            if (held[c].poison && word_matches(subch, line, &held[c], PLACE_DIRECT, got))
-                matched = -1;
-        if (matched < 0) {
-            if (a->either)
-                report_read(subch, line, a, &a->read[0]);
-            a->either = 0;
-            follow[subch][HF_FOLLOW_SCRUB_WRITES]++;
-            return;
-        }
-    }
     if (matched == 0) {
-        follow_error("write is neither a host write nor a legal write-back", subch, line);
+        follow_error("background write that is no legal write-back of its read", subch, line);
         if (follow_errors <= MAX_REPORTS)
             printf("hf_model:   %d versions, read %s class %d%s%s, placement %d%s%s, %d host reads and %d demand records due\n",
                    *count, a->read_known ? "known" : "open", a->read_known ? a->read[0].cls : -1,
@@ -2139,11 +2184,6 @@ static void follow_write(int subch, uint32_t line, const uint8_t got[HF_RS_CODE_
                    a->either ? " (normal layout open)" : "", a->place,
                    a->may_spare ? ", may be spared" : "", hit ? ", injection on" : "",
                    a->host_reads, a->due + a->maybe_due);
-        for (int32_t index = rec->first; index && follow_errors <= MAX_REPORTS;
-             index = pend[index - 1].next)
-            printf("hf_model:   pending write seq %lld of host %d%s%s\n", pend[index - 1].seq,
-                   pend[index - 1].host, pend[index - 1].landed ? ", landed" : "",
-                   pend[index - 1].unknown ? ", replaced lost contents" : "");
         if (a->either)
             report_read(subch, line, a, &a->read[0]);
         a->either = 0;
@@ -2217,10 +2257,14 @@ void hf_model_port_reset(int subch)
         a->host_reads = 0;
         a->due = 0;
         a->maybe_due = 0;
-        a->credit = 0;
         a->open = 0;
         a->either = 0;
-        a->shared_land = 0;
+    }
+    for (int i = 0; i < moved_count;) {
+        if ((int)(moved[i].keys[0] >> 32) == subch || moved[i].count == 0)
+            moved[i] = moved[--moved_count];
+        else
+            i++;
     }
     if (subch >= 0 && subch < MAX_SUBCH) {
         patrol_next[subch] = 0;
@@ -2265,6 +2309,7 @@ int hf_model_follow_stat(int subch, int which)
 
 void hf_model_features(int scrubber, int sparing)
 {
+    background_present = scrubber || sparing;
     hf_err_set_features(scrubber, sparing);
 }
 

@@ -85,6 +85,10 @@
 #define HF_AXI_RESP_OKAY 0
 #define HF_AXI_RESP_SLVERR 2
 
+/* Scrub and sparing sequences use the top RdCtxRsv read and WrCtxRsv write contexts */
+#define HF_MODEL_BG_ARID_FIRST 120
+#define HF_MODEL_BG_AWID_FIRST 56
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -112,8 +116,11 @@ int hf_model_last_undo(void);
 void hf_model_undo(int id);
 
 /* Memory as seen on the subchannel ports */
-int hf_mem_read(int subch, long long line, svBitVecVal *data, svBitVecVal *user);
-int hf_mem_write(int subch, long long line, const svBitVecVal *data, const svBitVecVal *user);
+int hf_mem_read(int subch, long long line, int id, svBitVecVal *data, svBitVecVal *user);
+int hf_mem_write(int subch, long long line, int id, const svBitVecVal *data,
+                 const svBitVecVal *user);
+void hf_model_read_moved(long long seq, int subch, long long line, int ok, int new_subch,
+                         long long new_line, int new_ok);
 
 /* Decoder map changed by a register commit, and the default map after reset */
 void hf_model_set_window(int host, int index, int valid, long long base, long long size,

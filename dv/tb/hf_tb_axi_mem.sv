@@ -122,7 +122,7 @@ module hf_tb_axi_mem
     readers[line] = readers.exists(line) ? readers[line] + 1 : 1;
     entry.id = ar.id;
     entry.line = line;
-    entry.resp = 2'(hf_mem_read(int'(Subch), line, entry.data, entry.user));
+    entry.resp = 2'(hf_mem_read(int'(Subch), line, int'(ar.id), entry.data, entry.user));
     entry.due = draw_due(rd_latency[Subch]);
     reads.push_back(entry);
   endfunction
@@ -165,7 +165,7 @@ module hf_tb_axi_mem
     while (aw_q.size() > 0 && w_q.size() > 0) begin
       entry = aw_q.pop_front();
       w = w_q.pop_front();
-      entry.resp = 2'(hf_mem_write(int'(Subch), entry.line, w.data, w.user));
+      entry.resp = 2'(hf_mem_write(int'(Subch), entry.line, int'(entry.id), w.data, w.user));
       entry.due = draw_due(wr_latency[Subch]);
       writes.push_back(entry);
     end

@@ -207,6 +207,12 @@ module hf_tb_host
     outstanding[Host]++;
   endfunction
 
+  // Whether a read or partial write under this outcome issues its AR
+  function automatic bit reaches_port(logic [2:0] opcode, int flags);
+    int status = flags & ExpStatusMask;
+    return status == int'(HF_ST_OK) || (opcode == HF_OP_WR_PTL && status == int'(HF_ST_MEM_ERR));
+  endfunction
+
   // A commit has changed the map: each outstanding request may be decoded by either map
   function automatic void rebase();
     int subch;
@@ -227,10 +233,16 @@ module hf_tb_host
       if ((flags & ExpStatusMask) == int'(HF_ST_OK)) hf_model_line_lost(subch, line);
     end
 
+    // A read or merge read may show its AR on the line of either map
     for (int t = 0; t < NumTags; t++) begin
       if (!busy[t]) continue;
       flags = hf_model_peek(int'(Host), int'(expect_q[t].opcode), longint'(expect_q[t].addr), subch,
                             line, data);
+      if (expect_q[t].opcode != HF_OP_WR) begin
+        hf_model_read_moved(expect_q[t].seq, expect_q[t].subch, expect_q[t].line,
+                            int'(reaches_port(expect_q[t].opcode, expect_q[t].flags)), subch,
+                            line, int'(reaches_port(expect_q[t].opcode, flags)));
+      end
       expect_q[t].alt_valid = 1'b1;
       expect_q[t].alt_subch = subch;
       expect_q[t].alt_line = line;

@@ -89,6 +89,7 @@ package hf_tb_pkg;
   import "DPI-C" function int hf_mem_read(
     input int subch,
     input longint line,
+    input int id,
     output bit [HF_DATA_W-1:0] data,
     output bit [HF_CHECK_W-1:0] user
   );
@@ -96,6 +97,7 @@ package hf_tb_pkg;
   import "DPI-C" function int hf_mem_write(
     input int subch,
     input longint line,
+    input int id,
     input bit [HF_DATA_W-1:0] data,
     input bit [HF_CHECK_W-1:0] user
   );
@@ -138,6 +140,15 @@ package hf_tb_pkg;
   import "DPI-C" function int hf_model_ext_state(input int ext);
   import "DPI-C" function int hf_model_last_undo();
   import "DPI-C" function void hf_model_undo(input int id);
+  import "DPI-C" function void hf_model_read_moved(
+    input longint seq,
+    input int subch,
+    input longint line,
+    input int ok,
+    input int new_subch,
+    input longint new_line,
+    input int new_ok
+  );
   import "DPI-C" function int hf_model_peek(
     input int host,
     input int opcode,

@@ -40,7 +40,7 @@ ASAP7.
 | C register header `sw/include/hf_pmc_regs.h` with offsets, fields and reset values | built, read by the top-level testbench for every register access |
 | Patrol and demand scrubber: a patrol pointer per subchannel, an 8-line demand queue fed by corrected, uncorrectable and AXI-error host reads, write-back of corrected lines and poison marking of uncorrectable ones under the line lock | built (left out of the minimal build) |
 | Sparing engine: re-encodes a marked rank up to `SPARE_LIMIT` in the spared layout while it stays online, eight lines in flight, a watermark that passes only OKAY write-backs, locks held until the watermark passes, up to `SPARE_RETRY` retries of a failed write-back, then a stop that writes the spared lines above the watermark back degraded, releases every lock and raises `HF_EV_SPARE_STOP`, and a restart of stopped ranks through `SPARE_CTRL` | built (left out of the minimal build) |
-| Background port on every subchannel: scrub and sparing sequences as write-class sequences from reserved contexts, parked and served like partial writes so a hot line cannot starve them | built |
+| Background port on every subchannel: scrub and sparing sequences as write-class sequences from reserved contexts (ARID 120 to 127, AWID 56 to 63, never used by host traffic), parked and served like partial writes so a hot line cannot starve them | built |
 
 Two builds ship, selected at compile time through the configuration struct
 `hf_pkg::hf_cfg_t`. The default build has every unit. The minimal build
@@ -131,7 +131,7 @@ return buffer are laid out by their submodules.
 
 | Item | Reason |
 |---|---|
-| Background writes | The model follows every scrub and sparing write-back through port resets, map and extent commits, early failed-device marking and error injection, and every top-level test fails on a write it cannot account for. The subchannel port does not show which reads belong to a background sequence, because the interface specification reserves contexts for them but not their IDs. A scrub read that writes nothing can therefore be taken for an expected host read, and until the ports show a marking the model accepts a scrub with or without the normal layout's demand record. A test that ends with a whole-rank sparing run going (`random`, `throughput_dead`, `prst_rmw_*`, `prst_corrector`) does not close its open reads (`doc/verification.rst`, Limits). |
+| Background writes | Until the ports show a device marking, the model accepts a scrub with or without the normal layout's demand record, because the design may still read the rank in the normal layout. A test that ends with a whole-rank sparing run going (`random`, `throughput_dead`, `prst_rmw_*`, `prst_corrector`) does not close its open reads (`doc/verification.rst`, Limits). |
 | Demand scrub records | A demand scrub's record changes no count, bucket, line counter or event, and only enters an uncorrectable or unreadable line in the poison list. A line corrected by its host read that has become uncorrectable by its demand scrub is poisoned and listed, but counts as corrected only. Such a record lost at a full input queue of the error manager loses its poison entry without an overflow count. The demand scrub of the read that marks a device can read in either layout, which the model cannot follow, so the tests mark devices with a partial write. A line corrected on the failed group alone adds to the counts on every read without an event. |
 | Sparing rate | The target is the corrector's rate of one line every 4 cycles. A line in flight holds one of the 8 write contexts that each subchannel reserves for background sequences until the watermark passes it, so the engine keeps at most 8 lines in flight. More would let OKAY lines above a failed line hold the whole reserve and stall its retry for good. The unit testbench reaches 0.177 lines a cycle with 40-cycle sequences (0.348 with a reserve of 16), and the top level 0.053 with 80-cycle reads (`doc/microarchitecture.rst`). |
 | Sparing stop | A revert of a stopped pass whose write-back always fails is retried without limit and keeps its line locked, so that rank's pass never ends. This takes a second line that fails for good after its sparing write-back was answered OKAY. A write-back answered with an error is taken to leave the line as stored before. |
