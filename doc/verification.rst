@@ -1050,6 +1050,14 @@ patrol           Patrol at an interval of 8 cycles over 48 lines of subchannels
                  which follows the patrol. The scrub counters, a zero drop
                  count in every ``SCRUB_DROP``, all counts, the poison list
                  and the events are checked.
+bg_ids           Four lines of every subchannel hold one to three stored
+                 symbol errors, and the patrol runs at an interval of 8
+                 cycles with no host traffic until all are rewritten. Every
+                 AR must then carry an ARID of 120 or above and every AW an
+                 AWID of 56 or above, and both must occur. Hosts 4 to 7 then
+                 run random traffic for 4,000 cycles with the patrol off, and
+                 every AR and AW must carry an ID below those. The scrub
+                 counters, all counts and the events are checked.
 ================ ===============================================================
 
 The ``msi`` test above already holds ``msi_ready_i`` low for stretches of up

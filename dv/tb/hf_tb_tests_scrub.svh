@@ -115,6 +115,38 @@
     return counts.exists(key) ? counts[key] : 0;
   endfunction
 
+  // AXI ID monitor: commands below and in the kept ranges of the interface specification
+  localparam int BgArIdFirst = int'(Cfg.RdCtx - Cfg.RdCtxRsv);
+  localparam int BgAwIdFirst = int'(Cfg.WrCtx - Cfg.WrCtxRsv);
+  bit id_mon_en = 1'b0;
+  int id_host_ar = 0;
+  int id_host_aw = 0;
+  int id_bg_ar = 0;
+  int id_bg_aw = 0;
+
+  function automatic void id_mon_start();
+    id_host_ar = 0;
+    id_host_aw = 0;
+    id_bg_ar   = 0;
+    id_bg_aw   = 0;
+    id_mon_en  = 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_ni && id_mon_en) begin
+      for (int s = 0; s < NumSubch; s++) begin
+        if (axi_ar_valid[s] && axi_ar_ready[s]) begin
+          if (int'(axi_ar[s].id) >= BgArIdFirst) id_bg_ar++;
+          else id_host_ar++;
+        end
+        if (axi_aw_valid[s] && axi_aw_ready[s]) begin
+          if (int'(axi_aw[s].id) >= BgAwIdFirst) id_bg_aw++;
+          else id_host_aw++;
+        end
+      end
+    end
+  end
+
   // Build checks
 
   // End a test whose unit the build leaves out; the run script reports it as not applicable
@@ -1054,5 +1086,77 @@
     check_scrub_follow(1'b0);
     check_counts();
     check_poison_list(1'b1);
+    compare_events();
+  endtask
+
+  // Scrub commands use the kept IDs at the port and host commands never do
+  task automatic test_bg_ids();
+    int Interval = 8;
+    int Lines = 4;
+    longint HostCycles = 4000;
+    longint bad_lines[$];
+    int bad_subch[$];
+    longint start;
+    longint bound;
+    int missing;
+
+    if (!needs_units(1'b1, 1'b0)) return;
+    scrub_setup(ThresholdOff, 0);
+
+    // Correctable errors ahead of the patrol on every subchannel
+    for (int s = 0; s < NumSubch; s++) begin
+      for (int k = 0; k < Lines; k++) begin
+        bad_subch.push_back(s);
+        bad_lines.push_back(longint'(3 * k + 1));
+        hf_model_corrupt(s, longint'(3 * k + 1), rng_below(rng, HF_DEVICES),
+                         symbol_pattern(1 + rng_below(rng, 3)));
+      end
+    end
+
+    // Run the patrol with no host traffic, so every command is a scrub's
+    mon_start();
+    id_mon_start();
+    set_patrol(1'b1, Interval);
+    start = cycle;
+    bound = longint'(3 * Lines * Interval) + PatrolSlack;
+    do begin
+      run_cycles(50);
+      missing = 0;
+      foreach (bad_lines[i]) if (!mon_b_ok.exists(mon_key(bad_subch[i], bad_lines[i]))) missing++;
+    end while (missing > 0 && cycle - start < bound);
+    set_patrol(1'b0, Interval);
+    run_cycles(ScrubSettle);
+    id_mon_en = 1'b0;
+    $display("[%0d] %s: patrol alone gave %0d AR and %0d AW in the kept IDs, %0d AR and %0d AW below",
+             cycle, test_name, id_bg_ar, id_bg_aw, id_host_ar, id_host_aw);
+    if (missing > 0) begin
+      tb_error($sformatf("%s: %0d lines with errors not rewritten", test_name, missing));
+    end else begin
+      tb_pass();
+    end
+    if (id_bg_ar == 0 || id_bg_aw == 0 || id_host_ar != 0 || id_host_aw != 0) begin
+      tb_error($sformatf("%s: scrub commands outside ARID %0d and up or AWID %0d and up",
+                         test_name, BgArIdFirst, BgAwIdFirst));
+    end else begin
+      tb_pass();
+    end
+
+    // Run host traffic with the patrol off, so every command is a host's
+    id_mon_start();
+    background_traffic(60);
+    run_cycles(HostCycles);
+    stop_background();
+    run_cycles(ScrubSettle);
+    id_mon_en = 1'b0;
+    $display("[%0d] %s: host traffic alone gave %0d AR and %0d AW below the kept IDs, %0d AR and %0d AW in them",
+             cycle, test_name, id_host_ar, id_host_aw, id_bg_ar, id_bg_aw);
+    if (id_host_ar == 0 || id_host_aw == 0 || id_bg_ar != 0 || id_bg_aw != 0) begin
+      tb_error($sformatf("%s: host commands in ARID %0d and up or AWID %0d and up", test_name,
+                         BgArIdFirst, BgAwIdFirst));
+    end else begin
+      tb_pass();
+    end
+    check_scrub_follow(1'b0);
+    check_counts();
     compare_events();
   endtask

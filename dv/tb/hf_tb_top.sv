@@ -1208,6 +1208,7 @@ module hf_tb_top;
       "spare_rate": test_spare_rate();
       "spare_stop": test_spare_stop();
       "patrol": test_patrol();
+      "bg_ids": test_bg_ids();
       "random_all": test_random_all();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
