@@ -1114,6 +1114,19 @@ and a shorter interval takes effect at once. A read that falls due while the pre
 still waits for the subchannel is dropped, so patrol reads never pile up.
 ``SCRUB_POS`` gives the next patrol line.
 
+The pointer moves only at ``rst_ni`` and by one line for each patrol read,
+so neither ``scrub_en``, a change of interval, a commit, a port reset nor a
+sparing pass moves it back or restarts it. Patrol reads reach the subchannel
+port in pointer order, and each patrol read of a subchannel is of a higher
+line than the one before it until the pointer wraps. Demand scrubs and
+sparing reads can come between them. A patrol line that the sparing engine
+holds locked is skipped with no read at the port. Several scrub sequences of
+one subchannel can be open at once, each holding the lock of its own line,
+so their write-backs reach the port in the order the memory answers the
+reads, not in pointer order. To check a patrol write-back, compare its line
+with the patrol reads that reached the port before its AR, not before its
+write-back.
+
 A correction record of a host read (not of a partial-write merge, scrub or
 sparing read) that is corrected, uncorrectable or an AXI read error enters
 the demand queue of its subchannel, unless every correction lay on the failed

@@ -913,9 +913,11 @@ follows.
   test.
 * A scrub read takes a demand record due for its line, which a corrected,
   uncorrectable or AXI-error host read leaves unless every correction lay on
-  the failed group. Otherwise it must be the patrol's next line or a later
-  one, once the test has turned the patrol on. A scrub write-back with
-  neither reason fails the test. A host read whose record the model cannot
+  the failed group. Otherwise, once the test has turned the patrol on, its
+  line must be above every patrol read that reached the port before its AR.
+  The model judges this at the AR even for a read that sparing may own,
+  which it attributes only when the read ends, because scrub sequences end
+  in any order. A scrub write-back with neither reason fails the test. A host read whose record the model cannot
   predict, because the line holds several versions or may be stored in
   either placement, leaves a possible demand record, and so does a read that
   only the normal layout of a rank with an open marking (below) finds

@@ -184,6 +184,7 @@ struct port_rec {
     uint8_t read_demand;
     uint8_t either;
     uint8_t lost;
+    uint8_t patrol_ok;
     struct bg_read read[2];
 };
 
@@ -1828,7 +1829,7 @@ static void expect_host_read(int subch, uint32_t line)
         a->maybe_due++;
 }
 
-/* Give a scrub read its reason: a demand record due, or the patrol's next line */
+/* Give a scrub read its reason: a demand record due, or a line the patrol allowed at its AR */
 static void attribute(int subch, uint32_t line, struct port_rec *a)
 {
     follow[subch][HF_FOLLOW_SCRUB_READS]++;
@@ -1839,8 +1840,9 @@ static void attribute(int subch, uint32_t line, struct port_rec *a)
             a->maybe_due--;
         a->kind = BG_DEMAND;
         follow[subch][HF_FOLLOW_DEMAND_SCRUBS]++;
-    } else if (patrol_on && line >= patrol_next[subch]) {
-        patrol_next[subch] = line + 1;
+    } else if (a->patrol_ok) {
+        if (line >= patrol_next[subch])
+            patrol_next[subch] = line + 1;
         a->kind = BG_PATROL;
         follow[subch][HF_FOLLOW_PATROL_SCRUBS]++;
     } else {
@@ -1874,7 +1876,9 @@ static void close_quiet(int subch, uint32_t line, struct port_rec *a)
         attribute(subch, line, a);
 }
 
-/* Report a background read as the line stands and note what its write-back may be */
+/* Report a background read as the line stands and note what its write-back may be. Patrol
+   reads reach the port in pointer order but their sequences end in any order, and a read
+   that sparing may own is attributed only when it ends, so the patrol is judged at the AR. */
 static void read_background(int subch, uint32_t line, struct port_rec *a)
 {
     struct line_rec spare;
@@ -1896,6 +1900,7 @@ static void read_background(int subch, uint32_t line, struct port_rec *a)
     a->either = 0;
     a->kind = BG_OPEN;
     a->open = 1;
+    a->patrol_ok = (uint8_t)(patrol_on && line >= patrol_next[subch]);
 
     struct line_rec *rec = (struct line_rec *)line_view(subch, line, &spare);
     struct version *held = held_versions(rec, &count, &unknown);
@@ -2259,6 +2264,7 @@ void hf_model_port_reset(int subch)
         a->maybe_due = 0;
         a->open = 0;
         a->either = 0;
+        a->patrol_ok = 0;
     }
     for (int i = 0; i < moved_count;) {
         if ((int)(moved[i].keys[0] >> 32) == subch || moved[i].count == 0)
