@@ -900,7 +900,11 @@ follows.
   when a demand record of the line is due and sparing cannot own the line,
   and as a patrol or sparing read otherwise.
 * A write with a host AWID must be the result of the oldest host write or
-  merge of the line that has not reached the port yet. A write with a
+  merge of the line that has not reached the port yet. The exception is a
+  write that the model let go with its line's contents, because a commit
+  caught it before its decode or its host saw it time out. Each such write
+  may still reach the port once, on either line of its two maps, and leaves
+  the line unknown until the next host write lands. A write with a
   background AWID must be the write-back of the background read open on the
   line. It stores the corrected data re-encoded, or the poison marking after
   an uncorrectable read or an AXI read error. A sparing write-back also

@@ -173,6 +173,7 @@ struct port_rec {
     int32_t host_reads;
     int32_t due;
     int32_t maybe_due;
+    int32_t stray;
     uint8_t open;
     uint8_t need_write;
     uint8_t may_spare;
@@ -1398,6 +1399,9 @@ void hf_model_line_lost(int subch, long long line)
     pend_drop(rec);
     rec->unknown = 1;
     rec->lost_seq = next_seq;
+
+    /* Allow the write that was let go to reach the port once */
+    port_get(subch, (uint32_t)line)->stray++;
 }
 
 int hf_model_decode(int host, long long addr, int *subch, long long *line)
@@ -2145,6 +2149,15 @@ static void follow_write(int subch, uint32_t line, int background,
             trace(subch, line, "host write landed");
         } else if (lost_write_lands(subch, line, rec, a, got)) {
             trace(subch, line, "lost host write landed");
+        } else if (a->stray > 0) {
+            /* A write that a commit or timeout let go lands ahead of the outstanding ones */
+            struct pending *p = first_unlanded(rec);
+            a->stray--;
+            if (p)
+                p->unknown = 1;
+            else
+                rec->unknown = 1;
+            trace(subch, line, "host write let go with the line's contents landed");
         } else {
             follow_error("host write that is none of the line's outstanding writes", subch, line);
             for (int32_t index = rec->first; index && follow_errors <= MAX_REPORTS;
@@ -2262,6 +2275,7 @@ void hf_model_port_reset(int subch)
         a->host_reads = 0;
         a->due = 0;
         a->maybe_due = 0;
+        a->stray = 0;
         a->open = 0;
         a->either = 0;
         a->patrol_ok = 0;
