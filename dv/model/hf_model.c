@@ -174,6 +174,7 @@ struct port_rec {
     int32_t due;
     int32_t maybe_due;
     int32_t stray;
+    int32_t fault_epoch;
     uint8_t open;
     uint8_t need_write;
     uint8_t may_spare;
@@ -218,6 +219,7 @@ static int follow[MAX_SUBCH][HF_FOLLOW_COUNT];
 static int spare_retries[MAX_SUBCH][4];
 static int follow_errors;
 static int background_present;
+static int32_t fault_epoch;
 static struct moved_read moved[MAX_MOVED];
 static int moved_count;
 static int patrol_on;
@@ -1468,6 +1470,7 @@ void hf_model_set_fault(int subch, int rank, int device, int mode, long long pat
         return;
     }
     struct fault *f = &faults[num_faults++];
+    fault_epoch++;
     f->subch = subch;
     f->rank = rank;
     f->device = device;
@@ -1477,6 +1480,7 @@ void hf_model_set_fault(int subch, int rank, int device, int mode, long long pat
 
 void hf_model_clear_faults(void)
 {
+    fault_epoch++;
     num_faults = 0;
 }
 
@@ -1815,6 +1819,7 @@ static void expect_host_read(int subch, uint32_t line)
     struct port_rec *a = port_get(subch, line);
 
     a->host_reads++;
+    a->fault_epoch = fault_epoch;
     if (!hf_err_scrub_present())
         return;
     if (hf_model_read_record(subch, line, count, &failed_only) < 0) {
@@ -1994,6 +1999,25 @@ void hf_model_read_moved(long long seq, int subch, long long line, int ok, int n
         moved_add(m, new_subch, (uint32_t)new_line);
 }
 
+/* A device fault changed after a host read of the line was predicted, so the read may find
+   the line as the AR serves it and leave a demand record that the prediction did not */
+static void late_fault_record(int subch, uint32_t line, struct port_rec *a)
+{
+    struct line_rec spare;
+    struct bg_read served;
+    if (!hf_err_scrub_present() || a->fault_epoch == fault_epoch)
+        return;
+    const struct line_rec *rec = line_view(subch, line, &spare);
+    int mask = placements(subch, line);
+    if (rec->unknown || rec->count != 1 || (mask != PLACE_DIRECT && mask != PLACE_SPARED))
+        return;
+    decode_read(subch, line, &rec->cand[0], mask, hf_err_erased_device(subch, line), &served);
+    if (read_needs_write(&served)) {
+        trace(subch, line, "host read served after a fault change may leave a demand record");
+        a->maybe_due++;
+    }
+}
+
 /* Take an AR as the ID shows it: a host read or merge read the model expects, or a scrub or
    sparing read */
 static void follow_read(int subch, uint32_t line, int background)
@@ -2008,7 +2032,10 @@ static void follow_read(int subch, uint32_t line, int background)
         read_background(subch, line, a);
     } else if (a->host_reads > 0) {
         a->host_reads--;
-    } else if (!moved_take(subch, line)) {
+        late_fault_record(subch, line, a);
+    } else if (moved_take(subch, line)) {
+        late_fault_record(subch, line, a);
+    } else {
         follow_error("host read the model did not expect", subch, line);
     }
 }
