@@ -1999,13 +1999,14 @@ void hf_model_read_moved(long long seq, int subch, long long line, int ok, int n
         moved_add(m, new_subch, (uint32_t)new_line);
 }
 
-/* A device fault changed after a host read of the line was predicted, so the read may find
-   the line as the AR serves it and leave a demand record that the prediction did not */
-static void late_fault_record(int subch, uint32_t line, struct port_rec *a)
+/* A host read that a map commit moved to this line, or whose prediction a later device fault
+   change made stale, may find the line as the AR serves it and leave a demand record that
+   the prediction did not */
+static void late_fault_record(int subch, uint32_t line, struct port_rec *a, int moved_here)
 {
     struct line_rec spare;
     struct bg_read served;
-    if (!hf_err_scrub_present() || a->fault_epoch == fault_epoch)
+    if (!hf_err_scrub_present() || (!moved_here && a->fault_epoch == fault_epoch))
         return;
     const struct line_rec *rec = line_view(subch, line, &spare);
     int mask = placements(subch, line);
@@ -2032,9 +2033,9 @@ static void follow_read(int subch, uint32_t line, int background)
         read_background(subch, line, a);
     } else if (a->host_reads > 0) {
         a->host_reads--;
-        late_fault_record(subch, line, a);
+        late_fault_record(subch, line, a, 0);
     } else if (moved_take(subch, line)) {
-        late_fault_record(subch, line, a);
+        late_fault_record(subch, line, a, 1);
     } else {
         follow_error("host read the model did not expect", subch, line);
     }
