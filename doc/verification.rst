@@ -924,8 +924,9 @@ follows.
   in any order. A scrub write-back with neither reason fails the test. A host read whose record the model cannot
   predict, because the line holds several versions or may be stored in
   either placement, leaves a possible demand record. So does a host read
-  whose AR comes after a device fault changed, when the word that the AR
-  serves needs a write-back, and so does a read that
+  whose AR comes after a device fault changed or on a line that a map
+  commit moved it to, when the word that the AR serves needs a write-back,
+  and so does a read that
   only the normal layout of a rank with an open marking (below) finds
   corrected outside the failed group.
 * The model marks a device when it takes the record of a host read, at the

@@ -146,6 +146,6 @@ return buffer are laid out by their submodules.
 | Mutants | M067 and M010 survive with neither a test nor a proof and are listed in `dv/mutants/known_survivors.tsv`, which is not a waiver. M067 resets a flag that no consumer reads in the first cycle after reset, and its eqy proof in `hf_sched` did not finish. M010, the reset value of the timeout sweep pointer, was killed before the port reset changes of this release and survives every host port seed since, untraced. M002 and M040 are waived with written reasons and no formal proof (`dv/mutants/waivers.tsv`). M016 is proved equivalent only at a reduced tracker size, and M044 only at two hosts and eight contexts. M019, M023, M025 and M026 left the table as line-gone and M065 as a no-build, and two draws added M066 to M070. M052 is proved only in `hf_pool_map` with the table macro split into a black-box array and its read register. M055 is killed only while `scrub_en` is held set across `rst_ni` in the unit test. Each row runs its own test and seed first, which saved much less processor time than the 2,500 s aimed at. |
 | Formal proofs | The tag proof shows at most one response per acceptance and that a tag stays busy until answered, for one watched tag with at most two copies in flight, but not that every busy tag is answered. The port reset bound is proved relative to an assumed retirement time of the return path, and its lag only at an ingress depth of 2. The order proof covers the check stage and the context tables, the ownership proof one table word through a RAM model, the bounded wait two hosts only, and the tracker proof assumes legal frees (`doc/verification.rst`, Formal proofs). |
 | Coverage | 18 of the 159 cover points are missed and listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` reports as KNOWN: the idle-port resets in both modes, timeouts of hosts 1 to 7, the spared layout at the corrector, a scrub meeting a sparing lock, and seven queues never seen full. The instrumented models are about a third larger, and long tests take about two and a half times the processor time measured before on a loaded machine. |
-| Random test | `random_all` spaces its window commits, because the host models' map-order check holds for one commit at a time, and arms only repeating injections, because the model applies a once-injection to the first matching write sent, not the first one encoded. About a tenth of its reads hit lines the model no longer knows after port resets, commits and write errors, and are checked for status only. |
+| Random test | `random_all` spaces its window commits, because the host models' map-order check holds for one commit at a time, and arms only repeating injections, because the model applies a once-injection to the first matching write sent, not the first one encoded. About a tenth of its reads hit lines the model no longer knows after port resets, commits and write errors, and are checked for status only. It fails on both builds on background-write checks that are not yet traced, listed per seed in `dv/tests/known_issues.txt`. |
 | CI time | The two-core time of `.ci/run` was not measured. One eight-core `.ci/run` of the merged tree, before the last model and formal fixes, took 3,118 s (52 minutes) against the 30-minute aim, and its stages used 20,338 processor seconds, of which the mutant stage took 9,521 and the two instrumented top-level stages 7,619. That is far more than two cores give in 100 minutes, so on a two-core machine `.ci/run` would pass the two-hour limit. |
 | Murphi models | Cut to fit five minutes. Tag generations and port reset are in neither model (`doc/models.rst`). |
