@@ -756,8 +756,11 @@ module tb_hf_subch;
       end
       bgs[pick].done = 1'b1;
       bg_open--;
-      check(int'(bg_done.wctx) >= WrCtx - int'(Cfg.WrCtxRsv),
-            $sformatf("background sequence in host write context %0d", bg_done.wctx));
+      // A scrub dropped at a sparing lock took no context and reports context 0
+      if (bg_done.written) begin
+        check(int'(bg_done.wctx) >= WrCtx - int'(Cfg.WrCtxRsv),
+              $sformatf("background write-back in host write context %0d", bg_done.wctx));
+      end
       if (bgs[pick].expect_written >= 0) begin
         check(bg_done.written == 1'(bgs[pick].expect_written), $sformatf(
               "%s of line %h written %0d, expected %0d",
