@@ -1238,6 +1238,7 @@ module hf_tb_top;
       "spare_rate": test_spare_rate();
       "spare_stop": test_spare_stop();
       "patrol": test_patrol();
+      "bg_ids": test_bg_ids();
       "random_all": test_random_all();
       "rmw_backup": test_rmw_backup();
       "spare_patrol": test_spare_patrol();
