@@ -315,9 +315,11 @@ module hf_err_mgr
         .count_o    ()
     );
 
+    // Enter a line that sparing left in neither layout in the poison list
     always_comb begin
       src_item[Src] = '0;
       src_item[Src].event_rec = ev_head[e];
+      src_item[Src].poison = ev_head[e].kind == HF_EV_SPARE_LOST;
     end
   end
 

@@ -54,7 +54,7 @@ module hf_sparing
   localparam int unsigned CountW = HF_RANK_LINE_W + 1;
   localparam logic [CountW-1:0] WholeRank = CountW'(1) << HF_RANK_LINE_W;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     SlotFree,
     SlotIssued,
     SlotOkay,
@@ -62,7 +62,8 @@ module hf_sparing
     SlotFailed,
     SlotRevert,
     SlotReverting,
-    SlotRelease
+    SlotRelease,
+    SlotLost
   } slot_e;
 
   // Unlock pipeline stage
@@ -101,6 +102,7 @@ module hf_sparing
   logic [CountW-1:0] stop_line_q;
   logic [SlotW-1:0] stop_offset;
   logic give_up;
+  logic revert_give_up;
   logic unwind_start;
   logic stop_done;
 
@@ -127,6 +129,8 @@ module hf_sparing
   logic issue_revert;
   logic release_valid;
   logic [SlotW-1:0] release_slot;
+  logic [CountW-1:0] release_line;
+  logic release_lost;
   logic [SlotW-1:0] mark_slot;
   logic [SlotW-1:0] next_slot;
 
@@ -204,7 +208,7 @@ module hf_sparing
     // Retry only below the stop line, where the watermark can still get to
     assign issue_vec[i] = (slot_q[i] == SlotRetry && (!stop_q || slot_offset[i] < stop_offset)) ||
                           slot_q[i] == SlotRevert;
-    assign release_vec[i] = slot_q[i] == SlotRelease;
+    assign release_vec[i] = slot_q[i] inside {SlotRelease, SlotLost};
     assign slot_busy[i] = slot_q[i] != SlotFree;
   end
 
@@ -233,6 +237,8 @@ module hf_sparing
   always_comb begin
     issue_line = {mark_q[CountW-1:SlotW], issue_slot};
     if (issue_slot < mark_slot) issue_line = issue_line + CountW'(InFlight);
+    release_line = {mark_q[CountW-1:SlotW], release_slot};
+    if (release_slot < mark_slot) release_line = release_line + CountW'(InFlight);
   end
   assign issue_revert = slot_q[issue_slot] == SlotRevert;
 
@@ -248,10 +254,15 @@ module hf_sparing
   assign give_up = done_err && slot_q[done_slot] == SlotIssued &&
                    slot_retries_q[done_slot] >= retry_limit_q;
 
+  // Give up on a revert at its last retry, and report its line as lost when its lock goes
+  assign revert_give_up = done_err && slot_q[done_slot] == SlotReverting &&
+                          slot_retries_q[done_slot] >= retry_limit_q;
+
   // Pass the watermark over an OKAY line unless a completion needs the unlock stage
   assign advance = active_q && !unwind_q && occ_q != '0 && slot_q[mark_slot] == SlotOkay &&
                    !done_unlock;
   assign release_unlock = release_valid && !done_unlock && !advance;
+  assign release_lost = release_unlock && slot_q[release_slot] == SlotLost;
   assign pass_done = active_q && !stop_q && mark_q >= end_q;
 
   // Unwind once the watermark stands on the line given up, and stop when every lock is gone
@@ -267,7 +278,7 @@ module hf_sparing
       unlock_d.subch = subch_q;
       unlock_d.rank  = rank_q;
       // A finished revert frees the lock of the sparing write, and keeps its own lock a
-      // little longer
+      // little longer. A failed one frees its own.
       unlock_d.wctx  = done_err ? done.wctx : slot_wctx_q[done_slot];
       unlock_d.line  = done.line[HF_RANK_LINE_W-1:0];
     end else if (advance) begin
@@ -351,7 +362,10 @@ module hf_sparing
       // layout they are written again, otherwise they are dropped
       if (unwind_q) begin
         for (int unsigned i = 0; i < InFlight; i++) begin
-          if (slot_q[i] == SlotOkay) slot_q[i] <= SlotRevert;
+          if (slot_q[i] == SlotOkay) begin
+            slot_q[i]         <= SlotRevert;
+            slot_retries_q[i] <= '0;
+          end
           if (slot_q[i] inside {SlotRetry, SlotFailed}) slot_q[i] <= SlotFree;
         end
       end
@@ -362,11 +376,18 @@ module hf_sparing
         slot_retries_q[next_slot] <= '0;
       end
 
-      // Count the errors of a sparing write, and retry a revert for as long as it fails
+      // Count the errors of sparing writes and reverts alike
       if (done_valid) begin
         if (slot_q[done_slot] == SlotReverting) begin
-          slot_q[done_slot] <= done.err ? SlotRevert : SlotRelease;
-          if (!done.err) slot_wctx_q[done_slot] <= done.wctx;
+          if (!done.err) begin
+            slot_q[done_slot]      <= SlotRelease;
+            slot_wctx_q[done_slot] <= done.wctx;
+          end else if (revert_give_up) begin
+            slot_q[done_slot] <= SlotLost;
+          end else begin
+            slot_q[done_slot]         <= SlotRevert;
+            slot_retries_q[done_slot] <= slot_retries_q[done_slot] + RetryW'(1);
+          end
         end else if (done.err) begin
           slot_q[done_slot] <= give_up ? SlotFailed : SlotRetry;
           if (!give_up) slot_retries_q[done_slot] <= slot_retries_q[done_slot] + RetryW'(1);
@@ -468,13 +489,21 @@ module hf_sparing
       event_valid_o <= 1'b0;
       event_o       <= '0;
     end else begin
-      event_valid_o <= done_err || finish;
-      event_o.kind  <= done_err ? HF_EV_SPARE_ERR : stop_done ? HF_EV_SPARE_STOP : HF_EV_SPARE_DONE;
+      event_valid_o <= done_err || release_lost || finish;
       event_o.subch <= subch_q;
       event_o.rank  <= rank_q;
       event_o.dev   <= dev_q;
       event_o.hosts <= '0;
-      event_o.info  <= done_err ? done.line : HF_EVENT_INFO_W'(mark_q);
+      if (done_err) begin
+        event_o.kind <= HF_EV_SPARE_ERR;
+        event_o.info <= done.line;
+      end else if (release_lost) begin
+        event_o.kind <= HF_EV_SPARE_LOST;
+        event_o.info <= HF_EVENT_INFO_W'({rank_q, release_line[HF_RANK_LINE_W-1:0]});
+      end else begin
+        event_o.kind <= stop_done ? HF_EV_SPARE_STOP : HF_EV_SPARE_DONE;
+        event_o.info <= HF_EVENT_INFO_W'(mark_q);
+      end
     end
   end
 
@@ -500,7 +529,7 @@ module hf_sparing
     // Only lines above the watermark of a stopped pass are written back degraded
     a_revert_above_mark :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        slot_q[i] inside {SlotRevert, SlotReverting, SlotRelease} |->
+        slot_q[i] inside {SlotRevert, SlotReverting, SlotRelease, SlotLost} |->
         stop_q && unwind_q && slot_offset[i] != '0);
   end
 
@@ -543,8 +572,15 @@ module hf_sparing
   end
   a_one_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {done_err, pass_done, stop_done}
+      {done_err, release_lost, pass_done, stop_done}
   ));
+
+  // A revert is retried at most SPARE_RETRY times
+  for (genvar i = 0; i < InFlight; i++) begin : g_revert_assert
+    a_revert_retries :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slot_q[i] inside {SlotRevert, SlotReverting} |-> slot_retries_q[i] <= retry_limit_q);
+  end
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !active_q && !req_valid_q);
   a_finish_clean :

@@ -496,6 +496,7 @@ package hf_pkg;
     HF_EV_EXT_TIMEOUT = 4'd11,
     HF_EV_POISON_FULL = 4'd12,
     HF_EV_SPARE_STOP  = 4'd13,
+    HF_EV_SPARE_LOST  = 4'd14,
     HF_EV_OVERFLOW    = 4'd15
   } hf_event_e;
 

@@ -128,6 +128,10 @@ module tb_hf_sparing
   bit always_fail[Subch][longint];
   int line_errors[Subch][longint];
   int revert_err_pct;
+  // Lines whose every revert fails, the reverts issued per line and the lines reported lost
+  bit revert_fail[Subch][longint];
+  int revert_tries[Subch][longint];
+  bit lost_seen[Subch][longint];
 
   // Stored layout: lines spared in memory, per rank {subch, rank}
   bit stored_spared[Subch*HF_RANKS][int];
@@ -151,6 +155,8 @@ module tb_hf_sparing
   int job_stop_line;
   int job_stop_info;
   int job_reverts;
+  int job_retries;
+  int job_lost_events;
   bit busy_unknown;
   longint err_lines[$];
 
@@ -179,6 +185,9 @@ module tb_hf_sparing
       slow_failed[s].delete();
       always_fail[s].delete();
       line_errors[s].delete();
+      revert_fail[s].delete();
+      revert_tries[s].delete();
+      lost_seen[s].delete();
       for (int w = 0; w < WctxCount; w++) wctx_state[s][w] = WctxFree;
     end
     for (int i = 0; i < Subch * HF_RANKS; i++) begin
@@ -274,6 +283,7 @@ module tb_hf_sparing
       end
       if (item.revert) done[s].err = ($urandom % 100) < revert_err_pct;
       if (always_fail[s].exists(item.line)) done[s].err = 1'b1;
+      if (item.revert && revert_fail[s].exists(item.line)) done[s].err = 1'b1;
       if (done[s].err) begin
         wctx_state[s][item.wctx] = WctxError;
         job_errors++;
@@ -338,6 +348,7 @@ module tb_hf_sparing
                 "revert of line %0d, which is not stored spared", rline));
           check(lock_owner[s].exists(line) && wctx_state[s][lock_owner[s][line]] == WctxOkay,
                 $sformatf("revert of line %0d without the lock of its sparing write", rline));
+          revert_tries[s][line] = revert_tries[s].exists(line) ? revert_tries[s][line] + 1 : 1;
         end else begin
           check(!is_spared_stored(rank_of(s, job_rank), rline) || !lock_owner[s].exists(line),
                 $sformatf("request line %0d already spared and held", rline));
@@ -371,8 +382,17 @@ module tb_hf_sparing
         r = int'(line >> HF_RANK_LINE_W);
         check(wctx_state[s][w] inside {WctxOkay, WctxError}, $sformatf(
               "unlock of write context %0d in state %s", w, wctx_state[s][w].name()));
-        // The last lock of a line goes only once it reads in its stored layout
-        if (other_holders(s, w, line) == 0) begin
+        // The last lock of a line goes only once it reads in its stored layout, or once the
+        // line has been reported lost after its last revert failed
+        if (other_holders(s, w, line) == 0 && lost_seen[s].exists(line)) begin
+          check(line_errors[s][line] == job_retries + 1 && revert_tries[s][line] == job_retries + 1,
+                $sformatf(
+                "lost line %0d unlocked after %0d reverts and %0d error responses",
+                line & (RankLines - 1),
+                revert_tries[s][line],
+                line_errors[s][line]
+                ));
+        end else if (other_holders(s, w, line) == 0) begin
           check(reads_spared(s, r, int'(line & (RankLines - 1))) == is_spared_stored(
                 rank_of(s, r), int'(line & (RankLines - 1))), $sformatf(
                 "line %0d unlocked stored %0s with the watermark at %0d",
@@ -419,6 +439,7 @@ module tb_hf_sparing
       for (int line = mark - 2; line < mark + InFlight + 4; line++) begin
         if (line < 0 || line >= RankLines) continue;
         if (locked(job_subch, job_rank, line)) continue;
+        if (lost_seen[job_subch].exists(sub_line(job_rank, line))) continue;
         check(reads_spared(job_subch, job_rank, line) == is_spared_stored(idx, line), $sformatf(
               "line %0d reads %s but is stored %s",
               line,
@@ -463,6 +484,25 @@ module tb_hf_sparing
       end else if (event_rec.kind == HF_EV_SPARE_STOP) begin
         job_stop_events++;
         job_stop_info = int'(event_rec.info);
+      end else if (event_rec.kind == HF_EV_SPARE_LOST) begin
+        longint line;
+        int errors;
+        job_lost_events++;
+        line   = longint'(event_rec.info);
+        errors = line_errors[job_subch].exists(line) ? line_errors[job_subch][line] : 0;
+        // The lock of the sparing write is still held, and every revert has failed
+        check(revert_fail[job_subch].exists(line), $sformatf(
+              "lost event for line 0x%08x, whose reverts may succeed", line));
+        check(locked(job_subch, job_rank, int'(line & (RankLines - 1))), $sformatf(
+              "lost event for line 0x%08x after its lock was released", line));
+        check(errors == job_retries + 1, $sformatf(
+              "lost event for line 0x%08x after %0d error responses, expected %0d",
+              line,
+              errors,
+              job_retries + 1
+              ));
+        check(!lost_seen[job_subch].exists(line), $sformatf("line 0x%08x lost twice", line));
+        lost_seen[job_subch][line] = 1'b1;
       end else begin
         check(event_rec.kind == HF_EV_SPARE_DONE, $sformatf(
               "unexpected event kind %0d", event_rec.kind));
@@ -509,6 +549,8 @@ module tb_hf_sparing
     job_stop_events = 0;
     job_stop_line = RankLines;
     job_reverts = 0;
+    job_retries = int'(rt_cfg.spare_retry);
+    job_lost_events = 0;
     job_start = cycle;
     @(posedge clk);
     #1;
@@ -539,6 +581,7 @@ module tb_hf_sparing
     check(pending[s].size() == 0, "sequences left after the done event");
     check(job_err_events == job_errors, $sformatf(
           "%0d error events for %0d error responses", job_err_events, job_errors));
+    check(job_lost_events == 0, $sformatf("%0d lost events in a finished pass", job_lost_events));
     if (whole) begin
       check(spared[s][r] && &watermark[s][r], "whole rank not reported spared");
     end else begin
@@ -568,11 +611,16 @@ module tb_hf_sparing
     while (job_done_events == 0 && job_stop_events == 0 && cycle - job_start < TimeLimit) step();
   endtask
 
+  // Lines above the line given up whose sparing write-back succeeds and whose every revert
+  // fails, so they end lost. The next stop job takes them.
+  int lost_lines[$];
+
   // Run a rank with lines whose every write-back fails, and check it once it has stopped
   task automatic run_stop_job(string name, int s, int r, int dev, int limit_lines, int first_line,
                               int retries, int fail_lines[$], output int cycles);
     int stop_line;
     int errors;
+    bit lost;
     rt_cfg.spare_retry = HF_SPARE_RETRY_W'(retries);
     stop_line = RankLines;
     foreach (fail_lines[i]) begin
@@ -580,6 +628,7 @@ module tb_hf_sparing
       if (fail_lines[i] >= first_line && fail_lines[i] < limit_lines && fail_lines[i] < stop_line)
         stop_line = fail_lines[i];
     end
+    foreach (lost_lines[i]) revert_fail[s][sub_line(r, lost_lines[i])] = 1'b1;
     start_job(name, s, r, dev, limit_lines, first_line);
     job_stop_line = stop_line;
     wait_end();
@@ -607,9 +656,24 @@ module tb_hf_sparing
     check(stopped[s][r], "rank not reported stopped");
     check(busy == '0, "busy after the stop");
 
-    // Spared below the watermark, degraded from it on
+    // Each lost line was tried SPARE_RETRY + 1 times and reported once, before the stop
+    check(job_lost_events == lost_lines.size(), $sformatf(
+          "%0d lost events, expected %0d", job_lost_events, lost_lines.size()));
+    foreach (lost_lines[i]) begin
+      longint line;
+      int tries;
+      line  = sub_line(r, lost_lines[i]);
+      tries = revert_tries[s].exists(line) ? revert_tries[s][line] : 0;
+      check(lost_lines[i] > stop_line, "lost line not above the line given up");
+      check(lost_seen[s].exists(line), $sformatf("no lost event for line %0d", lost_lines[i]));
+      check(tries == retries + 1, $sformatf(
+            "line %0d reverted %0d times, expected %0d", lost_lines[i], tries, retries + 1));
+    end
+
+    // Spared below the watermark, degraded from it on, except the lost lines still spared
     for (int line = first_line; line < job_end; line++) begin
-      check(is_spared_stored(rank_of(s, r), line) == (line < stop_line), $sformatf(
+      lost = lost_seen[s].exists(sub_line(r, line));
+      check(is_spared_stored(rank_of(s, r), line) == (line < stop_line || lost), $sformatf(
             "line %0d stored %0s with the watermark at %0d",
             line,
             is_spared_stored(
@@ -619,9 +683,10 @@ module tb_hf_sparing
             ));
     end
     $display(
-        "[%0t] %s: stopped at line %0d after %0d cycles, %0d error responses, %0d lines written back degraded",
-        $time, test_name, stop_line, cycles, job_errors, job_reverts);
+        "[%0t] %s: stopped at line %0d after %0d cycles, %0d error responses, %0d lines written back degraded, %0d lost",
+        $time, test_name, stop_line, cycles, job_errors, job_reverts, job_lost_events);
     rt_cfg.spare_retry = hf_default_rt_cfg(Cfg).spare_retry;
+    lost_lines.delete();
   endtask
 
   // Lift every fault and restart the stopped ranks with one request. They run one at a time
@@ -664,6 +729,8 @@ module tb_hf_sparing
       job_stop_events = 0;
       job_stop_line = RankLines;
       job_reverts = 0;
+      job_retries = int'(rt_cfg.spare_retry);
+      job_lost_events = 0;
       job_start = cycle;
       busy_unknown = 1'b0;
       check(!stopped[job_subch][job_rank], "stopped flag kept after the restart");
@@ -798,6 +865,18 @@ module tb_hf_sparing
     set_port(100, 0, 5, 40, 64);
     run_stop_job("retry limit of zero", 4, 3, 7, 50, 0, 0, '{0}, cycles);
     for (int s = 0; s < Subch; s++) always_fail[s].delete();
+
+    // A line written back OKAY whose every revert fails is given up and reported lost, its
+    // lock is released and the pass stops. Fixed latency puts its OKAY ahead of the stop.
+    set_port(100, 0, 20, 20, 64);
+    lost_lines = '{12};
+    run_stop_job("revert that always fails", 6, 2, 8, 60, 0, 2, '{10}, cycles);
+    for (int s = 0; s < Subch; s++) begin
+      always_fail[s].delete();
+      revert_fail[s].delete();
+    end
+    set_port(70, 5, 5, 50, 64);
+    run_job("start after a lost line", 6, 1, 3, 40, 0, cycles);
 
     // Starts are held while spare_en is low, a running rank goes on
     test_name = "spare_en low";
