@@ -745,15 +745,33 @@ are freed, since their lines are still stored degraded and their locks were
 released with their errors. Every OKAY slot above the watermark holds a line
 stored spared, which the watermark will not pass, so it becomes a revert
 slot. Issued slots become revert slots or free slots when their completions
-arrive. A revert slot is issued with ``revert`` set and its old lock still
-held. A revert that fails is issued again without a limit. One that
-completes with OKAY unlocks the old write context in the same step and goes
-to a release slot that keeps the revert's own lock. A release slot unlocks
-that context when the unlock stage is free and then becomes free. When every
-slot is free, the request register is empty and the unlock stages have
-drained, the engine raises ``HF_EV_SPARE_STOP`` with the watermark in
-``info``, marks the rank stopped and goes idle. The watermark is not moved
-by any of this, so the rank is left spared below it and degraded from it on.
+arrive. An OKAY slot that becomes a revert slot has its error count
+cleared. A revert slot is issued with ``revert`` set and its old lock still
+held.
+
+=========================== ================================================
+Revert completion           Action
+=========================== ================================================
+OKAY                        Unlock the old write context, slot to release
+                            with the revert's own write context
+Error below the limit       Unlock the revert's write context, raise
+                            ``HF_EV_SPARE_ERR``, count the error, slot back
+                            to revert
+Error at the limit          Unlock the revert's write context, raise
+                            ``HF_EV_SPARE_ERR``, slot to lost with the old
+                            write context
+=========================== ================================================
+
+A release or lost slot unlocks the write context it holds when the unlock
+stage is free, and then becomes free. A lost slot raises
+``HF_EV_SPARE_LOST`` with its line in the same step, so the event leaves a
+cycle ahead of the unlock. The error manager enters the line of every
+``HF_EV_SPARE_LOST`` in the poison list. When every slot is free, the
+request register is empty and the unlock stages have drained, the engine
+raises ``HF_EV_SPARE_STOP`` with the watermark in ``info``, marks the rank
+stopped and goes idle. The watermark is not moved by any of this, so the
+rank is left spared below it and degraded from it on, and a lost line is
+left stored spared above it.
 
 A restart sets a pending bit for every stopped rank. While idle and
 ``spare_en`` is set, the engine starts the lowest pending rank before it

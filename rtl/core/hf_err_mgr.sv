@@ -315,7 +315,7 @@ module hf_err_mgr
         .count_o    ()
     );
 
-    // Enter a line that sparing left in neither layout in the poison list
+    // Enter every lost sparing line in the poison list
     always_comb begin
       src_item[Src] = '0;
       src_item[Src].event_rec = ev_head[e];

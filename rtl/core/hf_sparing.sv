@@ -575,12 +575,29 @@ module hf_sparing
       {done_err, release_lost, pass_done, stop_done}
   ));
 
-  // A revert is retried at most SPARE_RETRY times
-  for (genvar i = 0; i < InFlight; i++) begin : g_revert_assert
+  // Sparing writes and reverts are retried at most SPARE_RETRY times
+  for (genvar i = 0; i < InFlight; i++) begin : g_retry_assert
+    a_spare_retries :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slot_q[i] inside {SlotIssued, SlotRetry} |-> slot_retries_q[i] <= retry_limit_q);
     a_revert_retries :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         slot_q[i] inside {SlotRevert, SlotReverting} |-> slot_retries_q[i] <= retry_limit_q);
   end
+
+  // A revert given up frees its own lock at once, and the lock of its sparing write with
+  // the lost event
+  a_give_up_unlock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      revert_give_up |-> unlock_d.valid && !unlock_d.okay && unlock_d.wctx == done.wctx);
+  a_lost_unlock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_lost |->
+      unlock_d.valid && !unlock_d.okay && unlock_d.wctx == slot_wctx_q[release_slot]);
+  a_lost_freed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_lost |=> slot_q[$past(release_slot)] == SlotFree);
+
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !active_q && !req_valid_q);
   a_finish_clean :

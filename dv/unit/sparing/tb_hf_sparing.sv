@@ -131,7 +131,7 @@ module tb_hf_sparing
   // Lines whose every revert fails, the reverts issued per line and the lines reported lost
   bit revert_fail[Subch][longint];
   int revert_tries[Subch][longint];
-  bit lost_seen[Subch][longint];
+  longint lost_seen[Subch][longint];
 
   // Stored layout: lines spared in memory, per rank {subch, rank}
   bit stored_spared[Subch*HF_RANKS][int];
@@ -300,6 +300,9 @@ module tb_hf_sparing
         wctx_state[s][item.wctx] = WctxOkay;
         stored_spared[rank_of(s, int'(item.line>>HF_RANK_LINE_W))][int'(item.line&(RankLines-1))] =
             1'b1;
+        // A later pass that stores a lost line spared again ends its loss
+        lost_seen[s].delete(item.line);
+        revert_tries[s].delete(item.line);
       end
     end
   endtask
@@ -383,15 +386,18 @@ module tb_hf_sparing
         check(wctx_state[s][w] inside {WctxOkay, WctxError}, $sformatf(
               "unlock of write context %0d in state %s", w, wctx_state[s][w].name()));
         // The last lock of a line goes only once it reads in its stored layout, or once the
-        // line has been reported lost after its last revert failed
+        // line has been reported lost after its last revert failed. A line lost in an earlier
+        // pass reads in neither until it is stored spared again.
         if (other_holders(s, w, line) == 0 && lost_seen[s].exists(line)) begin
-          check(line_errors[s][line] == job_retries + 1 && revert_tries[s][line] == job_retries + 1,
-                $sformatf(
-                "lost line %0d unlocked after %0d reverts and %0d error responses",
-                line & (RankLines - 1),
-                revert_tries[s][line],
-                line_errors[s][line]
-                ));
+          if (lost_seen[s][line] == job_start) begin
+            check(line_errors[s][line] == job_retries + 1 &&
+                  revert_tries[s][line] == job_retries + 1, $sformatf(
+                  "lost line %0d unlocked after %0d reverts and %0d error responses",
+                  line & (RankLines - 1),
+                  revert_tries[s][line],
+                  line_errors[s][line]
+                  ));
+          end
         end else if (other_holders(s, w, line) == 0) begin
           check(reads_spared(s, r, int'(line & (RankLines - 1))) == is_spared_stored(
                 rank_of(s, r), int'(line & (RankLines - 1))), $sformatf(
@@ -502,7 +508,7 @@ module tb_hf_sparing
               job_retries + 1
               ));
         check(!lost_seen[job_subch].exists(line), $sformatf("line 0x%08x lost twice", line));
-        lost_seen[job_subch][line] = 1'b1;
+        lost_seen[job_subch][line] = job_start;
       end else begin
         check(event_rec.kind == HF_EV_SPARE_DONE, $sformatf(
               "unexpected event kind %0d", event_rec.kind));
@@ -877,6 +883,15 @@ module tb_hf_sparing
     end
     set_port(70, 5, 5, 50, 64);
     run_job("start after a lost line", 6, 1, 3, 40, 0, cycles);
+
+    // Without retries each revert is given up at its first error. A restart then resumes all
+    // three stopped ranks at their watermarks and re-encodes the lost lines.
+    set_port(100, 0, 20, 20, 64);
+    lost_lines = '{13, 15};
+    run_stop_job("reverts lost without retries", 0, 1, 6, 60, 0, 0, '{11}, cycles);
+    for (int s = 0; s < Subch; s++) revert_fail[s].delete();
+    set_port(80, 5, 5, 40, 64);
+    restart_stopped("restart over lost lines", '{4, 6, 0}, '{3, 2, 1}, '{7, 8, 6}, 60, 1'b0);
 
     // Starts are held while spare_en is low, a running rank goes on
     test_name = "spare_en low";
