@@ -430,7 +430,8 @@ A host request meets a sparing line       Waits until the line is stored in
                                           the spared layout and the
                                           watermark has passed it, or until
                                           a stopped pass has written it back
-                                          in the degraded layout
+                                          in the degraded layout or given it
+                                          up as lost (see Sparing)
 ========================================= ===================================
 
 A line is correctable when the decoder of :doc:`ecc` decodes it: up to 8
@@ -612,11 +613,16 @@ device (``RANK_STATE``), and new reads of the rank use the degraded layout.
 Poison list
 ~~~~~~~~~~~
 
-Each uncorrectable line and each line read with an AXI error is entered in the
+Each uncorrectable line, each line read with an AXI error and each line that
+the sparing engine reports lost (``HF_EV_SPARE_LOST``) is entered in the
 poison list with its subchannel, in the order the error manager takes the
-records. A line equal (subchannel and line address) to the most recently
-entered one is not entered again. An older entry for the same line is not
-searched for, so the list can hold duplicates.
+records and events. A line equal (subchannel and line address) to the most
+recently entered one is not entered again. An older entry for the same line
+is not searched for, so the list can hold duplicates.
+
+A ``HF_EV_SPARE_LOST`` event that finds the error manager's input queue for
+sparing events full is lost together with its poison entry, and only the
+overflow record counts it.
 
 The list holds 256 entries and is cleared only by ``rst_ni``. The entry that
 fills it raises ``HF_EV_POISON_FULL`` once (``info`` is 256). From then on
@@ -648,6 +654,7 @@ Kind                  subch   rank    dev             hosts        info
                                                                    reached
 ``HF_EV_SPARE_ERR``   s       r       failed device   0            line address
 ``HF_EV_SPARE_STOP``  s       r       failed device   0            line given up
+``HF_EV_SPARE_LOST``  s       r       failed device   0            line address
 ``HF_EV_OVERFLOW``    0       0       0               lost events  group counts
 ===================== ======= ======= =============== ============ =============
 
@@ -713,7 +720,8 @@ Group Kinds
 3     ``HF_EV_WR_ERR``
 4     ``HF_EV_FIREWALL``
 5     ``HF_EV_DEV_FAILED``, ``HF_EV_DEV_REFUSED``, ``HF_EV_POISON_FULL``
-6     ``HF_EV_SPARE_DONE``, ``HF_EV_SPARE_ERR``, ``HF_EV_SPARE_STOP``
+6     ``HF_EV_SPARE_DONE``, ``HF_EV_SPARE_ERR``, ``HF_EV_SPARE_STOP``,
+      ``HF_EV_SPARE_LOST``
 7     ``HF_EV_EXT_DONE``, ``HF_EV_EXT_ERR``, ``HF_EV_EXT_TIMEOUT`` and
       every other kind
 ===== ==============================================================
@@ -1186,19 +1194,54 @@ starts. When a line's last allowed write-back fails, the pass stops:
   is read in the spared layout and written back in the degraded layout, a
   write called a revert. Its lock is held from the sparing write-back until
   the revert has been answered with OKAY, so no access sees the line in
-  between. A failed revert raises ``HF_EV_SPARE_ERR`` and is retried
-  without a limit.
+  between. A failed revert raises ``HF_EV_SPARE_ERR`` and is retried up to
+  ``SPARE_RETRY`` times, so it is tried at most ``SPARE_RETRY`` + 1 times.
+* A revert whose last try fails is given up, and its line is lost (see
+  Lost lines). ``HF_EV_SPARE_LOST`` is raised with the line in ``info``, the
+  line is entered in the poison list, and the lock of its sparing write is
+  released after the event.
 * Lines above the watermark that still wait for a retry are dropped, since
   they are still stored degraded.
 
 Once every lock of the pass is released, ``HF_EV_SPARE_STOP`` is raised with
-the watermark, which is the line given up, in ``info``. ``RANK_STATE`` bit 9
-is then clear and bit 10 set, and ``SPARE_MARK`` names the line given up.
-The rank stays online in a mixed layout, spared below the watermark and
-degraded from it on. Host requests to the rank are served throughout, and a
-request that waits for a line of the pass waits at most for the retries of
-the lines in flight and the reverts. After the stop event the engine takes
-the next rank.
+the watermark, which is the line given up, in ``info``. Every
+``HF_EV_SPARE_LOST`` of the pass comes ahead of it. ``RANK_STATE`` bit 9 is
+then clear and bit 10 set, and ``SPARE_MARK`` names the line given up. The
+rank stays online in a mixed layout, spared below the watermark and degraded
+from it on. Host requests to the rank are served throughout, and a request
+that waits for a line of the pass waits at most for the retries of the lines
+in flight and of their reverts. After the stop event the engine takes the
+next rank.
+
+Lost lines
+^^^^^^^^^^
+
+A lost line is still stored in the spared layout, but it lies above the
+watermark and is read in the degraded layout. Device 9 then holds the failed
+device's group in place of check group 9, so the decoder finds the 8
+erasures of the failed device and 8 wrong symbols on device 9, more than the
+4 errors it corrects besides the erasures. The poison list is a log for
+software and is not looked up by reads, so the read itself decides the
+outcome:
+
+* A host read of a lost line is uncorrectable. It is returned with
+  ``poison``, raises ``HF_EV_UNCORR`` and is entered in the poison list, and
+  its demand scrub rewrites the line with the poison marking in the degraded
+  layout. From then on the line reads as poisoned like any other.
+* With a probability of about 2.4e-4 per lost line, the rate that
+  :doc:`ecc` gives for one erased and one garbled device, the decoder finds
+  a wrong codeword instead. The read then returns wrong data as corrected,
+  without ``poison``, and its demand scrub stores that data.
+* When the failed device is device 9 both layouts place every group alike,
+  and the line reads correctly.
+
+A write-back answered with an AXI error is taken to leave the line as it
+was, so these outcomes assume that no failed revert changed the line. You
+should treat the data of every lost line as lost and store it again with a
+full write, which places it in the degraded layout and ends the loss. A
+restart re-encodes a lost line like any other line above the watermark, from
+what its degraded read returns, so a lost line that no write has replaced is
+stored spared with the poison marking.
 
 You restart stopped ranks by writing ``SPARE_CTRL`` with bits 0 and 31 set
 and then 1 to ``COMMIT``. Every rank stopped at that moment is restarted, one

@@ -826,7 +826,12 @@ Lines can be set to fail every write-back. When such a rank stops, the
 testbench checks one ``HF_EV_SPARE_STOP`` naming the lowest such line, that
 line failed exactly ``spare_retry`` + 1 times, the watermark on it, the
 stopped flag, no lock and no write context held, no request left, and every
-line spared below the watermark and degraded from it on.
+line spared below the watermark and degraded from it on. Lines can also be
+set to fail every revert. Each such line must be reverted exactly
+``spare_retry`` + 1 times and raise one ``HF_EV_SPARE_LOST`` naming it while
+the lock of its sparing write is still held, ahead of the stop event. Its
+last lock may then go although it stays stored spared above the watermark,
+and a later pass must re-encode it like any other line.
 
 ============================ =================================================
 Test                         Stimulus and checks
@@ -867,9 +872,17 @@ restart                      One restart pulse with both ranks stopped and a
 nothing to restart           A restart pulse with no rank stopped, nothing
                              starts for 20 cycles
 retry limit of zero          Line 0 always fails, the first error stops the
-                             rank with the watermark at 0. The rank stays
-                             stopped until the reset test, whose reset must
-                             clear the stopped flag
+                             rank with the watermark at 0
+revert that always fails     60 lines, line 10 always fails and line 12 fails
+                             every revert, 2 retries, fixed latency of 20
+                             cycles. Line 12 is lost, then a start of another
+                             rank runs to its end
+reverts lost without         60 lines, line 11 always fails and lines 13 and
+retries                      15 fail every revert, no retries, so each revert
+                             is given up at its first error
+restart over lost lines      One restart pulse with three ranks stopped, two
+                             of them with lost lines. Each runs from its
+                             watermark to line 59 and finishes
 whole rank                   Watermark loaded 200 lines below the end of the
                              rank, limit all ones, spared flag and a watermark
                              of all ones at the end
@@ -944,6 +957,11 @@ follows.
   line up to the limit must have been written back spared, and the count of
   write-backs answered with SLVERR must be the one the test expects. Each
   such answer raises ``HF_EV_SPARE_ERR`` in the model.
+* A revert answered with SLVERR ``SPARE_RETRY`` + 1 times in a row is
+  given up. The model then raises ``HF_EV_SPARE_LOST``, enters the line in
+  its poison list and predicts the line stored spared and read degraded
+  until a write answered OKAY replaces it. ``SPARE_RETRY`` is passed to the
+  model by the test (``hf_err_set_spare_retry``).
 * A line can hold errors in the stored word itself (``hf_model_corrupt``),
   which the memory model keeps and the line's versions carry like an
   injected pattern.
@@ -1049,6 +1067,26 @@ spare_stop       Subchannel 2 rank 0 is spared to line 127 with
                  with 6 write-backs answered with SLVERR, no new error event,
                  one done event and the stopped bit clear. No host request
                  may take longer than its timeout.
+spare_lost       Subchannel 4 rank 0 is spared to line 63 with
+                 ``SPARE_RETRY`` 6 and 200-cycle writes while device 3 stays
+                 dead. Every write of line 20 is answered with SLVERR, and
+                 every write of line 22 after its sparing write-back. Host 0
+                 reads lines of the range, host 1 runs random traffic on the
+                 rank, and host 0 reads line 22 while it waits spared ahead
+                 of the watermark. The model must give line 22 up after 7
+                 error responses, and the read that waited on its lock is
+                 predicted again. The pass must stop within 40,000 cycles at
+                 line 20 with ``RANK_STATE`` and ``SPARE_MARK`` as in
+                 spare_stop, line 20 written exactly 7 times, 14
+                 ``HF_EV_SPARE_ERR``, one ``HF_EV_SPARE_LOST`` naming line 22
+                 and the failed device ahead of one ``HF_EV_SPARE_STOP``
+                 naming line 20, no ``HF_EV_SPARE_DONE``, the model's count of
+                 ``HF_EV_UNCORR`` for line 22 and the model's poison list.
+                 Every line of the range must then read back as the model
+                 predicts. Both faults are lifted, line 22 is written again
+                 and a restart must finish the rank as in spare_stop, with 14
+                 write-backs answered with SLVERR. No host request may take
+                 longer than its timeout.
 patrol           Patrol at an interval of 8 cycles over 48 lines of subchannels
                  0 to 3 with one to three stored symbol errors, an
                  uncorrectable line and a line read with an AXI error on

@@ -130,6 +130,8 @@ struct err_rec {
     uint8_t bresp;
     uint8_t bresp_once;
     uint8_t once_fired;
+    int bresp_skip;
+    int bresp_count;
 };
 
 struct fault {
@@ -187,6 +189,8 @@ struct port_rec {
     uint8_t either;
     uint8_t lost;
     uint8_t patrol_ok;
+    uint8_t spare_lost;
+    uint16_t revert_errors;
     struct bg_read read[2];
 };
 
@@ -761,6 +765,9 @@ static int is_zero(const uint8_t *bytes, int count)
 /* Placement of the codeword groups on the devices */
 #define PLACE_DIRECT 1
 #define PLACE_SPARED 2
+/* Stored spared and read degraded: a line whose revert was given up. Writes of such a line
+   land in the degraded layout, so every write match takes it as direct. */
+#define PLACE_LOST 4
 
 /* Placements the line may be stored in. On a rank being spared, a line that the sparing
    engine has written back is spared, and any other line may still be. */
@@ -768,6 +775,8 @@ static int placements(int subch, uint32_t line)
 {
     int mask = hf_err_layouts(subch, line);
     const struct port_rec *a = (const struct port_rec *)table_find(&port, line_key(subch, line));
+    if (a && a->spare_lost)
+        return PLACE_LOST;
     if (mask == (PLACE_DIRECT | PLACE_SPARED) && a && a->spared)
         return PLACE_SPARED;
     return mask;
@@ -817,7 +826,9 @@ static int classify_as(int subch, uint32_t line, const struct version *v, int pl
     uint8_t rx[HF_RS_CODE_BYTES];
     uint8_t rem[HF_RS_CHECK_BYTES];
     struct read_report unused;
-    int checked = checked_bytes(place_kind);
+    int store_kind = place_kind == PLACE_LOST ? PLACE_SPARED : place_kind;
+    int read_kind = place_kind == PLACE_LOST ? PLACE_DIRECT : place_kind;
+    int checked = checked_bytes(read_kind);
 
     if (!report)
         report = &unused;
@@ -829,10 +840,10 @@ static int classify_as(int subch, uint32_t line, const struct version *v, int pl
 
     /* Stored errors and device faults act on the physical devices */
     memcpy(rx, cw, sizeof rx);
-    place(rx, place_kind, dev);
+    place(rx, store_kind, dev);
     apply_injection(v, rx);
     apply_faults(subch, line, rx);
-    unplace(rx, place_kind, dev);
+    unplace(rx, read_kind, dev);
     hf_rs_remainder(rx, rem);
     if (is_zero(rem, checked)) {
         memcpy(out, rx, HF_RS_DATA_BYTES);
@@ -843,7 +854,7 @@ static int classify_as(int subch, uint32_t line, const struct version *v, int pl
     if (!corrector)
         return CLS_UNCORR;
     int mode = dev < 0 ? HF_RS_LAYOUT_NORMAL
-                       : place_kind == PLACE_SPARED ? HF_RS_LAYOUT_SPARED : HF_RS_LAYOUT_DEGRADED;
+                       : read_kind == PLACE_SPARED ? HF_RS_LAYOUT_SPARED : HF_RS_LAYOUT_DEGRADED;
     if (hf_rs_correct_line(rx, rx + HF_RS_DATA_BYTES, mode, dev < 0 ? 0 : dev, out,
                            report->dev_count, &report->failed_only) != 0) {
         memset(report, 0, sizeof *report);
@@ -864,7 +875,7 @@ static int classify(int subch, uint32_t line, const struct version *v,
                     uint8_t out[HF_RS_DATA_BYTES])
 {
     int mask = placements(subch, line);
-    return classify_in(subch, line, v, (mask & PLACE_DIRECT) ? PLACE_DIRECT : PLACE_SPARED, out,
+    return classify_in(subch, line, v, (mask & PLACE_DIRECT) ? PLACE_DIRECT : mask & -mask, out,
                        NULL);
 }
 
@@ -885,7 +896,7 @@ int hf_model_read_record(int subch, uint32_t line, int dev_count[HF_RS_DEVICES],
 
     if (rec->unknown || rec->count != 1)
         return -1;
-    for (int p = PLACE_DIRECT; p <= PLACE_SPARED; p <<= 1) {
+    for (int p = PLACE_DIRECT; p <= PLACE_LOST; p <<= 1) {
         if (!(mask & p))
             continue;
         int got = record_of[classify_in(subch, line, &rec->cand[0], p, out, &report)];
@@ -969,7 +980,7 @@ static int collect_outcomes(int s, uint32_t l, const struct line_rec *rec, struc
     int differ = 0;
     int n = 0;
     for (int c = 0; c < rec->count; c++) {
-        for (int p = PLACE_DIRECT; p <= PLACE_SPARED; p <<= 1) {
+        for (int p = PLACE_DIRECT; p <= PLACE_LOST; p <<= 1) {
             if (!(mask & p))
                 continue;
             read_outcome(s, l, &rec->cand[c], p, rec->maybe_poison, &out[n], &cls[n]);
@@ -1449,6 +1460,14 @@ int hf_mem_write(int subch, long long line, int id, const svBitVecVal *data,
         err->bresp_once = 0;
         err->once_fired++;
         resp = HF_AXI_RESP_SLVERR;
+    } else if (err && err->bresp_count != 0) {
+        if (err->bresp_skip > 0) {
+            err->bresp_skip--;
+        } else {
+            if (err->bresp_count > 0)
+                err->bresp_count--;
+            resp = HF_AXI_RESP_SLVERR;
+        }
     }
     memcpy(wdata, data, sizeof wdata);
     memcpy(wuser, user, sizeof wuser);
@@ -1457,6 +1476,11 @@ int hf_mem_write(int subch, long long line, int id, const svBitVecVal *data,
                  resp == HF_AXI_RESP_OKAY);
     if (resp != HF_AXI_RESP_OKAY)
         return resp;
+
+    /* A whole line written OKAY replaces the content of a lost line */
+    struct port_rec *a = (struct port_rec *)table_find(&port, line_key(subch, (uint32_t)line));
+    if (a)
+        a->spare_lost = 0;
     struct mem_rec *m = (struct mem_rec *)table_slot(&memory, line_key(subch, (uint32_t)line), &created);
     memcpy(m->data, wdata, sizeof m->data);
     memcpy(m->user, wuser, sizeof m->user);
@@ -1587,8 +1611,9 @@ static int check_line(int subch, uint32_t line, int *checked, int *reported)
     /* Accept any version the line may hold, in any placement it may have */
     int mask = placements(subch, line);
     for (int c = 0; c < rec->count; c++)
-        for (int p = PLACE_DIRECT; p <= PLACE_SPARED; p <<= 1)
-            if ((mask & p) && line_matches(subch, line, rec, &rec->cand[c], p, got))
+        for (int p = PLACE_DIRECT; p <= PLACE_LOST; p <<= 1)
+            if ((mask & p) && line_matches(subch, line, rec, &rec->cand[c],
+                                           p == PLACE_LOST ? PLACE_SPARED : p, got))
                 return 0;
 
     if ((*reported)++ < MAX_REPORTS) {
@@ -1653,6 +1678,32 @@ void hf_model_set_write_err_once(int subch, long long line)
     err->bresp_once = 1;
 }
 
+/* Let the next skip writes of a line through, then answer count writes with SLVERR, or every
+   later write while count is negative */
+void hf_model_set_write_err_after(int subch, long long line, int skip, int count)
+{
+    int created;
+    struct err_rec *err =
+        (struct err_rec *)table_slot(&errors, line_key(subch, (uint32_t)line), &created);
+    err->bresp_skip = skip;
+    err->bresp_count = count;
+}
+
+/* Whether the line is lost, stored spared after its revert was given up */
+int hf_model_spare_lost(int subch, long long line)
+{
+    const struct port_rec *a =
+        (const struct port_rec *)table_find(&port, line_key(subch, (uint32_t)line));
+    return a ? a->spare_lost : 0;
+}
+
+/* A host read that waited on the lock of a line lost meanwhile reads it as it is now, and
+   reports that read to the error manager */
+void hf_model_lost_read(int host, int subch, long long line)
+{
+    hf_err_access(host, subch, (uint32_t)line, HF_SRC_HOST);
+}
+
 int hf_model_write_err_fired(int subch, long long line)
 {
     const struct err_rec *err = err_find(subch, (uint32_t)line);
@@ -1715,7 +1766,7 @@ static int host_write_lands(int subch, uint32_t line, struct line_rec *rec,
             return 1;
         }
         for (int c = 0; c < count; c++) {
-            for (int place_kind = PLACE_DIRECT; place_kind <= PLACE_SPARED; place_kind <<= 1) {
+            for (int place_kind = PLACE_DIRECT; place_kind <= PLACE_LOST; place_kind <<= 1) {
                 if ((mask & place_kind) && word_matches(subch, line, &after[c], place_kind, got)) {
                     p->landed = 1;
                     return 1;
@@ -1739,7 +1790,7 @@ static int lost_write_lands(int subch, uint32_t line, struct line_rec *rec,
     if (*count < 2 && !a->lost)
         return 0;
     for (int c = 0; c < *count; c++)
-        for (int place_kind = PLACE_DIRECT; place_kind <= PLACE_SPARED; place_kind <<= 1)
+        for (int place_kind = PLACE_DIRECT; place_kind <= PLACE_LOST; place_kind <<= 1)
             if ((mask & place_kind) && word_matches(subch, line, &held[c], place_kind, got))
                 return 1;
     return 0;
@@ -1896,7 +1947,7 @@ static void read_background(int subch, uint32_t line, struct port_rec *a)
 
     close_quiet(subch, line, a);
     int mask = hf_err_layouts(subch, line);
-    a->may_spare = mask == (PLACE_DIRECT | PLACE_SPARED) && !a->spared;
+    a->may_spare = mask == (PLACE_DIRECT | PLACE_SPARED) && !a->spared && !a->spare_lost;
     a->may_revert = mask == (PLACE_DIRECT | PLACE_SPARED) && a->spared;
 
     /* A scrub read with a demand record due is taken for that demand scrub, but a read that
@@ -1905,6 +1956,8 @@ static void read_background(int subch, uint32_t line, struct port_rec *a)
     a->read_demand = (uint8_t)(!a->may_spare && a->due > 0);
     a->place = (mask == PLACE_SPARED || (mask != PLACE_DIRECT && a->spared)) ? PLACE_SPARED
                                                                              : PLACE_DIRECT;
+    if (a->spare_lost)
+        a->place = PLACE_LOST;
     a->need_write = 0;
     a->either = 0;
     a->kind = BG_OPEN;
@@ -2142,6 +2195,19 @@ static int match_background(int subch, uint32_t line, const struct port_rec *a,
     return matched;
 }
 
+/* A revert whose write fails SPARE_RETRY + 1 times is given up. The line keeps the spared
+   content under the degraded layout and is reported lost until a write replaces it. */
+static void note_revert_error(int subch, int rank, uint32_t line, struct port_rec *a)
+{
+    if (++a->revert_errors <= hf_err_spare_retry())
+        return;
+    trace(subch, line, "revert given up after %d errors", a->revert_errors);
+    a->revert_errors = 0;
+    a->spare_lost = 1;
+    a->spared = 0;
+    hf_err_spare_lost(subch, rank, line);
+}
+
 /* Classify a write seen on the port by its ID: the result of an outstanding host write or
    merge, or the write-back of the background read open on its line. The write-back's read has
    already been reported, and its new content replaces the held versions when the write is
@@ -2263,9 +2329,12 @@ static void follow_write(int subch, uint32_t line, int background,
         follow[subch][HF_FOLLOW_SPARE_WRITES]++;
         if (okay) {
             a->spared = (uint8_t)!revert;
+            a->revert_errors = 0;
         } else {
             spare_retries[subch][rank]++;
             hf_err_spare_error(subch, rank, line);
+            if (revert)
+                note_revert_error(subch, rank, line, a);
         }
         return;
     }

@@ -27,8 +27,10 @@
 #define EV_SPARE_DONE 7
 #define EV_SPARE_ERR 8
 #define EV_POISON_FULL 12
+#define EV_SPARE_LOST 14
 
 #define RANK_LINES (1u << 30)
+#define SPARE_RETRY_RESET 15
 
 /* Sparing state of a rank */
 enum { SPARE_NONE, SPARE_WAITING, SPARE_FINISHED };
@@ -60,6 +62,7 @@ static int scrub_present;
 static int sparing_present;
 static int spare_en = 1;
 static uint32_t spare_limit = RANK_LINES - 1;
+static int spare_retry = SPARE_RETRY_RESET;
 static int spare_state[ERR_SUBCH][ERR_RANKS];
 static uint32_t spare_mark[ERR_SUBCH][ERR_RANKS];
 static uint32_t spare_done_limit[ERR_SUBCH][ERR_RANKS];
@@ -79,6 +82,7 @@ void hf_err_reset(void)
     poison_count = 0;
     spare_en = 1;
     spare_limit = RANK_LINES - 1;
+    spare_retry = SPARE_RETRY_RESET;
     memset(spare_state, 0, sizeof spare_state);
     memset(spare_mark, 0, sizeof spare_mark);
     memset(spare_done_limit, 0, sizeof spare_done_limit);
@@ -300,6 +304,23 @@ int hf_err_spare_mark(int subch, int rank)
 int hf_err_spare_limit(void)
 {
     return (int)spare_limit;
+}
+
+void hf_err_set_spare_retry(int retries)
+{
+    spare_retry = retries & 0xff;
+}
+
+int hf_err_spare_retry(void)
+{
+    return spare_retry;
+}
+
+/* A revert given up at its retry limit: the line is reported and entered in the poison list */
+void hf_err_spare_lost(int subch, int rank, uint32_t line)
+{
+    add_event(EV_SPARE_LOST, subch, rank, failed[subch][rank] & 0xf, 0, line);
+    add_poison(subch, line);
 }
 
 void hf_err_write_error(int host, int subch)

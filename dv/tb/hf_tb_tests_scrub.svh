@@ -39,6 +39,17 @@
     input int subch,
     input longint line
   );
+  import "DPI-C" function void hf_model_set_write_err_after(
+    input int subch,
+    input longint line,
+    input int skip,
+    input int count
+  );
+  import "DPI-C" function int hf_model_spare_lost(
+    input int subch,
+    input longint line
+  );
+  import "DPI-C" function void hf_err_set_spare_retry(input int retries);
 
   // SPARE_LIMIT names the last line re-encoded, so a run that ends below the last line of the
   // rank leaves SPARE_MARK at SPARE_LIMIT + 1 with spared clear. The patrol pointer of every
@@ -49,6 +60,8 @@
   localparam int KindSpareDone = 7;
   localparam int KindSpareErr = 8;
   localparam int KindSpareStop = 13;
+  localparam int KindSpareLost = 14;
+  localparam int KindUncorr = 1;
   localparam longint SpareStopBound = 40000;
   localparam longint ScrubSettle = 400;
   localparam longint SpareBound = 60000;
@@ -998,6 +1011,259 @@
     reg_read(rank_state_reg(Subch, Rank), value);
     if ((value & reg_const("HF_PMC_RANK_STATE_STOPPED")) != 0) begin
       tb_error("spare_stop: the stopped bit stayed set after the restart");
+    end else begin
+      tb_pass();
+    end
+  endtask
+
+  // One line of the rank fails every write-back and stops the pass, and another line fails
+  // every revert after its sparing write-back was answered OKAY, while two hosts run traffic on
+  // the rank. The revert is given up at the retry limit, its line is reported lost and
+  // poisoned ahead of the stop event, and a host read that waited on its lock completes. Once
+  // both faults are lifted and the lost line is written again, a restart finishes the rank.
+  task automatic test_spare_lost();
+    int Subch = 4;
+    int Rank = 0;
+    int Host = 0;
+    int Other = 1;
+    int Failing = 3;
+    int Limit = 63;
+    int Retries = 6;
+    longint ErrLine = 20;
+    longint LostLine = 22;
+    longint err_key;
+    longint lost_key;
+    longint start;
+    longint line;
+    longint took;
+    longint pick;
+    bit stopped;
+    int rereads;
+    int lost_errors;
+    int flags;
+    int peek_subch;
+    longint peek_line;
+    bit [HF_DATA_W-1:0] peek_data;
+    int errors = 0;
+    int dones = 0;
+    int stops = 0;
+    int losts = 0;
+    int uncorr = 0;
+    int wrong_info = 0;
+    int lost_index = -1;
+    int stop_index = -1;
+    int model_losts = 0;
+    int model_uncorr = 0;
+    int value;
+    logic [HF_APB_DATA_W-1:0] state;
+    logic [HF_APB_DATA_W-1:0] expect_state;
+
+    if (!needs_units(1'b1, 1'b1)) return;
+
+    // Check the event kinds of the register header against the ones this test decodes
+    if (reg_const("HF_PMC_EV_UNCORR") != 32'(KindUncorr) ||
+        reg_const("HF_PMC_EV_SPARE_DONE") != 32'(KindSpareDone) ||
+        reg_const("HF_PMC_EV_SPARE_ERR") != 32'(KindSpareErr) ||
+        reg_const("HF_PMC_EV_SPARE_STOP") != 32'(KindSpareStop) ||
+        reg_const("HF_PMC_EV_SPARE_LOST") != 32'(KindSpareLost) ||
+        KindSpareLost != int'(HF_EV_SPARE_LOST)) begin
+      tb_error("spare_lost: sparing event kinds differ between the header and the design");
+    end else begin
+      tb_pass();
+    end
+
+    scrub_setup(20, Limit);
+    reg_write(HF_APB_ADDR_W'(reg_offset("SPARE_RETRY")), 32'(Retries));
+    reg_write(HF_APB_ADDR_W'(reg_offset("COMMIT")), 32'h1);
+    reg_check(HF_APB_ADDR_W'(reg_offset("SPARE_RETRY")), 32'(Retries), "SPARE_RETRY");
+    hf_err_set_spare_retry(Retries);
+
+    // Slow writes keep the pass going after the marking and stretch the reverts
+    wr_latency[Subch] = 200;
+    latency_jitter[Subch] = 0;
+    for (int i = 0; i <= Limit; i++) push(Host, HF_OP_WR, host_addr(Subch, longint'(i)));
+    wait_host_idle(Host);
+
+    // Fail every write of one line, and every write of another after its first
+    hf_model_set_resp_err(Subch, ErrLine, 0, 1);
+    hf_model_set_write_err_after(Subch, LostLine, 1, -1);
+    line = (longint'(Rank) << 30) | LostLine;
+    err_key = mon_key(Subch, ErrLine);
+    lost_key = mon_key(Subch, line);
+    $display("[%0d] spare_lost: %0d retries, line %0d fails every write, line %0d every write after its first",
+             cycle, Retries, ErrLine, LostLine);
+    collect_events(EvqStored + 1);
+    ev_got1.delete();
+    ev_got0.delete();
+    ev_base = hf_err_event_count();
+    mon_start();
+
+    // Mark the device, then run traffic of both hosts on the rank while the pass runs
+    mark_device(Host, Subch, Rank, Failing, 8);
+    random_traffic(Other);
+    miss_pct[Other] = 0;
+    poison_pct[Other] = 0;
+    hot_pct[Other] = 0;
+    for (int i = 0; i < 64; i++) begin
+      pick = longint'(rng_below(rng, Limit + 1));
+      if (pick != ErrLine && pick != LostLine) push(Host, HF_OP_RD, host_addr(Subch, pick));
+    end
+
+    // Read the line while it is held spared ahead of the watermark and the pass has not stopped
+    start = cycle;
+    while (!mon_b_ok.exists(lost_key) && cycle - start < SpareStopBound) run_cycles(1);
+    if (!mon_b_ok.exists(lost_key) || mon_count(mon_b_err, lost_key) != 0 ||
+        mon_count(mon_b_err, err_key) > Retries) begin
+      tb_error($sformatf("spare_lost: line %0d not held spared before the stop (OKAY %0d, %0d and %0d error responses)",
+                         LostLine, mon_b_ok.exists(lost_key), mon_count(mon_b_err, lost_key),
+                         mon_count(mon_b_err, err_key)));
+    end else begin
+      tb_pass();
+    end
+    push(Host, HF_OP_RD, host_addr(Subch, LostLine));
+    $display("[%0d] spare_lost: line %0d written back spared, read pushed", cycle, LostLine);
+
+    // The model gives the line up at its last failed revert, before its lock goes
+    start = cycle;
+    while (hf_model_spare_lost(Subch, line) == 0 && cycle - start < SpareStopBound) run_cycles(1);
+    rereads = g_host[0].u_host.reread_lost(Subch, line);
+
+    // The model decides at the write, so wait for the last error response on the port
+    start = cycle;
+    while (mon_count(mon_b_err, lost_key) < Retries + 1 && cycle - start < ScrubSettle * 4) begin
+      run_cycles(1);
+    end
+    lost_errors = mon_count(mon_b_err, lost_key);
+    flags = hf_model_peek(Host, int'(HF_OP_RD), longint'(host_addr(Subch, LostLine)), peek_subch,
+                          peek_line, peek_data);
+    $display("[%0d] spare_lost: model lost line %0d after %0d error responses, %0d waiting read expects %0s",
+             cycle, LostLine, lost_errors, rereads,
+             (flags & ExpPoison) != 0 ? "poison" : "miscorrected data");
+    if (hf_model_spare_lost(Subch, line) == 0 || rereads != 1 || lost_errors != Retries + 1) begin
+      tb_error($sformatf("spare_lost: line %0d lost %0d in the model with %0d waiting reads after %0d error responses, expected 1, 1 and %0d",
+                         LostLine, hf_model_spare_lost(Subch, line), rereads, lost_errors,
+                         Retries + 1));
+    end else begin
+      tb_pass();
+    end
+    spare_wait_stop(Subch, Rank, ErrLine, stopped);
+    wait_host_idle(Host);
+
+    // The stopped rank and the failed writes of the given-up line
+    expect_state = reg_const("HF_PMC_RANK_STATE_FAILED") | reg_const("HF_PMC_RANK_STATE_STOPPED") |
+                   (32'(Failing) << reg_const("HF_PMC_RANK_STATE_DEV_SHIFT"));
+    reg_check(rank_state_reg(Subch, Rank), expect_state, $sformatf("RANK_STATE[%0d][%0d]", Subch,
+                                                                   Rank));
+    reg_check(spare_mark_reg(Subch, Rank), 32'(ErrLine), $sformatf("SPARE_MARK[%0d][%0d]", Subch,
+                                                                   Rank));
+    $display("[%0d] spare_lost: line %0d written %0d times with %0d error responses, line %0d %0d times with %0d",
+             cycle, ErrLine, mon_count(mon_aw, err_key), mon_count(mon_b_err, err_key), LostLine,
+             mon_count(mon_aw, lost_key), mon_count(mon_b_err, lost_key));
+    if (mon_count(mon_aw, err_key) != Retries + 1 || mon_count(mon_b_err, err_key) != Retries + 1)
+    begin
+      tb_error($sformatf("spare_lost: line %0d written %0d times with %0d error responses, expected %0d",
+                         ErrLine, mon_count(mon_aw, err_key), mon_count(mon_b_err, err_key),
+                         Retries + 1));
+    end else begin
+      tb_pass();
+    end
+
+    // Every lock is gone: every line of the range reads back, the two faulty ones included
+    for (int i = 0; i <= Limit; i++) push(Host, HF_OP_RD, host_addr(Subch, longint'(i)));
+    wait_host_idle(Host);
+    gen_en[Other] = 1'b0;
+    credit_pct[Other] = 100;
+    wait_host_idle(Other);
+    run_cycles(ScrubSettle);
+
+    // Error events of both lines, one lost event ahead of one stop event, and the read events
+    // of the lost line, against the model
+    collect_events(EvqStored + 1);
+    foreach (ev_got1[i]) begin
+      if (int'(ev_got1[i][6:4]) != Subch || int'(ev_got1[i][9:8]) != Rank) continue;
+      case (int'(ev_got1[i][3:0]))
+        KindSpareErr: errors++;
+        KindSpareLost: begin
+          losts++;
+          lost_index = i;
+          if (longint'(ev_got0[i]) != line || int'(ev_got1[i][15:12]) != Failing) wrong_info++;
+        end
+        KindSpareStop: begin
+          stops++;
+          stop_index = i;
+          if (longint'(ev_got0[i]) != ErrLine) wrong_info++;
+        end
+        KindSpareDone: dones++;
+        KindUncorr: if (longint'(ev_got0[i]) == line) uncorr++;
+        default: ;
+      endcase
+    end
+    for (int i = ev_base; i < hf_err_event_count(); i++) begin
+      logic [31:0] head1;
+      head1 = 32'(hf_err_event(i, value));
+      if (int'(head1[3:0]) == KindSpareLost && longint'(value) == line) model_losts++;
+      if (int'(head1[3:0]) == KindUncorr && longint'(value) == line) model_uncorr++;
+    end
+    $display("[%0d] spare_lost: %0d SPARE_ERR, %0d SPARE_LOST, %0d SPARE_STOP, %0d SPARE_DONE and %0d UNCORR events of line %0d, the model %0d SPARE_LOST and %0d UNCORR",
+             cycle, errors, losts, stops, dones, uncorr, LostLine, model_losts, model_uncorr);
+    if (errors != 2 * (Retries + 1) || losts != 1 || stops != 1 || dones != 0 ||
+        wrong_info != 0 || lost_index > stop_index || model_losts != 1) begin
+      tb_error($sformatf("spare_lost: %0d SPARE_ERR, %0d SPARE_LOST, %0d SPARE_STOP, %0d SPARE_DONE, %0d with wrong fields, lost at %0d and stop at %0d, expected %0d, 1, 1, 0, 0 and the lost event first",
+                         errors, losts, stops, dones, wrong_info, lost_index, stop_index,
+                         2 * (Retries + 1)));
+    end else begin
+      tb_pass();
+    end
+    if (uncorr != model_uncorr) begin
+      tb_error($sformatf("spare_lost: %0d UNCORR events of line %0d, the model expects %0d",
+                         uncorr, LostLine, model_uncorr));
+    end else begin
+      tb_pass();
+    end
+    ev_got1.delete();
+    ev_got0.delete();
+    ev_base = hf_err_event_count();
+    check_poison_list(1'b1);
+
+    // Lift both faults, replace the lost line with a full write and restart the pass
+    hf_model_set_resp_err(Subch, ErrLine, 0, 0);
+    hf_model_set_write_err_after(Subch, LostLine, 0, 0);
+    push(Host, HF_OP_WR, host_addr(Subch, LostLine));
+    wait_host_idle(Host);
+    if (hf_model_spare_lost(Subch, line) != 0) begin
+      tb_error($sformatf("spare_lost: line %0d still lost after a full write", LostLine));
+    end else begin
+      tb_pass();
+    end
+    reg_write(HF_APB_ADDR_W'(reg_offset("SPARE_CTRL")), reg_const("HF_PMC_SPARE_CTRL_EN") |
+              reg_const("HF_PMC_SPARE_CTRL_RESTART"));
+    reg_write(HF_APB_ADDR_W'(reg_offset("COMMIT")), 32'h1);
+    $display("[%0d] spare_lost: faults lifted, line %0d written again and restart committed",
+             cycle, LostLine);
+    random_traffic(Other);
+    miss_pct[Other] = 0;
+    poison_pct[Other] = 0;
+    hot_pct[Other] = 0;
+    spare_poll(Subch, Rank, SpareBound, 1'b1, took);
+    gen_en[Other] = 1'b0;
+    credit_pct[Other] = 100;
+    wait_host_idle(Other);
+    run_cycles(ScrubSettle);
+    spare_settle(Subch, Rank, 2 * (Retries + 1));
+    count_spare_events(Subch, Rank, errors, dones);
+    if (errors != 0 || dones != 1) begin
+      tb_error($sformatf("spare_lost: %0d SPARE_ERR and %0d SPARE_DONE events after the restart, expected 0 and 1",
+                         errors, dones));
+    end else begin
+      tb_pass();
+    end
+
+    // Every line reads back in the spared layout
+    for (int i = 0; i <= Limit; i++) push(Host, HF_OP_RD, host_addr(Subch, longint'(i)));
+    wait_idle();
+    reg_read(rank_state_reg(Subch, Rank), state);
+    if ((state & reg_const("HF_PMC_RANK_STATE_STOPPED")) != 0) begin
+      tb_error("spare_lost: the stopped bit stayed set after the restart");
     end else begin
       tb_pass();
     end

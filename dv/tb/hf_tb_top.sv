@@ -1207,6 +1207,7 @@ module hf_tb_top;
       "spare_bresp": test_spare_bresp();
       "spare_rate": test_spare_rate();
       "spare_stop": test_spare_stop();
+      "spare_lost": test_spare_lost();
       "patrol": test_patrol();
       "bg_ids": test_bg_ids();
       "random_all": test_random_all();

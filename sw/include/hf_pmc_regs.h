@@ -183,6 +183,24 @@
 #define HF_PMC_EVQ_HEAD1_HOSTS_MASK 0x00ff0000u
 #define HF_PMC_EVQ_HEAD1_VALID 0x80000000u
 
+/* Event kinds in the EVQ_HEAD1 kind field */
+#define HF_PMC_EV_CORRECTED 0u
+#define HF_PMC_EV_UNCORR 1u
+#define HF_PMC_EV_RD_ERR 2u
+#define HF_PMC_EV_WR_ERR 3u
+#define HF_PMC_EV_FIREWALL 4u
+#define HF_PMC_EV_DEV_FAILED 5u
+#define HF_PMC_EV_DEV_REFUSED 6u
+#define HF_PMC_EV_SPARE_DONE 7u
+#define HF_PMC_EV_SPARE_ERR 8u
+#define HF_PMC_EV_EXT_DONE 9u
+#define HF_PMC_EV_EXT_ERR 10u
+#define HF_PMC_EV_EXT_TIMEOUT 11u
+#define HF_PMC_EV_POISON_FULL 12u
+#define HF_PMC_EV_SPARE_STOP 13u
+#define HF_PMC_EV_SPARE_LOST 14u
+#define HF_PMC_EV_OVERFLOW 15u
+
 #define HF_PMC_EVQ_POP 0x006Cu
 #define HF_PMC_EVQ_POP_GO 0x00000001u
 
