@@ -1867,7 +1867,9 @@ record that only the normal layout gives is counted as possible, so a scrub
 of such a line is accepted whether or not the design made the record. A run that spares a whole rank is not walked at
 its end, because the model checks the lines of a sparing range only up to
 2^20, and a test that ends with such a run going leaves its background reads
-open.
+open. The model does not follow a restarted pass over a lost line that no
+write has replaced, so spare_lost writes its lost line again before the
+restart.
 
 Corrector unit testbench
 ========================

@@ -39,7 +39,7 @@ ASAP7.
 | Register block: APB3 without wait states, shadow and active copy of every setting with one atomic commit, status, counters, event queue and poison list, error injection into the encoded line of chosen writes | built |
 | C register header `sw/include/hf_pmc_regs.h` with offsets, fields and reset values | built, read by the top-level testbench for every register access |
 | Patrol and demand scrubber: a patrol pointer per subchannel, an 8-line demand queue fed by corrected, uncorrectable and AXI-error host reads, write-back of corrected lines and poison marking of uncorrectable ones under the line lock | built (left out of the minimal build) |
-| Sparing engine: re-encodes a marked rank up to `SPARE_LIMIT` in the spared layout while it stays online, eight lines in flight, a watermark that passes only OKAY write-backs, locks held until the watermark passes, up to `SPARE_RETRY` retries of a failed write-back, then a stop that writes the spared lines above the watermark back degraded, releases every lock and raises `HF_EV_SPARE_STOP`, and a restart of stopped ranks through `SPARE_CTRL` | built (left out of the minimal build) |
+| Sparing engine: re-encodes a marked rank up to `SPARE_LIMIT` in the spared layout while it stays online, eight lines in flight, a watermark that passes only OKAY write-backs, locks held until the watermark passes, up to `SPARE_RETRY` retries of a failed write-back, then a stop that writes the spared lines above the watermark back degraded with up to `SPARE_RETRY` retries each, reports a line whose reverts all fail with `HF_EV_SPARE_LOST` and a poison entry, releases every lock and raises `HF_EV_SPARE_STOP`, and a restart of stopped ranks through `SPARE_CTRL` | built (left out of the minimal build) |
 | Background port on every subchannel: scrub and sparing sequences as write-class sequences from reserved contexts (ARID 120 to 127, AWID 56 to 63, never used by host traffic), parked and served like partial writes so a hot line cannot starve them | built |
 
 Two builds ship, selected at compile time through the configuration struct
@@ -134,7 +134,7 @@ return buffer are laid out by their submodules.
 | Background writes | Until the ports show a device marking, the model accepts a scrub with or without the normal layout's demand record, because the design may still read the rank in the normal layout. A test that ends with a whole-rank sparing run going (`random`, `throughput_dead`, `prst_rmw_*`, `prst_corrector`) does not close its open reads (`doc/verification.rst`, Limits). |
 | Demand scrub records | A demand scrub's record changes no count, bucket, line counter or event, and only enters an uncorrectable or unreadable line in the poison list. A line corrected by its host read that has become uncorrectable by its demand scrub is poisoned and listed, but counts as corrected only. Such a record lost at a full input queue of the error manager loses its poison entry without an overflow count. The demand scrub of the read that marks a device can read in either layout, which the model cannot follow, so the tests mark devices with a partial write. A line corrected on the failed group alone adds to the counts on every read without an event. |
 | Sparing rate | The target is the corrector's rate of one line every 4 cycles. A line in flight holds one of the 8 write contexts that each subchannel reserves for background sequences until the watermark passes it, so the engine keeps at most 8 lines in flight. More would let OKAY lines above a failed line hold the whole reserve and stall its retry for good. The unit testbench reaches 0.177 lines a cycle with 40-cycle sequences (0.348 with a reserve of 16), and the top level 0.053 with 80-cycle reads (`doc/microarchitecture.rst`). |
-| Sparing stop | A revert of a stopped pass whose write-back always fails is retried without limit and keeps its line locked, so that rank's pass never ends. This takes a second line that fails for good after its sparing write-back was answered OKAY. A write-back answered with an error is taken to leave the line as stored before. |
+| Lost lines | A line whose reverts all fail when a sparing pass stops is given up with `HF_EV_SPARE_LOST` and a poison entry, and keeps its spared content while it is read in the degraded layout. Its reads are poisoned, but with a probability of about 2.4e-4 per line the decoder miscorrects, and the read then returns wrong data without poison and its demand scrub stores that data (`doc/interface.rst`, Lost lines). The poison entry does not change what a read returns. A lost event that finds the error manager's input queue for sparing events full is lost with its poison entry. The top-level model cannot follow a restarted pass over a lost line that no write has replaced, so `spare_lost` writes the line again before its restart. A write-back answered with an error is taken to leave the line as stored before. |
 | Background slot | The scheduler of a subchannel holds one background request at a time, so a scrub parked on a hot line delays the sparing requests behind it until that line drains. A scrub of a line that sparing still holds locked ends at once without a write-back. |
 | Size | The full-size sum of the slices and shared units is 3,095,144 cells (`make synth`) against the plan's 0.8 M. The eight subchannel slices make up 2.2 M of it, and one corrector is about 69,000 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers by kind and the proposed reductions, of which the write-buffer wrapper change and the move of the B path's write records into a macro are applied. |
 | Layout | Of the 26 layout tops, 8 pass sign-off (every net routed, no DRC violation, no negative setup or hold slack at WC and BC), `hf_pnr_firewall` failed in clock tree synthesis on a WC hold slack of -84 ps at its input stage, and 17 have not been laid out (`make pnr-report`, `doc/synthesis.rst`). `hf_pnr_sparing` and `hf_pnr_scrubber` were laid out before their last RTL changes. `hf_pnr_host_port` (about 62,000 cells) and `hf_pnr_rdbuf_slots` (over 85,000) exceed one run and have no submodules to split on, and the glue of `hf_sched`, `hf_rdbuf`, `hf_corrector`, the slices and `hf_pmc_top` is in no layout top. The firewall's hold failure comes from the SDC's boundary model, which takes the minimum input delay from the ideal clock. The macros have one Liberty view for both corners. |
