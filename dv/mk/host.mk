@@ -24,12 +24,17 @@ HOST_RTL_host_port := rtl/host/hf_ingress_fifo.sv rtl/host/hf_host_contain.sv rt
 HOST_RTL_firewall := rtl/core/hf_ext_mgr.sv rtl/core/hf_pool_map.sv rtl/host/hf_firewall.sv
 HOST_RTL_pool_map := rtl/core/hf_ext_mgr.sv rtl/core/hf_pool_map.sv rtl/core/hf_trk_snap.sv
 
+# Verilate the host port testbench without Verilator's own optimizations. They took about 150
+# of its 270 processor seconds of build, which every host port mutant repeats, and each seed
+# then runs in about 64 s instead of 31 s with the same check counts.
+HOST_OPT_host_port := -O0
+
 define HOST_TEST_RULE
 $(HOST_BUILD)/$(1)/Vtb: rtl/pkg/hf_pkg.sv $(shell cat $(PRIM_F)) $(HOST_RTL_$(1)) \
     dv/unit/host/tb_hf_$(1).sv $(HOST_VLT) $(HOST_F)
 	@echo "host: building $(1)"
 	@mkdir -p $(HOST_BUILD)/$(1)
-	$(VERILATOR) $(HOST_VFLAGS) --Mdir $(HOST_BUILD)/$(1) --top-module tb_hf_$(1) -o Vtb \
+	$(VERILATOR) $(HOST_VFLAGS) $(HOST_OPT_$(1)) --Mdir $(HOST_BUILD)/$(1) --top-module tb_hf_$(1) -o Vtb \
 	  $(HOST_VLT) rtl/pkg/hf_pkg.sv -f $(PRIM_F) $(HOST_RTL_$(1)) dv/unit/host/tb_hf_$(1).sv \
 	  > $(HOST_BUILD)/$(1)/build.log 2>&1 || { tail -40 $(HOST_BUILD)/$(1)/build.log; exit 1; }
 endef
