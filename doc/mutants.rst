@@ -467,6 +467,14 @@ in the table were measured with one eqy job on a shared machine, each with the
 unit's own copy of the RTL as gold and the mutated copy as gate (``prove
 --ids``).
 
+The processor time of a proof grows with the load of the machine. With the
+load average at 20 to 28, the M052 proof took 1,590 processor seconds with one
+job (``prove --ids M052 --jobs 1``). A copy of its configuration that joined
+the write enables of the 14 table macros into one partition (``group
+*array_we`` under ``[collect *]``) was stopped unfinished after 75 minutes on
+the same machine, and a copy at two hosts was slower than the original in
+every partition it reached, so M052 keeps its configuration.
+
 The M016 configuration was not reduced further, because the write buffer's
 data width is a package constant that ``-G`` cannot change. Merging whole
 groups of partitions in a ``[partition]`` section was tried first and did not
@@ -822,6 +830,88 @@ the runs of other tests and seeds. The equivalence proofs are not shortened
 by the run column, because a proved row must still pass its whole target.
 
 Measured run times are given under Results.
+
+The processor time of every row is written to ``results.tsv``. The table below
+gives the sums per unit of one run with the options of ``make ci`` (``run
+--jobs 3 --build-jobs 2 --no-baseline --unit-builds build``, after the unit
+test targets had built their testbenches with ``JOBS=2``), on the shared
+eight-core machine at a load average of 20 to 28. The rows were run in parts,
+because the unit testbenches were still being built: the units prim, ecc,
+host, tracker, sched, retpath, errmgr and corr in one call, and the extent,
+regs and scrub units in a second call that had finished only M049, M050 and
+M051 when the figures were taken. The regs, scrub, sparing and subch rows and
+M052 were not measured. The host port rows were run once more after the host
+port testbench lost Verilator's optimizations. Every row that finished gave
+the same result as before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Builds and runs (s)
+     - eqy (s)
+   * - host (host port verilated with optimizations)
+     - 9
+     - 2,418
+     - 0
+   * - errmgr
+     - 4
+     - 813
+     - 50
+   * - corr
+     - 4
+     - 713
+     - 0
+   * - sched
+     - 12
+     - 884
+     - 82
+   * - retpath
+     - 4
+     - 221
+     - 29
+   * - tracker
+     - 4
+     - 196
+     - 230
+   * - prim
+     - 4
+     - 84
+     - 0
+   * - ecc
+     - 2
+     - 30
+     - 0
+   * - extent (M049, M050, M051)
+     - 3
+     - 652
+     - 38
+
+The first call took 5,361 processor seconds in builds and runs and 392 in eqy
+for 43 rows, so the stage is still well above the 3,500 processor seconds
+aimed at. With the host port testbench verilated at ``-O0``, M008 took 146
+processor seconds instead of 275, and M010, which survives and so runs every
+seed, took 414 instead of 403. The other host port rows were not run again.
+Run side by side with the runner before these changes, single rows went from
+43 to 13 processor seconds (M005), 47 to 15 (M006), 63 to 29 (M014) and 88 to
+54 (M020).
+
+Most of what is left is the Verilator and C++ compile of the large
+testbenches. The host port testbench spends about 150 processor seconds in
+Verilator with its optimizations, and about 11 without them, which is why it
+is verilated with ``-O0`` (its three seeds give the same check counts either
+way). The error manager testbench spends about 80 seconds in Verilator and
+was not changed. A scheduler row compiles its model in about 44 seconds, and
+a whole scheduler run takes 33 seconds at ``-O0`` and 5.5 at ``-O1``, but the
+``-O1`` compile takes 123 seconds, so ``-O0`` stays. The corrector keeps
+``-O2``, because its main shard alone runs for 57 seconds there, and its
+model compiled as one file in 50 seconds at ``-O2`` and 36 at ``-O0``.
+
+Stopping a testbench at its first failing check was tried for the error
+manager and gave no measurable saving (M033 took 192 processor seconds
+instead of 188), because most of such a row's time is its build, so it was
+not kept.
 
 Limitations
 -----------

@@ -143,7 +143,7 @@ return buffer are laid out by their submodules.
 | Error manager input queues | A record storm beyond one device update per cycle overflows the per-source input queues (four records per subchannel). The lost events are counted in the overflow record, but their counts and poison entries are lost. An uncorrectable line is one update, so only corrected lines that touch several devices can cause such a storm from one subchannel. |
 | Write contexts with several silent hosts | Four hosts that all withhold response credits can hold 64 write contexts of a subchannel, more than the 56 that host traffic may use, and then stall writes there for every host. One silent host cannot. |
 | Bank conflicts | With every subchannel on one write buffer bank the round-robin wait reaches 7 cycles, not the single retry cycle the plan assumed. |
-| Mutants | M067 and M010 survive with neither a test nor a proof and are listed in `dv/mutants/known_survivors.tsv`, which is not a waiver. M067 resets a flag that no consumer reads in the first cycle after reset, and its eqy proof in `hf_sched` did not finish. M010, the reset value of the timeout sweep pointer, was killed before the port reset changes of this release and survives every host port seed since, untraced. M002 and M040 are waived with written reasons and no formal proof (`dv/mutants/waivers.tsv`). M016 is proved equivalent only at a reduced tracker size, and M044 only at two hosts and eight contexts. M019, M023, M025 and M026 left the table as line-gone and M065 as a no-build, and two draws added M066 to M070. M052 is proved only in `hf_pool_map` with the table macro split into a black-box array and its read register. M055 is killed only while `scrub_en` is held set across `rst_ni` in the unit test. Each row runs its own test and seed first, which saved much less processor time than the 2,500 s aimed at. |
+| Mutants | M067 and M010 survive with neither a test nor a proof and are listed in `dv/mutants/known_survivors.tsv`, which is not a waiver. M067 resets a flag that no consumer reads in the first cycle after reset, and its eqy proof in `hf_sched` did not finish. M010, the reset value of the timeout sweep pointer, was killed before the port reset changes of this release and survives every host port seed since, untraced. M002 and M040 are waived with written reasons and no formal proof (`dv/mutants/waivers.tsv`). M016 is proved equivalent only at a reduced tracker size, and M044 only at two hosts and eight contexts. M019, M023, M025 and M026 left the table as line-gone and M065 as a no-build, and two draws added M066 to M070. M052 is proved only in `hf_pool_map` with the table macro split into a black-box array and its read register. M055 is killed only while `scrub_en` is held set across `rst_ni` in the unit test. Each row runs its own test and seed first, which saved much less processor time than the 2,500 s aimed at. Mutant models are now compiled as one file with the Verilator runtime objects reused, and the host port testbench is verilated at `-O0`. The stage still misses the 3,500 processor seconds aimed at: 43 of its 63 rows took 5,361 processor seconds in builds and runs and 392 in eqy (`scripts/mutants.py run` with the `make ci` options, three mutants at a time, on a loaded eight-core machine), and the regs, scrub, sparing and subch rows and M052 were not measured (see `doc/mutants.rst`, Run time). |
 | Formal proofs | The tag proof shows at most one response per acceptance and that a tag stays busy until answered, for one watched tag with at most two copies in flight, but not that every busy tag is answered. The port reset bound is proved relative to an assumed retirement time of the return path, and its lag only at an ingress depth of 2. The order proof covers the check stage and the context tables, the ownership proof one table word through a RAM model, the bounded wait two hosts only, and the tracker proof assumes legal frees (`doc/verification.rst`, Formal proofs). |
 | Coverage | 18 of the 159 cover points are missed and listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` reports as KNOWN: the idle-port resets in both modes, timeouts of hosts 1 to 7, the spared layout at the corrector, a scrub meeting a sparing lock, and seven queues never seen full. The instrumented models are about a third larger, and long tests take about two and a half times the processor time measured before on a loaded machine. |
 | Random test | `random_all` spaces its window commits, because the host models' map-order check holds for one commit at a time, and arms only repeating injections, because the model applies a once-injection to the first matching write sent, not the first one encoded. About a tenth of its reads hit lines the model no longer knows after port resets, commits and write errors, and are checked for status only. |
