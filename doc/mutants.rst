@@ -891,8 +891,11 @@ the same result as before.
 The first call took 5,361 processor seconds in builds and runs and 392 in eqy
 for 43 rows, so the stage is still well above the 3,500 processor seconds
 aimed at. With the host port testbench verilated at ``-O0``, M008 took 146
-processor seconds instead of 275, and M010, which survives and so runs every
-seed, took 414 instead of 403. The other host port rows were not run again.
+processor seconds instead of 275 and M012 130 instead of 268, but M011, which
+fails late in its run, took 379 instead of 368, and M010, which survives and
+so runs every seed, 414 instead of 403. The other host port rows were not run
+again. The scrub rows M053, M054 and M055 took 137, 136 and 133 processor
+seconds, all killed.
 Run side by side with the runner before these changes, single rows went from
 43 to 13 processor seconds (M005), 47 to 15 (M006), 63 to 29 (M014) and 88 to
 54 (M020).
