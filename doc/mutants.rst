@@ -795,6 +795,12 @@ The sparing rows M057 to M060 were moved two lines down, with the same old and
 new text, when two index widths were added to ``hf_sparing.sv``. M060's text
 occurs twice in that file, so it reported ``line-gone`` until it was moved.
 
+When a sparing revert learned to give up and report its line lost, the event
+line of M058 gained the lost-line term. The row now drops the finish term
+from the new line (``done_err || release_lost``), the same fault as before,
+and M060 was moved to line 318, where its reset of the occupancy count on a
+start now sits.
+
 When the demand flag of scrub reads was added, the text of M022 (line 99 of
 ``hf_sched_arb.sv``), M036 (line 243 of ``hf_err_mgr.sv``), M055 and M056
 (lines 88 and 91 of ``hf_scrubber.sv``) moved down. Each text occurs more than
