@@ -1919,6 +1919,48 @@ Other stages             22 to 370  12 to 212
 The instrumented top-level builds compiled in 1,739 s and 1,945 s of wall
 time while the unit stages ran beside them.
 
+Two-core run
+~~~~~~~~~~~~
+
+The two-core time was measured once with ``.ci/run`` from a clean clone and
+an empty home folder, started under ``taskset -c 0,1`` so that ``nproc`` and
+therefore ``CI_JOBS`` were 2, while every other process of the machine was
+held on the other six cores. The tree had the one-file mutant builds, the
+top-level compile at ``-O1`` with the alias query limit and the new formal
+harnesses, but not yet the cover point tests, the model that sorts
+subchannel traffic by ID or the bounded sparing revert.
+
+The run missed the limit. It had used 107 minutes when ``mutants-ci`` had
+only just started, and it was stopped there, so no total exists. The stages
+that finished used 11,622 processor seconds, and the mutant stage, measured
+in part on the loaded eight-core machine, adds at least 5,753 more (see
+:doc:`mutants`). At two slots that puts the whole run near 150 minutes,
+past the 100 minutes aimed at and past the two-hour limit of a CI run.
+
+======================== ========== ==============
+Stage (two slots)        Wall (s)   Processor (s)
+======================== ========== ==============
+``test-top-default``     4,020      4,881
+``test-top-minimal``     2,614      2,237
+``test-sparing``         668        1,059
+``test-host``            483        620
+``formal``               568        546
+``elab-default``         288        309
+``test-errmgr``          313        244
+``test-regs``            298        296
+``test-subch``           323        270
+``test-corr``            254        325
+Other finished stages    19 to 181  19 to 147
+``elab-minimal``         stopped
+``mutants-ci``           stopped
+======================== ========== ==============
+
+The two top-level stages alone took 7,118 processor seconds, of which each
+model's Verilator run and compile took about 1,500 s of wall time on its one
+slot. Two cores need the top-level and mutant stages cut to about a half of
+these figures, and the means still open are those listed under Top-level
+stage cost and Mutant stage.
+
 Top-level stage cost
 ~~~~~~~~~~~~~~~~~~~~
 
