@@ -630,6 +630,18 @@ The list is ``syn/pnr/tops.txt``, with the core utilization of each top.
      - ``hf_host_port`` with ``hf_ingress_fifo`` and ``hf_host_contain``
      - host slice
      - 62,223
+   * - ``hf_pnr_ingress_fifo``
+     - ``hf_ingress_fifo`` with the host port's record width
+     - ``hf_host_port``
+     - 3,319
+   * - ``hf_pnr_host_contain``
+     - ``hf_host_contain``
+     - ``hf_host_port``
+     - 89
+   * - ``hf_pnr_host_stamp``
+     - ``hf_ram_1r1w`` with the host port's 256 tag stamps, in flops
+     - ``hf_host_port``
+     - 12,904
    * - ``hf_pnr_addr_decode``
      - ``hf_addr_decode``
      - host slice
@@ -747,10 +759,18 @@ the glue of ``hf_sched``, ``hf_rdbuf`` and ``hf_corrector`` (the corrector's
 line store and unit selection, for example), and of the slices and
 ``hf_pmc_top``.
 
-Two tops cannot be split along their submodules. The bulk of
-``hf_host_port`` is its own tag table, and ``hf_rdbuf_slots`` contains the
-fast check and the corrector. Both are listed whole, above the size that one
-run holds.
+Two units are too large for one run and cannot be split along their
+submodules as they stand. The bulk of ``hf_host_port`` is its own tag table,
+which is not a submodule, so only its ingress FIFO, its containment state
+and its tag stamps have tops of their own (``hf_pnr_ingress_fifo``,
+``hf_pnr_host_contain`` and ``hf_pnr_host_stamp``). The port's own logic
+is about 34,000 generic cells of its 58,000.
+``hf_rdbuf_slots`` contains the fast check and the corrector, which are laid
+out by ``hf_pnr_ecc_check`` and the four corrector tops, and its own slot
+logic cannot be synthesized without them. Both units stay listed whole, above
+the size that one run holds. Laying them out needs the tag table in a module
+of its own, and the check and the corrector instantiated beside
+``hf_rdbuf_slots`` rather than inside it.
 
 A top with many ports and little logic gets a low utilization, because its
 die must be wide enough for every port on its edge. On M4 and M5 the pin
@@ -795,9 +815,11 @@ start two, each with its own ``PNR_TOPS``.
    * - Clock
      - ``clk_i``, 2,353 ps
    * - Input delay
-     - 470.6 ps max, 117.65 ps min, on every input but the clock
+     - 470.6 ps max, 117.65 ps min, on every input but the clock, from the
+       clock at the unit's first flop
    * - Output delay
-     - 470.6 ps max, 117.65 ps min, on every output
+     - 470.6 ps max, 117.65 ps min, on every output, from the clock at the
+       unit's first flop
    * - Corners
      - WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C)
    * - Synthesis
@@ -819,7 +841,17 @@ flop's clock-to-output and the wire on the input side, and the wire and the
 receiving flop's setup on the output side. A path between a port and a flop
 therefore keeps 80% of the period and a path straight through a unit 60%.
 The minimum of 5% stands for the earliest change of a neighbouring flop, so
-hold is checked against a real arrival. The SDC has no timing exception.
+hold is checked against a real arrival.
+
+The delays are measured from the clock as it arrives at one flop of the
+unit (``-reference_pin``, the first flop clock pin by name), not from the
+ideal clock edge. In the assembled block the neighbouring unit's flops hang
+on the same clock tree, so they see about the same insertion delay as the
+unit's own flops. Measured from the ideal edge, every input would arrive one
+insertion delay (about 60 ps at BC and 120 to 250 ps at WC) too early at a
+propagated flop, and the output budgets would lose the same amount of setup
+time. Before clock tree synthesis the clock is ideal and the reference adds
+nothing. The SDC has no timing exception.
 
 The fakeram7 and fakeregfile macros have one Liberty view, which is used at
 both corners. OpenSTA reads it once and warns when the BC corner names it

@@ -95,6 +95,7 @@ flow's own synthesis, about 18 times what one layout run holds on these
 machines (24 GB, about 60,000 cells on ASAP7). So `make pnr` lays that build
 out unit by unit, from one `config.mk` and one SDC (`syn/pnr`). The layout
 tops, listed in `syn/pnr/tops.txt`, are `hf_pnr_host_port`,
+`hf_pnr_ingress_fifo`, `hf_pnr_host_contain`, `hf_pnr_host_stamp`,
 `hf_pnr_addr_decode`, `hf_pnr_firewall`, `hf_pnr_sched_queues`,
 `hf_pnr_sched_arb`, `hf_pnr_sched_check`, `hf_pnr_sched_ctx`,
 `hf_pnr_sched_issue`, `hf_pnr_ecc_enc`, `hf_pnr_ecc_check`,
@@ -103,7 +104,8 @@ tops, listed in `syn/pnr/tops.txt`, are `hf_pnr_host_port`,
 `hf_pnr_rdbuf_release`, `hf_pnr_rmw`, `hf_pnr_tracker`, `hf_pnr_rsp_switch`,
 `hf_pnr_pool_map`, `hf_pnr_err_mgr`, `hf_pnr_scrubber`, `hf_pnr_sparing`,
 `hf_pnr_regs` and `hf_pnr_bg_arb`. The scheduler, the corrector and the
-return buffer are laid out by their submodules.
+return buffer are laid out by their submodules. The host port is listed
+whole, and its three submodules that can stand alone have tops of their own.
 
 ## Measured results
 
