@@ -883,12 +883,67 @@ Layout results
 ~~~~~~~~~~~~~~
 
 The table below was printed by ``make pnr-report`` after ``make pnr`` had
-run the listed tops two at a time, with two cores each, on a machine shared
-with other builds. Every top that has finished passes: every net is routed,
-the router reports no DRC violation and no slack is negative at either
-corner. The cells include the buffers that the flow adds to repair setup and
-hold, which is why they exceed the estimates above. The tightest figure is
-the BC hold slack of ``hf_pnr_pool_map``.
+run the listed tops two at a time, with two cores each, with the SDC as it
+stands, its port budgets taken from the clock at a flop of the unit. The
+machine was shared with other builds and ran at a load of about 25 on its 8
+cores, so the runs took about three times as long as on an idle machine. The
+cells include the buffers that the flow adds to repair setup and hold, which
+is why they exceed the estimates above. Only the tops that finished are
+listed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top
+     - Cells
+     - Macros
+     - Area (um^2)
+     - Util. (%)
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Unrouted
+     - Result
+   * - ``hf_pnr_host_contain``
+     - 104
+     - 0
+     - 13.8
+     - 34.9
+     - +1228.4
+     - +90.7
+     - +1326.5
+     - +40.8
+     - 0
+     - 0
+     - pass
+
+Every top in the table passes: every net is routed, the router reports no
+DRC violation and no slack is negative at either corner.
+
+``hf_pnr_firewall`` had failed with the earlier SDC. Clock tree synthesis
+stopped with "Max buffer count reached" after inserting 1,808 hold buffers,
+at a WC hold slack of -84 ps on the stage register ``s1_q`` that the inputs
+feed. The input minimum of 117.65 ps was taken from the ideal clock edge,
+while the capturing flops sat behind 120 to 250 ps of clock tree at WC, so
+every input flop failed hold by about one insertion delay. The resizer's
+buffer limit is a guard against such a runaway repair, so raising it in
+``config.mk`` would only have hidden the model's error behind some thousands
+of delay cells. The budgets are now taken from the clock at a flop of the
+unit (``-reference_pin``, above), with no change to the RTL or to
+``config.mk``. After clock tree synthesis the resizer then found no hold
+violation in the firewall.
+
+Results with the earlier SDC
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tops below were laid out before the port budgets were referenced to a
+flop of the unit, when they were taken from the ideal clock edge. Their
+figures stand as measured with that SDC. Their run folders no longer exist,
+so ``make pnr-report`` lists them as not run unless they have been run again.
+A top that the table above lists has been run with the present SDC, and its
+figures there replace these.
 
 .. list-table::
    :header-rows: 1
@@ -1002,39 +1057,34 @@ the BC hold slack of ``hf_pnr_pool_map``.
      - 0
      - pass
 
-The layouts were made on the RTL before the latest changes to the sparing
-engine (retry limit, stop and revert), the scrubber and the scheduler stages
-(the demand and revert bits of a background request) and the slice number of
-the host slice, so ``hf_pnr_sparing`` and ``hf_pnr_scrubber`` must be run
-again, and the other finished tops are unchanged by them.
+These layouts were also made on the RTL before the latest changes to the
+sparing engine (retry limit, stop and revert), the scrubber and the
+scheduler stages (the demand and revert bits of a background request) and
+the slice number of the host slice. ``hf_pnr_sparing`` and
+``hf_pnr_scrubber`` must therefore be run again, and the other tops in this
+table are unchanged by those changes.
 
-The other 18 tops have not been laid out, so ``make pnr-report`` lists
-them as not run, or as missing a report where a run was stopped, and fails.
-``hf_pnr_firewall`` failed (below), and the runs of ``hf_pnr_rmw``,
-``hf_pnr_corr_bm`` and ``hf_pnr_ecc_check`` were stopped unfinished when the
-machine was needed for the CI run. These have no layout:
+Tops without a layout
+~~~~~~~~~~~~~~~~~~~~~
 
-``hf_pnr_host_port``, ``hf_pnr_firewall``, ``hf_pnr_sched_arb``,
-``hf_pnr_sched_check``, ``hf_pnr_sched_ctx``, ``hf_pnr_sched_issue``,
-``hf_pnr_ecc_enc``, ``hf_pnr_ecc_check``, ``hf_pnr_corr_bm``,
-``hf_pnr_corr_chien``, ``hf_pnr_rdbuf_slots``, ``hf_pnr_rdbuf_wrec``,
-``hf_pnr_rdbuf_release``, ``hf_pnr_rmw``, ``hf_pnr_tracker``,
-``hf_pnr_rsp_switch``, ``hf_pnr_err_mgr``, ``hf_pnr_regs``.
+``make pnr-report`` lists every top without a finished layout as not run,
+or as missing a report where a run was stopped, and fails. The runs of
+``hf_pnr_firewall`` and ``hf_pnr_sched_arb`` were still going when these
+results were recorded. The other tops, in the order in which they were
+queued by size, have not been laid out with the present SDC:
+``hf_pnr_ingress_fifo``, ``hf_pnr_rsp_switch``, ``hf_pnr_corr_bm``,
+``hf_pnr_rdbuf_release``, ``hf_pnr_rmw``, ``hf_pnr_host_stamp``,
+``hf_pnr_rdbuf_wrec``, ``hf_pnr_ecc_enc``, ``hf_pnr_ecc_check``,
+``hf_pnr_sched_issue``, ``hf_pnr_sched_ctx``, ``hf_pnr_sched_check``,
+``hf_pnr_corr_chien``, ``hf_pnr_tracker``, ``hf_pnr_err_mgr``,
+``hf_pnr_regs``, ``hf_pnr_host_port`` and ``hf_pnr_rdbuf_slots``. Of these,
+the earlier runs of ``hf_pnr_rmw``, ``hf_pnr_corr_bm`` and
+``hf_pnr_ecc_check`` were stopped unfinished, and the others had never been
+run.
 
-``hf_pnr_firewall`` stopped in clock tree synthesis with "Max buffer count
-reached" after 1,808 hold buffers, at a WC hold slack of -84 ps on the stage
-register ``s1_q`` that its inputs feed. The input minimum of 117 ps is taken
-from the ideal clock while the capturing flops see the propagated clock tree,
-so a neighbour that launches from the same tree is modelled as early as no
-neighbour can be. This is a fault of the SDC's boundary model, not of the
-RTL, and it is not fixed yet.
-
-Each finished top took 4 to 48 minutes (``hf_pnr_addr_decode`` the longest)
-and at most 3.6 GB. At that rate the remaining tops need several more hours,
-most of it in ``hf_pnr_tracker``, ``hf_pnr_regs``, ``hf_pnr_err_mgr`` and
-the scheduler's parts. ``hf_pnr_host_port`` (62,000 cells) and
-``hf_pnr_rdbuf_slots`` (over 85,000) exceed what one run holds and need the
-machine to themselves or a change in the RTL first.
+``hf_pnr_host_port`` (62,000 cells) and ``hf_pnr_rdbuf_slots`` (over 85,000)
+exceed what one run holds and need the machine to themselves or a change in
+the RTL first.
 
 Gate-level checks
 -----------------
