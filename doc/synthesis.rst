@@ -918,9 +918,24 @@ listed.
      - 0
      - 0
      - pass
+   * - ``hf_pnr_sched_arb``
+     - 1,287
+     - 0
+     - 148.3
+     - 2.6
+     - +1260.0
+     - +71.9
+     - +1370.8
+     - +35.4
+     - 0
+     - 0
+     - pass
 
 Every top in the table passes: every net is routed, the router reports no
 DRC violation and no slack is negative at either corner.
+``hf_pnr_host_contain`` took 13 minutes and ``hf_pnr_sched_arb`` 2 hours
+18 minutes, most of it in detailed routing on its wide die with pins on four
+layers. Neither took more than 3.0 GB.
 
 ``hf_pnr_firewall`` had failed with the earlier SDC. Clock tree synthesis
 stopped with "Max buffer count reached" after inserting 1,808 hold buffers,
@@ -1069,10 +1084,10 @@ Tops without a layout
 
 ``make pnr-report`` lists every top without a finished layout as not run,
 or as missing a report where a run was stopped, and fails. The runs of
-``hf_pnr_firewall`` and ``hf_pnr_sched_arb`` were still going when these
+``hf_pnr_firewall`` and ``hf_pnr_ingress_fifo`` were still going when these
 results were recorded. The other tops, in the order in which they were
 queued by size, have not been laid out with the present SDC:
-``hf_pnr_ingress_fifo``, ``hf_pnr_rsp_switch``, ``hf_pnr_corr_bm``,
+``hf_pnr_rsp_switch``, ``hf_pnr_corr_bm``,
 ``hf_pnr_rdbuf_release``, ``hf_pnr_rmw``, ``hf_pnr_host_stamp``,
 ``hf_pnr_rdbuf_wrec``, ``hf_pnr_ecc_enc``, ``hf_pnr_ecc_check``,
 ``hf_pnr_sched_issue``, ``hf_pnr_sched_ctx``, ``hf_pnr_sched_check``,
