@@ -833,6 +833,8 @@ start two, each with its own ``PNR_TOPS``.
      - per top, from ``syn/pnr/tops.txt``
    * - Placement density
      - 0.55
+   * - Hold margin
+     - 20 ps, in the repairs after clock tree synthesis and global routing
 
 Every port of a layout top faces another unit on the same clock, so the
 input and output budgets of ``syn/pnr/constraint.sdc`` stand for the
@@ -889,7 +891,7 @@ machine was shared with other builds and ran at a load of about 25 on its 8
 cores, so the runs took about three times as long as on an idle machine. The
 cells include the buffers that the flow adds to repair setup and hold, which
 is why they exceed the estimates above. Only the tops that finished are
-listed.
+listed, and ``config.mk`` had no hold margin yet (below).
 
 .. list-table::
    :header-rows: 1
@@ -918,6 +920,18 @@ listed.
      - 0
      - 0
      - pass
+   * - ``hf_pnr_firewall``
+     - 7,807
+     - 4
+     - 2,245.2
+     - 31.2
+     - +841.8
+     - +57.5
+     - +1208.3
+     - -6.9
+     - 0
+     - 0
+     - FAIL
    * - ``hf_pnr_sched_arb``
      - 1,287
      - 0
@@ -931,13 +945,30 @@ listed.
      - 0
      - pass
 
-Every top in the table passes: every net is routed, the router reports no
-DRC violation and no slack is negative at either corner.
-``hf_pnr_host_contain`` took 13 minutes and ``hf_pnr_sched_arb`` 2 hours
-18 minutes, most of it in detailed routing on its wide die with pins on four
-layers. Neither took more than 3.0 GB.
+``hf_pnr_host_contain`` and ``hf_pnr_sched_arb`` pass: every net is routed,
+the router reports no DRC violation and no slack is negative at either
+corner. ``hf_pnr_firewall`` is routed without DRC violation and meets setup
+at both corners, but fails hold at BC by 6.9 ps. ``hf_pnr_host_contain`` took
+13 minutes, ``hf_pnr_sched_arb`` 2 hours 18 minutes, most of it in detailed
+routing on its wide die with pins on four layers, and ``hf_pnr_firewall``
+2 hours 30 minutes. No run took more than 4.3 GB.
 
-``hf_pnr_firewall`` had failed with the earlier SDC. Clock tree synthesis
+The firewall's failing path runs from the write-data register of the
+permission table's RAM wrapper (``u_perm``, ``wr_data_q[27]``) straight to
+the write data of a ``fakeregfile_128x64`` macro. At BC the flop's
+clock-to-output is 55 ps and the wire 8 ps, against the macro's hold time of
+50 ps and 19 ps of clock skew, because the macro's clock pin arrives later
+than the flop's. The macro's Liberty view asks 50 ps of hold at both
+corners. The flow's hold repair after global routing found no violation on
+its estimated wires, and the routed parasitics took the last 7 ps. The RTL
+is not at fault, and a register in front of a macro is what the RAM wrapper
+is meant to have. The fix is one hold buffer on such paths, which
+``config.mk`` now asks for with a hold margin of 20 ps
+(``HOLD_SLACK_MARGIN``) in the repairs after clock tree synthesis and after
+global routing. Every figure in these tables was measured without that
+margin, and the firewall has not been run again with it.
+
+The firewall had failed earlier, with the earlier SDC. Clock tree synthesis
 stopped with "Max buffer count reached" after inserting 1,808 hold buffers,
 at a WC hold slack of -84 ps on the stage register ``s1_q`` that the inputs
 feed. The input minimum of 117.65 ps was taken from the ideal clock edge,
@@ -946,9 +977,9 @@ every input flop failed hold by about one insertion delay. The resizer's
 buffer limit is a guard against such a runaway repair, so raising it in
 ``config.mk`` would only have hidden the model's error behind some thousands
 of delay cells. The budgets are now taken from the clock at a flop of the
-unit (``-reference_pin``, above), with no change to the RTL or to
-``config.mk``. After clock tree synthesis the resizer then found no hold
-violation in the firewall.
+unit (``-reference_pin``, above). With them, the resizer found no hold
+violation after clock tree synthesis, and no path of the firewall has less
+than +57.5 ps of hold slack at WC.
 
 Results with the earlier SDC
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1084,10 +1115,10 @@ Tops without a layout
 
 ``make pnr-report`` lists every top without a finished layout as not run,
 or as missing a report where a run was stopped, and fails. The runs of
-``hf_pnr_firewall`` and ``hf_pnr_ingress_fifo`` were still going when these
+``hf_pnr_ingress_fifo`` and ``hf_pnr_rsp_switch`` were still going when these
 results were recorded. The other tops, in the order in which they were
 queued by size, have not been laid out with the present SDC:
-``hf_pnr_rsp_switch``, ``hf_pnr_corr_bm``,
+``hf_pnr_corr_bm``,
 ``hf_pnr_rdbuf_release``, ``hf_pnr_rmw``, ``hf_pnr_host_stamp``,
 ``hf_pnr_rdbuf_wrec``, ``hf_pnr_ecc_enc``, ``hf_pnr_ecc_check``,
 ``hf_pnr_sched_issue``, ``hf_pnr_sched_ctx``, ``hf_pnr_sched_check``,

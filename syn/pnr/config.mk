@@ -59,6 +59,12 @@ export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# Repair hold to 20 ps above zero after clock tree synthesis and global
+# routing. The fakeram7 and fakeregfile views ask 50 ps of hold at both
+# corners, so a write-data flop that feeds a macro directly clears hold by
+# little at BC, and the skew of the routed clock tree can take the rest.
+export HOLD_SLACK_MARGIN = 20
+
 # Place the ports of a port-heavy top on two layers each way. With M4 and M5
 # alone its die grows to hundreds of microns, and detailed routing of such a
 # die took 5.7 GB for 3,000 cells.

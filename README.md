@@ -110,7 +110,9 @@ The flow's synthesis runs Yosys's `synth` with `-noabc` and then maps to the
 ASAP7 cells with ABC's area script. The port budgets of the SDC are taken
 from the clock at a flop of the unit. With them, clock tree synthesis of
 `hf_pnr_firewall`, which had stopped on its input flops' hold before, found
-no hold violation. Eight tops were laid out with the earlier SDC, which took
+no hold violation. The routed firewall still fails hold at BC by 6.9 ps, on
+the write data of a RAM macro, so `config.mk` now repairs hold to a margin of
+20 ps. No top has been run with that margin yet. Eight tops were laid out with the earlier SDC, which took
 the budgets from the ideal clock edge, and their figures stand as measured
 with it (`doc/synthesis.rst`, Layout results).
 
@@ -133,7 +135,7 @@ with it (`doc/synthesis.rst`, Layout results).
 | Sparing rate, 256 lines with 40-cycle sequences / 1,024 lines of a rank with a dead device and 80-cycle reads | one line every 4 cycles (0.25 lines a cycle) | 0.177 / 0.053 lines a cycle, limited by the 8 reserved write contexts (known issue) | `make test-sparing` / `make test-top` (spare_rate) |
 | Line and branch coverage of `rtl/` from the top-level tests | at least 90% each, every cover point hit | default 98.3% / 97.7%, minimal 97.9% / 94.0%; 141 of 159 cover points hit, 18 listed as known misses | `make coverage` |
 | Formal proofs (order, tracker, ownership, progress, tags, reset) | every property proved | 6 of 6 proved, order 352 s alone | `make formal` |
-| Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC | every top routed, no DRC, no negative slack | 2 of 29 layout tops pass with the present SDC and none fails, 8 passed with the earlier SDC and were not run again, and 19 have no layout | `make pnr`, `make pnr-report` |
+| Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC | every top routed, no DRC, no negative slack | 2 of 29 layout tops pass with the present SDC and `hf_pnr_firewall` fails BC hold by 6.9 ps, 8 passed with the earlier SDC and were not run again, and 18 have no layout | `make pnr`, `make pnr-report` |
 | Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | every one of the 25 units has positive slack, the tightest `hf_rsp_switch` at +581 ps; `hf_subch` with its corrector 273,051 cells, tracker 212,533 cells (see `doc/synthesis.rst`) | `make synth` |
 
 ## Known issues
@@ -146,7 +148,7 @@ with it (`doc/synthesis.rst`, Layout results).
 | Sparing stop | A revert of a stopped pass whose write-back always fails is retried without limit and keeps its line locked, so that rank's pass never ends. This takes a second line that fails for good after its sparing write-back was answered OKAY. A write-back answered with an error is taken to leave the line as stored before. |
 | Background slot | The scheduler of a subchannel holds one background request at a time, so a scrub parked on a hot line delays the sparing requests behind it until that line drains. A scrub of a line that sparing still holds locked ends at once without a write-back. |
 | Size | The full-size sum of the slices and shared units is 3,095,144 cells (`make synth`) against the plan's 0.8 M. The eight subchannel slices make up 2.2 M of it, and one corrector is about 69,000 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers by kind and the proposed reductions, of which the write-buffer wrapper change and the move of the B path's write records into a macro are applied. |
-| Layout | Of the 29 layout tops, 2 pass sign-off with the present SDC (every net routed, no DRC violation, no negative setup or hold slack at WC and BC), 8 passed with the earlier SDC, whose port budgets were taken from the ideal clock edge, and 19 have no layout (`make pnr-report`, `doc/synthesis.rst`). `hf_pnr_sparing` and `hf_pnr_scrubber` were laid out before their last RTL changes. `hf_pnr_host_port` (about 62,000 cells) and `hf_pnr_rdbuf_slots` (over 85,000) exceed one run and have no submodules to split on, and the glue of `hf_sched`, `hf_rdbuf`, `hf_corrector`, the slices and `hf_pmc_top` is in no layout top. The macros have one Liberty view for both corners. |
+| Layout | Of the 29 layout tops, 2 pass sign-off with the present SDC (every net routed, no DRC violation, no negative setup or hold slack at WC and BC), `hf_pnr_firewall` fails BC hold by 6.9 ps at a RAM macro's write data, 8 passed with the earlier SDC, whose port budgets were taken from the ideal clock edge, and 18 have no layout (`make pnr-report`, `doc/synthesis.rst`). `hf_pnr_sparing` and `hf_pnr_scrubber` were laid out before their last RTL changes. `hf_pnr_host_port` (about 62,000 cells) and `hf_pnr_rdbuf_slots` (over 85,000) exceed one run and have no submodules to split on, and the glue of `hf_sched`, `hf_rdbuf`, `hf_corrector`, the slices and `hf_pmc_top` is in no layout top. The macros have one Liberty view for both corners. |
 | Gate-level checks | The X-start reset check (`make gate-xreset`) did not finish, because Icarus needs more than 8.8 GB for the 768,419-cell netlist of the two-host, two-subchannel build. The gate-level top-level test was not run, because the top-level testbench is fixed to the shipped configuration and `hf_pmc_top`. |
 | Timing | Unit slacks are measured after buffering without placement or wires. `make synth` was not run again after this release's RTL changes, so its figures predate them. |
 | Error manager input queues | A record storm beyond one device update per cycle overflows the per-source input queues (four records per subchannel). The lost events are counted in the overflow record, but their counts and poison entries are lost. An uncorrectable line is one update, so only corrected lines that touch several devices can cause such a storm from one subchannel. |
