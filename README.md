@@ -112,9 +112,9 @@ from the clock at a flop of the unit. With them, clock tree synthesis of
 `hf_pnr_firewall`, which had stopped on its input flops' hold before, found
 no hold violation. The routed firewall still fails hold at BC by 6.9 ps, on
 the write data of a RAM macro, so `config.mk` now repairs hold to a margin of
-20 ps. No top has been run with that margin yet. Eight tops were laid out with the earlier SDC, which took
-the budgets from the ideal clock edge, and their figures stand as measured
-with it (`doc/synthesis.rst`, Layout results).
+20 ps. No top has been run with that margin yet. Eight tops were laid out
+with the earlier SDC, which took the budgets from the ideal clock edge, and
+their figures stand as measured with it (`doc/synthesis.rst`, Layout results).
 
 ## Measured results
 
