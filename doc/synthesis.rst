@@ -986,10 +986,9 @@ Results with the earlier SDC
 
 The tops below were laid out before the port budgets were referenced to a
 flop of the unit, when they were taken from the ideal clock edge. Their
-figures stand as measured with that SDC. Their run folders no longer exist,
-so ``make pnr-report`` lists them as not run unless they have been run again.
-A top that the table above lists has been run with the present SDC, and its
-figures there replace these.
+figures stand as measured with that SDC, and none of them has been run
+again with the present one. Their run folders no longer exist, so
+``make pnr-report`` lists them as not run.
 
 .. list-table::
    :header-rows: 1
@@ -1117,8 +1116,7 @@ Tops without a layout
 or as missing a report where a run was stopped, and fails. The runs of
 ``hf_pnr_ingress_fifo`` and ``hf_pnr_rsp_switch`` were still going when these
 results were recorded. The other tops, in the order in which they were
-queued by size, have not been laid out with the present SDC:
-``hf_pnr_corr_bm``,
+queued by size, have no layout: ``hf_pnr_corr_bm``,
 ``hf_pnr_rdbuf_release``, ``hf_pnr_rmw``, ``hf_pnr_host_stamp``,
 ``hf_pnr_rdbuf_wrec``, ``hf_pnr_ecc_enc``, ``hf_pnr_ecc_check``,
 ``hf_pnr_sched_issue``, ``hf_pnr_sched_ctx``, ``hf_pnr_sched_check``,
