@@ -630,6 +630,18 @@ The list is ``syn/pnr/tops.txt``, with the core utilization of each top.
      - ``hf_host_port`` with ``hf_ingress_fifo`` and ``hf_host_contain``
      - host slice
      - 62,223
+   * - ``hf_pnr_ingress_fifo``
+     - ``hf_ingress_fifo`` with the host port's record width
+     - ``hf_host_port``
+     - 3,319
+   * - ``hf_pnr_host_contain``
+     - ``hf_host_contain``
+     - ``hf_host_port``
+     - 89
+   * - ``hf_pnr_host_stamp``
+     - ``hf_ram_1r1w`` with the host port's 256 tag stamps, in flops
+     - ``hf_host_port``
+     - 12,904
    * - ``hf_pnr_addr_decode``
      - ``hf_addr_decode``
      - host slice
@@ -747,10 +759,18 @@ the glue of ``hf_sched``, ``hf_rdbuf`` and ``hf_corrector`` (the corrector's
 line store and unit selection, for example), and of the slices and
 ``hf_pmc_top``.
 
-Two tops cannot be split along their submodules. The bulk of
-``hf_host_port`` is its own tag table, and ``hf_rdbuf_slots`` contains the
-fast check and the corrector. Both are listed whole, above the size that one
-run holds.
+Two units are too large for one run and cannot be split along their
+submodules as they stand. The bulk of ``hf_host_port`` is its own tag table,
+which is not a submodule, so only its ingress FIFO, its containment state
+and its tag stamps have tops of their own (``hf_pnr_ingress_fifo``,
+``hf_pnr_host_contain`` and ``hf_pnr_host_stamp``). The port's own logic
+is about 34,000 generic cells of its 58,000.
+``hf_rdbuf_slots`` contains the fast check and the corrector, which are laid
+out by ``hf_pnr_ecc_check`` and the four corrector tops, and its own slot
+logic cannot be synthesized without them. Both units stay listed whole, above
+the size that one run holds. Laying them out needs the tag table in a module
+of its own, and the check and the corrector instantiated beside
+``hf_rdbuf_slots`` rather than inside it.
 
 A top with many ports and little logic gets a low utilization, because its
 die must be wide enough for every port on its edge. On M4 and M5 the pin
@@ -795,9 +815,11 @@ start two, each with its own ``PNR_TOPS``.
    * - Clock
      - ``clk_i``, 2,353 ps
    * - Input delay
-     - 470.6 ps max, 117.65 ps min, on every input but the clock
+     - 470.6 ps max, 117.65 ps min, on every input but the clock, from the
+       clock at the unit's first flop
    * - Output delay
-     - 470.6 ps max, 117.65 ps min, on every output
+     - 470.6 ps max, 117.65 ps min, on every output, from the clock at the
+       unit's first flop
    * - Corners
      - WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C)
    * - Synthesis
@@ -811,6 +833,8 @@ start two, each with its own ``PNR_TOPS``.
      - per top, from ``syn/pnr/tops.txt``
    * - Placement density
      - 0.55
+   * - Hold margin
+     - 20 ps, in the repairs after clock tree synthesis and global routing
 
 Every port of a layout top faces another unit on the same clock, so the
 input and output budgets of ``syn/pnr/constraint.sdc`` stand for the
@@ -819,7 +843,17 @@ flop's clock-to-output and the wire on the input side, and the wire and the
 receiving flop's setup on the output side. A path between a port and a flop
 therefore keeps 80% of the period and a path straight through a unit 60%.
 The minimum of 5% stands for the earliest change of a neighbouring flop, so
-hold is checked against a real arrival. The SDC has no timing exception.
+hold is checked against a real arrival.
+
+The delays are measured from the clock as it arrives at one flop of the
+unit (``-reference_pin``, the first flop clock pin by name), not from the
+ideal clock edge. In the assembled block the neighbouring unit's flops hang
+on the same clock tree, so they see about the same insertion delay as the
+unit's own flops. Measured from the ideal edge, every input would arrive one
+insertion delay (about 60 ps at BC and 120 to 250 ps at WC) too early at a
+propagated flop, and the output budgets would lose the same amount of setup
+time. Before clock tree synthesis the clock is ideal and the reference adds
+nothing. The SDC has no timing exception.
 
 The fakeram7 and fakeregfile macros have one Liberty view, which is used at
 both corners. OpenSTA reads it once and warns when the BC corner names it
@@ -851,12 +885,110 @@ Layout results
 ~~~~~~~~~~~~~~
 
 The table below was printed by ``make pnr-report`` after ``make pnr`` had
-run the listed tops two at a time, with two cores each, on a machine shared
-with other builds. Every top that has finished passes: every net is routed,
+run the listed tops two at a time, with two cores each, with the SDC as it
+stands, its port budgets taken from the clock at a flop of the unit. The
+machine was shared with other builds and ran at a load of about 25 on its 8
+cores, so the runs took about three times as long as on an idle machine. The
+cells include the buffers that the flow adds to repair setup and hold, which
+is why they exceed the estimates above. Only the tops that finished are
+listed, and ``config.mk`` had no hold margin yet (below).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top
+     - Cells
+     - Macros
+     - Area (um^2)
+     - Util. (%)
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Unrouted
+     - Result
+   * - ``hf_pnr_host_contain``
+     - 104
+     - 0
+     - 13.8
+     - 34.9
+     - +1228.4
+     - +90.7
+     - +1326.5
+     - +40.8
+     - 0
+     - 0
+     - pass
+   * - ``hf_pnr_firewall``
+     - 7,807
+     - 4
+     - 2,245.2
+     - 31.2
+     - +841.8
+     - +57.5
+     - +1208.3
+     - -6.9
+     - 0
+     - 0
+     - FAIL
+   * - ``hf_pnr_sched_arb``
+     - 1,287
+     - 0
+     - 148.3
+     - 2.6
+     - +1260.0
+     - +71.9
+     - +1370.8
+     - +35.4
+     - 0
+     - 0
+     - pass
+
+``hf_pnr_host_contain`` and ``hf_pnr_sched_arb`` pass: every net is routed,
 the router reports no DRC violation and no slack is negative at either
-corner. The cells include the buffers that the flow adds to repair setup and
-hold, which is why they exceed the estimates above. The tightest figure is
-the BC hold slack of ``hf_pnr_pool_map``.
+corner. ``hf_pnr_firewall`` is routed without DRC violation and meets setup
+at both corners, but fails hold at BC by 6.9 ps. ``hf_pnr_host_contain`` took
+13 minutes, ``hf_pnr_sched_arb`` 2 hours 18 minutes, most of it in detailed
+routing on its wide die with pins on four layers, and ``hf_pnr_firewall``
+2 hours 30 minutes. No run took more than 4.3 GB.
+
+The firewall's failing path runs from the write-data register of the
+permission table's RAM wrapper (``u_perm``, ``wr_data_q[27]``) straight to
+the write data of a ``fakeregfile_128x64`` macro. At BC the flop's
+clock-to-output is 55 ps and the wire 8 ps, against the macro's hold time of
+50 ps and 19 ps of clock skew, because the macro's clock pin arrives later
+than the flop's. The macro's Liberty view asks 50 ps of hold at both
+corners. The flow's hold repair after global routing found no violation on
+its estimated wires, and the routed parasitics took the last 7 ps. The RTL
+is not at fault, and a register in front of a macro is what the RAM wrapper
+is meant to have. The fix is one hold buffer on such paths, which
+``config.mk`` now asks for with a hold margin of 20 ps
+(``HOLD_SLACK_MARGIN``) in the repairs after clock tree synthesis and after
+global routing. Every figure in these tables was measured without that
+margin, and the firewall has not been run again with it.
+
+The firewall had failed earlier, with the earlier SDC. Clock tree synthesis
+stopped with "Max buffer count reached" after inserting 1,808 hold buffers,
+at a WC hold slack of -84 ps on the stage register ``s1_q`` that the inputs
+feed. The input minimum of 117.65 ps was taken from the ideal clock edge,
+while the capturing flops sat behind 120 to 250 ps of clock tree at WC, so
+every input flop failed hold by about one insertion delay. The resizer's
+buffer limit is a guard against such a runaway repair, so raising it in
+``config.mk`` would only have hidden the model's error behind some thousands
+of delay cells. The budgets are now taken from the clock at a flop of the
+unit (``-reference_pin``, above). With them, the resizer found no hold
+violation after clock tree synthesis, and no path of the firewall has less
+than +57.5 ps of hold slack at WC.
+
+Results with the earlier SDC
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tops below were laid out before the port budgets were referenced to a
+flop of the unit, when they were taken from the ideal clock edge. Their
+figures stand as measured with that SDC, and none of them has been run
+again with the present one. Their run folders no longer exist, so
+``make pnr-report`` lists them as not run.
 
 .. list-table::
    :header-rows: 1
@@ -970,39 +1102,33 @@ the BC hold slack of ``hf_pnr_pool_map``.
      - 0
      - pass
 
-The layouts were made on the RTL before the latest changes to the sparing
-engine (retry limit, stop and revert), the scrubber and the scheduler stages
-(the demand and revert bits of a background request) and the slice number of
-the host slice, so ``hf_pnr_sparing`` and ``hf_pnr_scrubber`` must be run
-again, and the other finished tops are unchanged by them.
+These layouts were also made on the RTL before the latest changes to the
+sparing engine (retry limit, stop and revert), the scrubber and the
+scheduler stages (the demand and revert bits of a background request) and
+the slice number of the host slice. ``hf_pnr_sparing`` and
+``hf_pnr_scrubber`` must therefore be run again, and the other tops in this
+table are unchanged by those changes.
 
-The other 18 tops have not been laid out, so ``make pnr-report`` lists
-them as not run, or as missing a report where a run was stopped, and fails.
-``hf_pnr_firewall`` failed (below), and the runs of ``hf_pnr_rmw``,
-``hf_pnr_corr_bm`` and ``hf_pnr_ecc_check`` were stopped unfinished when the
-machine was needed for the CI run. These have no layout:
+Tops without a layout
+~~~~~~~~~~~~~~~~~~~~~
 
-``hf_pnr_host_port``, ``hf_pnr_firewall``, ``hf_pnr_sched_arb``,
-``hf_pnr_sched_check``, ``hf_pnr_sched_ctx``, ``hf_pnr_sched_issue``,
-``hf_pnr_ecc_enc``, ``hf_pnr_ecc_check``, ``hf_pnr_corr_bm``,
-``hf_pnr_corr_chien``, ``hf_pnr_rdbuf_slots``, ``hf_pnr_rdbuf_wrec``,
-``hf_pnr_rdbuf_release``, ``hf_pnr_rmw``, ``hf_pnr_tracker``,
-``hf_pnr_rsp_switch``, ``hf_pnr_err_mgr``, ``hf_pnr_regs``.
+``make pnr-report`` lists every top without a finished layout as not run,
+or as missing a report where a run was stopped, and fails. The runs of
+``hf_pnr_ingress_fifo`` and ``hf_pnr_rsp_switch`` were still going when these
+results were recorded. The other tops, in the order in which they were
+queued by size, have no layout: ``hf_pnr_corr_bm``,
+``hf_pnr_rdbuf_release``, ``hf_pnr_rmw``, ``hf_pnr_host_stamp``,
+``hf_pnr_rdbuf_wrec``, ``hf_pnr_ecc_enc``, ``hf_pnr_ecc_check``,
+``hf_pnr_sched_issue``, ``hf_pnr_sched_ctx``, ``hf_pnr_sched_check``,
+``hf_pnr_corr_chien``, ``hf_pnr_tracker``, ``hf_pnr_err_mgr``,
+``hf_pnr_regs``, ``hf_pnr_host_port`` and ``hf_pnr_rdbuf_slots``. Of these,
+the earlier runs of ``hf_pnr_rmw``, ``hf_pnr_corr_bm`` and
+``hf_pnr_ecc_check`` were stopped unfinished, and the others had never been
+run.
 
-``hf_pnr_firewall`` stopped in clock tree synthesis with "Max buffer count
-reached" after 1,808 hold buffers, at a WC hold slack of -84 ps on the stage
-register ``s1_q`` that its inputs feed. The input minimum of 117 ps is taken
-from the ideal clock while the capturing flops see the propagated clock tree,
-so a neighbour that launches from the same tree is modelled as early as no
-neighbour can be. This is a fault of the SDC's boundary model, not of the
-RTL, and it is not fixed yet.
-
-Each finished top took 4 to 48 minutes (``hf_pnr_addr_decode`` the longest)
-and at most 3.6 GB. At that rate the remaining tops need several more hours,
-most of it in ``hf_pnr_tracker``, ``hf_pnr_regs``, ``hf_pnr_err_mgr`` and
-the scheduler's parts. ``hf_pnr_host_port`` (62,000 cells) and
-``hf_pnr_rdbuf_slots`` (over 85,000) exceed what one run holds and need the
-machine to themselves or a change in the RTL first.
+``hf_pnr_host_port`` (62,000 cells) and ``hf_pnr_rdbuf_slots`` (over 85,000)
+exceed what one run holds and need the machine to themselves or a change in
+the RTL first.
 
 Gate-level checks
 -----------------

@@ -95,6 +95,7 @@ flow's own synthesis, about 18 times what one layout run holds on these
 machines (24 GB, about 60,000 cells on ASAP7). So `make pnr` lays that build
 out unit by unit, from one `config.mk` and one SDC (`syn/pnr`). The layout
 tops, listed in `syn/pnr/tops.txt`, are `hf_pnr_host_port`,
+`hf_pnr_ingress_fifo`, `hf_pnr_host_contain`, `hf_pnr_host_stamp`,
 `hf_pnr_addr_decode`, `hf_pnr_firewall`, `hf_pnr_sched_queues`,
 `hf_pnr_sched_arb`, `hf_pnr_sched_check`, `hf_pnr_sched_ctx`,
 `hf_pnr_sched_issue`, `hf_pnr_ecc_enc`, `hf_pnr_ecc_check`,
@@ -103,7 +104,17 @@ tops, listed in `syn/pnr/tops.txt`, are `hf_pnr_host_port`,
 `hf_pnr_rdbuf_release`, `hf_pnr_rmw`, `hf_pnr_tracker`, `hf_pnr_rsp_switch`,
 `hf_pnr_pool_map`, `hf_pnr_err_mgr`, `hf_pnr_scrubber`, `hf_pnr_sparing`,
 `hf_pnr_regs` and `hf_pnr_bg_arb`. The scheduler, the corrector and the
-return buffer are laid out by their submodules.
+return buffer are laid out by their submodules. The host port is listed
+whole, and its three submodules that can stand alone have tops of their own.
+The flow's synthesis runs Yosys's `synth` with `-noabc` and then maps to the
+ASAP7 cells with ABC's area script. The port budgets of the SDC are taken
+from the clock at a flop of the unit. With them, clock tree synthesis of
+`hf_pnr_firewall`, which had stopped on its input flops' hold before, found
+no hold violation. The routed firewall still fails hold at BC by 6.9 ps, on
+the write data of a RAM macro, so `config.mk` now repairs hold to a margin of
+20 ps. No top has been run with that margin yet. Eight tops were laid out
+with the earlier SDC, which took the budgets from the ideal clock edge, and
+their figures stand as measured with it (`doc/synthesis.rst`, Layout results).
 
 ## Measured results
 
@@ -122,9 +133,9 @@ return buffer are laid out by their submodules.
 | Other hosts' responses per cycle in the same window, with the reset against without it | at most 10% lower | 5.0%, 1.1% and 1.9% higher | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
 | Port reset while 200 of the port's reads wait behind the corrector | at most 2,048 cycles | 329 cycles | `make test-top` (prst_corrector) |
 | Sparing rate, 256 lines with 40-cycle sequences / 1,024 lines of a rank with a dead device and 80-cycle reads | one line every 4 cycles (0.25 lines a cycle) | 0.177 / 0.053 lines a cycle, limited by the 8 reserved write contexts (known issue) | `make test-sparing` / `make test-top` (spare_rate) |
-| Line and branch coverage of `rtl/` from the top-level tests | at least 90% each, every cover point hit | default 98.3% / 97.7%, minimal 97.9% / 94.0%; 141 of 159 cover points hit, 18 listed as known misses, in the last full run, which predates the cover point tests | `make coverage` |
+| Line and branch coverage of `rtl/` from the top-level tests | at least 90% each, every cover point hit | default 98.3% / 97.9%, minimal 97.9% / 94.1%; 152 of 159 cover points hit, 4 listed as known misses, 3 replaced by assertions that their queues never fill | `make coverage` |
 | Formal proofs (order, revert, tracker, ownership, progress, tags, reset) | every property proved | 7 of 7 proved, the longest (tags) in 198 s and 161 processor seconds, and in 486 s at a load average of 25 to 29 | `make formal-NAME` each, `make -j2 formal` |
-| Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC | every top routed, no DRC, no negative slack | 8 of 26 layout tops pass, 1 failed, 17 not run | `make pnr`, `make pnr-report` |
+| Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC | every top routed, no DRC, no negative slack | 2 of 29 layout tops pass with the present SDC and `hf_pnr_firewall` fails BC hold by 6.9 ps, 8 passed with the earlier SDC and were not run again, and 18 have no layout | `make pnr`, `make pnr-report` |
 | Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | every one of the 25 units has positive slack, the tightest `hf_rsp_switch` at +581 ps; `hf_subch` with its corrector 273,051 cells, tracker 212,533 cells (see `doc/synthesis.rst`) | `make synth` |
 
 ## Known issues
@@ -138,7 +149,7 @@ return buffer are laid out by their submodules.
 | Lost lines | A line whose reverts all fail when a sparing pass stops is given up with `HF_EV_SPARE_LOST` and a poison entry, and keeps its spared content while it is read in the degraded layout. Its reads are poisoned, but with a probability of about 2.4e-4 per line the decoder miscorrects, and the read then returns wrong data without poison and its demand scrub stores that data (`doc/interface.rst`, Lost lines). The poison entry does not change what a read returns. A lost event that finds the error manager's input queue for sparing events full is lost with its poison entry. The top-level model cannot follow a restarted pass over a lost line that no write has replaced, so `spare_lost` writes the line again before its restart. A write-back answered with an error is taken to leave the line as stored before. |
 | Background slot | The scheduler of a subchannel holds one background request at a time, so a scrub parked on a hot line delays the sparing requests behind it until that line drains. A scrub of a line that sparing still holds locked ends at once without a write-back. |
 | Size | The full-size sum of the slices and shared units is 3,095,144 cells (`make synth`) against the plan's 0.8 M. The eight subchannel slices make up 2.2 M of it, and one corrector is about 69,000 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers by kind and the proposed reductions, of which the write-buffer wrapper change and the move of the B path's write records into a macro are applied. |
-| Layout | Of the 26 layout tops, 8 pass sign-off (every net routed, no DRC violation, no negative setup or hold slack at WC and BC), `hf_pnr_firewall` failed in clock tree synthesis on a WC hold slack of -84 ps at its input stage, and 17 have not been laid out (`make pnr-report`, `doc/synthesis.rst`). `hf_pnr_sparing` and `hf_pnr_scrubber` were laid out before their last RTL changes. `hf_pnr_host_port` (about 62,000 cells) and `hf_pnr_rdbuf_slots` (over 85,000) exceed one run and have no submodules to split on, and the glue of `hf_sched`, `hf_rdbuf`, `hf_corrector`, the slices and `hf_pmc_top` is in no layout top. The firewall's hold failure comes from the SDC's boundary model, which takes the minimum input delay from the ideal clock. The macros have one Liberty view for both corners. |
+| Layout | Of the 29 layout tops, 2 pass sign-off with the present SDC (every net routed, no DRC violation, no negative setup or hold slack at WC and BC), `hf_pnr_firewall` fails BC hold by 6.9 ps at a RAM macro's write data, 8 passed with the earlier SDC, whose port budgets were taken from the ideal clock edge, and 18 have no layout (`make pnr-report`, `doc/synthesis.rst`). `hf_pnr_sparing` and `hf_pnr_scrubber` were laid out before their last RTL changes. `hf_pnr_host_port` (about 62,000 cells) and `hf_pnr_rdbuf_slots` (over 85,000) exceed one run and have no submodules to split on, and the glue of `hf_sched`, `hf_rdbuf`, `hf_corrector`, the slices and `hf_pmc_top` is in no layout top. The macros have one Liberty view for both corners. |
 | Gate-level checks | The X-start reset check (`make gate-xreset`) did not finish, because Icarus needs more than 8.8 GB for the 768,419-cell netlist of the two-host, two-subchannel build. The gate-level top-level test was not run, because the top-level testbench is fixed to the shipped configuration and `hf_pmc_top`. |
 | Timing | Unit slacks are measured after buffering without placement or wires. `make synth` was not run again after this release's RTL changes, so its figures predate them. |
 | Error manager input queues | A record storm beyond one device update per cycle overflows the per-source input queues (four records per subchannel). The lost events are counted in the overflow record, but their counts and poison entries are lost. An uncorrectable line is one update, so only corrected lines that touch several devices can cause such a storm from one subchannel. |
