@@ -229,7 +229,10 @@ every nonzero exit, so a fault that only trips a ``-Wall`` warning (for example
 a dropped term that leaves a signal unused) is a no-build and not a kill. A
 wall-clock timeout is never a kill. Only a testbench's own cycle watchdog turns
 a hang into a failed test. The default limit is four times the unit's baseline
-time, and at least 600 s.
+time, and at least 600 s. Without a baseline run, as in ``make mutants-ci``,
+the baseline is taken as 600 s, so the limit is 40 minutes. A sparing row
+that its watchdog kills runs about 800 processor seconds, and under load its
+wall time passed the 20 minutes of an earlier limit.
 
 The run prints each mutant as it finishes, with the processor time (user
 and system) of its build and run and of its eqy proof, and a summary table. It

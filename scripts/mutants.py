@@ -82,6 +82,11 @@ COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "target", "run"]
 WAIVER_COLUMNS = ["id", "reason", "proof"]
 EQUIVALENT_COLUMNS = ["id", "eqy", "note"]
 PROVE_TIMEOUT = 3600
+
+# Baseline time assumed for a unit whose baseline was not run. The sparing rows run
+# about 800 processor seconds each, so 300 s gave a limit
+# that a loaded machine could pass before the kill.
+NO_BASELINE_TIME = 600
 MAX_WAIVERS = 2
 
 # Operators in their fixed order
@@ -1144,7 +1149,7 @@ def command_run(args):
             mark.unlink(missing_ok=True)
             calls = folder / "verilator.calls"
             calls.unlink(missing_ok=True)
-            timeout = args.timeout or max(600, 4 * baseline_time.get(row["unit"], 300))
+            timeout = args.timeout or max(600, 4 * baseline_time.get(row["unit"], NO_BASELINE_TIME))
             # Run the row's own test and seed first, and the whole target only if it passes
             token = slots.take()
             try:
