@@ -60,7 +60,9 @@ line reads back with R = P and is reported as poisoned without correction. The
 poisoned word is not decodable in any layout, which the decode vectors confirm
 for the normal layout and for every erased device. With a failed device that
 returns garbage, R differs from P, the line goes to the corrector, and the
-decode fails, so the line is still delivered poisoned.
+decode fails, so the line is still delivered poisoned. A scrub then rewrites
+the line with the bytes it read, and while the device returns the same
+garbage, later reads see R = P again.
 
 Line layouts
 ------------

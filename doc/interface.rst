@@ -1146,9 +1146,13 @@ in ``SCRUB_DROP``. The demand queue runs whatever ``scrub_en`` says.
 A scrub reads the line and writes it back only when the read needed a
 correction outside the failed device's group, or rewrites it with the poison
 marking when it was uncorrectable or read with an AXI error. A clean or
-poisoned line is not written. Read and write-back hold the line lock, so a
-host write to the same line lands before or after the whole scrub, never
-between, and is never overwritten by the scrub's older data.
+poisoned line is not written. The poisoned rewrite stores the data bytes as
+the read returned them. A line read through a failed device that returns the
+same bytes on every read therefore reads with the bare poison marking after
+that rewrite, as a poisoned line, and later scrubs of it write nothing. Read
+and write-back hold the line lock, so a host write to the same line lands
+before or after the whole scrub, never between, and is never overwritten by
+the scrub's older data.
 
 Sparing
 ~~~~~~~

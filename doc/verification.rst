@@ -925,10 +925,12 @@ follows.
   the line unknown until the next host write lands. A write with a
   background AWID must be the write-back of the background read open on the
   line. It stores the corrected data re-encoded, or the poison marking after
-  an uncorrectable read or an AXI read error. A sparing write-back also
-  rewrites clean and poisoned lines, in the spared layout. Background writes
-  carry the injected pattern when the injection matches them. Any other
-  write fails the test.
+  an uncorrectable read or an AXI read error. Any data bytes pass under the
+  poison marking, so the model keeps the bytes that a poisoned host or
+  background write carried and predicts later reads through a failed device
+  from them. A sparing write-back also rewrites clean and poisoned lines, in
+  the spared layout. Background writes carry the injected pattern when the
+  injection matches them. Any other write fails the test.
 * A scrub must write back exactly when its read needed a correction outside
   the failed device's group, was uncorrectable or got an AXI read error. A
   background read that needed a write-back and ended without one fails the
@@ -1572,22 +1574,21 @@ You run one seed with::
 
 Add ``+trace_subch=S +trace_line=L`` (L in hexadecimal) to print every AR,
 AW and B of one line. Every write answered with an error is printed in any
-case. The runs below were made one binary per build, four runs at a time on a
-machine that other builds loaded to a load average of about 30, so the wall
-time was several times the processor time given.
+case. The runs below were made one at a time on a machine that other builds
+loaded to a load average of about 10, and the times are wall times.
 
 ======== ========== ======================================= ================
-Build    Seeds      Result                                  Processor time
+Build    Seeds      Result                                  Wall time
 ======== ========== ======================================= ================
-default  81 to 88   all pass, 199,674 to 275,903 checks     41 to 45 s
-minimal  81 to 84   all pass, 191,426 to 222,517 checks     38 to 40 s
+default  81 to 88   all pass, 209,727 to 269,816 checks     95 to 107 s
+minimal  81 to 84   all pass, 201,109 to 221,830 checks     73 to 102 s
 ======== ========== ======================================= ================
 
-In the default runs 8.6% to 10.2% of the reads met a line that the model no
+In the default runs 6.7% to 11.1% of the reads met a line that the model no
 longer knew (after a write in flight at a port reset or a window commit, or a
 write answered with an AXI error), and those reads were checked for their
-status only. The model reported 28 to 1,838 writes per run that it could not
-account for, and 1 to 6 in the minimal runs, which this test does not check.
+status only. The model accounted for every write and scrub on the ports in
+every run.
 
 Continuous integration
 ----------------------

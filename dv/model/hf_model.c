@@ -1558,6 +1558,21 @@ static int word_matches(int subch, uint32_t line, const struct version *v, int p
     return same_word(want, got, place_kind, dev);
 }
 
+/* Keep the data bytes that a poisoned write really stored. Any data passes under the poison
+   marking, but a read through a device that returns the same garbage every time sees the
+   stored bytes, and a rewrite of the garbage read makes the line read with the bare marking. */
+static void keep_written_data(int subch, uint32_t line, struct version *v, int place_kind,
+                              const uint8_t got[HF_RS_CODE_BYTES])
+{
+    uint8_t clean[HF_RS_CODE_BYTES];
+    if (!v->poison)
+        return;
+    memcpy(clean, got, sizeof clean);
+    apply_injection(v, clean);
+    unplace(clean, place_kind, hf_err_erased_device(subch, line));
+    memcpy(v->data, clean, HF_RS_DATA_BYTES);
+}
+
 /* Whether the stored word matches one version in one placement */
 static int line_matches(int subch, uint32_t line, const struct line_rec *rec,
                         const struct version *v, int place_kind, const uint8_t got[HF_RS_CODE_BYTES])
@@ -1757,7 +1772,7 @@ static int host_write_lands(int subch, uint32_t line, struct line_rec *rec,
         struct pending *p = &pend[index - 1];
         if (p->landed)
             continue;
-        const struct version *after = p->next ? pend[p->next - 1].cand : rec->cand;
+        struct version *after = p->next ? pend[p->next - 1].cand : rec->cand;
         int count = p->next ? pend[p->next - 1].count : rec->count;
 
         /* A write whose result the model lost can be any word */
@@ -1768,6 +1783,7 @@ static int host_write_lands(int subch, uint32_t line, struct line_rec *rec,
         for (int c = 0; c < count; c++) {
             for (int place_kind = PLACE_DIRECT; place_kind <= PLACE_LOST; place_kind <<= 1) {
                 if ((mask & place_kind) && word_matches(subch, line, &after[c], place_kind, got)) {
+                    keep_written_data(subch, line, &after[c], place_kind, got);
                     p->landed = 1;
                     return 1;
                 }
@@ -2148,6 +2164,7 @@ static int background_matches(int subch, uint32_t line, const struct version *v,
     inject_mark(&w, inject_hit);
     if (!word_matches(subch, line, &w, write_place, got))
         return 0;
+    keep_written_data(subch, line, &w, write_place, got);
     *result = w;
     return 1;
 }

@@ -132,7 +132,7 @@ return buffer are laid out by their submodules.
 | Item | Reason |
 |---|---|
 | Background writes | Until the ports show a device marking, the model accepts a scrub with or without the normal layout's demand record, because the design may still read the rank in the normal layout. A test that ends with a whole-rank sparing run going (`random`, `throughput_dead`, `prst_rmw_*`, `prst_corrector`) does not close its open reads (`doc/verification.rst`, Limits). |
-| Spared-line scrubs | `spare_patrol` fails. Demand scrubs of host reads that a second device makes correctable on a spared rank write back lines the model takes for lines with no demand record due, and the patrol on the subchannel being spared shows scrub reads the model cannot place, as in `random_all`. Whether the model or the design is at fault is not known (`dv/tests/known_issues.txt`). |
+| Spared-line scrubs | `spare_patrol` fails. Demand scrubs of host reads that a second device makes correctable on a spared rank write back lines the model takes for lines with no demand record due, and the patrol on the subchannel being spared shows scrub reads the model cannot place. Whether the model or the design is at fault is not known (`dv/tests/known_issues.txt`). |
 | Demand scrub records | A demand scrub's record changes no count, bucket, line counter or event, and only enters an uncorrectable or unreadable line in the poison list. A line corrected by its host read that has become uncorrectable by its demand scrub is poisoned and listed, but counts as corrected only. Such a record lost at a full input queue of the error manager loses its poison entry without an overflow count. The demand scrub of the read that marks a device can read in either layout, which the model cannot follow, so the tests mark devices with a partial write. A line corrected on the failed group alone adds to the counts on every read without an event. |
 | Sparing rate | The target is the corrector's rate of one line every 4 cycles. A line in flight holds one of the 8 write contexts that each subchannel reserves for background sequences until the watermark passes it, so the engine keeps at most 8 lines in flight. More would let OKAY lines above a failed line hold the whole reserve and stall its retry for good. The unit testbench reaches 0.177 lines a cycle with 40-cycle sequences (0.348 with a reserve of 16), and the top level 0.053 with 80-cycle reads (`doc/microarchitecture.rst`). |
 | Lost lines | A line whose reverts all fail when a sparing pass stops is given up with `HF_EV_SPARE_LOST` and a poison entry, and keeps its spared content while it is read in the degraded layout. Its reads are poisoned, but with a probability of about 2.4e-4 per line the decoder miscorrects, and the read then returns wrong data without poison and its demand scrub stores that data (`doc/interface.rst`, Lost lines). The poison entry does not change what a read returns. A lost event that finds the error manager's input queue for sparing events full is lost with its poison entry. The top-level model cannot follow a restarted pass over a lost line that no write has replaced, so `spare_lost` writes the line again before its restart. A write-back answered with an error is taken to leave the line as stored before. |
@@ -147,6 +147,6 @@ return buffer are laid out by their submodules.
 | Mutants | M067 survives with neither a test nor a finished proof and is listed in `dv/mutants/known_survivors.tsv`, which is not a waiver. Its eqy proof in `hf_sched` proved all 9,592 partitions but was stopped by its 3,000 s limit before eqy wrote its summary. M010, the reset value of the timeout sweep pointer, is killed only by the host port testbench's check of the timeout response cycle against the sweep order of the microarchitecture description, because the interface specification's timeout bounds hold for the mutant too. M002 and M040 are waived with written reasons and no formal proof (`dv/mutants/waivers.tsv`). M016 is proved equivalent only at a reduced tracker size, and M044 only at two hosts and eight contexts. M019, M023, M025 and M026 left the table as line-gone and M065 as a no-build, and two draws added M066 to M070. M052 is proved only in `hf_pool_map` with the table macro split into a black-box array and its read register. M055 is killed only while `scrub_en` is held set across `rst_ni` in the unit test. Each row runs its own test and seed first, which saved much less processor time than the 2,500 s aimed at. Mutant models are now compiled as one file with the Verilator runtime objects reused, and the host port testbench is verilated at `-O0`. The stage still misses the 3,500 processor seconds aimed at: 43 of its 63 rows took 5,361 processor seconds in builds and runs and 392 in eqy (`scripts/mutants.py run` with the `make ci` options, three mutants at a time, on a loaded eight-core machine), and the regs, scrub, sparing and subch rows and M052 were not measured (see `doc/mutants.rst`, Run time). |
 | Formal proofs | The tag proof shows at most one response per acceptance and that a tag stays busy until answered, for one watched tag with at most two copies in flight, but not that every busy tag is answered. The port reset bound is proved relative to an assumed retirement time of the return path, and its lag only at an ingress depth of 2. The order and revert proofs cover the check stage and the context tables at two or three contexts of each kind, and the revert proof assumes that the sparing engine never marks a lock held in the cycle that releases it. The ownership proof covers one table word through a RAM model, the bounded wait two hosts only, and the tracker proof assumes legal frees (`doc/verification.rst`, Formal proofs). |
 | Coverage | Four of the 159 cover points stay missed and are listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` reports as KNOWN: a scrub meeting a sparing lock (`scrub_yields_to_spare`), which `spare_patrol` did not reach, and the background free and release queues and the event source queues of the error manager, never seen full and not shown unable to fill. Three queues that cannot fill (write data fetch, merge and order queues) have their points excluded and replaced by assertions (`doc/verification.rst`, Queues that cannot fill). The other points listed before were hit by the changed `timeout`, `prst_abort` and `prst_drain` tests and the new `rmw_backup`, `spare_patrol` and `spare_merge`, which was checked with `verilator_coverage` on the data of those tests alone, from a default build compiled at `-O0`. The minimal build was not run with these changes, and `make coverage` has not been run since. The instrumented models are about a third larger, and long tests take about two and a half times the processor time measured before on a loaded machine. |
-| Random test | `random_all` spaces its window commits, because the host models' map-order check holds for one commit at a time, and arms only repeating injections, because the model applies a once-injection to the first matching write sent, not the first one encoded. About a tenth of its reads hit lines the model no longer knows after port resets, commits and write errors, and are checked for status only. It fails on six of the eight default-build seeds, each with 1 to 5 background reads that needed a write-back and ended without one, untraced (`dv/tests/known_issues.txt`). The other two default seeds and the four minimal-build seeds pass. |
+| Random test | `random_all` spaces its window commits, because the host models' map-order check holds for one commit at a time, and arms only repeating injections, because the model applies a once-injection to the first matching write sent, not the first one encoded. About a tenth of its reads hit lines the model no longer knows after port resets, commits and write errors, and are checked for status only. Its eight default-build seeds and four minimal-build seeds pass. |
 | CI time | The two-core time of `.ci/run` was not measured. One eight-core `.ci/run` of the merged tree, before the last model and formal fixes, took 3,118 s (52 minutes) against the 30-minute aim, and its stages used 20,338 processor seconds, of which the mutant stage took 9,521 and the two instrumented top-level stages 7,619. That is far more than two cores give in 100 minutes, so on a two-core machine `.ci/run` would pass the two-hour limit. |
 | Murphi models | Cut to fit five minutes. Tag generations and port reset are in neither model (`doc/models.rst`). |
