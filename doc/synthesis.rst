@@ -4,11 +4,10 @@ Synthesis and layout
 The block is built for ASAP7 at 425 MHz (a 2,353 ps period). Two make targets
 run outside CI. ``make synth`` maps every unit at full size to ASAP7 cells and
 times it at the slow corner. ``make pnr`` lays out a reduced build with two
-hosts and two subchannels through the OpenROAD flow, unit by unit.
-
-Both targets need Yosys with ``read_slang``, OpenSTA (``sta``), OpenROAD and
-the OpenROAD flow scripts, with ``FLOW_HOME`` pointing at the flow folder that
-holds ``platforms/asap7``.
+hosts and two subchannels through the OpenROAD flow, unit by unit. Both need
+Yosys with ``read_slang``, OpenSTA (``sta``), OpenROAD and the OpenROAD flow
+scripts, with ``FLOW_HOME`` pointing at the flow folder that holds
+``platforms/asap7``.
 
 Unit synthesis
 --------------
@@ -24,17 +23,18 @@ corrector inside ``hf_subch``, you add one line::
 
     hf_corrector    0  flat
 
-On a shared machine, limit the parallel runs, for example
-``make synth SYNTH_JOBS=3``.
-
 Each unit is elaborated from ``rtl/hf_pmc.f`` with ``SYNTHESIS`` defined and
 its assertions left out, flattened and mapped by ABC against the WC corner
 Liberty files (RVT, SS, 0.63 V, 100 C) with a 2,353 ps delay target. The RAM
 macros behind ``hf_ram_1p`` and ``hf_ram_1r1w`` are black boxes taken from the
-platform's Liberty views, so their area counts and their pins are timed, but
-their contents are not synthesized. The units run in parallel (``SYNTH_JOBS``,
-8 by default), and each run is stopped after ``SYNTH_TIMEOUT`` seconds (2,700
-by default).
+platform's Liberty views, so their area counts and their pins are timed. The
+units run in parallel (``SYNTH_JOBS``, 8 by default, so limit it on a shared
+machine), and each run is stopped after ``SYNTH_TIMEOUT`` seconds (2,700 by
+default). A unit marked ``hier`` keeps its submodules and is mapped one module
+at a time, as the layout flow maps with ``SYNTH_HIERARCHICAL``. ``hf_tracker``
+is mapped this way because its flat netlist (about 306,000 generic cells) did
+not finish in ABC within ``SYNTH_TIMEOUT``, so constants from the tracker do
+not reach its write buffer, release snapshot, find-first-set and arbiters.
 
 Every unit is then timed twice against an ideal 2,353 ps clock with input and
 output delays of 20% of the period:
@@ -47,554 +47,259 @@ output delays of 20% of the period:
   pipeline stage by.
 
 The asynchronous reset is left out of both checks because it is unbuffered
-until placement.
+until placement. Results go to ``build/synth``:
 
-Results go to ``build/synth``. ``report.txt`` holds the table, and each unit
-has its own folder.
-
-.. list-table::
-   :header-rows: 1
-
-   * - File
-     - Contents
-   * - ``report.txt``
-     - Cells, macros, area and slack of every unit, the full-size top and the
-       memories over 4,096 bits
-   * - ``UNIT/stat.txt``
-     - Cell count by type and area
-   * - ``UNIT/netlist.v``
-     - Mapped netlist
-   * - ``UNIT/sta_path.txt``
-     - Worst unbuffered setup path
-   * - ``UNIT/sta_buffered_path.txt``
-     - Worst setup path after buffering
-   * - ``UNIT/memories.txt``
-     - Inferred memories over 4,096 bits, which the layout flow refuses
-   * - ``UNIT/synth.log``
-     - Yosys log
+============================== ===============================================================================================
+File                           Contents
+============================== ===============================================================================================
+``report.txt``                 Cells, macros, area and slack of every unit, the full-size top and the memories over 4,096 bits
+``UNIT/stat.txt``              Cell count by type and area
+``UNIT/netlist.v``             Mapped netlist
+``UNIT/sta_path.txt``          Worst unbuffered setup path
+``UNIT/sta_buffered_path.txt`` Worst setup path after buffering
+``UNIT/memories.txt``          Inferred memories over 4,096 bits, which the layout flow refuses
+``UNIT/synth.log``             Yosys log
+============================== ===============================================================================================
 
 A unit that is missing, does not elaborate, runs out of time or cannot be
-timed is listed as FAILED and the target exits with an error. A failed unit
-is run again on the next ``make synth``, and a unit that passed is run again
-once a source or script changes.
+timed is listed as FAILED and the target exits with an error. A failed unit is
+run again on the next ``make synth``, and a unit that passed is run again once
+a source or script changes.
 
-A unit marked ``hier`` keeps its submodules and is mapped one module at a
-time, as the layout flow maps with ``SYNTH_HIERARCHICAL``. ``hf_tracker`` is
-mapped this way because its flat netlist (about 306,000 generic cells before
-mapping) did not finish in ABC within ``SYNTH_TIMEOUT``. Its write buffer,
-release snapshot, find-first-set and arbiters are then mapped on their own.
+The full-size top is not synthesized in one piece. Its size is the sum of the
+units with a non-zero count in ``syn/units.txt``, which leaves out the glue in
+``hf_pmc_top``. Note that wherever ``hf_pmc_top`` drives a run-time setting
+from a constant, synthesis of a top folds away logic that the units keep on
+their own.
 
-The full-size top is not synthesized in one piece. Its size is the sum of
-the units with a non-zero count in ``syn/units.txt``.
+================= ========= =========================================================================================================
+Unit              Instances Contains
+================= ========= =========================================================================================================
+``hf_host``       8         ``hf_host_port`` (with ``hf_ingress_fifo`` and ``hf_host_contain``), ``hf_addr_decode``, ``hf_firewall``
+``hf_subch``      8         ``hf_sched`` (with ``hf_ecc_enc``), ``hf_rdbuf`` (with ``hf_ecc_check`` and ``hf_corrector``), ``hf_rmw``
+``hf_bg_arb``     8
+``hf_tracker``    1         ``hf_trk_wbuf``, ``hf_trk_snap``
+``hf_pool_map``   1         ``hf_ext_mgr``
+``hf_rsp_switch`` 1
+``hf_scrubber``   1
+``hf_sparing``    1
+``hf_err_mgr``    1         ``hf_err_count``, ``hf_err_poison``, ``hf_err_evq``
+``hf_regs``       1
+================= ========= =========================================================================================================
 
-.. list-table::
-   :header-rows: 1
+The ``hf_host`` slice is synthesized once, with its slice number as an input,
+and stands for all eight.
 
-   * - Unit
-     - Instances
-     - Contains
-   * - ``hf_host``
-     - 8
-     - ``hf_host_port`` (with ``hf_ingress_fifo`` and ``hf_host_contain``),
-       ``hf_addr_decode``, ``hf_firewall``
-   * - ``hf_subch``
-     - 8
-     - ``hf_sched`` (with ``hf_ecc_enc``), ``hf_rdbuf`` (with
-       ``hf_ecc_check`` and ``hf_corrector``), ``hf_rmw``
-   * - ``hf_bg_arb``
-     - 8
-     -
-   * - ``hf_tracker``
-     - 1
-     - ``hf_trk_wbuf``, ``hf_trk_snap``
-   * - ``hf_pool_map``
-     - 1
-     - ``hf_ext_mgr``
-   * - ``hf_rsp_switch``
-     - 1
-     -
-   * - ``hf_scrubber``
-     - 1
-     -
-   * - ``hf_sparing``
-     - 1
-     -
-   * - ``hf_err_mgr``
-     - 1
-     - ``hf_err_count``, ``hf_err_poison``, ``hf_err_evq``
-   * - ``hf_regs``
-     - 1
-     -
-
-The sum leaves out the glue in ``hf_pmc_top``. The ``hf_host`` slice is
-synthesized once, with its slice number as an input, and stands for all
-eight. The reduced layout top (``hf_pmc_pnr_top``) is synthesized for real,
-with its hierarchy kept. The submodules of ``hf_sched`` and ``hf_corrector`` have no line of their own.
-
-Note that wherever ``hf_pmc_top`` drives a run-time setting from a constant,
-synthesis of a top folds away logic that the units keep when they are
-synthesized on their own.
-
-Measured results
-----------------
+Unit results
+~~~~~~~~~~~~
 
 All figures in this table were measured by ``make synth``. Cells include the
-RAM macros, and the area is the Liberty area of cells and macros before
-placement. Slack is the WC setup slack after buffering. Every unit meets the
-2,353 ps clock after buffering, so no failing path is left to fix.
+RAM macros, the area is the Liberty area of cells and macros before placement,
+and slack is the WC setup slack after buffering. Every unit meets the
+2,353 ps clock after buffering. ``make synth`` was not run again after the
+last RTL changes of this release, so its figures predate them.
 
-.. list-table::
-   :header-rows: 1
+===================================== ======= ====== =========== ==========
+Unit                                  Cells   Macros Area (um^2) Slack (ps)
+===================================== ======= ====== =========== ==========
+``hf_ecc_enc``                        18,239  0      3,195       +1,350
+``hf_ecc_check``                      18,328  0      3,167       +1,074
+``hf_corrector``                      67,390  9      11,697      +1,143
+``hf_rdbuf`` (with ``hf_corrector``)  145,985 23     28,172      +1,055
+``hf_rmw``                            12,719  0      2,160       +1,241
+``hf_sched``                          111,364 0      17,140      +856
+``hf_subch`` slice                    273,051 22     47,606      +978
+``hf_ingress_fifo``                   229     0      33          +1,533
+``hf_host_contain``                   89      0      14          +1,268
+``hf_host_port``                      62,223  10     11,882      +754
+``hf_addr_decode``                    4,556   0      655         +824
+``hf_firewall``                       4,650   4      1,904       +1,023
+``hf_host`` slice                     69,506  14     14,185      +727
+``hf_tracker`` (hierarchical)         212,533 72     49,116      +787
+``hf_rsp_switch``                     42,329  0      5,895       +581
+``hf_ext_mgr``                        2,490   14     5,162       +1,249
+``hf_pool_map`` (with ``hf_ext_mgr``) 2,664   14     5,181       +1,325
+``hf_bg_arb``                         85      0      8           +1,227
+``hf_scrubber``                       18,360  0      2,901       +768
+``hf_sparing``                        7,140   0      972         +1,095
+``hf_err_count``                      5,705   3      1,647       +898
+``hf_err_poison``                     550     2      638         +1,041
+``hf_err_evq``                        14,075  0      2,280       +1,256
+``hf_err_mgr``                        37,210  5      7,132       +740
+``hf_regs``                           33,772  0      5,436       +1,152
+===================================== ======= ====== =========== ==========
 
-   * - Unit
-     - Cells
-     - Macros
-     - Area (um^2)
-     - Slack (ps)
-   * - ``hf_ecc_enc``
-     - 18,239
-     - 0
-     - 3,195
-     - +1,350
-   * - ``hf_ecc_check``
-     - 18,328
-     - 0
-     - 3,167
-     - +1,074
-   * - ``hf_corrector``
-     - 67,390
-     - 9
-     - 11,697
-     - +1,143
-   * - ``hf_rdbuf`` (with ``hf_corrector``)
-     - 145,985
-     - 23
-     - 28,172
-     - +1,055
-   * - ``hf_rmw``
-     - 12,719
-     - 0
-     - 2,160
-     - +1,241
-   * - ``hf_sched``
-     - 111,364
-     - 0
-     - 17,140
-     - +856
-   * - ``hf_subch`` slice
-     - 273,051
-     - 22
-     - 47,606
-     - +978
-   * - ``hf_ingress_fifo``
-     - 229
-     - 0
-     - 33
-     - +1,533
-   * - ``hf_host_contain``
-     - 89
-     - 0
-     - 14
-     - +1,268
-   * - ``hf_host_port``
-     - 62,223
-     - 10
-     - 11,882
-     - +754
-   * - ``hf_addr_decode``
-     - 4,556
-     - 0
-     - 655
-     - +824
-   * - ``hf_firewall``
-     - 4,650
-     - 4
-     - 1,904
-     - +1,023
-   * - ``hf_host`` slice
-     - 69,506
-     - 14
-     - 14,185
-     - +727
-   * - ``hf_tracker`` (hierarchical)
-     - 212,533
-     - 72
-     - 49,116
-     - +787
-   * - ``hf_rsp_switch``
-     - 42,329
-     - 0
-     - 5,895
-     - +581
-   * - ``hf_ext_mgr``
-     - 2,490
-     - 14
-     - 5,162
-     - +1,249
-   * - ``hf_pool_map`` (with ``hf_ext_mgr``)
-     - 2,664
-     - 14
-     - 5,181
-     - +1,325
-   * - ``hf_bg_arb``
-     - 85
-     - 0
-     - 8
-     - +1,227
-   * - ``hf_scrubber``
-     - 18,360
-     - 0
-     - 2,901
-     - +768
-   * - ``hf_sparing``
-     - 7,140
-     - 0
-     - 972
-     - +1,095
-   * - ``hf_err_count``
-     - 5,705
-     - 3
-     - 1,647
-     - +898
-   * - ``hf_err_poison``
-     - 550
-     - 2
-     - 638
-     - +1,041
-   * - ``hf_err_evq``
-     - 14,075
-     - 0
-     - 2,280
-     - +1,256
-   * - ``hf_err_mgr``
-     - 37,210
-     - 5
-     - 7,132
-     - +740
-   * - ``hf_regs``
-     - 33,772
-     - 0
-     - 5,436
-     - +1,152
-
-Every unit that tiles macros behind ``hf_ram_1r1w`` was measured again after
-the change to that wrapper listed under Proposed reductions: the two slices,
+``hf_rdbuf`` was measured after its write records moved into a macro. The
+``hf_subch`` slice and the full-size sum were not measured again after that
+change, so they still hold the flops that it removed, about 11,600 cells per
+subchannel. The units that tile macros behind ``hf_ram_1r1w`` (the two slices,
 ``hf_rdbuf``, ``hf_corrector``, ``hf_host_port``, ``hf_firewall``,
-``hf_tracker`` and the error manager with its counter and poison tables. The
-other units do not use the macro tiling, and their first figures stand.
-``hf_rdbuf`` was measured once more after its write records moved into a
-macro (the write-record row under Proposed reductions). The ``hf_subch`` slice
-and the full-size sum were not measured again after that change, so they still
-hold the flops that it removed, about 11,600 cells per subchannel.
+``hf_tracker`` and the error manager with its counter and poison tables) were
+measured after the wrapper change listed under Proposed reductions, and the
+other units do not use the macro tiling.
 
-``hf_subch`` contains the corrector, inside ``hf_rdbuf``, and the ECC networks
-of ``hf_sched`` and ``hf_rdbuf``. The corrector's worst path is one
-Berlekamp-Massey step, from the locator register through the discrepancy and
-the update back to the register. Its cells are mostly XOR networks (23,958
-XNOR2 and 3,044 XOR2) and 5,588 flops. The tightest unit is ``hf_rsp_switch``
-(+581 ps, from ``host_open_i`` through the grant to ``gnt_valid_o``), followed
-by the host slice (+727 ps, from the switch response into the response credit
-count).
-
-``hf_tracker`` is mapped module by module, because its flat netlist did not
-finish in ABC within ``SYNTH_TIMEOUT``. Its write buffer, release snapshot,
-find-first-set and arbiters are mapped on their own, so constants from the
-tracker do not reach them (see the write buffer row under Proposed
-reductions). Every other unit above finished flat, including ``hf_subch``.
+The corrector's worst path is one Berlekamp-Massey step, from the locator
+register through the discrepancy and the update back to the register. Its
+cells are mostly XOR networks (23,958 XNOR2 and 3,044 XOR2) and 5,588 flops.
+The tightest unit is ``hf_rsp_switch`` (+581 ps, from ``host_open_i`` through
+the grant to ``gnt_valid_o``), followed by the host slice (+727 ps, from the
+switch response into the response credit count).
 
 The full-size sum is 3,095,144 cells with 379 macros and an area of
-571,026 um^2, which is far above the 0.8 million cells of the size budget. The
+571,026 um^2, far above the 0.8 million cells of the size budget. The
 subchannel slices make up 2.2 million of it, the host slices 556,000 and the
 tracker 213,000. The response switch adds 42,000, and the error manager,
 register block, scrubber, sparing engine, pool map and the eight background
 arbiters add 100,000 together.
 
 Without buffering, 16 of the 25 units fail, by 13 ps (``hf_pool_map``) up to
-41 ns (``hf_regs``). The worst unbuffered path of each of them runs through a
-net with 192 to 7,315 loads. The largest is one address decode term of the
-register block. The two ECC networks, ``hf_ingress_fifo``,
-``hf_host_contain``, ``hf_ext_mgr``, ``hf_bg_arb``, ``hf_scrubber``,
-``hf_err_count`` and ``hf_err_poison`` pass without buffering.
+41 ns (``hf_regs``). The worst unbuffered path of each runs through a net with
+192 to 7,315 loads, the largest being one address decode term of the register
+block. The two ECC networks, ``hf_ingress_fifo``, ``hf_host_contain``,
+``hf_ext_mgr``, ``hf_bg_arb``, ``hf_scrubber``, ``hf_err_count`` and
+``hf_err_poison`` pass without buffering.
 
 Where the cells go
-------------------
+~~~~~~~~~~~~~~~~~~
 
 ``make synth-kinds`` elaborates every part of the full-size sum without
 mapping and counts its generic cells by kind, one bit each (a flop bit, a
-two-input multiplexer, one bit of a comparator or of an XOR gate). These
-counts are not mapped cells, but they show which kind of logic a slice is made
-of. The last column also holds the few cells of no listed kind.
+two-input multiplexer, one bit of a comparator or of an XOR gate). These are
+not mapped cells, but they show which kind of logic a slice is made of. The
+last column also holds the few cells of no listed kind.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Part
-     - Bit cells
-     - XOR networks
-     - Multiplexers
-     - Flops
-     - Comparators
-     - AND/OR and adders
-   * - ``hf_host`` slice
-     - 60,091
-     - 0
-     - 22,171
-     - 10,388
-     - 12,939
-     - 14,593
-   * - ``hf_subch`` slice
-     - 405,679
-     - 264,679
-     - 81,455
-     - 23,186
-     - 8,555
-     - 27,804
-   * - ``hf_pool_map``
-     - 5,383
-     - 0
-     - 4,431
-     - 378
-     - 132
-     - 442
-   * - ``hf_rsp_switch``
-     - 41,728
-     - 0
-     - 35,280
-     - 4,480
-     - 504
-     - 1,464
-   * - ``hf_tracker``
-     - 281,415
-     - 0
-     - 112,856
-     - 21,380
-     - 875
-     - 146,304
-   * - ``hf_bg_arb``
-     - 49
-     - 0
-     - 36
-     - 2
-     - 4
-     - 7
-   * - ``hf_scrubber``
-     - 7,232
-     - 0
-     - 1,592
-     - 2,080
-     - 528
-     - 3,032
-   * - ``hf_sparing``
-     - 4,026
-     - 0
-     - 2,044
-     - 1,260
-     - 349
-     - 373
-   * - ``hf_err_mgr``
-     - 15,675
-     - 0
-     - 7,239
-     - 1,523
-     - 1,130
-     - 5,783
-   * - ``hf_regs``
-     - 36,767
-     - 0
-     - 27,044
-     - 8,032
-     - 528
-     - 1,163
+================== ========= ============ ============ ====== =========== =================
+Part               Bit cells XOR networks Multiplexers Flops  Comparators AND/OR and adders
+================== ========= ============ ============ ====== =========== =================
+``hf_host`` slice  60,091    0            22,171       10,388 12,939      14,593
+``hf_subch`` slice 405,679   264,679      81,455       23,186 8,555       27,804
+``hf_pool_map``    5,383     0            4,431        378    132         442
+``hf_rsp_switch``  41,728    0            35,280       4,480  504         1,464
+``hf_tracker``     281,415   0            112,856      21,380 875         146,304
+``hf_bg_arb``      49        0            36           2      4           7
+``hf_scrubber``    7,232     0            1,592        2,080  528         3,032
+``hf_sparing``     4,026     0            2,044        1,260  349         373
+``hf_err_mgr``     15,675    0            7,239        1,523  1,130       5,783
+``hf_regs``        36,767    0            27,044       8,032  528         1,163
+================== ========= ============ ============ ====== =========== =================
 
 In the subchannel slice the two constant XOR networks of the RS(80,64) code
-(the encoder in ``hf_sched`` and the fast check in ``hf_rdbuf``) are the
-largest block. They map to about 36,600 cells together, 13% of the slice, and
-they are set by the code, so no size setting changes them. The corrector
-adds 67,390 cells. The rest of the slice is the line-order check (192 line
-signatures of 32 bits in flops, each
-compared with the arbitration winner every cycle), the eight host queues, the
-FIFOs of ``hf_rdbuf`` and the 512-bit merge of ``hf_rmw``. Note that ASAP7 has
-no flop with an enable, so every flop of a table that is written in place also
-costs a two-input multiplexer.
+(the encoder in ``hf_sched`` and the fast check in ``hf_rdbuf``) map to about
+36,600 cells, 13% of the slice, and are set by the code. The corrector adds
+67,390 cells. The rest is the line-order check (192 line signatures of 32 bits
+in flops, each compared with the arbitration winner every cycle), the eight
+host queues, the FIFOs of ``hf_rdbuf`` and the 512-bit merge of ``hf_rmw``.
+Note that ASAP7 has no flop with an enable, so every flop of a table that is
+written in place also costs a two-input multiplexer.
 
 In the host slice the 256-entry tag table dominates. Its generation and state
 bits are read at five or six places per cycle (request, check, bind, error
 response, switch response and timeout sweep), each read is a 256-input
-multiplexer, and each per-tag update is a tag decoder. The address decoder and
-the firewall are small.
+multiplexer, and each per-tag update is a tag decoder. The tracker is made of
+its steering: each bank's write data is an AND-OR over the eight hosts' take
+data (576 bits each), each subchannel's read data is an eight-input
+multiplexer over the banks, and the pool keeps five 1,024-bit vectors with
+their decoders. The response switch is a crossbar of eight return paths to
+eight hosts.
 
-The tracker is made of its steering. Each bank's write data is an AND-OR
-over the eight hosts' take data (576 bits each), each subchannel's read data
-is an eight-input multiplexer over the banks, and the pool keeps five
-1,024-bit vectors (free, offered and three owner planes) with their decoders.
-The response switch is a crossbar of eight return paths to eight hosts.
-
-The 3.1 million cells against the size budget of 0.8 million are therefore
-mostly the correctors (about 540,000 cells for eight subchannels), the ECC
-networks (about 290,000), flop tables that are read at a few places per
-cycle, and the crossbars between hosts, tracker banks and subchannels
-(``hf_rsp_switch`` and the read and write steering of the tracker's write
-buffer). The crossbars and the ECC networks follow from the architecture. The
-tables below can shrink.
+The 3.1 million cells are therefore mostly the correctors (about 540,000
+cells for eight subchannels), the ECC networks (about 290,000), flop tables
+that are read at a few places per cycle, and the crossbars between hosts,
+tracker banks and subchannels. The crossbars and the ECC networks follow from
+the architecture. The tables below can shrink.
 
 Proposed reductions
--------------------
+~~~~~~~~~~~~~~~~~~~
 
-Each row names a table or network, the file that holds it and the change. A
-row is marked done only when its change is in the RTL and its unit and
+A change is marked applied only when it is in the RTL and its unit and
 top-level tests pass.
 
-.. list-table::
-   :header-rows: 1
-
-   * - File
-     - Finding
-     - Proposed change
-     - State
-   * - ``rtl/subch/hf_rdbuf_wrec.sv``
-     - ``wr_rec_q`` holds 64 write records in flops and is read at two places
-       (``b_rec`` and ``cpl_rec_o``), both at an address that is registered one
-       cycle before use. The completion address is registered inside
-       ``hf_rdbuf_release`` (``s1_cpl_data_q``), and the value that feeds it
-       reaches no port.
-     - The B path reads the record together with the line of the write
-       context from one ``fakeregfile_64x64`` macro (64 x 60 bits, set by
-       ``ForceMacro`` of ``hf_ram_1r1w``), addressed by the AXI identifier
-       as B arrives. This replaces the 64 x 32 line array in flops and the
-       64-input multiplexer of ``b_rec``. A record is written only at issue
-       and B arrives only for a busy context, so a read never meets a write
-       of the same context. The completion copy stays in flops until
-       ``hf_rdbuf_release`` gives the granted context one cycle earlier on a
-       new port. Latency and throughput are unchanged.
-     - done for the B path (``hf_rdbuf`` from 157,634 to 145,985 cells,
-       24,013 to 21,722 flops, 22 to 23 macros, 29,637 to 28,172 um^2, slack
-       +1,055 ps as before, ``make synth`` of ``hf_rdbuf`` alone), completion
-       copy proposed
-   * - ``rtl/subch/hf_rdbuf_slots.sv``, ``hf_rdbuf_release.sv`` and
-       ``hf_rdbuf_wrec.sv``
-     - The order FIFO (128 x 11 bits), the merge FIFO (128 x 7 bits), the
-       background free FIFO (64 x 6 bits) and the per-host ready and
-       completion FIFOs are ``hf_fifo`` instances in flops, each with one push
-       and one pop per cycle.
-     - A FIFO primitive in ``rtl/prim`` that keeps its body in a macro behind
-       ``hf_ram_1r1w`` and its head in a register, with a bypass for a push
-       into an empty FIFO so that the latency does not change. The order and
-       merge FIFOs (2,300 flops per subchannel) fit one 128-word macro each.
-       The per-host FIFOs are too small for a macro and stay in flops.
-     - proposed
-   * - ``rtl/subch/hf_sched_ctx.sv``
-     - Every read and write context keeps its full 32-bit line address for the
-       line-order check (6,144 flops and 192 comparators of 32 bits per
-       subchannel).
-     - Keep a 16-bit signature, which the architecture allows (false matches
-       stay below 1% at full load). This halves the flops and comparators of
-       the check. A false match only parks a command until the context frees.
-     - proposed
-   * - ``rtl/host/hf_host_port.sv``
-     - ``tag_gen_q`` (256 x 5 bits) is read at five places per cycle
-       (request, check, bind, error response and switch response), and the
-       busy, pending and bound bits at up to six. ``tag_entry_q`` (256 x 10
-       bits) is read only at the switch response.
-     - Not moved. A RAM read adds a cycle on the request and response paths,
-       and the unloaded read latency is 17 of its 20 cycles. ``tag_entry_q``
-       could move to a ``fakeregfile_64x64`` pair if the switch response is
-       looked up one cycle earlier from the switch grant.
-     - proposed
-   * - ``rtl/prim/hf_ram_1r1w.sv``
-     - Each 128 x 576 write buffer bank of the tracker cost 8,686 cells with
-       its nine macros. The wrapper writes one cycle late and forwards the
-       pending bits to a read of the same word, because the macro gives no
-       defined result for a word read and written on the same edge. That
-       takes four 576-bit registers (pending data and mask, forwarded data and
-       mask), 2,312 flops in all. The pending registers also had a load
-       enable, which costs a multiplexer per bit on ASAP7. The macro's own
-       timing needs none of these registers, since it registers its address,
-       data and mask itself.
-     - The pending data and mask now load on every edge, because they are
-       used only while the pending valid is set. A bank dropped to 6,369
-       cells and ``hf_tracker`` from 231,103 to 212,533 cells (slack
-       +787 ps, as before) when the address loaded on every edge as well.
-       The address got its enable back, about seven multiplexers per bank,
-       because the equivalence proof of mutant M016 needs it (see
-       :doc:`mutants`), and the tracker was not measured again after that.
-       Latency and behaviour are unchanged.
-       The two mask registers remain because the hierarchical mapping keeps
-       the wrapper apart from the tracker's constant all-ones mask. A
-       parameter for whole-word writes, set by ``hf_trk_wbuf``, would remove
-       them, about 1,150 flops per bank.
-     - pending data and mask registers applied (unit, top-level and mutant
-       runs of ``make ci`` pass), whole-word parameter proposed
-   * - ``rtl/core/hf_tracker.sv``
-     - The write data of each bank is an AND-OR over all eight hosts, although
-       bank b is offered only to host b minus ``rot_q``.
-     - Steer the take data with a rotation by ``rot_q`` (three multiplexer
-       levels per bit instead of an eight-input AND-OR). This replaces about
-       70,000 bit cells with about 14,000.
-     - proposed, not applied because the tracker's equivalence proof and the
-       top-level tests could not be rerun in the time given
+* Write records (``rtl/subch/hf_rdbuf_wrec.sv``), applied for the B path. The
+  B path reads the record together with the line of the write context from
+  one ``fakeregfile_64x64`` macro (64 x 60 bits, set by ``ForceMacro`` of
+  ``hf_ram_1r1w``), addressed by the AXI identifier as B arrives, in place of
+  the 64 x 32 line array in flops and the 64-input multiplexer of ``b_rec``. A
+  record is written only at issue and B arrives only for a busy context, so a
+  read never meets a write of the same context. ``hf_rdbuf`` went from
+  157,634 to 145,985 cells, 24,013 to 21,722 flops, 22 to 23 macros and
+  29,637 to 28,172 um^2, with its slack unchanged (``make synth`` of
+  ``hf_rdbuf`` alone). Latency and throughput are unchanged. Proposed: the
+  completion copy (``cpl_rec_o``) stays in flops until ``hf_rdbuf_release``
+  gives the granted context one cycle earlier on a new port.
+* Return buffer FIFOs (``hf_rdbuf_slots.sv``, ``hf_rdbuf_release.sv``,
+  ``hf_rdbuf_wrec.sv``), proposed. The order FIFO (128 x 11 bits), the merge
+  FIFO (128 x 7 bits), the background free FIFO (64 x 6 bits) and the
+  per-host FIFOs are ``hf_fifo`` instances in flops. A FIFO primitive that
+  keeps its body in a macro behind ``hf_ram_1r1w`` and its head in a register,
+  with a bypass for a push into an empty FIFO, would keep the latency. The
+  order and merge FIFOs (2,300 flops per subchannel) fit one 128-word macro
+  each, and the per-host FIFOs are too small for a macro.
+* Line-order check (``rtl/subch/hf_sched_ctx.sv``), proposed. Every context
+  keeps its full 32-bit line address (6,144 flops and 192 comparators of 32
+  bits per subchannel). A 16-bit signature, which the architecture allows
+  (false matches stay below 1% at full load), halves them. A false match only
+  parks a command until the context frees.
+* Tag table (``rtl/host/hf_host_port.sv``), proposed. ``tag_gen_q`` (256 x 5
+  bits) is read at five places per cycle and the busy, pending and bound bits
+  at up to six, so they stay in flops, because a RAM read adds a cycle on the
+  request and response paths and the unloaded read latency is 17 of its 20
+  cycles. ``tag_entry_q`` (256 x 10 bits) is read only at the switch response
+  and could move to a ``fakeregfile_64x64`` pair if the switch response is
+  looked up one cycle earlier from the switch grant.
+* RAM wrapper (``rtl/prim/hf_ram_1r1w.sv``), applied in part. The wrapper
+  writes one cycle late and forwards the pending bits to a read of the same
+  word, because the macro gives no defined result for a word read and written
+  on the same edge. Its pending data and mask now load on every edge, because
+  they are used only while the pending valid is set, and a tracker write
+  buffer bank dropped from 8,686 to 6,369 cells and ``hf_tracker`` from
+  231,103 to 212,533 cells with the address also loading on every edge. The
+  address has its enable again, about seven multiplexers per bank, because the
+  equivalence proof of mutant M016 needs it (see Mutation testing, Equivalence
+  proofs), and the tracker was not measured again after that. Proposed: a
+  parameter for whole-word writes, set by ``hf_trk_wbuf``, would remove the
+  two mask registers, about 1,150 flops per bank.
+* Tracker take steering (``rtl/core/hf_tracker.sv``), proposed. The write
+  data of each bank is an AND-OR over all eight hosts, although bank b is
+  offered only to host b minus ``rot_q``. A rotation by ``rot_q`` (three
+  multiplexer levels per bit) would replace about 70,000 bit cells with about
+  14,000. It is not applied, because the tracker's equivalence proof and the
+  top-level tests could not be run again in the time given.
 
 Layout
 ------
 
 The full-size design is far beyond what one layout run can route on these
 machines, so ``make pnr`` lays out a reduced build with two hosts and two
-subchannels, unit by unit, from one ``config.mk`` and one SDC. Its
-configuration ``HF_PNR_CFG`` is defined once, in ``syn/pnr/hf_pnr_pkg.sv``,
-and both the reduced top ``hf_pmc_pnr_top`` and every layout top use it. It
-takes the shipped configuration and overrides the fields below.
+subchannels, unit by unit, from one ``config.mk`` and one SDC (``syn/pnr``).
+Its configuration ``HF_PNR_CFG`` is defined once, in
+``syn/pnr/hf_pnr_pkg.sv``, and both the reduced top ``hf_pmc_pnr_top`` and
+every layout top use it. It overrides these fields of the shipped
+configuration:
 
-.. list-table::
-   :header-rows: 1
+================= ======= ======
+Field             Shipped Layout
+================= ======= ======
+``NumHosts``      8       2
+``NumSubch``      8       2
+``RspCreditMax``  32      8
+``ErrRspDepth``   4       2
+``TrkEntries``    1,024   128
+``TrkBanks``      8       2
+``TrkReserved``   32      8
+``TrkHostMax``    256     64
+``HostQDepth``    8       4
+``PendingDepth``  4       2
+``EventDepth``    64      16
+``SpareInFlight`` 8       2
+================= ======= ======
 
-   * - Field
-     - Shipped
-     - Layout
-   * - ``NumHosts``
-     - 8
-     - 2
-   * - ``NumSubch``
-     - 8
-     - 2
-   * - ``RspCreditMax``
-     - 32
-     - 8
-   * - ``ErrRspDepth``
-     - 4
-     - 2
-   * - ``TrkEntries``
-     - 1,024
-     - 128
-   * - ``TrkBanks``
-     - 8
-     - 2
-   * - ``TrkReserved``
-     - 32
-     - 8
-   * - ``TrkHostMax``
-     - 256
-     - 64
-   * - ``HostQDepth``
-     - 8
-     - 4
-   * - ``PendingDepth``
-     - 4
-     - 2
-   * - ``EventDepth``
-     - 64
-     - 16
-   * - ``SpareInFlight``
-     - 8
-     - 2
-
-``IngressDepth`` and ``PoisonDepth`` keep their shipped values, because at
-4 and 32 entries the ingress FIFO and the poison list fall under the RAM
-wrappers' limit of 4,096 bits and move from their macros into flops (21,440
-and 8,610 cells in the flow's synthesis). The read and write context counts
-stay at 128 and 64 because ``hf_rdbuf`` numbers its contexts with the full
-``HF_RCTX_W`` and ``HF_WCTX_W``. The 256-entry tag table of each host port is
-set by ``HF_TAG_W``, which is not a configuration field, so it stays too. The
-ECC networks, the corrector and the 512-bit data paths do not depend on any
-size.
+``IngressDepth`` and ``PoisonDepth`` keep their shipped values, because at 4
+and 32 entries the ingress FIFO and the poison list fall under the RAM
+wrappers' limit of 4,096 bits and move from their macros into flops. The read
+and write context counts stay at 128 and 64 because ``hf_rdbuf`` numbers its
+contexts with the full ``HF_RCTX_W`` and ``HF_WCTX_W``, and the 256-entry tag
+table is set by ``HF_TAG_W``, which is not a configuration field. The ECC
+networks, the corrector and the 512-bit data paths do not depend on any size.
 
 Check the reduced top before a layout run::
 
@@ -602,195 +307,94 @@ Check the reduced top before a layout run::
 
 It runs slang, the Yosys elaboration check of ``make elab`` and Verilator
 ``-Wall`` on ``hf_pmc_pnr_top``, and slang on every layout top, so that a
-wrapper whose unit has changed its ports fails before a run. All of them
-pass.
+wrapper whose unit has changed its ports fails before a run. All of them pass.
 
 Layout tops
 ~~~~~~~~~~~
 
-The flow's own synthesis maps the whole reduced build to 1,093,363 cells
-(``make pnr PNR_TARGET=synth`` on ``hf_pmc_pnr_top``, measured before the
+The flow's own synthesis mapped the whole reduced build to 1,093,363 cells
+(``make pnr PNR_TARGET=synth`` on ``hf_pmc_pnr_top``), measured before the
 change to ``hf_ram_1r1w`` and with the ingress FIFO and the poison list in
-flops). One layout run here holds about 60,000 cells on ASAP7 (18 GB of the
-machine's 24 GB) and routes about 30,000 cells an hour, so the build is laid
-out unit by unit. Each unit is its own layout top, a wrapper in
-``syn/pnr/tops`` that instantiates the unit with ``HF_PNR_CFG``, the same
+flops, and not run again since. One layout run holds about 60,000 cells on
+ASAP7 (18 GB of the machine's 24 GB) and routes about 30,000 cells an hour, so
+the build is laid out unit by unit. Each unit is its own layout top, a wrapper
+in ``syn/pnr/tops`` that instantiates the unit with ``HF_PNR_CFG``, the same
 parameters that ``hf_pmc_pnr_top`` gives it and its own ports as the top's
 ports. A unit over about 40,000 cells is laid out by its submodules instead.
 The list is ``syn/pnr/tops.txt``, with the core utilization of each top.
 
-.. list-table::
-   :header-rows: 1
+======================== ====================================================== ================== ================
+Layout top               Unit                                                   Part of            Cells (estimate)
+======================== ====================================================== ================== ================
+``hf_pnr_host_port``     ``hf_host_port`` with its ingress FIFO and containment host slice         62,223
+``hf_pnr_ingress_fifo``  ``hf_ingress_fifo`` with the host port's record width  ``hf_host_port``   3,319
+``hf_pnr_host_contain``  ``hf_host_contain``                                    ``hf_host_port``   89
+``hf_pnr_host_stamp``    ``hf_ram_1r1w`` with the 256 tag stamps, in flops      ``hf_host_port``   12,904
+``hf_pnr_addr_decode``   ``hf_addr_decode``                                     host slice         4,556
+``hf_pnr_firewall``      ``hf_firewall``                                        host slice         4,650
+``hf_pnr_sched_queues``  ``hf_sched_queues``                                    ``hf_sched``       1,309
+``hf_pnr_sched_arb``     ``hf_sched_arb``                                       ``hf_sched``       588
+``hf_pnr_sched_check``   ``hf_sched_check``                                     ``hf_sched``       23,437
+``hf_pnr_sched_ctx``     ``hf_sched_ctx``                                       ``hf_sched``       18,471
+``hf_pnr_sched_issue``   ``hf_sched_issue`` with ``hf_ecc_enc``                 ``hf_sched``       over 18,239
+``hf_pnr_ecc_enc``       ``hf_ecc_enc``                                         ``hf_sched_issue`` 18,239
+``hf_pnr_ecc_check``     ``hf_ecc_check``                                       ``hf_rdbuf_slots`` 18,328
+``hf_pnr_corr_syn``      ``hf_corr_syn``                                        ``hf_corrector``   4,179
+``hf_pnr_corr_bm``       ``hf_corr_bm``, one of the four units                  ``hf_corrector``   7,097
+``hf_pnr_corr_omega``    ``hf_corr_omega``                                      ``hf_corrector``   5,204
+``hf_pnr_corr_chien``    ``hf_corr_chien``                                      ``hf_corrector``   24,342
+``hf_pnr_rdbuf_slots``   ``hf_rdbuf_slots`` with ``hf_ecc_check`` and corrector ``hf_rdbuf``       over 85,000
+``hf_pnr_rdbuf_wrec``    ``hf_rdbuf_wrec``                                      ``hf_rdbuf``       15,036
+``hf_pnr_rdbuf_release`` ``hf_rdbuf_release``                                   ``hf_rdbuf``       8,247
+``hf_pnr_rmw``           ``hf_rmw``                                             subchannel slice   12,719
+``hf_pnr_tracker``       ``hf_tracker``                                         shared             34,421
+``hf_pnr_rsp_switch``    ``hf_rsp_switch``                                      shared             6,571
+``hf_pnr_pool_map``      ``hf_pool_map`` with ``hf_ext_mgr``                    shared             2,441
+``hf_pnr_err_mgr``       ``hf_err_mgr``                                         shared             35,583
+``hf_pnr_scrubber``      ``hf_scrubber``                                        shared             6,048
+``hf_pnr_sparing``       ``hf_sparing``                                         shared             3,226
+``hf_pnr_regs``          ``hf_regs``                                            shared             35,731
+``hf_pnr_bg_arb``        ``hf_bg_arb``, one per subchannel                      shared             85
+======================== ====================================================== ================== ================
 
-   * - Layout top
-     - Unit
-     - Part of
-     - Cells (estimate)
-   * - ``hf_pnr_host_port``
-     - ``hf_host_port`` with ``hf_ingress_fifo`` and ``hf_host_contain``
-     - host slice
-     - 62,223
-   * - ``hf_pnr_ingress_fifo``
-     - ``hf_ingress_fifo`` with the host port's record width
-     - ``hf_host_port``
-     - 3,319
-   * - ``hf_pnr_host_contain``
-     - ``hf_host_contain``
-     - ``hf_host_port``
-     - 89
-   * - ``hf_pnr_host_stamp``
-     - ``hf_ram_1r1w`` with the host port's 256 tag stamps, in flops
-     - ``hf_host_port``
-     - 12,904
-   * - ``hf_pnr_addr_decode``
-     - ``hf_addr_decode``
-     - host slice
-     - 4,556
-   * - ``hf_pnr_firewall``
-     - ``hf_firewall``
-     - host slice
-     - 4,650
-   * - ``hf_pnr_sched_queues``
-     - ``hf_sched_queues``
-     - ``hf_sched``
-     - 1,309
-   * - ``hf_pnr_sched_arb``
-     - ``hf_sched_arb``
-     - ``hf_sched``
-     - 588
-   * - ``hf_pnr_sched_check``
-     - ``hf_sched_check``
-     - ``hf_sched``
-     - 23,437
-   * - ``hf_pnr_sched_ctx``
-     - ``hf_sched_ctx``
-     - ``hf_sched``
-     - 18,471
-   * - ``hf_pnr_sched_issue``
-     - ``hf_sched_issue`` with ``hf_ecc_enc``
-     - ``hf_sched``
-     - over 18,239
-   * - ``hf_pnr_ecc_enc``
-     - ``hf_ecc_enc``
-     - ``hf_sched_issue``
-     - 18,239
-   * - ``hf_pnr_ecc_check``
-     - ``hf_ecc_check``
-     - ``hf_rdbuf_slots``
-     - 18,328
-   * - ``hf_pnr_corr_syn``
-     - ``hf_corr_syn``
-     - ``hf_corrector``
-     - 4,179
-   * - ``hf_pnr_corr_bm``
-     - ``hf_corr_bm``, one of the four Berlekamp-Massey units
-     - ``hf_corrector``
-     - 7,097
-   * - ``hf_pnr_corr_omega``
-     - ``hf_corr_omega``
-     - ``hf_corrector``
-     - 5,204
-   * - ``hf_pnr_corr_chien``
-     - ``hf_corr_chien``
-     - ``hf_corrector``
-     - 24,342
-   * - ``hf_pnr_rdbuf_slots``
-     - ``hf_rdbuf_slots`` with ``hf_ecc_check`` and ``hf_corrector``
-     - ``hf_rdbuf``
-     - over 85,000
-   * - ``hf_pnr_rdbuf_wrec``
-     - ``hf_rdbuf_wrec``
-     - ``hf_rdbuf``
-     - 15,036
-   * - ``hf_pnr_rdbuf_release``
-     - ``hf_rdbuf_release``
-     - ``hf_rdbuf``
-     - 8,247
-   * - ``hf_pnr_rmw``
-     - ``hf_rmw``
-     - subchannel slice
-     - 12,719
-   * - ``hf_pnr_tracker``
-     - ``hf_tracker``
-     - shared
-     - 34,421
-   * - ``hf_pnr_rsp_switch``
-     - ``hf_rsp_switch``
-     - shared
-     - 6,571
-   * - ``hf_pnr_pool_map``
-     - ``hf_pool_map`` with ``hf_ext_mgr``
-     - shared
-     - 2,441
-   * - ``hf_pnr_err_mgr``
-     - ``hf_err_mgr``
-     - shared
-     - 35,583
-   * - ``hf_pnr_scrubber``
-     - ``hf_scrubber``
-     - shared
-     - 6,048
-   * - ``hf_pnr_sparing``
-     - ``hf_sparing``
-     - shared
-     - 3,226
-   * - ``hf_pnr_regs``
-     - ``hf_regs``
-     - shared
-     - 35,731
-   * - ``hf_pnr_bg_arb``
-     - ``hf_bg_arb``, one per subchannel
-     - shared
-     - 85
+The estimates come from the flow's synthesis of the whole reduced build for
+the shared units (the error manager less its poison list in flops), from
+``make synth`` at full size for the host slice's units, the ECC networks, the
+merge and the background arbiter, and from a generic Yosys mapping of the
+wrapper for the submodules. The generic mapping synthesizes the macro models
+into flops, so it overstates ``hf_rdbuf_wrec``.
 
-The estimates come from three sources: the flow's synthesis of the whole
-reduced build for the shared units (the error manager less its poison list
-in flops), ``make synth`` at full size for the host slice's units, the ECC
-networks, the merge and the background arbiter, and a generic Yosys mapping
-of the wrapper for the submodules, which no other report names. The generic
-mapping synthesizes the macro models into flops, so it overstates
-``hf_rdbuf_wrec``. The measured counts are in the results table below.
-
-The scheduler is laid out by its five submodules. The corrector is laid out
-by its syndrome, Berlekamp-Massey, evaluator and Chien parts, and the return
-buffer by its slots, write records and release. Note that the logic of a
-split unit outside its listed submodules is not laid out by any top. This is
-the glue of ``hf_sched``, ``hf_rdbuf`` and ``hf_corrector`` (the corrector's
-line store and unit selection, for example), and of the slices and
-``hf_pmc_top``.
+The scheduler is laid out by its five submodules, the corrector by its
+syndrome, Berlekamp-Massey, evaluator and Chien parts, and the return buffer
+by its slots, write records and release. Note that the logic of a split unit
+outside its listed submodules is not laid out by any top: the glue of
+``hf_sched``, ``hf_rdbuf`` and ``hf_corrector`` (the corrector's line store
+and unit selection, for example), and of the slices and ``hf_pmc_top``.
 
 Two units are too large for one run and cannot be split along their
 submodules as they stand. The bulk of ``hf_host_port`` is its own tag table,
-which is not a submodule, so only its ingress FIFO, its containment state
-and its tag stamps have tops of their own (``hf_pnr_ingress_fifo``,
-``hf_pnr_host_contain`` and ``hf_pnr_host_stamp``). The port's own logic
-is about 34,000 generic cells of its 58,000.
-``hf_rdbuf_slots`` contains the fast check and the corrector, which are laid
-out by ``hf_pnr_ecc_check`` and the four corrector tops, and its own slot
-logic cannot be synthesized without them. Both units stay listed whole, above
-the size that one run holds. Laying them out needs the tag table in a module
-of its own, and the check and the corrector instantiated beside
-``hf_rdbuf_slots`` rather than inside it.
+which is not a submodule, so only its ingress FIFO, its containment state and
+its tag stamps have tops of their own. The port's own logic is about 34,000
+generic cells of its 58,000. ``hf_rdbuf_slots`` contains the fast check and
+the corrector, which have tops of their own, and its slot logic cannot be
+synthesized without them. Both units stay listed whole, above the size that
+one run holds. Laying them out needs the tag table in a module of its own, and
+the check and the corrector instantiated beside ``hf_rdbuf_slots`` rather
+than inside it.
 
-A top with many ports and little logic gets a low utilization, because its
-die must be wide enough for every port on its edge. On M4 and M5 the pin
-placer puts about 9.7 pins on each micron of the edge (two tracks apart). A
-top marked ``dense`` in the list also places pins on M6 and M7, about 18 to
-the micron, because a die sized for M4 and M5 alone grows to hundreds of
-microns and is slow and large to route. Detailed routing of the sparing
-engine (3,000 cells, 4,210 port bits) on such a die took 5.7 GB, and the
-whole layout 2.9 GB with its ports on four layers. For example
-``hf_sched_ctx`` with 10,419 port bits gets a core about 165 um wide for
-3,200 um^2 of cells, a utilization of 11%.
+A top with many ports and little logic gets a low utilization, because its die
+must be wide enough for every port on its edge. On M4 and M5 the pin placer
+puts about 9.7 pins on each micron of the edge. A top marked ``dense`` in the
+list also places pins on M6 and M7, about 18 to the micron, because a die
+sized for M4 and M5 alone grows to hundreds of microns and is slow and large
+to route. For example ``hf_sched_ctx`` with 10,419 port bits gets a core about
+165 um wide for 3,200 um^2 of cells, a utilization of 11%.
 
 Running the layout
 ~~~~~~~~~~~~~~~~~~
 
-You run every listed top, in list order, with::
-
-    make pnr
-
-and one top, for example the scheduler's arbiter, with::
+You run every listed top, in list order, with ``make pnr``, and one top, for
+example the scheduler's arbiter, with::
 
     make pnr PNR_TOP=hf_pnr_sched_arb
 
@@ -798,337 +402,139 @@ and one top, for example the scheduler's arbiter, with::
 (``finish`` by default, for example ``synth`` or ``grt``) and ``PNR_CORES``
 the cores of each run (2 by default). Each top runs in its own folder,
 ``build/pnr/TOP``, with the flow's output in ``flow.log`` and the flow's
-``logs``, ``reports`` and ``results`` folders. A failing top is reported and
-the next one is started, and the target fails at the end.
+``logs``, ``reports`` and ``results`` folders. A failing top is reported, the
+next one is started, and the target fails at the end. A layout takes about an
+hour per 30,000 cells, and longer on a loaded machine. Start it in the
+background on a clean copy of the repository and keep other builds small
+meanwhile. To run two tops at a time you start two ``make pnr``, each with its
+own ``PNR_TOPS``.
 
-A layout takes about an hour per 30,000 cells, and longer on a loaded
-machine. Start it in the background on a clean copy of the repository, not
-in a tree that you are editing, and keep other builds small meanwhile. The
-tops of one ``make pnr`` run one after another, so to run two at a time you
-start two, each with its own ``PNR_TOPS``.
+================= ========================================================================================================================================
+Setting           Value
+================= ========================================================================================================================================
+Clock             ``clk_i``, 2,353 ps
+Input delay       470.6 ps max, 117.65 ps min, on every input but the clock, from the clock at the unit's first flop
+Output delay      470.6 ps max, 117.65 ps min, on every output, from the clock at the unit's first flop
+Corners           WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C)
+Synthesis         slang front end, ``-noabc`` for Yosys's own ``synth``, then the flow's ABC mapping with its area script, hierarchical, no full-adder map
+Macros            fakeram7 and fakeregfile LEF and Liberty views from the platform
+Macro halo        2 um by 2 um
+Utilization       per top, from ``syn/pnr/tops.txt``
+Placement density 0.55
+Hold margin       20 ps, in the repairs after clock tree synthesis and global routing
+================= ========================================================================================================================================
 
-.. list-table::
-   :header-rows: 1
+Every port of a layout top faces another unit on the same clock, so the input
+and output budgets of ``syn/pnr/constraint.sdc`` stand for the neighbouring
+unit. The maximum of 20% of the period covers the driving flop's
+clock-to-output and the wire on the input side, and the wire and the receiving
+flop's setup on the output side, so a path between a port and a flop keeps 80%
+of the period and a path straight through a unit 60%. The minimum of 5% stands
+for the earliest change of a neighbouring flop, so hold is checked against a
+real arrival.
 
-   * - Setting
-     - Value
-   * - Clock
-     - ``clk_i``, 2,353 ps
-   * - Input delay
-     - 470.6 ps max, 117.65 ps min, on every input but the clock, from the
-       clock at the unit's first flop
-   * - Output delay
-     - 470.6 ps max, 117.65 ps min, on every output, from the clock at the
-       unit's first flop
-   * - Corners
-     - WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C)
-   * - Synthesis
-     - slang front end, ``-noabc`` for Yosys's own ``synth``, then the flow's
-       ABC mapping with its area script, hierarchical, no full-adder map
-   * - Macros
-     - fakeram7 and fakeregfile LEF and Liberty views from the platform
-   * - Macro halo
-     - 2 um by 2 um
-   * - Utilization
-     - per top, from ``syn/pnr/tops.txt``
-   * - Placement density
-     - 0.55
-   * - Hold margin
-     - 20 ps, in the repairs after clock tree synthesis and global routing
-
-Every port of a layout top faces another unit on the same clock, so the
-input and output budgets of ``syn/pnr/constraint.sdc`` stand for the
-neighbouring unit. The maximum of 20% of the period covers the driving
-flop's clock-to-output and the wire on the input side, and the wire and the
-receiving flop's setup on the output side. A path between a port and a flop
-therefore keeps 80% of the period and a path straight through a unit 60%.
-The minimum of 5% stands for the earliest change of a neighbouring flop, so
-hold is checked against a real arrival.
-
-The delays are measured from the clock as it arrives at one flop of the
-unit (``-reference_pin``, the first flop clock pin by name), not from the
-ideal clock edge. In the assembled block the neighbouring unit's flops hang
-on the same clock tree, so they see about the same insertion delay as the
-unit's own flops. Measured from the ideal edge, every input would arrive one
-insertion delay (about 60 ps at BC and 120 to 250 ps at WC) too early at a
-propagated flop, and the output budgets would lose the same amount of setup
-time. Before clock tree synthesis the clock is ideal and the reference adds
-nothing. The SDC has no timing exception.
+The delays are measured from the clock as it arrives at one flop of the unit
+(``-reference_pin``, the first flop clock pin by name), not from the ideal
+clock edge. In the assembled block the neighbouring unit's flops hang on the
+same clock tree, so they see about the same insertion delay as the unit's own
+flops. Measured from the ideal edge, every input would arrive one insertion
+delay (about 60 ps at BC and 120 to 250 ps at WC) too early at a propagated
+flop, and the output budgets would lose the same amount of setup time. Before
+clock tree synthesis the clock is ideal and the reference adds nothing. The
+SDC has no timing exception.
 
 The fakeram7 and fakeregfile macros have one Liberty view, which is used at
-both corners. OpenSTA reads it once and warns when the BC corner names it
-again. Their GDS is empty, which ``GDS_ALLOW_EMPTY`` accepts. The flow's ABC
-speed script repeats its mapping five times, and with it one host port alone
-took about an hour, so the layout maps with the area script (``ABC_AREA``).
-Timing is then repaired by the flow after placement.
-
-Sign-off figures
-~~~~~~~~~~~~~~~~
+both corners (OpenSTA warns when the BC corner names it again). Their GDS is
+empty, which ``GDS_ALLOW_EMPTY`` accepts. The flow's ABC speed script repeats
+its mapping five times, and with it one host port alone took about an hour,
+so the layout maps with the area script (``ABC_AREA``) and the flow repairs
+timing after placement.
 
 After the flow's final report, ``syn/pnr_signoff.tcl`` writes
-``hf_signoff.rpt`` in the top's reports folder. It holds the number of
-logic cells (taps and fill left out) and macros, their area, the
-utilization of the core, the number of signal nets with two or more pins
-and no wire, and the worst setup and hold slack at each corner over every
-path group (the clock and the asynchronous reset), timed with the SPEF that
-the flow extracts from the routed design. You print one table of every
-listed top with::
+``hf_signoff.rpt`` in the top's reports folder: the number of logic cells
+(taps and fill left out) and macros, their area, the core utilization, the
+number of signal nets with two or more pins and no wire, and the worst setup
+and hold slack at each corner over every path group (the clock and the
+asynchronous reset), timed with the SPEF that the flow extracts from the
+routed design. You print one table of every listed top with::
 
     make pnr-report
 
-It reads ``hf_signoff.rpt`` and the router's ``5_route_drc.rpt`` (one entry
-per violation) of each top. A top passes with no DRC violation, no unrouted
-net and no negative slack. A top that has not run, a missing report or a
-line that cannot be parsed is listed as such and fails the target.
+It reads ``hf_signoff.rpt`` and the router's ``5_route_drc.rpt`` of each top.
+A top passes with no DRC violation, no unrouted net and no negative slack. A
+top that has not run, a missing report or a line that cannot be parsed is
+listed as such and fails the target.
 
 Layout results
 ~~~~~~~~~~~~~~
 
-The table below was printed by ``make pnr-report`` after ``make pnr`` had
-run the listed tops two at a time, with two cores each, with the SDC as it
-stands, its port budgets taken from the clock at a flop of the unit. The
-machine was shared with other builds and ran at a load of about 25 on its 8
-cores, so the runs took about three times as long as on an idle machine. The
-cells include the buffers that the flow adds to repair setup and hold, which
-is why they exceed the estimates above. Only the tops that finished are
-listed, and ``config.mk`` had no hold margin yet (below).
+``make pnr-report`` printed the table below after ``make pnr`` had run these
+tops with the present SDC, two at a time with two cores each, on a machine at
+a load of about 25. The cells include the buffers that the flow adds to repair
+setup and hold. ``config.mk`` had no hold margin yet when they ran.
 
-.. list-table::
-   :header-rows: 1
+======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ======
+Top                     Cells Macros Area    Util. Setup WC Hold WC Setup BC Hold BC DRC Unrouted Result
+                                     (um^2)  (%)   (ps)     (ps)    (ps)     (ps)
+======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ======
+``hf_pnr_host_contain`` 104   0      13.8    34.9  +1228.4  +90.7   +1326.5  +40.8   0   0        pass
+``hf_pnr_firewall``     7,807 4      2,245.2 31.2  +841.8   +57.5   +1208.3  -6.9    0   0        FAIL
+``hf_pnr_sched_arb``    1,287 0      148.3   2.6   +1260.0  +71.9   +1370.8  +35.4   0   0        pass
+======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ======
 
-   * - Top
-     - Cells
-     - Macros
-     - Area (um^2)
-     - Util. (%)
-     - Setup WC (ps)
-     - Hold WC (ps)
-     - Setup BC (ps)
-     - Hold BC (ps)
-     - DRC
-     - Unrouted
-     - Result
-   * - ``hf_pnr_host_contain``
-     - 104
-     - 0
-     - 13.8
-     - 34.9
-     - +1228.4
-     - +90.7
-     - +1326.5
-     - +40.8
-     - 0
-     - 0
-     - pass
-   * - ``hf_pnr_firewall``
-     - 7,807
-     - 4
-     - 2,245.2
-     - 31.2
-     - +841.8
-     - +57.5
-     - +1208.3
-     - -6.9
-     - 0
-     - 0
-     - FAIL
-   * - ``hf_pnr_sched_arb``
-     - 1,287
-     - 0
-     - 148.3
-     - 2.6
-     - +1260.0
-     - +71.9
-     - +1370.8
-     - +35.4
-     - 0
-     - 0
-     - pass
+``hf_pnr_host_contain`` took 13 minutes, ``hf_pnr_sched_arb`` 2 hours 18
+minutes (most of it in detailed routing on its wide die with pins on four
+layers) and ``hf_pnr_firewall`` 2 hours 30 minutes. No run took more than
+4.3 GB. With these budgets, clock tree synthesis of the firewall found no hold
+violation, and no path of the firewall has less than +57.5 ps of hold slack at
+WC.
 
-``hf_pnr_host_contain`` and ``hf_pnr_sched_arb`` pass: every net is routed,
-the router reports no DRC violation and no slack is negative at either
-corner. ``hf_pnr_firewall`` is routed without DRC violation and meets setup
-at both corners, but fails hold at BC by 6.9 ps. ``hf_pnr_host_contain`` took
-13 minutes, ``hf_pnr_sched_arb`` 2 hours 18 minutes, most of it in detailed
-routing on its wide die with pins on four layers, and ``hf_pnr_firewall``
-2 hours 30 minutes. No run took more than 4.3 GB.
-
-The firewall's failing path runs from the write-data register of the
-permission table's RAM wrapper (``u_perm``, ``wr_data_q[27]``) straight to
+The firewall is routed without DRC violation and meets setup at both corners,
+but fails hold at BC by 6.9 ps. The path runs from the write-data register of
+the permission table's RAM wrapper (``u_perm``, ``wr_data_q[27]``) straight to
 the write data of a ``fakeregfile_128x64`` macro. At BC the flop's
 clock-to-output is 55 ps and the wire 8 ps, against the macro's hold time of
-50 ps and 19 ps of clock skew, because the macro's clock pin arrives later
-than the flop's. The macro's Liberty view asks 50 ps of hold at both
-corners. The flow's hold repair after global routing found no violation on
-its estimated wires, and the routed parasitics took the last 7 ps. The RTL
-is not at fault, and a register in front of a macro is what the RAM wrapper
-is meant to have. The fix is one hold buffer on such paths, which
-``config.mk`` now asks for with a hold margin of 20 ps
-(``HOLD_SLACK_MARGIN``) in the repairs after clock tree synthesis and after
-global routing. Every figure in these tables was measured without that
-margin, and the firewall has not been run again with it.
+50 ps (the same at both corners in its Liberty view) and 19 ps of clock skew,
+because the macro's clock pin arrives later than the flop's. The flow's hold
+repair after global routing found no violation on its estimated wires, and the
+routed parasitics took the last 7 ps. A register in front of a macro is what
+the RAM wrapper is meant to have, so the fix is one hold buffer on such paths,
+which ``config.mk`` now asks for with a hold margin of 20 ps
+(``HOLD_SLACK_MARGIN``). No top has been run with that margin yet.
 
-The firewall had failed earlier, with the earlier SDC. Clock tree synthesis
-stopped with "Max buffer count reached" after inserting 1,808 hold buffers,
-at a WC hold slack of -84 ps on the stage register ``s1_q`` that the inputs
-feed. The input minimum of 117.65 ps was taken from the ideal clock edge,
-while the capturing flops sat behind 120 to 250 ps of clock tree at WC, so
-every input flop failed hold by about one insertion delay. The resizer's
-buffer limit is a guard against such a runaway repair, so raising it in
-``config.mk`` would only have hidden the model's error behind some thousands
-of delay cells. The budgets are now taken from the clock at a flop of the
-unit (``-reference_pin``, above). With them, the resizer found no hold
-violation after clock tree synthesis, and no path of the firewall has less
-than +57.5 ps of hold slack at WC.
+Eight tops were laid out with an earlier SDC, which took the port budgets from
+the ideal clock edge. Their figures stand as measured with it, because none of
+them has been run again with the present SDC. Their run folders no longer
+exist, so ``make pnr-report`` lists them as not run. ``hf_pnr_sparing`` and
+``hf_pnr_scrubber`` were also laid out before the last changes to the sparing
+engine (retry limit, stop and revert) and the scrubber and must be run again.
+The other six are unchanged by the RTL changes since.
 
-Results with the earlier SDC
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ======
+Top (earlier SDC)       Cells Macros Area    Util. Setup WC Hold WC Setup BC Hold BC DRC Unrouted Result
+                                     (um^2)  (%)   (ps)     (ps)    (ps)     (ps)
+======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ======
+``hf_pnr_addr_decode``  9,216 0      1,048.1 33.4  +614.2   +31.0   +1325.0  +49.9   0   0        pass
+``hf_pnr_corr_syn``     6,362 0      917.6   36.0  +606.1   +27.1   +1281.7  +51.6   0   0        pass
+``hf_pnr_sched_queues`` 3,353 0      470.5   36.9  +1053.7  +17.7   +1237.0  +40.3   0   0        pass
+``hf_pnr_corr_omega``   7,128 0      884.1   36.1  +857.0   +24.4   +1350.9  +49.4   0   0        pass
+``hf_pnr_pool_map``     3,422 8      3,173.9 25.6  +883.2   +64.5   +1397.7  +0.7    0   0        pass
+``hf_pnr_scrubber``     6,519 0      918.3   14.1  +1154.8  +28.5   +1579.5  +36.1   0   0        pass
+``hf_pnr_sparing``      3,625 0      452.9   9.9   +1251.4  +23.5   +1365.9  +28.5   0   0        pass
+``hf_pnr_bg_arb``       240   0      20.7    6.4   +1089.6  +45.2   +1269.2  +54.7   0   0        pass
+======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ======
 
-The tops below were laid out before the port budgets were referenced to a
-flop of the unit, when they were taken from the ideal clock edge. Their
-figures stand as measured with that SDC, and none of them has been run
-again with the present one. Their run folders no longer exist, so
-``make pnr-report`` lists them as not run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Top
-     - Cells
-     - Macros
-     - Area (um^2)
-     - Util. (%)
-     - Setup WC (ps)
-     - Hold WC (ps)
-     - Setup BC (ps)
-     - Hold BC (ps)
-     - DRC
-     - Unrouted
-     - Result
-   * - ``hf_pnr_addr_decode``
-     - 9,216
-     - 0
-     - 1,048.1
-     - 33.4
-     - +614.2
-     - +31.0
-     - +1325.0
-     - +49.9
-     - 0
-     - 0
-     - pass
-   * - ``hf_pnr_corr_syn``
-     - 6,362
-     - 0
-     - 917.6
-     - 36.0
-     - +606.1
-     - +27.1
-     - +1281.7
-     - +51.6
-     - 0
-     - 0
-     - pass
-   * - ``hf_pnr_sched_queues``
-     - 3,353
-     - 0
-     - 470.5
-     - 36.9
-     - +1053.7
-     - +17.7
-     - +1237.0
-     - +40.3
-     - 0
-     - 0
-     - pass
-   * - ``hf_pnr_corr_omega``
-     - 7,128
-     - 0
-     - 884.1
-     - 36.1
-     - +857.0
-     - +24.4
-     - +1350.9
-     - +49.4
-     - 0
-     - 0
-     - pass
-   * - ``hf_pnr_pool_map``
-     - 3,422
-     - 8
-     - 3,173.9
-     - 25.6
-     - +883.2
-     - +64.5
-     - +1397.7
-     - +0.7
-     - 0
-     - 0
-     - pass
-   * - ``hf_pnr_scrubber``
-     - 6,519
-     - 0
-     - 918.3
-     - 14.1
-     - +1154.8
-     - +28.5
-     - +1579.5
-     - +36.1
-     - 0
-     - 0
-     - pass
-   * - ``hf_pnr_sparing``
-     - 3,625
-     - 0
-     - 452.9
-     - 9.9
-     - +1251.4
-     - +23.5
-     - +1365.9
-     - +28.5
-     - 0
-     - 0
-     - pass
-   * - ``hf_pnr_bg_arb``
-     - 240
-     - 0
-     - 20.7
-     - 6.4
-     - +1089.6
-     - +45.2
-     - +1269.2
-     - +54.7
-     - 0
-     - 0
-     - pass
-
-These layouts were also made on the RTL before the latest changes to the
-sparing engine (retry limit, stop and revert), the scrubber and the
-scheduler stages (the demand and revert bits of a background request) and
-the slice number of the host slice. ``hf_pnr_sparing`` and
-``hf_pnr_scrubber`` must therefore be run again, and the other tops in this
-table are unchanged by those changes.
-
-Tops without a layout
-~~~~~~~~~~~~~~~~~~~~~
-
-``make pnr-report`` lists every top without a finished layout as not run,
-or as missing a report where a run was stopped, and fails. The runs of
-``hf_pnr_ingress_fifo`` and ``hf_pnr_rsp_switch`` were still going when these
-results were recorded. The other tops, in the order in which they were
-queued by size, have no layout: ``hf_pnr_corr_bm``,
-``hf_pnr_rdbuf_release``, ``hf_pnr_rmw``, ``hf_pnr_host_stamp``,
-``hf_pnr_rdbuf_wrec``, ``hf_pnr_ecc_enc``, ``hf_pnr_ecc_check``,
-``hf_pnr_sched_issue``, ``hf_pnr_sched_ctx``, ``hf_pnr_sched_check``,
-``hf_pnr_corr_chien``, ``hf_pnr_tracker``, ``hf_pnr_err_mgr``,
-``hf_pnr_regs``, ``hf_pnr_host_port`` and ``hf_pnr_rdbuf_slots``. Of these,
-the earlier runs of ``hf_pnr_rmw``, ``hf_pnr_corr_bm`` and
-``hf_pnr_ecc_check`` were stopped unfinished, and the others had never been
-run.
-
-``hf_pnr_host_port`` (62,000 cells) and ``hf_pnr_rdbuf_slots`` (over 85,000)
-exceed what one run holds and need the machine to themselves or a change in
-the RTL first.
+The other 18 tops have no layout, and ``make pnr-report`` lists them as not
+run, or as missing a report where a run was stopped: ``hf_pnr_ingress_fifo``
+and ``hf_pnr_rsp_switch`` (still running when these results were recorded),
+``hf_pnr_corr_bm``, ``hf_pnr_rdbuf_release``, ``hf_pnr_rmw``,
+``hf_pnr_host_stamp``, ``hf_pnr_rdbuf_wrec``, ``hf_pnr_ecc_enc``,
+``hf_pnr_ecc_check``, ``hf_pnr_sched_issue``, ``hf_pnr_sched_ctx``,
+``hf_pnr_sched_check``, ``hf_pnr_corr_chien``, ``hf_pnr_tracker``,
+``hf_pnr_err_mgr``, ``hf_pnr_regs``, ``hf_pnr_host_port`` and
+``hf_pnr_rdbuf_slots``. ``hf_pnr_host_port`` (62,000 cells) and
+``hf_pnr_rdbuf_slots`` (over 85,000) exceed what one run holds and need the
+machine to themselves or a change in the RTL first.
 
 Gate-level checks
 -----------------
@@ -1142,47 +548,34 @@ ABC to the WC Liberty files, hierarchy kept) in Icarus Verilog::
 
 The cell models are written by Yosys from the platform's WC Liberty files
 (``read_liberty``, then ``write_verilog``), because the platform has no
-Verilog models of its standard cells. The RAM macros run on the project's
+Verilog models of its standard cells, and the RAM macros run on the project's
 own models in ``rtl/prim/macros``. Icarus starts every flop at X. The
-testbench (``dv/gate/hf_gate_xreset_tb.sv``) runs three clocks with the
-reset high, asserts ``rst_ni`` for 10 clocks and releases it. All inputs are
-held at known idle values (no request, no credit, no port reset, AXI ready
-asserted, no B or R beat, APB idle, MSI ready). From the release on, every
-clock, it checks that the outputs below are 0 or 1 for 4,000 clocks, with one
-APB read of offset 0 after 3,000 clocks. It also requires each host to get at
+testbench (``dv/gate/hf_gate_xreset_tb.sv``) runs three clocks with the reset
+high, asserts ``rst_ni`` for 10 clocks and releases it, with every input held
+at a known idle value (no request, no credit, no port reset, AXI ready
+asserted, no B or R beat, APB idle, MSI ready). From the release on it checks
+in every clock for 4,000 clocks that the outputs below are 0 or 1, with one
+APB read of offset 0 after 3,000 clocks, and it requires each host to get at
 least one request credit.
 
-.. list-table::
-   :header-rows: 1
+=============================================================================================== ==================
+Output                                                                                          Bits
+=============================================================================================== ==================
+``host_req_credit_o``, ``host_rsp_valid_o``, ``host_fatal_o``, ``host_port_rst_done_o``         one per host
+``axi_aw_valid_o``, ``axi_w_valid_o``, ``axi_b_ready_o``, ``axi_ar_valid_o``, ``axi_r_ready_o`` one per subchannel
+``apb_pready_o``, ``apb_pslverr_o``, ``msi_valid_o``                                            one each
+=============================================================================================== ==================
 
-   * - Output
-     - Bits
-   * - ``host_req_credit_o``, ``host_rsp_valid_o``, ``host_fatal_o``,
-       ``host_port_rst_done_o``
-     - one per host
-   * - ``axi_aw_valid_o``, ``axi_w_valid_o``, ``axi_b_ready_o``,
-       ``axi_ar_valid_o``, ``axi_r_ready_o``
-     - one per subchannel
-   * - ``apb_pready_o``, ``apb_pslverr_o``, ``msi_valid_o``
-     - one each
-
-The netlist of this check was written by ``make synth`` (unit
-``hf_pmc_pnr_top``). It has 768,419 cells with 102 macros and 144,226 um^2
-of cell and macro area. An earlier run, before the change to
-``hf_ram_1r1w`` and with the ingress FIFO and the poison list in flops, gave
-822,248 cells and 78 macros.
-
-The check has not passed yet, because it has not run to the end. Compiling
-that netlist in Icarus took 8.8 GB, where it levelled off after two minutes.
-It had not finished after six minutes, when it was stopped because the
-shared machine's free memory had fallen below 2.5 GB. A
-second attempt, which inlines the cell models with a Yosys ``flatten`` to
-give Icarus plain assignments instead of 768,419 module instances, ran out
+The netlist has 768,419 cells with 102 macros and 144,226 um^2 of cell and
+macro area. The check has not passed, because it has not run to the end.
+Compiling the netlist in Icarus took 8.8 GB and had not finished after six
+minutes, when it was stopped because the shared machine's free memory had
+fallen below 2.5 GB. Inlining the cell models with a Yosys ``flatten`` ran out
 of a 6 GB limit while Yosys read the netlist. Run ``make gate-xreset`` on a
 machine with about 16 GB free.
 
 The gate-level top-level test (the top-level testbench at two hosts and two
 subchannels against the reference model, on this netlist) has not been run.
 The testbench takes its configuration from ``HF_CFG_BUILD`` and instantiates
-``hf_pmc_top``, so it needs a build option that selects ``HF_PNR_CFG`` and
-the netlist of ``hf_pmc_pnr_top`` first.
+``hf_pmc_top``, so it first needs a build option that selects ``HF_PNR_CFG``
+and the netlist of ``hf_pmc_pnr_top``.
