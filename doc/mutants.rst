@@ -431,7 +431,8 @@ The rows whose notes need more than the table gives:
 * M058 drops the finish term from the sparing event line (``done_err ||
   release_lost``). It was killed in CI before the lost-line term was added to
   its line. On the present line its run passed the earlier 20-minute limit on
-  a loaded machine, and in the last CI run its compile was killed for lack of
+  a loaded machine, and in the last CI run its compile (the sparing
+  testbench's one-file model takes about 4.5 GB in gcc) was killed for lack of
   memory and reported as no-build, so its outcome is not known.
 * M067 resets ``bg_ok_q`` of ``hf_sched_ctx`` to 1, which no reader sees,
   because its guards ``bg_valid_q`` and ``b_bg_q`` are reset to 0 and the flag

@@ -49,17 +49,18 @@ output delays of 20% of the period:
 The asynchronous reset is left out of both checks because it is unbuffered
 until placement. Results go to ``build/synth``:
 
-============================== ===============================================================================================
+============================== ===============================================================================
 File                           Contents
-============================== ===============================================================================================
-``report.txt``                 Cells, macros, area and slack of every unit, the full-size top and the memories over 4,096 bits
+============================== ===============================================================================
+``report.txt``                 Cells, macros, area and slack of every unit, the full-size top and the memories
+                               over 4,096 bits
 ``UNIT/stat.txt``              Cell count by type and area
 ``UNIT/netlist.v``             Mapped netlist
 ``UNIT/sta_path.txt``          Worst unbuffered setup path
 ``UNIT/sta_buffered_path.txt`` Worst setup path after buffering
 ``UNIT/memories.txt``          Inferred memories over 4,096 bits, which the layout flow refuses
 ``UNIT/synth.log``             Yosys log
-============================== ===============================================================================================
+============================== ===============================================================================
 
 A unit that is missing, does not elaborate, runs out of time or cannot be
 timed is listed as FAILED and the target exits with an error. A failed unit is
@@ -72,11 +73,13 @@ units with a non-zero count in ``syn/units.txt``, which leaves out the glue in
 from a constant, synthesis of a top folds away logic that the units keep on
 their own.
 
-================= ========= =========================================================================================================
+================= ========= ==================================================================================
 Unit              Instances Contains
-================= ========= =========================================================================================================
-``hf_host``       8         ``hf_host_port`` (with ``hf_ingress_fifo`` and ``hf_host_contain``), ``hf_addr_decode``, ``hf_firewall``
-``hf_subch``      8         ``hf_sched`` (with ``hf_ecc_enc``), ``hf_rdbuf`` (with ``hf_ecc_check`` and ``hf_corrector``), ``hf_rmw``
+================= ========= ==================================================================================
+``hf_host``       8         ``hf_host_port`` (with ``hf_ingress_fifo`` and ``hf_host_contain``),
+                            ``hf_addr_decode``, ``hf_firewall``
+``hf_subch``      8         ``hf_sched`` (with ``hf_ecc_enc``), ``hf_rdbuf`` (with ``hf_ecc_check`` and
+                            ``hf_corrector``), ``hf_rmw``
 ``hf_bg_arb``     8
 ``hf_tracker``    1         ``hf_trk_wbuf``, ``hf_trk_snap``
 ``hf_pool_map``   1         ``hf_ext_mgr``
@@ -85,7 +88,7 @@ Unit              Instances Contains
 ``hf_sparing``    1
 ``hf_err_mgr``    1         ``hf_err_count``, ``hf_err_poison``, ``hf_err_evq``
 ``hf_regs``       1
-================= ========= =========================================================================================================
+================= ========= ==================================================================================
 
 The ``hf_host`` slice is synthesized once, with its slice number as an input,
 and stands for all eight.
@@ -99,9 +102,9 @@ and slack is the WC setup slack after buffering. Every unit meets the
 2,353 ps clock after buffering. ``make synth`` was not run again after the
 last RTL changes of this release, so its figures predate them.
 
-===================================== ======= ====== =========== ==========
+===================================== ======= ====== =========== =============================================
 Unit                                  Cells   Macros Area (um^2) Slack (ps)
-===================================== ======= ====== =========== ==========
+===================================== ======= ====== =========== =============================================
 ``hf_ecc_enc``                        18,239  0      3,195       +1,350
 ``hf_ecc_check``                      18,328  0      3,167       +1,074
 ``hf_corrector``                      67,390  9      11,697      +1,143
@@ -127,7 +130,7 @@ Unit                                  Cells   Macros Area (um^2) Slack (ps)
 ``hf_err_evq``                        14,075  0      2,280       +1,256
 ``hf_err_mgr``                        37,210  5      7,132       +740
 ``hf_regs``                           33,772  0      5,436       +1,152
-===================================== ======= ====== =========== ==========
+===================================== ======= ====== =========== =============================================
 
 ``hf_rdbuf`` was measured after its write records moved into a macro. The
 ``hf_subch`` slice and the full-size sum were not measured again after that
@@ -168,9 +171,9 @@ two-input multiplexer, one bit of a comparator or of an XOR gate). These are
 not mapped cells, but they show which kind of logic a slice is made of. The
 last column also holds the few cells of no listed kind.
 
-================== ========= ============ ============ ====== =========== =================
+================== ========= ============ ============ ====== =========== ====================================
 Part               Bit cells XOR networks Multiplexers Flops  Comparators AND/OR and adders
-================== ========= ============ ============ ====== =========== =================
+================== ========= ============ ============ ====== =========== ====================================
 ``hf_host`` slice  60,091    0            22,171       10,388 12,939      14,593
 ``hf_subch`` slice 405,679   264,679      81,455       23,186 8,555       27,804
 ``hf_pool_map``    5,383     0            4,431        378    132         442
@@ -181,7 +184,7 @@ Part               Bit cells XOR networks Multiplexers Flops  Comparators AND/OR
 ``hf_sparing``     4,026     0            2,044        1,260  349         373
 ``hf_err_mgr``     15,675    0            7,239        1,523  1,130       5,783
 ``hf_regs``        36,767    0            27,044       8,032  528         1,163
-================== ========= ============ ============ ====== =========== =================
+================== ========= ============ ============ ====== =========== ====================================
 
 In the subchannel slice the two constant XOR networks of the RS(80,64) code
 (the encoder in ``hf_sched`` and the fast check in ``hf_rdbuf``) map to about
@@ -276,9 +279,9 @@ Its configuration ``HF_PNR_CFG`` is defined once, in
 every layout top use it. It overrides these fields of the shipped
 configuration:
 
-================= ======= ======
+================= ======= ====================================================================================
 Field             Shipped Layout
-================= ======= ======
+================= ======= ====================================================================================
 ``NumHosts``      8       2
 ``NumSubch``      8       2
 ``RspCreditMax``  32      8
@@ -291,7 +294,7 @@ Field             Shipped Layout
 ``PendingDepth``  4       2
 ``EventDepth``    64      16
 ``SpareInFlight`` 8       2
-================= ======= ======
+================= ======= ====================================================================================
 
 ``IngressDepth`` and ``PoisonDepth`` keep their shipped values, because at 4
 and 32 entries the ingress FIFO and the poison list fall under the RAM
@@ -323,9 +326,9 @@ parameters that ``hf_pmc_pnr_top`` gives it and its own ports as the top's
 ports. A unit over about 40,000 cells is laid out by its submodules instead.
 The list is ``syn/pnr/tops.txt``, with the core utilization of each top.
 
-======================== ====================================================== ================== ================
+======================== ====================================================== ================== ====================
 Layout top               Unit                                                   Part of            Cells (estimate)
-======================== ====================================================== ================== ================
+======================== ====================================================== ================== ====================
 ``hf_pnr_host_port``     ``hf_host_port`` with its ingress FIFO and containment host slice         62,223
 ``hf_pnr_ingress_fifo``  ``hf_ingress_fifo`` with the host port's record width  ``hf_host_port``   3,319
 ``hf_pnr_host_contain``  ``hf_host_contain``                                    ``hf_host_port``   89
@@ -355,7 +358,7 @@ Layout top               Unit                                                   
 ``hf_pnr_sparing``       ``hf_sparing``                                         shared             3,226
 ``hf_pnr_regs``          ``hf_regs``                                            shared             35,731
 ``hf_pnr_bg_arb``        ``hf_bg_arb``, one per subchannel                      shared             85
-======================== ====================================================== ================== ================
+======================== ====================================================== ================== ====================
 
 The estimates come from the flow's synthesis of the whole reduced build for
 the shared units (the error manager less its poison list in flops), from
@@ -409,20 +412,22 @@ background on a clean copy of the repository and keep other builds small
 meanwhile. To run two tops at a time you start two ``make pnr``, each with its
 own ``PNR_TOPS``.
 
-================= ========================================================================================================================================
+================= ============================================================================================
 Setting           Value
-================= ========================================================================================================================================
+================= ============================================================================================
 Clock             ``clk_i``, 2,353 ps
-Input delay       470.6 ps max, 117.65 ps min, on every input but the clock, from the clock at the unit's first flop
+Input delay       470.6 ps max, 117.65 ps min, on every input but the clock, from the clock at the unit's
+                  first flop
 Output delay      470.6 ps max, 117.65 ps min, on every output, from the clock at the unit's first flop
 Corners           WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C)
-Synthesis         slang front end, ``-noabc`` for Yosys's own ``synth``, then the flow's ABC mapping with its area script, hierarchical, no full-adder map
+Synthesis         slang front end, ``-noabc`` for Yosys's own ``synth``, then the flow's ABC mapping with its
+                  area script, hierarchical, no full-adder map
 Macros            fakeram7 and fakeregfile LEF and Liberty views from the platform
 Macro halo        2 um by 2 um
 Utilization       per top, from ``syn/pnr/tops.txt``
 Placement density 0.55
 Hold margin       20 ps, in the repairs after clock tree synthesis and global routing
-================= ========================================================================================================================================
+================= ============================================================================================
 
 Every port of a layout top faces another unit on the same clock, so the input
 and output budgets of ``syn/pnr/constraint.sdc`` stand for the neighbouring
@@ -473,14 +478,14 @@ tops with the present SDC, two at a time with two cores each, on a machine at
 a load of about 25. The cells include the buffers that the flow adds to repair
 setup and hold. ``config.mk`` had no hold margin yet when they ran.
 
-======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ======
+======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ====================
 Top                     Cells Macros Area    Util. Setup WC Hold WC Setup BC Hold BC DRC Unrouted Result
                                      (um^2)  (%)   (ps)     (ps)    (ps)     (ps)
-======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ======
+======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ====================
 ``hf_pnr_host_contain`` 104   0      13.8    34.9  +1228.4  +90.7   +1326.5  +40.8   0   0        pass
 ``hf_pnr_firewall``     7,807 4      2,245.2 31.2  +841.8   +57.5   +1208.3  -6.9    0   0        FAIL
 ``hf_pnr_sched_arb``    1,287 0      148.3   2.6   +1260.0  +71.9   +1370.8  +35.4   0   0        pass
-======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ======
+======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ====================
 
 ``hf_pnr_host_contain`` took 13 minutes, ``hf_pnr_sched_arb`` 2 hours 18
 minutes (most of it in detailed routing on its wide die with pins on four
@@ -510,10 +515,10 @@ exist, so ``make pnr-report`` lists them as not run. ``hf_pnr_sparing`` and
 engine (retry limit, stop and revert) and the scrubber and must be run again.
 The other six are unchanged by the RTL changes since.
 
-======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ======
+======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ====================
 Top (earlier SDC)       Cells Macros Area    Util. Setup WC Hold WC Setup BC Hold BC DRC Unrouted Result
                                      (um^2)  (%)   (ps)     (ps)    (ps)     (ps)
-======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ======
+======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ====================
 ``hf_pnr_addr_decode``  9,216 0      1,048.1 33.4  +614.2   +31.0   +1325.0  +49.9   0   0        pass
 ``hf_pnr_corr_syn``     6,362 0      917.6   36.0  +606.1   +27.1   +1281.7  +51.6   0   0        pass
 ``hf_pnr_sched_queues`` 3,353 0      470.5   36.9  +1053.7  +17.7   +1237.0  +40.3   0   0        pass
@@ -522,7 +527,7 @@ Top (earlier SDC)       Cells Macros Area    Util. Setup WC Hold WC Setup BC Hol
 ``hf_pnr_scrubber``     6,519 0      918.3   14.1  +1154.8  +28.5   +1579.5  +36.1   0   0        pass
 ``hf_pnr_sparing``      3,625 0      452.9   9.9   +1251.4  +23.5   +1365.9  +28.5   0   0        pass
 ``hf_pnr_bg_arb``       240   0      20.7    6.4   +1089.6  +45.2   +1269.2  +54.7   0   0        pass
-======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ======
+======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ====================
 
 The other 18 tops have no layout, and ``make pnr-report`` lists them as not
 run, or as missing a report where a run was stopped: ``hf_pnr_ingress_fifo``
@@ -558,13 +563,13 @@ in every clock for 4,000 clocks that the outputs below are 0 or 1, with one
 APB read of offset 0 after 3,000 clocks, and it requires each host to get at
 least one request credit.
 
-=============================================================================================== ==================
+=============================================================================================== ====================
 Output                                                                                          Bits
-=============================================================================================== ==================
+=============================================================================================== ====================
 ``host_req_credit_o``, ``host_rsp_valid_o``, ``host_fatal_o``, ``host_port_rst_done_o``         one per host
 ``axi_aw_valid_o``, ``axi_w_valid_o``, ``axi_b_ready_o``, ``axi_ar_valid_o``, ``axi_r_ready_o`` one per subchannel
 ``apb_pready_o``, ``apb_pslverr_o``, ``msi_valid_o``                                            one each
-=============================================================================================== ==================
+=============================================================================================== ====================
 
 The netlist has 768,419 cells with 102 macros and 144,226 um^2 of cell and
 macro area. The check has not passed, because it has not run to the end.

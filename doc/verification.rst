@@ -1756,4 +1756,5 @@ sparing range only up to 2^20, and a test that ends with such a run going
 (``random``, ``throughput_dead``, ``prst_rmw_*``, ``prst_corrector``) leaves
 its background reads open. The model does not follow a restarted pass over a
 lost line that no write has replaced, so spare_lost writes its lost line again
-before the restart.
+before the restart. A sparing or scrub write-back answered with an error is
+taken to leave the line as stored before.

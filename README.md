@@ -56,6 +56,7 @@ make ci           # lint, elab, test, coverage, formal and mutants-ci, as run by
 make lint         # Verilator -Wall and slang on the default and minimal builds
 make elab         # Yosys elaboration: no latches, loops, undriven or multiply driven nets
 make test         # unit and top-level tests, writing coverage data
+make test-top     # top-level tests of both builds (one test: see doc/verification.rst)
 make coverage     # line, branch and cover point report of the last make test
 make formal       # SymbiYosys proofs at small sizes
 make mutants      # every mutant row (make ci runs them as mutants-ci)
@@ -74,47 +75,6 @@ The tools are Verilator 5.052 with `verilator_coverage`, slang, Yosys with
 Outside CI you also need the OpenROAD flow scripts (`FLOW_HOME`), OpenSTA,
 Icarus Verilog and Rumur. Regenerating the ECC vectors needs the Python
 packages galois and reedsolo.
-
-## Documents
-
-| Document | Contents |
-|---|---|
-| `doc/interface.rst` | Ports, registers, protocol, ordering and outcomes |
-| `doc/microarchitecture.rst` | Units, their contracts and the stage budgets |
-| `doc/ecc.rst` | The code, layouts, decoder and test vectors |
-| `doc/verification.rst` | Testbenches, reference model, tests, coverage, formal proofs and CI |
-| `doc/design_review.rst` | Review findings and the tests that cover them |
-| `doc/models.rst` | Murphi models |
-| `doc/mutants.rst` | Mutant flow and results |
-| `doc/synthesis.rst` | Synthesis, layout and gate-level checks |
-
-## Layout
-
-The two-host, two-subchannel build maps to 1,093,363 cells in the layout
-flow's own synthesis, about 18 times what one layout run holds on these
-machines (24 GB, about 60,000 cells on ASAP7). So `make pnr` lays that build
-out unit by unit, from one `config.mk` and one SDC (`syn/pnr`). The layout
-tops, listed in `syn/pnr/tops.txt`, are `hf_pnr_host_port`,
-`hf_pnr_ingress_fifo`, `hf_pnr_host_contain`, `hf_pnr_host_stamp`,
-`hf_pnr_addr_decode`, `hf_pnr_firewall`, `hf_pnr_sched_queues`,
-`hf_pnr_sched_arb`, `hf_pnr_sched_check`, `hf_pnr_sched_ctx`,
-`hf_pnr_sched_issue`, `hf_pnr_ecc_enc`, `hf_pnr_ecc_check`,
-`hf_pnr_corr_syn`, `hf_pnr_corr_bm`, `hf_pnr_corr_omega`,
-`hf_pnr_corr_chien`, `hf_pnr_rdbuf_slots`, `hf_pnr_rdbuf_wrec`,
-`hf_pnr_rdbuf_release`, `hf_pnr_rmw`, `hf_pnr_tracker`, `hf_pnr_rsp_switch`,
-`hf_pnr_pool_map`, `hf_pnr_err_mgr`, `hf_pnr_scrubber`, `hf_pnr_sparing`,
-`hf_pnr_regs` and `hf_pnr_bg_arb`. The scheduler, the corrector and the
-return buffer are laid out by their submodules. The host port is listed
-whole, and its three submodules that can stand alone have tops of their own.
-The flow's synthesis runs Yosys's `synth` with `-noabc` and then maps to the
-ASAP7 cells with ABC's area script. The port budgets of the SDC are taken
-from the clock at a flop of the unit. With them, clock tree synthesis of
-`hf_pnr_firewall`, which had stopped on its input flops' hold before, found
-no hold violation. The routed firewall still fails hold at BC by 6.9 ps, on
-the write data of a RAM macro, so `config.mk` now repairs hold to a margin of
-20 ps. No top has been run with that margin yet. Eight tops were laid out
-with the earlier SDC, which took the budgets from the ideal clock edge, and
-their figures stand as measured with it (`doc/synthesis.rst`, Layout results).
 
 ## Measured results
 
@@ -138,27 +98,52 @@ their figures stand as measured with it (`doc/synthesis.rst`, Layout results).
 | Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC | every top routed, no DRC, no negative slack | 2 of 29 layout tops pass with the present SDC and `hf_pnr_firewall` fails BC hold by 6.9 ps, 8 passed with the earlier SDC and were not run again, and 18 have no layout | `make pnr`, `make pnr-report` |
 | Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | every one of the 25 units has positive slack, the tightest `hf_rsp_switch` at +581 ps; `hf_subch` with its corrector 273,051 cells, tracker 212,533 cells (see `doc/synthesis.rst`) | `make synth` |
 
+## Layout
+
+`make pnr` runs at two host ports and two subchannels. That build maps to 1,093,363 cells in the layout flow's own synthesis (measured
+before the last RAM wrapper change), about 18 times what one layout run holds
+on these machines (24 GB, about 60,000 cells on ASAP7). So `make pnr` lays it
+out unit by unit, from one `config.mk` and one SDC (`syn/pnr`), with the 29
+layout tops of `syn/pnr/tops.txt`. The scheduler, the corrector and the return
+buffer are laid out by their submodules, and the host port is listed whole
+beside tops of its three submodules that can stand alone. The port budgets of
+the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
+(Layout) gives the tops, the settings and the results.
+
+## Documents
+
+| Document | Contents |
+|---|---|
+| `doc/interface.rst` | Ports, registers, protocol, ordering and outcomes |
+| `doc/microarchitecture.rst` | Units, their contracts and the stage budgets |
+| `doc/ecc.rst` | The code, layouts, decoder and test vectors |
+| `doc/verification.rst` | Testbenches, reference model, tests, coverage, formal proofs, CI and the limits of the checks |
+| `doc/design_review.rst` | Review findings and the tests that cover them |
+| `doc/models.rst` | Murphi models |
+| `doc/mutants.rst` | Mutant flow and results |
+| `doc/synthesis.rst` | Synthesis, layout and gate-level checks |
+
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Background writes | Until the ports show a device marking, the model accepts a scrub with or without the normal layout's demand record, because the design may still read the rank in the normal layout. A test that ends with a whole-rank sparing run going (`random`, `throughput_dead`, `prst_rmw_*`, `prst_corrector`) does not close its open reads (`doc/verification.rst`, Limits). |
-| Spared-line scrubs | `spare_patrol` fails. Demand scrubs of host reads that a second device makes correctable on a spared rank write back lines the model takes for lines with no demand record due, and the patrol on the subchannel being spared shows scrub reads the model cannot place. Whether the model or the design is at fault is not known (`dv/tests/known_issues.txt`). |
-| Demand scrub records | A demand scrub's record changes no count, bucket, line counter or event, and only enters an uncorrectable or unreadable line in the poison list. A line corrected by its host read that has become uncorrectable by its demand scrub is poisoned and listed, but counts as corrected only. Such a record lost at a full input queue of the error manager loses its poison entry without an overflow count. The demand scrub of the read that marks a device can read in either layout, which the model cannot follow, so the tests mark devices with a partial write. A line corrected on the failed group alone adds to the counts on every read without an event. |
-| Sparing rate | The target is the corrector's rate of one line every 4 cycles. A line in flight holds one of the 8 write contexts that each subchannel reserves for background sequences until the watermark passes it, so the engine keeps at most 8 lines in flight. More would let OKAY lines above a failed line hold the whole reserve and stall its retry for good. The unit testbench reaches 0.177 lines a cycle with 40-cycle sequences (0.348 with a reserve of 16), and the top level 0.053 with 80-cycle reads (`doc/microarchitecture.rst`). |
-| Lost lines | A line whose reverts all fail when a sparing pass stops is given up with `HF_EV_SPARE_LOST` and a poison entry, and keeps its spared content while it is read in the degraded layout. Its reads are poisoned, but with a probability of about 2.4e-4 per line the decoder miscorrects, and the read then returns wrong data without poison and its demand scrub stores that data (`doc/interface.rst`, Lost lines). The poison entry does not change what a read returns. A lost event that finds the error manager's input queue for sparing events full is lost with its poison entry. The top-level model cannot follow a restarted pass over a lost line that no write has replaced, so `spare_lost` writes the line again before its restart. A write-back answered with an error is taken to leave the line as stored before. |
+| Background writes | Until the ports show a device marking, the model accepts a scrub with or without the normal layout's demand record, because the design may still read the rank in the normal layout. A test that ends with a whole-rank sparing run going does not close its open reads (`doc/verification.rst`, Limits). |
+| Spared-line scrubs | `spare_patrol` fails on the model's check of demand and patrol scrubs on a rank being spared, and whether the model or the design is at fault is not known (`dv/tests/known_issues.txt`). |
+| Demand scrub records | A demand scrub's record changes no count, bucket, line counter or event and only enters an uncorrectable or unreadable line in the poison list, so a line corrected by its host read and found uncorrectable by its demand scrub counts as corrected only, and such a record lost at a full error manager input queue loses its poison entry without an overflow count. A line corrected on the failed group alone adds to the counts on every read without an event, and the tests mark devices with a partial write because the demand scrub of the marking read can read in either layout (`doc/verification.rst`, Error manager tests). |
+| Sparing rate | Each line in flight holds one of the 8 write contexts that its subchannel reserves for background sequences until the watermark passes it, so the engine reaches 0.177 lines a cycle in the unit testbench and 0.053 at the top level against one line every 4 cycles. More lines in flight would let OKAY lines above a failed line hold the whole reserve and stall its retry for good (`doc/microarchitecture.rst`). |
+| Lost lines | A line whose reverts all fail when a sparing pass stops is given up with `HF_EV_SPARE_LOST` and a poison entry but keeps its spared content, so its degraded reads miscorrect with a probability of about 2.4e-4 per line and then return wrong data without poison, which its demand scrub stores (`doc/interface.rst`, Lost lines). A lost event that finds the error manager's sparing input queue full is lost with its poison entry. |
 | Background slot | The scheduler of a subchannel holds one background request at a time, so a scrub parked on a hot line delays the sparing requests behind it until that line drains. A scrub of a line that sparing still holds locked ends at once without a write-back. |
-| Size | The full-size sum of the slices and shared units is 3,095,144 cells (`make synth`) against the plan's 0.8 M. The eight subchannel slices make up 2.2 M of it, and one corrector is about 69,000 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers by kind and the proposed reductions, of which the write-buffer wrapper change and the move of the B path's write records into a macro are applied. |
-| Layout | Of the 29 layout tops, 2 pass sign-off with the present SDC (every net routed, no DRC violation, no negative setup or hold slack at WC and BC), `hf_pnr_firewall` fails BC hold by 6.9 ps at a RAM macro's write data, 8 passed with the earlier SDC, whose port budgets were taken from the ideal clock edge, and 18 have no layout (`make pnr-report`, `doc/synthesis.rst`). `hf_pnr_sparing` and `hf_pnr_scrubber` were laid out before their last RTL changes. `hf_pnr_host_port` (about 62,000 cells) and `hf_pnr_rdbuf_slots` (over 85,000) exceed one run and have no submodules to split on, and the glue of `hf_sched`, `hf_rdbuf`, `hf_corrector`, the slices and `hf_pmc_top` is in no layout top. The macros have one Liberty view for both corners. |
+| Size | The full-size sum of the slices and shared units is 3,095,144 cells (`make synth`) against the plan's 0.8 M, 2.2 M of it in the eight subchannel slices, with one corrector at about 69,000 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers and the proposed reductions, two of which are applied. |
+| Layout | Of the 29 layout tops, 2 pass sign-off with the present SDC, `hf_pnr_firewall` fails BC hold by 6.9 ps at a RAM macro's write data (`config.mk` now repairs hold to a 20 ps margin, not yet run), 8 passed with an earlier SDC and 18 have no layout. `hf_pnr_host_port` and `hf_pnr_rdbuf_slots` exceed one run, the glue of the split units is in no layout top, and the macros have one Liberty view for both corners (`doc/synthesis.rst`, Layout results). |
 | Gate-level checks | The X-start reset check (`make gate-xreset`) did not finish, because Icarus needs more than 8.8 GB for the 768,419-cell netlist of the two-host, two-subchannel build. The gate-level top-level test was not run, because the top-level testbench is fixed to the shipped configuration and `hf_pmc_top`. |
 | Timing | Unit slacks are measured after buffering without placement or wires. `make synth` was not run again after this release's RTL changes, so its figures predate them. |
-| Error manager input queues | A record storm beyond one device update per cycle overflows the per-source input queues (four records per subchannel). The lost events are counted in the overflow record, but their counts and poison entries are lost. An uncorrectable line is one update, so only corrected lines that touch several devices can cause such a storm from one subchannel. |
+| Error manager input queues | A record storm beyond one device update per cycle overflows the per-source input queues (four records per subchannel), and the lost events are counted in the overflow record but their counts and poison entries are lost. An uncorrectable line is one update, so only corrected lines that touch several devices can cause such a storm from one subchannel. |
 | Write contexts with several silent hosts | Four hosts that all withhold response credits can hold 64 write contexts of a subchannel, more than the 56 that host traffic may use, and then stall writes there for every host. One silent host cannot. |
 | Bank conflicts | With every subchannel on one write buffer bank the round-robin wait reaches 7 cycles, not the single retry cycle the plan assumed. |
-| Mutants | M067 survives with neither a test nor a finished proof and is listed in `dv/mutants/known_survivors.tsv`, which is not a waiver. Its eqy proof in `hf_sched` proved all 9,592 partitions but was stopped by its 3,000 s limit before eqy wrote its summary. M010, the reset value of the timeout sweep pointer, is killed only by the host port testbench's check of the timeout response cycle against the sweep order of the microarchitecture description, because the interface specification's timeout bounds hold for the mutant too. M002 and M040 are waived with written reasons and no formal proof (`dv/mutants/waivers.tsv`). M016 is proved equivalent only at a reduced tracker size, and M044 only at two hosts and eight contexts. M019, M023, M025 and M026 left the table as line-gone and M065 as a no-build, and two draws added M066 to M070. M052 is proved only in `hf_pool_map` with the table macro split into a black-box array and its read register. M055 is killed only while `scrub_en` is held set across `rst_ni` in the unit test. Each row runs its own test and seed first, which saved much less processor time than the 2,500 s aimed at. Mutant models are now compiled as one file with the Verilator runtime objects reused, and the host port testbench is verilated at `-O0`. The stage still misses the 3,500 processor seconds aimed at: 43 of its 63 rows took 5,361 processor seconds in builds and runs and 392 in eqy (`scripts/mutants.py run` with the `make ci` options, three mutants at a time, on a loaded eight-core machine), and the regs, scrub, sparing and subch rows and M052 were not measured (see `doc/mutants.rst`, Run time). |
-| Formal proofs | The tag proof shows at most one response per acceptance and that a tag stays busy until answered, for one watched tag with at most two copies in flight, but not that every busy tag is answered. The port reset bound is proved relative to an assumed retirement time of the return path, and its lag only at an ingress depth of 2. The order and revert proofs cover the check stage and the context tables at two or three contexts of each kind, and the revert proof assumes that the sparing engine never marks a lock held in the cycle that releases it. The ownership proof covers one table word through a RAM model, the bounded wait two hosts only, and the tracker proof assumes legal frees (`doc/verification.rst`, Formal proofs). |
-| Coverage | Four of the 159 cover points stay missed and are listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` reports as KNOWN: a scrub meeting a sparing lock (`scrub_yields_to_spare`), which `spare_patrol` did not reach, and the background free and release queues and the event source queues of the error manager, never seen full and not shown unable to fill. Three queues that cannot fill (write data fetch, merge and order queues) have their points excluded and replaced by assertions (`doc/verification.rst`, Queues that cannot fill). The other points listed before are hit by the changed `timeout`, `prst_abort` and `prst_drain` tests and the new `rmw_backup`, `spare_patrol` and `spare_merge`, as `make coverage` reported on the data of a full `make test-top` of both builds of this release. The instrumented models are about a third larger, and long tests take about two and a half times the processor time measured before on a loaded machine. |
-| Random test | `random_all` spaces its window commits, because the host models' map-order check holds for one commit at a time, and arms only repeating injections, because the model applies a once-injection to the first matching write sent, not the first one encoded. About a tenth of its reads hit lines the model no longer knows after port resets, commits and write errors, and are checked for status only. Its eight default-build seeds and four minimal-build seeds pass. |
-| CI time | `.ci/run` misses its two-core target. One two-core run (`taskset -c 0,1`, two job slots) of a tree before the last merges was stopped at 107 minutes as its mutant stage began, after 11,622 processor seconds of finished stages, so on a two-core machine it would also pass the two-hour limit (`doc/verification.rst`, Two-core run). The last eight-core run of this release, with other work beside it, took 3,048 s in its longest top-level stage alone, and its finished stages before the mutant stage used 10,893 processor seconds. |
-| Mutant builds | Each mutant's model is compiled as one file, and the sparing testbench's file takes about 4.5 GB in gcc. In the last eight-core CI run, with other work beside it, M058's compile was killed by the kernel for lack of memory, and the runner reported the row as no-build, which does not fail `make mutants-ci`. A build killed by the system is not a mutant that Verilator rejects, and the runner does not yet tell the two apart, so such a row goes untested without failing the stage. M058 was killed in CI before its line changed. On the changed line it ran past the earlier 20-minute limit in a check run on the loaded machine, so its outcome on the present line is not known. |
+| Mutants | M067 survives with neither a test nor a finished proof (`dv/mutants/known_survivors.tsv`, not a waiver), and M002 and M040 are waived without a formal proof. Several rows are killed or proved only in a narrowed setting, and the stage misses the 3,500 processor seconds aimed at (`doc/mutants.rst`, Outcomes and Run time). |
+| Mutant builds | The runner reports a mutant compile that the system killed for lack of memory as no-build, which does not fail `make mutants-ci`. This happened to M058 in the last CI run, so its outcome on its present line is not known (`doc/mutants.rst`, Outcomes). |
+| Formal proofs | The tag proof does not show that every busy tag is answered, and the port reset bound is proved relative to an assumed retirement time of the return path. The other proofs hold at small sizes and under stated assumptions on their inputs (`doc/verification.rst`, Formal proofs). |
+| Coverage | Four of the 159 cover points stay missed and are listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` reports as KNOWN. Three points of queues that cannot fill are excluded and replaced by assertions (`doc/verification.rst`, Coverage results). |
+| Random test | `random_all` spaces its window commits and arms only repeating injections so that the model's predictions stay exact, and about a tenth of its reads are checked for status only (`doc/verification.rst`, Random test of every mechanism). |
+| CI time | `.ci/run` misses its 30-minute aim on eight cores, and on two cores it would pass the two-hour limit: one two-core run was stopped at 107 minutes as its mutant stage began (`doc/verification.rst`, CI time). |
 | Murphi models | Cut to fit five minutes. Tag generations and port reset are in neither model (`doc/models.rst`). |
