@@ -832,12 +832,12 @@ Add ``+trace_subch=S +trace_line=L`` (L in hexadecimal) to print every AR, AW
 and B of one line. The runs below were made one at a time at a load average
 of about 10.
 
-======= ========== ======================================= ===================================================
-Build   Seeds      Result                                  Wall time
-======= ========== ======================================= ===================================================
-default 81 to 88   all pass, 209,727 to 269,816 checks     95 to 107 s
-minimal 81 to 84   all pass, 201,109 to 221,830 checks     73 to 102 s
-======= ========== ======================================= ===================================================
+======= ======== =================================== =========================================================
+Build   Seeds    Result                              Wall time
+======= ======== =================================== =========================================================
+default 81 to 88 all pass, 209,727 to 269,816 checks 95 to 107 s
+minimal 81 to 84 all pass, 201,109 to 221,830 checks 73 to 102 s
+======= ======== =================================== =========================================================
 
 In the default runs 6.7% to 11.1% of the reads met a line that the model no
 longer knew (after a write in flight at a port reset or a window commit, or a
@@ -946,13 +946,13 @@ storm       Six hosts keep their queues full of reads of one line while a scrub,
             within 32 cycles of the return of the last earlier read and finish within 350 cycles
 =========== ==================================================================================================
 
-================================================= =============== ============================================
-Figure (``make test-subch``)                      Bound           Measured
-================================================= =============== ============================================
-Storm, issue after the last earlier read returned 32 cycles       8 and 8
-Storm, request taken to completion                350 cycles      112 (scrub), 129 (spare)
-Spare, cycles line 5 kept its lock after its B    at least 150    863
-================================================= =============== ============================================
+================================================= ============ ===============================================
+Figure (``make test-subch``)                      Bound        Measured
+================================================= ============ ===============================================
+Storm, issue after the last earlier read returned 32 cycles    8 and 8
+Storm, request taken to completion                350 cycles   112 (scrub), 129 (spare)
+Spare, cycles line 5 kept its lock after its B    at least 150 863
+================================================= ============ ===============================================
 
 Corrector
 ~~~~~~~~~
@@ -1201,29 +1201,21 @@ Three of the queues that carry ``queue_full`` cannot fill by construction.
 Their cover points are excluded, and each is replaced by a concurrent
 assertion in the unit, so every test checks the argument.
 
-=========================== ============================================== ===================================
-Queue                       Why it cannot fill                             Assertion
-=========================== ============================================== ===================================
-Write data fetch queue      Write buffer data returns exactly 2 cycles     ``a_fetch_timing``,
-(``u_fetch_fifo`` of        after its grant, so at most 2 of the 3         ``a_fetch_count``
-``hf_sched_issue``)         entries are ever in use
-Merge queue (``u_merge`` of Every merge slot belongs to a partial write,   ``a_merge_wctx_bound``,
-``hf_rdbuf_release``)       scrub or sparing sequence (opcode              ``a_merge_never_full``
-                            ``HF_OP_WR_PTL``), which holds one write
-                            context from its issue until after its
-                            write-back has left the merge unit. The 64
-                            write contexts bound the 128 entries
-Order queue (``u_order`` of The release waits only for a slot that is in   ``a_order_never_full``
-``hf_rdbuf_slots``)         the corrector. While a line waits for the
-                            corrector's input, nothing behind it is
-                            written, and once it is taken it returns
-                            within the corrector's latency (29 to 44
-                            cycles in ``make test-corr``), because the
-                            corrector takes at most one line every 4
-                            cycles and its output is never stalled. At
-                            most one line arrives per cycle, so the queue
-                            holds about 50 of its 128 entries at most
-=========================== ============================================== ===================================
+* Write data fetch queue (``u_fetch_fifo`` of ``hf_sched_issue``, asserted by
+  ``a_fetch_timing`` and ``a_fetch_count``). Write buffer data returns exactly
+  2 cycles after its grant, so at most 2 of the 3 entries are ever in use.
+* Merge queue (``u_merge`` of ``hf_rdbuf_release``, asserted by
+  ``a_merge_wctx_bound`` and ``a_merge_never_full``). Every merge slot belongs
+  to a partial write, scrub or sparing sequence (opcode ``HF_OP_WR_PTL``),
+  which holds one write context from its issue until after its write-back has
+  left the merge unit. The 64 write contexts bound the 128 entries.
+* Order queue (``u_order`` of ``hf_rdbuf_slots``, asserted by
+  ``a_order_never_full``). The release waits only for a slot that is in the
+  corrector. While a line waits for the corrector's input, nothing behind it
+  is written, and once it is taken it returns within the corrector's latency
+  (29 to 44 cycles in ``make test-corr``), because the corrector takes at most
+  one line every 4 cycles and its output is never stalled. At most one line
+  arrives per cycle, so the queue holds about 50 of its 128 entries at most.
 
 The order queue argument rests on the corrector's latency, which is measured
 and asserted (48 cycles) only for a line that enters an empty corrector.
@@ -1272,15 +1264,15 @@ Coverage results
 ``make coverage`` on the data of a full ``make test-top`` of both builds
 reported these figures.
 
-================================== ========== ================================================================
-Figure                             Goal       Measured
-================================== ========== ================================================================
-Line points of ``rtl/``, default   90%        98.3%
-Branch points of ``rtl/``, default 90%        97.9%
-Line points of ``rtl/``, minimal   90%        97.9%
-Branch points of ``rtl/``, minimal 90%        94.1%
-Cover points, both builds          all        152 of 159, 4 known misses, 3 excluded
-================================== ========== ================================================================
+================================== ==== ======================================================================
+Figure                             Goal Measured
+================================== ==== ======================================================================
+Line points of ``rtl/``, default   90%  98.3%
+Branch points of ``rtl/``, default 90%  97.9%
+Line points of ``rtl/``, minimal   90%  97.9%
+Branch points of ``rtl/``, minimal 90%  94.1%
+Cover points, both builds          all  152 of 159, 4 known misses, 3 excluded
+================================== ==== ======================================================================
 
 The four known misses, listed with their reasons in
 ``dv/cover/known_misses.txt``, are:
@@ -1353,17 +1345,17 @@ seconds in all). A proof that reaches ``FORMAL_TIMEOUT`` (900 s of processor
 time by default) fails the target. The time on a two-core machine was not
 measured.
 
-========= ======== ============= ============= ===============================================================
-Proof     Wall (s) Processor (s) Loaded wall   Loaded processor
-========= ======== ============= ============= ===============================================================
-order     26       26            113           34
-revert    69       68            347           109
-tracker   7        7             25            7
-ownership 33       32            93            33
-progress  3        3             11            2
-tags      198      161           486           172
-reset     108      100           375           114
-========= ======== ============= ============= ===============================================================
+========= ======== ============= =========== =================================================================
+Proof     Wall (s) Processor (s) Loaded wall Loaded processor
+========= ======== ============= =========== =================================================================
+order     26       26            113         34
+revert    69       68            347         109
+tracker   7        7             25          7
+ownership 33       32            93          33
+progress  3        3             11          2
+tags      198      161           486         172
+reset     108      100           375         114
+========= ======== ============= =========== =================================================================
 
 Same-line order
 ~~~~~~~~~~~~~~~
