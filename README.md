@@ -87,7 +87,7 @@ packages galois and reedsolo.
 | Corrector latency, input handshake to output valid | at most 48 cycles | 29 (normal layout) and 22 (erasure) at one line every 4 cycles, 44 with lines offered every cycle | `make test-corr` |
 | Corrector accept rate with lines offered every cycle | at least one line every 4 cycles | 0.250 lines per cycle | `make test-corr` |
 | Every single-device error pattern corrected | all | every single-symbol error at all 80 positions, 10,000 patterns of 1 to 8 symbols per device, and every failed device in erasure mode with up to 4 more errors, against the C codec | `make test-corr` |
-| Two-device miscorrections against theory, 500,000 trials each | agreement within statistics | normal layout 0 (1.5e-9 expected), failed device plus one garbled device 120 (117.9 expected) | `make test-corr` |
+| Two-device miscorrections against theory, 500,000 trials each | agreement within statistics | normal layout 0 (0.0008 expected), failed device plus one garbled device 120 (117.9 expected) | `make test-corr` |
 | Responses per cycle of hosts 1 to 7 while host 0 withholds its response credits | no more than 10% below the run without host 0 | 5.85 without, 6.18 with | `make test-top` (withhold) |
 | Port reset under full traffic, request to done, abort mode / drain mode / lowest-weight host in drain mode with a garbled device | at most 2,048 cycles | 180 / 241 / 207 cycles | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
 | Other hosts' responses per cycle in the same window, with the reset against without it | at most 10% lower | 5.0%, 1.1% and 1.9% higher | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
@@ -133,7 +133,7 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 | Sparing rate | Each line in flight holds one of the 8 write contexts that its subchannel reserves for background sequences until the watermark passes it, so the engine reaches 0.177 lines a cycle in the unit testbench and 0.053 at the top level against one line every 4 cycles. More lines in flight would let OKAY lines above a failed line hold the whole reserve and stall its retry for good (`doc/microarchitecture.rst`). |
 | Lost lines | A line whose reverts all fail when a sparing pass stops is given up with `HF_EV_SPARE_LOST` and a poison entry but keeps its spared content, so its degraded reads miscorrect with a probability of about 2.4e-4 per line and then return wrong data without poison, which its demand scrub stores (`doc/interface.rst`, Lost lines). A lost event that finds the error manager's sparing input queue full is lost with its poison entry. |
 | Background slot | The scheduler of a subchannel holds one background request at a time, so a scrub parked on a hot line delays the sparing requests behind it until that line drains. A scrub of a line that sparing still holds locked ends at once without a write-back. |
-| Size | The full-size sum of the slices and shared units is 3,095,144 cells (`make synth`) against the plan's 0.8 M, 2.2 M of it in the eight subchannel slices, with one corrector at about 69,000 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers and the proposed reductions, two of which are applied. |
+| Size | The full-size sum of the slices and shared units is 3,095,144 cells (`make synth`) against the plan's 0.8 M, 2.2 M of it in the eight subchannel slices, with one corrector at 67,390 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers and the proposed reductions, two of which are applied. |
 | Layout | Of the 29 layout tops, 2 pass sign-off with the present SDC, `hf_pnr_firewall` fails BC hold by 6.9 ps at a RAM macro's write data (`config.mk` now repairs hold to a 20 ps margin, not yet run), 8 passed with an earlier SDC and 18 have no layout. `hf_pnr_host_port` and `hf_pnr_rdbuf_slots` exceed one run, the glue of the split units is in no layout top, and the macros have one Liberty view for both corners (`doc/synthesis.rst`, Layout results). |
 | Gate-level checks | The X-start reset check (`make gate-xreset`) did not finish, because Icarus needs more than 8.8 GB for the 768,419-cell netlist of the two-host, two-subchannel build. The gate-level top-level test was not run, because the top-level testbench is fixed to the shipped configuration and `hf_pmc_top`. |
 | Timing | Unit slacks are measured after buffering without placement or wires. `make synth` was not run again after this release's RTL changes, so its figures predate them. |
