@@ -84,9 +84,23 @@ module hf_rdbuf
     output logic [HF_HOST_W-1:0] wr_err_host_o
 );
 
-  // Fast check output
+  // Fast check
+  logic chk_in_valid;
+  chk_in_t chk_in;
   logic chk_valid;
   chk_meta_t chk_meta;
+  chk_line_t chk_line;
+  // The corrector returns data bytes only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [HF_CHECK_W-1:0] chk_check;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Corrector
+  logic corr_in_valid;
+  logic corr_in_ready;
+  corr_in_t corr_in;
+  logic corr_out_valid;
+  corr_out_t corr_out;
 
   // Release and completions
   logic release_valid;
@@ -118,8 +132,15 @@ module hf_rdbuf
       .rd_issue_ctx_i    (rd_issue_ctx_i),
       .rd_issue_meta_i   (rd_issue_meta_i),
       .host_retire_i     (host_retire_i),
-      .chk_valid_o       (chk_valid),
-      .chk_meta_o        (chk_meta),
+      .chk_in_valid_o    (chk_in_valid),
+      .chk_in_o          (chk_in),
+      .chk_valid_i       (chk_valid),
+      .chk_i             (chk_line),
+      .corr_in_valid_o   (corr_in_valid),
+      .corr_in_ready_i   (corr_in_ready),
+      .corr_in_o         (corr_in),
+      .corr_out_valid_i  (corr_out_valid),
+      .corr_out_i        (corr_out),
       .rec_valid_o       (rec_valid_o),
       .rec_o             (rec_o),
       .release_valid_o   (release_valid),
@@ -129,6 +150,51 @@ module hf_rdbuf
       .slot_rdata_o      (slot_rdata),
       .slot_state_o      (slot_state),
       .slot_failed_only_o(slot_failed_only)
+  );
+
+  // Run the fast check
+  hf_ecc_check #(
+      .meta_t(chk_meta_t)
+  ) u_check (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .in_valid_i     (chk_in_valid),
+      .in_data_i      (chk_in.data),
+      .in_user_i      (chk_in.user),
+      .in_resp_i      (chk_in.resp),
+      .in_layout_i    (chk_in.meta.meta.layout),
+      .in_meta_i      (chk_in.meta),
+      .out_valid_o    (chk_valid),
+      .out_data_o     (chk_line.data),
+      .out_check_o    (chk_check),
+      .out_remainder_o(chk_line.remainder),
+      .out_chk_o      (chk_line.result),
+      .out_meta_o     (chk_meta)
+  );
+
+  assign chk_line.meta = chk_meta;
+
+  // Correct lines in arrival order
+  hf_corrector #(
+      .Cfg   (Cfg),
+      .meta_t(chk_meta_t)
+  ) u_corrector (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .in_valid_i       (corr_in_valid),
+      .in_ready_o       (corr_in_ready),
+      .in_data_i        (corr_in.data),
+      .in_check_i       ('0),
+      .in_remainder_i   (corr_in.remainder),
+      .in_layout_i      (corr_in.meta.meta.layout),
+      .in_meta_i        (corr_in.meta),
+      .out_valid_o      (corr_out_valid),
+      .out_ready_i      (1'b1),
+      .out_data_o       (corr_out.data),
+      .out_uncorr_o     (corr_out.uncorr),
+      .out_dev_count_o  (corr_out.dev_count),
+      .out_failed_only_o(corr_out.failed_only),
+      .out_meta_o       (corr_out.meta)
   );
 
   // Leave line matching and report the access done

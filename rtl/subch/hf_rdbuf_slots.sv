@@ -24,9 +24,20 @@ module hf_rdbuf_slots
 
     input logic [Cfg.NumHosts-1:0] host_retire_i,
 
+    // Captured beats to the fast check
+    output logic    chk_in_valid_o,
+    output chk_in_t chk_in_o,
+
     // Fast check result of every line
-    output logic      chk_valid_o,
-    output chk_meta_t chk_meta_o,
+    input logic      chk_valid_i,
+    input chk_line_t chk_i,
+
+    // Lines to and from the corrector
+    output logic      corr_in_valid_o,
+    input  logic      corr_in_ready_i,
+    output corr_in_t  corr_in_o,
+    input  logic      corr_out_valid_i,
+    input  corr_out_t corr_out_i,
 
     // Corrected, uncorrectable and AXI error lines
     output logic         rec_valid_o,
@@ -52,14 +63,6 @@ module hf_rdbuf_slots
   localparam int unsigned FlightW = 2;
   localparam int unsigned OrderCountW = $clog2(NumSlots + 1);
 
-  // Checked line on its way into the slot
-  typedef struct packed {
-    chk_meta_t             meta;
-    hf_chk_e               result;
-    logic [HF_DATA_W-1:0]  data;
-    logic [HF_CHECK_W-1:0] remainder;
-  } arrival_t;
-
   // R capture and record lookup
   logic r_valid_q;
   logic [HF_RCTX_W-1:0] r_slot_q;
@@ -67,44 +70,23 @@ module hf_rdbuf_slots
   logic [HF_CHECK_W-1:0] r_user_q;
   logic [1:0] r_resp_q;
   hf_rd_meta_t rec_meta;
-  chk_meta_t chk_in_meta;
 
-  // Check output
-  logic chk_valid;
-  logic [HF_DATA_W-1:0] chk_data;
-  hf_chk_e chk_result;
-  // The corrector returns data bytes only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [HF_CHECK_W-1:0] chk_check;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [HF_CHECK_W-1:0] chk_remainder;
-  chk_meta_t chk_meta;
+  // Check in flight
   logic chk_mid_valid_q;
   logic [FlightW:0] r_in_flight;
 
   // Arrival queue, used while the slot write port is taken
-  arrival_t chk_arrival;
-  arrival_t arrival;
-  arrival_t arrival_head;
+  chk_line_t arrival;
+  chk_line_t arrival_head;
   logic arrival_valid;
   logic arrival_push;
   logic arrival_pop;
   logic arrival_full;
   logic arrival_empty;
   logic [ArrivalCountW-1:0] arrival_count;
+  logic arrival_skip_corr;
   logic arrival_to_corr;
   logic arrival_write;
-
-  // Corrector
-  logic corr_in_valid;
-  logic arrival_skip_corr;
-  logic corr_in_ready;
-  logic corr_out_valid;
-  logic [HF_DATA_W-1:0] corr_out_data;
-  logic corr_out_uncorr;
-  logic [HF_DEVICES-1:0][HF_DEV_CNT_W-1:0] corr_out_dev_count;
-  logic corr_out_failed_only;
-  chk_meta_t corr_out_meta;
 
   // Slot write
   hf_line_st_e line_state;
@@ -147,7 +129,7 @@ module hf_rdbuf_slots
 
   // Take R only when the arrival queue can hold every beat already in the check
   assign r_in_flight = (FlightW + 1)'(r_valid_q) + (FlightW + 1)'(chk_mid_valid_q) +
-                       (FlightW + 1)'(chk_valid);
+                       (FlightW + 1)'(chk_valid_i);
   assign r_ready_o = (ArrivalCountW + 1)'(arrival_count) + (ArrivalCountW + 1)'(r_in_flight) <
                      (ArrivalCountW + 1)'(ArrivalDepth);
 
@@ -171,40 +153,17 @@ module hf_rdbuf_slots
     end
   end
 
-  // Run the fast check
-  assign chk_in_meta.slot = r_slot_q;
-  assign chk_in_meta.meta = rec_meta;
-
-  hf_ecc_check #(
-      .meta_t(chk_meta_t)
-  ) u_check (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .in_valid_i     (r_valid_q),
-      .in_data_i      (r_data_q),
-      .in_user_i      (r_user_q),
-      .in_resp_i      (r_resp_q),
-      .in_layout_i    (rec_meta.layout),
-      .in_meta_i      (chk_in_meta),
-      .out_valid_o    (chk_valid),
-      .out_data_o     (chk_data),
-      .out_check_o    (chk_check),
-      .out_remainder_o(chk_remainder),
-      .out_chk_o      (chk_result),
-      .out_meta_o     (chk_meta)
-  );
-
-  assign chk_valid_o = chk_valid;
-  assign chk_meta_o = chk_meta;
+  // Send the beat to the fast check with its record
+  assign chk_in_valid_o = r_valid_q;
+  assign chk_in_o.meta.slot = r_slot_q;
+  assign chk_in_o.meta.meta = rec_meta;
+  assign chk_in_o.data = r_data_q;
+  assign chk_in_o.user = r_user_q;
+  assign chk_in_o.resp = r_resp_q;
 
   // Write every line into its slot on arrival, through the queue when the port is taken
-  assign chk_arrival.meta = chk_meta;
-  assign chk_arrival.result = chk_result;
-  assign chk_arrival.data = chk_data;
-  assign chk_arrival.remainder = chk_remainder;
-
-  assign arrival_valid = chk_valid || !arrival_empty;
-  assign arrival = arrival_empty ? chk_arrival : arrival_head;
+  assign arrival_valid = chk_valid_i || !arrival_empty;
+  assign arrival = arrival_empty ? chk_i : arrival_head;
 
   // Decide whether the line needs the corrector
   // A plain read of a retiring host is discarded at its port, so it skips the corrector. Merge
@@ -213,20 +172,21 @@ module hf_rdbuf_slots
                              host_retire_i[HostIdxW'(arrival.meta.meta.host)];
   assign arrival_to_corr = arrival.result == HF_CHK_CORRECT && !arrival_skip_corr;
 
-  assign corr_in_valid = arrival_valid && arrival_to_corr && !corr_out_valid;
-  assign arrival_write = arrival_valid && !corr_out_valid && (!arrival_to_corr || corr_in_ready);
+  assign corr_in_valid_o = arrival_valid && arrival_to_corr && !corr_out_valid_i;
+  assign arrival_write = arrival_valid && !corr_out_valid_i &&
+                         (!arrival_to_corr || corr_in_ready_i);
   assign arrival_pop = arrival_write && !arrival_empty;
-  assign arrival_push = chk_valid && !(arrival_write && arrival_empty);
+  assign arrival_push = chk_valid_i && !(arrival_write && arrival_empty);
 
   hf_fifo #(
-      .T    (arrival_t),
+      .T    (chk_line_t),
       .Depth(ArrivalDepth)
   ) u_arrival (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .push_i     (arrival_push),
-      .push_data_i(chk_arrival),
+      .push_data_i(chk_i),
       .full_o     (arrival_full),
       .pop_i      (arrival_pop),
       .pop_data_o (arrival_head),
@@ -234,28 +194,10 @@ module hf_rdbuf_slots
       .count_o    (arrival_count)
   );
 
-  // Correct lines in arrival order
-  hf_corrector #(
-      .Cfg   (Cfg),
-      .meta_t(chk_meta_t)
-  ) u_corrector (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .in_valid_i       (corr_in_valid),
-      .in_ready_o       (corr_in_ready),
-      .in_data_i        (arrival.data),
-      .in_check_i       ('0),
-      .in_remainder_i   (arrival.remainder),
-      .in_layout_i      (arrival.meta.meta.layout),
-      .in_meta_i        (arrival.meta),
-      .out_valid_o      (corr_out_valid),
-      .out_ready_i      (1'b1),
-      .out_data_o       (corr_out_data),
-      .out_uncorr_o     (corr_out_uncorr),
-      .out_dev_count_o  (corr_out_dev_count),
-      .out_failed_only_o(corr_out_failed_only),
-      .out_meta_o       (corr_out_meta)
-  );
+  // Pass lines to the corrector in arrival order
+  assign corr_in_o.meta = arrival.meta;
+  assign corr_in_o.data = arrival.data;
+  assign corr_in_o.remainder = arrival.remainder;
 
   // Map the verdict to the line state, a corrector line is final only when it returns
   always_comb begin
@@ -267,20 +209,20 @@ module hf_rdbuf_slots
   end
 
   // Give the corrected line the write port first
-  assign slot_we = corr_out_valid || arrival_write;
-  assign slot_waddr = corr_out_valid ? corr_out_meta.slot : arrival.meta.slot;
-  assign slot_wdata.meta = corr_out_valid ? corr_out_meta.meta : arrival.meta.meta;
-  assign slot_wdata.data = corr_out_valid ? corr_out_data : arrival.data;
+  assign slot_we = corr_out_valid_i || arrival_write;
+  assign slot_waddr = corr_out_valid_i ? corr_out_i.meta.slot : arrival.meta.slot;
+  assign slot_wdata.meta = corr_out_valid_i ? corr_out_i.meta.meta : arrival.meta.meta;
+  assign slot_wdata.data = corr_out_valid_i ? corr_out_i.data : arrival.data;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned i = 0; i < NumSlots; i++) slot_state_q[i] <= HF_LINE_CLEAN;
       slot_wait_q        <= '0;
       slot_failed_only_q <= '0;
-    end else if (corr_out_valid) begin
-      slot_state_q[corr_out_meta.slot] <= corr_out_uncorr ? HF_LINE_UNCORR : HF_LINE_CORRECTED;
-      slot_wait_q[corr_out_meta.slot] <= 1'b0;
-      slot_failed_only_q[corr_out_meta.slot] <= corr_out_failed_only && !corr_out_uncorr;
+    end else if (corr_out_valid_i) begin
+      slot_state_q[corr_out_i.meta.slot] <= corr_out_i.uncorr ? HF_LINE_UNCORR : HF_LINE_CORRECTED;
+      slot_wait_q[corr_out_i.meta.slot] <= 1'b0;
+      slot_failed_only_q[corr_out_i.meta.slot] <= corr_out_i.failed_only && !corr_out_i.uncorr;
     end else if (arrival_write) begin
       slot_state_q[arrival.meta.slot]       <= line_state;
       slot_wait_q[arrival.meta.slot]        <= arrival_to_corr;
@@ -309,19 +251,19 @@ module hf_rdbuf_slots
   // Record corrector results and AXI read errors as they are written
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) rec_valid_q <= 1'b0;
-    else rec_valid_q <= corr_out_valid || (arrival_write && arrival.result == HF_CHK_AXI_ERR);
+    else rec_valid_q <= corr_out_valid_i || (arrival_write && arrival.result == HF_CHK_AXI_ERR);
   end
 
   always_ff @(posedge clk_i) begin
-    if (corr_out_valid) begin
-      rec_q.kind        <= corr_out_meta.meta.kind;
-      rec_q.demand      <= corr_out_meta.meta.demand;
-      rec_q.host        <= corr_out_meta.meta.host;
-      rec_q.line        <= corr_out_meta.meta.line;
-      rec_q.uncorr      <= corr_out_uncorr;
+    if (corr_out_valid_i) begin
+      rec_q.kind        <= corr_out_i.meta.meta.kind;
+      rec_q.demand      <= corr_out_i.meta.meta.demand;
+      rec_q.host        <= corr_out_i.meta.meta.host;
+      rec_q.line        <= corr_out_i.meta.meta.line;
+      rec_q.uncorr      <= corr_out_i.uncorr;
       rec_q.axi_err     <= 1'b0;
-      rec_q.dev_count   <= corr_out_dev_count;
-      rec_q.failed_only <= corr_out_failed_only;
+      rec_q.dev_count   <= corr_out_i.dev_count;
+      rec_q.failed_only <= corr_out_i.failed_only;
     end else if (arrival_write) begin
       rec_q.kind        <= arrival.meta.meta.kind;
       rec_q.demand      <= arrival.meta.meta.demand;
@@ -379,7 +321,7 @@ module hf_rdbuf_slots
         slot_busy_q[slot_raddr_i]   <= 1'b0;
         slot_filled_q[slot_raddr_i] <= 1'b0;
       end
-      if (chk_valid) slot_filled_q[chk_meta.slot] <= 1'b1;
+      if (chk_valid_i) slot_filled_q[chk_i.meta.slot] <= 1'b1;
     end
   end
 
@@ -400,7 +342,11 @@ module hf_rdbuf_slots
                    rd_issue_valid_i |-> !slot_busy_q[rd_issue_ctx_i]);
   a_slot_fill_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   chk_valid |-> slot_busy_q[chk_meta.slot] && !slot_filled_q[chk_meta.slot]);
+                   chk_valid_i |-> slot_busy_q[chk_i.meta.slot] && !slot_filled_q[chk_i.meta.slot]);
+
+  // The R flow control counts exactly two check stages
+  a_chk_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_valid_i == $past(chk_mid_valid_q));
   a_rctx_free_filled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    slot_re_i |-> slot_busy_q[slot_raddr_i] && slot_filled_q[slot_raddr_i]);
@@ -424,10 +370,10 @@ module hf_rdbuf_slots
   // Corrected lines return to slots that wait for them, one result per line
   a_corr_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   corr_out_valid |-> slot_wait_q[corr_out_meta.slot]);
+                   corr_out_valid_i |-> slot_wait_q[corr_out_i.meta.slot]);
   a_corr_enter :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   corr_in_valid && corr_in_ready |-> !slot_wait_q[arrival.meta.slot]);
+                   corr_in_valid_o && corr_in_ready_i |-> !slot_wait_q[arrival.meta.slot]);
   a_release_final :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    release_valid |-> slot_filled_q[order_head.slot]);
