@@ -22,9 +22,20 @@ module hf_pnr_rdbuf_slots
 
     input logic [Cfg.NumHosts-1:0] host_retire_i,
 
+    // Captured beats to the fast check
+    output logic    chk_in_valid_o,
+    output chk_in_t chk_in_o,
+
     // Fast check result of every line
-    output logic      chk_valid_o,
-    output chk_meta_t chk_meta_o,
+    input logic      chk_valid_i,
+    input chk_line_t chk_i,
+
+    // Lines to and from the corrector
+    output logic      corr_in_valid_o,
+    input  logic      corr_in_ready_i,
+    output corr_in_t  corr_in_o,
+    input  logic      corr_out_valid_i,
+    input  corr_out_t corr_out_i,
 
     // Corrected, uncorrectable and AXI error lines
     output logic         rec_valid_o,
@@ -54,8 +65,15 @@ module hf_pnr_rdbuf_slots
       .rd_issue_ctx_i    (rd_issue_ctx_i),
       .rd_issue_meta_i   (rd_issue_meta_i),
       .host_retire_i     (host_retire_i),
-      .chk_valid_o       (chk_valid_o),
-      .chk_meta_o        (chk_meta_o),
+      .chk_in_valid_o    (chk_in_valid_o),
+      .chk_in_o          (chk_in_o),
+      .chk_valid_i       (chk_valid_i),
+      .chk_i             (chk_i),
+      .corr_in_valid_o   (corr_in_valid_o),
+      .corr_in_ready_i   (corr_in_ready_i),
+      .corr_in_o         (corr_in_o),
+      .corr_out_valid_i  (corr_out_valid_i),
+      .corr_out_i        (corr_out_i),
       .rec_valid_o       (rec_valid_o),
       .rec_o             (rec_o),
       .release_valid_o   (release_valid_o),
