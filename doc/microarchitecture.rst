@@ -334,10 +334,12 @@ it. Clean and poisoned lines take no extra cycle when the queue is empty.
 Which lines enter the corrector is decided by one expression
 (``arrival_to_corr``).
 
-``hf_rdbuf`` is built from three submodules:
+``hf_rdbuf`` holds the fast check (``hf_ecc_check``) and the corrector
+beside three submodules of its own:
 
-* ``hf_rdbuf_slots`` takes R, runs the fast check and the corrector, writes
-  the slots and their state, and releases slots in arrival order.
+* ``hf_rdbuf_slots`` takes R, passes each beat to the fast check and each line
+  that needs it to the corrector, writes the slots and their state, and
+  releases slots in arrival order.
 * ``hf_rdbuf_wrec`` keeps the write records, takes B and frees the write
   contexts.
 * ``hf_rdbuf_release`` holds the per-host ready, completion and removed-head
