@@ -55,3 +55,9 @@ depth 2
 [strategy pdr]
 use sby
 engine abc pdr
+
+# Prove every net as a whole instead of bit by bit. Bit by bit gave 9,592
+# partitions, a partition step of several minutes and one solver process
+# for each partition, and the proof did not finish within 50 minutes.
+[collect *]
+join *
