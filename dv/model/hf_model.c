@@ -128,6 +128,7 @@ struct mem_rec {
 struct err_rec {
     uint8_t rresp;
     uint8_t bresp;
+    uint8_t bresp_background;
     uint8_t bresp_once;
     uint8_t once_fired;
     int bresp_skip;
@@ -180,7 +181,6 @@ struct port_rec {
     uint8_t open;
     uint8_t need_write;
     uint8_t may_spare;
-    uint8_t may_revert;
     uint8_t place;
     uint8_t kind;
     uint8_t spared;
@@ -189,8 +189,7 @@ struct port_rec {
     uint8_t either;
     uint8_t lost;
     uint8_t patrol_ok;
-    uint8_t spare_lost;
-    uint16_t revert_errors;
+    uint16_t spare_errors;
     struct bg_read read[2];
 };
 
@@ -221,6 +220,7 @@ static struct table errors = {0, 0, 0, 0, sizeof(struct err_rec)};
 static struct table port = {0, 0, 0, 0, sizeof(struct port_rec)};
 static int follow[MAX_SUBCH][HF_FOLLOW_COUNT];
 static int spare_retries[MAX_SUBCH][4];
+static long long spare_given_up[MAX_SUBCH][4];
 static int follow_errors;
 static int background_present;
 static int32_t fault_epoch;
@@ -563,6 +563,9 @@ void hf_model_init(int hosts, int subch, int corrector_present)
     undo_log = NULL;
     memset(follow, 0, sizeof follow);
     memset(spare_retries, 0, sizeof spare_retries);
+    for (int s = 0; s < MAX_SUBCH; s++)
+        for (int r = 0; r < 4; r++)
+            spare_given_up[s][r] = -1;
     memset(patrol_next, 0, sizeof patrol_next);
     memset(mark_seen, 0, sizeof mark_seen);
     memset(mark_open, 0, sizeof mark_open);
@@ -765,19 +768,15 @@ static int is_zero(const uint8_t *bytes, int count)
 /* Placement of the codeword groups on the devices */
 #define PLACE_DIRECT 1
 #define PLACE_SPARED 2
-/* Stored spared and read degraded: a line whose revert was given up. Writes of such a line
-   land in the degraded layout, so every write match takes it as direct. */
-#define PLACE_LOST 4
 
-/* Placements the line may be stored in. On a rank being spared, a line that the sparing
-   engine has written back is spared, and any other line may still be. */
+/* Placements the line may be stored in. A line whose sparing write-back was answered OKAY is
+   spared for good, because a stopped pass reverts nothing. On a running rank any other line
+   may still be spared, and on a stopped rank it is degraded. */
 static int placements(int subch, uint32_t line)
 {
     int mask = hf_err_layouts(subch, line);
     const struct port_rec *a = (const struct port_rec *)table_find(&port, line_key(subch, line));
-    if (a && a->spare_lost)
-        return PLACE_LOST;
-    if (mask == (PLACE_DIRECT | PLACE_SPARED) && a && a->spared)
+    if (a && a->spared && hf_err_erased_device(subch, line) >= 0)
         return PLACE_SPARED;
     return mask;
 }
@@ -826,8 +825,8 @@ static int classify_as(int subch, uint32_t line, const struct version *v, int pl
     uint8_t rx[HF_RS_CODE_BYTES];
     uint8_t rem[HF_RS_CHECK_BYTES];
     struct read_report unused;
-    int store_kind = place_kind == PLACE_LOST ? PLACE_SPARED : place_kind;
-    int read_kind = place_kind == PLACE_LOST ? PLACE_DIRECT : place_kind;
+    int store_kind = place_kind;
+    int read_kind = place_kind;
     int checked = checked_bytes(read_kind);
 
     if (!report)
@@ -896,7 +895,7 @@ int hf_model_read_record(int subch, uint32_t line, int dev_count[HF_RS_DEVICES],
 
     if (rec->unknown || rec->count != 1)
         return -1;
-    for (int p = PLACE_DIRECT; p <= PLACE_LOST; p <<= 1) {
+    for (int p = PLACE_DIRECT; p <= PLACE_SPARED; p <<= 1) {
         if (!(mask & p))
             continue;
         int got = record_of[classify_in(subch, line, &rec->cand[0], p, out, &report)];
@@ -980,7 +979,7 @@ static int collect_outcomes(int s, uint32_t l, const struct line_rec *rec, struc
     int differ = 0;
     int n = 0;
     for (int c = 0; c < rec->count; c++) {
-        for (int p = PLACE_DIRECT; p <= PLACE_LOST; p <<= 1) {
+        for (int p = PLACE_DIRECT; p <= PLACE_SPARED; p <<= 1) {
             if (!(mask & p))
                 continue;
             read_outcome(s, l, &rec->cand[c], p, rec->maybe_poison, &out[n], &cls[n]);
@@ -1454,7 +1453,7 @@ int hf_mem_write(int subch, long long line, int id, const svBitVecVal *data,
 
     /* Decide the response first, so the model knows whether the line changes */
     struct err_rec *err = (struct err_rec *)table_find(&errors, line_key(subch, (uint32_t)line));
-    if (err && err->bresp) {
+    if (err && (err->bresp || (err->bresp_background && id >= HF_MODEL_BG_AWID_FIRST))) {
         resp = HF_AXI_RESP_SLVERR;
     } else if (err && err->bresp_once) {
         err->bresp_once = 0;
@@ -1477,10 +1476,6 @@ int hf_mem_write(int subch, long long line, int id, const svBitVecVal *data,
     if (resp != HF_AXI_RESP_OKAY)
         return resp;
 
-    /* A whole line written OKAY replaces the content of a lost line */
-    struct port_rec *a = (struct port_rec *)table_find(&port, line_key(subch, (uint32_t)line));
-    if (a)
-        a->spare_lost = 0;
     struct mem_rec *m = (struct mem_rec *)table_slot(&memory, line_key(subch, (uint32_t)line), &created);
     memcpy(m->data, wdata, sizeof m->data);
     memcpy(m->user, wuser, sizeof m->user);
@@ -1626,9 +1621,9 @@ static int check_line(int subch, uint32_t line, int *checked, int *reported)
     /* Accept any version the line may hold, in any placement it may have */
     int mask = placements(subch, line);
     for (int c = 0; c < rec->count; c++)
-        for (int p = PLACE_DIRECT; p <= PLACE_LOST; p <<= 1)
+        for (int p = PLACE_DIRECT; p <= PLACE_SPARED; p <<= 1)
             if ((mask & p) && line_matches(subch, line, rec, &rec->cand[c],
-                                           p == PLACE_LOST ? PLACE_SPARED : p, got))
+                                           p, got))
                 return 0;
 
     if ((*reported)++ < MAX_REPORTS) {
@@ -1684,6 +1679,16 @@ void hf_model_corrupt(int subch, long long line, int device, long long pattern)
     }
 }
 
+/* Answer every scrub and sparing write of a line with SLVERR, or none again; host writes of
+   the line are not affected */
+void hf_model_set_background_write_err(int subch, long long line, int enable)
+{
+    int created;
+    struct err_rec *err =
+        (struct err_rec *)table_slot(&errors, line_key(subch, (uint32_t)line), &created);
+    err->bresp_background = (uint8_t)(enable != 0);
+}
+
 /* Answer the next write of a line with SLVERR and leave the line as it was */
 void hf_model_set_write_err_once(int subch, long long line)
 {
@@ -1702,21 +1707,6 @@ void hf_model_set_write_err_after(int subch, long long line, int skip, int count
         (struct err_rec *)table_slot(&errors, line_key(subch, (uint32_t)line), &created);
     err->bresp_skip = skip;
     err->bresp_count = count;
-}
-
-/* Whether the line is lost, stored spared after its revert was given up */
-int hf_model_spare_lost(int subch, long long line)
-{
-    const struct port_rec *a =
-        (const struct port_rec *)table_find(&port, line_key(subch, (uint32_t)line));
-    return a ? a->spare_lost : 0;
-}
-
-/* A host read that waited on the lock of a line lost meanwhile reads it as it is now, and
-   reports that read to the error manager */
-void hf_model_lost_read(int host, int subch, long long line)
-{
-    hf_err_access(host, subch, (uint32_t)line, HF_SRC_HOST);
 }
 
 int hf_model_write_err_fired(int subch, long long line)
@@ -1781,7 +1771,7 @@ static int host_write_lands(int subch, uint32_t line, struct line_rec *rec,
             return 1;
         }
         for (int c = 0; c < count; c++) {
-            for (int place_kind = PLACE_DIRECT; place_kind <= PLACE_LOST; place_kind <<= 1) {
+            for (int place_kind = PLACE_DIRECT; place_kind <= PLACE_SPARED; place_kind <<= 1) {
                 if ((mask & place_kind) && word_matches(subch, line, &after[c], place_kind, got)) {
                     keep_written_data(subch, line, &after[c], place_kind, got);
                     p->landed = 1;
@@ -1806,7 +1796,7 @@ static int lost_write_lands(int subch, uint32_t line, struct line_rec *rec,
     if (*count < 2 && !a->lost)
         return 0;
     for (int c = 0; c < *count; c++)
-        for (int place_kind = PLACE_DIRECT; place_kind <= PLACE_LOST; place_kind <<= 1)
+        for (int place_kind = PLACE_DIRECT; place_kind <= PLACE_SPARED; place_kind <<= 1)
             if ((mask & place_kind) && word_matches(subch, line, &held[c], place_kind, got))
                 return 1;
     return 0;
@@ -1963,17 +1953,13 @@ static void read_background(int subch, uint32_t line, struct port_rec *a)
 
     close_quiet(subch, line, a);
     int mask = hf_err_layouts(subch, line);
-    a->may_spare = mask == (PLACE_DIRECT | PLACE_SPARED) && !a->spared && !a->spare_lost;
-    a->may_revert = mask == (PLACE_DIRECT | PLACE_SPARED) && a->spared;
+    a->may_spare = mask == (PLACE_DIRECT | PLACE_SPARED) && !a->spared;
 
     /* A scrub read with a demand record due is taken for that demand scrub, but a read that
        sparing may own counts as a sparing read. Decide it now, because the record may be
        reported only at the write-back, after the demand record was taken. */
     a->read_demand = (uint8_t)(!a->may_spare && a->due > 0);
-    a->place = (mask == PLACE_SPARED || (mask != PLACE_DIRECT && a->spared)) ? PLACE_SPARED
-                                                                             : PLACE_DIRECT;
-    if (a->spare_lost)
-        a->place = PLACE_LOST;
+    a->place = placements(subch, line) == PLACE_SPARED ? PLACE_SPARED : PLACE_DIRECT;
     a->need_write = 0;
     a->either = 0;
     a->kind = BG_OPEN;
@@ -2002,7 +1988,7 @@ static void read_background(int subch, uint32_t line, struct port_rec *a)
     }
 
     /* A read that sparing cannot own is a scrub from the start */
-    if (!a->may_spare && !a->may_revert) {
+    if (!a->may_spare) {
         attribute(subch, line, a);
         if (!a->need_write && !a->either && !ambiguous)
             a->open = 0;
@@ -2182,12 +2168,10 @@ static int inject_matches(int subch, uint32_t line)
 static int match_background(int subch, uint32_t line, const struct port_rec *a,
                             const struct version *held, int count, int any_group,
                             const uint8_t got[HF_RS_CODE_BYTES], int hit,
-                            struct version result[MAX_CAND], int *sparing, int *revert,
-                            int *layout)
+                            struct version result[MAX_CAND], int *sparing, int *layout)
 {
     int matched = 0;
     *sparing = 0;
-    *revert = 0;
     *layout = 0;
     for (int k = 0; k < (a->either ? 2 : 1) && matched == 0; k++) {
         const struct bg_read *r = a->read_known ? &a->read[k] : NULL;
@@ -2200,12 +2184,6 @@ static int match_background(int subch, uint32_t line, const struct port_rec *a,
                                           any_group, got, hit, &result[matched])) {
                 matched++;
                 *sparing = 1;
-            } else if (k == 0 && a->may_revert &&
-                       background_matches(subch, line, &held[c], r, a->place, PLACE_DIRECT, 1,
-                                          any_group, got, hit, &result[matched])) {
-                matched++;
-                *sparing = 1;
-                *revert = 1;
             }
         }
         *layout = k;
@@ -2213,17 +2191,17 @@ static int match_background(int subch, uint32_t line, const struct port_rec *a,
     return matched;
 }
 
-/* A revert whose write fails SPARE_RETRY + 1 times is given up. The line keeps the spared
-   content under the degraded layout and is reported lost until a write replaces it. */
-static void note_revert_error(int subch, int rank, uint32_t line, struct port_rec *a)
+/* A sparing write-back answered with an error is tried again up to SPARE_RETRY times in one
+   pass. The first line to fail its last try stops the pass, and the stop event names it. */
+static void note_spare_error(int subch, int rank, uint32_t line, struct port_rec *a)
 {
-    if (++a->revert_errors <= hf_err_spare_retry())
+    spare_retries[subch][rank]++;
+    hf_err_spare_error(subch, rank, line);
+    if (++a->spare_errors <= hf_err_spare_retry())
         return;
-    trace(subch, line, "revert given up after %d errors", a->revert_errors);
-    a->revert_errors = 0;
-    a->spare_lost = 1;
-    a->spared = 0;
-    hf_err_spare_lost(subch, rank, line);
+    trace(subch, line, "sparing given up after %d errors", a->spare_errors);
+    if (spare_given_up[subch][rank] < 0)
+        spare_given_up[subch][rank] = line;
 }
 
 /* Classify a write seen on the port by its ID: the result of an outstanding host write or
@@ -2238,7 +2216,6 @@ static void follow_write(int subch, uint32_t line, int background,
     int unknown;
     int matched = 0;
     int sparing = 0;
-    int revert = 0;
     int layout = 0;
 
     struct line_rec *rec = line_get(subch, line);
@@ -2293,13 +2270,13 @@ static void follow_write(int subch, uint32_t line, int background,
         return;
     }
     matched = match_background(subch, line, a, held, *count, 0, got, hit, result, &sparing,
-                               &revert, &layout);
+                               &layout);
 
     /* A write-back of a correction on the failed group alone needs the normal layout, which
        the read had the chance to use only while the marking was open */
     if (matched == 0) {
         matched = match_background(subch, line, a, held, *count, 1, got, hit, result, &sparing,
-                                   &revert, &layout);
+                                   &layout);
         if (matched)
             follow_error("scrub wrote back a line its read found wrong on the failed group only",
                          subch, line);
@@ -2339,21 +2316,18 @@ static void follow_write(int subch, uint32_t line, int background,
         }
     }
 
-    /* Sparing owns a spared write-back, which shows the marking, and a stopped pass writes a
-       line back degraded; an error response sends the line round again */
+    /* Sparing owns a spared write-back, which shows the marking; an error response sends the
+       line round again, up to its retry limit */
     int rank = (int)(line >> 30);
     if (sparing) {
         marking_shown(subch, line);
         follow[subch][HF_FOLLOW_SPARE_WRITES]++;
-        if (okay) {
-            a->spared = (uint8_t)!revert;
-            a->revert_errors = 0;
-        } else {
-            spare_retries[subch][rank]++;
-            hf_err_spare_error(subch, rank, line);
-            if (revert)
-                note_revert_error(subch, rank, line, a);
-        }
+        if (a->spare_errors > hf_err_spare_retry())
+            follow_error("sparing write-back of a line past its retry limit", subch, line);
+        if (okay)
+            a->spared = 1;
+        else
+            note_spare_error(subch, rank, line, a);
         return;
     }
     if (a->kind == BG_OPEN)
@@ -2461,6 +2435,67 @@ int hf_model_line_spared(int subch, long long line)
     const struct port_rec *a =
         (const struct port_rec *)table_find(&port, line_key(subch, (uint32_t)line));
     return a ? a->spared : 0;
+}
+
+/* Watermark and window bits of a rank as the sparing write-backs on its port left them. The
+   watermark is the lowest line up to limit + 1 that is not spared, and window bit i stands for
+   the line L with mark <= L < mark + window and L mod window == i. */
+int hf_model_spare_window(int subch, int rank, int window, int *mark)
+{
+    uint32_t limit = (uint32_t)hf_err_spare_limit();
+    int bits = 0;
+    uint32_t l = 0;
+
+    *mark = 0;
+    if (subch < 0 || subch >= MAX_SUBCH || rank < 0 || rank > 3 || window <= 0 || window > 30)
+        return 0;
+    if (hf_err_spare_state(subch, rank) == HF_SPARE_FINISHED)
+        limit = (uint32_t)hf_err_spare_done_limit(subch, rank);
+    if (hf_err_spare_state(subch, rank) == HF_SPARE_FINISHED && limit == HF_RANK_LINE_MASK) {
+        *mark = (int)HF_RANK_LINE_MASK;
+        return 0;
+    }
+    while (l <= limit && l < SPARE_WALK_LINES && hf_model_line_spared(subch, ((uint32_t)rank << 30) | l))
+        l++;
+    *mark = (int)l;
+    for (uint32_t k = l; k < l + (uint32_t)window && k <= HF_RANK_LINE_MASK; k++)
+        if (hf_model_line_spared(subch, ((uint32_t)rank << 30) | k))
+            bits |= 1 << (k % (uint32_t)window);
+    return bits;
+}
+
+/* The testbench has seen the rank stopped: from now on each line of it is read in exactly one
+   layout. Returns the line the model saw given up, or -1. */
+long long hf_model_spare_stopped(int subch, int rank)
+{
+    if (subch < 0 || subch >= MAX_SUBCH || rank < 0 || rank > 3)
+        return -1;
+    hf_err_spare_stop(subch, rank);
+    return spare_given_up[subch][rank];
+}
+
+long long hf_model_spare_given_up(int subch, int rank)
+{
+    if (subch < 0 || subch >= MAX_SUBCH || rank < 0 || rank > 3)
+        return -1;
+    return spare_given_up[subch][rank];
+}
+
+/* A restart committed: each line of the rank gets its full retry count again */
+void hf_model_spare_restart(int subch, int rank)
+{
+    if (subch < 0 || subch >= MAX_SUBCH || rank < 0 || rank > 3)
+        return;
+    for (size_t i = 0; i < port.cap; i++) {
+        if (!port.keys[i])
+            continue;
+        uint64_t key = port.keys[i] - 1;
+        if ((int)(key >> 32) != subch || (int)((uint32_t)key >> 30) != rank)
+            continue;
+        ((struct port_rec *)(port.vals + i * port.size))->spare_errors = 0;
+    }
+    spare_given_up[subch][rank] = -1;
+    hf_err_spare_restart(subch, rank);
 }
 
 int hf_model_spare_finish(int subch, int rank)

@@ -27,13 +27,18 @@
 #define EV_SPARE_DONE 7
 #define EV_SPARE_ERR 8
 #define EV_POISON_FULL 12
-#define EV_SPARE_LOST 14
 
 #define RANK_LINES (1u << 30)
 #define SPARE_RETRY_RESET 15
+#define SPARE_WINDOW 8
 
 /* Sparing state of a rank */
-enum { SPARE_NONE, SPARE_WAITING, SPARE_FINISHED };
+enum {
+    SPARE_NONE = HF_SPARE_NONE,
+    SPARE_WAITING = HF_SPARE_WAITING,
+    SPARE_FINISHED = HF_SPARE_FINISHED,
+    SPARE_STOPPED = HF_SPARE_STOPPED
+};
 
 struct event {
     int kind;
@@ -106,7 +111,8 @@ void hf_err_set_spare(int enable, int limit)
 }
 
 /* Placements a line may be stored in: a rank that may be sparing allows both, and a finished
-   rank has its lines up to the limit spared */
+   rank has its lines up to the limit spared. On a stopped rank only the lines the request
+   model saw published are spared, and it upgrades them itself. */
 int hf_err_layouts(int subch, uint32_t line)
 {
     if (subch < 0 || subch >= ERR_SUBCH)
@@ -292,13 +298,44 @@ void hf_err_spare_finish(int subch, int rank)
 {
     spare_state[subch][rank] = SPARE_FINISHED;
     spare_done_limit[subch][rank] = spare_limit;
-    spare_mark[subch][rank] = spare_limit == RANK_LINES - 1 ? 0 : spare_limit + 1;
+    spare_mark[subch][rank] = spare_limit == RANK_LINES - 1 ? RANK_LINES - 1 : spare_limit + 1;
     add_event(EV_SPARE_DONE, subch, rank, failed[subch][rank] & 0xf, 0, spare_mark[subch][rank]);
 }
 
+/* A stopped rank takes its watermark from the write-backs the request model saw */
 int hf_err_spare_mark(int subch, int rank)
 {
-    return (int)spare_mark[subch & (ERR_SUBCH - 1)][rank & (ERR_RANKS - 1)];
+    int s = subch & (ERR_SUBCH - 1);
+    int r = rank & (ERR_RANKS - 1);
+    int mark;
+    if (spare_state[s][r] == SPARE_STOPPED) {
+        (void)hf_model_spare_window(s, r, SPARE_WINDOW, &mark);
+        return mark;
+    }
+    return (int)spare_mark[s][r];
+}
+
+/* The testbench saw the pass stop at its retry limit, or committed a restart */
+void hf_err_spare_stop(int subch, int rank)
+{
+    if (spare_state[subch & (ERR_SUBCH - 1)][rank & (ERR_RANKS - 1)] == SPARE_WAITING)
+        spare_state[subch & (ERR_SUBCH - 1)][rank & (ERR_RANKS - 1)] = SPARE_STOPPED;
+}
+
+void hf_err_spare_restart(int subch, int rank)
+{
+    if (spare_state[subch & (ERR_SUBCH - 1)][rank & (ERR_RANKS - 1)] == SPARE_STOPPED)
+        spare_state[subch & (ERR_SUBCH - 1)][rank & (ERR_RANKS - 1)] = SPARE_WAITING;
+}
+
+int hf_err_spare_state(int subch, int rank)
+{
+    return spare_state[subch & (ERR_SUBCH - 1)][rank & (ERR_RANKS - 1)];
+}
+
+int hf_err_spare_done_limit(int subch, int rank)
+{
+    return (int)spare_done_limit[subch & (ERR_SUBCH - 1)][rank & (ERR_RANKS - 1)];
 }
 
 int hf_err_spare_limit(void)
@@ -314,13 +351,6 @@ void hf_err_set_spare_retry(int retries)
 int hf_err_spare_retry(void)
 {
     return spare_retry;
-}
-
-/* A revert given up at its retry limit: the line is reported and entered in the poison list */
-void hf_err_spare_lost(int subch, int rank, uint32_t line)
-{
-    add_event(EV_SPARE_LOST, subch, rank, failed[subch][rank] & 0xf, 0, line);
-    add_poison(subch, line);
 }
 
 void hf_err_write_error(int host, int subch)
@@ -350,7 +380,16 @@ int hf_err_rank_state(int subch, int rank)
     int r = rank & (ERR_RANKS - 1);
     int dev = failed[s][r];
     int spared = spare_state[s][r] == SPARE_FINISHED && spare_done_limit[s][r] == RANK_LINES - 1;
-    return dev < 0 ? 0 : (spared << 8) | (dev << 4) | 1;
+    int stopped = spare_state[s][r] == SPARE_STOPPED;
+    int mark;
+    int window = 0;
+    if (dev < 0)
+        return 0;
+
+    /* Window bits are stable only while the rank is not running */
+    if (sparing_present && (stopped || spare_state[s][r] == SPARE_FINISHED))
+        window = hf_model_spare_window(s, r, SPARE_WINDOW, &mark);
+    return (window << 16) | (stopped << 10) | (spared << 8) | (dev << 4) | 1;
 }
 
 /* A rank counts as sparing from its marking until the testbench has seen the run end, so

@@ -23,6 +23,13 @@ extern "C" {
 #define HF_SRC_BACKGROUND 2
 #define HF_SRC_DEMAND 3
 
+/* Sparing state of a rank as the model follows it */
+#define HF_SPARE_NONE 0
+#define HF_SPARE_WAITING 1
+#define HF_SPARE_FINISHED 2
+#define HF_SPARE_STOPPED 3
+#define HF_RANK_LINE_MASK 0x3fffffffu
+
 /* Hooks of the request model; host -1 is a scrub or sparing read */
 void hf_err_reset(void);
 int hf_err_erased_device(int subch, uint32_t line);
@@ -42,7 +49,10 @@ int hf_err_scrub_present(void);
 void hf_err_set_spare(int enable, int limit);
 int hf_err_layouts(int subch, uint32_t line);
 void hf_err_spare_error(int subch, int rank, uint32_t line);
-void hf_err_spare_lost(int subch, int rank, uint32_t line);
+void hf_err_spare_stop(int subch, int rank);
+void hf_err_spare_restart(int subch, int rank);
+int hf_err_spare_state(int subch, int rank);
+int hf_err_spare_done_limit(int subch, int rank);
 void hf_err_set_spare_retry(int retries);
 int hf_err_spare_retry(void);
 void hf_err_spare_finish(int subch, int rank);

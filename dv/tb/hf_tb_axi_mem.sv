@@ -203,6 +203,10 @@ module hf_tb_axi_mem
   function automatic int pick_write();
     int due_idx[$];
     for (int i = 0; i < writes.size() && i < PickWindow; i++) begin
+      if (int'(writes[i].id) >= int'(Cfg.WrCtx - Cfg.WrCtxRsv) &&
+          bg_b_hold.exists((longint'(Subch) << 32) | (writes[i].line & 64'hffff_ffff))) begin
+        continue;
+      end
       if (writes[i].due <= cycle) due_idx.push_back(i);
       if (!reorder[Subch] && due_idx.size() > 0) break;
     end

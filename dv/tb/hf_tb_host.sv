@@ -251,26 +251,6 @@ module hf_tb_host
     end
   endfunction
 
-  // Predict again every read of a line that sparing has lost while the read waited on its
-  // lock, and report those reads to the model as they will now read the line
-  function automatic int reread_lost(int subch, longint line);
-    int count;
-    int peek_subch;
-    longint peek_line;
-    bit [HF_DATA_W-1:0] data;
-    count = 0;
-    for (int t = 0; t < NumTags; t++) begin
-      if (!busy[t] || expect_q[t].opcode != HF_OP_RD) continue;
-      if (expect_q[t].subch != subch || expect_q[t].line != line) continue;
-      expect_q[t].flags = hf_model_peek(int'(Host), int'(HF_OP_RD), longint'(expect_q[t].addr),
-                                        peek_subch, peek_line, data);
-      expect_q[t].data = data;
-      hf_model_lost_read(int'(Host), subch, line);
-      count++;
-    end
-    return count;
-  endfunction
-
   // Why a response differs from one expectation, or an empty string
   function automatic string mismatch(int flags, line_data_t data, hf_host_rsp_t rsp);
     int status;

@@ -71,11 +71,6 @@ package hf_tb_pkg;
     input longint seq
   );
   import "DPI-C" function void hf_model_host_lost(input int host);
-  import "DPI-C" function void hf_model_lost_read(
-    input int host,
-    input int subch,
-    input longint line
-  );
   import "DPI-C" function int hf_model_read_check(
     input longint seq,
     input bit [HF_DATA_W-1:0] data,
@@ -296,6 +291,8 @@ package hf_tb_pkg;
   int aw_ready_pct[NumSubch];
   int w_ready_pct[NumSubch];
   bit reorder[NumSubch];
+  // Background write-backs whose B the memory holds, keyed by subchannel and line
+  bit bg_b_hold[longint];
 
   // Memory measurements
   longint ar_count[NumSubch];

@@ -510,13 +510,14 @@
     end
   endtask
 
-  // Leave out the running bit while the model cannot tell whether the sparing run has ended
+  // Leave out the running and stopped bits and the window bits while the model cannot tell
+  // whether the sparing run has ended
   task automatic check_rank(int subch, int rank);
     logic [HF_APB_DATA_W-1:0] value;
     logic [HF_APB_DATA_W-1:0] mask;
     logic [HF_APB_ADDR_W-1:0] addr;
     addr = ErrRegRankState + HF_APB_ADDR_W'(4 * (4 * subch + rank));
-    mask = hf_err_rank_sparing(subch, rank) != 0 ? ~32'h200 : '1;
+    mask = hf_err_rank_sparing(subch, rank) != 0 ? ~32'h00ff_0600 : '1;
     reg_read(addr, value);
     if ((value & mask) != (32'(hf_err_rank_state(subch, rank)) & mask)) begin
       tb_error($sformatf("RANK_STATE[%0d][%0d] (0x%04x): read 0x%08x, model 0x%08x under mask 0x%08x",

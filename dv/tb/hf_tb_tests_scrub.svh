@@ -45,9 +45,24 @@
     input int skip,
     input int count
   );
-  import "DPI-C" function int hf_model_spare_lost(
+  import "DPI-C" function void hf_model_set_background_write_err(
     input int subch,
-    input longint line
+    input longint line,
+    input int enable
+  );
+  import "DPI-C" function int hf_model_spare_window(
+    input int subch,
+    input int rank,
+    input int window,
+    output int mark
+  );
+  import "DPI-C" function longint hf_model_spare_stopped(
+    input int subch,
+    input int rank
+  );
+  import "DPI-C" function void hf_model_spare_restart(
+    input int subch,
+    input int rank
   );
   import "DPI-C" function void hf_err_set_spare_retry(input int retries);
 
@@ -60,7 +75,9 @@
   localparam int KindSpareDone = 7;
   localparam int KindSpareErr = 8;
   localparam int KindSpareStop = 13;
-  localparam int KindSpareLost = 14;
+  // Code 14 is reserved and never raised
+  localparam int KindSpareCode14 = 14;
+  localparam int RankWindowShift = 16;
   localparam int KindUncorr = 1;
   localparam longint SpareStopBound = 40000;
   localparam longint ScrubSettle = 400;
@@ -76,6 +93,8 @@
   int mon_ar[longint];
   int mon_aw[longint];
   int mon_b_err[longint];
+  int mon_bg_aw[longint];
+  int mon_bg_b_err[longint];
   longint mon_b_ok[longint];
   longint mon_first_aw[longint];
   longint mon_first_ar[longint];
@@ -88,6 +107,8 @@
     mon_ar.delete();
     mon_aw.delete();
     mon_b_err.delete();
+    mon_bg_aw.delete();
+    mon_bg_b_err.delete();
     mon_b_ok.delete();
     mon_first_aw.delete();
     mon_first_ar.delete();
@@ -110,6 +131,9 @@
           key = mon_key(s, longint'(axi_aw[s].addr[HF_AXI_ADDR_W-1:6]));
           mon_wr_key[s][axi_aw[s].id] = key;
           mon_aw[key] = mon_aw.exists(key) ? mon_aw[key] + 1 : 1;
+          if (int'(axi_aw[s].id) >= int'(Cfg.WrCtx - Cfg.WrCtxRsv)) begin
+            mon_bg_aw[key] = mon_bg_aw.exists(key) ? mon_bg_aw[key] + 1 : 1;
+          end
           if (!mon_first_aw.exists(key)) mon_first_aw[key] = cycle;
         end
         if (axi_b_valid[s] && axi_b_ready[s] && mon_wr_key[s][axi_b[s].id] >= 0) begin
@@ -118,6 +142,9 @@
             if (!mon_b_ok.exists(key)) mon_b_ok[key] = cycle;
           end else begin
             mon_b_err[key] = mon_b_err.exists(key) ? mon_b_err[key] + 1 : 1;
+            if (int'(axi_b[s].id) >= int'(Cfg.WrCtx - Cfg.WrCtxRsv)) begin
+              mon_bg_b_err[key] = mon_bg_b_err.exists(key) ? mon_bg_b_err[key] + 1 : 1;
+            end
           end
         end
       end
@@ -856,9 +883,189 @@
     end
   endtask
 
-  // A line whose write-back always fails stops the pass at its retry limit while host traffic
-  // runs on the rank. Every lock is released, the lines above the watermark are stored
-  // degraded again, and a restart finishes the rank once the fault is lifted.
+  // Commit the retry count and tell the model
+  task automatic set_spare_retry(int retries);
+    reg_write(HF_APB_ADDR_W'(reg_offset("SPARE_RETRY")), 32'(retries));
+    reg_write(HF_APB_ADDR_W'(reg_offset("COMMIT")), 32'h1);
+    reg_check(HF_APB_ADDR_W'(reg_offset("SPARE_RETRY")), 32'(retries), "SPARE_RETRY");
+    hf_err_set_spare_retry(retries);
+  endtask
+
+  // Sparing events of one rank that the model has raised since the last collection
+  function automatic int model_spare_errors(int subch, int rank);
+    int count = 0;
+    int value;
+    logic [31:0] head1;
+    for (int i = ev_base; i < hf_err_event_count(); i++) begin
+      head1 = 32'(hf_err_event(i, value));
+      if (int'(head1[3:0]) == KindSpareErr && int'(head1[6:4]) == subch &&
+          int'(head1[9:8]) == rank) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Compare a stopped rank with the model. The stop event names the line the model saw given
+  // up, RANK_STATE shows the rank stopped and not running, and its window bits and SPARE_MARK
+  // are those that the write-backs and responses on the port left.
+  task automatic spare_check_stop(int subch, int rank, longint err_line, output int window,
+                                  output longint mark);
+    logic [HF_APB_DATA_W-1:0] state;
+    logic [HF_APB_DATA_W-1:0] value;
+    longint given;
+    int model_mark;
+    int model_errors;
+    int errors = 0;
+    int stops = 0;
+    int dones = 0;
+    int wrong_info = 0;
+
+    // Line given up, as the model followed the port
+    given = hf_model_spare_stopped(subch, rank);
+    if (given != err_line) begin
+      tb_error($sformatf("%s: the model gave up line %0d, the test failed line %0d", test_name,
+                         given, err_line));
+    end else begin
+      tb_pass();
+    end
+
+    // Sparing events of the pass
+    model_errors = model_spare_errors(subch, rank);
+    collect_events(EvqStored + 1);
+    foreach (ev_got1[i]) begin
+      if (int'(ev_got1[i][6:4]) != subch || int'(ev_got1[i][9:8]) != rank) continue;
+      if (int'(ev_got1[i][3:0]) == KindSpareErr) errors++;
+      if (int'(ev_got1[i][3:0]) == KindSpareDone) dones++;
+      if (int'(ev_got1[i][3:0]) == KindSpareStop) begin
+        stops++;
+        if (longint'(ev_got0[i]) != given) wrong_info++;
+      end
+      if (int'(ev_got1[i][3:0]) == KindSpareCode14) wrong_info++;
+    end
+    ev_got1.delete();
+    ev_got0.delete();
+    ev_base = hf_err_event_count();
+    $display("[%0d] %s: %0d SPARE_ERR (model %0d), %0d SPARE_STOP, %0d SPARE_DONE, %0d with a wrong line or kind",
+             cycle, test_name, errors, model_errors, stops, dones, wrong_info);
+    if (errors != model_errors || stops != 1 || dones != 0 || wrong_info != 0) begin
+      tb_error($sformatf("%s: %0d SPARE_ERR, %0d SPARE_STOP, %0d SPARE_DONE and %0d wrong, expected %0d, 1, 0 and 0 with the stop naming line %0d",
+                         test_name, errors, stops, dones, wrong_info, model_errors, given));
+    end else begin
+      tb_pass();
+    end
+
+    // Rank state and watermark against the model
+    window = hf_model_spare_window(subch, rank, int'(Cfg.SpareInFlight), model_mark);
+    mark = longint'(model_mark);
+    reg_read(rank_state_reg(subch, rank), state);
+    $display("[%0d] %s: RANK_STATE 0x%08x, window bits 0x%02x, the model 0x%08x with watermark %0d",
+             cycle, test_name, state, state[RankWindowShift+:8], hf_err_rank_state(subch, rank),
+             model_mark);
+    if (state[9] || !state[10] || 32'(state[RankWindowShift+:8]) != 32'(window)) begin
+      tb_error($sformatf("%s: RANK_STATE 0x%08x, expected running clear, stopped set and window bits 0x%02x",
+                         test_name, state, window));
+    end else begin
+      tb_pass();
+    end
+    check_rank(subch, rank);
+    reg_read(spare_mark_reg(subch, rank), value);
+    if (value != 32'(hf_err_spare_mark(subch, rank)) || value != 32'(model_mark)) begin
+      tb_error($sformatf("%s: SPARE_MARK[%0d][%0d] %0d, the model %0d", test_name, subch, rank,
+                         value, model_mark));
+    end else begin
+      tb_pass();
+    end
+  endtask
+
+  // Restart every stopped rank, which the model follows from the commit on
+  task automatic spare_restart(int subch, int rank);
+    reg_write(HF_APB_ADDR_W'(reg_offset("SPARE_CTRL")), reg_const("HF_PMC_SPARE_CTRL_EN") |
+              reg_const("HF_PMC_SPARE_CTRL_RESTART"));
+    reg_write(HF_APB_ADDR_W'(reg_offset("COMMIT")), 32'h1);
+    hf_model_spare_restart(subch, rank);
+    reg_check(HF_APB_ADDR_W'(reg_offset("SPARE_CTRL")), reg_const("HF_PMC_SPARE_CTRL_EN"),
+              "SPARE_CTRL after the restart");
+    $display("[%0d] %s: restart committed", cycle, test_name);
+  endtask
+
+  // Keep the sparing write-back counts of the window lines at a stop
+  function automatic void window_snapshot(int subch, int rank, longint mark, int window,
+                                          ref int counts[$]);
+    counts.delete();
+    for (int i = 0; i < int'(Cfg.SpareInFlight); i++) begin
+      counts.push_back(mon_count(mon_bg_aw, mon_key(subch, (longint'(rank) << 30) | (mark + i))));
+    end
+  endfunction
+
+  // Published window lines count as done at a restart and are never written by sparing again
+  task automatic check_not_reissued(int subch, int rank, longint mark, int window,
+                                    ref int counts[$]);
+    longint line;
+    int again = 0;
+    for (int i = 0; i < int'(Cfg.SpareInFlight); i++) begin
+      line = (longint'(rank) << 30) | (mark + i);
+      if (!window[int'((mark + i) % Cfg.SpareInFlight)]) continue;
+      if (mon_count(mon_bg_aw, mon_key(subch, line)) != counts[i]) begin
+        again++;
+        tb_error($sformatf("%s: published line %0d written back %0d times after the stop",
+                           test_name, mark + i,
+                           mon_count(mon_bg_aw, mon_key(subch, line)) - counts[i]));
+      end
+    end
+    if (again == 0) tb_pass();
+  endtask
+
+  // Read lines of host 0 and compare each response with the model
+  task automatic read_lines(int subch, longint first, longint last);
+    for (longint l = first; l <= last; l++) push(0, HF_OP_RD, host_addr(subch, l));
+    wait_host_idle(0);
+  endtask
+
+  // Stop the other host's traffic and let the ports settle
+  task automatic quiet_other(int other);
+    gen_en[other] = 1'b0;
+    credit_pct[other] = 100;
+    wait_host_idle(other);
+    run_cycles(ScrubSettle);
+  endtask
+
+  task automatic other_traffic(int other);
+    random_traffic(other);
+    miss_pct[other] = 0;
+    poison_pct[other] = 0;
+    hot_pct[other] = 0;
+  endtask
+
+  // Run a restart to the end of the range and compare every line with the model
+  task automatic spare_finish_restart(int subch, int rank, int other, int limit, int retried,
+                                      longint mark, int window, ref int counts[$]);
+    longint took;
+    int errors;
+    int dones;
+    spare_restart(subch, rank);
+    other_traffic(other);
+    spare_poll(subch, rank, SpareBound, 1'b1, took);
+    quiet_other(other);
+    spare_settle(subch, rank, retried);
+    count_spare_events(subch, rank, errors, dones);
+    if (errors != 0 || dones != 1) begin
+      tb_error($sformatf("%s: %0d SPARE_ERR and %0d SPARE_DONE events after the restart, expected 0 and 1",
+                         test_name, errors, dones));
+    end else begin
+      tb_pass();
+    end
+    check_not_reissued(subch, rank, mark, window, counts);
+    read_lines(subch, 0, longint'(limit) + longint'(Cfg.SpareInFlight));
+    wait_idle();
+    check_rank(subch, rank);
+  endtask
+
+  // The write-back of a line in the middle of a full window fails every try while host 0
+  // reads, writes and partially writes every line around it, so requests wait on every window
+  // line when its bit is published. The pass stops without reverting anything; the stop event,
+  // RANK_STATE and SPARE_MARK match the model, and every line reads back in the layout the
+  // model gives. Once the fault is lifted a restart finishes the range.
   task automatic test_spare_stop();
     int Subch = 2;
     int Rank = 0;
@@ -868,160 +1075,267 @@
     int Limit = 127;
     int Retries = 5;
     longint ErrLine = 45;
+    longint First = ErrLine - 5;
+    longint Last = ErrLine + 10;
     longint key;
-    longint took;
-    longint line;
-    bit stopped;
-    int errors = 0;
-    int dones = 0;
-    int stops = 0;
-    int wrong_info = 0;
-    int reverted = 0;
-    int bad_layout = 0;
-    logic [HF_APB_DATA_W-1:0] value;
-    logic [HF_APB_DATA_W-1:0] expect_state;
+    longint start;
+    longint mark;
+    int window;
+    int rounds = 0;
+    int counts[$];
+    bit stopped = 1'b0;
+    logic [HF_APB_DATA_W-1:0] state;
 
     if (!needs_units(1'b1, 1'b1)) return;
     scrub_setup(20, Limit);
-    reg_write(HF_APB_ADDR_W'(reg_offset("SPARE_RETRY")), 32'(Retries));
-    reg_write(HF_APB_ADDR_W'(reg_offset("COMMIT")), 32'h1);
-    reg_check(HF_APB_ADDR_W'(reg_offset("SPARE_RETRY")), 32'(Retries), "SPARE_RETRY");
-    $display("[%0d] spare_stop: %0d retries, every write of line %0d answered with SLVERR", cycle,
-             Retries, ErrLine);
+    set_spare_retry(Retries);
+    $display("[%0d] spare_stop: %0d retries, every sparing write-back of line %0d answered with SLVERR",
+             cycle, Retries, ErrLine);
 
-    // Host data in the range, then a write fault on one line
+    // Host data in the range, then a fault on the sparing write-backs of one line
     for (int i = 0; i <= Limit; i++) push(Host, HF_OP_WR, host_addr(Subch, longint'(i)));
     wait_host_idle(Host);
-    hf_model_set_resp_err(Subch, ErrLine, 0, 1);
+    hf_model_set_background_write_err(Subch, ErrLine, 1);
     key = mon_key(Subch, ErrLine);
     collect_events(EvqStored + 1);
     ev_got1.delete();
     ev_got0.delete();
+    ev_base = hf_err_event_count();
     mon_start();
 
-    // Mark a device and leave it dead, then run traffic on the rank while the pass runs
+    // Mark a device and leave it dead, then hammer the lines around the failing one
     mark_device(Host, Subch, Rank, Failing, 8);
-    random_traffic(Other);
-    miss_pct[Other] = 0;
-    poison_pct[Other] = 0;
-    hot_pct[Other] = 0;
-    for (int i = 0; i < 64; i++) begin
-      line = longint'(rng_below(rng, Limit + 1));
-      if (line != ErrLine) push(Host, HF_OP_RD, host_addr(Subch, line));
-    end
-    spare_wait_stop(Subch, Rank, ErrLine, stopped);
-
-    // The registers of the stopped rank
-    expect_state = reg_const("HF_PMC_RANK_STATE_FAILED") | reg_const("HF_PMC_RANK_STATE_STOPPED") |
-                   (32'(Failing) << reg_const("HF_PMC_RANK_STATE_DEV_SHIFT"));
-    reg_check(rank_state_reg(Subch, Rank), expect_state, $sformatf("RANK_STATE[%0d][%0d]", Subch,
-                                                                   Rank));
-    reg_check(spare_mark_reg(Subch, Rank), 32'(ErrLine), $sformatf("SPARE_MARK[%0d][%0d]", Subch,
-                                                                   Rank));
-
-    // One error event per failed write of the line, and one stop event naming it
-    collect_events(EvqStored + 1);
-    foreach (ev_got1[i]) begin
-      if (int'(ev_got1[i][6:4]) != Subch || int'(ev_got1[i][9:8]) != Rank) continue;
-      if (int'(ev_got1[i][3:0]) == KindSpareErr) begin
-        errors++;
-        if (longint'(ev_got0[i]) != ErrLine) wrong_info++;
+    other_traffic(Other);
+    start = cycle;
+    while (!stopped && cycle - start < SpareStopBound) begin
+      for (longint l = First; l <= Last; l++) begin
+        push(Host, HF_OP_WR, host_addr(Subch, l));
+        push(Host, HF_OP_RD, host_addr(Subch, l));
+        push(Host, HF_OP_WR_PTL, host_addr(Subch, l), rng_next(rng) | 64'h1);
+        push(Host, HF_OP_RD, host_addr(Subch, l));
       end
-      if (int'(ev_got1[i][3:0]) == KindSpareStop) begin
-        stops++;
-        if (longint'(ev_got0[i]) != ErrLine) wrong_info++;
-      end
-      if (int'(ev_got1[i][3:0]) == KindSpareDone) dones++;
+      wait_host_idle(Host);
+      rounds++;
+      reg_read(rank_state_reg(Subch, Rank), state);
+      stopped = (state & reg_const("HF_PMC_RANK_STATE_STOPPED")) != 0;
     end
-    ev_got1.delete();
-    ev_got0.delete();
-    $display("[%0d] spare_stop: line %0d written %0d times with %0d error responses, %0d SPARE_ERR, %0d SPARE_STOP and %0d SPARE_DONE events",
-             cycle, ErrLine, mon_count(mon_aw, key), mon_count(mon_b_err, key), errors, stops,
-             dones);
-    if (mon_count(mon_aw, key) != Retries + 1 || mon_count(mon_b_err, key) != Retries + 1) begin
-      tb_error($sformatf("spare_stop: line %0d written %0d times, expected %0d", ErrLine, mon_count(
-                         mon_aw, key), Retries + 1));
+    $display("[%0d] spare_stop: %0d rounds of accesses to lines %0d to %0d, pass %0s",
+             cycle, rounds, First, Last, stopped ? "stopped" : "still running");
+    if (!stopped) tb_error("spare_stop: the pass did not stop");
+    spare_check_stop(Subch, Rank, ErrLine, window, mark);
+    if (mark != ErrLine || window == 0) begin
+      tb_error($sformatf("spare_stop: watermark %0d and window bits 0x%02x, the test needs line %0d at the watermark with published lines above it",
+                         mark, window, ErrLine));
     end else begin
       tb_pass();
     end
-    if (errors != Retries + 1 || stops != 1 || dones != 0 || wrong_info != 0) begin
-      tb_error($sformatf("spare_stop: %0d SPARE_ERR, %0d SPARE_STOP, %0d SPARE_DONE, %0d naming another line, expected %0d, 1, 0 and 0",
-                         errors, stops, dones, wrong_info, Retries + 1));
+    if (mon_count(mon_bg_aw, key) != Retries + 1 || mon_count(mon_bg_b_err, key) != Retries + 1) begin
+      tb_error($sformatf("spare_stop: line %0d written back %0d times with %0d errors, expected %0d",
+                         ErrLine, mon_count(mon_bg_aw, key), mon_count(mon_bg_b_err, key),
+                         Retries + 1));
     end else begin
       tb_pass();
     end
+    window_snapshot(Subch, Rank, mark, window, counts);
 
-    // Lines below the watermark are stored spared and the others degraded, as the writes on the
-    // port left them
-    for (longint l = 0; l <= Limit; l++) begin
-      line = (longint'(Rank) << 30) | l;
-      if (l > ErrLine && mon_count(mon_aw, mon_key(Subch, line)) > 1) reverted++;
-      if (hf_model_line_spared(Subch, line) != int'(l < ErrLine)) begin
-        if (bad_layout++ < 4) begin
-          tb_error($sformatf("spare_stop: line %0d is stored %0s with the watermark at %0d", l,
-                             hf_model_line_spared(Subch, line) != 0 ? "spared" : "degraded",
-                             ErrLine));
-        end
-      end
+    // Every lock is gone: the stopped rank serves every kind of access in its mixed layout
+    for (longint l = First; l <= Last; l++) begin
+      push(Host, HF_OP_RD, host_addr(Subch, l));
+      push(Host, HF_OP_WR_PTL, host_addr(Subch, l), rng_next(rng) | 64'h1);
+      push(Host, HF_OP_RD, host_addr(Subch, l));
     end
-    $display("[%0d] spare_stop: %0d lines above the watermark written back degraded, %0d lines in the wrong layout",
-             cycle, reverted, bad_layout);
-    if (bad_layout == 0) tb_pass();
-
-    // Every lock is gone: every line of the range reads back, the failing one included
-    for (int i = 0; i <= Limit; i++) push(Host, HF_OP_RD, host_addr(Subch, longint'(i)));
-    wait_host_idle(Host);
-    gen_en[Other] = 1'b0;
-    credit_pct[Other] = 100;
-    wait_host_idle(Other);
-    run_cycles(ScrubSettle);
+    read_lines(Subch, 0, longint'(Limit));
+    quiet_other(Other);
 
     // Lift the fault and restart the pass
-    hf_model_set_resp_err(Subch, ErrLine, 0, 0);
-    reg_write(HF_APB_ADDR_W'(reg_offset("SPARE_CTRL")), reg_const("HF_PMC_SPARE_CTRL_EN") |
-              reg_const("HF_PMC_SPARE_CTRL_RESTART"));
-    reg_write(HF_APB_ADDR_W'(reg_offset("COMMIT")), 32'h1);
-    reg_check(HF_APB_ADDR_W'(reg_offset("SPARE_CTRL")), reg_const("HF_PMC_SPARE_CTRL_EN"),
-              "SPARE_CTRL after the restart");
-    $display("[%0d] spare_stop: fault lifted and restart committed", cycle);
-    random_traffic(Other);
-    miss_pct[Other] = 0;
-    poison_pct[Other] = 0;
-    hot_pct[Other] = 0;
-    spare_poll(Subch, Rank, SpareBound, 1'b1, took);
-    gen_en[Other] = 1'b0;
-    credit_pct[Other] = 100;
-    wait_host_idle(Other);
-    run_cycles(ScrubSettle);
+    hf_model_set_background_write_err(Subch, ErrLine, 0);
+    spare_finish_restart(Subch, Rank, Other, Limit, Retries + 1, mark, window, counts);
     if (!mon_b_ok.exists(key)) begin
       tb_error($sformatf("spare_stop: line %0d never written with an OKAY response", ErrLine));
     end else begin
       tb_pass();
     end
+  endtask
+
+  // A pass stops at a line that fails every write-back while three write-backs of later window
+  // lines are held open at the memory, one of which is answered with an error. The stop must
+  // wait for them: the late OKAYs publish their lines and the late error leaves its line
+  // degraded without a retry, and only then is the rank shown stopped.
+  task automatic test_spare_stop_open();
+    int Subch = 1;
+    int Rank = 0;
+    int Host = 0;
+    int Other = 2;
+    int Failing = 8;
+    int Limit = 95;
+    int Retries = 3;
+    longint ErrLine = 30;
+    longint LateErr = 34;
+    longint Held[$] = '{31, 34, 36};
+    longint key;
+    longint start;
+    longint mark;
+    longint line;
+    int window;
+    int counts[$];
+    int early = 0;
+    int not_open = 0;
+    bit stopped;
+    logic [HF_APB_DATA_W-1:0] state;
+
+    if (!needs_units(1'b1, 1'b1)) return;
+    scrub_setup(20, Limit);
+    set_spare_retry(Retries);
+    for (int i = 0; i <= Limit; i++) push(Host, HF_OP_WR, host_addr(Subch, longint'(i)));
+    wait_host_idle(Host);
+    hf_model_set_background_write_err(Subch, ErrLine, 1);
+    hf_model_set_write_err_once(Subch, LateErr);
+    foreach (Held[i]) bg_b_hold[mon_key(Subch, Held[i])] = 1'b1;
+    key = mon_key(Subch, ErrLine);
+    $display("[%0d] spare_stop_open: line %0d fails every write-back, the B of lines %0d, %0d and %0d held, line %0d answered with an error",
+             cycle, ErrLine, Held[0], Held[1], Held[2], LateErr);
+    collect_events(EvqStored + 1);
+    ev_got1.delete();
+    ev_got0.delete();
+    ev_base = hf_err_event_count();
+    mon_start();
+
+    // Mark the device and read the range while the pass runs
+    mark_device(Host, Subch, Rank, Failing, 8);
+    other_traffic(Other);
+    for (int i = 0; i <= Limit; i++) push(Host, HF_OP_RD, host_addr(Subch, longint'(i)));
+
+    // Wait for the last try of the failing line; the rank must not stop while B is held
+    start = cycle;
+    while (mon_count(mon_bg_b_err, key) < Retries + 1 && cycle - start < SpareStopBound) begin
+      reg_read(rank_state_reg(Subch, Rank), state);
+      if (state[10]) early++;
+      run_cycles(8);
+    end
+    run_cycles(ScrubSettle);
+    reg_read(rank_state_reg(Subch, Rank), state);
+    if (state[10]) early++;
+    foreach (Held[i]) if (mon_count(mon_bg_aw, mon_key(Subch, Held[i])) != 1) not_open++;
+    $display("[%0d] spare_stop_open: %0d errors on line %0d, RANK_STATE 0x%08x with %0d held write-backs outstanding",
+             cycle, mon_count(mon_bg_b_err, key), ErrLine, state, Held.size() - not_open);
+    if (mon_count(mon_bg_b_err, key) != Retries + 1 || not_open != 0) begin
+      tb_error($sformatf("spare_stop_open: %0d errors on line %0d and %0d held lines not written back once, expected %0d and 0",
+                         mon_count(mon_bg_b_err, key), ErrLine, not_open, Retries + 1));
+    end else begin
+      tb_pass();
+    end
+    if (early != 0 || !state[9]) begin
+      tb_error($sformatf("spare_stop_open: RANK_STATE 0x%08x, stopped %0d times while write-backs were open",
+                         state, early));
+    end else begin
+      tb_pass();
+    end
+
+    // Answer the held write-backs late, then the pass stops
+    bg_b_hold.delete();
+    spare_wait_stop(Subch, Rank, ErrLine, stopped);
+    wait_host_idle(Host);
+    spare_check_stop(Subch, Rank, ErrLine, window, mark);
+    foreach (Held[i]) begin
+      line = (longint'(Rank) << 30) | Held[i];
+      if (hf_model_line_spared(Subch, line) != int'(Held[i] != LateErr) ||
+          mon_count(mon_bg_aw, mon_key(Subch, line)) != 1) begin
+        tb_error($sformatf("spare_stop_open: held line %0d %0s in the model after %0d write-backs",
+                           Held[i], hf_model_line_spared(Subch, line) != 0 ? "published" : "degraded",
+                           mon_count(mon_bg_aw, mon_key(Subch, line))));
+      end else begin
+        tb_pass();
+      end
+    end
+    window_snapshot(Subch, Rank, mark, window, counts);
+
+    // Every window line, then the range, against the model
+    read_lines(Subch, mark, mark + longint'(Cfg.SpareInFlight) - 1);
+    read_lines(Subch, 0, longint'(Limit));
+    quiet_other(Other);
+    hf_model_set_background_write_err(Subch, ErrLine, 0);
+    spare_finish_restart(Subch, Rank, Other, Limit, Retries + 2, mark, window, counts);
+  endtask
+
+  // A pass stops and is restarted against a slow memory with host traffic, so the watermark
+  // steps over the published window lines while the lines after the window are still open.
+  task automatic test_spare_restart_slow();
+    int Subch = 7;
+    int Rank = 0;
+    int Host = 0;
+    int Other = 1;
+    int Failing = 1;
+    int Limit = 191;
+    int Retries = 2;
+    longint ErrLine = 100;
+    longint mark;
+    longint took;
+    int window;
+    int counts[$];
+    int errors;
+    int dones;
+    bit stopped;
+
+    if (!needs_units(1'b1, 1'b1)) return;
+    scrub_setup(20, Limit);
+    set_spare_retry(Retries);
+    for (int i = 0; i <= Limit; i++) push(Host, HF_OP_WR, host_addr(Subch, longint'(i)));
+    wait_host_idle(Host);
+    hf_model_set_background_write_err(Subch, ErrLine, 1);
+    collect_events(EvqStored + 1);
+    ev_got1.delete();
+    ev_got0.delete();
+    ev_base = hf_err_event_count();
+    mon_start();
+
+    // Stop the pass at the failing line
+    mark_device(Host, Subch, Rank, Failing, 8);
+    other_traffic(Other);
+    spare_wait_stop(Subch, Rank, ErrLine, stopped);
+    quiet_other(Other);
+    spare_check_stop(Subch, Rank, ErrLine, window, mark);
+    window_snapshot(Subch, Rank, mark, window, counts);
+
+    // Restart against slow reads and writes, with host traffic on the range throughout
+    rd_latency[Subch] = 300;
+    wr_latency[Subch] = 400;
+    latency_jitter[Subch] = 200;
+    reorder[Subch] = 1'b1;
+    hf_model_set_background_write_err(Subch, ErrLine, 0);
+    $display("[%0d] spare_restart_slow: read latency %0d, write latency %0d, jitter %0d",
+             cycle, rd_latency[Subch], wr_latency[Subch], latency_jitter[Subch]);
+    spare_restart(Subch, Rank);
+    other_traffic(Other);
+    for (longint l = mark; l < mark + 2 * longint'(Cfg.SpareInFlight); l++) begin
+      push(Host, HF_OP_RD, host_addr(Subch, l));
+      push(Host, HF_OP_WR_PTL, host_addr(Subch, l), rng_next(rng) | 64'h1);
+    end
+    for (int i = 0; i < 64; i++) begin
+      push(Host, (i % 3 == 0) ? HF_OP_WR : HF_OP_RD,
+           host_addr(Subch, longint'(rng_below(rng, Limit + 1))));
+    end
+    spare_poll(Subch, Rank, SpareBound, 1'b1, took);
+    quiet_other(Other);
+    wait_host_idle(Host);
     spare_settle(Subch, Rank, Retries + 1);
     count_spare_events(Subch, Rank, errors, dones);
     if (errors != 0 || dones != 1) begin
-      tb_error($sformatf("spare_stop: %0d SPARE_ERR and %0d SPARE_DONE events after the restart, expected 0 and 1",
+      tb_error($sformatf("spare_restart_slow: %0d SPARE_ERR and %0d SPARE_DONE events after the restart, expected 0 and 1",
                          errors, dones));
     end else begin
       tb_pass();
     end
-    for (int i = 0; i <= Limit; i++) push(Host, HF_OP_RD, host_addr(Subch, longint'(i)));
+    check_not_reissued(Subch, Rank, mark, window, counts);
+    read_lines(Subch, 0, longint'(Limit) + longint'(Cfg.SpareInFlight));
     wait_idle();
-    reg_read(rank_state_reg(Subch, Rank), value);
-    if ((value & reg_const("HF_PMC_RANK_STATE_STOPPED")) != 0) begin
-      tb_error("spare_stop: the stopped bit stayed set after the restart");
-    end else begin
-      tb_pass();
-    end
+    check_rank(Subch, Rank);
   endtask
 
-  // One line of the rank fails every write-back and stops the pass, and another line fails
-  // every revert after its sparing write-back was answered OKAY, while two hosts run traffic on
-  // the rank. The revert is given up at the retry limit, its line is reported lost and
-  // poisoned ahead of the stop event, and a host read that waited on its lock completes. Once
-  // both faults are lifted and the lost line is written again, a restart finishes the rank.
-  task automatic test_spare_lost();
+  // The case that used to lose a line. One line fails every sparing write-back and stops the
+  // pass, and a window line above it fails every write after its first, OKAY sparing
+  // write-back. Nothing writes that line again: it stays published, reads correctly in the
+  // spared layout after the stop and is not spared again by the restart.
+  task automatic test_spare_stop_kept();
     int Subch = 4;
     int Rank = 0;
     int Host = 0;
@@ -1030,68 +1344,28 @@
     int Limit = 63;
     int Retries = 6;
     longint ErrLine = 20;
-    longint LostLine = 22;
-    longint err_key;
-    longint lost_key;
-    longint start;
-    longint line;
-    longint took;
+    longint KeptLine = 22;
+    longint kept_key;
     longint pick;
+    longint mark;
+    int window;
+    int counts[$];
     bit stopped;
-    int rereads;
-    int lost_errors;
-    int flags;
-    int peek_subch;
-    longint peek_line;
-    bit [HF_DATA_W-1:0] peek_data;
-    int errors = 0;
-    int dones = 0;
-    int stops = 0;
-    int losts = 0;
-    int uncorr = 0;
-    int wrong_info = 0;
-    int lost_index = -1;
-    int stop_index = -1;
-    int model_losts = 0;
-    int model_uncorr = 0;
-    int value;
-    logic [HF_APB_DATA_W-1:0] state;
-    logic [HF_APB_DATA_W-1:0] expect_state;
 
     if (!needs_units(1'b1, 1'b1)) return;
-
-    // Check the event kinds of the register header against the ones this test decodes
-    if (reg_const("HF_PMC_EV_UNCORR") != 32'(KindUncorr) ||
-        reg_const("HF_PMC_EV_SPARE_DONE") != 32'(KindSpareDone) ||
-        reg_const("HF_PMC_EV_SPARE_ERR") != 32'(KindSpareErr) ||
-        reg_const("HF_PMC_EV_SPARE_STOP") != 32'(KindSpareStop) ||
-        reg_const("HF_PMC_EV_SPARE_LOST") != 32'(KindSpareLost) ||
-        KindSpareLost != int'(HF_EV_SPARE_LOST)) begin
-      tb_error("spare_lost: sparing event kinds differ between the header and the design");
-    end else begin
-      tb_pass();
-    end
-
     scrub_setup(20, Limit);
-    reg_write(HF_APB_ADDR_W'(reg_offset("SPARE_RETRY")), 32'(Retries));
-    reg_write(HF_APB_ADDR_W'(reg_offset("COMMIT")), 32'h1);
-    reg_check(HF_APB_ADDR_W'(reg_offset("SPARE_RETRY")), 32'(Retries), "SPARE_RETRY");
-    hf_err_set_spare_retry(Retries);
+    set_spare_retry(Retries);
 
-    // Slow writes keep the pass going after the marking and stretch the reverts
+    // Slow writes keep the pass going after the marking
     wr_latency[Subch] = 200;
     latency_jitter[Subch] = 0;
     for (int i = 0; i <= Limit; i++) push(Host, HF_OP_WR, host_addr(Subch, longint'(i)));
     wait_host_idle(Host);
-
-    // Fail every write of one line, and every write of another after its first
-    hf_model_set_resp_err(Subch, ErrLine, 0, 1);
-    hf_model_set_write_err_after(Subch, LostLine, 1, -1);
-    line = (longint'(Rank) << 30) | LostLine;
-    err_key = mon_key(Subch, ErrLine);
-    lost_key = mon_key(Subch, line);
-    $display("[%0d] spare_lost: %0d retries, line %0d fails every write, line %0d every write after its first",
-             cycle, Retries, ErrLine, LostLine);
+    hf_model_set_background_write_err(Subch, ErrLine, 1);
+    hf_model_set_write_err_after(Subch, KeptLine, 1, -1);
+    kept_key = mon_key(Subch, KeptLine);
+    $display("[%0d] spare_stop_kept: %0d retries, line %0d fails every write-back, line %0d every write after its first",
+             cycle, Retries, ErrLine, KeptLine);
     collect_events(EvqStored + 1);
     ev_got1.delete();
     ev_got0.delete();
@@ -1100,173 +1374,38 @@
 
     // Mark the device, then run traffic of both hosts on the rank while the pass runs
     mark_device(Host, Subch, Rank, Failing, 8);
-    random_traffic(Other);
-    miss_pct[Other] = 0;
-    poison_pct[Other] = 0;
-    hot_pct[Other] = 0;
+    other_traffic(Other);
     for (int i = 0; i < 64; i++) begin
       pick = longint'(rng_below(rng, Limit + 1));
-      if (pick != ErrLine && pick != LostLine) push(Host, HF_OP_RD, host_addr(Subch, pick));
-    end
-
-    // Read the line while it is held spared ahead of the watermark and the pass has not stopped
-    start = cycle;
-    while (!mon_b_ok.exists(lost_key) && cycle - start < SpareStopBound) run_cycles(1);
-    if (!mon_b_ok.exists(lost_key) || mon_count(mon_b_err, lost_key) != 0 ||
-        mon_count(mon_b_err, err_key) > Retries) begin
-      tb_error($sformatf("spare_lost: line %0d not held spared before the stop (OKAY %0d, %0d and %0d error responses)",
-                         LostLine, mon_b_ok.exists(lost_key), mon_count(mon_b_err, lost_key),
-                         mon_count(mon_b_err, err_key)));
-    end else begin
-      tb_pass();
-    end
-    push(Host, HF_OP_RD, host_addr(Subch, LostLine));
-    $display("[%0d] spare_lost: line %0d written back spared, read pushed", cycle, LostLine);
-
-    // The model gives the line up at its last failed revert, before its lock goes
-    start = cycle;
-    while (hf_model_spare_lost(Subch, line) == 0 && cycle - start < SpareStopBound) run_cycles(1);
-    rereads = g_host[0].u_host.reread_lost(Subch, line);
-
-    // The model decides at the write, so wait for the last error response on the port
-    start = cycle;
-    while (mon_count(mon_b_err, lost_key) < Retries + 1 && cycle - start < ScrubSettle * 4) begin
-      run_cycles(1);
-    end
-    lost_errors = mon_count(mon_b_err, lost_key);
-    flags = hf_model_peek(Host, int'(HF_OP_RD), longint'(host_addr(Subch, LostLine)), peek_subch,
-                          peek_line, peek_data);
-    $display("[%0d] spare_lost: model lost line %0d after %0d error responses, %0d waiting read expects %0s",
-             cycle, LostLine, lost_errors, rereads,
-             (flags & ExpPoison) != 0 ? "poison" : "miscorrected data");
-    if (hf_model_spare_lost(Subch, line) == 0 || rereads != 1 || lost_errors != Retries + 1) begin
-      tb_error($sformatf("spare_lost: line %0d lost %0d in the model with %0d waiting reads after %0d error responses, expected 1, 1 and %0d",
-                         LostLine, hf_model_spare_lost(Subch, line), rereads, lost_errors,
-                         Retries + 1));
-    end else begin
-      tb_pass();
+      if (pick != KeptLine) push(Host, HF_OP_RD, host_addr(Subch, pick));
     end
     spare_wait_stop(Subch, Rank, ErrLine, stopped);
     wait_host_idle(Host);
+    spare_check_stop(Subch, Rank, ErrLine, window, mark);
+    if (hf_model_line_spared(Subch, KeptLine) != 1 || mon_count(mon_aw, kept_key) != 1 ||
+        mon_count(mon_b_err, kept_key) != 0) begin
+      tb_error($sformatf("spare_stop_kept: line %0d %0s in the model after %0d writes with %0d errors, expected published after one OKAY write",
+                         KeptLine, hf_model_line_spared(Subch, KeptLine) != 0 ? "published" : "degraded",
+                         mon_count(mon_aw, kept_key), mon_count(mon_b_err, kept_key)));
+    end else begin
+      tb_pass();
+    end
+    window_snapshot(Subch, Rank, mark, window, counts);
 
-    // The stopped rank and the failed writes of the given-up line
-    expect_state = reg_const("HF_PMC_RANK_STATE_FAILED") | reg_const("HF_PMC_RANK_STATE_STOPPED") |
-                   (32'(Failing) << reg_const("HF_PMC_RANK_STATE_DEV_SHIFT"));
-    reg_check(rank_state_reg(Subch, Rank), expect_state, $sformatf("RANK_STATE[%0d][%0d]", Subch,
-                                                                   Rank));
-    reg_check(spare_mark_reg(Subch, Rank), 32'(ErrLine), $sformatf("SPARE_MARK[%0d][%0d]", Subch,
-                                                                   Rank));
-    $display("[%0d] spare_lost: line %0d written %0d times with %0d error responses, line %0d %0d times with %0d",
-             cycle, ErrLine, mon_count(mon_aw, err_key), mon_count(mon_b_err, err_key), LostLine,
-             mon_count(mon_aw, lost_key), mon_count(mon_b_err, lost_key));
-    if (mon_count(mon_aw, err_key) != Retries + 1 || mon_count(mon_b_err, err_key) != Retries + 1)
-    begin
-      tb_error($sformatf("spare_lost: line %0d written %0d times with %0d error responses, expected %0d",
-                         ErrLine, mon_count(mon_aw, err_key), mon_count(mon_b_err, err_key),
-                         Retries + 1));
-    end else begin
-      tb_pass();
-    end
+    // Every line reads as the model has it, the published one in the spared layout
+    read_lines(Subch, 0, longint'(Limit));
+    quiet_other(Other);
 
-    // Every lock is gone: every line of the range reads back, the two faulty ones included
-    for (int i = 0; i <= Limit; i++) push(Host, HF_OP_RD, host_addr(Subch, longint'(i)));
-    wait_host_idle(Host);
-    gen_en[Other] = 1'b0;
-    credit_pct[Other] = 100;
-    wait_host_idle(Other);
-    run_cycles(ScrubSettle);
-
-    // Error events of both lines, one lost event ahead of one stop event, and the read events
-    // of the lost line, against the model
-    collect_events(EvqStored + 1);
-    foreach (ev_got1[i]) begin
-      if (int'(ev_got1[i][6:4]) != Subch || int'(ev_got1[i][9:8]) != Rank) continue;
-      case (int'(ev_got1[i][3:0]))
-        KindSpareErr: errors++;
-        KindSpareLost: begin
-          losts++;
-          lost_index = i;
-          if (longint'(ev_got0[i]) != line || int'(ev_got1[i][15:12]) != Failing) wrong_info++;
-        end
-        KindSpareStop: begin
-          stops++;
-          stop_index = i;
-          if (longint'(ev_got0[i]) != ErrLine) wrong_info++;
-        end
-        KindSpareDone: dones++;
-        KindUncorr: if (longint'(ev_got0[i]) == line) uncorr++;
-        default: ;
-      endcase
-    end
-    for (int i = ev_base; i < hf_err_event_count(); i++) begin
-      logic [31:0] head1;
-      head1 = 32'(hf_err_event(i, value));
-      if (int'(head1[3:0]) == KindSpareLost && longint'(value) == line) model_losts++;
-      if (int'(head1[3:0]) == KindUncorr && longint'(value) == line) model_uncorr++;
-    end
-    $display("[%0d] spare_lost: %0d SPARE_ERR, %0d SPARE_LOST, %0d SPARE_STOP, %0d SPARE_DONE and %0d UNCORR events of line %0d, the model %0d SPARE_LOST and %0d UNCORR",
-             cycle, errors, losts, stops, dones, uncorr, LostLine, model_losts, model_uncorr);
-    if (errors != 2 * (Retries + 1) || losts != 1 || stops != 1 || dones != 0 ||
-        wrong_info != 0 || lost_index > stop_index || model_losts != 1) begin
-      tb_error($sformatf("spare_lost: %0d SPARE_ERR, %0d SPARE_LOST, %0d SPARE_STOP, %0d SPARE_DONE, %0d with wrong fields, lost at %0d and stop at %0d, expected %0d, 1, 1, 0, 0 and the lost event first",
-                         errors, losts, stops, dones, wrong_info, lost_index, stop_index,
-                         2 * (Retries + 1)));
+    // Lift the fault of the stopping line only and finish the range
+    hf_model_set_background_write_err(Subch, ErrLine, 0);
+    spare_finish_restart(Subch, Rank, Other, Limit, Retries + 1, mark, window, counts);
+    if (mon_count(mon_aw, kept_key) != 1) begin
+      tb_error($sformatf("spare_stop_kept: line %0d written %0d times, expected once",
+                         KeptLine, mon_count(mon_aw, kept_key)));
     end else begin
       tb_pass();
     end
-    if (uncorr != model_uncorr) begin
-      tb_error($sformatf("spare_lost: %0d UNCORR events of line %0d, the model expects %0d",
-                         uncorr, LostLine, model_uncorr));
-    end else begin
-      tb_pass();
-    end
-    ev_got1.delete();
-    ev_got0.delete();
-    ev_base = hf_err_event_count();
-    check_poison_list(1'b1);
-
-    // Lift both faults, replace the lost line with a full write and restart the pass
-    hf_model_set_resp_err(Subch, ErrLine, 0, 0);
-    hf_model_set_write_err_after(Subch, LostLine, 0, 0);
-    push(Host, HF_OP_WR, host_addr(Subch, LostLine));
-    wait_host_idle(Host);
-    if (hf_model_spare_lost(Subch, line) != 0) begin
-      tb_error($sformatf("spare_lost: line %0d still lost after a full write", LostLine));
-    end else begin
-      tb_pass();
-    end
-    reg_write(HF_APB_ADDR_W'(reg_offset("SPARE_CTRL")), reg_const("HF_PMC_SPARE_CTRL_EN") |
-              reg_const("HF_PMC_SPARE_CTRL_RESTART"));
-    reg_write(HF_APB_ADDR_W'(reg_offset("COMMIT")), 32'h1);
-    $display("[%0d] spare_lost: faults lifted, line %0d written again and restart committed",
-             cycle, LostLine);
-    random_traffic(Other);
-    miss_pct[Other] = 0;
-    poison_pct[Other] = 0;
-    hot_pct[Other] = 0;
-    spare_poll(Subch, Rank, SpareBound, 1'b1, took);
-    gen_en[Other] = 1'b0;
-    credit_pct[Other] = 100;
-    wait_host_idle(Other);
-    run_cycles(ScrubSettle);
-    spare_settle(Subch, Rank, 2 * (Retries + 1));
-    count_spare_events(Subch, Rank, errors, dones);
-    if (errors != 0 || dones != 1) begin
-      tb_error($sformatf("spare_lost: %0d SPARE_ERR and %0d SPARE_DONE events after the restart, expected 0 and 1",
-                         errors, dones));
-    end else begin
-      tb_pass();
-    end
-
-    // Every line reads back in the spared layout
-    for (int i = 0; i <= Limit; i++) push(Host, HF_OP_RD, host_addr(Subch, longint'(i)));
-    wait_idle();
-    reg_read(rank_state_reg(Subch, Rank), state);
-    if ((state & reg_const("HF_PMC_RANK_STATE_STOPPED")) != 0) begin
-      tb_error("spare_lost: the stopped bit stayed set after the restart");
-    end else begin
-      tb_pass();
-    end
+    hf_model_set_write_err_after(Subch, KeptLine, 0, 0);
   endtask
 
   // Patrol alone finds stored errors and rewrites them; clean lines stay untouched
