@@ -189,6 +189,7 @@ struct port_rec {
     uint8_t either;
     uint8_t lost;
     uint8_t patrol_ok;
+    uint8_t due_at_read;
     uint16_t spare_errors;
     struct bg_read read[2];
 };
@@ -1895,11 +1896,13 @@ static void expect_host_read(int subch, uint32_t line)
         a->maybe_due++;
 }
 
-/* Give a scrub read its reason: a demand record due, or a line the patrol allowed at its AR */
+/* Give a scrub read its reason: a demand record due at its AR, or a line the patrol allowed at
+   its AR. A read that sparing may own is attributed only when it ends, and must not take a
+   demand record that a later host read left. */
 static void attribute(int subch, uint32_t line, struct port_rec *a)
 {
     follow[subch][HF_FOLLOW_SCRUB_READS]++;
-    if (a->due > 0 || a->maybe_due > 0) {
+    if ((a->due > 0 || a->maybe_due > 0) && a->due_at_read) {
         if (a->due > 0)
             a->due--;
         else
@@ -1965,6 +1968,7 @@ static void read_background(int subch, uint32_t line, struct port_rec *a)
     a->kind = BG_OPEN;
     a->open = 1;
     a->patrol_ok = (uint8_t)(patrol_on && line >= patrol_next[subch]);
+    a->due_at_read = (uint8_t)(a->due > 0 || a->maybe_due > 0);
 
     struct line_rec *rec = (struct line_rec *)line_view(subch, line, &spare);
     struct version *held = held_versions(rec, &count, &unknown);
