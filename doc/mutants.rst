@@ -279,6 +279,9 @@ M044 sched, ``hf_sched_check`` 18 s           2 hosts, 8 read and 8 write contex
 M051 extent, ``hf_ext_mgr``    14 s           default configuration, table RAM macros as black boxes
 M052 extent, ``hf_pool_map``   509 s          default configuration, table macro split into a black-box array
                                               and its read register, manager starts idle
+M067 sched, ``hf_sched``       61 s           2 hosts, 2 read and 2 write contexts (one of each reserved),
+                                              queues, issue stage and weighted arbiter as black boxes, guard
+                                              flops start at zero
 ==== ========================= ============== ================================================================
 
 The note column of ``dv/mutants/equivalent.tsv`` gives the argument of each
@@ -401,7 +404,8 @@ M062 subch   control ``hf_subch.sv``         all                        killed
 M063 subch   data    ``hf_subch.sv``         all                        killed
 M064 subch   data    ``hf_subch.sv``         all                        killed
 M066 sched   control ``hf_sched_arb.sv``     all                        killed
-M067 sched   data    ``hf_sched_ctx.sv``     all                        known survivor, proof unfinished
+M067 sched   data    ``hf_sched_ctx.sv``     all                        equivalent at two hosts and two
+                                                                        contexts of each kind
 M068 sched   data    ``hf_sched_queues.sv``  all                        killed
 M069 sched   control ``hf_sched_check.sv``   all                        killed
 M070 sched   data    ``hf_sched_issue.sv``   all                        killed by the ``inject`` test
@@ -436,18 +440,13 @@ The rows whose notes need more than the table gives:
   memory and reported as no-build, so its outcome is not known.
 * M067 resets ``bg_ok_q`` of ``hf_sched_ctx`` to 1, which no reader sees,
   because its guards ``bg_valid_q`` and ``b_bg_q`` are reset to 0 and the flag
-  is loaded at the first edge after reset. It survives ``make test-sched`` and
-  is listed in ``dv/mutants/known_survivors.tsv``, which is not a waiver. Its
-  proof ``dv/mutants/eqy/M067.eqy`` takes ``hf_sched`` as top at two hosts and
-  two read and two write contexts, one of each reserved, with the queues, the
-  issue stage, the weighted arbiter, the FIFOs and the encoder as black boxes
-  and the flag, its guards and the nets between them unmatched. The guards
-  start at 0 and every other flop, the flag included, starts free. With the
-  guard's reset value set to 1 in both designs, PDR finds a trace, so the proof
-  depends on the guard. Its only run, with a limit of 3,000 s at a load
-  average of about 25, proved all 9,592 partitions with sat and was stopped by
-  the limit before eqy wrote its summary, so the row is not listed in
-  ``dv/mutants/equivalent.tsv`` and its proof does not run in the mutant stage.
+  is loaded at the first edge after reset. Its proof takes ``hf_sched`` as top
+  and leaves the flag, its guards and the nets between them unmatched, so that
+  each reader of the flag shares a partition with its guard. The guards start
+  at 0 and every other flop, the flag included, starts free. All three
+  partitions that hold the flag are proved by induction at depth 2. With the
+  guard's reset value set to 1 in both designs, PDR finds a trace, so the
+  proof depends on the guard.
 * M070 drops the device range term of the injection flag. The ``inject`` test
   of ``make test-sched`` arms each device number from 10 to 15 on a rank while
   eight writes go to that rank, and fails if ``inj_fired_o`` rises.
