@@ -64,6 +64,8 @@ export MACRO_PLACE_HALO = 2 2
 # corners, so a write-data flop that feeds a macro directly clears hold by
 # little at BC, and the skew of the routed clock tree can take the rest.
 export HOLD_SLACK_MARGIN = 20
+export PRE_CTS_TCL = $(HF_ROOT)/syn/pnr/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(HF_ROOT)/syn/pnr/hold_repair.tcl
 
 # Place the ports of a port-heavy top on two layers each way. With M4 and M5
 # alone its die grows to hundreds of microns, and detailed routing of such a
