@@ -83,6 +83,9 @@ WAIVER_COLUMNS = ["id", "reason", "proof"]
 EQUIVALENT_COLUMNS = ["id", "eqy", "note"]
 PROVE_TIMEOUT = 3600
 
+# Outcomes of a row stopped by the system or the wall clock, which runs again alone
+RETRIED = ("stopped", "timeout")
+
 # Baseline time assumed for a unit whose baseline was not run. The sparing rows run
 # about 800 processor seconds each, so 300 s gave a limit
 # that a loaded machine could pass before the kill.
@@ -751,7 +754,7 @@ def is_binary_file(path):
 
 
 def write_wrapper(folder):
-    # Wrap Verilator so that every call and a failed compile or lint step are recorded
+    # Wrap Verilator so that every call, its output and its exit status are recorded
     real = os.environ.get("VERILATOR") or shutil.which("verilator")
     if real is None:
         sys.exit("mutants: verilator is not on PATH")
@@ -759,13 +762,13 @@ def write_wrapper(folder):
     folder.mkdir(parents=True, exist_ok=True)
     wrapper = folder / "verilator"
     wrapper.write_text(
-        "#!/bin/sh\n"
+        "#!/bin/bash\n"
         'if [ -n "$MUTANT_BUILD_CALLS" ]; then echo "$*" >> "$MUTANT_BUILD_CALLS"; fi\n'
-        f'"{real}" "$@"\n'
-        "status=$?\n"
-        'if [ $status -ne 0 ] && [ -n "$MUTANT_BUILD_MARK" ]; then\n'
-        '  echo "verilator exited with $status" >> "$MUTANT_BUILD_MARK"\n'
-        "fi\n"
+        f'if [ -z "$MUTANT_BUILD_STATE" ]; then exec "{real}" "$@"; fi\n'
+        'echo start >> "$MUTANT_BUILD_STATE"\n'
+        f'"{real}" "$@" 2>&1 | tee -a "$MUTANT_BUILD_STATE.log"\n'
+        "status=${PIPESTATUS[0]}\n"
+        'echo "exit $status" >> "$MUTANT_BUILD_STATE"\n'
         "exit $status\n"
     )
     wrapper.chmod(0o755)
@@ -828,10 +831,17 @@ def write_object_cache(folder, store):
     return cache
 
 
-def run_target(copy, target, log, mark, wrapper, timeout, build_jobs, calls=None, run=None):
+def run_target(copy, target, log, wrapper, timeout, build_jobs, memory, unit, calls=None,
+               run=None):
+    # Run a unit target on a copy and return its outcome, wall and processor seconds, and the
+    # reason when the run was stopped or failed without a diagnostic
+    state = log.with_suffix(".verilator")
+    output = Path(f"{state}.log")
+    state.unlink(missing_ok=True)
+    output.unlink(missing_ok=True)
     env = dict(os.environ)
     env["PATH"] = f"{wrapper.parent}{os.pathsep}{env.get('PATH', '')}"
-    env["MUTANT_BUILD_MARK"] = str(mark)
+    env["MUTANT_BUILD_STATE"] = str(state)
     env["MUTANT_BUILD_CALLS"] = str(calls or "")
     env["MUTANT_SOURCE"] = str(copy)
     env["MUTANT_OBJCACHE_NEXT"] = os.environ.get("OBJCACHE") or (
@@ -855,31 +865,80 @@ def run_target(copy, target, log, mark, wrapper, timeout, build_jobs, calls=None
     ]
     if run is not None and run != WHOLE_TARGET:
         command.append(f"{RUN_VARIABLES[target]}={run}")
+
+    # Wait for memory, then run
+    ticket = memory.enter(unit, state, f"{copy.parent.name} {target}")
     started = time.monotonic()
-    with log.open("w") as handle:
-        process = subprocess.Popen(
-            command, stdout=handle, stderr=subprocess.STDOUT, env=env, start_new_session=True
-        )
-        status, cpu = wait_child(process, time.monotonic() + timeout)
+    try:
+        with log.open("w") as handle:
+            process = subprocess.Popen(
+                command, stdout=handle, stderr=subprocess.STDOUT, env=env,
+                start_new_session=True,
+            )
+            ticket.session = process.pid
+            status, cpu, peak = wait_child(process, time.monotonic() + timeout)
+    finally:
+        memory.leave(ticket)
     elapsed = time.monotonic() - started
+    memory.learn(unit, peak)
+    return (*judge(status, log, state, output), elapsed, cpu)
+
+
+# Signs that the system stopped a build or a run: a kill signal reported by make, bash or
+# the compiler driver (gcc's "internal compiler error: Killed (program cc1plus)" and
+# "fatal error: Killed signal terminated program cc1plus"), or an allocation that failed
+SYSTEM_STOP_RE = re.compile(
+    r"\bKilled\b|\bTerminated\b|\bsignal (9|15)\b|Error 13[0-9]\b|Error 143\b|"
+    r"internal compiler error|out of memory|[Cc]annot allocate memory|"
+    r"memory exhausted|std::bad_alloc|Verilator threw signal"
+)
+# A diagnostic of Verilator or the compiler on the design, as opposed to the generic lines
+# that Verilator adds when its make step fails
+DIAGNOSTIC_RE = re.compile(
+    r"^%(Error|Warning)(-\w+)?: (?!Command Failed|'make |Verilator (threw|internal|aborted))"
+    r"|^\S+:\d+(:\d+)?: error: ",
+    re.MULTILINE,
+)
+
+
+def judge(status, log, state, output):
+    # Classify a finished run. Only a Verilator call that exited normally with a diagnostic
+    # makes a no-build, and a run stopped by the system or the clock is never a kill.
     if status is None:
-        return "timeout", elapsed, cpu
-    if mark.exists():
-        return "no-build", elapsed, cpu
-    return ("survived" if status == 0 else "killed"), elapsed, cpu
+        return "timeout", "ran past the wall-clock limit"
+    text = log.read_text(errors="replace")
+    built = output.read_text(errors="replace") if output.exists() else ""
+    exits = [
+        int(line.split()[1]) for line in (state.read_text().splitlines() if state.exists() else [])
+        if line.startswith("exit ")
+    ]
+    if status < 0:
+        return "stopped", f"make was killed by signal {-status}"
+    failed = [code for code in exits if code != 0]
+    if any(code >= 128 for code in failed):
+        return "stopped", f"verilator was killed by signal {max(failed) - 128}"
+    for line in (text + built).splitlines():
+        if SYSTEM_STOP_RE.search(line):
+            return "stopped", f"the log reports: {line.strip()[:160]}"
+    if failed:
+        if DIAGNOSTIC_RE.search(built):
+            return "no-build", ""
+        return "stopped", f"verilator exited with {failed[0]} without a diagnostic"
+    return ("survived" if status == 0 else "killed"), ""
 
 
 def wait_child(process, deadline, cancel=None):
-    # Wait for a child started in its own session and return its status and the processor
-    # seconds of it and every descendant it waited for. The status is None when the child
-    # was stopped at the deadline or on cancel.
+    # Wait for a child started in its own session and return its status, the processor
+    # seconds of it and every descendant it waited for, and the peak resident bytes of the
+    # largest of them. The status is None when the child was stopped at the deadline or on
+    # cancel.
     stopped = False
     while True:
         pid, status, usage = os.wait4(process.pid, 0 if stopped else os.WNOHANG)
         if pid == process.pid:
             process.returncode = os.waitstatus_to_exitcode(status)
             cpu = usage.ru_utime + usage.ru_stime
-            return (None if stopped else process.returncode), cpu
+            return (None if stopped else process.returncode), cpu, usage.ru_maxrss * 1024
         if not stopped and (time.monotonic() > deadline or (cancel is not None and cancel.is_set())):
             os.killpg(process.pid, signal.SIGTERM)
             stopped = True
@@ -922,7 +981,7 @@ def prove(config, gold, gate, folder, timeout, jobs, cancel=None, makeflags=None
         )
 
         # Wait for eqy, and stop it at the time-out or when the caller cancels
-        status, cpu = wait_child(process, deadline, cancel)
+        status, cpu, _ = wait_child(process, deadline, cancel)
     (folder / "cpu").write_text(f"{cpu:.1f}\n")
     if status is None:
         if cancel is not None and cancel.is_set():
@@ -1005,6 +1064,112 @@ class JobSlots:
             os.write(self.fifo, token)
 
 
+GIB = 1 << 30
+
+# Expected peak memory of one mutant build, the largest single process (the one-file model
+# compile in cc1plus). A unit not listed starts at the default, and every unit's figure is
+# raised to the largest peak seen in the run.
+BUILD_PEAK = {
+    "sparing": 4.5 * GIB,
+}
+DEFAULT_BUILD_PEAK = 2 * GIB
+
+# Start anyway after this long when only other programs hold the memory, so that a small
+# machine still runs. A build the system then kills is run again alone.
+MEMORY_WAIT_LIMIT = 900
+
+
+def available_memory():
+    with open("/proc/meminfo") as handle:
+        for line in handle:
+            if line.startswith("MemAvailable:"):
+                return int(line.split()[1]) * 1024
+    return 0
+
+
+def session_memory(session):
+    # Resident bytes of every process in a session
+    total = 0
+    page = os.sysconf("SC_PAGE_SIZE")
+    for stat in glob.glob("/proc/[0-9]*/stat"):
+        try:
+            fields = Path(stat).read_text().rsplit(")", 1)[1].split()
+        except (OSError, IndexError):
+            continue
+        if int(fields[3]) == session:
+            total += int(fields[21]) * page
+    return total
+
+
+class Build:
+    def __init__(self, need, state):
+        self.need = need
+        self.state = state
+        self.session = None
+        self.seen = 0
+
+    def compiling(self):
+        # Until its Verilator calls have ended, a build may still grow to its peak
+        if not self.state.exists():
+            return True
+        lines = self.state.read_text().split()
+        return lines.count("start") > lines.count("exit") or not lines
+
+    def outstanding(self):
+        # Memory the build is expected to take on top of what it holds now
+        if not self.compiling():
+            return 0
+        if self.session is not None:
+            self.seen = max(self.seen, session_memory(self.session))
+        return max(0, self.need - self.seen)
+
+
+class MemoryGate:
+    """Start a build only when the memory it is expected to need is available."""
+
+    def __init__(self):
+        self.lock = threading.Lock()
+        self.peaks = dict(BUILD_PEAK)
+        self.builds = []
+
+    def need(self, unit):
+        return self.peaks.get(unit, DEFAULT_BUILD_PEAK)
+
+    def learn(self, unit, peak):
+        with self.lock:
+            self.peaks[unit] = max(self.need(unit), peak)
+
+    def enter(self, unit, state, name):
+        need = self.need(unit)
+        waited = time.monotonic()
+        told = False
+        while True:
+            with self.lock:
+                free = available_memory() - sum(b.outstanding() for b in self.builds)
+                alone = not self.builds
+                if free >= need or (alone and time.monotonic() - waited > MEMORY_WAIT_LIMIT):
+                    build = Build(need, state)
+                    self.builds.append(build)
+                    break
+            if not told:
+                print(
+                    f"mutants: {name} waits for {need / GIB:.1f} GB of memory, "
+                    f"{max(free, 0) / GIB:.1f} GB free", flush=True,
+                )
+                told = True
+            time.sleep(5)
+        if told:
+            print(
+                f"mutants: {name} starts after {format_time(time.monotonic() - waited)} "
+                f"with {free / GIB:.1f} GB free", flush=True,
+            )
+        return build
+
+    def leave(self, build):
+        with self.lock:
+            self.builds.remove(build)
+
+
 def format_time(seconds):
     return f"{int(seconds) // 60}m{int(seconds) % 60:02d}s"
 
@@ -1041,6 +1206,7 @@ def command_run(args):
     lock = threading.Lock()
     results = {}
     slots = JobSlots()
+    memory = MemoryGate()
 
     # Run each unit's target unmutated first
     baseline_time = {}
@@ -1051,18 +1217,16 @@ def command_run(args):
             unit, target = item
             folder = build / f"base-{unit}"
             copy_tree(files, snapshot, folder / "src")
-            mark = folder / "build.fail"
-            mark.unlink(missing_ok=True)
             token = slots.take()
             print(f"mutants: baseline {unit}: make {target}", flush=True)
             try:
-                outcome, elapsed, _ = run_target(
-                    folder / "src", target, folder / "run.log", mark, wrapper,
-                    args.timeout or 3600, args.build_jobs,
+                outcome, reason, elapsed, _ = run_target(
+                    folder / "src", target, folder / "run.log", wrapper,
+                    args.timeout or 3600, args.build_jobs, memory, unit,
                 )
             finally:
                 slots.give(token)
-            verdict = "passed" if outcome == "survived" else outcome
+            verdict = "passed" if outcome == "survived" else " ".join(filter(None, (outcome, reason)))
             print(f"mutants: baseline {unit}: {verdict} in {format_time(elapsed)}", flush=True)
             return unit, outcome, elapsed
 
@@ -1097,6 +1261,7 @@ def command_run(args):
     pending.sort(key=lambda r: (r["id"] not in proofs, -cost[r["id"]]))
     done = [len(results)]
     usage = {}
+    reasons = {}
     missed = []
 
     def start_proof(row, source, folder):
@@ -1123,12 +1288,15 @@ def command_run(args):
         thread.start()
         return thread, cancel, result
 
-    def mutant(row):
+    def mutant(row, alone=False):
+        # Alone, the row runs with nothing else of this script beside it, and its proof
+        # starts only once its test has passed
         folder = build / row["id"]
         source = folder / "src"
         copy_tree(files, snapshot, source)
         number = apply_row(source / row["file"], row)
         cpu = {"test": 0.0, "eqy": 0.0}
+        reason = ""
         if number is None:
             outcome, elapsed = "line-gone", 0.0
         else:
@@ -1143,28 +1311,26 @@ def command_run(args):
             # Start the proof of a listed row beside its test, and stop it if the test kills
             proof = None
             started = time.monotonic()
-            if row["id"] in proofs:
+            if row["id"] in proofs and not alone:
                 proof = start_proof(row, source, folder)
-            mark = folder / "build.fail"
-            mark.unlink(missing_ok=True)
             calls = folder / "verilator.calls"
             calls.unlink(missing_ok=True)
             timeout = args.timeout or max(600, 4 * baseline_time.get(row["unit"], NO_BASELINE_TIME))
             # Run the row's own test and seed first, and the whole target only if it passes
             token = slots.take()
             try:
-                outcome, elapsed, cpu["test"] = run_target(
-                    source, row["target"], folder / "run.log", mark, wrapper, timeout,
-                    args.build_jobs, calls, row["run"],
+                outcome, reason, elapsed, cpu["test"] = run_target(
+                    source, row["target"], folder / "run.log", wrapper, timeout,
+                    args.build_jobs, memory, row["unit"], calls, row["run"],
                 )
                 if outcome == "survived" and row["run"] != WHOLE_TARGET:
                     print(
                         f"mutants: {row['id']} survived {row['run']}, running all of "
                         f"{row['target']}", flush=True,
                     )
-                    outcome, more, more_cpu = run_target(
-                        source, row["target"], folder / "run_all.log", mark, wrapper, timeout,
-                        args.build_jobs, calls,
+                    outcome, reason, more, more_cpu = run_target(
+                        source, row["target"], folder / "run_all.log", wrapper, timeout,
+                        args.build_jobs, memory, row["unit"], calls,
                     )
                     elapsed += more
                     cpu["test"] += more_cpu
@@ -1175,6 +1341,8 @@ def command_run(args):
             # A mutant that no binary was rebuilt for was never tested
             if outcome in ("killed", "survived") and not calls.exists():
                 outcome = "not-rebuilt"
+            if alone and outcome == "survived" and row["id"] in proofs:
+                proof = start_proof(row, source, folder)
 
             # Wait for the proof of a survivor
             if proof is not None:
@@ -1192,20 +1360,40 @@ def command_run(args):
         if not args.keep:
             shutil.rmtree(source, ignore_errors=True)
         with lock:
-            done[0] += 1
+            if outcome not in RETRIED or alone:
+                done[0] += 1
             moved = "" if number in (None, row["line"]) else f" (now line {number})"
             print(
                 f"mutants: [{done[0]}/{len(rows)}] {row['id']} {row['unit']} "
                 f"{row['file']}:{row['line']}{moved} {outcome} in {format_time(elapsed)}, "
-                f"processor {cpu['test']:.0f} s" + (f" and eqy {cpu['eqy']:.0f} s" if cpu["eqy"] else ""),
+                f"processor {cpu['test']:.0f} s" + (f" and eqy {cpu['eqy']:.0f} s" if cpu["eqy"] else "")
+                + (f" ({reason})" if reason else ""),
                 flush=True,
             )
-        usage[row["id"]] = cpu
-        return row["id"], (outcome, elapsed, number or row["line"])
+            previous = usage.get(row["id"], {"test": 0.0, "eqy": 0.0})
+            usage[row["id"]] = {key: previous[key] + cpu[key] for key in cpu}
+        return row["id"], (outcome, elapsed, number or row["line"]), reason
 
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for key, value in pool.map(mutant, pending):
+        for key, value, reason in pool.map(mutant, pending):
             results[key] = value
+            reasons[key] = reason
+
+    # Run each row that the system or the clock stopped once more with nothing beside it. A
+    # row that still cannot finish is an error, never a kill or a no-build.
+    for row in pending:
+        if results[row["id"]][0] not in RETRIED:
+            continue
+        print(
+            f"mutants: {row['id']} was stopped ({reasons[row['id']]}), running it again alone",
+            flush=True,
+        )
+        key, value, reason = mutant(row, alone=True)
+        if value[0] in RETRIED:
+            value = ("error", value[1], value[2])
+            reason = f"stopped twice, last {reason}"
+        results[key] = value
+        reasons[key] = reason
     if not args.keep:
         for unit in {r["unit"] for r in rows}:
             shutil.rmtree(build / f"base-{unit}" / "src", ignore_errors=True)
@@ -1258,21 +1446,24 @@ def command_run(args):
         if name in results and results[name][0] == "killed":
             print(f"mutants: equivalence row {name} is not needed, the mutant is killed")
     if missed:
-        print(f"mutants: run all of the target after their own run passed: {' '.join(sorted(missed))}")
-    for outcome in ("survived", "timeout", "baseline-failed", "not-rebuilt"):
+        print(f"mutants: run all of the target after their own run passed: {' '.join(sorted(set(missed)))}")
+    for outcome in ("survived", "baseline-failed", "not-rebuilt"):
         names = [r["id"] for r in rows if results[r["id"]][0] == outcome]
         if names:
             print(f"mutants: {outcome}: {' '.join(names)}")
+    for row in rows:
+        if results[row["id"]][0] == "error":
+            print(f"mutants: error: {row['id']} {reasons[row['id']]}")
 
     passed = counts.get("killed", 0) + counts.get("equivalent", 0)
     failed = sum(
-        counts.get(o, 0) for o in ("survived", "timeout", "baseline-failed", "not-rebuilt")
+        counts.get(o, 0) for o in ("survived", "error", "baseline-failed", "not-rebuilt")
     )
     print(
         f"mutants: {counts.get('killed', 0)} killed, "
         f"{counts.get('equivalent', 0)} equivalent, {counts.get('survived', 0)} survived, "
         f"{counts.get('waived', 0)} waived, {counts.get('known-survivor', 0)} known survivors, "
-        f"{counts.get('timeout', 0)} timed out, "
+        f"{counts.get('error', 0)} errors, "
         f"{counts.get('no-build', 0)} no-build, {counts.get('line-gone', 0)} line gone, "
         f"{counts.get('not-rebuilt', 0)} not rebuilt"
     )
