@@ -50,17 +50,23 @@ ci:
 	@mkdir -p $(CI_LOG)
 	@echo "ci: $(CI_JOBS) job slots, object cache: $(or $(OBJCACHE),none)"
 	@start=$$(date +%s); status=0; \
-	$(MAKE) --no-print-directory -k -j $(CI_JOBS) JOBS=2 TOP_RUN_JOBS=$(CI_JOBS) MUTANT_JOBS=$(CI_JOBS) \
-	  MUTANT_CI_BASELINE="--no-baseline --unit-builds $(abspath $(BUILD))" ci-stages \
-	  || status=1; \
+	CI_START=$$start $(MAKE) --no-print-directory -k -j $(CI_JOBS) JOBS=2 TOP_RUN_JOBS=$(CI_JOBS) \
+	  MUTANT_JOBS=$(CI_JOBS) MUTANT_CI_BASELINE="--no-baseline --unit-builds $(abspath $(BUILD))" \
+	  ci-stages || status=1; \
 	echo "ci: stage times"; \
+	touch $(CI_LOG)/times.txt; \
 	sort -k2 -n -r $(CI_LOG)/times.txt | \
 	  awk '{ cpu += $$4; printf "  %-20s %6d s  processor %6d s  %s\n", $$1, $$2, $$4, $$3 } \
 	       END { printf "  processor time of all stages: %d s\n", cpu }'; \
 	for stage in $(CI_STAGES); do \
 	  grep -q "^$$stage " $(CI_LOG)/times.txt || { echo "ci: stage $$stage did not run"; status=1; }; \
 	done; \
+	grep -q " failed " $(CI_LOG)/times.txt && status=1; \
+	errors=$$(awk -F'\t' 'NR > 1 && $$7 == "error" { printf " %s", $$1 }' \
+	  $(BUILD)/mutants/results.tsv 2>/dev/null); \
+	[ -z "$$errors" ] || { echo "ci: mutant rows that could not finish:$$errors"; status=1; }; \
 	echo "ci: total $$(($$(date +%s) - start)) s on $(CI_JOBS) job slots"; \
+	[ $$status -eq 0 ] && echo "ci: passed" || echo "ci: FAILED"; \
 	exit $$status
 
 # Mutant baselines reuse the unit testbench objects, so they start after the unit tests

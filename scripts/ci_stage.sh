@@ -22,12 +22,14 @@ cpu=$(awk 'NR == 2 {
   printf "%d", total + 0.5
 }' "$log_dir/$name.times")
 
-# Record the times for the summary
+# Report the stage as it ends, and record its times for the summary
+at=""
+if [ -n "${CI_START:-}" ]; then at=", ended $(($(date +%s) - CI_START)) s into the run"; fi
 if [ $status -eq 0 ]; then
-  echo "stage $name: $elapsed s (processor $cpu s)"
+  echo "stage $name: passed in $elapsed s (processor $cpu s$at)"
   echo "$name $elapsed ok $cpu" >> "$log_dir/times.txt"
 else
-  echo "stage $name: $elapsed s (processor $cpu s), failed with status $status"
+  echo "stage $name: FAILED with status $status in $elapsed s (processor $cpu s$at)"
   echo "$name $elapsed failed $cpu" >> "$log_dir/times.txt"
 fi
 exit $status

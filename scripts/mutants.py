@@ -930,15 +930,21 @@ def judge(status, log, state, output):
 def wait_child(process, deadline, cancel=None):
     # Wait for a child started in its own session and return its status, the processor
     # seconds of it and every descendant it waited for, and the peak resident bytes of the
-    # largest of them. The status is None when the child was stopped at the deadline or on
-    # cancel.
+    # session, sampled every 5 s. The status is None when the child was stopped at the
+    # deadline or on cancel.
     stopped = False
+    peak = 0
+    polls = 0
     while True:
         pid, status, usage = os.wait4(process.pid, 0 if stopped else os.WNOHANG)
         if pid == process.pid:
             process.returncode = os.waitstatus_to_exitcode(status)
             cpu = usage.ru_utime + usage.ru_stime
-            return (None if stopped else process.returncode), cpu, usage.ru_maxrss * 1024
+            peak = max(peak, usage.ru_maxrss * 1024)
+            return (None if stopped else process.returncode), cpu, peak
+        if polls % 25 == 0:
+            peak = max(peak, session_memory(process.pid))
+        polls += 1
         if not stopped and (time.monotonic() > deadline or (cancel is not None and cancel.is_set())):
             os.killpg(process.pid, signal.SIGTERM)
             stopped = True
@@ -1130,6 +1136,7 @@ class MemoryGate:
     def __init__(self):
         self.lock = threading.Lock()
         self.peaks = dict(BUILD_PEAK)
+        self.seen = {}
         self.builds = []
 
     def need(self, unit):
@@ -1137,6 +1144,7 @@ class MemoryGate:
 
     def learn(self, unit, peak):
         with self.lock:
+            self.seen[unit] = max(self.seen.get(unit, 0), peak)
             self.peaks[unit] = max(self.need(unit), peak)
 
     def enter(self, unit, state, name):
@@ -1467,6 +1475,9 @@ def command_run(args):
         f"{counts.get('no-build', 0)} no-build, {counts.get('line-gone', 0)} line gone, "
         f"{counts.get('not-rebuilt', 0)} not rebuilt"
     )
+    if memory.seen:
+        peaks = ", ".join(f"{u} {b / GIB:.1f} GB" for u, b in sorted(memory.seen.items()))
+        print(f"mutants: peak memory of a build and run: {peaks}")
     test_cpu = sum(u["test"] for u in usage.values())
     eqy_cpu = sum(u["eqy"] for u in usage.values())
     print(
