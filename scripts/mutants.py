@@ -1072,11 +1072,12 @@ class JobSlots:
 
 GIB = 1 << 30
 
-# Expected peak memory of one mutant build, the largest single process (the one-file model
-# compile in cc1plus). A unit not listed starts at the default, and every unit's figure is
-# raised to the largest peak seen in the run.
+# Expected peak memory of one mutant build, summed over its processes. Verilator stays
+# resident while it runs the C++ compile, so the sparing testbench peaks at 5.4 GB in
+# cc1plus plus 1.3 GB in Verilator. A unit not listed starts at the default, and every
+# unit's figure is raised to the largest peak seen in the run.
 BUILD_PEAK = {
-    "sparing": 4.5 * GIB,
+    "sparing": 7 * GIB,
 }
 DEFAULT_BUILD_PEAK = 2 * GIB
 
