@@ -890,12 +890,13 @@ def run_target(copy, target, log, wrapper, timeout, build_jobs, memory, unit, ca
 SYSTEM_STOP_RE = re.compile(
     r"\bKilled\b|\bTerminated\b|\bsignal (9|15)\b|Error 13[0-9]\b|Error 143\b|"
     r"internal compiler error|out of memory|[Cc]annot allocate memory|"
-    r"memory exhausted|std::bad_alloc|Verilator threw signal"
+    r"memory exhausted|std::bad_alloc|Verilator (threw signal|internal fault|aborted)"
 )
 # A diagnostic of Verilator or the compiler on the design, as opposed to the generic lines
-# that Verilator adds when its make step fails
+# that Verilator adds when its make step fails and its own internal errors
 DIAGNOSTIC_RE = re.compile(
-    r"^%(Error|Warning)(-\w+)?: (?!Command Failed|'make |Verilator (threw|internal|aborted))"
+    r"^%(Error|Warning)(-\w+)?: (?!Command Failed|'make |Verilator (threw|internal|aborted)|"
+    r"Internal Error)"
     r"|^\S+:\d+(:\d+)?: error: ",
     re.MULTILINE,
 )
