@@ -847,8 +847,13 @@ def run_target(copy, target, log, wrapper, timeout, build_jobs, memory, unit, ca
     env["MUTANT_OBJCACHE_NEXT"] = os.environ.get("OBJCACHE") or (
         "ccache" if shutil.which("ccache") else ""
     )
-    # Stop at the first failure even under a make -k that passes its flags down
+    # Stop at the first failure even under a make -k that passes its flags down. Offer the
+    # build to the kernel's OOM killer ahead of other work, because a stopped row runs again.
     command = [
+        "sh",
+        "-c",
+        'echo 500 > /proc/self/oom_score_adj 2>/dev/null; exec "$@"',
+        "sh",
         "make",
         "-S",
         "-C",
