@@ -1375,11 +1375,11 @@ def command_run(args):
         if not args.keep:
             shutil.rmtree(source, ignore_errors=True)
         with lock:
-            if outcome not in RETRIED or alone:
-                done[0] += 1
+            counted = outcome not in RETRIED or alone
+            done[0] += counted
             moved = "" if number in (None, row["line"]) else f" (now line {number})"
             print(
-                f"mutants: [{done[0]}/{len(rows)}] {row['id']} {row['unit']} "
+                f"mutants: {f'[{done[0]}/{len(rows)}] ' if counted else ''}{row['id']} {row['unit']} "
                 f"{row['file']}:{row['line']}{moved} {outcome} in {format_time(elapsed)}, "
                 f"processor {cpu['test']:.0f} s" + (f" and eqy {cpu['eqy']:.0f} s" if cpu["eqy"] else "")
                 + (f" ({reason})" if reason else ""),
