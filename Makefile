@@ -46,7 +46,7 @@ export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_f
 endif
 
 ci:
-	@rm -rf $(CI_LOG)
+	@rm -rf $(CI_LOG) $(BUILD)/mutants/results.tsv
 	@mkdir -p $(CI_LOG)
 	@echo "ci: $(CI_JOBS) job slots, object cache: $(or $(OBJCACHE),none)"
 	@start=$$(date +%s); status=0; \
