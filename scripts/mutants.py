@@ -1080,10 +1080,12 @@ GIB = 1 << 30
 
 # Expected peak memory of one mutant build, summed over its processes. Verilator stays
 # resident while it runs the C++ compile, so the sparing testbench peaks at 5.4 GB in
-# cc1plus plus 1.3 GB in Verilator. A unit not listed starts at the default, and every
+# cc1plus plus 1.3 GB in Verilator, and the subchannel testbench at 2.7 GB in all. The
+# other units stayed under 2 GB. A unit not listed starts at the default, and every
 # unit's figure is raised to the largest peak seen in the run.
 BUILD_PEAK = {
     "sparing": 7 * GIB,
+    "subch": 3 * GIB,
 }
 DEFAULT_BUILD_PEAK = 2 * GIB
 
