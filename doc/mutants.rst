@@ -128,23 +128,37 @@ waived          neither   Survived, and the row is listed in the waivers file
 known-survivor  neither   Survived, and the row is listed in ``dv/mutants/known_survivors.tsv`` with its
                           reason. This is not a waiver: the row still lacks a test or a proof, and the README
                           lists it as a known issue
-timeout         failed    The target ran past the wall-clock limit and was stopped
-no-build        neither   Verilator rejected the mutated RTL, in a compile or a lint step
+error           failed    The build or run was stopped by the system (a signal, lack of memory) or by the
+                          wall-clock limit twice, the second time alone
+no-build        neither   Verilator or the compiler rejected the mutated RTL with a diagnostic
 line-gone       neither   The old text is no longer in the file
 baseline-failed failed    The unit's target fails without any fault
 not-rebuilt     failed    No binary of the target was built from the mutated copy
 =============== ========= ====================================================================================
 
-A build failure is detected through a wrapper around Verilator that records
-every nonzero exit, so a fault that only trips a ``-Wall`` warning (for
-example a dropped term that leaves a signal unused) is a no-build and not a
-kill. Note that a compile killed by the system, for example for lack of
-memory, is also reported as no-build. A wall-clock timeout is never a kill;
+A wrapper around Verilator keeps the output and exit status of every call.
+A row is a no-build only when Verilator or the compiler exits normally with a
+diagnostic on the design (a ``%Error`` or ``%Warning`` line, or a compiler
+``error:`` line), so a fault that only trips a ``-Wall`` warning (for example
+a dropped term that leaves a signal unused) is a no-build and not a kill. A
+build or run that is killed by a signal, runs out of memory, crashes inside
+Verilator or passes the wall-clock limit is stopped, not judged. Stopped rows
+run again after every other row, one at a time, and a row stopped a second
+time is an error, which fails the stage. A wall-clock timeout is never a kill;
 only a testbench's own cycle watchdog turns a hang into a failed test. The
 default limit is four times the unit's baseline time, and at least 600 s.
 Without a baseline run, as in ``make mutants-ci``, the baseline is taken as
-600 s, so the limit is 40 minutes. A sparing row that its watchdog kills runs
-about 800 processor seconds.
+600 s, so the limit is 40 minutes.
+
+Before each build the runner compares the machine's available memory, less
+what its own running builds may still take, with the unit's expected peak
+(7 GB for a sparing row, whose one-file compile alone takes 5.4 GB in gcc,
+3 GB for a subchannel row and 2 GB for the others, each raised to the largest
+peak seen in the run) and waits while it is short. After 900 s it starts the
+build anyway, but only while none of its own builds runs. Mutant builds run
+with an ``oom_score_adj`` of 500, so that the kernel stops them ahead of other
+work, because a stopped row gets its second try. The summary gives the peak
+memory of a build and run for each unit.
 
 The run prints each mutant as it finishes, with the processor time of its
 build and run and of its eqy proof, and a summary table. It writes
@@ -395,8 +409,7 @@ M055 scrub   data    ``hf_scrubber.sv``      1                          killed w
 M056 scrub   data    ``hf_scrubber.sv``      1                          killed, not run again since its line
                                                                         moved
 M057 sparing control ``hf_sparing.sv``       default:1                  killed
-M058 sparing control ``hf_sparing.sv``       default:1                  killed before its line changed, not
-                                                                        known on the present line
+M058 sparing control ``hf_sparing.sv``       default:1                  killed
 M059 sparing data    ``hf_sparing.sv``       default:1                  killed
 M060 sparing data    ``hf_sparing.sv``       default:1                  killed before its move to line 318
 M061 subch   control ``hf_subch.sv``         all                        killed
@@ -432,12 +445,6 @@ The rows whose notes need more than the table gives:
   ``make test-scrub``. M055 shows only while ``scrub_en`` is held set across
   ``rst_ni``, as the unit test does. In the whole block the register block
   clears ``scrub_en`` at reset, so the fault cannot be seen there.
-* M058 drops the finish term from the sparing event line (``done_err ||
-  release_lost``). It was killed in CI before the lost-line term was added to
-  its line. On the present line its run passed the earlier 20-minute limit on
-  a loaded machine, and in the last CI run its compile (the sparing
-  testbench's one-file model takes about 4.5 GB in gcc) was killed for lack of
-  memory and reported as no-build, so its outcome is not known.
 * M067 resets ``bg_ok_q`` of ``hf_sched_ctx`` to 1, which no reader sees,
   because its guards ``bg_valid_q`` and ``b_bg_q`` are reset to 0 and the flag
   is loaded at the first edge after reset. Its proof takes ``hf_sched`` as top
