@@ -219,24 +219,30 @@ the line, one place is picked with the same generator. An operator can move a
 constant index or a generate loop bound out of range, and Verilator then
 rejects the copy as a no-build.
 
-========== ============================================== ================ ===================================
-Operator   Fault                                          Operator         Fault
-========== ============================================== ================ ===================================
-eq-to-ne   ``==`` becomes ``!=``                          drop-not         ``~x`` becomes ``x``
-ne-to-eq   ``!=`` becomes ``==``                          drop-lnot        ``!x`` becomes ``x``
-and-to-or  ``&&`` becomes ``||``                          one-to-zero      ``1'b1`` becomes ``1'b0``
-or-to-and  ``||`` becomes ``&&``                          zero-to-one      ``1'b0`` becomes ``1'b1``
-lt-to-le   ``<`` becomes ``<=``                           fill-one-to-zero ``'1`` becomes ``'0``
-le-to-lt   ``<=`` becomes ``<`` (not a nonblocking        ent) fill-zero-t o-one ``'0`` becomes ``'1``
-           assignm
-gt-to-ge   ``>`` becomes ``>=``                           xor-to-or        Binary ``^`` becomes ``|``
-ge-to-gt   ``>=`` becomes ``>``                           swap-ternary     The two arms of ``c ? a : b`` are
-                                                                           exchanged
-add-to-sub Binary ``+`` becomes ``-``, outside            s  drop-term     The right-hand term of an ``&&`` or
-           part-select                                                     ``||`` is removed
-sub-to-add Binary ``-`` becomes ``+``, outside            s index-plus-one A constant index ``[n]`` becomes
-           part-select                                                     ``[n+1]``
-========== ============================================== ================ ===================================
+================ =====================================================
+Operator         Fault
+================ =====================================================
+eq-to-ne         ``==`` becomes ``!=``
+ne-to-eq         ``!=`` becomes ``==``
+and-to-or        ``&&`` becomes ``||``
+or-to-and        ``||`` becomes ``&&``
+lt-to-le         ``<`` becomes ``<=``
+le-to-lt         ``<=`` becomes ``<`` (not a nonblocking assignment)
+gt-to-ge         ``>`` becomes ``>=``
+ge-to-gt         ``>=`` becomes ``>``
+add-to-sub       Binary ``+`` becomes ``-``, outside a part-select
+sub-to-add       Binary ``-`` becomes ``+``, outside a part-select
+drop-not         ``~x`` becomes ``x``
+drop-lnot        ``!x`` becomes ``x``
+one-to-zero      ``1'b1`` becomes ``1'b0``
+zero-to-one      ``1'b0`` becomes ``1'b1``
+fill-one-to-zero ``'1`` becomes ``'0``
+fill-zero-to-one ``'0`` becomes ``'1``
+xor-to-or        Binary ``^`` becomes ``|``
+swap-ternary     The two arms of ``c ? a : b`` are exchanged
+drop-term        The right-hand term of an ``&&`` or ``||`` is removed
+index-plus-one   A constant index ``[n]`` becomes ``[n+1]``
+================ =====================================================
 
 Survivors and waivers
 ---------------------

@@ -1631,24 +1631,24 @@ because they are the longest. The mutant stage starts after every unit test
 stage has passed and reuses their test binaries instead of running baselines.
 The coverage stage starts once both top-level stages have passed.
 
-============================================== ===============================================================
-Stage                                      Con tents
-============================================== ===============================================================
-``lint-default``, ``lint-minimal``         Ver ilator ``-Wall`` and slang on one build
-``elab-default``, ``elab-minimal``         Yos ys elaboration checks on one build
+========================================== ================================================================================================
+Stage                                      Contents
+========================================== ================================================================================================
+``lint-default``, ``lint-minimal``         Verilator ``-Wall`` and slang on one build
+``elab-default``, ``elab-minimal``         Yosys elaboration checks on one build
 ``test-UNIT``                              One unit's testbenches, every seed
-``test-top-default``, ``test-top-minimal`` Ins trumented top-level build and every listed test of that build,
-                                               each writing its coverage data
+``test-top-default``, ``test-top-minimal`` Instrumented top-level build and every listed test of that build, each writing its coverage data
 ``coverage``                               The checks of ``make coverage`` on both builds
-``formal``                                 Eve ry proof of ``make formal``
-``mutants-ci``                             Eve ry mutant row of the CI units, with the equivalence proofs of
-                                               listed rows
-============================================== ===============================================================
+``formal``                                 Every proof of ``make formal``
+``mutants-ci``                             Every mutant row of the CI units, with the equivalence proofs of listed rows
+========================================== ================================================================================================
 
-Every stage prints ``stage NAME: started`` and ``stage NAME: N s`` with its
-processor time, and each of its lines is tagged with ``[NAME]``. At the end
-``make ci`` prints the stages sorted by time, the processor time of all stages
-and the total, and it fails when any stage failed or did not run.
+Every stage prints ``stage NAME: started`` when it starts and, when it ends,
+whether it passed, its wall and processor time and how far into the run it
+ended. Each of its lines is tagged with ``[NAME]``. At the end ``make ci``
+prints the stages sorted by time, the processor time of all stages and the
+total. It fails when any stage failed or did not run, or when the mutant
+stage reports an error row.
 
 The top-level build is long, so it is split and partly compiled without
 optimization:
@@ -1671,9 +1671,17 @@ optimization:
 In the instrumented model each evaluation function of ``hf_subch`` is written
 once per instance, and the eight host slices differ in their ``HostId``
 parameter and are inlined into the root class one by one, so neither shares
-code. ccache keeps the objects of every Verilator build in ``build/ccache``.
-Nothing is cached between CI runs, and the equivalence proofs run in full
-every time.
+code.
+
+``.ci/run`` keeps the ccache objects of every C++ compile in
+``/var/cache/hf-pmc/ccache``, outside the clone and the home folder, with a
+limit of 20 GB, and prints the cache statistics at the end of the run. A CI
+run of a tree that was run before on the same machine therefore compiles
+warm. Only the object compiles are cached: every test, proof and mutant run
+is carried out in full every time. About a fifth of the objects of a unit
+testbench still miss in a fresh clone, because the units that compile the
+fast and slow code at the same level share one cache key for their two
+precompiled headers.
 
 ``dv/tb/run_tests.sh`` hands the test list to ``scripts/run_slot.py``, which
 starts up to ``TOP_RUN_JOBS`` workers. Each worker takes a job slot and keeps
