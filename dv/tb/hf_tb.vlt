@@ -7,3 +7,6 @@ lint_off -rule PROCASSINIT -file "*dv/tb/*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/*"
 // The watchdog samples rst_ni on the clock while the port models reset asynchronously
 lint_off -rule SYNCASYNCNET -file "*dv/tb/hf_tb_top.sv"
+// Keep the eight host slices in one class of their own. Inlined, each slice's code was
+// written into the root class again, and the root was the largest compile of the model.
+no_inline -module "hf_host"
