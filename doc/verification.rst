@@ -1668,10 +1668,16 @@ optimization:
   pragma. Inlined, its thousands of calls gave every subchannel instance its
   own 18 MB of model code.
 
-In the instrumented model each evaluation function of ``hf_subch`` is written
-once per instance, and the eight host slices differ in their ``HostId``
-parameter and are inlined into the root class one by one, so neither shares
-code.
+The eight host slices share one ``hf_host`` class, because
+``dv/tb/hf_tb.vlt`` keeps Verilator from inlining ``hf_host``
+(``no_inline``) and every slice takes its number as an input. This cut the
+root class of the default model from 1,380,349 to 723,413 lines and the C++
+of the model from 211.9 to 172.5 MB. In the instrumented model each
+evaluation function of ``hf_subch`` and ``hf_host`` is still written once per
+instance, because each copy names its own instance in its assertion messages
+and reads its parent's signals directly. Hierarchical verilation with
+``hf_host`` as a ``hier_block`` stops with an internal error of Verilator
+5.052 on the generated parameter file of its type parameters.
 
 ``.ci/run`` keeps the ccache objects of every C++ compile in
 ``/var/cache/hf-pmc/ccache``, outside the clone and the home folder, with a
