@@ -39,7 +39,7 @@ ASAP7.
 | Register block: APB3 without wait states, shadow and active copy of every setting with one atomic commit, status, counters, event queue and poison list, error injection into the encoded line of chosen writes | built |
 | C register header `sw/include/hf_pmc_regs.h` with offsets, fields and reset values | built, read by the top-level testbench for every register access |
 | Patrol and demand scrubber: a patrol pointer per subchannel, an 8-line demand queue fed by corrected, uncorrectable and AXI-error host reads, write-back of corrected lines and poison marking of uncorrectable ones under the line lock | built (left out of the minimal build) |
-| Sparing engine: re-encodes a marked rank up to `SPARE_LIMIT` in the spared layout while it stays online, eight lines in flight, a watermark that passes only OKAY write-backs, locks held until the watermark passes, up to `SPARE_RETRY` retries of a failed write-back, then a stop that writes the spared lines above the watermark back degraded with up to `SPARE_RETRY` retries each, reports a line whose reverts all fail with `HF_EV_SPARE_LOST` and a poison entry, releases every lock and raises `HF_EV_SPARE_STOP`, and a restart of stopped ranks through `SPARE_CTRL` | built (left out of the minimal build) |
+| Sparing engine: re-encodes a marked rank up to `SPARE_LIMIT` in the spared layout while it stays online, eight lines in flight, a watermark and a window of published lines above it (`SPARE_MARK`, `RANK_STATE[23:16]`) that give every line the layout it is stored in, up to `SPARE_RETRY` retries of a failed write-back, a stop that waits for every line in flight and keeps every published line, and a restart of stopped ranks through `SPARE_CTRL` that skips published lines | built (left out of the minimal build) |
 | Background port on every subchannel: scrub and sparing sequences as write-class sequences from reserved contexts (ARID 120 to 127, AWID 56 to 63, never used by host traffic), parked and served like partial writes so a hot line cannot starve them | built |
 
 Two builds ship, selected at compile time through the configuration struct
@@ -92,7 +92,7 @@ packages galois and reedsolo.
 | Port reset under full traffic, request to done, abort mode / drain mode / lowest-weight host in drain mode with a garbled device | at most 2,048 cycles | 180 / 241 / 207 cycles | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
 | Other hosts' responses per cycle in the same window, with the reset against without it | at most 10% lower | 5.0%, 1.1% and 1.9% higher | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
 | Port reset while 200 of the port's reads wait behind the corrector | at most 2,048 cycles | 329 cycles | `make test-top` (prst_corrector) |
-| Sparing rate, 256 lines with 40-cycle sequences / 1,024 lines of a rank with a dead device and 80-cycle reads | one line every 4 cycles (0.25 lines a cycle) | 0.177 / 0.053 lines a cycle, limited by the 8 reserved write contexts (known issue) | `make test-sparing` / `make test-top` (spare_rate) |
+| Sparing rate, 256 lines with 40-cycle sequences / 1,024 lines of a rank with a dead device and 80-cycle reads | one line every 4 cycles (0.25 lines a cycle) | 0.181 / 0.054 lines a cycle, limited by the 8 lines in flight (known issue) | `make test-sparing` / `make test-top` (spare_rate) |
 | Line and branch coverage of `rtl/` from the top-level tests | at least 90% each, every cover point hit | default 98.3% / 97.9%, minimal 97.9% / 94.1%; 152 of 159 cover points hit, 4 listed as known misses, 3 replaced by assertions that their queues never fill | `make coverage` |
 | Formal proofs (order, revert, tracker, ownership, progress, tags, reset) | every property proved | 7 of 7 proved, the longest (tags) in 198 s and 161 processor seconds, and in 486 s at a load average of 25 to 29 | `make formal-NAME` each, `make -j2 formal` |
 | Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC | every top routed, no DRC, no negative slack | 2 of 29 layout tops pass with the present SDC and `hf_pnr_firewall` fails BC hold by 6.9 ps, 8 passed with the earlier SDC and were not run again, and 18 have no layout | `make pnr`, `make pnr-report` |
@@ -128,10 +128,8 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 | Item | Reason |
 |---|---|
 | Background writes | Until the ports show a device marking, the model accepts a scrub with or without the normal layout's demand record, because the design may still read the rank in the normal layout. A test that ends with a whole-rank sparing run going does not close its open reads (`doc/verification.rst`, Limits). |
-| Spared-line scrubs | `spare_patrol` fails on the model's check of demand and patrol scrubs on a rank being spared, and whether the model or the design is at fault is not known (`dv/tests/known_issues.txt`). |
 | Demand scrub records | A demand scrub's record changes no count, bucket, line counter or event and only enters an uncorrectable or unreadable line in the poison list, so a line corrected by its host read and found uncorrectable by its demand scrub counts as corrected only, and such a record lost at a full error manager input queue loses its poison entry without an overflow count. A line corrected on the failed group alone adds to the counts on every read without an event, and the tests mark devices with a partial write because the demand scrub of the marking read can read in either layout (`doc/verification.rst`, Error manager tests). |
-| Sparing rate | Each line in flight holds one of the 8 write contexts that its subchannel reserves for background sequences until the watermark passes it, so the engine reaches 0.177 lines a cycle in the unit testbench and 0.053 at the top level against one line every 4 cycles. More lines in flight would let OKAY lines above a failed line hold the whole reserve and stall its retry for good (`doc/microarchitecture.rst`). |
-| Lost lines | A line whose reverts all fail when a sparing pass stops is given up with `HF_EV_SPARE_LOST` and a poison entry but keeps its spared content, so its degraded reads miscorrect with a probability of about 2.4e-4 per line and then return wrong data without poison, which its demand scrub stores (`doc/interface.rst`, Lost lines). A lost event that finds the error manager's sparing input queue full is lost with its poison entry. |
+| Sparing rate | The engine keeps at most `SpareInFlight` (8) lines in flight, one window bit each, so it reaches 0.181 lines a cycle in the unit testbench and 0.054 at the top level, where a line takes about 139 cycles from read to OKAY, against one line every 4 cycles. The top level would need about 38 lines in flight and as many reserved write contexts (`doc/microarchitecture.rst`, Sparing). |
 | Background slot | The scheduler of a subchannel holds one background request at a time, so a scrub parked on a hot line delays the sparing requests behind it until that line drains. A scrub of a line that sparing still holds locked ends at once without a write-back. |
 | Size | The full-size sum of the slices and shared units is 3,095,144 cells (`make synth`) against the plan's 0.8 M, 2.2 M of it in the eight subchannel slices, with one corrector at 67,390 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers and the proposed reductions, two of which are applied. |
 | Layout | Of the 29 layout tops, 2 pass sign-off with the present SDC, `hf_pnr_firewall` fails BC hold by 6.9 ps at a RAM macro's write data (`config.mk` now repairs hold to a 20 ps margin, not yet run), 8 passed with an earlier SDC and 18 have no layout. `hf_pnr_host_port` and `hf_pnr_rdbuf_slots` exceed one run, the glue of the split units is in no layout top, and the macros have one Liberty view for both corners (`doc/synthesis.rst`, Layout results). |
