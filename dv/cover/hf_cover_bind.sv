@@ -100,7 +100,11 @@ bind hf_sparing hf_cover_sparing u_cover (
     .done_valid_i (done_valid),
     .done_err_i   (done.err),
     .advance_i    (advance),
-    .window_full_i(32'(occ_q) == InFlight)
+    .window_full_i(32'(occ_q) == InFlight),
+    .load_skip_i  (load_skip),
+    .stop_i       (give_up),
+    .stop_okay_i  (stop_q && done_okay),
+    .stop_done_i  (stop_done)
 );
 
 bind hf_sched_check hf_cover_sched u_cover (

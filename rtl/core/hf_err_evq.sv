@@ -86,7 +86,7 @@ module hf_err_evq
       HF_EV_WR_ERR: return 3'd3;
       HF_EV_FIREWALL: return 3'd4;
       HF_EV_DEV_FAILED, HF_EV_DEV_REFUSED, HF_EV_POISON_FULL: return 3'd5;
-      HF_EV_SPARE_DONE, HF_EV_SPARE_ERR, HF_EV_SPARE_STOP, HF_EV_SPARE_LOST: return 3'd6;
+      HF_EV_SPARE_DONE, HF_EV_SPARE_ERR, HF_EV_SPARE_STOP: return 3'd6;
       default: return 3'd7;
     endcase
   endfunction

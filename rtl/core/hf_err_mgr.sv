@@ -315,11 +315,10 @@ module hf_err_mgr
         .count_o    ()
     );
 
-    // Enter every lost sparing line in the poison list
+    // Pass the event with no poison entry
     always_comb begin
       src_item[Src] = '0;
       src_item[Src].event_rec = ev_head[e];
-      src_item[Src].poison = ev_head[e].kind == HF_EV_SPARE_LOST;
     end
   end
 

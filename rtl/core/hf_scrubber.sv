@@ -150,7 +150,6 @@ module hf_scrubber
     assign bg_o[s].kind   = HF_KIND_SCRUB;
     assign bg_o[s].demand = req_demand_q;
     assign bg_o[s].line   = req_line_q;
-    assign bg_o[s].revert = 1'b0;
 
     // Count sequences and their outcomes
     always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -31,10 +31,11 @@ module hf_sparing
     output logic        [Cfg.NumSubch-1:0][HF_WCTX_W-1:0] unlock_wctx_o,
 
     // Rank state
-    output logic [Cfg.NumSubch-1:0][HF_RANKS-1:0]                     spared_o,
-    output logic [Cfg.NumSubch-1:0][HF_RANKS-1:0][HF_RANK_LINE_W-1:0] watermark_o,
-    output logic [Cfg.NumSubch-1:0][HF_RANKS-1:0]                     busy_o,
-    output logic [Cfg.NumSubch-1:0][HF_RANKS-1:0]                     stopped_o,
+    output logic [Cfg.NumSubch-1:0][HF_RANKS-1:0]                        spared_o,
+    output logic [Cfg.NumSubch-1:0][HF_RANKS-1:0][   HF_RANK_LINE_W-1:0] watermark_o,
+    output logic [Cfg.NumSubch-1:0][HF_RANKS-1:0][HF_SPARE_WINDOW_W-1:0] window_o,
+    output logic [Cfg.NumSubch-1:0][HF_RANKS-1:0]                        busy_o,
+    output logic [Cfg.NumSubch-1:0][HF_RANKS-1:0]                        stopped_o,
 
     // Events to the error manager
     output logic      event_valid_o,
@@ -54,16 +55,11 @@ module hf_sparing
   localparam int unsigned CountW = HF_RANK_LINE_W + 1;
   localparam logic [CountW-1:0] WholeRank = CountW'(1) << HF_RANK_LINE_W;
 
-  typedef enum logic [3:0] {
+  // A published line has a free slot and its window bit set
+  typedef enum logic [1:0] {
     SlotFree,
     SlotIssued,
-    SlotOkay,
-    SlotRetry,
-    SlotFailed,
-    SlotRevert,
-    SlotReverting,
-    SlotRelease,
-    SlotLost
+    SlotRetry
   } slot_e;
 
   // Unlock pipeline stage
@@ -95,15 +91,11 @@ module hf_sparing
   logic [CountW-1:0] start_mark;
   logic [CountW-1:0] start_end;
 
-  // Stopped pass: no new lines once a line has used up its retries, and the lines above
-  // the watermark go back to the degraded layout once the watermark reaches it
+  // Stopped pass: no new line and no retry once a line has used up its retries
   logic stop_q;
-  logic unwind_q;
-  logic [CountW-1:0] stop_line_q;
-  logic [SlotW-1:0] stop_offset;
+  logic [HF_RANK_LINE_W-1:0] stop_line_q;
   logic give_up;
-  logic revert_give_up;
-  logic unwind_start;
+  logic stopping;
   logic stop_done;
 
   // Restarts of stopped ranks
@@ -117,55 +109,49 @@ module hf_sparing
 
   // Lines in flight, indexed by the low bits of the rank line
   slot_e [InFlight-1:0] slot_q;
-  logic [InFlight-1:0][HF_WCTX_W-1:0] slot_wctx_q;
   logic [InFlight-1:0][RetryW-1:0] slot_retries_q;
-  logic [InFlight-1:0][SlotW-1:0] slot_offset;
-  logic [InFlight-1:0] issue_vec;
-  logic [InFlight-1:0] release_vec;
-  logic [InFlight-1:0] slot_busy;
-  logic issue_valid;
-  logic [SlotW-1:0] issue_slot;
-  logic [CountW-1:0] issue_line;
-  logic issue_revert;
-  logic release_valid;
-  logic [SlotW-1:0] release_slot;
-  logic [CountW-1:0] release_line;
-  logic release_lost;
+  logic [InFlight-1:0] retry_vec;
+  logic [InFlight-1:0] issued_vec;
+  logic retry_valid;
+  logic [SlotW-1:0] retry_slot;
+  logic [CountW-1:0] retry_line;
   logic [SlotW-1:0] mark_slot;
   logic [SlotW-1:0] next_slot;
+  logic [InFlight-1:0] window;
 
   // Request register
   logic req_valid_q;
-  logic req_revert_q;
   logic [HF_RANK_LINE_W-1:0] req_line_q;
   logic req_ready;
   logic req_take;
   logic req_free;
-  logic load_issue;
+  logic room;
+  logic load_retry;
   logic load_new;
+  logic load_skip;
 
   // Completions of the active subchannel
   logic done_valid;
   hf_bg_done_t done;
   logic [SlotW-1:0] done_slot;
   logic done_err;
-  logic done_reverted;
-  logic done_unlock;
+  logic done_okay;
   logic advance;
-  logic release_unlock;
 
-  // Unlocks, two stages so that the watermark is seen a cycle before the unlock
+  // Unlocks, two stages so that a window bit is seen a cycle before the unlock
   unlock_t unlock1_q;
   unlock_t unlock2_q;
   unlock_t unlock_d;
 
   // Per-rank results
   logic [NumRanks-1:0][HF_RANK_LINE_W-1:0] rank_mark_q;
+  logic [NumRanks-1:0][InFlight-1:0] rank_window_q;
   logic [NumRanks-1:0] rank_spared_q;
 
   assign rank_idx  = {subch_q, rank_q};
   assign mark_slot = mark_q[SlotW-1:0];
   assign next_slot = next_q[SlotW-1:0];
+  assign window    = rank_window_q[RankSelW'(rank_idx)];
 
   // Pick a rank to restart
   /* verilator lint_off PINCONNECTEMPTY */
@@ -197,102 +183,66 @@ module hf_sparing
   assign done = done_i[subch_q];
   assign done_slot = done.line[SlotW-1:0];
   assign done_err = done_valid && done.err;
-  assign done_reverted = done_valid && !done.err && slot_q[done_slot] == SlotReverting;
-  assign done_unlock = done_err || done_reverted;
+  assign done_okay = done_valid && !done.err;
 
-  // Classify the slots by their distance above the watermark
-  assign stop_offset = SlotW'(stop_line_q - mark_q);
+  // Give up on a line at its last try, which stops the pass
+  assign give_up = done_err && !stop_q && slot_retries_q[done_slot] >= retry_limit_q;
+  assign stopping = stop_q || give_up;
 
   for (genvar i = 0; i < InFlight; i++) begin : g_slot_vec
-    assign slot_offset[i] = SlotW'(i) - mark_slot;
-    // Retry only below the stop line, where the watermark can still get to
-    assign issue_vec[i] = (slot_q[i] == SlotRetry && (!stop_q || slot_offset[i] < stop_offset)) ||
-                          slot_q[i] == SlotRevert;
-    assign release_vec[i] = slot_q[i] inside {SlotRelease, SlotLost};
-    assign slot_busy[i] = slot_q[i] != SlotFree;
+    assign retry_vec[i]  = slot_q[i] == SlotRetry;
+    assign issued_vec[i] = slot_q[i] == SlotIssued;
   end
 
-  // Issue retries and reverts ahead of new lines, in any order
+  // Issue retries ahead of new lines, in any order
   /* verilator lint_off PINCONNECTEMPTY */
   hf_ffs #(
       .W(InFlight)
-  ) u_issue_ffs (
-      .in_i    (issue_vec),
-      .valid_o (issue_valid),
-      .idx_o   (issue_slot),
-      .onehot_o()
-  );
-
-  hf_ffs #(
-      .W(InFlight)
-  ) u_release_ffs (
-      .in_i    (release_vec),
-      .valid_o (release_valid),
-      .idx_o   (release_slot),
+  ) u_retry_ffs (
+      .in_i    (retry_vec),
+      .valid_o (retry_valid),
+      .idx_o   (retry_slot),
       .onehot_o()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Line of a slot in the window, which lies between the watermark and the next line
   always_comb begin
-    issue_line = {mark_q[CountW-1:SlotW], issue_slot};
-    if (issue_slot < mark_slot) issue_line = issue_line + CountW'(InFlight);
-    release_line = {mark_q[CountW-1:SlotW], release_slot};
-    if (release_slot < mark_slot) release_line = release_line + CountW'(InFlight);
+    retry_line = {mark_q[CountW-1:SlotW], retry_slot};
+    if (retry_slot < mark_slot) retry_line = retry_line + CountW'(InFlight);
   end
-  assign issue_revert = slot_q[issue_slot] == SlotRevert;
 
   // Load the request register when it is empty or taken
   assign req_ready = bg_ready_i[SubchSelW'(subch_q)];
   assign req_take = req_valid_q && req_ready;
   assign req_free = !req_valid_q || req_take;
-  assign load_issue = active_q && req_free && issue_valid;
-  assign load_new = active_q && req_free && !issue_valid && !stop_q && next_q < end_q &&
-                    occ_q < OccW'(InFlight);
+  assign room = active_q && !stopping && next_q < end_q && occ_q < OccW'(InFlight);
+  assign load_retry = active_q && !stopping && req_free && retry_valid;
+  assign load_new = room && req_free && !retry_valid && !window[next_slot];
 
-  // Give up on a line at its last retry
-  assign give_up = done_err && slot_q[done_slot] == SlotIssued &&
-                   slot_retries_q[done_slot] >= retry_limit_q;
+  // Take a line that an earlier pass published as completed, with no read
+  assign load_skip = room && window[next_slot];
 
-  // Give up on a revert at its last retry, and report its line as lost when its lock goes
-  assign revert_give_up = done_err && slot_q[done_slot] == SlotReverting &&
-                          slot_retries_q[done_slot] >= retry_limit_q;
-
-  // Pass the watermark over an OKAY line unless a completion needs the unlock stage
-  assign advance = active_q && !unwind_q && occ_q != '0 && slot_q[mark_slot] == SlotOkay &&
-                   !done_unlock;
-  assign release_unlock = release_valid && !done_unlock && !advance;
-  assign release_lost = release_unlock && slot_q[release_slot] == SlotLost;
+  // Pass the watermark over a published line
+  assign advance = active_q && occ_q != '0 && window[mark_slot];
   assign pass_done = active_q && !stop_q && mark_q >= end_q;
 
-  // Unwind once the watermark stands on the line given up, and stop when every lock is gone
-  assign unwind_start = stop_q && !unwind_q && slot_q[mark_slot] == SlotFailed;
-  assign stop_done = unwind_q && !(|slot_busy) && !req_valid_q && !unlock1_q.valid &&
-                     !unlock2_q.valid;
+  // Stop once every issued line has completed, its lock is released and the watermark has
+  // stepped over the published lines at its bottom
+  assign stop_done = stop_q && !(|issued_vec) && !req_valid_q && !unlock1_q.valid &&
+                     !unlock2_q.valid && !advance;
   assign finish = pass_done || stop_done;
 
+  // Release the lock of every completion, two cycles after its window bit is set
   always_comb begin
     unlock_d = '0;
-    if (done_unlock) begin
+    if (done_valid) begin
       unlock_d.valid = 1'b1;
+      unlock_d.okay  = !done.err;
       unlock_d.subch = subch_q;
       unlock_d.rank  = rank_q;
-      // A finished revert frees the lock of the sparing write, and keeps its own lock a
-      // little longer. A failed one frees its own.
-      unlock_d.wctx  = done_err ? done.wctx : slot_wctx_q[done_slot];
+      unlock_d.wctx  = done.wctx;
       unlock_d.line  = done.line[HF_RANK_LINE_W-1:0];
-    end else if (advance) begin
-      unlock_d.valid = 1'b1;
-      unlock_d.okay  = 1'b1;
-      unlock_d.subch = subch_q;
-      unlock_d.rank  = rank_q;
-      unlock_d.wctx  = slot_wctx_q[mark_slot];
-      unlock_d.line  = mark_q[HF_RANK_LINE_W-1:0];
-    end else if (release_unlock) begin
-      unlock_d.valid = 1'b1;
-      unlock_d.subch = subch_q;
-      unlock_d.rank  = rank_q;
-      unlock_d.wctx  = slot_wctx_q[release_slot];
     end
   end
 
@@ -318,9 +268,9 @@ module hf_sparing
       occ_q    <= '0;
     end else begin
       if (finish) active_q <= 1'b0;
-      if (load_new) next_q <= next_q + CountW'(1);
+      if (load_new || load_skip) next_q <= next_q + CountW'(1);
       if (advance) mark_q <= mark_q + CountW'(1);
-      occ_q <= occ_q + OccW'(load_new) - OccW'(advance);
+      occ_q <= occ_q + OccW'(load_new || load_skip) - OccW'(advance);
     end
   end
 
@@ -329,25 +279,16 @@ module hf_sparing
     if (!rst_ni) begin
       retry_limit_q <= '0;
       stop_q        <= 1'b0;
-      unwind_q      <= 1'b0;
       stop_line_q   <= '0;
     end else if (start) begin
       retry_limit_q <= rt_cfg_i.spare_retry;
       stop_q        <= 1'b0;
-      unwind_q      <= 1'b0;
     end else begin
-      // Stop at the lowest line given up
       if (give_up) begin
-        stop_q <= 1'b1;
-        if (!stop_q || {1'b0, done.line[HF_RANK_LINE_W-1:0]} < stop_line_q) begin
-          stop_line_q <= {1'b0, done.line[HF_RANK_LINE_W-1:0]};
-        end
+        stop_q      <= 1'b1;
+        stop_line_q <= done.line[HF_RANK_LINE_W-1:0];
       end
-      if (unwind_start) unwind_q <= 1'b1;
-      if (stop_done) begin
-        stop_q   <= 1'b0;
-        unwind_q <= 1'b0;
-      end
+      if (stop_done) stop_q <= 1'b0;
     end
   end
 
@@ -355,68 +296,38 @@ module hf_sparing
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_q         <= '{default: SlotFree};
-      slot_wctx_q    <= '0;
       slot_retries_q <= '0;
+    end else if (stop_done) begin
+      // Lines still waiting for a retry stay degraded
+      slot_q <= '{default: SlotFree};
     end else begin
-      // Lines above the watermark of a stopped pass end degraded: written back in the spared
-      // layout they are written again, otherwise they are dropped
-      if (unwind_q) begin
-        for (int unsigned i = 0; i < InFlight; i++) begin
-          if (slot_q[i] == SlotOkay) begin
-            slot_q[i]         <= SlotRevert;
-            slot_retries_q[i] <= '0;
-          end
-          if (slot_q[i] inside {SlotRetry, SlotFailed}) slot_q[i] <= SlotFree;
-        end
-      end
-
-      if (load_issue) slot_q[issue_slot] <= issue_revert ? SlotReverting : SlotIssued;
+      if (load_retry) slot_q[retry_slot] <= SlotIssued;
       if (load_new) begin
         slot_q[next_slot]         <= SlotIssued;
         slot_retries_q[next_slot] <= '0;
       end
 
-      // Count the errors of sparing writes and reverts alike
+      // Publish an OKAY line, retry a failed one unless the pass stops
       if (done_valid) begin
-        if (slot_q[done_slot] == SlotReverting) begin
-          if (!done.err) begin
-            slot_q[done_slot]      <= SlotRelease;
-            slot_wctx_q[done_slot] <= done.wctx;
-          end else if (revert_give_up) begin
-            slot_q[done_slot] <= SlotLost;
-          end else begin
-            slot_q[done_slot]         <= SlotRevert;
-            slot_retries_q[done_slot] <= slot_retries_q[done_slot] + RetryW'(1);
-          end
-        end else if (done.err) begin
-          slot_q[done_slot] <= give_up ? SlotFailed : SlotRetry;
-          if (!give_up) slot_retries_q[done_slot] <= slot_retries_q[done_slot] + RetryW'(1);
+        if (done.err && !stopping) begin
+          slot_q[done_slot]         <= SlotRetry;
+          slot_retries_q[done_slot] <= slot_retries_q[done_slot] + RetryW'(1);
         end else begin
-          slot_q[done_slot]      <= SlotOkay;
-          slot_wctx_q[done_slot] <= done.wctx;
+          slot_q[done_slot] <= SlotFree;
         end
       end
-
-      if (advance) slot_q[mark_slot] <= SlotFree;
-      if (release_unlock) slot_q[release_slot] <= SlotFree;
     end
   end
 
   // Request register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_valid_q  <= 1'b0;
-      req_revert_q <= 1'b0;
-      req_line_q   <= '0;
+      req_valid_q <= 1'b0;
+      req_line_q  <= '0;
     end else if (req_free) begin
-      req_valid_q <= load_issue || load_new;
-      if (load_issue) begin
-        req_line_q   <= issue_line[HF_RANK_LINE_W-1:0];
-        req_revert_q <= issue_revert;
-      end else if (load_new) begin
-        req_line_q   <= next_q[HF_RANK_LINE_W-1:0];
-        req_revert_q <= 1'b0;
-      end
+      req_valid_q <= load_retry || load_new;
+      if (load_retry) req_line_q <= retry_line[HF_RANK_LINE_W-1:0];
+      else if (load_new) req_line_q <= next_q[HF_RANK_LINE_W-1:0];
     end
   end
 
@@ -425,7 +336,6 @@ module hf_sparing
     assign bg_o[s].kind      = HF_KIND_SPARE;
     assign bg_o[s].demand    = 1'b0;
     assign bg_o[s].line      = {rank_q, req_line_q};
-    assign bg_o[s].revert    = req_revert_q;
     assign unlock_valid_o[s] = unlock2_q.valid && unlock2_q.subch == HF_SUBCH_W'(s);
     assign unlock_wctx_o[s]  = unlock2_q.wctx;
   end
@@ -441,14 +351,19 @@ module hf_sparing
     end
   end
 
-  // Watermark and spared flag of every rank
+  // Watermark, window and spared flag of every rank
+  // The window never shifts: a published line sets its own bit, and the watermark clears
+  // only the bit of the line it steps over.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rank_mark_q   <= '0;
+      rank_window_q <= '0;
       rank_spared_q <= '0;
     end else begin
-      // Saturate at the last line, the spared flag covers the whole rank
+      if (done_okay) rank_window_q[RankSelW'(rank_idx)][done_slot] <= 1'b1;
       if (advance) begin
+        rank_window_q[RankSelW'(rank_idx)][mark_slot] <= 1'b0;
+        // Saturate at the last line, the spared flag covers the whole rank
         rank_mark_q[rank_idx] <= (mark_q + CountW'(1) == WholeRank) ? '1 :
                                  mark_q[HF_RANK_LINE_W-1:0] + HF_RANK_LINE_W'(1);
       end
@@ -478,6 +393,7 @@ module hf_sparing
       localparam int unsigned Idx = s * HF_RANKS + r;
       assign spared_o[s][r]    = rank_spared_q[Idx];
       assign watermark_o[s][r] = rank_mark_q[Idx];
+      assign window_o[s][r]    = HF_SPARE_WINDOW_W'(rank_window_q[Idx]);
       assign busy_o[s][r]      = active_q && rank_idx == RankIdxW'(Idx);
       assign stopped_o[s][r]   = stopped_q[Idx];
     end
@@ -489,7 +405,7 @@ module hf_sparing
       event_valid_o <= 1'b0;
       event_o       <= '0;
     end else begin
-      event_valid_o <= done_err || release_lost || finish;
+      event_valid_o <= done_err || finish;
       event_o.subch <= subch_q;
       event_o.rank  <= rank_q;
       event_o.dev   <= dev_q;
@@ -497,47 +413,67 @@ module hf_sparing
       if (done_err) begin
         event_o.kind <= HF_EV_SPARE_ERR;
         event_o.info <= done.line;
-      end else if (release_lost) begin
-        event_o.kind <= HF_EV_SPARE_LOST;
-        event_o.info <= HF_EVENT_INFO_W'({rank_q, release_line[HF_RANK_LINE_W-1:0]});
+      end else if (stop_done) begin
+        event_o.kind <= HF_EV_SPARE_STOP;
+        event_o.info <= HF_EVENT_INFO_W'(stop_line_q);
       end else begin
-        event_o.kind <= stop_done ? HF_EV_SPARE_STOP : HF_EV_SPARE_DONE;
+        event_o.kind <= HF_EV_SPARE_DONE;
         event_o.info <= HF_EVENT_INFO_W'(mark_q);
       end
     end
   end
 
 `ifndef SYNTHESIS
-  // Window of lines in flight
-  logic [CountW-1:0] window;
-  assign window = next_q - mark_q;
+  // Window of lines in flight, and the line of each slot
+  logic [CountW-1:0] span;
+  logic [InFlight-1:0][CountW-1:0] slot_line;
+  assign span = next_q - mark_q;
+
+  // Published lines whose lock is still held in the first unlock stage
+  logic [InFlight-1:0] held1;
+  for (genvar i = 0; i < InFlight; i++) begin : g_slot_line
+    assign slot_line[i] = mark_q + CountW'(SlotW'(i) - mark_slot);
+    assign held1[i] = unlock1_q.valid && unlock1_q.okay && unlock1_q.line[SlotW-1:0] == SlotW'(i);
+  end
 
   a_in_flight_power_of_two :
   assert property (@(posedge clk_i) InFlight >= 2 && (InFlight & (InFlight - 1)) == 0);
   a_window_size :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      active_q |-> mark_q <= next_q && window == CountW'(occ_q) && occ_q <= OccW'(InFlight));
+      active_q |-> mark_q <= next_q && span == CountW'(occ_q) && occ_q <= OccW'(InFlight));
 
   // Lines in flight are distinct: each slot of the window holds one line and a new line
-  // only takes a free slot
+  // only takes a free slot with a clear window bit
   a_new_slot_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load_new |-> slot_q[next_slot] == SlotFree);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_new |-> slot_q[next_slot] == SlotFree && !window[next_slot]);
+  a_skip_slot_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_skip |-> slot_q[next_slot] == SlotFree);
   for (genvar i = 0; i < InFlight; i++) begin : g_slot_assert
     a_slot_in_window :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        slot_q[i] != SlotFree |-> active_q && CountW'(slot_offset[i]) < window);
-    // Only lines above the watermark of a stopped pass are written back degraded
-    a_revert_above_mark :
+        slot_q[i] != SlotFree |-> active_q && CountW'(SlotW'(i) - mark_slot) < span);
+    // A published line of the active pass is never in flight again
+    a_published_idle :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        slot_q[i] inside {SlotRevert, SlotReverting, SlotRelease, SlotLost} |->
-        stop_q && unwind_q && slot_offset[i] != '0);
+        active_q && window[i] |-> slot_q[i] == SlotFree);
+    // A window bit is set only for a line whose lock is held, and the lock goes no earlier
+    // than the cycle after the bit is visible
+    a_bit_set_locked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        active_q && $past(active_q) && window[i] && !$past(window[i]) |-> held1[i]);
+    a_unlock_after_bit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        unlock2_q.valid && unlock2_q.okay && unlock2_q.subch == subch_q &&
+        unlock2_q.rank == rank_q && SlotW'(unlock2_q.line) == SlotW'(i) |->
+        window[i] || rank_mark_q[rank_idx] > unlock2_q.line || &rank_mark_q[rank_idx]);
   end
 
-  // The watermark passes only a line whose write-back B came back OKAY
-  a_mark_okay :
+  // The watermark passes only a published line, one line at a time
+  a_mark_published :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      advance |-> slot_q[mark_slot] == SlotOkay && !done_unlock);
-  a_mark_moves_by_okay :
+      advance |-> window[mark_slot] && slot_q[mark_slot] == SlotFree);
+  a_mark_moves_by_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !start |=> mark_q == $past(
       mark_q
   ) + CountW'($past(
@@ -552,15 +488,9 @@ module hf_sparing
   end
   a_done_issued :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      done_valid |-> slot_q[done_slot] inside {SlotIssued, SlotReverting} && done.written &&
-      done.kind == HF_KIND_SPARE && done.line[HF_SUB_LINE_W-1-:HF_RANK_W] == rank_q);
-
-  // An OKAY line is unlocked only once the watermark visible to the scheduler has passed it
-  a_unlock_after_mark :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      unlock2_q.valid && unlock2_q.okay |->
-      (rank_mark_q[{unlock2_q.subch, unlock2_q.rank}] > unlock2_q.line ||
-       &rank_mark_q[{unlock2_q.subch, unlock2_q.rank}]));
+      done_valid |-> slot_q[done_slot] == SlotIssued && !window[done_slot] && done.written &&
+      done.kind == HF_KIND_SPARE && done.line[HF_SUB_LINE_W-1-:HF_RANK_W] == rank_q &&
+      {1'b0, done.line[HF_RANK_LINE_W-1:0]} == slot_line[done_slot]);
 
   // Handshakes
   for (genvar s = 0; s < NumSubch; s++) begin : g_port_assert
@@ -571,61 +501,45 @@ module hf_sparing
     ));
   end
   a_one_event :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {done_err, release_lost, pass_done, stop_done}
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({done_err, pass_done, stop_done}));
 
-  // Sparing writes and reverts are retried at most SPARE_RETRY times
+  // Sparing writes are tried at most SPARE_RETRY + 1 times
   for (genvar i = 0; i < InFlight; i++) begin : g_retry_assert
     a_spare_retries :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        slot_q[i] inside {SlotIssued, SlotRetry} |-> slot_retries_q[i] <= retry_limit_q);
-    a_revert_retries :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        slot_q[i] inside {SlotRevert, SlotReverting} |-> slot_retries_q[i] <= retry_limit_q);
+        slot_q[i] != SlotFree |-> slot_retries_q[i] <= retry_limit_q);
   end
-
-  // A revert given up frees its own lock at once, and the lock of its sparing write with
-  // the lost event
-  a_give_up_unlock :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      revert_give_up |-> unlock_d.valid && !unlock_d.okay && unlock_d.wctx == done.wctx);
-  a_lost_unlock :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      release_lost |->
-      unlock_d.valid && !unlock_d.okay && unlock_d.wctx == slot_wctx_q[release_slot]);
-  a_lost_freed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      release_lost |=> slot_q[$past(release_slot)] == SlotFree);
 
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !active_q && !req_valid_q);
   a_finish_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pass_done |-> occ_q == '0 && !req_valid_q && !issue_valid && !(|slot_busy));
-
-  // A stopped pass takes no new line, and its watermark stays at or below the line given up
-  a_stop_no_new :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stop_q |-> !load_new && !pass_done);
-  a_stop_mark :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stop_q |-> mark_q <= stop_line_q);
-  a_unwind_at_stop_line :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      unwind_q |-> stop_q && mark_q == stop_line_q && slot_q[mark_slot] inside {SlotFailed, SlotFree});
-  a_stop_clean :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stop_done |-> !(|slot_busy) && !unlock_d.valid && !unlock1_q.valid && !unlock2_q.valid);
+      pass_done |-> occ_q == '0 && !req_valid_q && !retry_valid && !(|issued_vec));
   a_restart_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       restart_take |-> stopped_q[restart_idx] && !new_take);
 
-  // An OKAY line keeps its write context until the watermark passes it. With more lines in
-  // flight than reserved contexts, the lines above a failed watermark line can hold the whole
-  // reserve, and its retry then never gets a context. The same bound leaves a context free
-  // for each revert of a stopped pass, whose line it gave up holds none.
-  initial begin
-    assert (Cfg.SpareInFlight <= Cfg.WrCtxRsv)
-    else $fatal(1, "hf_sparing needs SpareInFlight <= WrCtxRsv");
+  // A stopping pass issues nothing, and its watermark stays at or below the line given up
+  a_stop_no_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stop_q |-> !load_new && !load_retry && !load_skip && !pass_done);
+  a_stop_mark :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stop_q |-> mark_q <= {1'b0, stop_line_q});
+  a_stop_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stop_done |-> !(|issued_vec) && !unlock_d.valid && !unlock1_q.valid && !unlock2_q.valid &&
+      !window[mark_slot]);
+
+  // A rank that is not running keeps its watermark and window until it starts again
+  for (genvar k = 0; k < NumRanks; k++) begin : g_rank_assert
+    a_idle_rank_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(active_q && rank_idx == RankIdxW'(k)) |=> $stable(
+        rank_mark_q[k]
+    ) && $stable(
+        rank_window_q[k]
+    ));
   end
 `endif
 

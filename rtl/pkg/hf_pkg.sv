@@ -262,12 +262,17 @@ package hf_pkg;
     logic [HF_DEV_W-1:0] dev;
   } hf_layout_t;
 
+  // Sparing window of a rank: one published bit per line in flight, indexed by the low bits
+  // of the line. A build uses the low SpareInFlight bits.
+  localparam int unsigned HF_SPARE_WINDOW_W = 16;
+
   // Failed-device and sparing state of one rank
   typedef struct packed {
-    logic                      failed;
-    logic [HF_DEV_W-1:0]       dev;
-    logic                      spared;
-    logic [HF_RANK_LINE_W-1:0] watermark;
+    logic                         failed;
+    logic [HF_DEV_W-1:0]          dev;
+    logic                         spared;
+    logic [HF_RANK_LINE_W-1:0]    watermark;
+    logic [HF_SPARE_WINDOW_W-1:0] window;
   } hf_rank_state_t;
 
   // Request in the host pipeline
@@ -430,8 +435,6 @@ package hf_pkg;
     hf_kind_e                 kind;
     logic                     demand;
     logic [HF_SUB_LINE_W-1:0] line;
-    // Sparing only: read the spared layout and write the line back degraded
-    logic                     revert;
   } hf_bg_req_t;
 
   // End of a background sequence, after its write-back B or when no
@@ -496,7 +499,7 @@ package hf_pkg;
     HF_EV_EXT_TIMEOUT = 4'd11,
     HF_EV_POISON_FULL = 4'd12,
     HF_EV_SPARE_STOP  = 4'd13,
-    HF_EV_SPARE_LOST  = 4'd14,
+    // Code 14 is reserved
     HF_EV_OVERFLOW    = 4'd15
   } hf_event_e;
 

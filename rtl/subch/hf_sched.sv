@@ -101,7 +101,6 @@ module hf_sched
   logic b_bg;
   hf_kind_e b_kind;
   logic b_demand;
-  logic b_revert;
   logic b_squash;
   logic [HF_HOST_W-1:0] b_host;
   hf_desc_t b_desc;
@@ -128,7 +127,6 @@ module hf_sched
   logic c_bg;
   hf_kind_e c_kind;
   logic c_demand;
-  logic c_revert;
   logic [HF_HOST_W-1:0] c_host;
   hf_desc_t c_desc;
   logic [HF_RCTX_W-1:0] c_rctx;
@@ -212,7 +210,6 @@ module hf_sched
       .b_bg_o       (b_bg),
       .b_kind_o     (b_kind),
       .b_demand_o   (b_demand),
-      .b_revert_o   (b_revert),
       .b_squash_o   (b_squash),
       .b_host_o     (b_host),
       .b_desc_o     (b_desc)
@@ -229,7 +226,6 @@ module hf_sched
       .b_bg_i        (b_bg),
       .b_kind_i      (b_kind),
       .b_demand_i    (b_demand),
-      .b_revert_i    (b_revert),
       .b_squash_i    (b_squash),
       .b_host_i      (b_host),
       .b_desc_i      (b_desc),
@@ -269,7 +265,6 @@ module hf_sched
       .c_bg_o        (c_bg),
       .c_kind_o      (c_kind),
       .c_demand_o    (c_demand),
-      .c_revert_o    (c_revert),
       .c_host_o      (c_host),
       .c_desc_o      (c_desc),
       .c_rctx_o      (c_rctx),
@@ -299,7 +294,6 @@ module hf_sched
       .rec_rd_lock_i          (c_rmw),
       .rec_wr_i               (c_write || c_rmw),
       .rec_bg_i               (c_bg),
-      .rec_revert_i           (c_revert),
       .rec_rctx_i             (c_rctx),
       .rec_wctx_i             (c_wctx),
       .rec_line_i             (c_desc.line),

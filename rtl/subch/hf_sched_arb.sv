@@ -51,7 +51,6 @@ module hf_sched_arb
     output logic                     b_bg_o,
     output hf_kind_e                 b_kind_o,
     output logic                     b_demand_o,
-    output logic                     b_revert_o,
     output logic                     b_squash_o,
     output logic     [HF_HOST_W-1:0] b_host_o,
     output hf_desc_t                 b_desc_o
@@ -64,7 +63,6 @@ module hf_sched_arb
   logic b_bg_q;
   hf_kind_e b_kind_q;
   logic b_demand_q;
-  logic b_revert_q;
   logic b_squash_q;
   logic [HF_HOST_W-1:0] b_host_q;
   hf_desc_t b_desc_q;
@@ -207,7 +205,6 @@ module hf_sched_arb
     b_desc_q   <= bg_take ? bg_desc : winner;
     b_kind_q   <= bg_q.kind;
     b_demand_q <= bg_q.demand;
-    b_revert_q <= bg_q.revert;
   end
 
   assign b_valid_o  = b_valid_q;
@@ -215,7 +212,6 @@ module hf_sched_arb
   assign b_bg_o     = b_bg_q;
   assign b_kind_o   = b_kind_q;
   assign b_demand_o = b_demand_q;
-  assign b_revert_o = b_revert_q;
   assign b_squash_o = b_squash_q;
   assign b_host_o   = b_host_q;
   assign b_desc_o   = b_desc_q;

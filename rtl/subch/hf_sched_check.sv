@@ -19,7 +19,6 @@ module hf_sched_check
     input logic                     b_bg_i,
     input hf_kind_e                 b_kind_i,
     input logic                     b_demand_i,
-    input logic                     b_revert_i,
     input logic                     b_squash_i,
     input logic     [HF_HOST_W-1:0] b_host_i,
     input hf_desc_t                 b_desc_i,
@@ -69,7 +68,6 @@ module hf_sched_check
     output logic                       c_bg_o,
     output hf_kind_e                   c_kind_o,
     output logic                       c_demand_o,
-    output logic                       c_revert_o,
     output logic       [HF_HOST_W-1:0] c_host_o,
     output hf_desc_t                   c_desc_o,
     output logic       [HF_RCTX_W-1:0] c_rctx_o,
@@ -88,6 +86,7 @@ module hf_sched_check
   localparam int unsigned WrIdxW = (Cfg.WrCtx > 1) ? $clog2(Cfg.WrCtx) : 1;
   localparam int unsigned TargetW = HF_RCTX_W;
   localparam int unsigned HostIdxW = (Cfg.NumHosts > 1) ? $clog2(Cfg.NumHosts) : 1;
+  localparam int unsigned WinIdxW = $clog2(HF_SPARE_WINDOW_W);
 
   // Requesters that can park: the hosts, and the background request last
   localparam int unsigned Reqs = Cfg.NumHosts + 1;
@@ -112,8 +111,6 @@ module hf_sched_check
   logic full_wr;
   logic [Cfg.RdCtx-1:0] rd_hit;
   logic [Cfg.WrCtx-1:0] wr_hit;
-  logic [Cfg.WrCtx-1:0] wr_own;
-  logic revert_cmd;
   logic prev_hit;
   logic [PendSlots-1:0] pend_hit;
   logic conflict;
@@ -128,6 +125,11 @@ module hf_sched_check
   hf_layout_t layout;
   hf_layout_t wr_layout;
   hf_rank_state_t rank;
+  logic [HF_RANK_LINE_W-1:0] rank_line;
+  logic [HF_RANK_LINE_W-1:0] mark_offset;
+  logic below_mark;
+  logic in_window;
+  logic published;
 
   // Issue stage
   logic c_valid_q;
@@ -137,7 +139,6 @@ module hf_sched_check
   logic c_bg_q;
   hf_kind_e c_kind_q;
   logic c_demand_q;
-  logic c_revert_q;
   logic [HF_HOST_W-1:0] c_host_q;
   hf_desc_t c_desc_q;
   logic [HF_RCTX_W-1:0] c_rctx_q;
@@ -221,11 +222,7 @@ module hf_sched_check
   assign prev_hit = c_valid_q && (c_desc_q.line == b_desc_i.line) &&
                     (write_class || c_write_q || c_rmw_q);
 
-  // A revert passes the lock that sparing already holds on its line, so no host access
-  // gets in between while the line is still stored spared above the watermark
-  assign revert_cmd = bg_cmd && b_kind_i == HF_KIND_SPARE && b_revert_i;
-  assign wr_own = revert_cmd ? wr_held_i : '0;
-  assign conflict = (|rd_hit) || (|(wr_hit & ~wr_own)) || prev_hit;
+  assign conflict = (|rd_hit) || (|wr_hit) || prev_hit;
   assign hold = |pend_hit;
 
   // Check resources under caps, reserve and output space
@@ -260,14 +257,19 @@ module hf_sched_check
     end
   end
 
-  // Choose the layout from the rank state
+  // Place the line against the watermark and the sparing window
   assign rank = rank_i[b_desc_i.line[HF_SUB_LINE_W-1-:HF_RANK_W]];
+  assign rank_line = b_desc_i.line[HF_RANK_LINE_W-1:0];
+  assign {below_mark, mark_offset} = {1'b0, rank_line} - {1'b0, rank.watermark};
+  assign in_window = !below_mark && mark_offset < HF_RANK_LINE_W'(Cfg.SpareInFlight);
+  assign published = rank.window[WinIdxW'(rank_line & HF_RANK_LINE_W'(Cfg.SpareInFlight - 1))];
 
+  // Choose the layout from the rank state
   always_comb begin
     layout = '0;
     if (rank.failed) begin
       layout.dev = rank.dev;
-      if (rank.spared || (b_desc_i.line[HF_RANK_LINE_W-1:0] < rank.watermark) || revert_cmd) begin
+      if (rank.spared || below_mark || (in_window && published)) begin
         layout.mode = HF_LAYOUT_SPARED;
       end else begin
         layout.mode = HF_LAYOUT_DEGRADED;
@@ -275,12 +277,11 @@ module hf_sched_check
     end
   end
 
-  // Encode a sparing write-back in the spared layout of the failed device, a revert in the
-  // degraded one
+  // Encode a sparing write-back in the spared layout of the failed device
   always_comb begin
     wr_layout = layout;
     if (bg_cmd && b_kind_i == HF_KIND_SPARE && rank.failed) begin
-      wr_layout.mode = revert_cmd ? HF_LAYOUT_DEGRADED : HF_LAYOUT_SPARED;
+      wr_layout.mode = HF_LAYOUT_SPARED;
       wr_layout.dev  = rank.dev;
     end
   end
@@ -308,7 +309,6 @@ module hf_sched_check
       c_host_q      <= bg_cmd ? '0 : b_host_i;
       c_kind_q      <= bg_cmd ? b_kind_i : HF_KIND_HOST;
       c_demand_q    <= bg_cmd && b_demand_i;
-      c_revert_q    <= revert_cmd;
       c_desc_q      <= b_desc_i;
       c_rctx_q      <= rd_free_idx_i;
       c_wctx_q      <= wr_free_idx_i;
@@ -324,7 +324,6 @@ module hf_sched_check
   assign c_bg_o        = c_bg_q;
   assign c_kind_o      = c_kind_q;
   assign c_demand_o    = c_demand_q;
-  assign c_revert_o    = c_revert_q;
   assign c_host_o      = c_host_q;
   assign c_desc_o      = c_desc_q;
   assign c_rctx_o      = c_rctx_q;
@@ -335,7 +334,7 @@ module hf_sched_check
   // Remember what the parked head matched, the last command included
   always_comb begin
     park_rd_hit_d = rd_hit;
-    park_wr_hit_d = wr_hit & ~wr_own;
+    park_wr_hit_d = wr_hit;
     if (prev_hit && c_read_q) park_rd_hit_d[c_rctx_q] = 1'b1;
     if (prev_hit && (c_write_q || c_rmw_q)) park_wr_hit_d[c_wctx_q] = 1'b1;
   end

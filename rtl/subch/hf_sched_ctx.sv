@@ -36,7 +36,6 @@ module hf_sched_ctx
     input logic                           rec_bg_i,
     // Only checked by the line-order assertion
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                           rec_revert_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       [    HF_RCTX_W-1:0] rec_rctx_i,
     input logic       [    HF_WCTX_W-1:0] rec_wctx_i,
@@ -415,8 +414,7 @@ module hf_sched_ctx
   assign wbk_layout_o = wr_layout_q[wbk_wctx_i];
 
 `ifndef SYNTHESIS
-  // Same-line conflict of a new record with any context still matching. A sparing revert
-  // shares its line with the lock that its own pass still holds.
+  // Same-line conflict of a new record with any context still matching
   logic order_violation;
   always_comb begin
     order_violation = 1'b0;
@@ -426,8 +424,7 @@ module hf_sched_ctx
       end
     end
     for (int unsigned ctx = 0; ctx < Cfg.WrCtx; ctx++) begin
-      if (wr_match_q[ctx] && wr_line_q[ctx] == rec_line_i && (rec_rd_i || rec_wr_i) &&
-          !(rec_revert_i && wr_held_q[ctx])) begin
+      if (wr_match_q[ctx] && wr_line_q[ctx] == rec_line_i && (rec_rd_i || rec_wr_i)) begin
         order_violation = 1'b1;
       end
     end

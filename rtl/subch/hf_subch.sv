@@ -315,14 +315,6 @@ module hf_subch
   logic mon_issue_open_host;
   logic mon_aw_in_bg;
   logic mon_access_held;
-  logic mon_revert_issue;
-  logic [Cfg.WrCtx-1:0] mon_wr_revert_q;
-  logic [Cfg.RdCtx-1:0] mon_rd_revert_q;
-
-  // A sparing sequence that reads the spared layout is the revert of a stopped pass, which
-  // reads and writes its line under the lock that the pass holds
-  assign mon_revert_issue = rd_issue_valid && rd_issue_meta.kind == HF_KIND_SPARE &&
-                            rd_issue_meta.layout.mode == HF_LAYOUT_SPARED;
 
   assign mon_bg_issue = wr_issue_valid && wr_issue_meta.kind inside {HF_KIND_SCRUB, HF_KIND_SPARE};
   assign mon_aw_id = axi_aw_o.id[HF_WCTX_W-1:0];
@@ -343,10 +335,8 @@ module hf_subch
         mon_aw_in_bg = 1'b1;
       end
       if (mon_held_q[ctx] && ((axi_aw_valid_o && axi_aw_ready_i &&
-                               !mon_wr_revert_q[axi_aw_o.id[HF_WCTX_W-1:0]] &&
                                mon_line_q[ctx] == axi_aw_o.addr[HF_AXI_ADDR_W-1:6]) ||
                               (axi_ar_valid_o && axi_ar_ready_i &&
-                               !mon_rd_revert_q[axi_ar_o.id[HF_RCTX_W-1:0]] &&
                                mon_line_q[ctx] == axi_ar_o.addr[HF_AXI_ADDR_W-1:6]))) begin
         mon_access_held = 1'b1;
       end
@@ -375,17 +365,6 @@ module hf_subch
 
   always_ff @(posedge clk_i) begin
     if (wr_issue_valid) mon_line_q[wr_issue_ctx] <= wr_issue_line;
-  end
-
-  // Mark the contexts of every revert at its issue
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mon_wr_revert_q <= '0;
-      mon_rd_revert_q <= '0;
-    end else begin
-      if (wr_issue_valid) mon_wr_revert_q[wr_issue_ctx] <= mon_revert_issue;
-      if (rd_issue_valid) mon_rd_revert_q[rd_issue_ctx] <= mon_revert_issue;
-    end
   end
 
   // Keep the kind recorded for a write context at its issue

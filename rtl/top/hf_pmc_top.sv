@@ -85,6 +85,7 @@ module hf_pmc_top
   logic [NumSubch-1:0][HF_RANKS-1:0] spare_stopped;
   logic [NumSubch-1:0][HF_RANKS-1:0] spare_spared;
   logic [NumSubch-1:0][HF_RANKS-1:0][HF_RANK_LINE_W-1:0] spare_watermark;
+  logic [NumSubch-1:0][HF_RANKS-1:0][HF_SPARE_WINDOW_W-1:0] spare_window;
 
   // Scrubber and sparing engine ports and status
   logic [NumSubch-1:0] spare_bg_valid;
@@ -119,6 +120,7 @@ module hf_pmc_top
       assign rank_state[s][r].dev       = failed_dev[s][r];
       assign rank_state[s][r].spared    = spare_spared[s][r];
       assign rank_state[s][r].watermark = spare_watermark[s][r];
+      assign rank_state[s][r].window    = spare_window[s][r];
     end
     assign rank_state_all[s] = rank_state[s];
   end
@@ -521,6 +523,7 @@ module hf_pmc_top
         .unlock_wctx_o (bg_unlock_wctx),
         .spared_o      (spare_spared),
         .watermark_o   (spare_watermark),
+        .window_o      (spare_window),
         .busy_o        (spare_busy),
         .stopped_o     (spare_stopped),
         .event_valid_o (spare_event_valid),
@@ -537,6 +540,7 @@ module hf_pmc_top
     assign bg_unlock_wctx    = '0;
     assign spare_spared      = '0;
     assign spare_watermark   = '0;
+    assign spare_window      = '0;
     assign spare_busy        = '0;
     assign spare_stopped     = '0;
     assign spare_event_valid = 1'b0;

@@ -198,7 +198,6 @@
 #define HF_PMC_EV_EXT_TIMEOUT 11u
 #define HF_PMC_EV_POISON_FULL 12u
 #define HF_PMC_EV_SPARE_STOP 13u
-#define HF_PMC_EV_SPARE_LOST 14u
 #define HF_PMC_EV_OVERFLOW 15u
 
 #define HF_PMC_EVQ_POP 0x006Cu
@@ -222,6 +221,8 @@
 #define HF_PMC_RANK_STATE_SPARED 0x00000100u
 #define HF_PMC_RANK_STATE_SPARING 0x00000200u
 #define HF_PMC_RANK_STATE_STOPPED 0x00000400u
+#define HF_PMC_RANK_STATE_WINDOW_SHIFT 16
+#define HF_PMC_RANK_STATE_WINDOW_MASK 0x00ff0000u
 
 /* Sparing watermark (absent in the minimal build) */
 #define HF_PMC_SPARE_MARK(s, r) (0x0480u + 4u * (4u * (s) + (r)))

@@ -2,11 +2,7 @@
 
 module hf_fv_order
   import hf_pkg::*;
-#(
-    // Free the revert bit, with a second reserved write context so that a
-    // revert can meet the lock that its own pass holds
-    parameter bit Reverts = 1'b0
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -19,7 +15,6 @@ module hf_fv_order
     input logic       b_bg_i,
     input logic       b_spare_i,
     input logic       b_demand_i,
-    input logic       b_revert_i,
 
     // Removed heads, output space and retirement choices
     input logic [1:0] drop_i,
@@ -68,35 +63,7 @@ module hf_fv_order
       SparingEn: 1'b1,
       ExtentMgrEn: 1'b0
   };
-  localparam hf_cfg_t CfgRevert = '{
-      NumHosts: 2,
-      NumSubch: 1,
-      IngressDepth: 4,
-      RspCreditMax: 4,
-      ErrRspDepth: 2,
-      TrkEntries: 16,
-      TrkBanks: 2,
-      TrkReserved: 1,
-      TrkHostMax: 8,
-      HostQDepth: 3,
-      RdCtx: 2,
-      WrCtx: 3,
-      RdCtxHostCap: 1,
-      WrCtxHostCap: 1,
-      RdCtxRsv: 1,
-      WrCtxRsv: 2,
-      PendingDepth: 1,
-      CplDepth: 4,
-      TimeoutPrescale: 16,
-      TimeoutTicks: 15,
-      EventDepth: 4,
-      PoisonDepth: 4,
-      SpareInFlight: 1,
-      ScrubEn: 1'b1,
-      SparingEn: 1'b1,
-      ExtentMgrEn: 1'b0
-  };
-  localparam hf_cfg_t Cfg = Reverts ? CfgRevert : CfgOrder;
+  localparam hf_cfg_t Cfg = CfgOrder;
   localparam int unsigned RdCtx = Cfg.RdCtx;
   localparam int unsigned WrCtx = Cfg.WrCtx;
   localparam int unsigned RdIdxW = $clog2(RdCtx);
@@ -126,7 +93,6 @@ module hf_fv_order
   logic c_rmw;
   logic c_bg;
   hf_kind_e c_kind;
-  logic c_revert;
   logic [HF_HOST_W-1:0] c_host;
   hf_desc_t c_desc;
   logic [HF_RCTX_W-1:0] c_rctx;
@@ -168,14 +134,12 @@ module hf_fv_order
   ctx_state_e [WrCtx-1:0] wr_state_q;
   logic [WrCtx-1:0] wr_line_q;
   logic [WrCtx-1:0] wr_bg_q;
-  logic [WrCtx-1:0] wr_held_q;
 
   // Background request held by the arbiter until it issues or is dropped
   logic bg_wait_q;
   logic bg_line_q;
   logic bg_spare_q;
   logic bg_demand_q;
-  logic bg_revert_q;
   logic last_bg_q;
 
   // Arbiter history
@@ -221,7 +185,7 @@ module hf_fv_order
       assume (b_valid_i && !b_squash_i && !bg_parked && !last_bg_q);
       if (bg_wait_q) begin
         assume (b_line_i == bg_line_q && b_spare_i == bg_spare_q);
-        assume (b_demand_i == bg_demand_q && b_revert_i == bg_revert_q);
+        assume (b_demand_i == bg_demand_q);
       end
     end
   end
@@ -238,7 +202,6 @@ module hf_fv_order
         bg_line_q   <= b_line_i;
         bg_spare_q  <= b_spare_i;
         bg_demand_q <= b_demand_i;
-        bg_revert_q <= b_revert_i;
       end
     end
   end
@@ -266,7 +229,6 @@ module hf_fv_order
       .b_bg_i        (b_bg_i),
       .b_kind_i      (b_kind),
       .b_demand_i    (b_demand_i),
-      .b_revert_i    (b_revert_i && Reverts),
       .b_squash_i    (b_squash_i),
       .b_host_i      (b_host),
       .b_desc_i      (b_desc),
@@ -306,7 +268,6 @@ module hf_fv_order
       .c_bg_o        (c_bg),
       .c_kind_o      (c_kind),
       .c_demand_o    (),
-      .c_revert_o    (c_revert),
       .c_host_o      (c_host),
       .c_desc_o      (c_desc),
       .c_rctx_o      (c_rctx),
@@ -339,7 +300,6 @@ module hf_fv_order
       .rec_rd_lock_i          (c_rmw),
       .rec_wr_i               (rec_wr),
       .rec_bg_i               (c_bg),
-      .rec_revert_i           (c_revert),
       .rec_rctx_i             (c_rctx),
       .rec_wctx_i             (c_wctx),
       .rec_line_i             (c_desc.line),
@@ -393,7 +353,6 @@ module hf_fv_order
     if (!rst_ni) begin
       rd_state_q <= {RdCtx{CtxIdle}};
       wr_state_q <= {WrCtx{CtxIdle}};
-      wr_held_q  <= '0;
     end else begin
       if (rctx_free_valid) rd_state_q[rd_free_id_i] <= CtxIdle;
       if (rctx_unmatch_valid) rd_state_q[rd_unmatch_id_i] <= CtxUnmatched;
@@ -402,8 +361,6 @@ module hf_fv_order
       if (wctx_unmatch_valid) wr_state_q[wr_unmatch_id_i] <= CtxUnmatched;
       if (wctx_bg_unmatch_valid) wr_state_q[wr_bg_unmatch_id_i] <= CtxUnmatched;
       if (rec_wr) wr_state_q[c_wctx[WrIdxW-1:0]] <= CtxMatching;
-      if (wctx_bg_unmatch_valid) wr_held_q[wr_bg_unmatch_id_i] <= 1'b0;
-      if (wctx_held_valid) wr_held_q[wr_held_id_i] <= 1'b1;
     end
   end
 
@@ -425,8 +382,7 @@ module hf_fv_order
     rd_conflict = 1'b0;
     wr_conflict = 1'b0;
     for (int unsigned ctx = 0; ctx < WrCtx; ctx++) begin
-      if (wr_state_q[ctx] == CtxMatching && wr_line_q[ctx] == c_desc.line[0] &&
-          !(c_revert && wr_held_q[ctx])) begin
+      if (wr_state_q[ctx] == CtxMatching && wr_line_q[ctx] == c_desc.line[0]) begin
         rd_conflict = 1'b1;
         wr_conflict = 1'b1;
       end
@@ -459,18 +415,12 @@ module hf_fv_order
   // Show that the checked cases are reached
   logic rd_after_write;
   logic wr_after_read;
-  logic revert_on_held;
   always_comb begin
     rd_after_write = 1'b0;
     wr_after_read  = 1'b0;
-    revert_on_held = 1'b0;
     for (int unsigned ctx = 0; ctx < WrCtx; ctx++) begin
       if (wr_state_q[ctx] == CtxUnmatched && wr_line_q[ctx] == c_desc.line[0] && c_read) begin
         rd_after_write = 1'b1;
-      end
-      if (wr_state_q[ctx] == CtxMatching && wr_held_q[ctx] && wr_line_q[ctx] == c_desc.line[0] &&
-          rec_wr && c_revert) begin
-        revert_on_held = 1'b1;
       end
     end
     for (int unsigned ctx = 0; ctx < RdCtx; ctx++) begin
@@ -488,12 +438,6 @@ module hf_fv_order
       c_bg_dropped : cover (bg_drop);
       c_read_after_write : cover (rd_after_write);
       c_write_after_read : cover (wr_after_read);
-    end
-  end
-
-  if (Reverts) begin : gen_revert_cover
-    always_ff @(posedge clk_i) begin
-      if (rst_ni) c_revert_on_held : cover (revert_on_held);
     end
   end
 

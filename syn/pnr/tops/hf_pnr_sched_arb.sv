@@ -46,7 +46,6 @@ module hf_pnr_sched_arb
     output logic                     b_bg_o,
     output hf_kind_e                 b_kind_o,
     output logic                     b_demand_o,
-    output logic                     b_revert_o,
     output logic                     b_squash_o,
     output logic     [HF_HOST_W-1:0] b_host_o,
     output hf_desc_t                 b_desc_o
@@ -82,7 +81,6 @@ module hf_pnr_sched_arb
       .b_bg_o       (b_bg_o),
       .b_kind_o     (b_kind_o),
       .b_demand_o   (b_demand_o),
-      .b_revert_o   (b_revert_o),
       .b_squash_o   (b_squash_o),
       .b_host_o     (b_host_o),
       .b_desc_o     (b_desc_o)
