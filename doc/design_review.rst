@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could
-show. A second review of the plan added five cases (R2-1 to R2-5). The table
+show. A second review of the plan added five cases (R2-1 to R2-5), and a
+review of the sparing stop added five more (R3-1 to R3-5). The table
 keeps each case, its severity, the fix and the test or run that covers it.
 Tests are named by make target and test name. A case whose unit is not built
 yet names the rule that the specification now holds and says the test is
@@ -151,8 +152,8 @@ still to come.
        some line the wrong layout.
      - high
      - The watermark advances only over a contiguous run of lines with OKAY
-       responses, and a line that completes early keeps its lock until the
-       watermark passes it.
+       responses. A line that completes early is read spared by its window
+       bit and keeps its lock until that bit is visible (R3-1).
      - ``test-sparing``: completions in any order with error responses, each
        unlocked line checked to read in its stored layout and each OKAY
        unlock checked against the watermark. ``test-top`` spare_bresp:
@@ -177,3 +178,62 @@ still to come.
        4 cycles.
      - ``test-corr`` saturated phase (accept rate) and the phases at one
        line every 4 cycles; ``test-top`` throughput_dead.
+   * - R3-1
+     - A window bit set after the line's lock is released, or seen by the
+       check stage only in the cycle of the release, lets a host read parked
+       on the line issue in the degraded layout, and a host write store the
+       line degraded that is then read spared.
+     - high
+     - The OKAY completion sets the bit while sparing holds the lock, and
+       the unlock leaves two registers later, so the check stage sees the
+       bit at least a cycle before the release.
+     - ``test-sparing``: every unlock checked against the rank state of the
+       cycle before, every new window bit checked to belong to a locked
+       line, assertions ``a_bit_set_locked`` and ``a_unlock_after_bit``.
+       ``make formal-layout``. ``test-top`` spare_stop and spare_stop_open.
+   * - R3-2
+     - A window bitmap that shifts with the watermark loses a bit that is
+       set in the cycle the watermark moves.
+     - high
+     - The bitmap is indexed by the low bits of the line, like the engine's
+       slots, and a watermark step clears only the passed bit.
+     - ``test-sparing``: the window of every rank compared each cycle with
+       one built from the stored lines, with publications at edges that
+       step the watermark counted and required.
+   * - R3-3
+     - A pass that stops while write-backs are open marks the rank stopped
+       first. The open write-backs land afterwards, spared with their bits
+       clear.
+     - high
+     - A stopping pass issues nothing more, waits until every issued line
+       has completed, sets the bit of each late OKAY and only then releases
+       its locks, marks the rank stopped and raises ``HF_EV_SPARE_STOP``.
+     - ``test-sparing`` (stop with a full window, stop among random errors,
+       random stop): late OKAY completions required, the stop event checked
+       to find no open sequence and no lock. ``test-top`` spare_stop and
+       spare_stop_open.
+   * - R3-4
+     - A restart that issues the published lines again, or starts beyond
+       them, lets the watermark overtake the engine or reuses a slot while
+       its old sequence is open.
+     - high
+     - A restart resumes at the watermark. Published window lines enter as
+       completed lines with no lock or context and are not issued again,
+       the other window lines are issued again, then the lines after the
+       window.
+     - ``test-sparing`` (restart over published lines, restart after a
+       random stop): no request for a stored spared line, issue count
+       checked. ``test-top`` spare_restart_slow.
+   * - R3-5
+     - Software cannot tell which lines above the watermark are spared, so
+       it cannot read a stopped rank's layout or lower ``SPARE_LIMIT``
+       safely before a restart.
+     - medium
+     - ``RANK_STATE[23:16]`` shows the window bits beside ``SPARE_MARK``,
+       stable while the rank is not running, and :doc:`interface` gives
+       the layout rule with the window, published lines above a lowered
+       limit included.
+     - ``test-sparing`` (restart after lowering the limit): the watermark
+       ends at the limit plus one and the bits above it stay set and
+       stable. ``test-regs`` for the field. ``test-top`` spare_stop and
+       spare_restart_slow read the field.

@@ -426,12 +426,10 @@ A scrub or sparing pass meets a host      The host write lands before or
 write to the same line                    after the pass's read and
                                           write-back, never between, and is
                                           never overwritten by older data
-A host request meets a sparing line       Waits until the line is stored in
-                                          the spared layout and the
-                                          watermark has passed it, or until
-                                          a stopped pass has written it back
-                                          in the degraded layout or given it
-                                          up as lost (see Sparing)
+A host request meets a sparing line       Waits until the line's write-back
+                                          has completed. It then reads or
+                                          writes the line in the layout the
+                                          completion left (see Sparing)
 ========================================= ===================================
 
 A line is correctable when the decoder of :doc:`ecc` decodes it: up to 8
@@ -480,7 +478,7 @@ Write-back of a partial write                               0 to 55
 Patrol or demand scrub read                      120 to 127
 Scrub write-back (correction or poison marking)             56 to 63
 Sparing read                                     120 to 127
-Sparing write-back and revert                               56 to 63
+Sparing write-back                                          56 to 63
 ================================================ ========== ==========
 
 In general a host command uses an ID below ``RdCtx`` minus ``RdCtxRsv``
@@ -613,16 +611,11 @@ device (``RANK_STATE``), and new reads of the rank use the degraded layout.
 Poison list
 ~~~~~~~~~~~
 
-Each uncorrectable line, each line read with an AXI error and each line that
-the sparing engine reports lost (``HF_EV_SPARE_LOST``) is entered in the
-poison list with its subchannel, in the order the error manager takes the
-records and events. A line equal (subchannel and line address) to the most
+Each uncorrectable line and each line read with an AXI error is entered in
+the poison list with its subchannel, in the order the error manager takes the
+records. A line equal (subchannel and line address) to the most
 recently entered one is not entered again. An older entry for the same line
 is not searched for, so the list can hold duplicates.
-
-A ``HF_EV_SPARE_LOST`` event that finds the error manager's input queue for
-sparing events full is lost together with its poison entry, and only the
-overflow record counts it.
 
 The list holds 256 entries and is cleared only by ``rst_ni``. The entry that
 fills it raises ``HF_EV_POISON_FULL`` once (``info`` is 256). From then on
@@ -654,7 +647,6 @@ Kind                  subch   rank    dev             hosts        info
                                                                    reached
 ``HF_EV_SPARE_ERR``   s       r       failed device   0            line address
 ``HF_EV_SPARE_STOP``  s       r       failed device   0            line given up
-``HF_EV_SPARE_LOST``  s       r       failed device   0            line address
 ``HF_EV_OVERFLOW``    0       0       0               lost events  group counts
 ===================== ======= ======= =============== ============ =============
 
@@ -720,8 +712,7 @@ Group Kinds
 3     ``HF_EV_WR_ERR``
 4     ``HF_EV_FIREWALL``
 5     ``HF_EV_DEV_FAILED``, ``HF_EV_DEV_REFUSED``, ``HF_EV_POISON_FULL``
-6     ``HF_EV_SPARE_DONE``, ``HF_EV_SPARE_ERR``, ``HF_EV_SPARE_STOP``,
-      ``HF_EV_SPARE_LOST``
+6     ``HF_EV_SPARE_DONE``, ``HF_EV_SPARE_ERR``, ``HF_EV_SPARE_STOP``
 7     ``HF_EV_EXT_DONE``, ``HF_EV_EXT_ERR``, ``HF_EV_EXT_TIMEOUT`` and
       every other kind
 ===== ==============================================================
@@ -999,7 +990,8 @@ marked scrubber, sparing and extent manager.
      - RO
      -
      - [0] failed, [7:4] failed device, [8] spared, [9] sparing running,
-       [10] sparing stopped at the retry limit
+       [10] sparing stopped at the retry limit, [23:16] sparing window
+       (zero without the sparing engine)
    * - 0x0480 + 4(4s+r)
      - ``SPARE_MARK[s][r]``
      - RO, sparing
@@ -1165,87 +1157,63 @@ rank is spared at a time, and the next waits in the error manager. While
 ``spare_en`` is clear no new rank starts, and a rank already running goes
 on. ``RANK_STATE`` bit 9 is set while the rank runs.
 
-Reads of the rank use the spared layout below the watermark (``SPARE_MARK``)
-and the degraded layout at and above it. Up to ``SpareInFlight`` lines are
-re-encoded at a time, and each is written back in the spared layout. The watermark passes a
-line only when its write-back was answered with OKAY and every line below it
-was passed. A line that was written back ahead of the watermark stays locked
-until the watermark passes it, so every access reads a line in the layout it
-is stored in. A host request to such a line waits for that.
+Each rank keeps a watermark (``SPARE_MARK``) and a window of
+``SpareInFlight`` bits (``RANK_STATE[23:16]`` in both shipped builds). Bit
+``i`` of the window stands for the one line ``L`` with ``W <= L < W +
+SpareInFlight`` and ``L mod SpareInFlight = i``, where ``W`` is the
+watermark. The window never shifts. A line of a rank with a failed device is
+read and written in the spared layout when the rank is spared (bit 8), when
+``L < W``, or when ``L`` lies in the window and its bit is set. Every other
+line uses the degraded layout. Host reads and writes, partial-write merges
+and scrubs all follow this rule, which the scheduler applies when it issues
+the command.
+
+Up to ``SpareInFlight`` lines are re-encoded at a time, each under its line
+lock from its read until its write-back completes. A write-back answered with
+OKAY sets the line's window bit, and the line is then called published. The
+bit is visible to the scheduler at least one cycle before the lock is
+released, so a request that waited for the line sees its new layout. The
+lock and the write context are released two cycles after the bit is set,
+without waiting for the watermark. The watermark passes a line only when it
+is published and every line below it was passed, and it clears the line's
+bit as it passes. A host request to a line in flight waits for its
+write-back to complete.
 
 A write-back answered with an AXI error raises ``HF_EV_SPARE_ERR`` with the
 line, and the line is re-encoded again. The line is taken to be stored as it
-was before the failed write, so it still reads in the degraded layout. An
-error storm can lose ``HF_EV_SPARE_ERR`` events, which are then counted in
-the overflow record.
+was before the failed write, so its bit stays clear and it still reads in the
+degraded layout. An error storm can lose ``HF_EV_SPARE_ERR`` events, which
+are then counted in the overflow record.
 
 When the watermark passes the limit, ``HF_EV_SPARE_DONE`` is raised with the
 watermark in ``info``. With a limit of all ones ``RANK_STATE`` bit 8 (spared)
 is set and ``SPARE_MARK`` reads 0x3FFFFFFF. With a smaller limit the
 watermark stays at the limit plus one with bit 8 clear, and the lines above
-the limit keep the degraded layout for good. A rank that is started again
-goes on from its watermark. All sparing state is cleared by ``rst_ni``,
-together with the failed-device table.
+the limit keep the degraded layout unless their window bits are set. A rank
+that is started again goes on from its watermark. All sparing state,
+watermarks and window bits included, is cleared by ``rst_ni`` together with
+the failed-device table. The watermark and the window bits of a rank do not
+change while bit 9 is clear.
 
 Each line may be retried ``SPARE_RETRY`` times, so its write-back fails at
 most ``SPARE_RETRY`` + 1 times. The retry count is taken when the rank
 starts. When a line's last allowed write-back fails, the pass stops:
 
-* No new line is started. Lines below the given-up line that wait for a
-  retry are still retried, each up to its own limit, and the watermark goes
-  on over lines answered with OKAY. It stops at the lowest line given up.
-* Every line above the watermark that was written back in the spared layout
-  is read in the spared layout and written back in the degraded layout, a
-  write called a revert. Its lock is held from the sparing write-back until
-  the revert has been answered with OKAY, so no access sees the line in
-  between. A failed revert raises ``HF_EV_SPARE_ERR`` and is retried up to
-  ``SPARE_RETRY`` times, so it is tried at most ``SPARE_RETRY`` + 1 times.
-* A revert whose last try fails is given up, and its line is lost (see
-  Lost lines). ``HF_EV_SPARE_LOST`` is raised with the line in ``info``, the
-  line is entered in the poison list, and the lock of its sparing write is
-  released after the event.
-* Lines above the watermark that still wait for a retry are dropped, since
-  they are still stored degraded.
+* No new line and no further retry is issued. A request that the engine
+  already presented to the subchannel is still taken.
+* The engine waits until every issued line has completed. A late OKAY
+  publishes its line, and a late error leaves its line degraded. The
+  watermark goes on over published lines at its bottom as usual.
+* Then every lock of the pass is released, ``RANK_STATE`` bit 10 is set and
+  bit 9 cleared, and ``HF_EV_SPARE_STOP`` is raised with the given-up line
+  (the rank line, without the rank bits) in ``info``.
 
-Once every lock of the pass is released, ``HF_EV_SPARE_STOP`` is raised with
-the watermark, which is the line given up, in ``info``. Every
-``HF_EV_SPARE_LOST`` of the pass comes ahead of it. ``RANK_STATE`` bit 9 is
-then clear and bit 10 set, and ``SPARE_MARK`` names the line given up. The
-rank stays online in a mixed layout, spared below the watermark and degraded
-from it on. Host requests to the rank are served throughout, and a request
-that waits for a line of the pass waits at most for the retries of the lines
-in flight and of their reverts. After the stop event the engine takes the
-next rank.
-
-Lost lines
-^^^^^^^^^^
-
-A lost line is still stored in the spared layout, but it lies above the
-watermark and is read in the degraded layout. Device 9 then holds the failed
-device's group in place of check group 9, so the decoder finds the 8
-erasures of the failed device and 8 wrong symbols on device 9, more than the
-4 errors it corrects besides the erasures. The poison list is a log for
-software and is not looked up by reads, so the read itself decides the
-outcome:
-
-* A host read of a lost line is uncorrectable. It is returned with
-  ``poison``, raises ``HF_EV_UNCORR`` and is entered in the poison list, and
-  its demand scrub rewrites the line with the poison marking in the degraded
-  layout. From then on the line reads as poisoned like any other.
-* With a probability of about 2.4e-4 per lost line, the rate that
-  :doc:`ecc` gives for one erased and one garbled device, the decoder finds
-  a wrong codeword instead. The read then returns wrong data as corrected,
-  without ``poison``, and its demand scrub stores that data.
-* When the failed device is device 9 both layouts place every group alike,
-  and the line reads correctly.
-
-A write-back answered with an AXI error is taken to leave the line as it
-was, so these outcomes assume that no failed revert changed the line. You
-should treat the data of every lost line as lost and store it again with a
-full write, which places it in the degraded layout and ends the loss. A
-restart re-encodes a lost line like any other line above the watermark, from
-what its degraded read returns, so a lost line that no write has replaced is
-stored spared with the poison marking.
+Nothing is written back, so no line is ever left in a layout other than the
+one it is read in. The rank stays online in a mixed layout: spared below the
+watermark, spared for the published window lines and degraded otherwise.
+Host requests to the rank are served throughout, and a request that waits
+for a line of the pass waits at most for the completions and retries of the
+lines in flight. After the stop event the engine takes the next rank.
 
 You restart stopped ranks by writing ``SPARE_CTRL`` with bits 0 and 31 set
 and then 1 to ``COMMIT``. Every rank stopped at that moment is restarted, one
@@ -1254,6 +1222,13 @@ at a time and ahead of ranks that the error manager has queued, whenever
 goes on from its watermark and takes ``SPARE_LIMIT`` and ``SPARE_RETRY`` as
 they are when it starts. A restart of a rank whose fault is still present
 stops again at the same line. A restart with no rank stopped does nothing.
+
+A restarted rank resumes at its watermark. Its published window lines count
+as completed and are not read again. The other window lines are re-encoded,
+and then the lines after the window. If you lower ``SPARE_LIMIT`` below
+published window lines before the restart, those lines stay published and
+are read spared by their bits. When the watermark then stops at the limit
+plus one, their bits stay set and do not change.
 
 Without the sparing engine a failed rank stays in the degraded layout,
 ``RANK_STATE`` bits 9 and 10 read zero, and ``SPARE_MARK``, ``SPARE_LIMIT``,

@@ -217,9 +217,16 @@ The line layout is chosen at issue from ``rank_i[line[31:30]]``:
 Rank state                                  Layout
 =========================================== ================================
 not failed                                  ``HF_LAYOUT_NORMAL``
-failed, spared or line below the watermark  ``HF_LAYOUT_SPARED`` (dev)
+failed, and spared, or line below the       ``HF_LAYOUT_SPARED`` (dev)
+watermark, or line in the window with its
+bit set
 failed otherwise                            ``HF_LAYOUT_DEGRADED`` (dev)
 =========================================== ================================
+
+One 31-bit subtraction of the watermark from the rank line gives both terms.
+Its borrow says the line is below the watermark, and a difference under
+``SpareInFlight`` puts it in the window. The window bit is picked by the low
+bits of the line.
 
 The issue path reads write data, runs ``hf_ecc_enc`` (two cycles) and places
 the command into AW and W output queues. Issue needs a free output slot,
@@ -240,8 +247,7 @@ Signal                Dir Meaning
 ===================== === ===================================================
 ``bg_valid_i``        in  Request valid
 ``bg_i``              in  ``hf_bg_req_t``: ``HF_KIND_SCRUB`` or
-                          ``HF_KIND_SPARE``, the subchannel line and
-                          ``revert`` (sparing only)
+                          ``HF_KIND_SPARE`` and the subchannel line
 ``bg_ready_o``        out Request taken when valid and ready. Registered,
                           low in reset, independent of ``bg_valid_i``
 ``bg_done_valid_o``   out One pulse for every taken request, in any order
@@ -273,13 +279,8 @@ test-subch``, storm).
 
 The read uses the layout that the rank state gives for the line. A scrub
 writes back in the same layout, and a sparing line is encoded in the spared
-layout of the rank's failed device. A sparing request with ``revert`` set is
-the exception. It reads the spared layout and writes the line back in the
-degraded layout, and it is not held by a matching write context that
-sparing still holds (``wr_held``), because that lock belongs to the same
-pass and covers the line until the revert has landed. Any other conflict
-parks it as usual. ``hf_rmw`` decides the write-back from the state of the
-line in its slot:
+layout of the rank's failed device. ``hf_rmw`` decides the write-back from
+the state of the line in its slot:
 
 =================================== ================== ==================
 Line after the read                 Scrub              Sparing
@@ -297,16 +298,16 @@ later with ``written`` low. A written line reports ``bg_done_o`` two cycles
 after its B, with ``err`` set for a BRESP other than OKAY. A scrub line
 leaves line matching at its B. A sparing line keeps its lock after the B
 until ``bg_unlock_valid_i`` names its write context, and it is released in
-the next cycle. The sparing engine releases an errored line at once and
-issues it again, and releases a line that completed with OKAY only when its
-watermark has passed it. The line of every write context is kept in a small
+the next cycle. The sparing engine releases every line two cycles after its
+completion, an errored line to issue it again and an OKAY line once its
+window bit is set. The line of every write context is kept in a small
 RAM in ``hf_rdbuf`` and read with B.
 
 A scrub that meets a sparing line still locked after its B is not parked.
 It ends at once with ``written`` low and ``wctx`` zero. Parked, it would
-hold the scheduler's only background place, and the sparing engine could
-not issue the line that moves its watermark and releases the lock. The line
-has just been rewritten by sparing, so nothing is lost.
+hold the scheduler's only background place while the sparing engine may
+need it for a retry. The line has just been rewritten by sparing, so
+nothing is lost.
 
 Without the scrubber and the sparing engine (``ScrubEn`` and ``SparingEn``
 both clear) the top level drives ``bg_valid_i`` and ``bg_unlock_valid_i``
@@ -738,128 +739,104 @@ The engine holds one rank: its subchannel, rank and device, the end line,
 the next line to issue and the watermark, as 31-bit counts so that the end
 of a whole rank (2^30) can be named, and the retry limit taken from
 ``spare_retry`` at the start. Lines in flight sit in a window of
-``Cfg.SpareInFlight`` slots (8, a power of two) indexed by the low bits of
-the rank line. The window holds exactly the lines from the watermark to the
-next line, so lines in flight are distinct by construction and a slot needs
-only a state, a write context and an 8-bit error count, not a line.
+``Cfg.SpareInFlight`` slots (8, a power of two, at most 16) indexed by the
+low bits of the rank line. The window holds exactly the lines from the
+watermark to the next line, so lines in flight are distinct by construction
+and a slot needs only a state (free, issued or retry) and an 8-bit error
+count, not a line. A published line has a free slot and its window bit set.
+
+Every rank keeps its watermark and ``SpareInFlight`` window bits in flops
+(about 1,300 bits for 32 ranks), which feed ``hf_rank_state_t`` of every
+subchannel directly. A bit is set by the OKAY completion of its line and
+cleared only when the watermark steps over that line. The bits never shift,
+because a shift would lose a bit set in the cycle the watermark moves.
 
 =========================== ================================================
 Event                       Action
 =========================== ================================================
-Request register free       Load a retry or revert slot (lowest first), else
-                            the next line if the window has room, the end is
-                            not reached and the pass is not stopping
-``bg_done`` with OKAY       Slot to OKAY, keep its write context
+Request register free       Load a retry slot (lowest first), else the next
+                            line if the window has room, the end is not
+                            reached and its window bit is clear
+Next line published         Take it as done with no read (restart only)
+``bg_done`` with OKAY       Set the window bit, slot to free, unlock the
+                            write context two cycles later
 ``bg_done`` with an error   Unlock the write context, raise
-                            ``HF_EV_SPARE_ERR``. Slot to retry and count the
-                            error, or to failed when the count has reached
-                            the limit, which starts the stop
-Slot at the watermark OKAY  Advance the watermark by one, free the slot,
-                            unlock its write context
-Watermark at the end        Raise ``HF_EV_SPARE_DONE``, set spared for a
-                            whole rank, accept the next rank
+                            ``HF_EV_SPARE_ERR``. Slot to retry and count
+                            the error, or, at the limit, stop the pass
+Window bit at the watermark Advance the watermark by one, clear the bit
+Watermark at the end        Raise ``HF_EV_SPARE_DONE``, accept the next rank
 =========================== ================================================
 
-A stopped pass runs in two steps. From the first failed slot on, no new line
-is loaded, and only retry slots below the lowest failed line (the stop line)
-are issued again, because the watermark can still reach them. The watermark
-goes on over OKAY lines as usual. Once it stands on a failed slot, which is
-then the stop line, the engine unwinds the window. Failed and retry slots
-are freed, since their lines are still stored degraded and their locks were
-released with their errors. Every OKAY slot above the watermark holds a line
-stored spared, which the watermark will not pass, so it becomes a revert
-slot. Issued slots become revert slots or free slots when their completions
-arrive. An OKAY slot that becomes a revert slot has its error count
-cleared. A revert slot is issued with ``revert`` set and its old lock still
-held.
+Unlocks pass two registers behind the completion, so the scheduler sees the
+window bit a cycle before the line's lock is released and no access can
+issue in between with the old layout. An OKAY line therefore releases its
+lock and its write context without waiting for the watermark, and a line
+holds a reserved write context only from its read to its completion. The
+watermark advances at most one line a cycle. At the last line of a rank it
+saturates at 0x3FFFFFFF and sets the spared flag in the same step, since the
+saturated watermark does not cover the last line once its bit is cleared.
 
-=========================== ================================================
-Revert completion           Action
-=========================== ================================================
-OKAY                        Unlock the old write context, slot to release
-                            with the revert's own write context
-Error below the limit       Unlock the revert's write context, raise
-                            ``HF_EV_SPARE_ERR``, count the error, slot back
-                            to revert
-Error at the limit          Unlock the revert's write context, raise
-                            ``HF_EV_SPARE_ERR``, slot to lost with the old
-                            write context
-=========================== ================================================
-
-A release or lost slot unlocks the write context it holds when the unlock
-stage is free, and then becomes free. A lost slot raises
-``HF_EV_SPARE_LOST`` with its line in the same step, so the event leaves a
-cycle ahead of the unlock. The error manager enters the line of every
-``HF_EV_SPARE_LOST`` in the poison list. When every slot is free, the
-request register is empty and the unlock stages have drained, the engine
-raises ``HF_EV_SPARE_STOP`` with the watermark in ``info``, marks the rank
-stopped and goes idle. The watermark is not moved by any of this, so the
-rank is left spared below it and degraded from it on, and a lost line is
-left stored spared above it.
+A line given up stops the pass. From the completion that gives it up, no
+new line and no retry is loaded. The engine waits until no slot is issued,
+the request register is empty, the unlock registers have drained and the
+watermark has no published line to step over. Late OKAY completions set
+their bits as usual and late errors only free their slots. Then the retry
+slots are freed, since their lines are still stored degraded and hold no
+lock, and the engine raises ``HF_EV_SPARE_STOP`` with the given-up line in
+``info``, marks the rank stopped and goes idle.
 
 A restart sets a pending bit for every stopped rank. While idle and
 ``spare_en`` is set, the engine starts the lowest pending rank before it
 accepts a start from the error manager, with the failed device it kept from
 that rank's first start and the ``spare_limit`` and ``spare_retry`` of that
-moment. A started rank loses its stopped and pending bits. Stopped bits,
-pending bits and kept devices (about 200 flops for 32 ranks) are cleared
-only by ``rst_ni``.
-
-The watermark advances at most one line a cycle and waits a cycle when an
-error unlock needs the unlock stage. Unlocks pass two registers, so the
-scheduler sees the new watermark a cycle before the line's lock is released
-and no access can issue in between with the old layout. The watermark and
-spared flag of all 32 ranks are kept in flops (about 1,000 bits) and feed
-``hf_rank_state_t`` of every subchannel. A rank that starts again continues
-from its stored watermark, because the lines below it are stored spared.
+moment. A started rank loses its stopped and pending bits. A restart begins
+with the watermark and the next line both at the stored watermark. A next
+line whose window bit is set was published by the stopped pass, so it
+enters the window as done, with no read, no lock and no context, and the
+watermark passes it like any published line. Stopped bits, pending bits and
+kept devices (about 200 flops for 32 ranks) are cleared only by ``rst_ni``.
 
 A sparing line takes a read latency, the corrector, the merge and a write
-latency. From its read until the watermark passes it, the line holds one of
-the ``WrCtxRsv`` write contexts that its subchannel keeps for the scrubber
-and the sparing engine. ``SpareInFlight`` must therefore not exceed
-``WrCtxRsv``, and an assertion in the engine stops the simulation at time
-zero when it does. With a wider window, the lines above a watermark line
-whose write-back failed can all complete with OKAY, hold the whole reserve
-and leave the retry without a context, so the rank never finishes. The unit
-test "retry with the reserve held" builds this case. Built with 16 lines in
-flight over 8 reserved contexts, it hung at the first retry. A revert of a
-stopped pass takes a second context while its line still holds the first.
-The stop line holds none by then, so the same bound leaves a context free
-for at least one revert at a time.
+latency. It holds one of the ``WrCtxRsv`` write contexts that its
+subchannel keeps for the scrubber and the sparing engine from its read until
+two cycles after its completion. A retry waits only for lines that are
+themselves in flight, so the engine makes progress with any window size. The
+unit test "retry behind published lines" fails the slow line at the
+watermark once while the faster lines above it publish.
 
-The sparing rate is bounded by ``WrCtxRsv`` divided by the time a line holds
-its context. That time is the sequence from AR to the OKAY B plus a few
-cycles from the watermark step to a free context in the scheduler. The
-scheduler's one background place accepts a request every 3 cycles and the
-corrector a line every 4 cycles, so neither limit is reached with 8
-contexts. The target is the corrector's rate of one line every 4 cycles
-(0.25 lines a cycle). It needs one reserved context for every 4 cycles that
-a line holds its context.
+The sparing rate is bounded by ``SpareInFlight`` divided by the time a line
+is in flight, from its request to its completion. The scheduler's one
+background place accepts a request every 3 cycles and the corrector a line
+every 4 cycles, so neither limit is reached with 8 lines. The target is the
+corrector's rate of one line every 4 cycles (0.25 lines a cycle). It needs
+one line in flight for every 4 cycles of a sequence.
 
 ============================= ======== ========= ========== ==============================
 Run                           Lines in Reserved  Lines a    Make target
                               flight   contexts  cycle
 ============================= ======== ========= ========== ==============================
-Unit, 40-cycle sequences      8        8         0.177      ``make test-sparing``
-Unit, 40-cycle sequences      16       16        0.348      ``make test-sparing`` (wide)
+Unit, 40-cycle sequences      8        8         0.181      ``make test-sparing``
+Unit, 40-cycle sequences      16       16        RATEWIDE      ``make test-sparing`` (wide)
 Top level, 80-cycle reads     8        8         0.053      ``make test-top`` (spare_rate)
 ============================= ======== ========= ========== ==============================
 
 Each unit run spares 256 lines. The top-level run spares 1,024 lines of a
 rank whose failed device still returns garbage, with 20-cycle writes. There
-a line takes 139 cycles on average from AR to OKAY B, and 8 contexts at
-0.053 lines a cycle are each held for about 150 cycles a line. The shipped
-build thus reaches about a fifth of the target. Reaching the target at the
-top level would need about 38 reserved write contexts per subchannel, taken
-from the 56 that the hosts share, and a larger read reserve as well.
+a line takes 139 cycles on average from AR to OKAY B, so 8 lines in flight
+reach about 0.053 lines a cycle. The window of 8 lines, not the context
+reserve, bounds that figure, so the early release of OKAY lines does not
+raise it. Reaching the target at the top level would need about 38 lines in
+flight and as many reserved write contexts per subchannel, and a window
+wider than the 8 bits that ``RANK_STATE`` shows.
 
-Assertions in the engine check that the watermark passes only a slot in the
-OKAY state and moves by at most one line, that every slot in use lies in the
-window, that a new line takes a free slot, that completions belong to an
-issued or reverting line of the active rank, that an OKAY line is unlocked
-only when the watermark is past it, and that requests are held stable until
-taken. For a stopped pass they check that no new line is loaded, that the
-watermark stays at or below the stop line, that only lines above the
-watermark are reverted, that the unwind starts with the watermark on the
-stop line, and that the stop event leaves no slot busy and no unlock in
-flight.
+Assertions in the engine check that the watermark passes only a published
+line and moves by at most one line, that every slot in use lies in the
+window, that a new line takes a free slot with a clear window bit, that a
+published line is never in flight, that completions belong to an issued
+line of the active rank, that a window bit is set while the line's lock is
+still held and that an OKAY line is unlocked only while its bit is set or
+after the watermark has passed it, and that requests are held stable until
+taken. For a stopped pass they check that nothing is loaded, that the
+watermark stays at or below the given-up line and that the stop event
+leaves no slot issued and no unlock in flight. A rank that is not running
+keeps its watermark and window bits unchanged.

@@ -397,7 +397,9 @@ module hf_regs
                   dec_word[8] = rank_i[subch][rank].spared;
                   dec_word[9] = spare_busy_i[subch][rank];
                   dec_word[10] = spare_stopped_i[subch][rank];
-                  dec_word[16+:Cfg.SpareInFlight] = rank_i[subch][rank].window[Cfg.SpareInFlight-1:0];
+                  if (Cfg.SparingEn) begin
+                    dec_word[16+:Cfg.SpareInFlight] = rank_i[subch][rank].window[Cfg.SpareInFlight-1:0];
+                  end
                 end else begin
                   dec_present = Cfg.SparingEn;
                   dec_word[HF_RANK_LINE_W-1:0] = rank_i[subch][rank].watermark;

@@ -361,13 +361,17 @@ module hf_sparing
       rank_spared_q <= '0;
     end else begin
       if (done_okay) rank_window_q[RankSelW'(rank_idx)][done_slot] <= 1'b1;
+      // Saturate at the last line, and set the spared flag in the same step, because the
+      // saturated watermark no longer covers the last line once its window bit is cleared
       if (advance) begin
         rank_window_q[RankSelW'(rank_idx)][mark_slot] <= 1'b0;
-        // Saturate at the last line, the spared flag covers the whole rank
-        rank_mark_q[rank_idx] <= (mark_q + CountW'(1) == WholeRank) ? '1 :
-                                 mark_q[HF_RANK_LINE_W-1:0] + HF_RANK_LINE_W'(1);
+        if (mark_q + CountW'(1) == WholeRank) begin
+          rank_mark_q[rank_idx] <= '1;
+          rank_spared_q[RankSelW'(rank_idx)] <= 1'b1;
+        end else begin
+          rank_mark_q[rank_idx] <= mark_q[HF_RANK_LINE_W-1:0] + HF_RANK_LINE_W'(1);
+        end
       end
-      if (pass_done && end_q == WholeRank) rank_spared_q[RankSelW'(rank_idx)] <= 1'b1;
     end
   end
 
@@ -427,12 +431,14 @@ module hf_sparing
   // Window of lines in flight, and the line of each slot
   logic [CountW-1:0] span;
   logic [InFlight-1:0][CountW-1:0] slot_line;
+  logic [InFlight-1:0][SlotW-1:0] slot_offset;
   assign span = next_q - mark_q;
 
   // Published lines whose lock is still held in the first unlock stage
   logic [InFlight-1:0] held1;
   for (genvar i = 0; i < InFlight; i++) begin : g_slot_line
-    assign slot_line[i] = mark_q + CountW'(SlotW'(i) - mark_slot);
+    assign slot_offset[i] = SlotW'(i) - mark_slot;
+    assign slot_line[i] = mark_q + CountW'(slot_offset[i]);
     assign held1[i] = unlock1_q.valid && unlock1_q.okay && unlock1_q.line[SlotW-1:0] == SlotW'(i);
   end
 
@@ -452,7 +458,7 @@ module hf_sparing
   for (genvar i = 0; i < InFlight; i++) begin : g_slot_assert
     a_slot_in_window :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        slot_q[i] != SlotFree |-> active_q && CountW'(SlotW'(i) - mark_slot) < span);
+        slot_q[i] != SlotFree |-> active_q && CountW'(slot_offset[i]) < span);
     // A published line of the active pass is never in flight again
     a_published_idle :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -471,6 +471,10 @@ module tb_hf_regs;
           word |= 32'(rank_state[s][r].dev) << hconst("HF_PMC_RANK_STATE_DEV_SHIFT");
           word |= rank_state[s][r].spared ? hconst("HF_PMC_RANK_STATE_SPARED") : 0;
           word |= spare_stopped[s][r] ? hconst("HF_PMC_RANK_STATE_STOPPED") : 0;
+          if (present(UnitSparing)) begin
+            word |= (32'(rank_state[s][r].window) << hconst("HF_PMC_RANK_STATE_WINDOW_SHIFT")) &
+                hconst("HF_PMC_RANK_STATE_WINDOW_MASK");
+          end
           return word | (spare_busy[s][r] ? hconst("HF_PMC_RANK_STATE_SPARING") : 0);
         end
         if (entry.name == $sformatf("SPARE_MARK[%0d][%0d]", s, r)) begin

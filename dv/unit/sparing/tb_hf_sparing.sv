@@ -44,6 +44,7 @@ module tb_hf_sparing
   logic [Subch-1:0][HF_WCTX_W-1:0] unlock_wctx;
   logic [Subch-1:0][HF_RANKS-1:0] spared;
   logic [Subch-1:0][HF_RANKS-1:0][HF_RANK_LINE_W-1:0] watermark;
+  logic [Subch-1:0][HF_RANKS-1:0][HF_SPARE_WINDOW_W-1:0] window;
   logic [Subch-1:0][HF_RANKS-1:0] busy;
   logic [Subch-1:0][HF_RANKS-1:0] stopped;
   logic event_valid;
@@ -67,6 +68,7 @@ module tb_hf_sparing
       .unlock_wctx_o (unlock_wctx),
       .spared_o      (spared),
       .watermark_o   (watermark),
+      .window_o      (window),
       .busy_o        (busy),
       .stopped_o     (stopped),
       .event_valid_o (event_valid),
@@ -96,8 +98,6 @@ module tb_hf_sparing
   typedef struct {
     longint line;
     int wctx;
-    int held_wctx;
-    bit revert;
     bit started;
     int due;
   } seq_t;
@@ -127,17 +127,30 @@ module tb_hf_sparing
   // Lines whose every write-back fails, and error responses per line
   bit always_fail[Subch][longint];
   int line_errors[Subch][longint];
-  int revert_err_pct;
-  // Lines whose every revert fails, the reverts issued per line and the lines reported lost
-  bit revert_fail[Subch][longint];
-  int revert_tries[Subch][longint];
-  longint lost_seen[Subch][longint];
+  // Sequence latency of single lines, over the port's range
+  int line_latency[Subch][longint];
 
-  // Stored layout: lines spared in memory, per rank {subch, rank}
+  // Stored layout: lines spared in memory, per rank {subch, rank}. A write-back answered OKAY
+  // counts as stored from the clock edge that takes its completion.
   bit stored_spared[Subch*HF_RANKS][int];
+  longint okay_now[$];
   int pre_spared_below[Subch*HF_RANKS];
   int last_mark[Subch*HF_RANKS];
   bit last_spared[Subch*HF_RANKS];
+
+  // Rank state of the previous cycle, which the scheduler acts on in this one
+  logic [Subch-1:0][HF_RANKS-1:0][HF_RANK_LINE_W-1:0] prev_watermark;
+  logic [Subch-1:0][HF_RANKS-1:0][HF_SPARE_WINDOW_W-1:0] prev_window;
+  logic [Subch-1:0][HF_RANKS-1:0] prev_spared;
+  logic [Subch-1:0][HF_RANKS-1:0] prev_busy;
+  bit prev_valid;
+  bit okay_prev;
+
+  // Cases reached over the whole run
+  int publish_on_step;
+  int late_okays;
+  int late_errors;
+  int skipped_lines;
 
   // Running job as the testbench sees it
   bit job_active;
@@ -154,9 +167,13 @@ module tb_hf_sparing
   int job_stop_events;
   int job_stop_line;
   int job_stop_info;
-  int job_reverts;
   int job_retries;
-  int job_lost_events;
+  bit job_given_up;
+  bit job_end_stored;
+  int job_give_up_line;
+  longint job_last_request;
+  int job_after_stop;
+  int job_tries[longint];
   bit busy_unknown;
   longint err_lines[$];
 
@@ -174,8 +191,40 @@ module tb_hf_sparing
   endfunction
 
   // Layout the scheduler would choose from the rank state
+  function automatic bit layout_spared(logic is_spared, logic [HF_RANK_LINE_W-1:0] mark,
+                                       logic [HF_SPARE_WINDOW_W-1:0] bits, int line);
+    if (is_spared || line < int'(mark)) return 1'b1;
+    return line < int'(mark) + InFlight && bits[line%InFlight];
+  endfunction
+
   function automatic bit reads_spared(int s, int r, int line);
-    return spared[s][r] || (line < int'(watermark[s][r]));
+    return layout_spared(spared[s][r], watermark[s][r], window[s][r], line);
+  endfunction
+
+  function automatic bit read_spared_before(int s, int r, int line);
+    return layout_spared(prev_spared[s][r], prev_watermark[s][r], prev_window[s][r], line);
+  endfunction
+
+  // Window bits from the stored lines: bit i for the one line from the watermark on that
+  // lies within the window and leaves i over the window size
+  function automatic logic [HF_SPARE_WINDOW_W-1:0] expected_window(int s, int r);
+    logic [HF_SPARE_WINDOW_W-1:0] bits;
+    int mark;
+    bits = '0;
+    if (spared[s][r]) return bits;
+    mark = int'(watermark[s][r]);
+    for (int line = mark; line < mark + InFlight && line < RankLines; line++) begin
+      bits[line%InFlight] = is_spared_stored(rank_of(s, r), line);
+    end
+    return bits;
+  endfunction
+
+  // Watermark from the stored lines: the first line of a pass that is not spared
+  function automatic int expected_mark(int s, int r, int first, int limit_end);
+    int mark;
+    mark = first;
+    while (mark < limit_end && is_spared_stored(rank_of(s, r), mark)) mark++;
+    return mark;
   endfunction
 
   function automatic void model_reset();
@@ -185,9 +234,7 @@ module tb_hf_sparing
       slow_failed[s].delete();
       always_fail[s].delete();
       line_errors[s].delete();
-      revert_fail[s].delete();
-      revert_tries[s].delete();
-      lost_seen[s].delete();
+      line_latency[s].delete();
       for (int w = 0; w < WctxCount; w++) wctx_state[s][w] = WctxFree;
     end
     for (int i = 0; i < Subch * HF_RANKS; i++) begin
@@ -198,7 +245,10 @@ module tb_hf_sparing
     end
     job_active   = 1'b0;
     busy_unknown = 1'b0;
+    prev_valid   = 1'b0;
+    okay_prev    = 1'b0;
     err_lines.delete();
+    okay_now.delete();
   endfunction
 
   // Contexts other than w that hold the lock of a line
@@ -245,20 +295,16 @@ module tb_hf_sparing
       int   ready_idx[$];
       int   pick;
       seq_t item;
-      // Start sequences whose line lock is free. A revert passes the lock its line already
-      // holds, and takes it over until it ends.
+      // Start sequences whose line lock is free
       foreach (pending[s][i]) begin
-        if (!pending[s][i].started && (!lock_owner[s].exists(
-                pending[s][i].line
-            ) || pending[s][i].revert)) begin
+        if (!pending[s][i].started && !lock_owner[s].exists(pending[s][i].line)) begin
           pending[s][i].started = 1'b1;
-          if (pending[s][i].revert) begin
-            pending[s][i].held_wctx = lock_owner[s].exists(pending[s][i].line) ?
-                lock_owner[s][pending[s][i].line] : -1;
-          end
           pending[s][i].due = cycle + lat_min + ($urandom % (lat_max - lat_min + 1));
           if (slow_every > 0) begin
             pending[s][i].due = cycle + (is_slow(pending[s][i].line) ? lat_max : lat_min);
+          end
+          if (line_latency[s].exists(pending[s][i].line)) begin
+            pending[s][i].due = cycle + line_latency[s][pending[s][i].line];
           end
           lock_owner[s][pending[s][i].line] = pending[s][i].wctx;
         end
@@ -281,40 +327,30 @@ module tb_hf_sparing
         done[s].err = is_slow(item.line) && !slow_failed[s].exists(item.line);
         if (done[s].err) slow_failed[s][item.line] = 1'b1;
       end
-      if (item.revert) done[s].err = ($urandom % 100) < revert_err_pct;
       if (always_fail[s].exists(item.line)) done[s].err = 1'b1;
-      if (item.revert && revert_fail[s].exists(item.line)) done[s].err = 1'b1;
+      if (job_given_up) begin
+        if (done[s].err) late_errors++;
+        else late_okays++;
+      end
       if (done[s].err) begin
         wctx_state[s][item.wctx] = WctxError;
         job_errors++;
         err_lines.push_back(item.line);
         line_errors[s][item.line] = line_errors[s].exists(item.line) ?
             line_errors[s][item.line] + 1 : 1;
-        // A failed revert leaves the line spared under the lock it had before
-        if (item.revert && item.held_wctx >= 0) lock_owner[s][item.line] = item.held_wctx;
-      end else if (item.revert) begin
-        wctx_state[s][item.wctx] = WctxOkay;
-        forget_spared(s, item.line);
-        job_reverts++;
+        // The first line to fail its last allowed try stops the pass
+        job_tries[item.line] = job_tries.exists(item.line) ? job_tries[item.line] + 1 : 1;
+        if (!job_given_up && job_tries[item.line] > job_retries) begin
+          job_given_up = 1'b1;
+          job_give_up_line = int'(item.line & (RankLines - 1));
+          job_last_request = bg_valid[s] ? longint'(bg[s].line) : -1;
+        end
       end else begin
         wctx_state[s][item.wctx] = WctxOkay;
-        stored_spared[rank_of(s, int'(item.line>>HF_RANK_LINE_W))][int'(item.line&(RankLines-1))] =
-            1'b1;
-        // A later pass that stores a lost line spared again ends its loss
-        lost_seen[s].delete(item.line);
-        revert_tries[s].delete(item.line);
+        okay_now.push_back(item.line);
       end
     end
   endtask
-
-  // A revert leaves its line stored degraded
-  function automatic void forget_spared(int s, longint line);
-    int idx;
-    int rline;
-    idx   = rank_of(s, int'(line >> HF_RANK_LINE_W));
-    rline = int'(line & (RankLines - 1));
-    stored_spared[idx].delete(rline);
-  endfunction
 
   // Lines locked by a sequence of the model
   function automatic bit locked(int s, int r, int line);
@@ -337,36 +373,32 @@ module tb_hf_sparing
               "request on subchannel %0d line 0x%08x outside the job", s, line));
         check(rline >= job_first && rline < job_end, $sformatf(
               "request line %0d outside %0d to %0d", rline, job_first, job_end));
-        check(rline >= int'(watermark[s][job_rank]), $sformatf(
-              "request line %0d below the watermark %0d", rline, watermark[s][job_rank]));
+        check(rline >= int'(watermark[s][job_rank]) &&
+              rline < int'(watermark[s][job_rank]) + InFlight, $sformatf(
+              "request line %0d outside the window at %0d", rline, watermark[s][job_rank]));
         // Distinct lines: a line may repeat only behind its own errored sequence
         foreach (pending[s][i]) begin
           check(pending[s][i].line != line, $sformatf("line %0d issued twice in flight", rline));
         end
-        if (bg[s].revert) begin
-          // Only a line stored spared above the line given up goes back to degraded
-          check(rline > job_stop_line, $sformatf(
-                "revert of line %0d, not above the line %0d given up", rline, job_stop_line));
-          check(is_spared_stored(rank_of(s, job_rank), rline), $sformatf(
-                "revert of line %0d, which is not stored spared", rline));
-          check(lock_owner[s].exists(line) && wctx_state[s][lock_owner[s][line]] == WctxOkay,
-                $sformatf("revert of line %0d without the lock of its sparing write", rline));
-          revert_tries[s][line] = revert_tries[s].exists(line) ? revert_tries[s][line] + 1 : 1;
-        end else begin
-          check(!is_spared_stored(rank_of(s, job_rank), rline) || !lock_owner[s].exists(line),
-                $sformatf("request line %0d already spared and held", rline));
-          if (lock_owner[s].exists(line)) begin
-            check(wctx_state[s][lock_owner[s][line]] == WctxError, $sformatf(
-                  "line %0d issued while its OKAY sequence holds the lock", rline));
-          end
+        // A published line is never read again, and every other line only in degraded form
+        check(!is_spared_stored(rank_of(s, job_rank), rline), $sformatf(
+              "request line %0d already stored spared", rline));
+        if (lock_owner[s].exists(line)) begin
+          check(wctx_state[s][lock_owner[s][line]] == WctxError, $sformatf(
+                "line %0d issued while its OKAY sequence holds the lock", rline));
+        end
+        // Only the request already presented when the pass stopped may still be taken
+        if (job_given_up) begin
+          check(line == job_last_request, $sformatf(
+                "line %0d issued after the pass stopped at line %0d", rline, job_give_up_line));
+          job_last_request = -1;
+          job_after_stop++;
         end
         wctx = free_wctx(s);
         wctx_state[s][wctx] = WctxBusy;
         wctx_line[s][wctx] = line;
         item.line = line;
         item.wctx = wctx;
-        item.held_wctx = -1;
-        item.revert = bg[s].revert;
         item.started = 1'b0;
         item.due = 0;
         pending[s].push_back(item);
@@ -385,28 +417,18 @@ module tb_hf_sparing
         r = int'(line >> HF_RANK_LINE_W);
         check(wctx_state[s][w] inside {WctxOkay, WctxError}, $sformatf(
               "unlock of write context %0d in state %s", w, wctx_state[s][w].name()));
-        // The last lock of a line goes only once it reads in its stored layout, or once the
-        // line has been reported lost after its last revert failed. A line lost in an earlier
-        // pass reads in neither until it is stored spared again.
-        if (other_holders(s, w, line) == 0 && lost_seen[s].exists(line)) begin
-          if (lost_seen[s][line] == job_start) begin
-            check(line_errors[s][line] == job_retries + 1 &&
-                  revert_tries[s][line] == job_retries + 1, $sformatf(
-                  "lost line %0d unlocked after %0d reverts and %0d error responses",
-                  line & (RankLines - 1),
-                  revert_tries[s][line],
-                  line_errors[s][line]
-                  ));
-          end
-        end else if (other_holders(s, w, line) == 0) begin
-          check(reads_spared(s, r, int'(line & (RankLines - 1))) == is_spared_stored(
-                rank_of(s, r), int'(line & (RankLines - 1))), $sformatf(
-                "line %0d unlocked stored %0s with the watermark at %0d",
+        // The last lock of a line goes only once the rank state of the cycle before already
+        // reads it in its stored layout, so a waiting request sees that layout when it issues
+        if (other_holders(s, w, line) == 0) begin
+          check(prev_valid && read_spared_before(s, r, int'(line & (RankLines - 1))) ==
+                is_spared_stored(rank_of(s, r), int'(line & (RankLines - 1))), $sformatf(
+                "line %0d unlocked stored %0s with the watermark at %0d and window 0x%0h a cycle before",
                 line & (RankLines - 1),
                 is_spared_stored(
                     rank_of(s, r), int'(line & (RankLines - 1))
                 ) ? "spared" : "degraded",
-                watermark[s][r]
+                prev_watermark[s][r],
+                prev_window[s][r]
                 ));
         end
         if (lock_owner[s].exists(line) && lock_owner[s][line] == w) lock_owner[s].delete(line);
@@ -433,6 +455,25 @@ module tb_hf_sparing
         end
         last_mark[idx]   = mark;
         last_spared[idx] = spared[s][r];
+
+        // Window bits, and no change at all while the rank is not running
+        check(window[s][r] == expected_window(s, r), $sformatf(
+              "window of %0d.%0d is 0x%0h, expected 0x%0h with the watermark at %0d", s, r,
+              window[s][r], expected_window(s, r), mark));
+        if (prev_valid && !prev_busy[s][r]) begin
+          check(watermark[s][r] == prev_watermark[s][r] && window[s][r] == prev_window[s][r],
+                $sformatf("rank %0d.%0d changed while not running", s, r));
+        end
+        // A new window bit belongs to a line whose lock is still held
+        for (int i = 0; i < InFlight; i++) begin
+          if (prev_valid && window[s][r][i] && !prev_window[s][r][i] &&
+              watermark[s][r] == prev_watermark[s][r]) begin
+            int line;
+            line = mark + ((i - mark % InFlight + InFlight) % InFlight);
+            check(locked(s, r, line), $sformatf(
+                  "window bit of line %0d of %0d.%0d set without its lock", line, s, r));
+          end
+        end
       end
     end
 
@@ -445,7 +486,6 @@ module tb_hf_sparing
       for (int line = mark - 2; line < mark + InFlight + 4; line++) begin
         if (line < 0 || line >= RankLines) continue;
         if (locked(job_subch, job_rank, line)) continue;
-        if (lost_seen[job_subch].exists(sub_line(job_rank, line))) continue;
         check(reads_spared(job_subch, job_rank, line) == is_spared_stored(idx, line), $sformatf(
               "line %0d reads %s but is stored %s",
               line,
@@ -490,31 +530,38 @@ module tb_hf_sparing
       end else if (event_rec.kind == HF_EV_SPARE_STOP) begin
         job_stop_events++;
         job_stop_info = int'(event_rec.info);
-      end else if (event_rec.kind == HF_EV_SPARE_LOST) begin
-        longint line;
-        int errors;
-        job_lost_events++;
-        line   = longint'(event_rec.info);
-        errors = line_errors[job_subch].exists(line) ? line_errors[job_subch][line] : 0;
-        // The lock of the sparing write is still held, and every revert has failed
-        check(revert_fail[job_subch].exists(line), $sformatf(
-              "lost event for line 0x%08x, whose reverts may succeed", line));
-        check(locked(job_subch, job_rank, int'(line & (RankLines - 1))), $sformatf(
-              "lost event for line 0x%08x after its lock was released", line));
-        check(errors == job_retries + 1, $sformatf(
-              "lost event for line 0x%08x after %0d error responses, expected %0d",
-              line,
-              errors,
-              job_retries + 1
-              ));
-        check(!lost_seen[job_subch].exists(line), $sformatf("line 0x%08x lost twice", line));
-        lost_seen[job_subch][line] = job_start;
+        // Every issued line has completed and every lock of the pass is gone
+        check(job_given_up, "stop event with no line given up");
+        check(pending[job_subch].size() == 0, $sformatf(
+              "stop event with %0d sequences open", pending[job_subch].size()));
+        check(lock_owner[job_subch].size() == 0 && used_wctx(job_subch) == 0, $sformatf(
+              "stop event with %0d line locks held", lock_owner[job_subch].size()));
+        check(stopped[job_subch][job_rank] && !busy[job_subch][job_rank],
+              "stop event before the rank reads stopped");
       end else begin
         check(event_rec.kind == HF_EV_SPARE_DONE, $sformatf(
               "unexpected event kind %0d", event_rec.kind));
         job_done_events++;
       end
     end
+
+    // Count publications at the edge that also steps the watermark
+    if (prev_valid && okay_prev && job_active &&
+        watermark[job_subch][job_rank] != prev_watermark[job_subch][job_rank]) begin
+      publish_on_step++;
+    end
+    okay_prev = okay_now.size() > 0;
+
+    // Take the completions of this edge into the stored layout
+    foreach (okay_now[i]) begin
+      stored_spared[rank_of(job_subch, int'(okay_now[i]>>HF_RANK_LINE_W))][int'(okay_now[i]&(RankLines-1))] = 1'b1;
+    end
+    okay_now.delete();
+    prev_watermark = watermark;
+    prev_window = window;
+    prev_spared = spared;
+    prev_busy = busy;
+    prev_valid = 1'b1;
   endtask
 
   // One clock cycle of the model
@@ -554,9 +601,11 @@ module tb_hf_sparing
     job_done_events = 0;
     job_stop_events = 0;
     job_stop_line = RankLines;
-    job_reverts = 0;
     job_retries = int'(rt_cfg.spare_retry);
-    job_lost_events = 0;
+    job_given_up = 1'b0;
+    job_after_stop = 0;
+    job_tries.delete();
+    job_end_stored = is_spared_stored(rank_of(s, r), job_end);
     job_start = cycle;
     @(posedge clk);
     #1;
@@ -587,7 +636,7 @@ module tb_hf_sparing
     check(pending[s].size() == 0, "sequences left after the done event");
     check(job_err_events == job_errors, $sformatf(
           "%0d error events for %0d error responses", job_err_events, job_errors));
-    check(job_lost_events == 0, $sformatf("%0d lost events in a finished pass", job_lost_events));
+    check(!job_given_up && job_stop_events == 0, "a finished pass gave a line up");
     if (whole) begin
       check(spared[s][r] && &watermark[s][r], "whole rank not reported spared");
     end else begin
@@ -598,7 +647,8 @@ module tb_hf_sparing
       check(is_spared_stored(rank_of(s, r), line), $sformatf("line %0d not spared", line));
     end
     if (!whole) begin
-      check(!is_spared_stored(rank_of(s, r), job_end), "line at the limit was written");
+      check(job_end_stored || !is_spared_stored(rank_of(s, r), job_end),
+            "line at the limit was written");
     end
     check(busy == '0, "busy after the done event");
     $display("[%0t] %s: %0d lines in %0d cycles, %0d error responses, %0d issued", $time,
@@ -617,34 +667,27 @@ module tb_hf_sparing
     while (job_done_events == 0 && job_stop_events == 0 && cycle - job_start < TimeLimit) step();
   endtask
 
-  // Lines above the line given up whose sparing write-back succeeds and whose every revert
-  // fails, so they end lost. The next stop job takes them.
-  int lost_lines[$];
-
-  // Run a rank with lines whose every write-back fails, and check it once it has stopped
+  // Run a rank with lines whose every write-back fails, and check it once it has stopped.
+  // Lines in slow_lines take lat_slow cycles, so they complete after the stop.
   task automatic run_stop_job(string name, int s, int r, int dev, int limit_lines, int first_line,
-                              int retries, int fail_lines[$], output int cycles);
-    int stop_line;
+                              int retries, int fail_lines[$], int slow_lines[$], int lat_slow,
+                              output int cycles);
     int errors;
-    bit lost;
+    int mark;
+    int late_before;
     rt_cfg.spare_retry = HF_SPARE_RETRY_W'(retries);
-    stop_line = RankLines;
-    foreach (fail_lines[i]) begin
-      always_fail[s][sub_line(r, fail_lines[i])] = 1'b1;
-      if (fail_lines[i] >= first_line && fail_lines[i] < limit_lines && fail_lines[i] < stop_line)
-        stop_line = fail_lines[i];
-    end
-    foreach (lost_lines[i]) revert_fail[s][sub_line(r, lost_lines[i])] = 1'b1;
+    foreach (fail_lines[i]) always_fail[s][sub_line(r, fail_lines[i])] = 1'b1;
+    foreach (slow_lines[i]) line_latency[s][sub_line(r, slow_lines[i])] = lat_slow;
+    late_before = late_okays;
     start_job(name, s, r, dev, limit_lines, first_line);
-    job_stop_line = stop_line;
     wait_end();
     cycles = cycle - job_start;
     check(job_stop_events == 1 && job_done_events == 0, $sformatf(
           "%0d stop and %0d done events in %0d cycles", job_stop_events, job_done_events, cycles));
-    check(job_stop_info == stop_line, $sformatf(
-          "stop event names line %0d, expected %0d", job_stop_info, stop_line));
+    check(job_given_up && job_stop_info == job_give_up_line, $sformatf(
+          "stop event names line %0d, expected %0d", job_stop_info, job_give_up_line));
 
-    // Let the last unlocks leave, then every lock and context must be free
+    // Every lock and context is free
     for (int i = 0; i < 4; i++) step();
     job_active = 1'b0;
     check(lock_owner[s].size() == 0, $sformatf(
@@ -653,46 +696,31 @@ module tb_hf_sparing
     check(pending[s].size() == 0, "sequences left after the stop");
     check(job_err_events == job_errors, $sformatf(
           "%0d error events for %0d error responses", job_err_events, job_errors));
-    errors = line_errors[s].exists(sub_line(r, stop_line)) ?
-        line_errors[s][sub_line(r, stop_line)] : 0;
+    errors = job_tries.exists(sub_line(r, job_give_up_line)) ?
+        job_tries[sub_line(r, job_give_up_line)] : 0;
     check(errors == retries + 1, $sformatf(
-          "line %0d failed %0d times, expected %0d", stop_line, errors, retries + 1));
-    check(!spared[s][r] && int'(watermark[s][r]) == stop_line, $sformatf(
-          "watermark %0d, expected %0d", watermark[s][r], stop_line));
+          "line %0d failed %0d times, expected %0d", job_give_up_line, errors, retries + 1));
+
+    // The watermark stands on the first line of the pass not stored spared, at or below the
+    // line given up, and no line at or above the window end is stored spared
+    mark = expected_mark(s, r, first_line, limit_lines);
+    check(!spared[s][r] && int'(watermark[s][r]) == mark && mark <= job_give_up_line, $sformatf(
+          "watermark %0d, expected %0d", watermark[s][r], mark));
+    for (int line = mark + InFlight; line < limit_lines; line++) begin
+      check(!is_spared_stored(rank_of(s, r), line), $sformatf(
+            "line %0d stored spared beyond the window at %0d", line, mark));
+    end
     check(stopped[s][r], "rank not reported stopped");
     check(busy == '0, "busy after the stop");
-
-    // Each lost line was tried SPARE_RETRY + 1 times and reported once, before the stop
-    check(job_lost_events == lost_lines.size(), $sformatf(
-          "%0d lost events, expected %0d", job_lost_events, lost_lines.size()));
-    foreach (lost_lines[i]) begin
-      longint line;
-      int tries;
-      line  = sub_line(r, lost_lines[i]);
-      tries = revert_tries[s].exists(line) ? revert_tries[s][line] : 0;
-      check(lost_lines[i] > stop_line, "lost line not above the line given up");
-      check(lost_seen[s].exists(line), $sformatf("no lost event for line %0d", lost_lines[i]));
-      check(tries == retries + 1, $sformatf(
-            "line %0d reverted %0d times, expected %0d", lost_lines[i], tries, retries + 1));
-    end
-
-    // Spared below the watermark, degraded from it on, except the lost lines still spared
-    for (int line = first_line; line < job_end; line++) begin
-      lost = lost_seen[s].exists(sub_line(r, line));
-      check(is_spared_stored(rank_of(s, r), line) == (line < stop_line || lost), $sformatf(
-            "line %0d stored %0s with the watermark at %0d",
-            line,
-            is_spared_stored(
-                rank_of(s, r), line
-            ) ? "spared" : "degraded",
-            stop_line
-            ));
+    if (slow_lines.size() > 0) begin
+      check(late_okays > late_before, "no write-back answered OKAY after the stop");
     end
     $display(
-        "[%0t] %s: stopped at line %0d after %0d cycles, %0d error responses, %0d lines written back degraded, %0d lost",
-        $time, test_name, stop_line, cycles, job_errors, job_reverts, job_lost_events);
+        "[%0t] %s: stopped at line %0d after %0d cycles, %0d error responses, watermark %0d, window 0x%0h, %0d requests taken after the stop",
+        $time, test_name, job_give_up_line, cycles, job_errors, watermark[s][r], window[s][r],
+        job_after_stop);
     rt_cfg.spare_retry = hf_default_rt_cfg(Cfg).spare_retry;
-    lost_lines.delete();
+    for (int i = 0; i < Subch; i++) line_latency[i].delete();
   endtask
 
   // Lift every fault and restart the stopped ranks with one request. They run one at a time
@@ -703,6 +731,7 @@ module tb_hf_sparing
     int waited;
     int found;
     int cycles;
+    int published;
     for (int s = 0; s < Subch; s++) always_fail[s].delete();
     test_name = name;
     rt_cfg.spare_limit = (limit_lines >= RankLines) ? AllLines : HF_RANK_LINE_W'(limit_lines - 1);
@@ -727,22 +756,34 @@ module tb_hf_sparing
       job_rank = ranks[found];
       job_dev = devs[found];
       job_first = int'(watermark[job_subch][job_rank]);
-      job_end = limit_lines;
+      job_end = (limit_lines < job_first) ? job_first : limit_lines;
       job_issued = 0;
       job_errors = 0;
       job_err_events = 0;
       job_done_events = 0;
       job_stop_events = 0;
       job_stop_line = RankLines;
-      job_reverts = 0;
       job_retries = int'(rt_cfg.spare_retry);
-      job_lost_events = 0;
+      job_given_up = 1'b0;
+      job_after_stop = 0;
+      job_tries.delete();
+      job_end_stored = is_spared_stored(rank_of(job_subch, job_rank), job_end);
       job_start = cycle;
       busy_unknown = 1'b0;
       check(!stopped[job_subch][job_rank], "stopped flag kept after the restart");
+
+      // Published lines of the window are taken as done and never read again
+      published = 0;
+      for (int line = job_first; line < job_end; line++) begin
+        if (is_spared_stored(rank_of(job_subch, job_rank), line)) published++;
+      end
       rt_cfg.spare_en = 1'b0;
       wait_done();
       finish_job(cycles);
+      skipped_lines += published;
+      check(job_issued == job_end - job_first - published + job_errors, $sformatf(
+            "%0d lines issued over %0d lines with %0d published and %0d errors", job_issued,
+            job_end - job_first, published, job_errors));
       rt_cfg.spare_en = 1'b1;
       busy_unknown = 1'b1;
       subchs.delete(found);
@@ -755,7 +796,6 @@ module tb_hf_sparing
   task automatic set_port(int ready, int err, int lo, int hi, int depth);
     ready_pct  = ready;
     err_pct    = err;
-    revert_err_pct = 0;
     lat_min    = lo;
     lat_max    = hi;
     max_seq    = depth;
@@ -776,6 +816,8 @@ module tb_hf_sparing
 
   int cycles;
   int seed;
+  int mid;
+  int slow[$];
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -783,6 +825,10 @@ module tb_hf_sparing
     passed = 0;
     failed = 0;
     cycle  = 0;
+    publish_on_step = 0;
+    late_okays = 0;
+    late_errors = 0;
+    skipped_lines = 0;
     rt_cfg = hf_default_rt_cfg(Cfg);
     set_port(100, 0, 40, 40, 64);
     do_reset();
@@ -808,10 +854,10 @@ module tb_hf_sparing
       end
     end
 
-    // Fail the slow line at the watermark once while the fast lines above it hold the reserve
+    // Fail the slow line at the watermark once while the fast lines above it publish
     set_port(100, 0, 4, 60, 64);
     slow_every = 2 * InFlight;
-    run_job("retry with the reserve held", 1, 2, 4, 16 * InFlight, 0, cycles);
+    run_job("retry behind published lines", 1, 2, 4, 16 * InFlight, 0, cycles);
     check(job_errors == 8, $sformatf("%0d error responses, expected 8", job_errors));
 
     // Random ready, out-of-order completions and error responses
@@ -841,20 +887,28 @@ module tb_hf_sparing
     check(cycles > 150 / InFlight, "first rank finished too early");
     run_job("second start", 6, 0, 5, 80, 0, cycles);
 
-    // A line that always fails stops the pass, and the OKAY lines above it go back to degraded
-    set_port(100, 0, 5, 60, 64);
-    run_stop_job("stop at one line", 1, 0, 2, 200, 0, 3, '{37}, cycles);
+    // A line in the middle of a full window always fails while the lines above it are still
+    // open, so they complete after the stop and publish
+    set_port(100, 0, 5, 5, 64);
+    mid = 32 + InFlight / 2;
+    slow.delete();
+    for (int line = mid + 1; line < 32 + InFlight; line++) slow.push_back(line);
+    run_stop_job("stop with a full window", 1, 0, 2, 200, 0, 3, '{mid}, slow, 300, cycles);
+    check(int'(watermark[1][0]) == mid, $sformatf(
+          "watermark %0d, expected the line given up %0d", watermark[1][0], mid));
+    check(window[1][0][InFlight-1:0] != '0, "no line published above the line given up");
 
-    // Two lines that always fail among random errors, reverts failing too: the lower one wins
+    // Two lines that always fail among random errors: the first to use up its tries stops
     set_port(60, 5, 1, 80, 64);
-    revert_err_pct = 20;
-    run_stop_job("stop at the lower of two lines", 3, 1, 5, 200, 0, 8, '{73, 70}, cycles);
+    run_stop_job("stop among random errors", 3, 1, 5, 200, 0, 8, '{73, 70}, '{}, 0, cycles);
 
-    // One restart request resumes both ranks ahead of a waiting start
+    // One restart request resumes both ranks ahead of a waiting start, and the lines
+    // published before the stop are not read again
     spare.subch = 5;
     spare.rank  = 2;
     spare.dev   = 1;
-    restart_stopped("restart", '{1, 3}, '{0, 1}, '{2, 5}, 200, 1'b1);
+    set_port(80, 5, 5, 40, 64);
+    restart_stopped("restart over published lines", '{1, 3}, '{0, 1}, '{2, 5}, 200, 1'b1);
     run_job("start after the restarts", 5, 2, 1, 100, 0, cycles);
 
     // A restart with no rank stopped does nothing
@@ -869,29 +923,41 @@ module tb_hf_sparing
 
     // No retries at all, with the line given up at the start of the rank
     set_port(100, 0, 5, 40, 64);
-    run_stop_job("retry limit of zero", 4, 3, 7, 50, 0, 0, '{0}, cycles);
+    run_stop_job("retry limit of zero", 4, 3, 7, 50, 0, 0, '{0}, '{}, 0, cycles);
     for (int s = 0; s < Subch; s++) always_fail[s].delete();
 
-    // A line written back OKAY whose every revert fails is given up and reported lost, its
-    // lock is released and the pass stops. Fixed latency puts its OKAY ahead of the stop.
-    set_port(100, 0, 20, 20, 64);
-    lost_lines = '{12};
-    run_stop_job("revert that always fails", 6, 2, 8, 60, 0, 2, '{10}, cycles);
-    for (int s = 0; s < Subch; s++) begin
-      always_fail[s].delete();
-      revert_fail[s].delete();
+    // Stop with published lines above the line given up, then restart with a limit inside
+    // the window: the watermark ends at the limit plus one and the published lines above it
+    // keep their bits
+    set_port(100, 0, 5, 5, 64);
+    slow.delete();
+    for (int line = 12; line < 8 + InFlight; line++) slow.push_back(line);
+    run_stop_job("stop before a lowered limit", 6, 2, 8, 60, 0, 2, '{10}, slow, 200, cycles);
+    for (int s = 0; s < Subch; s++) always_fail[s].delete();
+    // The rank stopped at line 0 without retries restarts with it
+    begin
+      logic [HF_SPARE_WINDOW_W-1:0] window_before;
+      logic [HF_SPARE_WINDOW_W-1:0] window_after;
+      window_before = window[6][2];
+      set_port(80, 0, 5, 40, 64);
+      restart_stopped("restart after lowering the limit", '{4, 6}, '{3, 2}, '{7, 8}, 12, 1'b0);
+      window_after = window[6][2];
+      check(int'(watermark[6][2]) == 12 && !spared[6][2], $sformatf(
+            "watermark %0d after the lowered limit, expected 12", watermark[6][2]));
+      check(window_after != '0 && (window_after & ~window_before) == '0, $sformatf(
+            "window 0x%0h after the lowered limit, published before 0x%0h", window_after, window_before));
+      for (int i = 0; i < 50; i++) begin
+        step();
+        check(window[6][2] == window_after && watermark[6][2] == 12, "window changed after the pass");
+      end
     end
-    set_port(70, 5, 5, 50, 64);
-    run_job("start after a lost line", 6, 1, 3, 40, 0, cycles);
 
-    // Without retries each revert is given up at its first error. A restart then resumes all
-    // three stopped ranks at their watermarks and re-encodes the lost lines.
-    set_port(100, 0, 20, 20, 64);
-    lost_lines = '{13, 15};
-    run_stop_job("reverts lost without retries", 0, 1, 6, 60, 0, 0, '{11}, cycles);
-    for (int s = 0; s < Subch; s++) revert_fail[s].delete();
-    set_port(80, 5, 5, 40, 64);
-    restart_stopped("restart over lost lines", '{4, 6, 0}, '{3, 2, 1}, '{7, 8, 6}, 60, 1'b0);
+    // Random errors with few retries stop passes at random points, and restarts go on
+    set_port(70, 15, 1, 60, 64);
+    run_stop_job("random stop", 0, 1, 6, 300, 0, 1, '{250}, '{}, 0, cycles);
+    for (int s = 0; s < Subch; s++) always_fail[s].delete();
+    set_port(70, 5, 1, 60, 64);
+    restart_stopped("restart after a random stop", '{0}, '{1}, '{6}, 300, 1'b0);
 
     // Starts are held while spare_en is low, a running rank goes on
     test_name = "spare_en low";
@@ -921,8 +987,8 @@ module tb_hf_sparing
     do_reset();
     #1;
     check(
-        watermark == '0 && spared == '0 && busy == '0 && bg_valid == '0 && unlock_valid == '0 &&
-          stopped == '0,
+        watermark == '0 && window == '0 && spared == '0 && busy == '0 && bg_valid == '0 &&
+          unlock_valid == '0 && stopped == '0,
         "state left after reset");
     check(spare_ready, "not ready after reset");
     run_job("after reset", 2, 1, 6, 100, 0, cycles);
@@ -933,16 +999,29 @@ module tb_hf_sparing
       logic [Subch*HF_RANKS-1:0][HF_RANK_LINE_W-1:0] marks;
       marks = u_dut.rank_mark_q;
       marks[rank_of(7, 3)] = HF_RANK_LINE_W'(RankLines - 200);
+      // Hold the engine's own checks while the watermark is loaded from outside
+      $assertoff;
       force u_dut.rank_mark_q = marks;
       @(negedge clk);
       release u_dut.rank_mark_q;
+      @(negedge clk);
+      $asserton;
       #1;
       check(u_dut.rank_mark_q == marks, "watermark not loaded");
     end
     pre_spared_below[rank_of(7, 3)] = RankLines - 200;
     last_mark[rank_of(7, 3)] = RankLines - 200;
+    prev_valid = 1'b0;
     set_port(70, 10, 5, 60, 64);
     run_job("whole rank", 7, 3, 8, RankLines, RankLines - 200, cycles);
+
+    // Cases that the checks above must have met
+    test_name = "cases reached";
+    check(publish_on_step > 0, "no line published at an edge that stepped the watermark");
+    check(late_okays > 0, "no write-back answered OKAY after a stop");
+    check(skipped_lines > 0, "no restart over published lines");
+    $display("[%0t] sparing cases: %0d publications as the watermark stepped, %0d OKAY and %0d error completions after a stop, %0d published lines taken as done at a restart",
+             $time, publish_on_step, late_okays, late_errors, skipped_lines);
 
     $display("sparing: %0d cycles simulated", cycle);
     $display("test-sparing: %0d passed, %0d failed", passed, failed);
