@@ -28,6 +28,7 @@ module hf_pnr_sparing
     // Rank state
     output logic [Cfg.NumSubch-1:0][HF_RANKS-1:0]                     spared_o,
     output logic [Cfg.NumSubch-1:0][HF_RANKS-1:0][HF_RANK_LINE_W-1:0] watermark_o,
+    output logic [Cfg.NumSubch-1:0][HF_RANKS-1:0][HF_SPARE_WINDOW_W-1:0] window_o,
     output logic [Cfg.NumSubch-1:0][HF_RANKS-1:0]                     busy_o,
     output logic [Cfg.NumSubch-1:0][HF_RANKS-1:0]                     stopped_o,
 
@@ -54,6 +55,7 @@ module hf_pnr_sparing
       .unlock_wctx_o (unlock_wctx_o),
       .spared_o      (spared_o),
       .watermark_o   (watermark_o),
+      .window_o      (window_o),
       .busy_o        (busy_o),
       .stopped_o     (stopped_o),
       .event_valid_o (event_valid_o),
