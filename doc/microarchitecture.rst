@@ -816,7 +816,7 @@ Run                           Lines in Reserved  Lines a    Make target
                               flight   contexts  cycle
 ============================= ======== ========= ========== ==============================
 Unit, 40-cycle sequences      8        8         0.181      ``make test-sparing``
-Unit, 40-cycle sequences      16       16        RATEWIDE      ``make test-sparing`` (wide)
+Unit, 40-cycle sequences      16       16        0.355      ``make test-sparing`` (wide)
 Top level, 80-cycle reads     8        8         0.053      ``make test-top`` (spare_rate)
 ============================= ======== ========= ========== ==============================
 

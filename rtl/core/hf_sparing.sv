@@ -466,8 +466,11 @@ module hf_sparing
     // A window bit is set only for a line whose lock is held, and the lock goes no earlier
     // than the cycle after the bit is visible
     a_bit_set_locked :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        active_q && $past(active_q) && window[i] && !$past(window[i]) |-> held1[i]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) active_q && $past(
+        active_q
+    ) && window[i] && !$past(
+        window[i]
+    ) |-> held1[i]);
     a_unlock_after_bit :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         unlock2_q.valid && unlock2_q.okay && unlock2_q.subch == subch_q &&
@@ -507,7 +510,9 @@ module hf_sparing
     ));
   end
   a_one_event :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({done_err, pass_done, stop_done}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {done_err, pass_done, stop_done}
+  ));
 
   // Sparing writes are tried at most SPARE_RETRY + 1 times
   for (genvar i = 0; i < InFlight; i++) begin : g_retry_assert
@@ -530,8 +535,7 @@ module hf_sparing
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       stop_q |-> !load_new && !load_retry && !load_skip && !pass_done);
   a_stop_mark :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stop_q |-> mark_q <= {1'b0, stop_line_q});
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stop_q |-> mark_q <= {1'b0, stop_line_q});
   a_stop_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       stop_done |-> !(|issued_vec) && !unlock_d.valid && !unlock1_q.valid && !unlock2_q.valid &&

@@ -262,7 +262,7 @@ module hf_sched_check
   assign rank_line = b_desc_i.line[HF_RANK_LINE_W-1:0];
   assign {below_mark, mark_offset} = {1'b0, rank_line} - {1'b0, rank.watermark};
   assign in_window = !below_mark && mark_offset < HF_RANK_LINE_W'(Cfg.SpareInFlight);
-  assign published = rank.window[WinIdxW'(rank_line & HF_RANK_LINE_W'(Cfg.SpareInFlight - 1))];
+  assign published = rank.window[WinIdxW'(rank_line&HF_RANK_LINE_W'(Cfg.SpareInFlight-1))];
 
   // Choose the layout from the rank state
   always_comb begin

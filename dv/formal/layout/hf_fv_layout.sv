@@ -12,13 +12,13 @@ module hf_fv_layout
     input logic rst_ni,
 
     // Settings and starts
-    input logic                            spare_en_i,
-    input logic [                     2:0] spare_limit_i,
-    input logic                            spare_retry_i,
-    input logic                            spare_restart_i,
-    input logic                            spare_valid_i,
-    input logic [           HF_RANK_W-1:0] spare_rank_i,
-    input logic [            HF_DEV_W-1:0] spare_dev_i,
+    input logic                 spare_en_i,
+    input logic [          2:0] spare_limit_i,
+    input logic                 spare_retry_i,
+    input logic                 spare_restart_i,
+    input logic                 spare_valid_i,
+    input logic [HF_RANK_W-1:0] spare_rank_i,
+    input logic [ HF_DEV_W-1:0] spare_dev_i,
 
     // Subchannel behaviour
     input logic       bg_ready_i,
@@ -224,13 +224,16 @@ module hf_fv_layout
   assign rank_line = HF_RANK_LINE_W'(watch_line_q);
   assign layout_spared = rank.spared || rank_line < rank.watermark ||
                          (rank_line - rank.watermark < HF_RANK_LINE_W'(InFlight) &&
-                          rank.window[rank_line[$clog2(InFlight)-1:0]]);
+                          rank.window[rank_line[$clog2(
+      InFlight
+  )-1:0]]);
 
   // A line is read in the layout it was last written in whenever its lock is free, and in
   // the last cycle of its lock, so a request that waited for it issues in that layout
   always_ff @(posedge clk_i) begin
     if (rst_ni && watch_taken_q) begin
-      a_layout_stored : assert (!(!watch_locked || watch_release) || layout_spared == stored_spared_q);
+      a_layout_stored :
+      assert (!(!watch_locked || watch_release) || layout_spared == stored_spared_q);
       a_entries_free : assert (!(bg_valid[0] && bg_ready_i) || (|entry_free));
     end
   end
@@ -244,7 +247,8 @@ module hf_fv_layout
 
   always_ff @(posedge clk_i) begin
     if (rst_ni && watch_taken_q) begin
-      c_watch_published : cover (!rank.spared && rank.window != '0 && stored_spared_q && !watch_locked);
+      c_watch_published :
+      cover (!rank.spared && rank.window != '0 && stored_spared_q && !watch_locked);
       c_stop : cover (event_valid && event_rec.kind == HF_EV_SPARE_STOP);
       c_restart_done : cover (stopped_once_q && event_valid && event_rec.kind == HF_EV_SPARE_DONE);
       c_release_published : cover (watch_release && stored_spared_q && rank_line >= rank.watermark);

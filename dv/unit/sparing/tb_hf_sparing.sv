@@ -373,9 +373,10 @@ module tb_hf_sparing
               "request on subchannel %0d line 0x%08x outside the job", s, line));
         check(rline >= job_first && rline < job_end, $sformatf(
               "request line %0d outside %0d to %0d", rline, job_first, job_end));
-        check(rline >= int'(watermark[s][job_rank]) &&
-              rline < int'(watermark[s][job_rank]) + InFlight, $sformatf(
-              "request line %0d outside the window at %0d", rline, watermark[s][job_rank]));
+        check(
+            rline >= int'(watermark[s][job_rank]) &&
+              rline < int'(watermark[s][job_rank]) + InFlight,
+            $sformatf("request line %0d outside the window at %0d", rline, watermark[s][job_rank]));
         // Distinct lines: a line may repeat only behind its own errored sequence
         foreach (pending[s][i]) begin
           check(pending[s][i].line != line, $sformatf("line %0d issued twice in flight", rline));
@@ -420,8 +421,8 @@ module tb_hf_sparing
         // The last lock of a line goes only once the rank state of the cycle before already
         // reads it in its stored layout, so a waiting request sees that layout when it issues
         if (other_holders(s, w, line) == 0) begin
-          check(prev_valid && read_spared_before(s, r, int'(line & (RankLines - 1))) ==
-                is_spared_stored(rank_of(s, r), int'(line & (RankLines - 1))), $sformatf(
+          check(prev_valid && read_spared_before(s, r, int'(line & (RankLines - 1))
+                ) == is_spared_stored(rank_of(s, r), int'(line & (RankLines - 1))), $sformatf(
                 "line %0d unlocked stored %0s with the watermark at %0d and window 0x%0h a cycle before",
                 line & (RankLines - 1),
                 is_spared_stored(
@@ -458,8 +459,15 @@ module tb_hf_sparing
 
         // Window bits, and no change at all while the rank is not running
         check(window[s][r] == expected_window(s, r), $sformatf(
-              "window of %0d.%0d is 0x%0h, expected 0x%0h with the watermark at %0d", s, r,
-              window[s][r], expected_window(s, r), mark));
+              "window of %0d.%0d is 0x%0h, expected 0x%0h with the watermark at %0d",
+              s,
+              r,
+              window[s][r],
+              expected_window(
+                  s, r
+              ),
+              mark
+              ));
         if (prev_valid && !prev_busy[s][r]) begin
           check(watermark[s][r] == prev_watermark[s][r] && window[s][r] == prev_window[s][r],
                 $sformatf("rank %0d.%0d changed while not running", s, r));
@@ -554,7 +562,8 @@ module tb_hf_sparing
 
     // Take the completions of this edge into the stored layout
     foreach (okay_now[i]) begin
-      stored_spared[rank_of(job_subch, int'(okay_now[i]>>HF_RANK_LINE_W))][int'(okay_now[i]&(RankLines-1))] = 1'b1;
+      stored_spared[rank_of(job_subch, int'(okay_now[i]>>HF_RANK_LINE_W))][
+          int'(okay_now[i]&(RankLines-1))] = 1'b1;
     end
     okay_now.delete();
     prev_watermark = watermark;
@@ -782,8 +791,12 @@ module tb_hf_sparing
       finish_job(cycles);
       skipped_lines += published;
       check(job_issued == job_end - job_first - published + job_errors, $sformatf(
-            "%0d lines issued over %0d lines with %0d published and %0d errors", job_issued,
-            job_end - job_first, published, job_errors));
+            "%0d lines issued over %0d lines with %0d published and %0d errors",
+            job_issued,
+            job_end - job_first,
+            published,
+            job_errors
+            ));
       rt_cfg.spare_en = 1'b1;
       busy_unknown = 1'b1;
       subchs.delete(found);
@@ -824,7 +837,7 @@ module tb_hf_sparing
     void'($urandom(seed));
     passed = 0;
     failed = 0;
-    cycle  = 0;
+    cycle = 0;
     publish_on_step = 0;
     late_okays = 0;
     late_errors = 0;
@@ -945,10 +958,14 @@ module tb_hf_sparing
       check(int'(watermark[6][2]) == 12 && !spared[6][2], $sformatf(
             "watermark %0d after the lowered limit, expected 12", watermark[6][2]));
       check(window_after != '0 && (window_after & ~window_before) == '0, $sformatf(
-            "window 0x%0h after the lowered limit, published before 0x%0h", window_after, window_before));
+            "window 0x%0h after the lowered limit, published before 0x%0h",
+            window_after,
+            window_before
+            ));
       for (int i = 0; i < 50; i++) begin
         step();
-        check(window[6][2] == window_after && watermark[6][2] == 12, "window changed after the pass");
+        check(window[6][2] == window_after && watermark[6][2] == 12,
+              "window changed after the pass");
       end
     end
 
@@ -1020,8 +1037,9 @@ module tb_hf_sparing
     check(publish_on_step > 0, "no line published at an edge that stepped the watermark");
     check(late_okays > 0, "no write-back answered OKAY after a stop");
     check(skipped_lines > 0, "no restart over published lines");
-    $display("[%0t] sparing cases: %0d publications as the watermark stepped, %0d OKAY and %0d error completions after a stop, %0d published lines taken as done at a restart",
-             $time, publish_on_step, late_okays, late_errors, skipped_lines);
+    $display(
+        "[%0t] sparing cases: %0d publications as the watermark stepped, %0d OKAY and %0d error completions after a stop, %0d published lines taken as done at a restart",
+        $time, publish_on_step, late_okays, late_errors, skipped_lines);
 
     $display("sparing: %0d cycles simulated", cycle);
     $display("test-sparing: %0d passed, %0d failed", passed, failed);

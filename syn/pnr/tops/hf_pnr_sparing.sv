@@ -26,11 +26,11 @@ module hf_pnr_sparing
     output logic        [Cfg.NumSubch-1:0][HF_WCTX_W-1:0] unlock_wctx_o,
 
     // Rank state
-    output logic [Cfg.NumSubch-1:0][HF_RANKS-1:0]                     spared_o,
-    output logic [Cfg.NumSubch-1:0][HF_RANKS-1:0][HF_RANK_LINE_W-1:0] watermark_o,
+    output logic [Cfg.NumSubch-1:0][HF_RANKS-1:0]                        spared_o,
+    output logic [Cfg.NumSubch-1:0][HF_RANKS-1:0][   HF_RANK_LINE_W-1:0] watermark_o,
     output logic [Cfg.NumSubch-1:0][HF_RANKS-1:0][HF_SPARE_WINDOW_W-1:0] window_o,
-    output logic [Cfg.NumSubch-1:0][HF_RANKS-1:0]                     busy_o,
-    output logic [Cfg.NumSubch-1:0][HF_RANKS-1:0]                     stopped_o,
+    output logic [Cfg.NumSubch-1:0][HF_RANKS-1:0]                        busy_o,
+    output logic [Cfg.NumSubch-1:0][HF_RANKS-1:0]                        stopped_o,
 
     // Events to the error manager
     output logic      event_valid_o,
