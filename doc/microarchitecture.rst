@@ -817,15 +817,15 @@ Run                           Lines in Reserved  Lines a    Make target
 ============================= ======== ========= ========== ==============================
 Unit, 40-cycle sequences      8        8         0.181      ``make test-sparing``
 Unit, 40-cycle sequences      16       16        0.355      ``make test-sparing`` (wide)
-Top level, 80-cycle reads     8        8         0.053      ``make test-top`` (spare_rate)
+Top level, 80-cycle reads     8        8         0.054      ``make test-top`` (spare_rate)
 ============================= ======== ========= ========== ==============================
 
 Each unit run spares 256 lines. The top-level run spares 1,024 lines of a
 rank whose failed device still returns garbage, with 20-cycle writes. There
 a line takes 139 cycles on average from AR to OKAY B, so 8 lines in flight
-reach about 0.053 lines a cycle. The window of 8 lines, not the context
-reserve, bounds that figure, so the early release of OKAY lines does not
-raise it. Reaching the target at the top level would need about 38 lines in
+reach 0.054 lines a cycle. The window of 8 lines, not the context reserve,
+bounds that figure, so the early release of OKAY lines raised it only from
+0.053. Reaching the target at the top level would need about 38 lines in
 flight and as many reserved write contexts per subchannel, and a window
 wider than the 8 bits that ``RANK_STATE`` shows.
 

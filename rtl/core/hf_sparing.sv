@@ -474,8 +474,9 @@ module hf_sparing
     a_unlock_after_bit :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         unlock2_q.valid && unlock2_q.okay && unlock2_q.subch == subch_q &&
-        unlock2_q.rank == rank_q && SlotW'(unlock2_q.line) == SlotW'(i) |->
-        window[i] || rank_mark_q[rank_idx] > unlock2_q.line || &rank_mark_q[rank_idx]);
+        unlock2_q.rank == rank_q && SlotW'(unlock2_q.line) == SlotW'(i) |-> $past(
+        window[i]
+    ) && (window[i] || rank_mark_q[rank_idx] > unlock2_q.line || &rank_mark_q[rank_idx]));
   end
 
   // The watermark passes only a published line, one line at a time

@@ -1,10 +1,11 @@
 // Sparing layout harness
 
 // The proof runs abc pdr, which is unbounded, so no depth limits what it shows. The engine
-// has 2 lines in flight on one subchannel. Limits below 8 lines and retry limits of at most
-// 1 keep the reachable counts small. Every rule that the proof uses is per line and per
-// slot, so a wider window or a longer rank repeats the same cases. The cover run needs 40
-// cycles to reach a stop with a late OKAY and the restart after it.
+// has 2 lines in flight on one subchannel, with two ranks in use. Limits below 8 lines and
+// retry limits of at most 1 keep the reachable counts small. Every rule that the proof uses
+// is per line, per slot or per rank, so a wider window, a longer rank or more ranks repeat
+// the same cases. The cover run needs 40 cycles to reach a stop with a late OKAY and the
+// restart after it.
 module hf_fv_layout
   import hf_pkg::*;
 (
@@ -87,7 +88,8 @@ module hf_fv_layout
   hf_event_t event_rec;
 
   entry_e [Entries-1:0] entry_q;
-  logic [Entries-1:0][HF_SUB_LINE_W-1:0] entry_line_q;
+  logic [Entries-1:0] entry_slot_q;
+  logic [Entries-1:0] entry_watch_q;
   logic [Entries-1:0] entry_free;
   logic [1:0] take_entry;
   logic take;
@@ -159,7 +161,7 @@ module hf_fv_layout
     done_valid[0] = done_pick_i && entry_q[done_entry_i] == EntryOpen;
     done[0] = '0;
     done[0].kind = HF_KIND_SPARE;
-    done[0].line = entry_line_q[done_entry_i];
+    done[0].line = entry_watch_q[done_entry_i] ? watch : HF_SUB_LINE_W'(entry_slot_q[done_entry_i]);
     done[0].wctx = HF_WCTX_W'(done_entry_i);
     done[0].written = 1'b1;
     done[0].err = done_err_i;
@@ -175,8 +177,13 @@ module hf_fv_layout
     end
   end
 
+  // Keep the slot bit of each line, and whether it is the watched one. The engine takes only
+  // the slot from a completion's line, and the rest of a line only reaches event records.
   always_ff @(posedge clk_i) begin
-    if (take) entry_line_q[take_entry] <= bg[0].line;
+    if (take) begin
+      entry_slot_q[take_entry]  <= bg[0].line[0];
+      entry_watch_q[take_entry] <= bg[0].line == watch;
+    end
   end
 
   // Watch one line of the subchannel from reset on
@@ -198,7 +205,7 @@ module hf_fv_layout
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stored_spared_q <= 1'b0;
-    end else if (watch_taken_q && done_valid[0] && !done_err_i && done[0].line == watch) begin
+    end else if (watch_taken_q && done_valid[0] && !done_err_i && entry_watch_q[done_entry_i]) begin
       stored_spared_q <= 1'b1;
     end
   end
@@ -208,8 +215,8 @@ module hf_fv_layout
     watch_locked  = 1'b0;
     watch_release = 1'b0;
     for (int e = 0; e < Entries; e++) begin
-      if (entry_q[e] != EntryFree && entry_line_q[e] == watch) watch_locked = 1'b1;
-      if (unlock_valid[0] && unlock_wctx[0][1:0] == 2'(e) && entry_line_q[e] == watch) begin
+      if (entry_q[e] != EntryFree && entry_watch_q[e]) watch_locked = 1'b1;
+      if (unlock_valid[0] && unlock_wctx[0][1:0] == 2'(e) && entry_watch_q[e]) begin
         watch_release = 1'b1;
       end
     end
@@ -227,6 +234,12 @@ module hf_fv_layout
                           rank.window[rank_line[$clog2(
       InFlight
   )-1:0]]);
+
+  // Use ranks 0 and 1, which share the engine like any pair of ranks
+  always_comb begin
+    assume (!spare_rank_i[1]);
+    assume (!watch_rank_i[1]);
+  end
 
   // A line is read in the layout it was last written in whenever its lock is free, and in
   // the last cycle of its lock, so a request that waited for it issues in that layout

@@ -75,15 +75,22 @@ package hf_sched_tb_pkg;
     return user;
   endfunction
 
-  // Expected layout from the rank state
+  // Expected layout from the rank state: spared below the watermark, and in the window of
+  // window_lines lines from it where the bit of the line's remainder is set
   function automatic hf_layout_t expected_layout(hf_rank_state_t rank,
-                                                 logic [HF_SUB_LINE_W-1:0] line);
+                                                 logic [HF_SUB_LINE_W-1:0] line,
+                                                 int unsigned window_lines);
     hf_layout_t layout;
+    longint offset;
+    bit published;
     layout = '0;
+    offset = longint'(line[HF_RANK_LINE_W-1:0]) - longint'(rank.watermark);
+    published = offset >= 0 && offset < longint'(window_lines) &&
+        rank.window[longint'(line[HF_RANK_LINE_W-1:0]) % longint'(window_lines)];
     if (rank.failed) begin
       layout.dev = rank.dev;
-      layout.mode = (rank.spared || line[HF_RANK_LINE_W-1:0] < rank.watermark) ?
-          HF_LAYOUT_SPARED : HF_LAYOUT_DEGRADED;
+      layout.mode = (rank.spared || offset < 0 || published) ? HF_LAYOUT_SPARED :
+          HF_LAYOUT_DEGRADED;
     end
     return layout;
   endfunction

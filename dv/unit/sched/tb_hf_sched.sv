@@ -422,7 +422,7 @@ module tb_hf_sched;
     for (int word = 0; word < HF_DATA_W / 32; word++) desc.data[32*word+:32] = $urandom;
     desc.mask = {$urandom, $urandom};
     desc.wdata = desc.data;
-    desc.layout = expected_layout(rank[line[HF_SUB_LINE_W-1-:HF_RANK_W]], line);
+    desc.layout = expected_layout(rank[line[HF_SUB_LINE_W-1-:HF_RANK_W]], line, Cfg.SpareInFlight);
     desc.rctx = -1;
     desc.wctx = -1;
     entry_seq[desc.entry] = seq;
@@ -1010,6 +1010,7 @@ module tb_hf_sched;
     rank[3].failed = 1'b1;
     rank[3].dev = 4'd5;
     rank[3].watermark = HF_RANK_LINE_W'(32'h100);
+    rank[3].window = HF_SPARE_WINDOW_W'('b0010_0100);
   endfunction
 
   function automatic logic [HF_SUB_LINE_W-1:0] make_line(int rank_idx, int offset);
@@ -1074,6 +1075,11 @@ module tb_hf_sched;
     for (int idx = 0; idx < 3; idx++) line_set.push_back(make_line(2, 32 + idx));
     line_set.push_back(make_line(3, 'h10));
     line_set.push_back(make_line(3, 'h180));
+    // Published window lines, a clear one, and one past the window with a set bit's remainder
+    line_set.push_back(make_line(3, 'h102));
+    line_set.push_back(make_line(3, 'h103));
+    line_set.push_back(make_line(3, 'h105));
+    line_set.push_back(make_line(3, 'h10a));
     apply_reset(5);
     for (int host = 0; host < Hosts; host++) gen_on[host] = 1'b1;
     $display("sched: random traffic, 8 hosts over %0d lines", line_set.size());

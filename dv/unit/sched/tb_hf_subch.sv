@@ -317,7 +317,7 @@ module tb_hf_subch;
   endfunction
 
   function automatic hf_layout_t layout_of(line_t line);
-    return expected_layout(rank[line[HF_SUB_LINE_W-1-:HF_RANK_W]], line);
+    return expected_layout(rank[line[HF_SUB_LINE_W-1-:HF_RANK_W]], line, Cfg.SpareInFlight);
   endfunction
 
   // Codeword bytes of one device, as a mask over data and check bytes
