@@ -70,7 +70,7 @@ while read -r name seed; do
   if [ "$rc" = 0 ] && ! grep -q -E "^$name: [0-9]+ passed, 0 failed" "$log"; then rc=bad; fi
   if [ "$rc" = 0 ]; then
     echo "PASS  $summary"
-  elif grep -q -E "^$name( |$)" "$known" 2>/dev/null; then
+  elif grep -q -E "^$name $seed( |$)|^$name( [^0-9]|$)" "$known" 2>/dev/null; then
     echo "KNOWN $summary (exit $rc, see $log)"
   else
     echo "FAIL  $summary (exit $rc, see $log)"
