@@ -347,12 +347,15 @@ Outcomes
 --------
 
 The table gives the outcome of every row on its present line. Ids without a
-row (M009, M018, M019, M023, M025, M026 and M065) left the table as line-gone
-or no-build, as the table rules allow. M019 and M023 lost their lines when the
-background port rewrote them, M025 and M026 fault a line that occurs seven
-times in its file since error injection was added, and M065 leaves two signals
-unused, which Verilator rejects under ``-Wall``. Two draws of the sched unit
-(seeds ``sched-2`` and ``sched-3``) added M066 to M070 in their place.
+row (M009, M018, M019, M023, M025, M026, M057, M058 and M065) left the table
+as line-gone or no-build, as the table rules allow. M019 and M023 lost their
+lines when the background port rewrote them, M057 and M058 left as line-gone
+when the sparing engine lost their lines, M025 and M026 fault a line that
+occurs seven times in its file since error injection was added, and M065
+leaves two signals unused, which Verilator rejects under ``-Wall``. Two draws
+of the sched unit (seeds ``sched-2`` and ``sched-3``) added M066 to M070 in
+their place, and a draw of the sparing unit (seed ``sparing-2``) added M071
+and M072.
 
 ==== ======= ======= ======================= ========================== ======================================
 Id   Unit    Kind    File                    Run                        Outcome
@@ -414,10 +417,8 @@ M055 scrub   data    ``hf_scrubber.sv``      1                          killed w
                                                                         line moved
 M056 scrub   data    ``hf_scrubber.sv``      1                          killed, not run again since its line
                                                                         moved
-M057 sparing control ``hf_sparing.sv``       default:1                  killed
-M058 sparing control ``hf_sparing.sv``       default:1                  killed
 M059 sparing data    ``hf_sparing.sv``       default:1                  killed
-M060 sparing data    ``hf_sparing.sv``       default:1                  killed before its move to line 318
+M060 sparing data    ``hf_sparing.sv``       default:1                  killed
 M061 subch   control ``hf_subch.sv``         all                        killed
 M062 subch   control ``hf_subch.sv``         all                        killed
 M063 subch   data    ``hf_subch.sv``         all                        killed
@@ -428,6 +429,8 @@ M067 sched   data    ``hf_sched_ctx.sv``     all                        equivale
 M068 sched   data    ``hf_sched_queues.sv``  all                        killed
 M069 sched   control ``hf_sched_check.sv``   all                        killed
 M070 sched   data    ``hf_sched_issue.sv``   all                        killed by the ``inject`` test
+M071 sparing control ``hf_sparing.sv``       all                        not yet run
+M072 sparing data    ``hf_sparing.sv``       all                        not yet run
 ==== ======= ======= ======================= ========================== ======================================
 
 The rows whose notes need more than the table gives:

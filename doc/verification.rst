@@ -552,65 +552,81 @@ reset             ``rst_ni`` in mid-traffic, every output cleared, traffic again
 
 The sparing model keeps the stored layout of every line and the lock of every
 sequence. Like the scheduler, its port takes a request only while fewer than
-``WrCtxRsv`` write contexts are held, frees a context at its unlock, and
-parks a sequence whose line is locked. In every cycle the testbench checks
-that the watermark never falls and passes only lines stored spared with an
-OKAY write-back, that every unlocked line near the window reads in the layout
-it is stored in, that an OKAY line is unlocked only after the watermark has
-passed it, that no line is issued twice while in flight, that every request
-lies between the watermark and the limit, and that the busy flag and the
-start handshake follow the running rank. A revert may only be issued for a
-line stored spared above the line given up, while the lock of its sparing
-write-back still holds the line, and it takes that lock over. At the end of a
-rank every line below the limit must be stored spared, the line at the limit
-untouched, no lock held, one ``HF_EV_SPARE_ERR`` raised per error response
-and one ``HF_EV_SPARE_DONE``. When a rank stops, the testbench checks one
-``HF_EV_SPARE_STOP`` naming the lowest failing line, that line failed exactly
-``spare_retry`` + 1 times, the watermark on it, the stopped flag, no lock,
-write context or request left, and every line spared below the watermark and
-degraded from it on. A line set to fail every revert must be reverted exactly
-``spare_retry`` + 1 times and raise one ``HF_EV_SPARE_LOST`` ahead of the
-stop event, and a later pass must re-encode it like any other line.
+``WrCtxRsv`` write contexts are held, frees a context at its unlock, and parks
+a sequence whose line is locked. In every cycle the testbench checks that the
+watermark never falls and passes only lines stored spared with an OKAY
+write-back, that the window bits equal the ones it computes from the watermark
+and the published lines, and that a new window bit belongs to a line whose
+lock is still held. It also checks that every unlocked line near the window
+reads in the layout it is stored in, and that the last lock of a line is
+released only once the rank state of the cycle before reads the line in its
+stored layout. Every request must lie between the watermark and the limit and
+inside the window, no line may be issued twice while in flight, and no
+published line may be read again. The watermark and the window of a rank that
+is not running must not change, and the busy flag and the start handshake must
+follow the running rank.
 
-=========================== ==================================================================================
-Test                        Stimulus and checks
-=========================== ==================================================================================
-fixed latency               256 lines, port always ready, 40-cycle sequences, in order. The time must stay
-                            within 200 cycles of 256 times 40 over the lines in flight, and the rate reach
-                            0.25 lines a cycle wherever the window holds more than 10 lines
-retry with the reserve held Every 2 x ``SpareInFlight`` lines, a line takes 60 cycles and fails once while the
-                            lines above it finish OKAY after 4 cycles and hold their contexts, 8 error
-                            responses in all
-random                      600 lines, ready 60%, latency 10 to 120, 5% errors
-error storm                 120 lines, 30% errors
-slow port                   80 lines, ready 30%, at most 3 sequences open
-continue                    The first rank again with a larger limit, only the lines from its watermark on are
-                            issued
-limit below the watermark   Done at once, watermark unchanged
-limit of one line           Only line 0 issued and spared
-second start waits          A second start stays unaccepted until the first rank is done, then runs
-spare_en low                A start held for 200 cycles, then a rank that keeps running after ``spare_en``
-                            drops
-reset                       ``rst_ni`` in mid-rank, every output cleared, the rank again from line 0
-stop at one line            200 lines, line 37 always fails, 3 retries, latency 5 to 60 in any order. The OKAY
-                            lines above it are reverted
-stop at the lower of two    200 lines, lines 73 and 70 always fail, 8 retries, ready 60%, latency 1 to 80, 5%
-                            errors elsewhere and 20% on reverts. Stops at line 70
-restart                     One restart pulse with both ranks stopped and a start waiting from the error
-                            manager. The two ranks run one after the other from their watermarks to line 199,
-                            then the waiting start runs
-nothing to restart          A restart pulse with no rank stopped, nothing starts for 20 cycles
-retry limit of zero         Line 0 always fails, the first error stops the rank with the watermark at 0
-revert that always fails    60 lines, line 10 always fails and line 12 fails every revert, 2 retries, fixed
-                            latency of 20 cycles. Line 12 is lost, then a start of another rank runs to its
-                            end
-reverts without retries     60 lines, line 11 always fails and lines 13 and 15 fail every revert, no retries,
-                            so each revert is given up at its first error
-restart over lost lines     One restart pulse with three ranks stopped, two of them with lost lines. Each runs
-                            from its watermark to line 59 and finishes
-whole rank                  Watermark forced 200 lines below the end of the rank (sparing 2^30 lines takes too
-                            long), limit all ones, spared flag and a watermark of all ones at the end
-=========================== ==================================================================================
+At the end of a rank every line below the limit must be stored spared, the
+line at the limit untouched, no lock held, one ``HF_EV_SPARE_ERR`` raised per
+error response and one ``HF_EV_SPARE_DONE``. When a rank stops, the testbench
+checks one ``HF_EV_SPARE_STOP`` naming the first line that used up its tries,
+that line failed exactly ``spare_retry`` + 1 times, and no request taken after
+the stop other than the one already presented. Once the stop event is out, no
+lock, write context or sequence may be left, the watermark must stand on the
+first line of the pass not stored spared, no line at or above the window end
+may be stored spared, and the stopped flag must be set. A restart must read
+only the unpublished lines from the watermark on, so the lines it issues are
+the lines of the range less the published ones, plus one for every error
+response. At the end the testbench fails unless the runs met a line
+published in the cycle the watermark stepped, a write-back answered OKAY
+after a stop and a published line taken as done at a restart.
+
+================================ =============================================================================
+Test                             Stimulus and checks
+================================ =============================================================================
+fixed latency                    256 lines, port always ready, 40-cycle sequences, in order. The time must stay
+                                 within 200 cycles of 256 times 40 over the lines in flight, and the rate reach
+                                 0.25 lines a cycle wherever the window holds more than 10 lines
+retry behind published lines     Every 2 x ``SpareInFlight`` lines, a line takes 60 cycles and fails once while
+                                 the lines above it finish OKAY after 4 cycles and publish, 8 error responses
+                                 in all
+random                           600 lines, ready 60%, latency 10 to 120, 5% errors
+error storm                      120 lines, 30% errors
+slow port                        80 lines, ready 30%, at most 3 sequences open
+continue                         The first rank again with a larger limit, only the lines from its watermark
+                                 on are issued
+limit below the watermark        Done at once, watermark unchanged
+limit of one line                Only line 0 issued and spared
+second start waits               A second start stays unaccepted until the first rank is done, then runs
+stop with a full window          200 lines, 3 retries, fixed latency of 5 cycles. The line in the middle of a
+                                 full window always fails, and the lines above it take 300 cycles, so they
+                                 complete after the stop decision and publish. The watermark must stop on the
+                                 line given up with window bits set above it
+stop among random errors         200 lines, lines 73 and 70 always fail, 8 retries, ready 60%, latency 1 to
+                                 80, 5% errors elsewhere. The first of the two to use up its tries stops the
+                                 rank
+restart over published lines     One restart pulse with both ranks stopped and a start waiting from the error
+                                 manager. The two ranks run one after the other from their watermarks to line
+                                 199 without reading their published lines, then the waiting start runs
+nothing to restart               A restart pulse with no rank stopped, nothing starts for 20 cycles
+retry limit of zero              Line 0 always fails, the first error stops the rank with the watermark at 0
+stop before a lowered limit      60 lines, line 10 always fails, 2 retries, and the lines from 12 to the window
+                                 end take 200 cycles, so they publish after the stop decision
+restart after lowering the limit One restart pulse for the ranks of the two stops above, with the limit
+                                 lowered to line 11. The rank stopped at line 10 must end with its watermark at
+                                 12, the spared flag clear and its window bits a subset of the ones published
+                                 before, and neither may change in the 50 cycles after the pass
+random stop                      300 lines, 1 retry, ready 70%, latency 1 to 60, 15% errors, and line 250
+                                 always fails, so the pass stops wherever a line first fails twice
+restart after a random stop      The rank of the random stop restarted at 5% errors and run to its end
+spare_en low                     A start held for 200 cycles, then a rank that keeps running after
+                                 ``spare_en`` drops
+reset                            ``rst_ni`` in mid-rank, every output, watermark and window bit cleared, the
+                                 rank again from line 0
+whole rank                       Watermark forced 200 lines below the end of the rank (sparing 2^30 lines
+                                 takes too long), limit all ones, spared flag and a watermark of all ones at
+                                 the end
+================================ =============================================================================
 
 Scrubber and sparing tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -647,23 +663,30 @@ the model sorts them by the ID ranges of the interface specification
   the failed group. Otherwise, once the patrol is on, its line must be above
   every patrol read that reached the port before its AR. A host read whose
   record the model cannot predict (several versions, either placement, a
-  fault or map change before its AR) leaves a possible demand record.
+  fault or map change before its AR) leaves a possible demand record. A read
+  whose purpose is decided after its AR takes only a demand record that
+  existed at that AR.
 * The model marks a device when it takes a host read's record, at the
   request. The design marks it when its error manager takes the record, after
   the read has returned, and never when a port reset removed the read first.
   Until the ports show the marking, a background read of the rank is decoded
   in both the normal and the degraded layout, and its write-back or the lack
   of one decides which record it gave.
-* On a rank being spared, a line counts as spared once its spared write-back
-  is answered OKAY, and reads of other lines up to the limit are predicted in
-  both layouts. A line counts as degraded again once a revert (a write-back of
-  a spared line in the degraded layout) is answered OKAY. When the run ends,
-  every line up to the limit must have been written back spared, and the
-  count of write-backs answered with SLVERR must be the one the test expects.
-* A revert answered with SLVERR ``SPARE_RETRY`` + 1 times in a row is given
-  up. The model then raises ``HF_EV_SPARE_LOST``, enters the line in its
-  poison list and predicts it stored spared and read degraded until a write
-  answered OKAY replaces it.
+* On a rank being spared, a line counts as spared for good once its spared
+  write-back is answered OKAY, also when it lies above a limit lowered later.
+  A degraded background write of such a line fails the test. While the pass
+  runs, reads of the other lines up to the limit are predicted in both
+  layouts. Once the testbench has seen the pass stop, every line of the rank
+  is predicted in exactly one layout. When the run ends, every line up to the
+  limit must have been written back spared, and the count of write-backs
+  answered with SLVERR must be the one the test expects.
+* The model counts the failed sparing write-backs of each line. The first
+  line whose write-back fails ``SPARE_RETRY`` + 1 times is the line given up,
+  and a further sparing write-back of any line past that count fails the
+  test.
+* The model computes ``SPARE_MARK`` and the window bits of ``RANK_STATE`` from
+  the sparing write-backs and B responses it saw. While a pass runs, the
+  comparison of ``RANK_STATE`` leaves out bits 9 and 10 and the window bits.
 
 The model accepts these freedoms of the interface specification. A demand
 record may be dropped when the queue is full or merged into the same line's
@@ -685,71 +708,78 @@ have had an OKAY write-back. Sparing events are compared without their
 ``dev`` and ``info`` fields. A run that ends below the last line of the rank
 leaves ``SPARE_MARK`` at the limit plus one with the spared bit clear.
 
-================ =============================================================================================
-Test             Stimulus and checks
-================ =============================================================================================
-spare_gradual    Device 3 of subchannel 5 rank 1 gains a bad symbol per line each step under background
-                 traffic until its bucket passes 40. With ``SPARE_LIMIT`` 255 the rank is then spared while
-                 the device returns garbage, host 2 reads lines above the limit in erasure mode and host 3
-                 runs random traffic. The run must end within 60,000 cycles with ``RANK_STATE`` and
-                 ``SPARE_MARK`` as predicted and all 256 lines stored spared. Reads of 128 lines in the range
-                 must then leave ``CORR_LINES`` unchanged. All counts, the poison list and every event are
-                 checked
-scrub_race       Sixteen rounds on four hosts: a line with a stored error of one to three symbols is read,
-                 which starts a demand scrub, and 0 to 159 cycles later a full or partial write and a read of
-                 the line are sent. The stored lines must hold the host's writes at the end. The log gives how
-                 often the scrub wrote before the host write
-ptl_uncorr_scrub Partial writes to 24 lines with two garbled devices stored in memory: after a read (with and
-                 without a delay, so the demand scrub races the merge), alone and twice, and once followed by
-                 a full write. Every line must read poisoned except the fully written ones, and the stored
-                 lines must carry the poison marking. Runs in the minimal build too
-spare_rate       Device 4 of subchannel 3 rank 0 is marked with 8 bad symbols per line and stays bad, and the
-                 rank is spared to line 1,023 with 80-cycle reads and 20-cycle writes. ``SPARE_MARK`` must
-                 never pass a line before its OKAY write-back, and all lines must be stored spared. The rate
-                 from the first watermark read and the mean time from AR to OKAY B are printed
-storm_dr2        Hosts 1, 2, 3 and 5 read one shared line of subchannel 0 rank 3 at full rate. The line holds
-                 a stored two-symbol error, and the demand scrub must write it back with an OKAY response
-                 within 3,000 cycles. Marking is off (threshold 65,535) until then. The threshold then drops
-                 to 20, device 7 of the rank fails under the storm, and sparing (limit 127, over the line)
-                 must end within 40,000 cycles of the marking while the storm goes on
-spare_bresp      Subchannel 6 rank 0 is spared to line 95 with write responses reordered (latency jitter of 80
-                 cycles) and the first write of line 37 answered with SLVERR. ``SPARE_MARK`` must only grow
-                 and never pass a line before its OKAY write-back. Line 37 must be written again, one
-                 ``HF_EV_SPARE_ERR`` and one ``HF_EV_SPARE_DONE`` logged, and all 96 lines stored spared and
-                 read back correct
-spare_stop       Subchannel 2 rank 0 is spared to line 127 with ``SPARE_RETRY`` 5 and every write of line 45
-                 answered with SLVERR, while device 6 stays dead, host 0 reads lines of the range and host 1
-                 runs random traffic on the rank above it. The pass must stop within 40,000 cycles with
-                 ``SPARE_MARK`` never past 45 and then at 45, ``RANK_STATE`` failed and stopped only, line 45
-                 written exactly 6 times, 6 ``HF_EV_SPARE_ERR`` and one ``HF_EV_SPARE_STOP`` naming line 45,
-                 no ``HF_EV_SPARE_DONE``. The writes must leave lines 0 to 44 spared and 45 to 127 degraded,
-                 and every line of the range must read back correct. The fault is lifted and a restart
-                 committed through ``SPARE_CTRL`` bit 31, which must read back clear. The rank must then
-                 finish as in spare_bresp with 6 write-backs answered with SLVERR, no new error event, one
-                 done event and the stopped bit clear. No host request may take longer than its timeout
-spare_lost       Subchannel 4 rank 0 is spared to line 63 with ``SPARE_RETRY`` 6 and 200-cycle writes while
-                 device 3 stays dead. Every write of line 20 is answered with SLVERR, and every write of line
-                 22 after its sparing write-back. Host 0 reads lines of the range, host 1 runs random traffic
-                 on the rank, and host 0 reads line 22 while it waits spared ahead of the watermark. The model
-                 must give line 22 up after 7 error responses. The pass must stop within 40,000 cycles at line
-                 20 as in spare_stop, line 20 written exactly 7 times, 14 ``HF_EV_SPARE_ERR``, one
-                 ``HF_EV_SPARE_LOST`` naming line 22 ahead of one ``HF_EV_SPARE_STOP`` naming line 20, no
-                 ``HF_EV_SPARE_DONE``, the model's count of ``HF_EV_UNCORR`` for line 22 and the model's
-                 poison list. Every line of the range must then read back as predicted. Both faults are
-                 lifted, line 22 is written again and a restart must finish the rank as in spare_stop, with 14
-                 write-backs answered with SLVERR. No host request may take longer than its timeout
-patrol           Patrol at an interval of 8 cycles over 48 lines of subchannels 0 to 3 with one to three
-                 stored symbol errors, an uncorrectable line and a line read with an AXI error on subchannel
-                 4. Every one must be rewritten within 3,512 cycles, no clean line of hosts 0 to 3 may be
-                 written, and the first 64 lines of subchannels 0 to 4 must match the model. The scrub
-                 counters, a zero drop count in every ``SCRUB_DROP``, all counts, the poison list and the
-                 events are checked
-bg_ids           Four lines of every subchannel hold one to three stored symbol errors, and the patrol runs at
-                 an interval of 8 cycles with no host traffic until all are rewritten. Every AR must carry an
-                 ARID of 120 or above and every AW an AWID of 56 or above, and both must occur. Hosts 4 to 7
-                 then run random traffic for 4,000 cycles with the patrol off, and every AR and AW must carry
-                 an ID below those
-================ =============================================================================================
+================== ===========================================================================================
+Test               Stimulus and checks
+================== ===========================================================================================
+spare_gradual      Device 3 of subchannel 5 rank 1 gains a bad symbol per line each step under background
+                   traffic until its bucket passes 40. With ``SPARE_LIMIT`` 255 the rank is then spared while
+                   the device returns garbage, host 2 reads lines above the limit in erasure mode and host 3
+                   runs random traffic. The run must end within 60,000 cycles with ``RANK_STATE`` and
+                   ``SPARE_MARK`` as predicted and all 256 lines stored spared. Reads of 128 lines in the
+                   range must then leave ``CORR_LINES`` unchanged. All counts, the poison list and every event
+                   are checked
+scrub_race         Sixteen rounds on four hosts: a line with a stored error of one to three symbols is read,
+                   which starts a demand scrub, and 0 to 159 cycles later a full or partial write and a read
+                   of the line are sent. The stored lines must hold the host's writes at the end. The log
+                   gives how often the scrub wrote before the host write
+ptl_uncorr_scrub   Partial writes to 24 lines with two garbled devices stored in memory: after a read (with
+                   and without a delay, so the demand scrub races the merge), alone and twice, and once
+                   followed by a full write. Every line must read poisoned except the fully written ones, and
+                   the stored lines must carry the poison marking. Runs in the minimal build too
+spare_rate         Device 4 of subchannel 3 rank 0 is marked with 8 bad symbols per line and stays bad, and
+                   the rank is spared to line 1,023 with 80-cycle reads and 20-cycle writes. ``SPARE_MARK``
+                   must never pass a line before its OKAY write-back, and all lines must be stored spared. The
+                   rate from the first watermark read and the mean time from AR to OKAY B are printed
+storm_dr2          Hosts 1, 2, 3 and 5 read one shared line of subchannel 0 rank 3 at full rate. The line
+                   holds a stored two-symbol error, and the demand scrub must write it back with an OKAY
+                   response within 3,000 cycles. Marking is off (threshold 65,535) until then. The threshold
+                   then drops to 20, device 7 of the rank fails under the storm, and sparing (limit 127, over
+                   the line) must end within 40,000 cycles of the marking while the storm goes on
+spare_bresp        Subchannel 6 rank 0 is spared to line 95 with write responses reordered (latency jitter of
+                   80 cycles) and the first write of line 37 answered with SLVERR. ``SPARE_MARK`` must only
+                   grow and never pass a line before its OKAY write-back. Line 37 must be written again, one
+                   ``HF_EV_SPARE_ERR`` and one ``HF_EV_SPARE_DONE`` logged, and all 96 lines stored spared and
+                   read back correct
+spare_stop         Subchannel 2 rank 0 is spared to line 127 with ``SPARE_RETRY`` 5 while device 6 stays dead,
+                   and every sparing write-back of line 45 is answered with SLVERR. Host 0 writes, partially
+                   writes and reads lines 40 to 55 throughout, and host 1 runs random traffic on the rank. The
+                   pass must stop within 40,000 cycles. ``HF_EV_SPARE_STOP`` must name the line the model gave
+                   up, the ``HF_EV_SPARE_ERR`` count must match the model, ``RANK_STATE`` must read bit 9
+                   clear, bit 10 set and the model's window bits, and ``SPARE_MARK`` must be the model's, at
+                   45 with published lines above it. Line 45 must be written back exactly 6 times, all with
+                   errors. Every line of the range is then read and written in the mixed layout. Once the
+                   fault is lifted, a restart committed through ``SPARE_CTRL`` bit 31, which must read back
+                   clear, must finish the range without writing a published line again, and lines 0 to 135
+                   must read back as the model predicts
+spare_stop_open    Subchannel 1 is spared to line 95 with ``SPARE_RETRY`` 3. Line 30 fails every write-back,
+                   and the B responses of the sparing write-backs of lines 31, 34 and 36 are held, the one of
+                   34 to be answered with an error. While they are held, ``RANK_STATE`` must not show the rank
+                   stopped. Once they are answered, 31 and 36 must be published and 34 left degraded without a
+                   retry, and ``RANK_STATE``, ``SPARE_MARK`` and the stop event must match the model. Every
+                   window line and then the whole range are read, and a restart finishes the range
+spare_restart_sl   w Subchannel 7 is spared to line 191 with ``SPARE_RETRY`` 2 and stopped at line 100. The
+                   restart runs with a memory read latency of 300 cycles, a write latency of 400 and a jitter
+                   of 200, while the host partially writes and reads the window lines. The watermark may pass
+                   only lines answered OKAY, no published line may be written again, and the range and the 8
+                   lines above it must read back correct
+spare_stop_kept    Subchannel 4 is spared to line 63 with ``SPARE_RETRY`` 6 and 200-cycle writes while device
+                   3 stays dead. Every write-back of line 20 fails, and every write of line 22 after its
+                   first, OKAY, sparing write-back. Both hosts run traffic on the rank while the pass runs.
+                   Line 22 must be written exactly once in the whole test, stay published and read correct in
+                   the spared layout after the stop. The restart, with line 20's fault lifted, must finish the
+                   range without touching line 22, and no event with code 14 may be raised
+patrol             Patrol at an interval of 8 cycles over 48 lines of subchannels 0 to 3 with one to three
+                   stored symbol errors, an uncorrectable line and a line read with an AXI error on subchannel
+                   4. Every one must be rewritten within 3,512 cycles, no clean line of hosts 0 to 3 may be
+                   written, and the first 64 lines of subchannels 0 to 4 must match the model. The scrub
+                   counters, a zero drop count in every ``SCRUB_DROP``, all counts, the poison list and the
+                   events are checked
+bg_ids             Four lines of every subchannel hold one to three stored symbol errors, and the patrol runs
+                   at an interval of 8 cycles with no host traffic until all are rewritten. Every AR must
+                   carry an ARID of 120 or above and every AW an AWID of 56 or above, and both must occur.
+                   Hosts 4 to 7 then run random traffic for 4,000 cycles with the patrol off, and every AR and
+                   AW must carry an ID below those
+================== ===========================================================================================
 
 In the minimal build, which has neither unit, every test here except
 ptl_uncorr_scrub prints that it does not apply and ends, and the run script
@@ -1148,7 +1178,11 @@ Cover point                         Bound into          Hit when
 ``slot_issued_to_okay``             ``hf_sparing``      Its write-back is answered OKAY
 ``slot_issued_to_retry``            ``hf_sparing``      Its write-back is answered with an error
 ``slot_retry_to_issued``            ``hf_sparing``      The line is issued again
-``slot_okay_to_free``               ``hf_sparing``      The watermark passes the line and frees the slot
+``slot_published_to_passed``        ``hf_sparing``      The watermark passes a published line
+``slot_published_skipped``          ``hf_sparing``      A restart takes a published window line as done
+``stop_given_up``                   ``hf_sparing``      A line uses up its tries and the pass stops
+``stop_late_okay``                  ``hf_sparing``      A write-back is answered OKAY while the pass stops
+``stop_done``                       ``hf_sparing``      A stopping pass has no line open and ends
 ``window_full``                     ``hf_sparing``      Every line slot is in use
 ``scrub_waits_for_line``            ``hf_sched_check``  A scrub parks on a busy line
 ``host_write_waits_for_background`` ``hf_sched_check``  A host write waits for a parked scrub or sparing
@@ -1239,8 +1273,8 @@ spare_patrol Sparing of 384 lines of subchannel 6 rank 0, whose line 37 fails it
              with the patrol running every 2 cycles from line 0, so that a patrol scrub may meet a line that
              sparing holds locked. Then a second device of the spared rank flips one symbol, and reads and
              partial writes of spared lines are corrected in the spared layout. The rank, ``SPARE_MARK``, the
-             stored lines and the scrub counters are compared with the model. The test fails (see Known
-             failures)
+             stored lines and the scrub counters are compared with the model, and every patrol read and
+             demand scrub must be one that the model can place
 spare_merge  Sparing of 64 lines of subchannel 2 rank 0 without the patrol, then partial writes to every
              fourth spared line while a second device of the rank flips one symbol, so the merge reads are
              corrected in the spared layout and start no demand scrub. The lines are read back once the fault
@@ -1288,13 +1322,11 @@ Formal proofs
 -------------
 
 ``make formal`` proves with SymbiYosys, at small sizes, the properties that
-simulation misses most easily: same-line order, with and without the revert of
-a stopped sparing pass, exclusive ownership of extents, tracker entries that
-are never allocated twice, the bounded wait of a queue head, one response for
+simulation misses most easily: same-line order, the layout of a line that
+sparing re-encodes, exclusive ownership of extents, tracker entries that are
+never allocated twice, the bounded wait of a queue head, one response for
 every accepted tag, and the time a port reset takes to reach done. Each proof
-is a harness under ``dv/formal/NAME/`` with its ``NAME.sby``, except the
-revert proof, whose ``revert.sby`` runs the order harness with other
-parameters. The harness instantiates the units at a small ``hf_cfg_t``, drives
+is a harness under ``dv/formal/NAME/`` with its ``NAME.sby``. The harness instantiates the units at a small ``hf_cfg_t``, drives
 their inputs from free values under the stated assumptions, follows the
 history that a property needs in its own logic, and checks the property with
 immediate assertions, which are all that Yosys takes. The RTL is read with
@@ -1315,10 +1347,8 @@ order     Same-line order at issue,      ``hf_sched_check``, 2 hosts, 3 read and
                                                              each reserved), pending  smtbmc
                                                              list of 1, scrub and
                                                              sparing requests
-revert    Same-line order with the       ``hf_sched_check``, 2 hosts, 2 read and 3    abc pdr,   unbounded,  proved
-          revert of a stopped sparing    ``hf_sched_ctx``    write contexts (1 read   cover      cover 20
-          pass free                                          and 2 write reserved),   smtbmc
-                                                             revert bit free
+layout    A sparing line is read in the  ``hf_sparing``      see below                see below  see below   see below
+          layout it was last written in
 tracker   No entry allocated twice,      ``hf_tracker``,     2 hosts, 8 entries in 2  abc pdr,   unbounded,  proved
           snapshot held until done       ``hf_trk_snap``     banks, 1 reserved, at    cover      cover 20
                                                              most 4 per host          smtbmc
@@ -1337,11 +1367,12 @@ reset     Done within the retirement     ``hf_host_port``,   2-deep ingress, 4  
           port enters reset                                  tag table                smtbmc
 ========= ============================== =================== ======================== ========== =========== ====================
 
+The layout proof's size and result are given in the README's measured results.
+
 Each proof runs on one core. The times below are for proof and cover task
 together on the eight-core machine: each proof alone under ``make
-formal-NAME`` at a load average of up to 12, and all seven in one ``make -j2
-formal`` at a load average of 25 to 29 (774 s of wall time and 490 processor
-seconds in all). A proof that reaches ``FORMAL_TIMEOUT`` (900 s of processor
+formal-NAME`` at a load average of up to 12, and each again within one ``make
+-j2 formal`` at a load average of 25 to 29. A proof that reaches ``FORMAL_TIMEOUT`` (900 s of processor
 time by default) fails the target. The time on a two-core machine was not
 measured.
 
@@ -1349,7 +1380,6 @@ measured.
 Proof     Wall (s) Processor (s) Loaded wall Loaded processor
 ========= ======== ============= =========== =================================================================
 order     26       26            113         34
-revert    69       68            347         109
 tracker   7        7             25          7
 ownership 33       32            93          33
 progress  3        3             11          2
@@ -1375,16 +1405,7 @@ response that marked it. The assertions are:
   line.
 * Every record takes an idle context.
 
-A revert of a stopped sparing pass is the one exception. It passes the lock
-that its own pass still holds on the line, so a revert record may also meet
-write contexts that are marked held, and nothing else. The unit assertion
-``a_line_order`` of ``hf_sched_ctx`` makes the same exception. The order proof
-ties the revert bit low. The revert proof sets the harness parameter
-``Reverts`` and frees the bit. A revert can meet its held lock only if a
-second background sequence can start while the first holds its write context,
-so that proof keeps two write contexts for background sequences and one for
-the hosts, and two read contexts, one of them reserved. The demand bit is free
-in both runs.
+The demand bit is free.
 
 Three contexts of each kind are enough for the order proof:
 
@@ -1408,9 +1429,6 @@ hosts at their cap at once. The logic of each context does not depend on the
 table size, so no such state adds a pair, but the counts and caps at those
 fill levels are checked only in simulation, at the built size, by
 ``a_rd_alloc_ok``, ``a_wr_alloc_ok`` and ``a_bg_reserve`` of ``hf_sched_ctx``.
-For the revert proof, a revert record can meet a host read, a host write, a
-background sequence that is not held and a held one, and a host command can
-meet a held context. Two read contexts, one reserved, give every read pair.
 The harness follows each context by the index that the check stage records,
 so it makes no assumption about where the reserved contexts sit.
 
@@ -1424,6 +1442,20 @@ path that unmatches a read once its data is in its slot and a write at its B.
 The host queues, the AXI queues and the return path are not part of the
 proof. The AXI memory model of the top-level testbench checks the order on the
 port in every test.
+
+Sparing layout
+~~~~~~~~~~~~~~
+
+The harness ``dv/formal/layout/hf_fv_layout.sv`` drives ``hf_sparing`` alone,
+with a free subchannel that takes requests into open sequences and completes
+them in any order with OKAY or an error, free settings and starts, restarts
+and one watched line chosen freely at reset. It keeps the layout rule of the
+Sparing section of the interface specification in its own logic and records
+the layout the watched line was last written in, which only a sparing
+write-back answered OKAY changes. It asserts that the line is read in that
+layout whenever its lock is free and in the last cycle of its lock, so a
+request that waited for the line issues in its stored layout. You run it
+alone with ``make formal-layout``.
 
 Tracker entries
 ~~~~~~~~~~~~~~~
@@ -1566,7 +1598,6 @@ Proof     Module                       Assertions
 order     ``hf_sched_ctx``             ``a_line_order``, ``a_rd_record_busy``, ``a_wr_record_busy``
 order     ``hf_sched_check``           ``a_failed_head_squashed``, ``a_drop_idle``, ``a_drop_onehot``
 order     ``hf_sched_arb``             ``a_take_not_parked``
-revert    ``hf_sched_ctx``             ``a_line_order``
 tracker   ``hf_tracker``               ``a_offer_free``, ``a_no_double_offer``, ``a_free_busy``,
                                        ``a_free_owner``
 tracker   ``hf_trk_snap``              ``a_member_held``, ``a_snap_held``
@@ -1599,10 +1630,9 @@ its time. A failed proof also prints the assertion and the path of its
 counterexample trace. The target fails unless every proof is proved and every
 cover statement is reached. ``FORMAL_TIMEOUT`` sets the limit of each proof.
 
-Each proof was run once on a copy of the RTL with one fault put in, at the
-sizes above, and failed: the check stage without the compare against the
-previous command (order), a revert that passes every matching write context
-(revert), the tracker offering an entry it already offers and a snapshot that
+Each proof other than the layout proof was run once on a copy of the RTL with
+one fault put in, at the sizes above, and failed: the check stage without the compare against the
+previous command (order), the tracker offering an entry it already offers and a snapshot that
 misses entries taken in its own cycle (tracker), an add accepted on an owned
 extent and a release that leaves a host read-only (ownership), and the
 weighted arbiter granting one take more than the weight (progress). With the
@@ -1719,9 +1749,9 @@ CI time
 ``.ci/run`` misses its aim of 30 minutes on eight cores and does not fit the
 two-hour limit on two cores. The two-core time was measured once, with
 ``.ci/run`` under ``taskset -c 0,1`` (so ``CI_JOBS`` was 2) and every other
-process of the machine on the other six cores, on a tree before the cover
-point tests, the model that sorts subchannel traffic by ID and the bounded
-sparing revert. It had used 107 minutes when ``mutants-ci`` had just started,
+process of the machine on the other six cores, on a tree older than the cover
+point tests, the model that sorts subchannel traffic by ID and the present
+sparing engine. It had used 107 minutes when ``mutants-ci`` had just started,
 and it was stopped there. The finished stages used 11,622 processor seconds
 (``test-top-default`` 4,020 s of wall time and 4,881 processor seconds,
 ``test-top-minimal`` 2,614 and 2,237, each model's build about 1,500 s on its
@@ -1736,12 +1766,7 @@ Known failures
 
 The top-level tests that fail on the present design are listed with their
 reasons in ``dv/tests/known_issues.txt``, and ``make test-top`` reports them
-as ``KNOWN``. ``spare_patrol`` fails on the model's check of background writes
-and of the scrub counters. Host reads of spared lines that a second device
-makes correctable start demand scrubs whose write-backs the model takes for
-lines with no demand record due, and the subchannel being spared while the
-patrol runs shows scrub reads that the model cannot place. Whether the model
-or the design is at fault is not known.
+as ``KNOWN``.
 
 Limits
 ------
@@ -1760,7 +1785,5 @@ line is accepted whether or not the design made the record. A run that spares
 a whole rank is not walked at its end, because the model checks the lines of a
 sparing range only up to 2^20, and a test that ends with such a run going
 (``random``, ``throughput_dead``, ``prst_rmw_*``, ``prst_corrector``) leaves
-its background reads open. The model does not follow a restarted pass over a
-lost line that no write has replaced, so spare_lost writes its lost line again
-before the restart. A sparing or scrub write-back answered with an error is
-taken to leave the line as stored before.
+its background reads open. A sparing or scrub write-back answered with an
+error is taken to leave the line as stored before.
