@@ -1413,8 +1413,12 @@ void hf_model_line_lost(int subch, long long line)
     rec->unknown = 1;
     rec->lost_seq = next_seq;
 
-    /* Allow the write that was let go to reach the port once */
-    port_get(subch, (uint32_t)line)->stray++;
+    /* Allow the write that was let go to reach the port once. Host reads already expected on
+       the line may now find a correction and leave a demand record. */
+    struct port_rec *a = port_get(subch, (uint32_t)line);
+    a->stray++;
+    if (a->maybe_due < a->host_reads)
+        a->maybe_due = a->host_reads;
 }
 
 int hf_model_decode(int host, long long addr, int *subch, long long *line)
@@ -2308,15 +2312,33 @@ static void follow_write(int subch, uint32_t line, int background,
     if (hit && okay)
         (void)inject_take(subch, line);
 
-    /* Store the new content, keeping only the versions the write can have come from */
+    /* Store the new content, keeping only the versions the write can have come from. A line
+       with writes of a reset port keeps the versions those leave as well, because a write
+       queued in drain mode can still land after the write-back. */
     if (okay) {
+        struct version kept[MAX_CAND];
+        int kept_count = 0;
+        for (int c = 0; c < matched; c++)
+            kept[kept_count++] = result[c];
+        for (int c = 0; a->lost && c < *count; c++) {
+            int same = 0;
+            for (int k = 0; k < kept_count; k++)
+                same |= version_equal(&kept[k], &held[c]);
+            if (same)
+                continue;
+            if (kept_count == MAX_CAND) {
+                rec->unknown = 1;
+                break;
+            }
+            kept[kept_count++] = held[c];
+        }
         *count = 0;
-        for (int c = 0; c < matched; c++) {
+        for (int c = 0; c < kept_count; c++) {
             int same = 0;
             for (int k = 0; k < *count; k++)
-                same |= version_equal(&held[k], &result[c]);
+                same |= version_equal(&held[k], &kept[c]);
             if (!same)
-                held[(*count)++] = result[c];
+                held[(*count)++] = kept[c];
         }
     }
 
