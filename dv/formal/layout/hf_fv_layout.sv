@@ -1,20 +1,25 @@
 // Sparing layout harness
 
-// The proof runs abc pdr, which is unbounded, so no depth limits what it shows. The engine
-// has 2 lines in flight on one subchannel, with two ranks in use. Limits below 8 lines and
-// retry limits of at most 1 keep the reachable counts small. Every rule that the proof uses
-// is per line, per slot or per rank, so a wider window, a longer rank or more ranks repeat
-// the same cases. The cover run needs 40 cycles to reach a stop with a late OKAY and the
-// restart after it.
+// The proof is unbounded, by k-induction at depth 3 over the invariants at the end. The
+// engine has 4 lines in flight on one subchannel, two ranks in use, limits of up to 16 lines
+// and retry limits of at most 1. Every rule that the proof uses is per line, per slot or per
+// rank, and a pass of 16 lines wraps the 4 slots several times, so a wider window, a longer
+// rank or more ranks repeat the same cases. At these limits the watermark never reaches the
+// end of a whole rank, so the spared flag is left to the unit test. The cover run reaches a
+// stop with a late OKAY and a restart over a published line within 12 cycles.
 module hf_fv_layout
   import hf_pkg::*;
-(
+#(
+    parameter  int unsigned InFlight = 4,
+    parameter  int unsigned LimitW   = 4,
+    localparam int unsigned EntryW   = $clog2(InFlight + 2)
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // Settings and starts
     input logic                 spare_en_i,
-    input logic [          2:0] spare_limit_i,
+    input logic [   LimitW-1:0] spare_limit_i,
     input logic                 spare_retry_i,
     input logic                 spare_restart_i,
     input logic                 spare_valid_i,
@@ -22,14 +27,14 @@ module hf_fv_layout
     input logic [ HF_DEV_W-1:0] spare_dev_i,
 
     // Subchannel behaviour
-    input logic       bg_ready_i,
-    input logic       done_pick_i,
-    input logic [1:0] done_entry_i,
-    input logic       done_err_i,
+    input logic              bg_ready_i,
+    input logic              done_pick_i,
+    input logic [EntryW-1:0] done_entry_i,
+    input logic              done_err_i,
 
     // Line watched by the proof, held from reset
     input logic [HF_RANK_W-1:0] watch_rank_i,
-    input logic [          3:0] watch_line_i
+    input logic [     LimitW:0] watch_line_i
 );
 
   localparam hf_cfg_t Cfg = '{
@@ -55,13 +60,13 @@ module hf_fv_layout
       TimeoutTicks: 15,
       EventDepth: 4,
       PoisonDepth: 4,
-      SpareInFlight: 2,
+      SpareInFlight: InFlight,
       ScrubEn: 1'b0,
       SparingEn: 1'b1,
       ExtentMgrEn: 1'b0
   };
-  localparam int unsigned InFlight = Cfg.SpareInFlight;
-  localparam int unsigned Entries = 4;
+  localparam int unsigned SlotW = $clog2(InFlight);
+  localparam int unsigned Entries = 2 ** EntryW;
 
   // Subchannel sequence states: open from the take to the completion, held to the unlock
   typedef enum logic [1:0] {
@@ -88,14 +93,14 @@ module hf_fv_layout
   hf_event_t event_rec;
 
   entry_e [Entries-1:0] entry_q;
-  logic [Entries-1:0] entry_slot_q;
+  logic [Entries-1:0][SlotW-1:0] entry_slot_q;
   logic [Entries-1:0] entry_watch_q;
   logic [Entries-1:0] entry_free;
-  logic [1:0] take_entry;
+  logic [EntryW-1:0] take_entry;
   logic take;
   logic watch_taken_q;
   logic [HF_RANK_W-1:0] watch_rank_q;
-  logic [3:0] watch_line_q;
+  logic [LimitW:0] watch_line_q;
   logic [HF_SUB_LINE_W-1:0] watch;
   logic stored_spared_q;
   logic watch_locked;
@@ -151,7 +156,7 @@ module hf_fv_layout
     take_entry = '0;
     for (int e = Entries - 1; e >= 0; e--) begin
       entry_free[e] = entry_q[e] == EntryFree;
-      if (entry_free[e]) take_entry = 2'(e);
+      if (entry_free[e]) take_entry = EntryW'(e);
     end
   end
   assign take = bg_valid[0] && bg_ready_i && (|entry_free);
@@ -172,7 +177,7 @@ module hf_fv_layout
       entry_q <= {Entries{EntryFree}};
     end else begin
       if (done_valid[0]) entry_q[done_entry_i] <= EntryHeld;
-      if (unlock_valid[0]) entry_q[unlock_wctx[0][1:0]] <= EntryFree;
+      if (unlock_valid[0]) entry_q[unlock_wctx[0][EntryW-1:0]] <= EntryFree;
       if (take) entry_q[take_entry] <= EntryOpen;
     end
   end
@@ -181,7 +186,7 @@ module hf_fv_layout
   // the slot from a completion's line, and the rest of a line only reaches event records.
   always_ff @(posedge clk_i) begin
     if (take) begin
-      entry_slot_q[take_entry]  <= bg[0].line[0];
+      entry_slot_q[take_entry]  <= bg[0].line[SlotW-1:0];
       entry_watch_q[take_entry] <= bg[0].line == watch;
     end
   end
@@ -216,7 +221,7 @@ module hf_fv_layout
     watch_release = 1'b0;
     for (int e = 0; e < Entries; e++) begin
       if (entry_q[e] != EntryFree && entry_watch_q[e]) watch_locked = 1'b1;
-      if (unlock_valid[0] && unlock_wctx[0][1:0] == 2'(e) && entry_watch_q[e]) begin
+      if (unlock_valid[0] && unlock_wctx[0][EntryW-1:0] == EntryW'(e) && entry_watch_q[e]) begin
         watch_release = 1'b1;
       end
     end
@@ -231,9 +236,7 @@ module hf_fv_layout
   assign rank_line = HF_RANK_LINE_W'(watch_line_q);
   assign layout_spared = rank.spared || rank_line < rank.watermark ||
                          (rank_line - rank.watermark < HF_RANK_LINE_W'(InFlight) &&
-                          rank.window[rank_line[$clog2(
-      InFlight
-  )-1:0]]);
+                          rank.window[rank_line[SlotW-1:0]]);
 
   // Use ranks 0 and 1, which share the engine like any pair of ranks
   always_comb begin
@@ -241,17 +244,188 @@ module hf_fv_layout
     assume (!watch_rank_i[1]);
   end
 
-  // A line is read in the layout it was last written in whenever its lock is free, and in
-  // the last cycle of its lock, so a request that waited for it issues in that layout
+  // Keep the rule of the cycle before
+  logic layout_spared_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) layout_spared_q <= 1'b0;
+    else layout_spared_q <= layout_spared;
+  end
+
+  // A line is read in the layout it was last written in whenever its lock is free, and the
+  // rule shows that layout from the cycle before its release on. The second check compares
+  // the rule of the cycle before with the stored layout, which takes in the completions of
+  // that cycle, so an unlock in the cycle of the OKAY or of its window bit fails it.
   always_ff @(posedge clk_i) begin
     if (rst_ni && watch_taken_q) begin
       a_layout_stored :
       assert (!(!watch_locked || watch_release) || layout_spared == stored_spared_q);
+      a_layout_early :
+      assert (!(!watch_locked || watch_release) || layout_spared_q == stored_spared_q);
       a_entries_free : assert (!(bg_valid[0] && bg_ready_i) || (|entry_free));
     end
   end
 
-  // Show the stop with a late OKAY, the restart and the watched line published
+  // Name the engine state that the invariants below relate
+  localparam int unsigned CountW = HF_RANK_LINE_W + 1;
+  localparam logic [CountW-1:0] LineBound = CountW'(1) << LimitW;
+  localparam int unsigned OccW = $clog2(InFlight + 1);
+  localparam logic [1:0] SlotFree = 2'd0;
+  localparam logic [1:0] SlotIssued = 2'd1;
+
+  logic engine_active;
+  logic [HF_RANK_W-1:0] engine_rank;
+  logic [CountW-1:0] engine_mark;
+  logic [CountW-1:0] engine_next;
+  logic [CountW-1:0] engine_span;
+  logic [InFlight-1:0] engine_window;
+  logic [InFlight-1:0][SlotW-1:0] slot_offset;
+  logic [InFlight-1:0][CountW-1:0] slot_line;
+  logic [InFlight-1:0] slot_open;
+  logic [InFlight-1:0] slot_requested;
+  logic unlock1_valid;
+  logic unlock2_valid;
+  logic [EntryW-1:0] unlock1_entry;
+  logic [EntryW-1:0] unlock2_entry;
+
+  assign engine_active = u_sparing.active_q;
+  assign engine_rank   = u_sparing.rank_q;
+  assign engine_mark   = u_sparing.mark_q;
+  assign engine_next   = u_sparing.next_q;
+  assign engine_span   = engine_next - engine_mark;
+  assign engine_window = u_sparing.rank_window_q[engine_rank];
+  assign unlock1_valid = u_sparing.unlock1_q.valid;
+  assign unlock2_valid = u_sparing.unlock2_q.valid;
+  assign unlock1_entry = u_sparing.unlock1_q.wctx[EntryW-1:0];
+  assign unlock2_entry = u_sparing.unlock2_q.wctx[EntryW-1:0];
+
+  // Find the line of each slot, and where its request sits
+  always_comb begin
+    for (int i = 0; i < InFlight; i++) begin
+      slot_offset[i] = SlotW'(i) - engine_mark[SlotW-1:0];
+      slot_line[i] = engine_mark + CountW'(slot_offset[i]);
+      slot_requested[i] = u_sparing.req_valid_q && u_sparing.req_line_q[SlotW-1:0] == SlotW'(i);
+      slot_open[i] = 1'b0;
+      for (int e = 0; e < Entries; e++) begin
+        if (entry_q[e] == EntryOpen && entry_slot_q[e] == SlotW'(i)) slot_open[i] = 1'b1;
+      end
+    end
+  end
+
+  // Hold the invariants that make the proof inductive. They are proved like the assertions
+  // above and constrain nothing.
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      // Settle the harness before the first start
+      h_watch_first : assert (watch_taken_q || (!engine_active && entry_q == {Entries{EntryFree}}));
+      h_watch_rank : assert (!watch_rank_q[1]);
+
+      // Bound the counts by the 3-bit limit
+      h_subch : assert (u_sparing.subch_q == '0);
+      h_rank : assert (!engine_rank[1]);
+      h_end : assert (u_sparing.end_q <= LineBound);
+      h_mark : assert (engine_mark <= LineBound);
+      h_next : assert (engine_next <= LineBound);
+      h_retry_limit : assert (u_sparing.retry_limit_q <= HF_SPARE_RETRY_W'(1));
+      h_never_spared : assert (u_sparing.rank_spared_q == '0);
+      h_unused_stopped : assert (u_sparing.stopped_q[HF_RANKS-1:2] == '0);
+      h_restart_stopped : assert ((u_sparing.restart_pend_q & ~u_sparing.stopped_q) == '0);
+      h_stop_active : assert (!u_sparing.stop_q || engine_active);
+
+      // Relate the window of the running rank to its slots
+      h_span :
+      assert (!engine_active ||
+              (engine_mark <= engine_next && engine_span == CountW'(u_sparing.occ_q) &&
+               u_sparing.occ_q <= OccW'(InFlight)));
+      h_next_end :
+      assert (!engine_active || engine_next <= u_sparing.end_q || engine_next == engine_mark);
+      h_active_mark :
+      assert (!engine_active || engine_mark == {1'b0, u_sparing.rank_mark_q[engine_rank]});
+      h_active_not_stopped : assert (!engine_active || !u_sparing.stopped_q[engine_rank]);
+      h_idle_clean :
+      assert (engine_active ||
+              (u_sparing.slot_q == '0 && !u_sparing.req_valid_q && !unlock1_valid &&
+               !unlock2_valid));
+      h_request :
+      assert (!u_sparing.req_valid_q ||
+              (u_sparing.slot_q[u_sparing.req_line_q[SlotW-1:0]] == SlotIssued &&
+               {1'b0, u_sparing.req_line_q} == slot_line[u_sparing.req_line_q[SlotW-1:0]]));
+
+      // Match open entries to issued slots and held entries to the unlock stages
+      h_unlock1 :
+      assert (!unlock1_valid ||
+              (u_sparing.unlock1_q.subch == '0 && u_sparing.unlock1_q.wctx[HF_WCTX_W-1:EntryW] == '0 &&
+               entry_q[unlock1_entry] == EntryHeld &&
+               u_sparing.slot_q[entry_slot_q[unlock1_entry]] != SlotIssued));
+      h_unlock2 :
+      assert (!unlock2_valid ||
+              (u_sparing.unlock2_q.subch == '0 && u_sparing.unlock2_q.wctx[HF_WCTX_W-1:EntryW] == '0 &&
+               entry_q[unlock2_entry] == EntryHeld &&
+               !slot_open[entry_slot_q[unlock2_entry]]));
+      h_unlock_distinct :
+      assert (!(unlock1_valid && unlock2_valid) || unlock1_entry != unlock2_entry);
+
+      // Hold the rule for the watched line in every cycle, locked or not
+      h_layout : assert (!watch_taken_q || layout_spared == stored_spared_q);
+    end
+  end
+
+  for (genvar k = 0; k < HF_RANKS; k++) begin : g_rank_inv
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        h_rank_mark : assert ({1'b0, u_sparing.rank_mark_q[k]} <= LineBound);
+        if (k >= 2) begin
+          h_rank_unused :
+          assert (u_sparing.rank_mark_q[k] == '0 && u_sparing.rank_window_q[k] == '0);
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < InFlight; i++) begin : g_slot_inv
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        h_slot_state : assert (u_sparing.slot_q[i] != 2'd3);
+        h_slot_window :
+        assert (u_sparing.slot_q[i] == SlotFree ||
+                (engine_active && slot_line[i] < engine_next && !engine_window[i] &&
+                 u_sparing.slot_retries_q[i] <= u_sparing.retry_limit_q));
+        h_slot_issued :
+        assert ((u_sparing.slot_q[i] == SlotIssued) == (slot_requested[i] || slot_open[i]));
+        h_slot_once : assert (!(slot_requested[i] && slot_open[i]));
+      end
+    end
+  end
+
+  for (genvar e = 0; e < Entries; e++) begin : g_entry_inv
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        h_entry_state : assert (entry_q[e] != 2'd3);
+        h_entry_open :
+        assert (entry_q[e] != EntryOpen ||
+                (u_sparing.slot_q[entry_slot_q[e]] == SlotIssued &&
+                 entry_watch_q[e] == (engine_rank == watch_rank_q &&
+                                      slot_line[entry_slot_q[e]] == CountW'(watch_line_q))));
+        h_entry_held :
+        assert ((entry_q[e] == EntryHeld) ==
+                ((unlock1_valid && unlock1_entry == EntryW'(e)) ||
+                 (unlock2_valid && unlock2_entry == EntryW'(e))));
+        h_entry_watch_slot :
+        assert (entry_q[e] == EntryFree || !entry_watch_q[e] ||
+                entry_slot_q[e] == watch_line_q[SlotW-1:0]);
+      end
+    end
+    for (genvar f = e + 1; f < Entries; f++) begin : g_pair
+      always_ff @(posedge clk_i) begin
+        if (rst_ni) begin
+          h_open_distinct :
+          assert (!(entry_q[e] == EntryOpen && entry_q[f] == EntryOpen) ||
+                  entry_slot_q[e] != entry_slot_q[f]);
+        end
+      end
+    end
+  end
+
+  // Show the stop with a late OKAY, the restart and the watched line published and retried
   logic stopped_once_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) stopped_once_q <= 1'b0;
@@ -265,6 +439,10 @@ module hf_fv_layout
       c_stop : cover (event_valid && event_rec.kind == HF_EV_SPARE_STOP);
       c_restart_done : cover (stopped_once_q && event_valid && event_rec.kind == HF_EV_SPARE_DONE);
       c_release_published : cover (watch_release && stored_spared_q && rank_line >= rank.watermark);
+      c_release_failed : cover (watch_release && !u_sparing.unlock2_q.okay);
+      c_late_okay : cover (u_sparing.stop_q && u_sparing.done_okay);
+      c_okay_on_step : cover (u_sparing.done_okay && u_sparing.advance);
+      c_restart_skip : cover (stopped_once_q && u_sparing.load_skip);
     end
   end
 

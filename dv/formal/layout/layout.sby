@@ -4,11 +4,12 @@ cover
 
 [options]
 prove: mode prove
+prove: depth 3
 cover: mode cover
-cover: depth 40
+cover: depth 20
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
