@@ -260,6 +260,14 @@ static int undo_count;
 static int undo_cap;
 static struct fault faults[MAX_FAULTS];
 static struct inject inject;
+
+/* Lines of the writes a port reset let go, kept until the port reports them retired */
+struct lost_line {
+    int subch;
+    uint32_t line;
+};
+static struct lost_line lost_lines[MAX_HOSTS][MAX_PENDING];
+static int lost_count[MAX_HOSTS];
 static int num_faults;
 static int stats[HF_STAT_COUNT];
 static int subch_stats[MAX_SUBCH][HF_SUBCH_STAT_COUNT];
@@ -587,6 +595,7 @@ void hf_model_init(int hosts, int subch, int corrector_present)
     hf_err_reset();
 
     memset(&inject, 0, sizeof inject);
+    memset(lost_count, 0, sizeof lost_count);
     hf_model_default_map();
 
     /* Static partition */
@@ -1072,8 +1081,10 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
     }
     if (race)
         kind |= HF_EXP_RACE;
-    trace(s, l, "request of host %d, opcode %d, seq %lld, status %d%s", host, opcode, next_seq,
-          status, race ? ", racing a command" : "");
+    trace(s, l, "request of host %d, opcode %d, seq %lld, status %d%s%s", host, opcode, next_seq,
+          status, race ? ", racing a command" : "",
+          inject.enable && inject.subch == s && inject.rank == (int)(l >> 30) ? ", injection on"
+                                                                             : "");
     if (status == HF_MODEL_ST_PERM_ERR)
         hf_err_firewall(host, s, l, opcode != HF_MODEL_OP_RD);
     if (status != HF_MODEL_ST_OK) {
@@ -1184,11 +1195,23 @@ void hf_model_host_lost(int host)
         if (!pend[i].used || pend[i].host != host)
             continue;
         port_get(pend[i].subch, pend[i].line)->lost = 1;
+        if (host >= 0 && host < MAX_HOSTS && lost_count[host] < MAX_PENDING) {
+            lost_lines[host][lost_count[host]].subch = pend[i].subch;
+            lost_lines[host][lost_count[host]].line = pend[i].line;
+            lost_count[host]++;
+        }
         trace(pend[i].subch, pend[i].line, "pending write seq %lld of host %d lost", pend[i].seq,
               host);
         struct line_rec *rec = line_get(pend[i].subch, pend[i].line);
         pend_spread(rec);
     }
+}
+
+/* Every write the port reset let go has landed or never will */
+void hf_model_host_retired(int host)
+{
+    if (host >= 0 && host < MAX_HOSTS)
+        lost_count[host] = 0;
 }
 
 int hf_model_read_check(long long seq, const svBitVecVal *data, int poison)
@@ -1264,8 +1287,47 @@ int hf_model_peek(int host, int opcode, long long addr, int *subch, long long *l
            (first_cls == CLS_MISCORRECT ? HF_EXP_MISCORRECT : 0);
 }
 
+static int inject_covers(const struct inject *i, int subch, uint32_t line)
+{
+    return i->enable && i->subch == subch && i->rank == (int)(line >> 30) &&
+           i->device < HF_RS_DEVICES;
+}
+
+static int inject_differs(const struct inject *a, const struct inject *b)
+{
+    if (a->enable != b->enable)
+        return 1;
+    if (!b->enable)
+        return 0;
+    return b->once || a->subch != b->subch || a->rank != b->rank || a->device != b->device ||
+           memcmp(a->pattern, b->pattern, sizeof a->pattern) != 0;
+}
+
+/* Lose the lines of writes a port reset let go that the injection change can meet. The
+   design applies the injection when it encodes the write, which for a write still queued
+   at the reset, or the write-back of a partial write, can come after the commit. */
+static void lose_retiring_lines(const struct inject *before)
+{
+    for (int h = 0; h < MAX_HOSTS; h++) {
+        int kept = 0;
+        for (int i = 0; i < lost_count[h]; i++) {
+            struct lost_line entry = lost_lines[h][i];
+            if (inject_covers(before, entry.subch, entry.line) ||
+                inject_covers(&inject, entry.subch, entry.line)) {
+                trace(entry.subch, entry.line, "injection changed before host %d's reset retired",
+                      h);
+                hf_model_line_lost(entry.subch, entry.line);
+            } else {
+                lost_lines[h][kept++] = entry;
+            }
+        }
+        lost_count[h] = kept;
+    }
+}
+
 void hf_model_set_inject(int enable, int once, int subch, int rank, int device, long long pattern)
 {
+    struct inject before = inject;
     inject.enable = enable != 0;
     inject.once = once != 0;
     inject.subch = subch;
@@ -1273,6 +1335,8 @@ void hf_model_set_inject(int enable, int once, int subch, int rank, int device, 
     inject.device = device;
     inject.fired = 0;
     memcpy(inject.pattern, &pattern, sizeof inject.pattern);
+    if (inject_differs(&before, &inject))
+        lose_retiring_lines(&before);
 }
 
 int hf_model_inject_fired(void)

@@ -104,6 +104,7 @@ void hf_model_line_lost(int subch, long long line);
 long long hf_model_last_seq(void);
 void hf_model_write_done(int subch, long long line, long long seq);
 void hf_model_host_lost(int host);
+void hf_model_host_retired(int host);
 int hf_model_read_check(long long seq, const svBitVecVal *data, int poison);
 int hf_model_versions(int subch, long long line);
 int hf_model_decode(int host, long long addr, int *subch, long long *line);

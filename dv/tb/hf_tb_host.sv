@@ -450,6 +450,7 @@ module hf_tb_host
     // Done may rise in the cycle of the first fresh credit, never after it
     if (prst_done_cycle[Host] < 0 && port_rst_done_i && done_armed) begin
       prst_done_cycle[Host] = cycle;
+      hf_model_host_retired(int'(Host));
       $display("[%0d] host %0d port reset done with the first fresh credit, %0d cycles after the request",
                cycle, Host, cycle - prst_req_cycle[Host]);
     end
@@ -549,6 +550,7 @@ module hf_tb_host
           tb_error($sformatf("host %0d: port reset done without a port reset", Host));
         end else if (prst_active[Host] && done_armed && prst_done_cycle[Host] < 0) begin
           prst_done_cycle[Host] = cycle;
+          hf_model_host_retired(int'(Host));
           $display("[%0d] host %0d port reset done, %0d cycles after the request", cycle, Host,
                    cycle - prst_req_cycle[Host]);
         end

@@ -71,6 +71,7 @@ package hf_tb_pkg;
     input longint seq
   );
   import "DPI-C" function void hf_model_host_lost(input int host);
+  import "DPI-C" function void hf_model_host_retired(input int host);
   import "DPI-C" function int hf_model_read_check(
     input longint seq,
     input bit [HF_DATA_W-1:0] data,

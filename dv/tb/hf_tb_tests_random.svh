@@ -514,11 +514,15 @@
     if (mix_inject_armed) begin
       push_inject(1'b0, 1'b0, mix_inject_subch, mix_inject_rank, device, 0);
       mix_inject_armed = 1'b0;
+      $display("[%0d] random_all: injection into subch %0d rank %0d disarmed", cycle,
+               mix_inject_subch, mix_inject_rank);
     end else begin
       push_inject(1'b1, 1'b0, mix_inject_subch, mix_inject_rank, device, symbol_pattern(
                   1 + rng_below(mix_rng, 8)));
       mix_inject_armed = 1'b1;
       mix_note("injections armed");
+      $display("[%0d] random_all: injection into subch %0d rank %0d device %0d armed", cycle,
+               mix_inject_subch, mix_inject_rank, device);
     end
     wait_apb_idle();
   endtask
