@@ -82,11 +82,13 @@ package hf_sched_tb_pkg;
                                                  int unsigned window_lines);
     hf_layout_t layout;
     longint offset;
+    int unsigned bit_index;
     bit published;
     layout = '0;
     offset = longint'(line[HF_RANK_LINE_W-1:0]) - longint'(rank.watermark);
+    bit_index = int'(longint'(line[HF_RANK_LINE_W-1:0]) % longint'(window_lines));
     published = offset >= 0 && offset < longint'(window_lines) &&
-        rank.window[longint'(line[HF_RANK_LINE_W-1:0]) % longint'(window_lines)];
+        rank.window[$clog2(HF_SPARE_WINDOW_W)'(bit_index)];
     if (rank.failed) begin
       layout.dev = rank.dev;
       layout.mode = (rank.spared || offset < 0 || published) ? HF_LAYOUT_SPARED :

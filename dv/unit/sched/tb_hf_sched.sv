@@ -1289,6 +1289,11 @@ module tb_hf_sched;
     apply_reset(5);
     for (int host = 0; host < Hosts; host++) gen_on[host] = 1'b1;
     repeat (3000) @(posedge clk);
+
+    // Retire while the aborted host's parked write holds a pending place, so that the
+    // removal of such a head is tested
+    start = cycle;
+    while (!u_dut.u_check.host_pend_q[abort_host] && cycle - start < 4000) @(posedge clk);
     $display("sched: retire host %0d in abort mode and host %0d in drain mode at cycle %0d",
              abort_host, drain_host, cycle);
     drain_plan[drain_host] = 1'b1;
