@@ -341,12 +341,12 @@ Layout top               Unit                                                   
 ``hf_pnr_sched_ctx``     ``hf_sched_ctx``                                       ``hf_sched``       18,471
 ``hf_pnr_sched_issue``   ``hf_sched_issue`` with ``hf_ecc_enc``                 ``hf_sched``       over 18,239
 ``hf_pnr_ecc_enc``       ``hf_ecc_enc``                                         ``hf_sched_issue`` 18,239
-``hf_pnr_ecc_check``     ``hf_ecc_check``                                       ``hf_rdbuf_slots`` 18,328
+``hf_pnr_ecc_check``     ``hf_ecc_check``                                       ``hf_rdbuf``       18,328
 ``hf_pnr_corr_syn``      ``hf_corr_syn``                                        ``hf_corrector``   4,179
 ``hf_pnr_corr_bm``       ``hf_corr_bm``, one of the four units                  ``hf_corrector``   7,097
 ``hf_pnr_corr_omega``    ``hf_corr_omega``                                      ``hf_corrector``   5,204
 ``hf_pnr_corr_chien``    ``hf_corr_chien``                                      ``hf_corrector``   24,342
-``hf_pnr_rdbuf_slots``   ``hf_rdbuf_slots`` with ``hf_ecc_check`` and corrector ``hf_rdbuf``       over 85,000
+``hf_pnr_rdbuf_slots``   ``hf_rdbuf_slots``                                     ``hf_rdbuf``       39,623
 ``hf_pnr_rdbuf_wrec``    ``hf_rdbuf_wrec``                                      ``hf_rdbuf``       15,036
 ``hf_pnr_rdbuf_release`` ``hf_rdbuf_release``                                   ``hf_rdbuf``       8,247
 ``hf_pnr_rmw``           ``hf_rmw``                                             subchannel slice   12,719
@@ -363,27 +363,41 @@ Layout top               Unit                                                   
 The estimates come from the flow's synthesis of the whole reduced build for
 the shared units (the error manager less its poison list in flops), from
 ``make synth`` at full size for the host slice's units, the ECC networks, the
-merge and the background arbiter, and from a generic Yosys mapping of the
-wrapper for the submodules. The generic mapping synthesizes the macro models
-into flops, so it overstates ``hf_rdbuf_wrec``.
+merge and the background arbiter, from the flow's synthesis of the wrapper
+(``make pnr PNR_TARGET=synth``) for ``hf_pnr_rdbuf_slots`` and
+``hf_pnr_corr_lines``, and from a generic Yosys mapping of the wrapper for the
+other submodules. The generic mapping synthesizes the macro models into
+flops, so it overstates ``hf_rdbuf_wrec``.
 
 The scheduler is laid out by its five submodules, the corrector by its
-syndrome, Berlekamp-Massey, evaluator and Chien parts, and the return buffer
-by its slots, write records and release. Note that the logic of a split unit
-outside its listed submodules is not laid out by any top: the glue of
-``hf_sched``, ``hf_rdbuf`` and ``hf_corrector`` (the corrector's line store
-and unit selection, for example), and of the slices and ``hf_pmc_top``.
+syndrome, Berlekamp-Massey, evaluator, Chien and line store parts, and the
+return buffer by its slots, write records and release, beside the fast check
+and the corrector, which ``hf_rdbuf`` instantiates next to its slots. No
+parent fits one run at these sizes: the scheduler's submodules add up to over
+62,000 cells, the corrector is 67,390 and the return buffer with its check and
+corrector over 140,000. Abstracts of laid-out children were not used, so the
+own logic of these parents lies in no layout top. A generic Yosys count of
+``hf_pmc_pnr_top`` with every listed unit as a black box gives it as follows.
 
-Two units are too large for one run and cannot be split along their
-submodules as they stand. The bulk of ``hf_host_port`` is its own tag table,
-which is not a submodule, so only its ingress FIFO, its containment state and
-its tag stamps have tops of their own. The port's own logic is about 34,000
-generic cells of its 58,000. ``hf_rdbuf_slots`` contains the fast check and
-the corrector, which have tops of their own, and its slot logic cannot be
-synthesized without them. Both units stay listed whole, above the size that
-one run holds. Laying them out needs the tag table in a module of its own, and
-the check and the corrector instantiated beside ``hf_rdbuf_slots`` rather
-than inside it.
+========================= ============== =====================================================
+Module                    Generic cells  Contents
+========================= ============== =====================================================
+``hf_corrector``          3,979 each     unit selection, evaluator hand-off, output stage
+``hf_subch``              81 each        glue
+``hf_sched``              17 each        glue
+``hf_rdbuf``              6 each         glue
+``hf_host``               4 each         glue
+``hf_pmc_top``            26             glue
+========================= ============== =====================================================
+
+That is about 8,200 generic cells in the two-host, two-subchannel build.
+
+``hf_host_port`` is too large for one run and cannot be split along its
+submodules as it stands. Its bulk is its own tag table, which is not a
+submodule, so only its ingress FIFO, its containment state and its tag stamps
+have tops of their own. The port's own logic is about 34,000 generic cells of
+its 58,000. It stays listed whole, above the size that one run holds, and has
+not been run. Laying it out needs the tag table in a module of its own.
 
 A top with many ports and little logic gets a low utilization, because its die
 must be wide enough for every port on its edge. On M4 and M5 the pin placer
@@ -427,6 +441,7 @@ Macro halo        2 um by 2 um
 Utilization       per top, from ``syn/pnr/tops.txt``
 Placement density 0.55
 Hold margin       20 ps, in the repairs after clock tree synthesis and global routing
+Buffer budget     the resizer may add buffers up to the top's own cell count (``syn/pnr/hold_repair.tcl``)
 ================= ============================================================================================
 
 Every port of a layout top faces another unit on the same clock, so the input
@@ -449,7 +464,15 @@ clock tree synthesis the clock is ideal and the reference adds nothing. The
 SDC has no timing exception.
 
 The fakeram7 and fakeregfile macros have one Liberty view, which is used at
-both corners (OpenSTA warns when the BC corner names it again). Their GDS is
+both corners (OpenSTA warns when the BC corner names it again). It asks 50 ps
+of hold on every write-data and write-mask pin at BC as at WC, while the RAM
+wrapper's write register reaches the pin in about 20 ps at BC, so each such
+pin needs two to four hold buffers. With the resizer's default budget of 20%
+of the cell count, clock tree synthesis of the write buffer
+(``hf_pnr_tracker``, 2,016 failing pins) and of the corrector's line store
+(``hf_pnr_corr_lines``, 1,155) stopped with RSZ-0060 after some 7,000 and
+1,500 buffers. ``syn/pnr/hold_repair.tcl`` raises the budget to the top's own
+cell count in both hold repairs. Their GDS is
 empty, which ``GDS_ALLOW_EMPTY`` accepts. The flow's ABC speed script repeats
 its mapping five times, and with it one host port alone took about an hour,
 so the layout maps with the area script (``ABC_AREA``) and the flow repairs
@@ -473,52 +496,62 @@ listed as such and fails the target.
 Layout results
 ~~~~~~~~~~~~~~
 
-``make pnr-report`` printed the table below after ``make pnr`` had run these
-tops with the present SDC, two at a time with two cores each, on a machine at
-a load of about 25. The cells include the buffers that the flow adds to repair
-setup and hold. ``config.mk`` had no hold margin yet when they ran.
+``make pnr-report`` printed the table below. The tops ran with the present
+SDC, two or three at a time with two cores each, on a machine shared with
+other builds. The cells include the buffers that the flow adds to repair
+setup and hold. ``hf_pnr_host_contain``, ``hf_pnr_firewall`` and
+``hf_pnr_sched_arb`` ran before ``config.mk`` had the hold margin and the
+buffer budget, and the others with both.
 
-======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ====================
-Top                     Cells Macros Area    Util. Setup WC Hold WC Setup BC Hold BC DRC Unrouted Result
-                                     (um^2)  (%)   (ps)     (ps)    (ps)     (ps)
-======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ====================
-``hf_pnr_host_contain`` 104   0      13.8    34.9  +1228.4  +90.7   +1326.5  +40.8   0   0        pass
-``hf_pnr_firewall``     7,807 4      2,245.2 31.2  +841.8   +57.5   +1208.3  -6.9    0   0        FAIL
-``hf_pnr_sched_arb``    1,287 0      148.3   2.6   +1260.0  +71.9   +1370.8  +35.4   0   0        pass
-======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ====================
+======================= ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
+Top                     Cells  Macros Area    Util. Setup WC Hold WC Setup BC Hold BC DRC Unrouted Result
+                                      (um^2)  (%)   (ps)     (ps)    (ps)     (ps)
+======================= ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
+``hf_pnr_host_contain`` 104    0      13.8    34.9  +1228.4  +90.7   +1326.5  +40.8   0   0        pass
+``hf_pnr_firewall``     7,807  4      2,245.2 31.2  +841.8   +57.5   +1208.3  -6.9    0   0        FAIL
+``hf_pnr_sched_arb``    1,287  0      148.3   2.6   +1260.0  +71.9   +1370.8  +35.4   0   0        pass
+``hf_pnr_rmw``          15,711 0      2,594.8 37.5  +924.8   +59.5   +1330.8  +27.5   0   0        pass
+``hf_pnr_corr_lines``   13,712 10     4,166.0 34.3  +1038.4  +78.1   +1445.4  +12.6   0   0        pass
+======================= ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
 
-``hf_pnr_host_contain`` took 13 minutes, ``hf_pnr_sched_arb`` 2 hours 18
-minutes (most of it in detailed routing on its wide die with pins on four
-layers) and ``hf_pnr_firewall`` 2 hours 30 minutes. No run took more than
-4.3 GB. With these budgets, clock tree synthesis of the firewall found no hold
-violation, and no path of the firewall has less than +57.5 ps of hold slack at
-WC.
+``hf_pnr_sched_arb`` took 2 hours 18 minutes, most of it in detailed routing
+on its wide die with pins on four layers, ``hf_pnr_firewall`` 2 hours 30
+minutes, ``hf_pnr_rmw`` 76 minutes and ``hf_pnr_corr_lines`` 66 minutes.
+The line store's 7,478 cells of synthesis grew to 13,712 with its hold
+buffers.
 
 The firewall is routed without DRC violation and meets setup at both corners,
 but fails hold at BC by 6.9 ps. The path runs from the write-data register of
 the permission table's RAM wrapper (``u_perm``, ``wr_data_q[27]``) straight to
-the write data of a ``fakeregfile_128x64`` macro. At BC the flop's
-clock-to-output is 55 ps and the wire 8 ps, against the macro's hold time of
-50 ps (the same at both corners in its Liberty view) and 19 ps of clock skew,
-because the macro's clock pin arrives later than the flop's. The flow's hold
-repair after global routing found no violation on its estimated wires, and the
-routed parasitics took the last 7 ps. A register in front of a macro is what
-the RAM wrapper is meant to have, so the fix is one hold buffer on such paths,
-which ``config.mk`` now asks for with a hold margin of 20 ps
-(``HOLD_SLACK_MARGIN``). No top has been run with that margin yet.
+the write data of a ``fakeregfile_128x64`` macro, which asks 50 ps of hold
+while the macro's clock pin arrives 19 ps after the flop's. The flow's hold
+repair after global routing found no violation on its estimated wires, and
+the routed parasitics took the last 7 ps. The 20 ps hold margin is meant to
+cover such a path, and the firewall has not been run again with it.
+
+These tops failed and have no result:
+
+* ``hf_pnr_tracker`` stopped in clock tree synthesis with RSZ-0060 before the
+  buffer budget was raised, and was not run again.
+* ``hf_pnr_rdbuf_slots`` (39,623 cells after synthesis, 30% utilization)
+  ended global routing congested (GRT-0116). Its utilization in
+  ``syn/pnr/tops.txt`` is now 20%, which has not been run.
+* ``hf_pnr_corr_chien`` was killed by the kernel for lack of memory after
+  56 minutes of detailed routing (8.8 GB), while other builds shared the
+  machine.
 
 Eight tops were laid out with an earlier SDC, which took the port budgets from
 the ideal clock edge. Their figures stand as measured with it, because none of
 them has been run again with the present SDC. Their run folders no longer
 exist, so ``make pnr-report`` lists them as not run. ``hf_pnr_sparing`` and
-``hf_pnr_scrubber`` were also laid out before the last changes to the sparing
-engine (retry limit, stop and revert) and the scrubber and must be run again.
-The other six are unchanged by the RTL changes since.
+``hf_pnr_scrubber`` were laid out before the last changes to the sparing
+engine and the scrubber and must be run again. The other six are unchanged by
+the RTL changes since.
 
-======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ====================
+======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ======
 Top (earlier SDC)       Cells Macros Area    Util. Setup WC Hold WC Setup BC Hold BC DRC Unrouted Result
                                      (um^2)  (%)   (ps)     (ps)    (ps)     (ps)
-======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ====================
+======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ======
 ``hf_pnr_addr_decode``  9,216 0      1,048.1 33.4  +614.2   +31.0   +1325.0  +49.9   0   0        pass
 ``hf_pnr_corr_syn``     6,362 0      917.6   36.0  +606.1   +27.1   +1281.7  +51.6   0   0        pass
 ``hf_pnr_sched_queues`` 3,353 0      470.5   36.9  +1053.7  +17.7   +1237.0  +40.3   0   0        pass
@@ -527,19 +560,9 @@ Top (earlier SDC)       Cells Macros Area    Util. Setup WC Hold WC Setup BC Hol
 ``hf_pnr_scrubber``     6,519 0      918.3   14.1  +1154.8  +28.5   +1579.5  +36.1   0   0        pass
 ``hf_pnr_sparing``      3,625 0      452.9   9.9   +1251.4  +23.5   +1365.9  +28.5   0   0        pass
 ``hf_pnr_bg_arb``       240   0      20.7    6.4   +1089.6  +45.2   +1269.2  +54.7   0   0        pass
-======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ====================
+======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ======
 
-The other 18 tops have no layout, and ``make pnr-report`` lists them as not
-run, or as missing a report where a run was stopped: ``hf_pnr_ingress_fifo``
-and ``hf_pnr_rsp_switch`` (still running when these results were recorded),
-``hf_pnr_corr_bm``, ``hf_pnr_rdbuf_release``, ``hf_pnr_rmw``,
-``hf_pnr_host_stamp``, ``hf_pnr_rdbuf_wrec``, ``hf_pnr_ecc_enc``,
-``hf_pnr_ecc_check``, ``hf_pnr_sched_issue``, ``hf_pnr_sched_ctx``,
-``hf_pnr_sched_check``, ``hf_pnr_corr_chien``, ``hf_pnr_tracker``,
-``hf_pnr_err_mgr``, ``hf_pnr_regs``, ``hf_pnr_host_port`` and
-``hf_pnr_rdbuf_slots``. ``hf_pnr_host_port`` (62,000 cells) and
-``hf_pnr_rdbuf_slots`` (over 85,000) exceed what one run holds and need the
-machine to themselves or a change in the RTL first.
+TOPS_WITHOUT_LAYOUT
 
 Gate-level checks
 -----------------
