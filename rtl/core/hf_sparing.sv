@@ -434,6 +434,11 @@ module hf_sparing
   logic [InFlight-1:0][SlotW-1:0] slot_offset;
   assign span = next_q - mark_q;
 
+  // Watermark that a start of the running rank would take
+  logic [CountW-1:0] rank_start_mark;
+  assign rank_start_mark = rank_spared_q[RankSelW'(rank_idx)] ? WholeRank :
+                           {1'b0, rank_mark_q[rank_idx]};
+
   // Published lines whose lock is still held in the first unlock stage
   logic [InFlight-1:0] held1;
   for (genvar i = 0; i < InFlight; i++) begin : g_slot_line
@@ -477,6 +482,24 @@ module hf_sparing
         unlock2_q.rank == rank_q && SlotW'(unlock2_q.line) == SlotW'(i) |-> $past(
         window[i]
     ) && (window[i] || rank_mark_q[rank_idx] > unlock2_q.line || &rank_mark_q[rank_idx]));
+    // A failed write-back leaves its line degraded up to and in its unlock
+    a_unlock_failed_clear :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        unlock2_q.valid && !unlock2_q.okay && unlock2_q.subch == subch_q &&
+        unlock2_q.rank == rank_q && SlotW'(unlock2_q.line) == SlotW'(i) |-> !$past(
+        window[i]
+    ) && !window[i]);
+    // A published line stays published until the watermark passes it
+    a_bit_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) active_q && $past(
+        active_q
+    ) && $past(
+        window[i]
+    ) && !window[i] |-> $past(
+        advance
+    ) && $past(
+        mark_slot
+    ) == SlotW'(i));
   end
 
   // The watermark passes only a published line, one line at a time
@@ -521,6 +544,30 @@ module hf_sparing
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         slot_q[i] != SlotFree |-> slot_retries_q[i] <= retry_limit_q);
   end
+
+  // The running pass starts from its rank's watermark and keeps it in step
+  a_active_mark :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) active_q |-> mark_q == rank_start_mark);
+  a_next_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      active_q |-> next_q <= end_q || next_q == mark_q);
+
+  // The request register holds the line of an issued slot
+  a_request_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_valid_q |-> slot_q[req_line_q[SlotW-1:0]] == SlotIssued &&
+      {1'b0, req_line_q} == slot_line[req_line_q[SlotW-1:0]]);
+
+  // An idle engine holds no line, request or lock
+  a_idle_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !active_q |-> !(|issued_vec) && !retry_valid && !req_valid_q && !unlock1_q.valid &&
+      !unlock2_q.valid);
+  a_stop_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stop_q |-> active_q);
+  a_restart_stopped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (restart_pend_q & ~stopped_q) == '0 && !(active_q && stopped_q[RankSelW'(rank_idx)]));
 
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !active_q && !req_valid_q);
