@@ -182,7 +182,7 @@ module hf_fv_layout
     end
   end
 
-  // Keep the slot bit of each line, and whether it is the watched one. The engine takes only
+  // Keep the slot of each line, and whether it is the watched one. The engine takes only
   // the slot from a completion's line, and the rest of a line only reaches event records.
   always_ff @(posedge clk_i) begin
     if (take) begin
@@ -269,6 +269,7 @@ module hf_fv_layout
   localparam int unsigned CountW = HF_RANK_LINE_W + 1;
   localparam logic [CountW-1:0] LineBound = CountW'(1) << LimitW;
   localparam int unsigned OccW = $clog2(InFlight + 1);
+  // Slot states of the engine
   localparam logic [1:0] SlotFree = 2'd0;
   localparam logic [1:0] SlotIssued = 2'd1;
 
@@ -319,7 +320,7 @@ module hf_fv_layout
       h_watch_first : assert (watch_taken_q || (!engine_active && entry_q == {Entries{EntryFree}}));
       h_watch_rank : assert (!watch_rank_q[1]);
 
-      // Bound the counts by the 3-bit limit
+      // Bound the counts by the limit width
       h_subch : assert (u_sparing.subch_q == '0);
       h_rank : assert (!engine_rank[1]);
       h_end : assert (u_sparing.end_q <= LineBound);
@@ -351,16 +352,21 @@ module hf_fv_layout
                {1'b0, u_sparing.req_line_q} == slot_line[u_sparing.req_line_q[SlotW-1:0]]));
 
       // Match open entries to issued slots and held entries to the unlock stages
+      h_unlock1_context :
+      assert (!unlock1_valid ||
+              (u_sparing.unlock1_q.subch == '0 &&
+               u_sparing.unlock1_q.wctx[HF_WCTX_W-1:EntryW] == '0));
       h_unlock1 :
       assert (!unlock1_valid ||
-              (u_sparing.unlock1_q.subch == '0 && u_sparing.unlock1_q.wctx[HF_WCTX_W-1:EntryW] == '0 &&
-               entry_q[unlock1_entry] == EntryHeld &&
+              (entry_q[unlock1_entry] == EntryHeld &&
                u_sparing.slot_q[entry_slot_q[unlock1_entry]] != SlotIssued));
+      h_unlock2_context :
+      assert (!unlock2_valid ||
+              (u_sparing.unlock2_q.subch == '0 &&
+               u_sparing.unlock2_q.wctx[HF_WCTX_W-1:EntryW] == '0));
       h_unlock2 :
       assert (!unlock2_valid ||
-              (u_sparing.unlock2_q.subch == '0 && u_sparing.unlock2_q.wctx[HF_WCTX_W-1:EntryW] == '0 &&
-               entry_q[unlock2_entry] == EntryHeld &&
-               !slot_open[entry_slot_q[unlock2_entry]]));
+              (entry_q[unlock2_entry] == EntryHeld && !slot_open[entry_slot_q[unlock2_entry]]));
       h_unlock_distinct :
       assert (!(unlock1_valid && unlock2_valid) || unlock1_entry != unlock2_entry);
 
