@@ -562,7 +562,14 @@ Top (earlier SDC)       Cells Macros Area    Util. Setup WC Hold WC Setup BC Hol
 ``hf_pnr_bg_arb``       240   0      20.7    6.4   +1089.6  +45.2   +1269.2  +54.7   0   0        pass
 ======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ======
 
-TOPS_WITHOUT_LAYOUT
+The remaining tops have no layout with the present SDC, and ``make
+pnr-report`` lists them as not run, or as missing a report where a run was
+stopped: ``hf_pnr_host_port``, ``hf_pnr_ingress_fifo``, ``hf_pnr_host_stamp``,
+``hf_pnr_sched_check``, ``hf_pnr_sched_ctx``, ``hf_pnr_sched_issue``,
+``hf_pnr_ecc_enc``, ``hf_pnr_ecc_check``, ``hf_pnr_corr_bm``,
+``hf_pnr_rdbuf_wrec``, ``hf_pnr_rdbuf_release``, ``hf_pnr_rsp_switch``,
+``hf_pnr_err_mgr`` and ``hf_pnr_regs``, besides the eight tops of the table
+above.
 
 Gate-level checks
 -----------------
