@@ -1334,8 +1334,8 @@ immediate assertions, which are all that Yosys takes. The RTL is read with
 of the proofs and checked in Verilator instead.
 
 Every harness starts in reset for one cycle and never resets again. Every
-proof is unbounded, by ``abc pdr`` or, for the tag proof, by k-induction with
-``smtbmc yices``. Each ``.sby`` also has a cover task, run with ``smtbmc
+proof is unbounded, by ``abc pdr`` or, for the tag and layout proofs, by
+k-induction with ``smtbmc yices``. Each ``.sby`` also has a cover task, run with ``smtbmc
 yices`` to the depth given, that must reach every cover statement of the
 harness, so that an assumption that blocks the checked cases fails the target.
 
@@ -1347,8 +1347,11 @@ order     Same-line order at issue,      ``hf_sched_check``, 2 hosts, 3 read and
                                                              each reserved), pending  smtbmc
                                                              list of 1, scrub and
                                                              sparing requests
-layout    A sparing line is read in the  ``hf_sparing``      see below                see below  see below   see below
-          layout it was last written in
+layout    A sparing line is read in the  ``hf_sparing``      1 subchannel, ranks 0    smtbmc     k-induction proved
+          layout it was last written in                      and 1, 4 lines in        yices,     at 3, cover
+                                                             flight, limits up to 16  cover      20
+                                                             lines, retry limit 0 or  smtbmc
+                                                             1, 8 write contexts
 tracker   No entry allocated twice,      ``hf_tracker``,     2 hosts, 8 entries in 2  abc pdr,   unbounded,  proved
           snapshot held until done       ``hf_trk_snap``     banks, 1 reserved, at    cover      cover 20
                                                              most 4 per host          smtbmc
@@ -1366,8 +1369,6 @@ reset     Done within the retirement     ``hf_host_port``,   2-deep ingress, 4  
           time plus 3 cycles after the   ``hf_host_contain`` tracker entries, full    cover      cover 24
           port enters reset                                  tag table                smtbmc
 ========= ============================== =================== ======================== ========== =========== ====================
-
-The layout proof's size and result are given in the README's measured results.
 
 Each proof runs on one core. The times below are for proof and cover task
 together on the eight-core machine: each proof alone under ``make
@@ -1446,16 +1447,38 @@ port in every test.
 Sparing layout
 ~~~~~~~~~~~~~~
 
-The harness ``dv/formal/layout/hf_fv_layout.sv`` drives ``hf_sparing`` alone,
-with a free subchannel that takes requests into open sequences and completes
-them in any order with OKAY or an error, free settings and starts, restarts
-and one watched line chosen freely at reset. It keeps the layout rule of the
-Sparing section of the interface specification in its own logic and records
-the layout the watched line was last written in, which only a sparing
-write-back answered OKAY changes. It asserts that the line is read in that
-layout whenever its lock is free and in the last cycle of its lock, so a
-request that waited for the line issues in its stored layout. You run it
-alone with ``make formal-layout``.
+The harness ``dv/formal/layout/hf_fv_layout.sv`` stands in for the
+subchannel. It takes each sparing request into a free write context,
+completes any open context at any time with OKAY or an error, and frees a
+context when the engine unlocks it. It watches one line, chosen freely at
+reset (rank 0 or 1, lines 0 to 31), and records the layout that line was last
+written in, which only an OKAY write-back changes. It computes the layout rule
+of the interface specification (section Sparing) from the rank's spared flag,
+watermark and window. The assertions are:
+
+* The rule gives the stored layout in every cycle in which the line's lock is
+  free, and in the cycle of its release.
+* The rule of the cycle before such a cycle already gives the stored layout,
+  counting a completion in that cycle. An unlock in the cycle of the OKAY, or
+  in the cycle its window bit becomes visible, fails this check.
+* The engine never holds more write contexts than the subchannel offers.
+
+The proof is unbounded, by k-induction at depth 3. About 30 helper assertions
+make it inductive. They relate the engine's slots, request register,
+watermark, window and unlock stages to the harness's contexts and to the
+watched line, and they are proved like the other assertions and constrain
+nothing. The only assumptions are one reset cycle at the start and the starts
+and the watched line on ranks 0 and 1. The enable, limit, retry limit,
+restart, start requests, ready and completions are free in every cycle. Every
+rule is per line, per slot or per rank, and a pass of 16 lines wraps the 4
+slots several times, so a wider window, a longer rank or more ranks repeat the
+same cases. At these limits the watermark never reaches the end of a whole
+rank, so the spared flag and the saturated watermark are checked only by
+``make test-sparing``. The cover task reaches a published and a failed
+release, a late OKAY in a stop, an OKAY in the cycle the watermark steps, the
+stop and a restart over a published line. ``abc pdr`` also proves the same
+harness, in 162 s. You run it alone with ``make formal-layout``, which takes
+about 13 s.
 
 Tracker entries
 ~~~~~~~~~~~~~~~
@@ -1630,8 +1653,8 @@ its time. A failed proof also prints the assertion and the path of its
 counterexample trace. The target fails unless every proof is proved and every
 cover statement is reached. ``FORMAL_TIMEOUT`` sets the limit of each proof.
 
-Each proof other than the layout proof was run once on a copy of the RTL with
-one fault put in, at the sizes above, and failed: the check stage without the compare against the
+Each proof was run once on a copy of the RTL with one fault put in, at the
+sizes above, and failed: the check stage without the compare against the
 previous command (order), the tracker offering an entry it already offers and a snapshot that
 misses entries taken in its own cycle (tracker), an add accepted on an owned
 extent and a release that leaves a host read-only (ownership), and the
@@ -1640,7 +1663,12 @@ timeout sweep allowed to time out a tag in the cycle of its switch response,
 the tag induction failed, and a bounded run to 16 steps found a trace in which
 the tag is left pending after its response. With done held back until the
 reset request is low, PDR found a trace in which done is still low at the
-reset bound.
+reset bound. In the sparing engine, an unlock in the cycle the window bit
+becomes visible, a window bit set one cycle late, a stop that does not wait
+for its issued lines and a restart that issues published lines again each
+left the layout proof unproved, and a bounded run without the helper
+assertions found the trace of the first three (the fourth only at 2 lines in
+flight).
 
 Continuous integration
 ----------------------
