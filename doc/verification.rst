@@ -123,7 +123,9 @@ pending writes into the set of versions of each line. A later read must match
 one of them, a partial write is merged into each and a full write leaves one.
 A line with more than eight versions becomes unknown. A write of the reset
 port that reaches memory later must store one of the line's versions, or the
-version the line already holds. Timed-out writes and writes answered with an
+version the line already holds. A scrub write-back of such a line adds the
+version it writes and keeps the others, because a write of the reset port may
+still land after it. Timed-out writes and writes answered with an
 AXI error also leave their line unknown, and a read of an unknown line is
 checked for its status only until a full write makes the line known again.
 
@@ -131,7 +133,11 @@ The model follows the error injection of the register block. A write to the
 programmed subchannel and rank, made while the injection is active, is stored
 with the pattern XORed into the programmed device, and a once-injection
 disarms itself at its first write. The pattern is kept with the version of
-the line that the write made.
+the line that the write made. The design applies the injection when it
+encodes a write, which can come after a commit that changes it, so a commit
+that changes or re-arms the injection makes unknown every line of a write in
+flight on the old or new injection rank, and every line of a write that a
+port reset let go before the port has reported its reset done.
 
 The model holds the extent table and each host's windows, and a window or
 extent command changes them at the commit. The extent stays changing until
@@ -663,7 +669,9 @@ the model sorts them by the ID ranges of the interface specification
   the failed group. Otherwise, once the patrol is on, its line must be above
   every patrol read that reached the port before its AR. A host read whose
   record the model cannot predict (several versions, either placement, a
-  fault or map change before its AR) leaves a possible demand record. A read
+  fault or map change before its AR) leaves a possible demand record, and so
+  does every host read already expected on a line whose contents the model
+  lets go. A read
   whose purpose is decided after its AR takes only a demand record that
   existed at that AR.
 * The model marks a device when it takes a host read's record, at the
