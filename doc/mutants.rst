@@ -429,8 +429,8 @@ M067 sched   data    ``hf_sched_ctx.sv``     all                        equivale
 M068 sched   data    ``hf_sched_queues.sv``  all                        killed
 M069 sched   control ``hf_sched_check.sv``   all                        killed
 M070 sched   data    ``hf_sched_issue.sv``   all                        killed by the ``inject`` test
-M071 sparing control ``hf_sparing.sv``       all                        not yet run
-M072 sparing data    ``hf_sparing.sv``       all                        not yet run
+M071 sparing control ``hf_sparing.sv``       default:1                  killed
+M072 sparing data    ``hf_sparing.sv``       default:1                  killed
 ==== ======= ======= ======================= ========================== ======================================
 
 The rows whose notes need more than the table gives:
