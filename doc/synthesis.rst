@@ -503,20 +503,22 @@ setup and hold. ``hf_pnr_host_contain``, ``hf_pnr_firewall`` and
 ``hf_pnr_sched_arb`` ran before ``config.mk`` had the hold margin and the
 buffer budget, and the others with both.
 
-======================= ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
-Top                     Cells  Macros Area    Util. Setup WC Hold WC Setup BC Hold BC DRC Unrouted Result
-                                      (um^2)  (%)   (ps)     (ps)    (ps)     (ps)
-======================= ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
-``hf_pnr_host_contain`` 104    0      13.8    34.9  +1228.4  +90.7   +1326.5  +40.8   0   0        pass
-``hf_pnr_firewall``     7,807  4      2,245.2 31.2  +841.8   +57.5   +1208.3  -6.9    0   0        FAIL
-``hf_pnr_sched_arb``    1,287  0      148.3   2.6   +1260.0  +71.9   +1370.8  +35.4   0   0        pass
-``hf_pnr_rmw``          15,711 0      2,594.8 37.5  +924.8   +59.5   +1330.8  +27.5   0   0        pass
-``hf_pnr_corr_lines``   13,712 10     4,166.0 34.3  +1038.4  +78.1   +1445.4  +12.6   0   0        pass
-======================= ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
+======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
+Top                      Cells  Macros Area    Util. Setup WC Hold WC Setup BC Hold BC DRC Unrouted Result
+                                       (um^2)  (%)   (ps)     (ps)    (ps)     (ps)
+======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
+``hf_pnr_host_contain``  104    0      13.8    34.9  +1228.4  +90.7   +1326.5  +40.8   0   0        pass
+``hf_pnr_firewall``      7,807  4      2,245.2 31.2  +841.8   +57.5   +1208.3  -6.9    0   0        FAIL
+``hf_pnr_sched_arb``     1,287  0      148.3   2.6   +1260.0  +71.9   +1370.8  +35.4   0   0        pass
+``hf_pnr_rmw``           15,711 0      2,594.8 37.5  +924.8   +59.5   +1330.8  +27.5   0   0        pass
+``hf_pnr_corr_lines``    13,712 10     4,166.0 34.3  +1038.4  +78.1   +1445.4  +12.6   0   0        pass
+``hf_pnr_rdbuf_release`` 16,737 0      2,426.3 32.2  +981.2   +96.0   +1328.4  +42.6   0   0        pass
+======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
 
 ``hf_pnr_sched_arb`` took 2 hours 18 minutes, most of it in detailed routing
 on its wide die with pins on four layers, ``hf_pnr_firewall`` 2 hours 30
-minutes, ``hf_pnr_rmw`` 76 minutes and ``hf_pnr_corr_lines`` 66 minutes.
+minutes, ``hf_pnr_rmw`` 76 minutes, ``hf_pnr_corr_lines`` 66 minutes and
+``hf_pnr_rdbuf_release`` 33 minutes.
 The line store's 7,478 cells of synthesis grew to 13,712 with its hold
 buffers.
 
@@ -536,9 +538,9 @@ These tops failed and have no result:
 * ``hf_pnr_rdbuf_slots`` (39,623 cells after synthesis, 30% utilization)
   ended global routing congested (GRT-0116). Its utilization in
   ``syn/pnr/tops.txt`` is now 20%, which has not been run.
-* ``hf_pnr_corr_chien`` was killed by the kernel for lack of memory after
-  56 minutes of detailed routing (8.8 GB), while other builds shared the
-  machine.
+* ``hf_pnr_corr_chien`` and ``hf_pnr_ecc_enc`` were killed by the kernel for
+  lack of memory in detailed routing (8.8 GB each, after 56 and 12 minutes),
+  while other builds shared the machine.
 
 Eight tops were laid out with an earlier SDC, which took the port budgets from
 the ideal clock edge. Their figures stand as measured with it, because none of
@@ -566,8 +568,8 @@ The remaining tops have no layout with the present SDC, and ``make
 pnr-report`` lists them as not run, or as missing a report where a run was
 stopped: ``hf_pnr_host_port``, ``hf_pnr_ingress_fifo``, ``hf_pnr_host_stamp``,
 ``hf_pnr_sched_check``, ``hf_pnr_sched_ctx``, ``hf_pnr_sched_issue``,
-``hf_pnr_ecc_enc``, ``hf_pnr_ecc_check``, ``hf_pnr_corr_bm``,
-``hf_pnr_rdbuf_wrec``, ``hf_pnr_rdbuf_release``, ``hf_pnr_rsp_switch``,
+``hf_pnr_ecc_check``, ``hf_pnr_corr_bm``, ``hf_pnr_rdbuf_wrec``,
+``hf_pnr_rsp_switch``,
 ``hf_pnr_err_mgr`` and ``hf_pnr_regs``, besides the eight tops of the table
 above.
 
