@@ -1234,7 +1234,7 @@ A port reset with 200 reads behind the corrector       ``reset_with_200_entries`
 
 ``reset_with_200_entries`` counts tracker entries of the port, not reads at
 the corrector, because the bind ports see only the unit they are bound into.
-``prst_corrector`` is the test that places the reads behind the corrector.
+The test ``prst_corrector`` places the reads behind the corrector.
 
 Queues that cannot fill
 ~~~~~~~~~~~~~~~~~~~~~~~
