@@ -1310,10 +1310,10 @@ reported these figures.
 Figure                             Goal Measured
 ================================== ==== ======================================================================
 Line points of ``rtl/``, default   90%  98.3%
-Branch points of ``rtl/``, default 90%  97.9%
-Line points of ``rtl/``, minimal   90%  97.9%
-Branch points of ``rtl/``, minimal 90%  94.1%
-Cover points, both builds          all  152 of 159, 4 known misses, 3 excluded
+Branch points of ``rtl/``, default 90%  98.0%
+Line points of ``rtl/``, minimal   90%  97.8%
+Branch points of ``rtl/``, minimal 90%  93.8%
+Cover points, both builds          all  156 of 163, 4 known misses, 3 excluded
 ================================== ==== ======================================================================
 
 The four known misses, listed with their reasons in
