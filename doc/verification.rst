@@ -1782,20 +1782,35 @@ two slots and wait on each other.
 CI time
 ~~~~~~~
 
-``.ci/run`` misses its aim of 30 minutes on eight cores and does not fit the
-two-hour limit on two cores. The two-core time was measured once, with
-``.ci/run`` under ``taskset -c 0,1`` (so ``CI_JOBS`` was 2) and every other
-process of the machine on the other six cores, on a tree older than the cover
-point tests, the model that sorts subchannel traffic by ID and the present
-sparing engine. It had used 107 minutes when ``mutants-ci`` had just started,
-and it was stopped there. The finished stages used 11,622 processor seconds
-(``test-top-default`` 4,020 s of wall time and 4,881 processor seconds,
-``test-top-minimal`` 2,614 and 2,237, each model's build about 1,500 s on its
-one slot), and the mutant stage adds at least 5,753 more (see Mutation
-testing, Run time), which puts the whole run near 150 minutes. The last
-eight-core run of this release, with other work beside it, took 3,048 s in
-its longest top-level stage alone, and its finished stages before the mutant
-stage used 10,893 processor seconds.
+One eight-core run of ``.ci/run`` from a clean clone of this release, with an
+empty home folder and an object cache left partly warm by an earlier run of a
+nearly identical tree (312 of 745 compiles hit), took 2,441 s and 10,357
+processor seconds over all stages. Its coverage stage failed on a line of the
+cover point table that has been reworded since, and the coverage script then
+passed on the same data. The mutant stage set the length of the run, and one
+row, M071, took 27 minutes of it alone, because its sparing run ends only at
+the testbench's watchdog.
+
+==================== ======== =============
+Stage                Wall (s) Processor (s)
+==================== ======== =============
+``mutants-ci``       1,916    6,155
+``test-top-default`` 734      1,620
+``test-top-minimal`` 527      715
+``test-sparing``     393      677
+``elab-minimal``     172      153
+``elab-default``     168      144
+``test-host``        162      129
+``formal``           131      140
+``test-subch``       121      102
+``test-regs``        106      82
+Other stages         15 to 86 10 to 104
+==================== ======== =============
+
+The two-core time was not measured with this tree. Half the processor time
+of all stages, 86 minutes, is a lower bound that assumes perfect packing of
+the two slots. One earlier two-core run of an older tree was stopped at 107
+minutes as its mutant stage began.
 
 Known failures
 --------------
