@@ -392,7 +392,7 @@ Responses per cycle of hosts 1 to 7       withhold        no loss       5.85 bas
 Mean read latency of hosts 1 to 7, cycles withhold        none set      205 baseline, 166 with host 0
                                                                         withholding
 Cycles added by correction, unloaded read corr_latency    at most 48    29 (every read)
-Commands per cycle per port, dead device  throughput_dead at least 0.85 0.875 (26,354 of 105,912 reads
+Commands per cycle per port, dead device  throughput_dead at least 0.85 0.870 (25,767 of 103,584 reads
                                                           (planned 85%) corrected)
 ========================================= =============== ============= ======================================
 

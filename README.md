@@ -81,7 +81,7 @@ packages galois and reedsolo.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Throughput, eight hosts, random 64 B lines, 2:1 read:write, 80-cycle memory read latency, 20,000 cycles after warm-up | at least 0.85 of line rate | 0.903 AXI commands per cycle per port | `make test-top` (throughput) |
-| The same with one device returning garbage in one rank of every subchannel | 0.85, as planned | 0.867, a quarter of the reads corrected | `make test-top` (throughput_dead) |
+| The same with one device returning garbage in one rank of every subchannel | 0.85, as planned | 0.870, 25,767 of 103,584 reads corrected | `make test-top` (throughput_dead) |
 | Unloaded read with a zero remainder, accept to first response beat, memory time excluded | at most 20 cycles | 17 cycles | `make test-top` (latency) |
 | Cycles added to a corrected read at an unloaded port | at most 48 cycles | 29 cycles | `make test-top` (corr_latency) |
 | Corrector latency, input handshake to output valid | at most 48 cycles | 29 (normal layout) and 22 (erasure) at one line every 4 cycles, 44 with lines offered every cycle | `make test-corr` |
