@@ -841,9 +841,9 @@
     if (timed == 0) begin
       tb_error("spare_rate: no line was read and written back at the AXI port");
     end else begin
-      $display("[%0d] spare_rate: %0d lines take %.1f cycles on average from AR to OKAY B, so %0d reserved write contexts allow %.3f lines a cycle",
-               cycle, timed, real'(sum) / real'(timed), Cfg.WrCtxRsv,
-               real'(Cfg.WrCtxRsv) * real'(timed) / real'(sum));
+      $display("[%0d] spare_rate: %0d lines take %.1f cycles on average from AR to OKAY B, so %0d lines in flight allow %.3f lines a cycle",
+               cycle, timed, real'(sum) / real'(timed), Cfg.SpareInFlight,
+               real'(Cfg.SpareInFlight) * real'(timed) / real'(sum));
       tb_pass();
     end
     collect_events(EvqStored + 1);
