@@ -1817,7 +1817,8 @@ Known failures
 
 The top-level tests that fail on the present design are listed with their
 reasons in ``dv/tests/known_issues.txt``, and ``make test-top`` reports them
-as ``KNOWN``.
+as ``KNOWN``. A line that names a seed after the test covers that seed alone.
+The list is empty on this release.
 
 Limits
 ------
