@@ -513,12 +513,14 @@ Top                      Cells  Macros Area    Util. Setup WC Hold WC Setup BC H
 ``hf_pnr_rmw``           15,711 0      2,594.8 37.5  +924.8   +59.5   +1330.8  +27.5   0   0        pass
 ``hf_pnr_corr_lines``    13,712 10     4,166.0 34.3  +1038.4  +78.1   +1445.4  +12.6   0   0        pass
 ``hf_pnr_rdbuf_release`` 16,737 0      2,426.3 32.2  +981.2   +96.0   +1328.4  +42.6   0   0        pass
+``hf_pnr_ingress_fifo``  20,011 10     5,216.2 32.4  +709.2   +88.0   +1315.8  +26.6   0   0        pass
 ======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
 
 ``hf_pnr_sched_arb`` took 2 hours 18 minutes, most of it in detailed routing
 on its wide die with pins on four layers, ``hf_pnr_firewall`` 2 hours 30
-minutes, ``hf_pnr_rmw`` 76 minutes, ``hf_pnr_corr_lines`` 66 minutes and
-``hf_pnr_rdbuf_release`` 33 minutes.
+minutes, ``hf_pnr_rmw`` 76 minutes, ``hf_pnr_corr_lines`` 66 minutes,
+``hf_pnr_rdbuf_release`` 33 minutes and ``hf_pnr_ingress_fifo`` about 55
+minutes.
 The line store's 7,478 cells of synthesis grew to 13,712 with its hold
 buffers.
 
@@ -566,7 +568,7 @@ Top (earlier SDC)       Cells Macros Area    Util. Setup WC Hold WC Setup BC Hol
 
 The remaining tops have no layout with the present SDC, and ``make
 pnr-report`` lists them as not run, or as missing a report where a run was
-stopped: ``hf_pnr_host_port``, ``hf_pnr_ingress_fifo``, ``hf_pnr_host_stamp``,
+stopped: ``hf_pnr_host_port``, ``hf_pnr_host_stamp``,
 ``hf_pnr_sched_check``, ``hf_pnr_sched_ctx``, ``hf_pnr_sched_issue``,
 ``hf_pnr_ecc_check``, ``hf_pnr_corr_bm``, ``hf_pnr_rdbuf_wrec``,
 ``hf_pnr_rsp_switch``,
