@@ -1807,9 +1807,13 @@ Stage                Wall (s) Processor (s)
 Other stages         15 to 86 10 to 104
 ==================== ======== =============
 
+A second eight-core run of the same tree with the cache warm from the first
+passed every stage in 2,161 s and 6,905 processor seconds, of which the
+mutant stage took 1,692 s and 3,864 processor seconds, M071 alone 26 minutes.
+
 The two-core time was not measured with this tree. Half the processor time
-of all stages, 86 minutes, is a lower bound that assumes perfect packing of
-the two slots. One earlier two-core run of an older tree was stopped at 107
+of all stages of the warm run, 58 minutes, is a lower bound that assumes
+perfect packing of the two slots. One earlier two-core run of an older tree was stopped at 107
 minutes as its mutant stage began.
 
 Known failures
