@@ -4,11 +4,15 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults they could
 show. A second review of the plan added five cases (R2-1 to R2-5), and a
-review of the sparing stop added five more (R3-1 to R3-5). The table
-keeps each case, its severity, the fix and the test or run that covers it.
-Tests are named by make target and test name. A case whose unit is not built
-yet names the rule that the specification now holds and says the test is
-still to come.
+review of the sparing window added five more (R3-1 to R3-5). The table keeps
+each case with its severity, the fix that the design carries and the tests
+or runs that cover it.
+
+A test is named by its make target and then by the name of a top-level test
+in ``dv/tests/top_tests.txt``, of a unit test or of a task in the unit
+testbench, each in double backquotes. A case that a unit testbench names in
+its output is given in quotes. You can check that every name in the table
+exists with ``scripts/check_review_tests.py``.
 
 .. list-table::
    :header-rows: 1
@@ -26,110 +30,138 @@ still to come.
      - high
      - The arbitration winner is compared with the full 32-bit line of
        every matching context and parks on the context it matched.
-     - ``test-top`` throughput and same_line; ``test-sched`` line-order
-       checker.
+     - ``test-top`` ``throughput``, and ``same_line``, in which every host
+       writes and reads one line in each order, partial writes included.
+       ``test-sched`` "random" and every other scenario, which check the
+       line order at each AXI command.
    * - DR-2
      - Readers of a hot shared line never leave a reader-free moment, so a
        parked write, scrub or sparing sequence waits forever.
      - high
      - A parked write-class head enters the pending list, and matching
        reads wait behind it.
-     - ``test-sched`` read storm with a parked write (bounded progress).
-       ``test-top`` storm_dr2: four hosts read one shared line at full rate
-       while its demand scrub must write it back within 3,000 cycles and a
-       sparing pass over it must end within 40,000 cycles.
+     - ``test-sched`` "dr2": a write and a partial write must issue within
+       400 cycles under a two-host read storm on their line.
+       ``test-subch`` ``storm_one``: a scrub and a sparing request on a line
+       that six hosts read, with the bounded-progress assertion
+       ``a_bg_progress``. ``test-top`` ``storm_dr2``: four hosts read one
+       shared line at full rate while its demand scrub must write it back
+       within 3,000 cycles and a sparing pass over it must end within
+       40,000 cycles. ``make model`` ``hf_pipeline.m``.
    * - DR-3
      - A saturating reader count reaches zero with reads outstanding or
        never returns to zero.
      - high
      - No counter. Busy contexts are compared directly.
-     - ``test-top`` same_line (more than 64 reads of one line, then a
-       write); ``test-sched`` directed burst.
+     - ``test-sched`` "dr3": more than 64 reads in flight on one line, then
+       writes, checked for order. ``test-top`` ``same_line`` (70 reads of
+       one line, then a write).
    * - DR-4
      - A host that returns no response credits fills all 64 write contexts
        of a subchannel, and every host stalls.
      - high
      - Per-host caps of 32 read and 16 write contexts per subchannel, and 8
-       of each kept for internal sequences.
-     - ``test-top`` withhold (seven hosts measured with and without the
-       silent host); ``test-sched`` caps check.
+       of each kept for partial writes, scrub and sparing. A write context
+       stays busy until its completion has left the host port.
+     - ``test-top`` ``withhold``: throughput and read latency of the seven
+       other hosts measured with and without the silent host.
+       ``test-sched`` "withhold" and "caps".
    * - DR-5
      - With R held behind the corrector, each corrected line costs its
        full latency, a port reset misses its budget and one dead device
        drops every host to 12% of line rate.
      - high
      - Every line is written into its slot on arrival and released in R
-       order by a pointer.
-     - ``test-retpath`` rdbuf release order; ``test-top`` throughput_dead
-       (one dead device in one rank of every subchannel) and corr_latency;
-       ``test-corr`` accept rate and latency at one line every 4 cycles.
-       ``test-top`` prst_corrector (a port reset while 201 of its reads wait
-       behind the corrector).
+       order by a pointer. The corrector accepts a line every 4 cycles and
+       writes its result into the slot. A read whose corrections all lie on
+       the failed device's group starts no demand scrub.
+     - ``test-retpath`` ``rdbuf`` (release order). ``test-corr`` "saturated"
+       (accept rate) and the latency of the phases at one line every 4
+       cycles. ``test-top`` ``throughput_dead`` (one dead device in one
+       rank of every subchannel), ``corr_latency``, and ``prst_corrector``
+       (a port reset once at least 200 of its reads are outstanding behind
+       the corrector). ``test-top`` ``dev_fail``, in which the model rejects
+       a scrub read with no demand record due.
    * - DR-6
      - A request times out in the ingress FIFO, its tag is reused, and the
        old request later binds the tag and answers the new one.
      - high
-     - Tag generations travel with the request. A stale request is dropped
-       before allocation, and a bind or response of an old generation is
-       ignored.
-     - ``test-host`` host_port timeout and reuse cases; ``test-top``
-       timeout, and prst_pulse, prst_reg and prst_corrector, which reuse
-       every tag outstanding at a port reset at once.
+     - Each tag's generation steps at a timeout and travels with the
+       request, its entry, its contexts and its completion. A stale request
+       is dropped before allocation, and a bind or response of an old
+       generation is ignored.
+     - ``test-host`` ``host_port`` task ``directed_reuse``: reads, writes and
+       partial writes time out in the ingress FIFO and their tags are reused
+       at once. ``test-top`` ``timeout``, and ``prst_pulse``, ``prst_reg``
+       and ``prst_corrector``, which reuse every tag outstanding at a port
+       reset at once.
    * - DR-7
      - A port reset during an RMW either merges uncorrected bytes or strands
        the line lock.
      - high
-     - An RMW that has issued its read always runs to the B of its
-       write-back.
-     - ``test-top`` prst_rmw_abort, prst_rmw_drain and prst_rmw_fatal on
-       lines with a correctable error. Degraded ranks wait for the error
-       manager, which marks failed devices.
+     - An RMW that has issued its read always runs through the corrector,
+       the merge and its write-back to the B, whatever the state of its
+       port. Only plain reads of a retiring port skip the corrector, and
+       they are released poisoned.
+     - ``test-top`` ``prst_rmw_abort``, ``prst_rmw_drain`` and
+       ``prst_rmw_fatal``: partial writes on lines with a correctable error,
+       read and merged again after the reset so that a stranded lock hangs.
+       ``test-top`` ``random_all`` mixes port resets, fatal errors and
+       partial writes with a device marked under traffic. No test requires
+       a partial write in flight on a degraded rank at a port reset.
    * - DR-8
      - A write reads its permission, stalls, and lands after the extent has
        been released and given to another host.
      - high
      - A revoke clears the permission held by requests between the
        permission read and allocation.
-     - ``test-host`` firewall revoke cases and pool map release cases;
-       ``test-top`` ext_stall_dr8 and ext_release_inflight; ``make model``
-       extent model.
+     - ``test-host`` ``firewall`` task ``directed_revoke`` and ``pool_map``
+       task ``directed``. ``test-top`` ``ext_stall_dr8`` and
+       ``ext_release_inflight``. ``make model`` ``hf_extent.m``.
    * - DR-9
      - A release snapshot of every live entry is held up by an unrelated
        host that takes no responses.
      - medium
      - The snapshot covers only hosts with permission, and an entry leaves
-       it when its memory access completes.
-     - ``test-tracker`` snapshot cases; ``test-host`` pool map drain and
-       timeout cases; ``test-top`` ext_withhold_dr9; ``make model`` extent
-       model.
+       it when its memory access completes. A release that does not drain
+       in the programmed time reports the holding hosts and leaves the
+       extent closed.
+     - ``test-tracker`` ``snap``. ``test-host`` ``pool_map`` task
+       ``directed`` (release with an unrelated host's entries live, release
+       timing out and retried). ``test-top`` ``ext_withhold_dr9``: a
+       release while host 2 withholds, then host 2's own extent timing out
+       and staying closed. ``test-top`` ``ext_timeout_closed``.
+       ``make model`` ``hf_extent.m``.
    * - DR-10
      - A sparing write-back error moves the watermark over a line still
        stored degraded.
      - medium
-     - The watermark moves only on OKAY, see R2-3.
-     - ``test-sparing`` (random, error storm): error responses on up to 30%
-       of write-backs, every line below the watermark checked as stored
-       spared. ``test-top`` spare_bresp: one SLVERR write-back under
-       reordered B responses, the line written again and ``SPARE_ERR``
-       logged.
+     - The watermark moves only on OKAY, see R2-3. An error response
+       raises ``SPARE_ERR`` and the line is issued again, until the retry
+       limit stops the pass.
+     - ``test-sparing`` "random" and "error storm": error responses on up
+       to 30% of write-backs, every line below the watermark checked as
+       stored spared. ``test-top`` ``spare_bresp``: one SLVERR write-back
+       under reordered B responses, the line written again and
+       ``SPARE_ERR`` logged.
    * - DR-11
      - In drain mode a low-weight host's reads wait behind the corrector
        and the reset misses 2,048 cycles.
      - medium
      - Drain mode issues queued writes and removes queued reads.
-     - ``test-top`` prst_target_low, with prst_target_abort and
-       prst_target_drain for the two modes.
+     - ``test-top`` ``prst_target_low``, with ``prst_target_abort`` and
+       ``prst_target_drain`` for the two modes. ``test-sched`` "retire".
    * - DR-12
      - The two-host, two-subchannel layout build is far above one flat run.
      - high
-     - ``make synth`` reports every unit's cells before the layout flow is
-       chosen.
-     - ``make synth``, see :doc:`synthesis`.
+     - ``make synth`` reports the cells of every unit at full size and at
+       two hosts and two subchannels before the layout flow is chosen.
+     - ``make synth``, then ``make pnr``, see :doc:`synthesis`.
    * - DR-13
      - Write buffer bank conflicts cost throughput.
      - medium
      - Counted in the throughput budget.
-     - ``test-top`` throughput; ``test-tracker`` grant rate.
+     - ``test-top`` ``throughput``. ``test-tracker`` ``bank`` (grant rate).
    * - R2-1
      - A host that takes no responses keeps its finished write contexts
        in line matching. Another host's reads park on them by false or
@@ -138,15 +170,19 @@ still to come.
      - A write context leaves matching at its B and a plain read context
        when its data is in the slot. The context stays allocated until its
        response leaves.
-     - ``test-sched`` withheld-responses case; ``test-top`` withhold and
-       ext_reassign_r21; ``make model`` pipeline model.
+     - ``test-sched`` "withhold". ``test-top`` ``withhold`` and
+       ``ext_reassign_r21``, in which host 1 reads host 0's former lines
+       after a release while host 0 withholds. ``make model``
+       ``hf_pipeline.m``.
    * - R2-2
      - A one-bit generation wraps after two timeouts, and a stale read in
        the ingress FIFO binds the tag and answers the newest request.
      - high
      - Five-bit generations, and the tag's bound entry is invalidated at
        each acceptance.
-     - ``test-host`` host_port two-timeouts case.
+     - ``test-host`` ``host_port`` task ``directed_reuse`` with one and two
+       timeouts of a tag before the stale request allocates. No test times
+       one tag out three times.
    * - R2-3
      - One sparing watermark with write-backs completing out of order gives
        some line the wrong layout.
@@ -156,10 +192,9 @@ still to come.
        bit and keeps its lock until that bit is visible (R3-1).
      - ``test-sparing``: completions in any order with error responses, each
        unlocked line checked to read in its stored layout and each OKAY
-       unlock checked against the watermark. ``test-top`` spare_bresp:
+       unlock checked against the watermark. ``test-top`` ``spare_bresp``:
        ``SPARE_MARK`` polled under reordered B responses and checked never
-       to pass a line before its OKAY write-back. The rule is in
-       :doc:`microarchitecture`.
+       to pass a line before its OKAY write-back. ``make formal-layout``.
    * - R2-4
      - A port reset ends before its old transactions drain, or never ends
        when started from the register.
@@ -167,17 +202,22 @@ still to come.
      - Either request is latched. The port leaves reset only when the input
        is low, the register request is clear and the last old entry is
        freed.
-     - ``test-top`` prst_pulse (a 20-cycle pulse) and prst_reg (register
-       request), each followed by reuse of every old tag.
+     - ``test-top`` ``prst_pulse`` (a 20-cycle pulse) and ``prst_reg``
+       (register request), each under traffic and followed by reuse of
+       every old tag. ``test-host`` ``host_port`` cases "pulse of 20
+       cycles, abort" and "register held 600 cycles, drain".
    * - R2-5
      - The Chien search covers 10 positions a cycle, so the corrector takes
        a line only every 8 cycles and one dead device overloads a
        subchannel.
      - high
-     - Two Chien and Forney units take lines in turn, giving one line every
-       4 cycles.
-     - ``test-corr`` saturated phase (accept rate) and the phases at one
-       line every 4 cycles; ``test-top`` throughput_dead.
+     - The Chien search and Forney evaluation cover 20 positions a cycle,
+       so the 80 positions of a line take 4 cycles, and four
+       Berlekamp-Massey units take lines in turn. The corrector accepts one
+       line every 4 cycles.
+     - ``test-corr`` "saturated" (accept rate), and "device" and "degraded"
+       at one line every 4 cycles with the 48-cycle latency limit checked
+       on every line. ``test-top`` ``throughput_dead``.
    * - R3-1
      - A window bit set after the line's lock is released, or seen by the
        check stage only in the cycle of the release, lets a host read parked
@@ -190,7 +230,9 @@ still to come.
      - ``test-sparing``: every unlock checked against the rank state of the
        cycle before, every new window bit checked to belong to a locked
        line, assertions ``a_bit_set_locked`` and ``a_unlock_after_bit``.
-       ``make formal-layout``. ``test-top`` spare_stop and spare_stop_open.
+       ``make formal-layout``. ``test-top`` ``spare_stop``, in which host 0
+       writes, reads and merges lines 40 to 55 around the window until the
+       pass stops, and ``spare_stop_open``.
    * - R3-2
      - A window bitmap that shifts with the watermark loses a bit that is
        set in the cycle the watermark moves.
@@ -208,10 +250,11 @@ still to come.
      - A stopping pass issues nothing more, waits until every issued line
        has completed, sets the bit of each late OKAY and only then releases
        its locks, marks the rank stopped and raises ``HF_EV_SPARE_STOP``.
-     - ``test-sparing`` (stop with a full window, stop among random errors,
-       random stop): late OKAY completions required, the stop event checked
-       to find no open sequence and no lock. ``test-top`` spare_stop and
-       spare_stop_open.
+     - ``test-sparing`` "stop with a full window", "stop among random
+       errors" and "random stop": late OKAY completions required, the stop event checked
+       to find no open sequence and no lock. ``test-top`` ``spare_stop`` and
+       ``spare_stop_open``, which holds write-backs open at the stop and
+       answers them late.
    * - R3-4
      - A restart that issues the published lines again, or starts beyond
        them, lets the watermark overtake the engine or reuses a slot while
@@ -221,9 +264,9 @@ still to come.
        completed lines with no lock or context and are not issued again,
        the other window lines are issued again, then the lines after the
        window.
-     - ``test-sparing`` (restart over published lines, restart after a
-       random stop): no request for a stored spared line, issue count
-       checked. ``test-top`` spare_restart_slow.
+     - ``test-sparing`` "restart over published lines" and "restart after a
+       random stop": no request for a stored spared line, issue count
+       checked. ``test-top`` ``spare_restart_slow``.
    * - R3-5
      - Software cannot tell which lines above the watermark are spared, so
        it cannot read a stopped rank's layout or lower ``SPARE_LIMIT``
@@ -233,7 +276,8 @@ still to come.
        stable while the rank is not running, and :doc:`interface` gives
        the layout rule with the window, published lines above a lowered
        limit included.
-     - ``test-sparing`` (restart after lowering the limit): the watermark
+     - ``test-sparing`` "restart after lowering the limit": the watermark
        ends at the limit plus one and the bits above it stay set and
-       stable. ``test-regs`` for the field. ``test-top`` spare_stop and
-       spare_restart_slow read the field.
+       stable. ``test-regs`` ``test_status`` for the field. ``test-top``
+       ``spare_stop`` and ``spare_restart_slow`` read the field, and
+       ``spare_stop`` reads the whole range back against the model.
