@@ -171,8 +171,8 @@ exists with ``scripts/check_review_tests.py``.
        when its data is in the slot. The context stays allocated until its
        response leaves.
      - ``test-sched`` "withhold". ``test-top`` ``withhold`` and
-       ``ext_reassign_r21``, in which host 1 reads host 0's former lines
-       after a release while host 0 withholds. ``make model``
+       ``ext_reassign_r21``, in which host 1 reads and writes host 0's
+       former lines after a release while host 0 withholds. ``make model``
        ``hf_pipeline.m``.
    * - R2-2
      - A one-bit generation wraps after two timeouts, and a stale read in
@@ -281,3 +281,10 @@ exists with ``scripts/check_review_tests.py``.
        stable. ``test-regs`` ``test_status`` for the field. ``test-top``
        ``spare_stop`` and ``spare_restart_slow`` read the field, and
        ``spare_stop`` reads the whole range back against the model.
+
+One proposed fix was not taken. A reviewer suggested solving a failed
+device's eight erasures with a constant map per device in the check stage.
+The corrector takes a line every 4 cycles and the return path never holds R,
+so one dead device in one rank of four is absorbed at full load, and the
+spared layout restores the fast path. The erasure work therefore stays in
+the corrector.
