@@ -75,22 +75,36 @@ type parameters ``req_t`` and ``rsp_t`` of ``hf_pmc_top``, by default
 Signals
 ~~~~~~~
 
-=========================== === =================================================
-Signal                      Dir Meaning
-=========================== === =================================================
-``host_req_valid_i[h]``     in  Request beat valid
-``host_req_i[h]``           in  Request (``req_t``)
-``host_req_credit_o[h]``    out One request credit returned to the host per pulse
-``host_rsp_valid_o[h]``     out Response beat valid
-``host_rsp_o[h]``           out Response (``rsp_t``)
-``host_rsp_credit_i[h]``    in  One response credit given to the block per pulse
-``host_fatal_o[h]``         out The port is in the fatal state
-``host_port_rst_i[h]``      in  Port reset request
-``host_port_rst_done_o[h]`` out Port reset has retired every old transaction
-=========================== === =================================================
+Every host signal is a vector with one element per port, and ``[h]`` names
+the element of host ``h``. The structs are packed, so ``host_req_i`` and
+``host_rsp_o`` are packed arrays of ``NumHosts`` structs.
+
+=========================== === ===== =============================================
+Signal                      Dir Width Meaning
+=========================== === ===== =============================================
+``host_req_valid_i[h]``     in  1     Request beat valid
+``host_req_i[h]``           in  628   Request (``req_t``)
+``host_req_credit_o[h]``    out 1     One request credit returned to the host per
+                                      pulse
+``host_rsp_valid_o[h]``     out 1     Response beat valid
+``host_rsp_o[h]``           out 525   Response (``rsp_t``)
+``host_rsp_credit_i[h]``    in  1     One response credit given to the block per
+                                      pulse
+``host_fatal_o[h]``         out 1     The port is in the fatal state
+``host_port_rst_i[h]``      in  1     Port reset request
+``host_port_rst_done_o[h]`` out 1     Port reset has retired every old transaction
+=========================== === ===== =============================================
+
+Both directions are pushed without a ready. The block never refuses a request
+beat that carries a credit and passes the checks below, and the host must take
+every response beat in the cycle it is valid. The widths are those of the
+default structs.
 
 Request fields
 ~~~~~~~~~~~~~~
+
+The fields of this table and the next are listed from the most significant
+end of the packed struct.
 
 ========== ===== =============================================================
 Field      Bits  Meaning
@@ -150,6 +164,18 @@ and may hold back as many as it likes. The block holds at most
 grants no response credits receives no responses, and its requests time out
 in turn, but it slows no other host.
 
+Both counts take effect one cycle late:
+
+* A request credit pulsed in cycle ``c`` can be spent by a request beat from
+  cycle ``c + 1``. A beat in cycle ``c`` that needs it is a protocol error.
+* A response credit given in cycle ``c`` can pay for a response that appears
+  at the port from cycle ``c + 2``.
+* The block stops counting a response credit in the cycle its response
+  appears, so you may give a credit in that same cycle without exceeding
+  ``RspCreditMax``.
+* A tag is free from the cycle in which its response appears, and a request
+  beat in that cycle may reuse it.
+
 Protocol errors and the fatal state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -182,6 +208,25 @@ response with ``HF_ST_TIMEOUT``, and its tag becomes free. A late response
 to the old request is never delivered. A timed-out write may or may not have
 reached memory, and you must not rely on either. A timed-out read has no
 effect.
+
+The port counts ticks with one free-running prescaler and stamps each request
+with the tick count when it is accepted. A port checks one tag per cycle, so
+every tag is checked once in 256 cycles. A request is therefore timed out no
+earlier than (``timeout_ticks`` - 1) x ``timeout_prescale`` cycles after it was
+accepted and at most 256 cycles after its age has reached ``timeout_ticks``
+ticks. Its response then waits for a response credit like any other. A
+``timeout_prescale`` of 0 counts as 1, and a ``timeout_ticks`` of 0 turns the
+timeout off.
+
+A commit of new timeout settings applies at once to the requests already
+outstanding. Their ages are kept in ticks, so a new ``timeout_ticks`` is
+compared with the ticks that have passed since each was accepted, and a new
+``timeout_prescale`` changes only the length of the ticks still to come.
+
+The age is held modulo 2\ :sup:`16` ticks. If ``timeout_prescale`` is below
+256, keep ``timeout_ticks`` at or below 65,536 - ceil(256 /
+``timeout_prescale``), because a larger value can let the age wrap between two
+checks of a tag, and the request is then never timed out.
 
 Port reset
 ~~~~~~~~~~
