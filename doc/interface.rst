@@ -477,7 +477,8 @@ A host request meets a sparing line       Waits until the line's write-back
                                           completion left (see Sparing)
 ========================================= ===================================
 
-A line is correctable when the decoder of :doc:`ecc` decodes it: up to 8
+A line is correctable when the decoder of the error correction code
+specification (Failure rules and results) decodes it: up to 8
 wrong symbols anywhere in a rank without a failed device, which covers every
 pattern on one x4 device, and with a failed device up to 4 wrong symbols
 besides that device. Any other line is returned with ``poison``, never with a
@@ -489,24 +490,65 @@ Subchannel ports
 ----------------
 
 Each subchannel port is an AXI4 manager with 512-bit data and a 128-bit
-WUSER and RUSER field. The structs are ``hf_axi_ax_t`` (AW and AR),
-``hf_axi_w_t``, ``hf_axi_b_t`` and ``hf_axi_r_t`` in ``hf_pkg``.
+WUSER and RUSER field. Every signal is a vector with one element per
+subchannel, and ``[s]`` names the element of subchannel ``s``.
 
-=============== ===========================================================
-Field           Use
-=============== ===========================================================
-AWID, ARID      8 bits. ARID is a read context (0 to 127), AWID a write
-                context (0 to 63). IDs are reused only after their response.
-                The ranges of each kind of command are given below.
-AWADDR, ARADDR  38 bits, the subchannel line address times 64
-AxLEN           0 (one beat)
-AxSIZE          6 (64 B)
-AxBURST         INCR
-WSTRB           All ones
-WLAST           1
-WUSER, RUSER    The 16 check bytes, check byte ``j`` in bits ``8j+7`` to ``8j``
-BRESP, RRESP    OKAY, or an error as described above
-=============== ===========================================================
+========================== === ===== ==========================
+Signal                     Dir Width Meaning
+========================== === ===== ==========================
+``axi_aw_valid_o[s]``      out 1     AWVALID
+``axi_aw_o[s]``            out 59    AW payload (``hf_axi_ax_t``)
+``axi_aw_ready_i[s]``      in  1     AWREADY
+``axi_w_valid_o[s]``       out 1     WVALID
+``axi_w_o[s]``             out 705   W payload (``hf_axi_w_t``)
+``axi_w_ready_i[s]``       in  1     WREADY
+``axi_b_valid_i[s]``       in  1     BVALID
+``axi_b_i[s]``             in  10    B payload (``hf_axi_b_t``)
+``axi_b_ready_o[s]``       out 1     BREADY
+``axi_ar_valid_o[s]``      out 1     ARVALID
+``axi_ar_o[s]``            out 59    AR payload (``hf_axi_ax_t``)
+``axi_ar_ready_i[s]``      in  1     ARREADY
+``axi_r_valid_i[s]``       in  1     RVALID
+``axi_r_i[s]``             in  651   R payload (``hf_axi_r_t``)
+``axi_r_ready_o[s]``       out 1     RREADY
+========================== === ===== ==========================
+
+The payload structs are defined in ``hf_pkg``. Their fields are listed here
+from the most significant end.
+
+=========== ========= ===== =====================================================
+Struct      Field     Bits  Use
+=========== ========= ===== =====================================================
+hf_axi_ax_t ``id``    8     AWID or ARID. ARID is a read context (0 to 127),
+                            AWID a write context (0 to 63). An ID is reused
+                            only after its response. The ranges of each kind
+                            of command are given below.
+hf_axi_ax_t ``addr``  38    AWADDR or ARADDR, the subchannel line address
+                            times 64
+hf_axi_ax_t ``len``   8     AxLEN, always 0 (one beat)
+hf_axi_ax_t ``size``  3     AxSIZE, always 6 (64 B)
+hf_axi_ax_t ``burst`` 2     AxBURST, always INCR (1)
+hf_axi_w_t  ``data``  512   WDATA, data byte ``i`` in bits ``8i+7`` to ``8i``
+hf_axi_w_t  ``strb``  64    WSTRB, always all ones
+hf_axi_w_t  ``user``  128   WUSER, check byte ``j`` in bits ``8j+7`` to ``8j``
+hf_axi_w_t  ``last``  1     WLAST, always 1
+hf_axi_b_t  ``id``    8     BID
+hf_axi_b_t  ``resp``  2     BRESP
+hf_axi_r_t  ``id``    8     RID
+hf_axi_r_t  ``data``  512   RDATA, laid out as WDATA
+hf_axi_r_t  ``user``  128   RUSER, laid out as WUSER
+hf_axi_r_t  ``resp``  2     RRESP
+hf_axi_r_t  ``last``  1     RLAST, which must be 1
+=========== ========= ===== =====================================================
+
+AW, W and AR hold their valid and payload stable until ready. The W beat of a
+write is queued together with its AW, but the two channels hand over on their
+own, so a W beat can be taken before, with or after its AW. W beats always
+follow the order of their AWs. The memory must answer with a BID or RID that
+names a command still outstanding on that port, with the upper ID bits zero
+and RLAST set. OKAY (0) is the only success response. Every other BRESP or
+RRESP value, EXOKAY included, is treated as an error with the outcomes given
+under Ordering and outcomes.
 
 The ID of a command tells you which sequence it belongs to. The top
 ``RdCtxRsv`` read contexts and the top ``WrCtxRsv`` write contexts of every
@@ -548,7 +590,8 @@ addressed rank holds codeword bytes ``8d`` to ``8d+7``: devices 0 to 7 the
 data bytes and devices 8 and 9 the check bytes. The rank is
 ``line[31:30]``. A poisoned line is written with its check bytes XORed with
 the poison marking, 16 bytes of ``0x5a``. The code, the remainder and the
-layouts of a failed or spared device are defined in :doc:`ecc`.
+layouts of a failed or spared device are defined in the error correction
+code specification.
 
 Error reporting
 ---------------
