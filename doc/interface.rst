@@ -446,7 +446,18 @@ Requests of one host to one line take effect in the order the host port
 accepted them. A read returns the data of the host's last earlier write to
 that line, merged with any earlier partial writes. Requests of one host to
 different lines, and requests of different hosts, have no order, and
-responses return in any order. Match responses to requests by tag.
+responses return in any order. Match responses to requests by tag. A line is
+one subchannel line, so two host addresses that decode to the same line
+through different windows are the same line.
+
+Requests of two hosts meet on one line only when both hosts have permission
+on its extent. Write permission goes to one owner at a time, so they meet
+only as readers of a shared read-only extent, where no write takes effect,
+or across an extent command. A release ends only after every access that the
+old holders allocated has completed, and until then the extent cannot be
+added or shared again. The accesses of an old holder and of a new holder
+therefore never overlap on memory, and the new holder reads what the old
+holders left (see Extent commands).
 
 ========================================= ===================================
 Case                                      Outcome
@@ -458,15 +469,18 @@ A request meets the release of its extent Served if it took its tracker entry
                                           before the revoke, otherwise
                                           ``HF_ST_PERM_ERR`` with no effect
 Write with ``poison`` set                 Later reads return ``poison``
-Partial write to a poisoned or            The line stays poisoned
-uncorrectable line
+Partial write to a poisoned or            ``HF_ST_OK``, and the line stays
+uncorrectable line                        poisoned
+Partial write whose merge read gets an    ``HF_ST_OK``, and the line is
+AXI read error                            written poisoned
 Full write to a poisoned line             Later reads return the new data
 Read of a line with a correctable error   ``HF_ST_OK`` with the corrected
                                           data, ``poison`` low
 Read of an uncorrectable line             ``HF_ST_OK`` with ``poison``
 AXI read error response                   ``HF_ST_OK`` with ``poison``
-AXI write error response                  ``HF_ST_MEM_ERR``, line contents
-                                          unspecified
+AXI write error response to a write or    ``HF_ST_MEM_ERR`` and an
+to the write-back of a partial write      ``HF_EV_WR_ERR`` event, line
+                                          contents unspecified
 A scrub or sparing pass meets a host      The host write lands before or
 write to the same line                    after the pass's read and
                                           write-back, never between, and is
