@@ -721,42 +721,50 @@ is not searched for, so the list can hold duplicates.
 
 The list holds 256 entries and is cleared only by ``rst_ni``. The entry that
 fills it raises ``HF_EV_POISON_FULL`` once (``info`` is 256). From then on
-``poison_full_o`` (``POISON_STATUS`` bit 16) stays set and new lines are not
+``POISON_STATUS`` bit 16 (full) stays set and new lines are not
 entered, while their events are still raised.
 
 Events
 ~~~~~~
 
-An event record is an ``hf_pkg::hf_event_t``. Fields that a kind does not use
-are zero, and ``dev`` is 15 where no device applies.
+An event record is an ``hf_pkg::hf_event_t`` with the fields ``kind`` (4
+bits), ``subch`` (3), ``rank`` (2), ``dev`` (4), ``hosts`` (8) and ``info``
+(32), placed in ``EVQ_HEAD0`` and ``EVQ_HEAD1`` as the register table gives.
+Fields that a kind does not use are zero unless the table says otherwise.
+Code 14 is reserved and never raised.
 
-===================== ======= ======= =============== ============ =============
-Kind                  subch   rank    dev             hosts        info
-===================== ======= ======= =============== ============ =============
-``HF_EV_CORRECTED``   s       line    most corrected  requester    line address
-                              31:30   symbols [#]_    [#]_
-``HF_EV_UNCORR``      s       line    15              requester    line address
-                              31:30
-``HF_EV_RD_ERR``      s       line    15              requester    line address
-                              31:30
-``HF_EV_WR_ERR``      s       0       0               requester    0
-``HF_EV_FIREWALL``    target  line    1 for a write,  violating    line address
-                              31:30   0 for a read    host
-``HF_EV_DEV_FAILED``  s       r       marked device   0            bucket
-``HF_EV_DEV_REFUSED`` s       r       refused device  0            bucket
-``HF_EV_POISON_FULL`` 0       0       15              0            256
-``HF_EV_SPARE_DONE``  s       r       failed device   0            watermark
-                                                                   reached
-``HF_EV_SPARE_ERR``   s       r       failed device   0            line address
-``HF_EV_SPARE_STOP``  s       r       failed device   0            line given up
-``HF_EV_OVERFLOW``    0       0       0               lost events  group counts
-===================== ======= ======= =============== ============ =============
-
-Events of other units keep the fields that the reporting unit gives them.
+===================== ==== ======= ======= =============== ============ =============
+Kind                  Code subch   rank    dev             hosts        info
+===================== ==== ======= ======= =============== ============ =============
+``HF_EV_CORRECTED``   0    s       line    most corrected  requester    line address
+                                   31:30   symbols [#]_    [#]_
+``HF_EV_UNCORR``      1    s       line    15              requester    line address
+                                   31:30
+``HF_EV_RD_ERR``      2    s       line    15              requester    line address
+                                   31:30
+``HF_EV_WR_ERR``      3    s       0       0               requester    0
+``HF_EV_FIREWALL``    4    target  line    1 for a write,  violating    line address
+                                   31:30   0 for a read    host
+``HF_EV_DEV_FAILED``  5    s       r       marked device   0            bucket
+``HF_EV_DEV_REFUSED`` 6    s       r       refused device  0            bucket
+``HF_EV_SPARE_DONE``  7    s       r       failed device   0            watermark
+                                                                        reached
+``HF_EV_SPARE_ERR``   8    s       r       failed device   0            line address
+``HF_EV_EXT_DONE``    9    extent  0       0               released     op and
+                                                           hosts        extent [#]_
+``HF_EV_EXT_ERR``     10   extent  0       0               0            op and
+                                                                        extent
+``HF_EV_EXT_TIMEOUT`` 11   extent  0       0               holders      op and
+                                                                        extent
+``HF_EV_POISON_FULL`` 12   0       0       15              0            256
+``HF_EV_SPARE_STOP``  13   s       r       failed device   0            line given up
+``HF_EV_OVERFLOW``    15   0       0       0               lost events  group counts
+===================== ==== ======= ======= =============== ============ =============
 
 .. [#] The lowest device on a tie, and 15 when no device has a count.
 .. [#] One bit per host, the host of the request for host reads and
    read-modify-writes, zero for patrol and sparing reads.
+.. [#] ``info[17:0]`` is ``{op, 3'b000, extent}`` (see Extent commands).
 
 Every correction record, write error, violation and unit event gives one
 event, with two exceptions. A demand scrub's record raises none, as stated
@@ -772,8 +780,11 @@ Event queue and overflow
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The queue holds 64 records: stored events and overflow records.
-``evq_count_o`` (``EVQ_STATUS``) counts both, and ``evq_overflow_o`` is set
-while an overflow record is at the head. A pop of an empty queue is ignored.
+``EVQ_STATUS[6:0]`` counts both, and ``EVQ_STATUS`` bit 8 is set while an
+overflow record is at the head. You read the head record in ``EVQ_HEAD0``
+(``info``) and ``EVQ_HEAD1`` (the other fields, and bit 31 set while the queue
+is not empty), and remove it by writing 1 to ``EVQ_POP`` bit 0. A pop of an
+empty queue is ignored.
 
 An event is lost when it finds the store full, or when its source's input
 queue is full. The store holds 63 events, or 62 while a closed overflow
@@ -819,27 +830,17 @@ Group Kinds
       every other kind
 ===== ==============================================================
 
-Indirect reads
-~~~~~~~~~~~~~~
+Reading counts and the poison list
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The register block reads counts and poison entries with ``stat_rd_i``,
-``stat_sel_i`` and ``stat_idx_i`` in the APB setup phase, and
-``stat_data_o`` holds the word in the next cycle.
-
-========== ===================== ==============================================
-stat_sel_i Register              Word
-========== ===================== ==============================================
-0          ``DEV_CORR[i]``       ``[15:0]`` corrected symbols
-1          ``DEV_UNCORR[i]``     ``[15:0]`` uncorrectable lines, ``[31:16]``
-                                 bucket
-2          ``POISON_LINE[i]``    line address of entry ``i``
-3          ``POISON_INFO[i]``    ``[2:0]`` subchannel, ``[31]`` valid
-========== ===================== ==============================================
-
-An index past the last device or at or above the poison entry count reads
-zero. A count read returns every update written before the setup cycle. During
-the 320 cycles after ``rst_ni`` in which the counts are cleared, count reads
-return zero, and records wait in the input queues.
+``DEV_CORR``, ``DEV_UNCORR``, ``POISON_LINE`` and ``POISON_INFO`` are kept in
+RAM. The register block starts the RAM read in the APB setup phase and returns
+the word in the access phase, so these registers complete like every other
+register. An entry of the poison list at or above the entry count
+(``POISON_STATUS[8:0]``) reads as zero, valid bit included. A count read
+returns every update made before the setup phase. During the 320 cycles after
+``rst_ni`` in which the counts are cleared, count reads return zero, and
+records wait in the input queues.
 
 Register port
 -------------
