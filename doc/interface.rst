@@ -845,13 +845,29 @@ records wait in the input queues.
 Register port
 -------------
 
-The APB port (``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``,
-``apb_paddr_i``, ``apb_pwdata_i``, ``apb_prdata_o``, ``apb_pready_o``,
-``apb_pslverr_o``) follows APB3 with a 16-bit byte address and 32-bit data on
-``clk_i``. Every access completes in its access phase, so ``apb_pready_o`` is
-high in every access phase. Every register is 32 bits wide at a 4-byte
-aligned offset. The C header ``sw/include/hf_pmc_regs.h`` gives every offset,
-field and reset value below, and software should take them from it.
+The register port follows APB3 with a 16-bit byte address and 32-bit data on
+``clk_i``.
+
+=================== === ===== ===========================================
+Signal              Dir Width Meaning
+=================== === ===== ===========================================
+``apb_psel_i``      in  1     PSEL
+``apb_penable_i``   in  1     PENABLE
+``apb_pwrite_i``    in  1     PWRITE
+``apb_paddr_i``     in  16    PADDR, byte address
+``apb_pwdata_i``    in  32    PWDATA
+``apb_prdata_o``    out 32    PRDATA, valid in the access phase of a read
+``apb_pready_o``    out 1     PREADY, always high
+``apb_pslverr_o``   out 1     PSLVERR, high only in an access phase
+=================== === ===== ===========================================
+
+Every access completes in its access phase, so an access takes exactly two
+cycles and the next setup phase may follow at once. A read returns the value
+the register had in the cycle of its setup phase. A write takes effect at the
+end of its access phase, so a read whose setup phase follows it returns the
+new value. Every register is 32 bits wide at a 4-byte aligned offset. The C
+header ``sw/include/hf_pmc_regs.h`` gives every offset, field and reset value
+below, and software should take them from it.
 
 Access rules
 ~~~~~~~~~~~~
@@ -1342,9 +1358,17 @@ scrubbed.
 Interrupt port
 --------------
 
-The MSI port (``msi_valid_o``, ``msi_data_o``, ``msi_ready_i``) carries one
-message per valid and ready handshake. ``msi_data_o`` is ``msi_data`` as it
-was in the cycle the message was raised, and ``msi_valid_o`` and
+The MSI port carries one message per valid and ready handshake.
+
+================= === ===== ======================================
+Signal            Dir Width Meaning
+================= === ===== ======================================
+``msi_valid_o``   out 1     A message is offered
+``msi_data_o``    out 32    Message data
+``msi_ready_i``   in  1     The message is taken
+================= === ===== ======================================
+
+``msi_data_o`` is ``msi_data`` as it was in the cycle the message was raised, and ``msi_valid_o`` and
 ``msi_data_o`` hold until ``msi_ready_i``, whatever happens to ``msi_en`` in
 the meantime.
 
