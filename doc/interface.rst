@@ -33,8 +33,10 @@ a reset of flops and is described with the host port.
 Configuration
 -------------
 
-Sizes are set at build time by ``hf_pkg::hf_cfg_t``. Two builds ship: the
-default build (``HF_CFG_DEFAULT``) and the minimal build
+Sizes are set at build time by ``hf_pkg::hf_cfg_t``, the parameter ``Cfg``
+of ``hf_pmc_top``. Its default, ``HF_CFG_BUILD``, is the minimal build when
+the macro ``HF_BUILD_MINIMAL`` is defined and the default build otherwise.
+Two builds ship: the default build (``HF_CFG_DEFAULT``) and the minimal build
 (``HF_CFG_MINIMAL``), which leaves out the scrubber, the sparing engine and
 the dynamic extent manager. Both builds have the same ports, and the minimal
 build leaves out the registers of the three units (see Register port).
@@ -243,27 +245,28 @@ cycle in which the input rises the port still runs as usual, and it checks
 and accepts request beats and response credits given in that cycle. Every
 request accepted before ``t`` is an old request.
 
-============================= ==============================================
-Cycle                         Port
-============================= ==============================================
-``t``                         Outputs are still those decided before ``t``.
-                              A request beat or response credit given in
-                              ``t`` is discarded.
-``t + 1`` until the port      No request credit and no response. Request
-leaves                        beats are discarded without protocol checks
-                              and response credits are ignored.
-                              ``host_port_rst_done_o`` is low from
-                              ``t + 1``.
-After the last old            ``host_port_rst_done_o`` rises and stays high
-transaction is retired        until ``t + 1`` of the next port reset.
-The cycle after one in which  The port leaves reset and grants its first
-done is high, the register    fresh request credit, so the credit comes at
-request is low and            least one cycle after done.
-``host_port_rst_i`` was low
-in the cycle before
-After leaving                 One fresh request credit per cycle up to
-                              ``IngressDepth``.
-============================= ==============================================
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cycle
+     - Port
+   * - ``t``
+     - Outputs are still those decided before ``t``. A request beat or
+       response credit given in ``t`` is discarded.
+   * - ``t + 1`` until the port leaves
+     - No request credit and no response. Request beats are discarded
+       without protocol checks and response credits are ignored.
+       ``host_port_rst_done_o`` is low from ``t + 1``.
+   * - After the last old transaction is retired
+     - ``host_port_rst_done_o`` rises and stays high until ``t + 1`` of
+       the next port reset.
+   * - The cycle after one in which done is high, the register request
+       is low and ``host_port_rst_i`` was low in the cycle before
+     - The port leaves reset and grants its first fresh request credit,
+       so the credit comes at least one cycle after done.
+   * - After leaving
+     - One fresh request credit per cycle up to ``IngressDepth``.
 
 Old requests are never answered, neither during the reset nor after it. The
 port steps the generation of every tag at ``t + 1``, so an old response can
@@ -459,37 +462,45 @@ added or shared again. The accesses of an old holder and of a new holder
 therefore never overlap on memory, and the new holder reads what the old
 holders left (see Extent commands).
 
-========================================= ===================================
-Case                                      Outcome
-========================================= ===================================
-Two hosts read a shared read-only line    Both get the stored data
-A host writes a shared read-only line     ``HF_ST_PERM_ERR``, no effect
-A host touches an extent it does not own  ``HF_ST_PERM_ERR``, no effect
-A request meets the release of its extent Served if it took its tracker entry
-                                          before the revoke, otherwise
-                                          ``HF_ST_PERM_ERR`` with no effect
-Write with ``poison`` set                 Later reads return ``poison``
-Partial write to a poisoned or            ``HF_ST_OK``, and the line stays
-uncorrectable line                        poisoned
-Partial write whose merge read gets an    ``HF_ST_OK``, and the line is
-AXI read error                            written poisoned
-Full write to a poisoned line             Later reads return the new data
-Read of a line with a correctable error   ``HF_ST_OK`` with the corrected
-                                          data, ``poison`` low
-Read of an uncorrectable line             ``HF_ST_OK`` with ``poison``
-AXI read error response                   ``HF_ST_OK`` with ``poison``
-AXI write error response to a write or    ``HF_ST_MEM_ERR`` and an
-to the write-back of a partial write      ``HF_EV_WR_ERR`` event, line
-                                          contents unspecified
-A scrub or sparing pass meets a host      The host write lands before or
-write to the same line                    after the pass's read and
-                                          write-back, never between, and is
-                                          never overwritten by older data
-A host request meets a sparing line       Waits until the line's write-back
-                                          has completed. It then reads or
-                                          writes the line in the layout the
-                                          completion left (see Sparing)
-========================================= ===================================
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - Two hosts read a shared read-only line
+     - Both get the stored data
+   * - A host writes a shared read-only line
+     - ``HF_ST_PERM_ERR``, no effect
+   * - A host touches an extent it does not own
+     - ``HF_ST_PERM_ERR``, no effect
+   * - A request meets the release of its extent
+     - Served if it took its tracker entry before the revoke, otherwise
+       ``HF_ST_PERM_ERR`` with no effect
+   * - Write with ``poison`` set
+     - Later reads return ``poison``
+   * - Partial write to a poisoned or uncorrectable line
+     - ``HF_ST_OK``, and the line stays poisoned
+   * - Partial write whose merge read gets an AXI read error
+     - ``HF_ST_OK``, and the line is written poisoned
+   * - Full write to a poisoned line
+     - Later reads return the new data
+   * - Read of a line with a correctable error
+     - ``HF_ST_OK`` with the corrected data, ``poison`` low
+   * - Read of an uncorrectable line
+     - ``HF_ST_OK`` with ``poison``
+   * - AXI read error response
+     - ``HF_ST_OK`` with ``poison``
+   * - AXI write error response to a write or to the write-back of a
+       partial write
+     - ``HF_ST_MEM_ERR`` and an ``HF_EV_WR_ERR`` event, line contents
+       unspecified
+   * - A scrub or sparing pass meets a host write to the same line
+     - The host write lands before or after the pass's read and
+       write-back, never between, and is never overwritten by older data
+   * - A host request meets a sparing line
+     - Waits until the line's write-back has completed. It then reads or
+       writes the line in the layout the completion left (see Sparing)
 
 A line is correctable when the decoder of the error correction code
 specification (Failure rules and results) decodes it: up to 8
@@ -908,6 +919,38 @@ new map, every later one does too. Commit a change of windows only between
 extents a host owns, because a request already decoded by the old map still
 completes on the old line.
 
+The other settings act on work in progress as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Setting
+     - Effect of a commit on work in progress
+   * - ``CLASS_WEIGHT``, QoS class
+     - Used from the next grant of each scheduler
+   * - ``CTX_CAP``
+     - Compared with the contexts each host holds whenever it issues. A
+       lower cap takes no context back.
+   * - ``TIMEOUT_PRESCALE``, ``TIMEOUT_TICKS``
+     - Apply to outstanding requests at once (see Timeouts)
+   * - ``BUCKET_THRESHOLD``, ``LEAK_PERIOD``
+     - See Devices and counts and Failed devices
+   * - ``SCRUB_CTRL``, ``SCRUB_INTERVAL``
+     - See Scrubbing
+   * - ``SPARE_CTRL``, ``SPARE_LIMIT``, ``SPARE_RETRY``
+     - A running rank keeps the limit and retry count it started with
+       (see Sparing)
+   * - ``RELEASE_TIMEOUT``
+     - Compared in every cycle with the cycles that a running release
+       has waited, so it applies to that release at once
+   * - ``MSI_CTRL``, ``MSI_DATA``
+     - See Interrupt port
+   * - ``INJ_*``
+     - See Error injection
+   * - ``HOST_CTRL`` reset and drain
+     - See Port reset
+
 Three active bits change without a commit:
 
 * ``EXT_CMD`` go: a commit with go set starts the extent command with the
@@ -1191,6 +1234,17 @@ marked scrubber, sparing and extent manager.
 Windows 1 to 7 of every host reset to zero. The window fields have the
 meaning given under Address map and extents. ``HOST_CTRL`` bit 8 is the
 register request for a port reset described under Port reset.
+
+Each subchannel scheduler shares its command slot among the hosts whose
+queue head can issue by weighted round robin. The host that wins keeps the
+grant for up to the weight of its QoS class (``CLASS_WEIGHT``) commands in a
+row, where a weight of 0 counts as 1, and the grant then passes to the next
+such host in index order. ``CTX_CAP`` limits the read and write contexts one
+host may hold on one subchannel. A host at its cap issues no further command
+of that kind there until one of its contexts frees, a partial write needing
+both kinds. A cap of 0 keeps the host from issuing that kind at all, and a
+cap above the contexts left for host traffic (``RdCtx`` - ``RdCtxRsv`` and
+``WrCtx`` - ``WrCtxRsv``) acts as that number.
 
 ``CORR_LINES`` and ``UNCORR_LINES`` count the corrector's records of host,
 merge, patrol and sparing reads. Records of demand scrubs and of AXI read
