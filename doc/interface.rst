@@ -1266,6 +1266,16 @@ matched. The write completes normally, and later reads of the line see the
 error. A device number from 10 to 15 matches no write. With once set, only
 the first matching write after the commit is changed.
 
+A write is matched in the cycle it is encoded, which comes after the
+scheduler has issued it and before its AW and W are offered at the port. A
+commit therefore never changes a write whose AW was offered before the end of
+the commit's access phase. A write offered after the commit may have been
+encoded before it and may or may not be changed, so compare its W beat with
+the encoding of its data to tell. The same holds for a commit that clears the
+enable. With once set, the write that is changed is the first in AW order on
+that subchannel among those encoded after the commit, and ``INJ_STATUS``
+reads 1 from the cycle after it was encoded.
+
 Reset and the register port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1318,6 +1328,10 @@ that rewrite, as a poisoned line, and later scrubs of it write nothing. Read
 and write-back hold the line lock, so a host write to the same line lands
 before or after the whole scrub, never between, and is never overwritten by
 the scrub's older data.
+
+A scrub write-back answered with an AXI error is counted in ``SCRUB_ERR``,
+raises no event and is not retried, and the contents of its line are then
+unspecified.
 
 Sparing
 ~~~~~~~
