@@ -199,7 +199,8 @@ chosen in the cycle of the error can still leave in the first cycle of
 reset does (see below), but keeps every tag busy and answers none of them.
 Only a port reset leaves the fatal state. ``host_fatal_o`` falls in cycle
 ``t + 1`` of that reset, and the reset then runs as described below. The
-other ports keep running.
+other ports keep running. The fatal state raises no event, and software sees
+it in ``HOST_STATUS`` bit 0.
 
 Timeouts
 ~~~~~~~~
@@ -326,7 +327,8 @@ and ``w`` equal to log2 of the way count:
 * the subchannel line address is ``((O >> (g + w)) << g) + O[g-1:0] +
   local_base * 2^22``.
 
-A miss returns ``HF_ST_DECODE_ERR``.
+A miss, or a hit whose subchannel is at or above ``NumSubch``, returns
+``HF_ST_DECODE_ERR`` and raises no event.
 
 The default map gives host ``h`` one window: base 0, 256 GB, 8 ways at
 4 KB from subchannel 0, local extent base ``h * 128``. Its static partition
