@@ -33,8 +33,10 @@ a reset of flops and is described with the host port.
 Configuration
 -------------
 
-Sizes are set at build time by ``hf_pkg::hf_cfg_t``. Two builds ship: the
-default build (``HF_CFG_DEFAULT``) and the minimal build
+Sizes are set at build time by ``hf_pkg::hf_cfg_t``, the parameter ``Cfg``
+of ``hf_pmc_top``. Its default, ``HF_CFG_BUILD``, is the minimal build when
+the macro ``HF_BUILD_MINIMAL`` is defined and the default build otherwise.
+Two builds ship: the default build (``HF_CFG_DEFAULT``) and the minimal build
 (``HF_CFG_MINIMAL``), which leaves out the scrubber, the sparing engine and
 the dynamic extent manager. Both builds have the same ports, and the minimal
 build leaves out the registers of the three units (see Register port).
@@ -75,22 +77,36 @@ type parameters ``req_t`` and ``rsp_t`` of ``hf_pmc_top``, by default
 Signals
 ~~~~~~~
 
-=========================== === =================================================
-Signal                      Dir Meaning
-=========================== === =================================================
-``host_req_valid_i[h]``     in  Request beat valid
-``host_req_i[h]``           in  Request (``req_t``)
-``host_req_credit_o[h]``    out One request credit returned to the host per pulse
-``host_rsp_valid_o[h]``     out Response beat valid
-``host_rsp_o[h]``           out Response (``rsp_t``)
-``host_rsp_credit_i[h]``    in  One response credit given to the block per pulse
-``host_fatal_o[h]``         out The port is in the fatal state
-``host_port_rst_i[h]``      in  Port reset request
-``host_port_rst_done_o[h]`` out Port reset has retired every old transaction
-=========================== === =================================================
+Every host signal is a vector with one element per port, and ``[h]`` names
+the element of host ``h``. The structs are packed, so ``host_req_i`` and
+``host_rsp_o`` are packed arrays of ``NumHosts`` structs.
+
+=========================== === ===== =============================================
+Signal                      Dir Width Meaning
+=========================== === ===== =============================================
+``host_req_valid_i[h]``     in  1     Request beat valid
+``host_req_i[h]``           in  628   Request (``req_t``)
+``host_req_credit_o[h]``    out 1     One request credit returned to the host per
+                                      pulse
+``host_rsp_valid_o[h]``     out 1     Response beat valid
+``host_rsp_o[h]``           out 525   Response (``rsp_t``)
+``host_rsp_credit_i[h]``    in  1     One response credit given to the block per
+                                      pulse
+``host_fatal_o[h]``         out 1     The port is in the fatal state
+``host_port_rst_i[h]``      in  1     Port reset request
+``host_port_rst_done_o[h]`` out 1     Port reset has retired every old transaction
+=========================== === ===== =============================================
+
+Both directions are pushed without a ready. The block never refuses a request
+beat that carries a credit and passes the checks below, and the host must take
+every response beat in the cycle it is valid. The widths are those of the
+default structs.
 
 Request fields
 ~~~~~~~~~~~~~~
+
+The fields of this table and the next are listed from the most significant
+end of the packed struct.
 
 ========== ===== =============================================================
 Field      Bits  Meaning
@@ -150,6 +166,18 @@ and may hold back as many as it likes. The block holds at most
 grants no response credits receives no responses, and its requests time out
 in turn, but it slows no other host.
 
+Both counts take effect one cycle late:
+
+* A request credit pulsed in cycle ``c`` can be spent by a request beat from
+  cycle ``c + 1``. A beat in cycle ``c`` that needs it is a protocol error.
+* A response credit given in cycle ``c`` can pay for a response that appears
+  at the port from cycle ``c + 2``.
+* The block stops counting a response credit in the cycle its response
+  appears, so you may give a credit in that same cycle without exceeding
+  ``RspCreditMax``.
+* A tag is free from the cycle in which its response appears, and a request
+  beat in that cycle may reuse it.
+
 Protocol errors and the fatal state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -171,7 +199,8 @@ chosen in the cycle of the error can still leave in the first cycle of
 reset does (see below), but keeps every tag busy and answers none of them.
 Only a port reset leaves the fatal state. ``host_fatal_o`` falls in cycle
 ``t + 1`` of that reset, and the reset then runs as described below. The
-other ports keep running.
+other ports keep running. The fatal state raises no event, and software sees
+it in ``HOST_STATUS`` bit 0.
 
 Timeouts
 ~~~~~~~~
@@ -182,6 +211,25 @@ response with ``HF_ST_TIMEOUT``, and its tag becomes free. A late response
 to the old request is never delivered. A timed-out write may or may not have
 reached memory, and you must not rely on either. A timed-out read has no
 effect.
+
+The port counts ticks with one free-running prescaler and stamps each request
+with the tick count when it is accepted. A port checks one tag per cycle, so
+every tag is checked once in 256 cycles. A request is therefore timed out no
+earlier than (``timeout_ticks`` - 1) x ``timeout_prescale`` cycles after it was
+accepted and at most 256 cycles after its age has reached ``timeout_ticks``
+ticks. Its response then waits for a response credit like any other. A
+``timeout_prescale`` of 0 counts as 1, and a ``timeout_ticks`` of 0 turns the
+timeout off.
+
+A commit of new timeout settings applies at once to the requests already
+outstanding. Their ages are kept in ticks, so a new ``timeout_ticks`` is
+compared with the ticks that have passed since each was accepted, and a new
+``timeout_prescale`` changes only the length of the ticks still to come.
+
+The age is held modulo 2\ :sup:`16` ticks. If ``timeout_prescale`` is below
+256, keep ``timeout_ticks`` at or below 65,536 - ceil(256 /
+``timeout_prescale``), because a larger value can let the age wrap between two
+checks of a tag, and the request is then never timed out.
 
 Port reset
 ~~~~~~~~~~
@@ -198,27 +246,28 @@ cycle in which the input rises the port still runs as usual, and it checks
 and accepts request beats and response credits given in that cycle. Every
 request accepted before ``t`` is an old request.
 
-============================= ==============================================
-Cycle                         Port
-============================= ==============================================
-``t``                         Outputs are still those decided before ``t``.
-                              A request beat or response credit given in
-                              ``t`` is discarded.
-``t + 1`` until the port      No request credit and no response. Request
-leaves                        beats are discarded without protocol checks
-                              and response credits are ignored.
-                              ``host_port_rst_done_o`` is low from
-                              ``t + 1``.
-After the last old            ``host_port_rst_done_o`` rises and stays high
-transaction is retired        until ``t + 1`` of the next port reset.
-The cycle after one in which  The port leaves reset and grants its first
-done is high, the register    fresh request credit, so the credit comes at
-request is low and            least one cycle after done.
-``host_port_rst_i`` was low
-in the cycle before
-After leaving                 One fresh request credit per cycle up to
-                              ``IngressDepth``.
-============================= ==============================================
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cycle
+     - Port
+   * - ``t``
+     - Outputs are still those decided before ``t``. A request beat or
+       response credit given in ``t`` is discarded.
+   * - ``t + 1`` until the port leaves
+     - No request credit and no response. Request beats are discarded
+       without protocol checks and response credits are ignored.
+       ``host_port_rst_done_o`` is low from ``t + 1``.
+   * - After the last old transaction is retired
+     - ``host_port_rst_done_o`` rises and stays high until ``t + 1`` of
+       the next port reset.
+   * - The cycle after one in which done is high, the register request
+       is low and ``host_port_rst_i`` was low in the cycle before
+     - The port leaves reset and grants its first fresh request credit,
+       so the credit comes at least one cycle after done.
+   * - After leaving
+     - One fresh request credit per cycle up to ``IngressDepth``.
 
 Old requests are never answered, neither during the reset nor after it. The
 port steps the generation of every tag at ``t + 1``, so an old response can
@@ -278,7 +327,8 @@ and ``w`` equal to log2 of the way count:
 * the subchannel line address is ``((O >> (g + w)) << g) + O[g-1:0] +
   local_base * 2^22``.
 
-A miss returns ``HF_ST_DECODE_ERR``.
+A miss, or a hit whose subchannel is at or above ``NumSubch``, returns
+``HF_ST_DECODE_ERR`` and raises no event.
 
 The default map gives host ``h`` one window: base 0, 256 GB, 8 ways at
 4 KB from subchannel 0, local extent base ``h * 128``. Its static partition
@@ -401,38 +451,61 @@ Requests of one host to one line take effect in the order the host port
 accepted them. A read returns the data of the host's last earlier write to
 that line, merged with any earlier partial writes. Requests of one host to
 different lines, and requests of different hosts, have no order, and
-responses return in any order. Match responses to requests by tag.
+responses return in any order. Match responses to requests by tag. A line is
+one subchannel line, so two host addresses that decode to the same line
+through different windows are the same line.
 
-========================================= ===================================
-Case                                      Outcome
-========================================= ===================================
-Two hosts read a shared read-only line    Both get the stored data
-A host writes a shared read-only line     ``HF_ST_PERM_ERR``, no effect
-A host touches an extent it does not own  ``HF_ST_PERM_ERR``, no effect
-A request meets the release of its extent Served if it took its tracker entry
-                                          before the revoke, otherwise
-                                          ``HF_ST_PERM_ERR`` with no effect
-Write with ``poison`` set                 Later reads return ``poison``
-Partial write to a poisoned or            The line stays poisoned
-uncorrectable line
-Full write to a poisoned line             Later reads return the new data
-Read of a line with a correctable error   ``HF_ST_OK`` with the corrected
-                                          data, ``poison`` low
-Read of an uncorrectable line             ``HF_ST_OK`` with ``poison``
-AXI read error response                   ``HF_ST_OK`` with ``poison``
-AXI write error response                  ``HF_ST_MEM_ERR``, line contents
-                                          unspecified
-A scrub or sparing pass meets a host      The host write lands before or
-write to the same line                    after the pass's read and
-                                          write-back, never between, and is
-                                          never overwritten by older data
-A host request meets a sparing line       Waits until the line's write-back
-                                          has completed. It then reads or
-                                          writes the line in the layout the
-                                          completion left (see Sparing)
-========================================= ===================================
+Requests of two hosts meet on one line only when both hosts have permission
+on its extent. Write permission goes to one owner at a time, so they meet
+only as readers of a shared read-only extent, where no write takes effect,
+or across an extent command. A release ends only after every access that the
+old holders allocated has completed, and until then the extent cannot be
+added or shared again. The accesses of an old holder and of a new holder
+therefore never overlap on memory, and the new holder reads what the old
+holders left (see Extent commands).
 
-A line is correctable when the decoder of :doc:`ecc` decodes it: up to 8
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - Two hosts read a shared read-only line
+     - Both get the stored data
+   * - A host writes a shared read-only line
+     - ``HF_ST_PERM_ERR``, no effect
+   * - A host touches an extent it does not own
+     - ``HF_ST_PERM_ERR``, no effect
+   * - A request meets the release of its extent
+     - Served if it took its tracker entry before the revoke, otherwise
+       ``HF_ST_PERM_ERR`` with no effect
+   * - Write with ``poison`` set
+     - Later reads return ``poison``
+   * - Partial write to a poisoned or uncorrectable line
+     - ``HF_ST_OK``, and the line stays poisoned
+   * - Partial write whose merge read gets an AXI read error
+     - ``HF_ST_OK``, and the line is written poisoned
+   * - Full write to a poisoned line
+     - Later reads return the new data
+   * - Read of a line with a correctable error
+     - ``HF_ST_OK`` with the corrected data, ``poison`` low
+   * - Read of an uncorrectable line
+     - ``HF_ST_OK`` with ``poison``
+   * - AXI read error response
+     - ``HF_ST_OK`` with ``poison``
+   * - AXI write error response to a write or to the write-back of a
+       partial write
+     - ``HF_ST_MEM_ERR`` and an ``HF_EV_WR_ERR`` event, line contents
+       unspecified
+   * - A scrub or sparing pass meets a host write to the same line
+     - The host write lands before or after the pass's read and
+       write-back, never between, and is never overwritten by older data
+   * - A host request meets a sparing line
+     - Waits until the line's write-back has completed. It then reads or
+       writes the line in the layout the completion left (see Sparing)
+
+A line is correctable when the decoder of the error correction code
+specification (Failure rules and results) decodes it: up to 8
 wrong symbols anywhere in a rank without a failed device, which covers every
 pattern on one x4 device, and with a failed device up to 4 wrong symbols
 besides that device. Any other line is returned with ``poison``, never with a
@@ -444,24 +517,65 @@ Subchannel ports
 ----------------
 
 Each subchannel port is an AXI4 manager with 512-bit data and a 128-bit
-WUSER and RUSER field. The structs are ``hf_axi_ax_t`` (AW and AR),
-``hf_axi_w_t``, ``hf_axi_b_t`` and ``hf_axi_r_t`` in ``hf_pkg``.
+WUSER and RUSER field. Every signal is a vector with one element per
+subchannel, and ``[s]`` names the element of subchannel ``s``.
 
-=============== ===========================================================
-Field           Use
-=============== ===========================================================
-AWID, ARID      8 bits. ARID is a read context (0 to 127), AWID a write
-                context (0 to 63). IDs are reused only after their response.
-                The ranges of each kind of command are given below.
-AWADDR, ARADDR  38 bits, the subchannel line address times 64
-AxLEN           0 (one beat)
-AxSIZE          6 (64 B)
-AxBURST         INCR
-WSTRB           All ones
-WLAST           1
-WUSER, RUSER    The 16 check bytes, check byte ``j`` in bits ``8j+7`` to ``8j``
-BRESP, RRESP    OKAY, or an error as described above
-=============== ===========================================================
+========================== === ===== ==========================
+Signal                     Dir Width Meaning
+========================== === ===== ==========================
+``axi_aw_valid_o[s]``      out 1     AWVALID
+``axi_aw_o[s]``            out 59    AW payload (``hf_axi_ax_t``)
+``axi_aw_ready_i[s]``      in  1     AWREADY
+``axi_w_valid_o[s]``       out 1     WVALID
+``axi_w_o[s]``             out 705   W payload (``hf_axi_w_t``)
+``axi_w_ready_i[s]``       in  1     WREADY
+``axi_b_valid_i[s]``       in  1     BVALID
+``axi_b_i[s]``             in  10    B payload (``hf_axi_b_t``)
+``axi_b_ready_o[s]``       out 1     BREADY
+``axi_ar_valid_o[s]``      out 1     ARVALID
+``axi_ar_o[s]``            out 59    AR payload (``hf_axi_ax_t``)
+``axi_ar_ready_i[s]``      in  1     ARREADY
+``axi_r_valid_i[s]``       in  1     RVALID
+``axi_r_i[s]``             in  651   R payload (``hf_axi_r_t``)
+``axi_r_ready_o[s]``       out 1     RREADY
+========================== === ===== ==========================
+
+The payload structs are defined in ``hf_pkg``. Their fields are listed here
+from the most significant end.
+
+=========== ========= ===== =====================================================
+Struct      Field     Bits  Use
+=========== ========= ===== =====================================================
+hf_axi_ax_t ``id``    8     AWID or ARID. ARID is a read context (0 to 127),
+                            AWID a write context (0 to 63). An ID is reused
+                            only after its response. The ranges of each kind
+                            of command are given below.
+hf_axi_ax_t ``addr``  38    AWADDR or ARADDR, the subchannel line address
+                            times 64
+hf_axi_ax_t ``len``   8     AxLEN, always 0 (one beat)
+hf_axi_ax_t ``size``  3     AxSIZE, always 6 (64 B)
+hf_axi_ax_t ``burst`` 2     AxBURST, always INCR (1)
+hf_axi_w_t  ``data``  512   WDATA, data byte ``i`` in bits ``8i+7`` to ``8i``
+hf_axi_w_t  ``strb``  64    WSTRB, always all ones
+hf_axi_w_t  ``user``  128   WUSER, check byte ``j`` in bits ``8j+7`` to ``8j``
+hf_axi_w_t  ``last``  1     WLAST, always 1
+hf_axi_b_t  ``id``    8     BID
+hf_axi_b_t  ``resp``  2     BRESP
+hf_axi_r_t  ``id``    8     RID
+hf_axi_r_t  ``data``  512   RDATA, laid out as WDATA
+hf_axi_r_t  ``user``  128   RUSER, laid out as WUSER
+hf_axi_r_t  ``resp``  2     RRESP
+hf_axi_r_t  ``last``  1     RLAST, which must be 1
+=========== ========= ===== =====================================================
+
+AW, W and AR hold their valid and payload stable until ready. The W beat of a
+write is queued together with its AW, but the two channels hand over on their
+own, so a W beat can be taken before, with or after its AW. W beats always
+follow the order of their AWs. The memory must answer with a BID or RID that
+names a command still outstanding on that port, with the upper ID bits zero
+and RLAST set. OKAY (0) is the only success response. Every other BRESP or
+RRESP value, EXOKAY included, is treated as an error with the outcomes given
+under Ordering and outcomes.
 
 The ID of a command tells you which sequence it belongs to. The top
 ``RdCtxRsv`` read contexts and the top ``WrCtxRsv`` write contexts of every
@@ -503,7 +617,8 @@ addressed rank holds codeword bytes ``8d`` to ``8d+7``: devices 0 to 7 the
 data bytes and devices 8 and 9 the check bytes. The rank is
 ``line[31:30]``. A poisoned line is written with its check bytes XORed with
 the poison marking, 16 bytes of ``0x5a``. The code, the remainder and the
-layouts of a failed or spared device are defined in :doc:`ecc`.
+layouts of a failed or spared device are defined in the error correction
+code specification.
 
 Error reporting
 ---------------
@@ -619,42 +734,50 @@ is not searched for, so the list can hold duplicates.
 
 The list holds 256 entries and is cleared only by ``rst_ni``. The entry that
 fills it raises ``HF_EV_POISON_FULL`` once (``info`` is 256). From then on
-``poison_full_o`` (``POISON_STATUS`` bit 16) stays set and new lines are not
+``POISON_STATUS`` bit 16 (full) stays set and new lines are not
 entered, while their events are still raised.
 
 Events
 ~~~~~~
 
-An event record is an ``hf_pkg::hf_event_t``. Fields that a kind does not use
-are zero, and ``dev`` is 15 where no device applies.
+An event record is an ``hf_pkg::hf_event_t`` with the fields ``kind`` (4
+bits), ``subch`` (3), ``rank`` (2), ``dev`` (4), ``hosts`` (8) and ``info``
+(32), placed in ``EVQ_HEAD0`` and ``EVQ_HEAD1`` as the register table gives.
+Fields that a kind does not use are zero unless the table says otherwise.
+Code 14 is reserved and never raised.
 
-===================== ======= ======= =============== ============ =============
-Kind                  subch   rank    dev             hosts        info
-===================== ======= ======= =============== ============ =============
-``HF_EV_CORRECTED``   s       line    most corrected  requester    line address
-                              31:30   symbols [#]_    [#]_
-``HF_EV_UNCORR``      s       line    15              requester    line address
-                              31:30
-``HF_EV_RD_ERR``      s       line    15              requester    line address
-                              31:30
-``HF_EV_WR_ERR``      s       0       0               requester    0
-``HF_EV_FIREWALL``    target  line    1 for a write,  violating    line address
-                              31:30   0 for a read    host
-``HF_EV_DEV_FAILED``  s       r       marked device   0            bucket
-``HF_EV_DEV_REFUSED`` s       r       refused device  0            bucket
-``HF_EV_POISON_FULL`` 0       0       15              0            256
-``HF_EV_SPARE_DONE``  s       r       failed device   0            watermark
-                                                                   reached
-``HF_EV_SPARE_ERR``   s       r       failed device   0            line address
-``HF_EV_SPARE_STOP``  s       r       failed device   0            line given up
-``HF_EV_OVERFLOW``    0       0       0               lost events  group counts
-===================== ======= ======= =============== ============ =============
-
-Events of other units keep the fields that the reporting unit gives them.
+===================== ==== ======= ======= =============== ============ =============
+Kind                  Code subch   rank    dev             hosts        info
+===================== ==== ======= ======= =============== ============ =============
+``HF_EV_CORRECTED``   0    s       line    most corrected  requester    line address
+                                   31:30   symbols [#]_    [#]_
+``HF_EV_UNCORR``      1    s       line    15              requester    line address
+                                   31:30
+``HF_EV_RD_ERR``      2    s       line    15              requester    line address
+                                   31:30
+``HF_EV_WR_ERR``      3    s       0       0               requester    0
+``HF_EV_FIREWALL``    4    target  line    1 for a write,  violating    line address
+                                   31:30   0 for a read    host
+``HF_EV_DEV_FAILED``  5    s       r       marked device   0            bucket
+``HF_EV_DEV_REFUSED`` 6    s       r       refused device  0            bucket
+``HF_EV_SPARE_DONE``  7    s       r       failed device   0            watermark
+                                                                        reached
+``HF_EV_SPARE_ERR``   8    s       r       failed device   0            line address
+``HF_EV_EXT_DONE``    9    extent  0       0               released     op and
+                                                           hosts        extent [#]_
+``HF_EV_EXT_ERR``     10   extent  0       0               0            op and
+                                                                        extent
+``HF_EV_EXT_TIMEOUT`` 11   extent  0       0               holders      op and
+                                                                        extent
+``HF_EV_POISON_FULL`` 12   0       0       15              0            256
+``HF_EV_SPARE_STOP``  13   s       r       failed device   0            line given up
+``HF_EV_OVERFLOW``    15   0       0       0               lost events  group counts
+===================== ==== ======= ======= =============== ============ =============
 
 .. [#] The lowest device on a tie, and 15 when no device has a count.
 .. [#] One bit per host, the host of the request for host reads and
    read-modify-writes, zero for patrol and sparing reads.
+.. [#] ``info[17:0]`` is ``{op, 3'b000, extent}`` (see Extent commands).
 
 Every correction record, write error, violation and unit event gives one
 event, with two exceptions. A demand scrub's record raises none, as stated
@@ -670,8 +793,11 @@ Event queue and overflow
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The queue holds 64 records: stored events and overflow records.
-``evq_count_o`` (``EVQ_STATUS``) counts both, and ``evq_overflow_o`` is set
-while an overflow record is at the head. A pop of an empty queue is ignored.
+``EVQ_STATUS[6:0]`` counts both, and ``EVQ_STATUS`` bit 8 is set while an
+overflow record is at the head. You read the head record in ``EVQ_HEAD0``
+(``info``) and ``EVQ_HEAD1`` (the other fields, and bit 31 set while the queue
+is not empty), and remove it by writing 1 to ``EVQ_POP`` bit 0. A pop of an
+empty queue is ignored.
 
 An event is lost when it finds the store full, or when its source's input
 queue is full. The store holds 63 events, or 62 while a closed overflow
@@ -717,38 +843,44 @@ Group Kinds
       every other kind
 ===== ==============================================================
 
-Indirect reads
-~~~~~~~~~~~~~~
+Reading counts and the poison list
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The register block reads counts and poison entries with ``stat_rd_i``,
-``stat_sel_i`` and ``stat_idx_i`` in the APB setup phase, and
-``stat_data_o`` holds the word in the next cycle.
-
-========== ===================== ==============================================
-stat_sel_i Register              Word
-========== ===================== ==============================================
-0          ``DEV_CORR[i]``       ``[15:0]`` corrected symbols
-1          ``DEV_UNCORR[i]``     ``[15:0]`` uncorrectable lines, ``[31:16]``
-                                 bucket
-2          ``POISON_LINE[i]``    line address of entry ``i``
-3          ``POISON_INFO[i]``    ``[2:0]`` subchannel, ``[31]`` valid
-========== ===================== ==============================================
-
-An index past the last device or at or above the poison entry count reads
-zero. A count read returns every update written before the setup cycle. During
-the 320 cycles after ``rst_ni`` in which the counts are cleared, count reads
-return zero, and records wait in the input queues.
+``DEV_CORR``, ``DEV_UNCORR``, ``POISON_LINE`` and ``POISON_INFO`` are kept in
+RAM. The register block starts the RAM read in the APB setup phase and returns
+the word in the access phase, so these registers complete like every other
+register. An entry of the poison list at or above the entry count
+(``POISON_STATUS[8:0]``) reads as zero, valid bit included. A count read
+returns every update made before the setup phase. During the 320 cycles after
+``rst_ni`` in which the counts are cleared, count reads return zero, and
+records wait in the input queues.
 
 Register port
 -------------
 
-The APB port (``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``,
-``apb_paddr_i``, ``apb_pwdata_i``, ``apb_prdata_o``, ``apb_pready_o``,
-``apb_pslverr_o``) follows APB3 with a 16-bit byte address and 32-bit data on
-``clk_i``. Every access completes in its access phase, so ``apb_pready_o`` is
-high in every access phase. Every register is 32 bits wide at a 4-byte
-aligned offset. The C header ``sw/include/hf_pmc_regs.h`` gives every offset,
-field and reset value below, and software should take them from it.
+The register port follows APB3 with a 16-bit byte address and 32-bit data on
+``clk_i``.
+
+=================== === ===== ===========================================
+Signal              Dir Width Meaning
+=================== === ===== ===========================================
+``apb_psel_i``      in  1     PSEL
+``apb_penable_i``   in  1     PENABLE
+``apb_pwrite_i``    in  1     PWRITE
+``apb_paddr_i``     in  16    PADDR, byte address
+``apb_pwdata_i``    in  32    PWDATA
+``apb_prdata_o``    out 32    PRDATA, valid in the access phase of a read
+``apb_pready_o``    out 1     PREADY, always high
+``apb_pslverr_o``   out 1     PSLVERR, high only in an access phase
+=================== === ===== ===========================================
+
+Every access completes in its access phase, so an access takes exactly two
+cycles and the next setup phase may follow at once. A read returns the value
+the register had in the cycle of its setup phase. A write takes effect at the
+end of its access phase, so a read whose setup phase follows it returns the
+new value. Every register is 32 bits wide at a 4-byte aligned offset. The C
+header ``sw/include/hf_pmc_regs.h`` gives every offset, field and reset value
+below, and software should take them from it.
 
 Access rules
 ~~~~~~~~~~~~
@@ -788,6 +920,38 @@ host are decoded in the order they were accepted. Once one of them uses the
 new map, every later one does too. Commit a change of windows only between
 extents a host owns, because a request already decoded by the old map still
 completes on the old line.
+
+The other settings act on work in progress as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Setting
+     - Effect of a commit on work in progress
+   * - ``CLASS_WEIGHT``, QoS class
+     - Used from the next grant of each scheduler
+   * - ``CTX_CAP``
+     - Compared with the contexts each host holds whenever it issues. A
+       lower cap takes no context back.
+   * - ``TIMEOUT_PRESCALE``, ``TIMEOUT_TICKS``
+     - Apply to outstanding requests at once (see Timeouts)
+   * - ``BUCKET_THRESHOLD``, ``LEAK_PERIOD``
+     - See Devices and counts and Failed devices
+   * - ``SCRUB_CTRL``, ``SCRUB_INTERVAL``
+     - See Scrubbing
+   * - ``SPARE_CTRL``, ``SPARE_LIMIT``, ``SPARE_RETRY``
+     - A running rank keeps the limit and retry count it started with
+       (see Sparing)
+   * - ``RELEASE_TIMEOUT``
+     - Compared in every cycle with the cycles that a running release
+       has waited, so it applies to that release at once
+   * - ``MSI_CTRL``, ``MSI_DATA``
+     - See Interrupt port
+   * - ``INJ_*``
+     - See Error injection
+   * - ``HOST_CTRL`` reset and drain
+     - See Port reset
 
 Three active bits change without a commit:
 
@@ -1073,6 +1237,17 @@ Windows 1 to 7 of every host reset to zero. The window fields have the
 meaning given under Address map and extents. ``HOST_CTRL`` bit 8 is the
 register request for a port reset described under Port reset.
 
+Each subchannel scheduler shares its command slot among the hosts whose
+queue head can issue by weighted round robin. The host that wins keeps the
+grant for up to the weight of its QoS class (``CLASS_WEIGHT``) commands in a
+row, where a weight of 0 counts as 1, and the grant then passes to the next
+such host in index order. ``CTX_CAP`` limits the read and write contexts one
+host may hold on one subchannel. A host at its cap issues no further command
+of that kind there until one of its contexts frees, a partial write needing
+both kinds. A cap of 0 keeps the host from issuing that kind at all, and a
+cap above the contexts left for host traffic (``RdCtx`` - ``RdCtxRsv`` and
+``WrCtx`` - ``WrCtxRsv``) acts as that number.
+
 ``CORR_LINES`` and ``UNCORR_LINES`` count the corrector's records of host,
 merge, patrol and sparing reads. Records of demand scrubs and of AXI read
 errors are counted in neither. Both counters saturate at 0xFFFFFFFF and clear only at ``rst_ni``,
@@ -1092,6 +1267,16 @@ writes, partial-write merges and scrub and sparing write-backs are all
 matched. The write completes normally, and later reads of the line see the
 error. A device number from 10 to 15 matches no write. With once set, only
 the first matching write after the commit is changed.
+
+A write is matched in the cycle it is encoded, which comes after the
+scheduler has issued it and before its AW and W are offered at the port. A
+commit therefore never changes a write whose AW was offered before the end of
+the commit's access phase. A write offered after the commit may have been
+encoded before it and may or may not be changed, so compare its W beat with
+the encoding of its data to tell. The same holds for a commit that clears the
+enable. With once set, the write that is changed is the first in AW order on
+that subchannel among those encoded after the commit, and ``INJ_STATUS``
+reads 1 from the cycle after it was encoded.
 
 Reset and the register port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1145,6 +1330,10 @@ that rewrite, as a poisoned line, and later scrubs of it write nothing. Read
 and write-back hold the line lock, so a host write to the same line lands
 before or after the whole scrub, never between, and is never overwritten by
 the scrub's older data.
+
+A scrub write-back answered with an AXI error is counted in ``SCRUB_ERR``,
+raises no event and is not retried, and the contents of its line are then
+unspecified.
 
 Sparing
 ~~~~~~~
@@ -1239,9 +1428,17 @@ scrubbed.
 Interrupt port
 --------------
 
-The MSI port (``msi_valid_o``, ``msi_data_o``, ``msi_ready_i``) carries one
-message per valid and ready handshake. ``msi_data_o`` is ``msi_data`` as it
-was in the cycle the message was raised, and ``msi_valid_o`` and
+The MSI port carries one message per valid and ready handshake.
+
+================= === ===== ======================================
+Signal            Dir Width Meaning
+================= === ===== ======================================
+``msi_valid_o``   out 1     A message is offered
+``msi_data_o``    out 32    Message data
+``msi_ready_i``   in  1     The message is taken
+================= === ===== ======================================
+
+``msi_data_o`` is ``msi_data`` as it was in the cycle the message was raised, and ``msi_valid_o`` and
 ``msi_data_o`` hold until ``msi_ready_i``, whatever happens to ``msi_en`` in
 the meantime.
 
