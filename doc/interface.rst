@@ -226,10 +226,10 @@ outstanding. Their ages are kept in ticks, so a new ``timeout_ticks`` is
 compared with the ticks that have passed since each was accepted, and a new
 ``timeout_prescale`` changes only the length of the ticks still to come.
 
-The age is held modulo 2\ :sup:`16` ticks. If ``timeout_prescale`` is below
-256, keep ``timeout_ticks`` at or below 65,536 - ceil(256 /
-``timeout_prescale``), because a larger value can let the age wrap between two
-checks of a tag, and the request is then never timed out.
+The age is held modulo 2\ :sup:`16` ticks and grows by at most 256 ticks
+between two checks of a tag, so the port takes a ``timeout_ticks`` above
+65,280 as 65,280. A request is then timed out before its age can wrap,
+whatever the prescale. The register keeps the value written.
 
 Port reset
 ~~~~~~~~~~

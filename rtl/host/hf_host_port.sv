@@ -76,6 +76,7 @@ module hf_host_port
   localparam int unsigned RspCntW = $clog2(Cfg.RspCreditMax + 1);
   localparam int unsigned LocalCntW = $clog2(Cfg.ErrRspDepth + 1);
   localparam int unsigned TimeoutCntW = HF_TAG_W + 1;
+  localparam logic [HF_TIMEOUT_W-1:0] TimeoutTicksMax = HF_TIMEOUT_W'((1 << HF_TIMEOUT_W) - HF_TAGS);
 
   typedef struct packed {
     hf_opcode_e                opcode;
@@ -155,6 +156,7 @@ module hf_host_port
   logic                                          sweep_skip_q;
   logic       [HF_TIMEOUT_W-1:0]                 sweep_stamp;
   logic       [HF_TIMEOUT_W-1:0]                 sweep_age;
+  logic       [HF_TIMEOUT_W-1:0]                 timeout_limit;
   logic                                          sweep_due;
   logic                                          timeout_push;
 
@@ -371,10 +373,14 @@ module hf_host_port
   // Sweep one tag per cycle. A stamp written in the cycle of its read comes
   // back stale, so that visit is skipped. A due tag times out whatever waits
   // for the output, unless its switch response is delivered in that cycle.
+  // Cap the limit HF_TAGS ticks below the wrap of the age. A tag is visited
+  // once in HF_TAGS cycles and ages at most one tick a cycle, so a larger
+  // limit could wrap past between two visits and never time out.
+  assign timeout_limit = timeout_ticks_i > TimeoutTicksMax ? TimeoutTicksMax : timeout_ticks_i;
   assign sweep_age = now_q - sweep_stamp;
-  assign sweep_due = sweep_valid_q && !sweep_skip_q && !quiet && timeout_ticks_i != '0 &&
+  assign sweep_due = sweep_valid_q && !sweep_skip_q && !quiet && timeout_limit != '0 &&
                      tag_busy_q[sweep_tag_q] && !tag_pend_q[sweep_tag_q] &&
-                     sweep_age >= timeout_ticks_i;
+                     sweep_age >= timeout_limit;
   assign timeout_push = sweep_due && !(sw_deliver && sw_rsp_i.tag == sweep_tag_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
