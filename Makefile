@@ -98,10 +98,14 @@ elab: elab-default elab-minimal
 
 elab-default:
 	@mkdir -p $(BUILD)/elab
+	@echo "elab: elaborating the default build, about 2 minutes and 4 GB"
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/default.log -c syn/elab.tcl -- default
+	@grep -h "^elab: " $(BUILD)/elab/default.log
 
 elab-minimal:
 	@mkdir -p $(BUILD)/elab
+	@echo "elab: elaborating the minimal build, about 2 minutes and 4 GB"
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/minimal.log -c syn/elab.tcl -- minimal
+	@grep -h "^elab: " $(BUILD)/elab/minimal.log
 
 test: $(TEST_TARGETS)
