@@ -25,9 +25,13 @@ SYNTH_DEPS := $(wildcard $(shell cat $(SYNTH_F))) $(SYNTH_F) syn/synth_unit.tcl 
 
 # Unpack the WC corner libraries once
 $(SYNTH_BUILD)/lib/done:
+	@test -d "$(ASAP7_LIB_DIR)" || \
+	  { echo "synth: FAILED, no ASAP7 libraries in $(ASAP7_LIB_DIR), set FLOW_HOME to the flow folder of the OpenROAD flow scripts"; exit 1; }
 	@echo "synth: unpacking WC libraries"
 	@mkdir -p $(@D)
-	@for lib in $(SYNTH_WC_LIBS); do gunzip -c $(ASAP7_LIB_DIR)/$$lib.lib.gz > $(@D)/$$lib.lib; done
+	@for lib in $(SYNTH_WC_LIBS); do \
+	  gunzip -c $(ASAP7_LIB_DIR)/$$lib.lib.gz > $(@D)/$$lib.lib || exit 1; \
+	done
 	@cp $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $(@D)/
 	@touch $@
 
@@ -99,6 +103,8 @@ PNR_CORES ?= 2
 # Run every top even after a failure, then fail if any top did
 .PHONY: pnr pnr-report
 pnr:
+	@test -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "pnr: FAILED, no flow Makefile in '$(FLOW_HOME)', set FLOW_HOME to the flow folder of the OpenROAD flow scripts"; exit 1; }
 	@status=0; \
 	for top in $(or $(PNR_TOP),$(PNR_TOPS)); do \
 	  echo "pnr: $$top to $(PNR_TARGET) in $(PNR_BUILD)/$$top"; \
@@ -147,10 +153,10 @@ $(GATE_BUILD)/ports.vh: $(GATE_NETLIST)
 	@test -s $@ || { echo "gate: no ports of hf_pmc_pnr_top in $<"; exit 1; }
 
 .PHONY: gate-xreset
-gate-xreset: $(GATE_BUILD)/cells.v
+gate-xreset:
 	@grep -qs ok $(SYNTH_BUILD)/hf_pmc_pnr_top/status || \
-	  { echo "gate-xreset: FAILED, no synthesized hf_pmc_pnr_top, run make synth first"; exit 1; }
-	@$(MAKE) --no-print-directory $(GATE_BUILD)/ports.vh
+	  { echo "gate-xreset: FAILED, no synthesized hf_pmc_pnr_top in $(SYNTH_BUILD), run make synth or make $(SYNTH_BUILD)/hf_pmc_pnr_top/status first"; exit 1; }
+	@$(MAKE) --no-print-directory $(GATE_BUILD)/cells.v $(GATE_BUILD)/ports.vh
 	@echo "gate-xreset: compiling $(GATE_NETLIST)"
 	@$(IVERILOG) -g2012 -o $(GATE_BUILD)/xreset.vvp -s hf_gate_xreset_tb $(GATE_BUILD)/ports.vh \
 	  $(GATE_BUILD)/cells.v $(GATE_MACROS) $(GATE_NETLIST) dv/gate/hf_gate_xreset_tb.sv \
@@ -180,9 +186,11 @@ pnr-check:
 	@mkdir -p $(BUILD)/lint $(BUILD)/elab
 	$(SLANG) --top hf_pmc_pnr_top $(PNR_TOP_FILES) -Werror 2>&1 | tee $(BUILD)/lint/slang_pnr.log
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/pnr.log -c syn/elab.tcl -- pnr
+	@grep -h "^elab: " $(BUILD)/elab/pnr.log
 	$(VERILATOR) --lint-only -Wall --top-module hf_pmc_pnr_top $(LINT_VLT) $(PNR_TOP_FILES)
 	@for top in $(PNR_TOPS); do \
 	  echo "pnr-check: elaborating $$top"; \
 	  $(SLANG) --top $$top -f $(RTL_F) syn/pnr/hf_pnr_pkg.sv syn/pnr/tops/$$top.sv -Werror -q \
 	    > $(BUILD)/lint/slang_$$top.log 2>&1 || { cat $(BUILD)/lint/slang_$$top.log; exit 1; }; \
 	done
+	@echo "pnr-check: hf_pmc_pnr_top and $(words $(PNR_TOPS)) layout tops clean"
