@@ -22,7 +22,8 @@ def read_tests(build_dir):
     """Return the (name, seed) pairs that the test runner listed for one build."""
     jobs = build_dir / "tests.txt"
     if not jobs.is_file():
-        raise CoverageError(f"{jobs} is missing, so make test has not run on this build")
+        raise CoverageError(f"{jobs} is missing, so the top-level tests have not run on this "
+                            f"build (run make test-top or make test first)")
     tests = []
     for number, text in enumerate(jobs.read_text().splitlines(), 1):
         fields = text.split()
