@@ -66,12 +66,15 @@ def main():
         sys.exit("usage: pnr_report.py BUILD_DIR TOPS_FILE")
     build, tops_file = sys.argv[1], sys.argv[2]
     rows = [HEADER]
-    failed = 0
+    failed = []
+    not_run = []
     for top in read_tops(tops_file):
         print(f"pnr-report: reading {top}", file=sys.stderr)
         figures, result = judge(top, build)
-        if result != "pass":
-            failed += 1
+        if result == "not run":
+            not_run.append(top)
+        elif result != "pass":
+            failed.append(top)
         if figures is None:
             rows.append([top] + ["-"] * 10 + [result])
             continue
@@ -82,8 +85,13 @@ def main():
     widths = [max(len(row[column]) for row in rows) for column in range(len(HEADER))]
     for row in rows:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
-    print(f"pnr-report: {len(rows) - 1 - failed} of {len(rows) - 1} tops pass")
-    sys.exit(1 if failed else 0)
+    total = len(rows) - 1
+    print(f"pnr-report: {total - len(failed) - len(not_run)} of {total} tops pass")
+    if failed:
+        print(f"pnr-report: {len(failed)} failed or incomplete: {' '.join(failed)}")
+    if not_run:
+        print(f"pnr-report: {len(not_run)} not run in {build}: {' '.join(not_run)}")
+    sys.exit(1 if failed or not_run else 0)
 
 
 if __name__ == "__main__":
