@@ -20,7 +20,10 @@ formal: $(addprefix formal-,$(FORMAL_PROOFS))
 	exit $$status
 
 # Run the proof, then the cover task that shows its checked cases are reached.
-# Only the summary above judges the recorded verdict.
+# Under make formal only the summary above judges the recorded verdict, so that
+# one failed proof does not stop the others. Run alone, a proof fails itself.
+formal: FORMAL_SUMMARY := 1
+
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@mkdir -p $(FORMAL_DIR)
 	@rm -f $(FORMAL_DIR)/$*.verdict
@@ -40,4 +43,5 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	echo "$$verdict" > $(FORMAL_DIR)/$*.verdict; \
 	printf "formal: %-10s %-12s %5d s\n" "$*" "$$verdict" "$$elapsed"; \
 	grep -E "failed assertion|unreached cover|counterexample trace" $(FORMAL_DIR)/$*.log | \
-	  sed 's/^/  /' || true
+	  sed 's/^/  /'; \
+	[ "$$verdict" = proved ] || [ -n "$(FORMAL_SUMMARY)" ]
