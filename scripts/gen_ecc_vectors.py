@@ -6,9 +6,14 @@ import os
 import random
 import sys
 
-import galois
-import numpy as np
-import reedsolo
+# Stop with the install command when the reference codecs are missing
+try:
+    import galois
+    import numpy as np
+    import reedsolo
+except ImportError as error:
+    sys.exit(f"gen_ecc_vectors: {error.name} is missing, install it with "
+             f"pip install galois reedsolo")
 
 DATA_BYTES = 64
 CHECK_BYTES = 16
