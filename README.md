@@ -55,11 +55,12 @@ PSLVERR. Both builds have the same ports.
 make ci           # lint, elab, test, coverage, formal and mutants-ci, as run by .ci/run
 make lint         # Verilator -Wall and slang on the default and minimal builds
 make elab         # Yosys elaboration: no latches, loops, undriven or multiply driven nets
-make test         # unit and top-level tests, writing coverage data
-make test-top     # top-level tests of both builds (one test: see doc/verification.rst)
-make coverage     # line, branch and cover point report of the last make test
-make formal       # SymbiYosys proofs at small sizes
-make mutants      # every mutant row (make ci runs them as mutants-ci)
+make test         # every unit target and make test-top, writing coverage data
+make test-ecc     # one unit target (doc/verification.rst, Unit testbenches)
+make test-top     # top-level tests of both builds (doc/verification.rst, Running the tests)
+make coverage     # line, branch and cover point report of the last make test-top
+make formal       # SymbiYosys proofs at small sizes, one with make formal-NAME
+make mutants      # every mutant row with its baselines (make ci runs them as mutants-ci)
 make model        # Murphi models under Rumur (outside CI)
 make synth        # per-unit synthesis and timing on ASAP7 (outside CI)
 make synth-kinds  # generic cells of each slice by kind (outside CI)
@@ -67,14 +68,43 @@ make pnr-check    # lint and elaboration of the two-host, two-subchannel build a
 make pnr PNR_TOP=hf_pnr_sched_queues   # layout of one layout top (outside CI)
 make pnr-report   # sign-off table of every layout top (outside CI)
 make gate-xreset  # X-start reset check of the synthesized netlist in Icarus (outside CI)
+make ecc-vectors  # regenerate the committed ECC test vectors
 ```
 
+A plain `make` runs `lint`, `elab` and `test`, which is most of the CI run.
+`JOBS` sets the compile jobs of one target (4 by default), so on a shared
+machine you can run, for example, `make JOBS=2 test-ecc` and `make -j2
+formal`. `make coverage` reads the data of the last `make test-top` and
+builds nothing, so it fails until the top-level tests have run.
+`make pnr-report` fails while a top has no layout and names those tops, and
+`make gate-xreset` fails until `make synth` has written its netlist.
+
+The times below were taken on a shared eight-core machine and grow with its
+load.
+
+| Target | Time |
+|---|---|
+| `make lint` | about 75 s for both builds |
+| `make elab` | about 2 minutes and 4 GB of memory per build |
+| `make pnr-check` | under a minute |
+| `make -j2 formal` | about 3 minutes, the tag proof the longest at about 2 minutes |
+| `make model` | about 4 minutes, each model stopped at 5 minutes |
+| `make test-ecc` | about 30 s |
+| `make ecc-vectors` | about 30 s |
+| `make ci` | 36 to 41 minutes on eight cores, set by the mutant stage (`doc/verification.rst`, CI time) |
+| `make test-top` | 734 s and 527 s for the default and minimal builds as stages of one CI run, 39 processor minutes with their builds |
+| `make mutants` | not timed on this release, and its CI stage `mutants-ci`, which skips the baselines, took 28 to 32 minutes on eight cores |
+| `make synth` | each unit stopped after 45 minutes (`SYNTH_TIMEOUT`), 8 units at a time (`SYNTH_JOBS`) |
+| `make pnr` | up to hours for one top, 2 hours 18 minutes for `hf_pnr_sched_arb` |
+| `make gate-xreset` | did not finish (see Known issues) |
+
 CI runs `.ci/run`, which installs what Debian provides and calls `make ci`.
-The tools are Verilator 5.052 with `verilator_coverage`, slang, Yosys with
-`read_slang`, SymbiYosys with yices and abc, eqy, gcc, ccache and Python 3.
-Outside CI you also need the OpenROAD flow scripts (`FLOW_HOME`), OpenSTA,
-Icarus Verilog and Rumur. Regenerating the ECC vectors needs the Python
-packages galois and reedsolo.
+The tools are GNU make, Verilator 5.052 with `verilator_coverage`, slang,
+Yosys with `read_slang`, SymbiYosys with yices and abc, eqy, gcc and g++,
+ccache and Python 3. Outside CI you also need the OpenROAD flow scripts with
+OpenROAD (`FLOW_HOME` set to their `flow` folder), OpenSTA, Icarus Verilog and
+Rumur (the Debian package `rumur`). Regenerating the ECC vectors needs the
+Python packages galois and reedsolo.
 
 ## Measured results
 
