@@ -105,6 +105,10 @@ PNR_CORES ?= 2
 pnr:
 	@test -f "$(FLOW_HOME)/Makefile" || \
 	  { echo "pnr: FAILED, no flow Makefile in '$(FLOW_HOME)', set FLOW_HOME to the flow folder of the OpenROAD flow scripts"; exit 1; }
+	@for top in $(PNR_TOP); do \
+	  echo " $(PNR_TOPS) " | grep -q " $$top " || \
+	    { echo "pnr: FAILED, $$top is not a layout top of $(PNR_TOPS_FILE)"; exit 1; }; \
+	done
 	@status=0; \
 	for top in $(or $(PNR_TOP),$(PNR_TOPS)); do \
 	  echo "pnr: $$top to $(PNR_TARGET) in $(PNR_BUILD)/$$top"; \
