@@ -55,7 +55,7 @@ PSLVERR. Both builds have the same ports.
 make ci           # lint, elab, test, coverage, formal and mutants-ci, as run by .ci/run
 make lint         # Verilator -Wall and slang on the default and minimal builds
 make elab         # Yosys elaboration: no latches, loops, undriven or multiply driven nets
-make test         # every unit target and make test-top, writing coverage data
+make test         # every unit target and make test-top, whose tests write the coverage data
 make test-ecc     # one unit target (doc/verification.rst, Unit testbenches)
 make test-top     # top-level tests of both builds (doc/verification.rst, Running the tests)
 make coverage     # line, branch and cover point report of the last make test-top
@@ -86,7 +86,7 @@ load.
 |---|---|
 | `make lint` | about 75 s for both builds |
 | `make elab` | about 2 minutes and 4 GB of memory per build |
-| `make pnr-check` | under a minute |
+| `make pnr-check` | about a minute |
 | `make -j2 formal` | about 3 minutes, the tag proof the longest at about 2 minutes |
 | `make model` | about 4 minutes, each model stopped at 5 minutes |
 | `make test-ecc` | about 30 s |
