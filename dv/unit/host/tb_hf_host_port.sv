@@ -11,6 +11,7 @@ module tb_hf_host_port;
   localparam int unsigned WindowsPerRound = RandomCycles / 2 / WindowCycles;
   localparam int unsigned FreeWindows = WindowsPerRound * 2 / 5;
   localparam int unsigned CycleLimit = 200000;
+  localparam int TicksCap = 65280;
 
   // Backend plans for a request that leaves the ingress queue
   typedef enum int {
@@ -266,14 +267,19 @@ module tb_hf_host_port;
     end
   endtask
 
+  // The port takes a limit above TicksCap as TicksCap
+  function automatic int due_ticks();
+    return int'(ticks) > TicksCap ? TicksCap : int'(ticks);
+  endfunction
+
   function automatic int min_timeout();
-    return (int'(ticks) - 1) * int'(prescale);
+    return (due_ticks() - 1) * int'(prescale);
   endfunction
 
   // The sweep visits every tag once per HF_TAGS cycles, plus two cycles to
   // read the stamp and margin for the edge the request was driven on
   function automatic int max_timeout();
-    return int'(ticks) * int'(prescale) + HF_TAGS + 4;
+    return due_ticks() * int'(prescale) + HF_TAGS + 4;
   endfunction
 
   // Forget everything across a reset
@@ -1026,6 +1032,47 @@ module tb_hf_host_port;
     drain(4000);
   endtask
 
+  // Time out one request with a limit near the wrap of the 16-bit tick age
+  // at one tick a cycle. The port takes a limit above TicksCap as TicksCap,
+  // so the request must time out at the first visit of its tag with an age
+  // of at least TicksCap, before the age can wrap.
+  task automatic directed_long_timeout(int limit);
+    int id;
+    int tag;
+    int accept;
+    int visit;
+    int due_age;
+    logic [HF_TIMEOUT_W-1:0] prescale_before;
+    logic [HF_TIMEOUT_W-1:0] ticks_before;
+    $display("host_port: timeout of %0d ticks at one tick a cycle, at cycle %0d", limit, cycle);
+    prescale_before = prescale;
+    ticks_before = ticks;
+    prescale = 16'd1;
+    ticks = HF_TIMEOUT_W'(limit);
+    due_age = due_ticks();
+    apply_reset(3);
+    pipe_hold = 1'b1;
+    tag = rand_range(0, HF_TAGS - 1);
+    send_one(tag, id);
+    accept = insts[id].accept_cycle - release_cycle;
+    visit  = accept + 2;
+    while ((visit - 1) % HF_TAGS != tag || visit - accept < due_age) visit++;
+    wait_done(id, 65536 + 2 * HF_TAGS);
+    check(insts[id].done && insts[id].rsp_status == HF_ST_TIMEOUT, $sformatf(
+          "tag %0d: no timeout of a %0d-tick limit", tag, limit));
+    check(!insts[id].done || cycle - release_cycle == visit + 3, $sformatf(
+          "tag %0d accepted in cycle %0d: timeout response in cycle %0d, expected %0d",
+          tag,
+          accept,
+          cycle - release_cycle,
+          visit + 3
+          ));
+    pipe_hold = 1'b0;
+    drain(4000);
+    prescale = prescale_before;
+    ticks = ticks_before;
+  endtask
+
   // Shuffle a fixed mix of windows, so that every seed gets the same amount
   // of free traffic and of each stress mode. Two in five windows are free,
   // and every mode runs with both tag spans.
@@ -1262,6 +1309,7 @@ module tb_hf_host_port;
 
     // Timeout responses in the cycle the sweep order gives
     directed_sweep(4);
+    directed_long_timeout(65535);
 
     // Timeouts while the host takes no responses
     directed_withheld(40);
