@@ -8,6 +8,12 @@
   localparam int TargetResetBase = 1000;
   localparam int CorrectorReads = 200;
   localparam longint RegResetLimit = 16;
+  localparam int DegradedLines = 40;
+  localparam int DegradedThreshold = 30;
+  // Top eight extents of a host, reached by the other host through window 1 at 256 GB
+  localparam int DegradedSlot = 120;
+  localparam int DegradedSlots = 8;
+  localparam int DegradedBase = 1024;
 
   typedef enum int {
     RmwAbort,
@@ -535,6 +541,166 @@
     hf_model_clear_faults();
     foreach (lines[i]) push(victim, HF_OP_RD, lines[i]);
     wait_host_idle(victim);
+  endtask
+
+  // Partial writes in flight on a rank with a failed device when the port is reset in abort
+  // mode, in drain mode and from the fatal state, one round each. The device is marked through
+  // host reads the model follows and stays garbled, so every line of the rank needs the erasure
+  // decode, and half the lines carry a stored error on a second device that only that decode
+  // corrects. Each round uses lines of one extent. After the reset the victim reads and merges
+  // them again, then in the default build the extent is handed to another host that does the
+  // same, so a stranded line lock hangs and a merge of uncorrected bytes reads back wrong.
+  task automatic test_prst_rmw_degraded();
+    int victim = rng_below(rng, NumHosts);
+    int other = (victim + 1 + rng_below(rng, NumHosts - 1)) % NumHosts;
+    int rank = victim / 2;
+    int subch = rng_below(rng, NumSubch);
+    int failing = rng_below(rng, HF_DEVICES - 1);
+    int second = (failing + 1 + rng_below(rng, HF_DEVICES - 1)) % HF_DEVICES;
+    bit handoff = Cfg.ExtentMgrEn;
+    int first_slot = victim * HF_DEFAULT_SLOTS + DegradedSlot;
+    logic [HF_HOST_LINE_W-1:0] lines[$];
+    logic [HF_HOST_LINE_W-1:0] other_lines[$];
+    logic [HF_HOST_LINE_W-1:0] owner_lines[$];
+    int owners[$];
+    rmw_case_e kind;
+    string label;
+    longint index;
+    longint line;
+    int found_subch;
+    int multi;
+    int corrupted;
+
+    $display("[%0d] prst_rmw_degraded: host %0d, device %0d of subch %0d rank %0d fails, second device %0d, %0s",
+             cycle, victim, failing, subch, rank, second,
+             handoff ? $sformatf("lines handed to host %0d", other) :
+                       "no extent manager, so no other host reaches the lines");
+    for (int s = 0; s < NumSubch; s++) begin
+      rd_latency[s] = 120;
+      wr_latency[s] = 40;
+      latency_jitter[s] = 40;
+    end
+
+    // Give the other host a window over the victim's top extents
+    run_cycles(PartitionLoadCycles);
+    if (handoff) set_window(other, 1, DegradedBase, DegradedSlots * NumSubch, 3, first_slot);
+
+    // Mark the device with no other traffic, so no demand scrub races the marking
+    err_setup(DegradedThreshold);
+    mark_device(victim, subch, rank, failing, 8);
+    for (int h = 0; h < NumHosts; h++) begin
+      if (h != victim) begin
+        random_traffic(h);
+        issue_pct[h] = 30;
+      end
+    end
+    credit_pct[victim] = 100;
+
+    for (int round = 0; round < 3; round++) begin
+      kind = round == 0 ? RmwAbort : round == 1 ? RmwDrain : RmwFatal;
+      label = $sformatf("prst_rmw_degraded %0s", kind == RmwAbort ? "abort" :
+                        kind == RmwDrain ? "drain" : "fatal");
+      rt_settings.port_rst_drain[victim] = kind == RmwDrain;
+      apply_settings();
+
+      // Lines of one extent of the victim on the degraded rank
+      lines.delete();
+      other_lines.delete();
+      for (int i = 0; i < DegradedLines; i++) begin
+        index = (longint'(round) << HF_EXT_LINE_W) + longint'(rng_next(rng) & 64'h3f_ffff);
+        lines.push_back(host_addr(subch, (longint'(DegradedSlot) << HF_EXT_LINE_W) + index));
+        other_lines.push_back(HF_HOST_LINE_W'(longint'(DegradedBase) << HF_EXT_LINE_W) +
+                              host_addr(subch, index));
+        void'(hf_model_decode(victim, longint'(lines[i]), found_subch, line));
+        if (found_subch != subch || line >> 30 != longint'(rank)) begin
+          tb_error($sformatf("%s: line 0x%010x decodes to subch %0d line 0x%08x", label, lines[i],
+                             found_subch, line));
+        end
+      end
+
+      // Give half the lines known contents, then a stored error on the second device
+      foreach (lines[i]) if (i % 2 == 0) push(victim, HF_OP_WR, lines[i]);
+      wait_host_idle(victim);
+      corrupted = 0;
+      foreach (lines[i]) begin
+        if (i % 4 < 2) begin
+          hf_model_corrupt(subch, sub_line(victim, lines[i]), second, symbol_pattern(
+                           1 + rng_below(rng, 4)));
+          corrupted++;
+        end
+      end
+
+      // Partial writes, some lines twice
+      foreach (lines[i]) begin
+        push(victim, HF_OP_WR_PTL, lines[i], rng_next(rng) | 64'h1);
+        if (i % 3 == 0) push(victim, HF_OP_WR_PTL, lines[i], rng_next(rng) | 64'h1);
+      end
+      while (outstanding[victim] < 32 && dir_q[victim].size() > 0) run_cycles(1);
+      run_cycles(rng_below(rng, 40));
+      $display("[%0d] %s: host %0d has %0d requests outstanding, %0d of %0d lines with a second bad device",
+               cycle, label, victim, outstanding[victim], corrupted, lines.size());
+
+      // Reset the port, or turn it fatal first
+      if (kind == RmwFatal) begin
+        expect_fatal[victim] = 1'b1;
+        push_violation(victim, 3'(3 + rng_below(rng, 5)), lines[0], '1, AnyTag, 1'b1, 1'b1);
+        while (!fatal_seen[victim] && dir_q[victim].size() > 0) run_cycles(1);
+        run_cycles(FatalLimit);
+        if (!fatal_seen[victim]) tb_error($sformatf("%s: host %0d not fatal", label, victim));
+        dir_q[victim].delete();
+        run_cycles(rng_below(rng, 100));
+      end
+      raise_port_reset(victim);
+      dir_q[victim].delete();
+      expect_fatal[victim] = 1'b0;
+      lower_port_reset(victim, 10);
+      wait_port_back(victim);
+      check_retire(victim, label);
+      multi = 0;
+      foreach (lines[i]) begin
+        if (hf_model_versions(subch, sub_line(victim, lines[i])) > 1) multi++;
+      end
+      $display("[%0d] %s: %0d of %0d lines may hold either of two or more versions", cycle, label,
+               multi, lines.size());
+
+      // Read back, merge again and read, so a stranded line lock shows as a hang
+      foreach (lines[i]) begin
+        push(victim, HF_OP_RD, lines[i]);
+        push(victim, HF_OP_WR_PTL, lines[i], rng_next(rng) | 64'h1);
+        push(victim, HF_OP_RD, lines[i]);
+      end
+      wait_host_idle(victim);
+
+      // Hand the extent to the other host, which reads and merges the same lines
+      if (handoff) begin
+        gen_en[other] = 1'b0;
+        wait_host_idle(other);
+        ext_command(HF_EXT_RELEASE, extent_of(subch, sub_line(victim, lines[0])), 0, '0);
+        ext_command(HF_EXT_ADD, extent_of(subch, sub_line(victim, lines[0])), other, '0);
+        foreach (other_lines[i]) begin
+          push(other, HF_OP_RD, other_lines[i]);
+          push(other, HF_OP_WR_PTL, other_lines[i], rng_next(rng) | 64'h1);
+          push(other, HF_OP_RD, other_lines[i]);
+        end
+        wait_host_idle(other);
+        gen_en[other] = 1'b1;
+        $display("[%0d] %s: host %0d read and merged the %0d lines again", cycle, label, other,
+                 other_lines.size());
+      end
+      foreach (lines[i]) begin
+        owner_lines.push_back(handoff ? other_lines[i] : lines[i]);
+        owners.push_back(handoff ? other : victim);
+      end
+      run_cycles(500);
+    end
+
+    // Remove the faults so old and merged contents can be told apart. Every host is idle
+    // first, because a read predicted with the faults must not reach memory without them.
+    drain();
+    hf_model_clear_faults();
+    foreach (owner_lines[i]) push(owners[i], HF_OP_RD, owner_lines[i]);
+    wait_idle();
+    check_rank(subch, rank);
   endtask
 
   // Each protocol error under traffic, then a port reset and checked traffic on that port

@@ -1209,6 +1209,7 @@ module hf_tb_top;
       "prst_rmw_abort": test_prst_rmw(RmwAbort);
       "prst_rmw_drain": test_prst_rmw(RmwDrain);
       "prst_rmw_fatal": test_prst_rmw(RmwFatal);
+      "prst_rmw_degraded": test_prst_rmw_degraded();
       "fatal_tag": test_fatal_reset(ProtoTag);
       "fatal_opcode": test_fatal_reset(ProtoOpcode);
       "fatal_mask": test_fatal_reset(ProtoMask);
