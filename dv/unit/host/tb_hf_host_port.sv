@@ -11,6 +11,8 @@ module tb_hf_host_port;
   localparam int unsigned WindowsPerRound = RandomCycles / 2 / WindowCycles;
   localparam int unsigned FreeWindows = WindowsPerRound * 2 / 5;
   localparam int unsigned CycleLimit = 200000;
+  // Response delay that keeps a stale answer back until the test lets it go
+  localparam int StaleHold = 1 << 30;
 
   // Backend plans for a request that leaves the ingress queue
   typedef enum int {
@@ -855,12 +857,19 @@ module tb_hf_host_port;
   // Time a tag out in the ingress queue and reuse it at once. Bind and
   // response delays are fixed so that the stale answers reach the port either
   // while the new request is bound or after it has been answered, whatever the
-  // seed.
+  // seed. From IngressDepth timeouts on, the timed-out requests are let out of
+  // the queue before it fills, and their answers are held back until the new
+  // request has been accepted. At 32 timeouts the new request has the first
+  // one's generation again, so only the tag's bound entry tells the two apart.
+  // The held answers then reach the port while the new request waits in the
+  // queue (stale first) or once it is bound and before its own answer.
   task automatic directed_reuse(int tag, int timeouts, bit stale_first, hf_opcode_e opcode);
     int ids[$];
     int id;
     int data_before;
     int discards_before;
+    bit wrap;
+    wrap = timeouts >= int'(Depth);
     $display("host_port: %s tag %0d reused after %0d timeouts, stale answers %s", opcode.name(),
              tag, timeouts, stale_first ? "first" : "last");
     pipe_hold = 1'b1;
@@ -868,25 +877,50 @@ module tb_hf_host_port;
     force_stale = PLAN_STALE_BIND;
     force_fresh = PLAN_ALLOC;
     force_bind_delay = 1;
-    force_stale_delay = stale_first ? 4 : 200;
-    force_fresh_delay = stale_first ? 120 : 4;
+    force_stale_delay = wrap ? StaleHold : stale_first ? 4 : 200;
+    force_fresh_delay = stale_first && !wrap ? 120 : wrap && !stale_first ? 200 : 4;
     for (int i = 0; i < timeouts; i++) begin
       send_one(tag, id);
       ids.push_back(id);
       wait_done(id, 4 * int'(prescale) * int'(ticks));
-      check(insts[id].done && insts[id].gen == model_gen[insts[id].tag] - 1'b1,
-            "first request did not time out");
+      check(
+          insts[id].done && insts[id].rsp_status == HF_ST_TIMEOUT &&
+            insts[id].gen == model_gen[insts[id].tag] - 1'b1,
+          $sformatf("request %0d of tag %0d did not time out", i, tag));
+      if (wrap && (accepted.size() >= int'(Depth) - 1 || i == timeouts - 1)) release_queue();
     end
     send_one(tag, id);
     ids.push_back(id);
     check(model_gen[insts[id].tag] == insts[ids[0]].gen + HF_GEN_W'(timeouts),
           "generation did not advance per timeout");
+    if (wrap) begin
+      check(insts[id].gen == insts[ids[timeouts-32]].gen, $sformatf(
+            "new request's generation %0d differs from that of request %0d",
+            insts[id].gen,
+            timeouts - 32
+            ));
+      check(held_answers(tag, id) == timeouts, $sformatf(
+            "%0d of %0d stale answers held", held_answers(tag, id), timeouts));
+    end
 
-    // Release the queue and wait for the new request
+    // Let the stale answers in while the new request waits in the queue
     data_before = n_data;
     discards_before = n_discards;
+    if (wrap && stale_first) release_held(tag, id);
+
+    // Release the queue and wait for the new request
     pipe_hold = 1'b0;
+    if (wrap && !stale_first) begin
+      while (insts[id].bind_cycle < 0 && !insts[id].done && cycle - insts[id].accept_cycle < 200) begin
+        step();
+      end
+      check(insts[id].bind_cycle >= 0 && !insts[id].done, "new request not bound in time");
+      release_held(tag, id);
+      check(!insts[id].done, "new request answered before the stale answers arrived");
+    end
     wait_done(id, 2000);
+    check(insts[id].rsp_status == HF_ST_OK || insts[id].rsp_status == HF_ST_MEM_ERR, $sformatf(
+          "reused tag answered with status %0d", insts[id].rsp_status));
     check(n_data - data_before == 1, "reused tag not answered by its own data");
     if (stale_first) begin
       check(n_discards - discards_before == timeouts, $sformatf(
@@ -905,6 +939,45 @@ module tb_hf_host_port;
     check(n_discards - discards_before == timeouts, $sformatf(
           "%0d of %0d stale answers discarded", n_discards - discards_before, timeouts));
     check(n_data - data_before == 1, "stale answer delivered");
+  endtask
+
+  // Let every timed-out request out of the ingress queue, then hold it again
+  task automatic release_queue();
+    int start;
+    start = cycle;
+    pipe_hold = 1'b0;
+    while ((accepted.size() != 0 || actions.size() != 0) && cycle - start < 200) step();
+    check(accepted.size() == 0 && actions.size() == 0,
+          "timed-out requests stuck in the ingress queue");
+    pipe_hold = 1'b1;
+  endtask
+
+  // Stale answers of a tag waiting at the switch, other than the newest request's
+  function automatic int held_answers(int tag, int newest);
+    int count;
+    count = 0;
+    foreach (sw_ready[i]) begin
+      if (insts[sw_ready[i].inst].tag == HF_TAG_W'(tag) && sw_ready[i].inst != newest) count++;
+    end
+    return count;
+  endfunction
+
+  // Make the held stale answers due now and wait until the port has taken them
+  task automatic release_held(int tag, int newest);
+    int start;
+    int held;
+    start = cycle;
+    foreach (sw_ready[i]) begin
+      if (insts[sw_ready[i].inst].tag == HF_TAG_W'(tag) && sw_ready[i].inst != newest) begin
+        sw_ready[i].arrival = cycle;
+      end
+    end
+    held = held_answers(tag, newest);
+    while ((held != 0 || sw_flight.size() != 0) && cycle - start < 400) begin
+      step();
+      held = held_answers(tag, newest);
+    end
+    check(held == 0 && sw_flight.size() == 0, "stale answers still waiting at the switch");
   endtask
 
   // Time out more tags than the local response queue holds while the host
@@ -1258,6 +1331,11 @@ module tb_hf_host_port;
     directed_reuse(7, 2, 1'b1, HF_OP_WR);
     directed_reuse(8, 1, 1'b0, HF_OP_WR_PTL);
     directed_reuse(9, 2, 1'b0, HF_OP_RD);
+    directed_reuse(10, 3, 1'b1, HF_OP_WR_PTL);
+    directed_reuse(11, 3, 1'b0, HF_OP_RD);
+    directed_reuse(12, 32, 1'b1, HF_OP_RD);
+    directed_reuse(13, 32, 1'b0, HF_OP_WR);
+    directed_reuse(14, 33, 1'b0, HF_OP_WR_PTL);
     ticks = 16'd3;
 
     // Timeout responses in the cycle the sweep order gives
