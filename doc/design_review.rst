@@ -106,9 +106,13 @@ exists with ``scripts/check_review_tests.py``.
      - ``test-top`` ``prst_rmw_abort``, ``prst_rmw_drain`` and
        ``prst_rmw_fatal``: partial writes on lines with a correctable error,
        read and merged again after the reset so that a stranded lock hangs.
-       ``test-top`` ``random_all`` mixes port resets, fatal errors and
-       partial writes with a device marked under traffic. No test requires
-       a partial write in flight on a degraded rank at a port reset.
+       ``test-top`` ``prst_rmw_degraded``: the same three resets in turn
+       with partial writes in flight on a rank with a marked, garbled device,
+       half the lines with a stored error on a second device. The lines are
+       read and merged again by the port and, in the default build, by
+       another host after the extent is handed over. ``test-top``
+       ``random_all`` mixes port resets, fatal errors and partial writes with
+       a device marked under traffic.
    * - DR-8
      - A write reads its permission, stalls, and lands after the extent has
        been released and given to another host.
@@ -180,9 +184,11 @@ exists with ``scripts/check_review_tests.py``.
      - high
      - Five-bit generations, and the tag's bound entry is invalidated at
        each acceptance.
-     - ``test-host`` ``host_port`` task ``directed_reuse`` with one and two
-       timeouts of a tag before the stale request allocates. No test times
-       one tag out three times.
+     - ``test-host`` ``host_port`` task ``directed_reuse`` with one, two and
+       three timeouts of a tag before the stale request allocates, and with
+       32 and 33 timeouts, after which the new request has the generation of
+       an earlier one whose answer is held back until the new request waits
+       in the queue or is bound.
    * - R2-3
      - One sparing watermark with write-backs completing out of order gives
        some line the wrong layout.
