@@ -455,9 +455,8 @@
   // is reset or turns fatal. Afterwards every line must read as one of the versions the model
   // allows (old or merged), new writes to it must complete, and at the end the stored words
   // must match. A merge of an uncorrected line under a valid code matches neither version once
-  // the fault is removed. A degraded rank needs a device marked failed, which only the error
-  // manager can do, so this covers lines with a correctable error only. Until the corrector is
-  // built those lines read poisoned and their merges are written poisoned.
+  // the fault is removed. This covers lines with a correctable error only, and
+  // test_prst_rmw_degraded runs the same resets on a rank with a failed device.
   task automatic test_prst_rmw(rmw_case_e kind);
     int victim = rng_below(rng, NumHosts);
     int rank = victim / 2;
