@@ -344,6 +344,11 @@ prst_rmw_abort    Partial writes in flight to lines with a correctable error and
                   once more with the faults removed, so a merge of uncorrected data shows
 prst_rmw_drain    The same in drain mode
 prst_rmw_fatal    The same with the port turned fatal by an illegal opcode before its reset
+prst_rmw_degraded Partial writes in flight on a rank with a failed device, half of the lines with a second
+                  device's error that only the erasure decode corrects, at a port reset in abort mode, in
+                  drain mode and from the fatal state in turn. After each reset the port reads, merges and
+                  reads the lines again, and in the default build the extent then moves to another host,
+                  which does the same
 fatal_*           ``fatal_tag``, ``fatal_opcode``, ``fatal_mask``, ``fatal_credit`` and ``fatal_rsp_credit``:
                   each protocol error of the ``proto_*`` tests under traffic, then a port reset, then 3,000
                   cycles of random traffic on the port with every response checked
@@ -916,6 +921,26 @@ Target                Testbenches                          Run variable and runs
 ``make test`` runs every unit target and ``make test-top``. The error
 manager, scrubber and sparing testbenches are described with their top-level
 tests above.
+
+Host port
+~~~~~~~~~
+
+``make test-host`` runs ``dv/unit/host/tb_hf_host_port.sv`` on three seeds.
+The testbench plays the host, the allocation stage and the response switch,
+and checks every response against its own record of each tag. Besides random
+traffic with withheld credits, held pipelines and resets, it runs these
+directed cases:
+
+* a tag timed out in the ingress queue 1, 2, 3, 32 and 33 times and then
+  reused, with the stale answers released before and after the new request
+  is bound, so that a wrapped five-bit generation must still never deliver a
+  stale answer;
+* timeout responses in exactly the cycle that the sweep order gives, and a
+  limit of 65,535 ticks at one tick a cycle, which must time out at the
+  first visit with an age of 65,280 ticks;
+* 40 and 200 timeouts while the host withholds its response credits;
+* port resets in both modes, by input and by register, and out of every
+  fatal state.
 
 Register block
 ~~~~~~~~~~~~~~
