@@ -1061,11 +1061,120 @@
     check_rank(subch, rank);
   endtask
 
-  // The write-back of a line in the middle of a full window fails every try while host 0
-  // reads, writes and partially writes every line around it, so requests wait on every window
-  // line when its bit is published. The pass stops without reverting anything; the stop event,
-  // RANK_STATE and SPARE_MARK match the model, and every line reads back in the layout the
-  // model gives. Once the fault is lifted a restart finishes the range.
+  // Every host reaches slot 0 of every subchannel through its window 1 at 256 GB
+  localparam longint StopWinBase = 1024;
+
+  function automatic logic [HF_HOST_LINE_W-1:0] stop_addr(int subch, longint line);
+    return HF_HOST_LINE_W'(StopWinBase << HF_EXT_LINE_W) + host_addr(subch, line);
+  endfunction
+
+  // Queue one round of accesses of a host to a range of lines, leaving out one line. A request
+  // that waits for a sparing line holds up the host's later requests to the subchannel, so a
+  // round meant to meet the lines in flight must not touch the line that keeps failing. Each
+  // kind of access sweeps the range before the next starts, so that consecutive requests of
+  // the host go to different lines and do not wait for each other.
+  function automatic void stop_round(int host, int subch, longint first, longint last,
+                                     bit write, longint skip = -1);
+    hf_opcode_e sweeps[$];
+    sweeps = write ? '{HF_OP_WR, HF_OP_RD, HF_OP_WR_PTL, HF_OP_RD} : '{HF_OP_RD};
+    foreach (sweeps[i]) begin
+      for (longint l = first; l <= last; l++) begin
+        if (l == skip) continue;
+        push(host, sweeps[i], stop_addr(subch, l), (sweeps[i] == HF_OP_WR_PTL) ?
+             (rng_next(rng) | 64'h1) : '1);
+      end
+    end
+  endfunction
+
+  // Window bits of a window stalled at its failing line with every other line published
+  function automatic logic [7:0] stall_bits(longint line);
+    return 8'((1 << Cfg.SpareInFlight) - 1) & ~(8'(1) << (line % Cfg.SpareInFlight));
+  endfunction
+
+  // Repeat rounds of a set of hosts until the window stalls at the failing line, then send
+  // one last round that takes in the failing line and waits for the stop
+  task automatic stop_hammer(int subch, int rank, logic [7:0] hosts, bit write, longint first,
+                             longint last, longint err_line);
+    logic [HF_APB_DATA_W-1:0] state;
+    logic [HF_APB_DATA_W-1:0] value;
+    longint start = cycle;
+    int rounds = 0;
+    bit stalled = 1'b0;
+    bit stopped = 1'b0;
+    while (!stalled && !stopped && cycle - start < SpareStopBound) begin
+      for (int h = 0; h < NumHosts; h++) begin
+        if (hosts[h]) stop_round(h, subch, first, last, write, err_line);
+      end
+      for (int h = 0; h < NumHosts; h++) if (hosts[h]) wait_host_idle(h);
+      rounds++;
+      reg_read(rank_state_reg(subch, rank), state);
+      reg_read(spare_mark_reg(subch, rank), value);
+      collect_events(32);
+      stopped = (state & reg_const("HF_PMC_RANK_STATE_STOPPED")) != 0;
+      stalled = longint'(value & reg_const("HF_PMC_SPARE_MARK_MASK")) == err_line &&
+          state[RankWindowShift+:8] == stall_bits(err_line);
+    end
+    $display("[%0d] %s: hosts 0x%02x made %0d rounds of %0s on lines %0d to %0d, RANK_STATE 0x%08x, %0d failed write-backs of line %0d",
+             cycle, test_name, hosts, rounds, write ? "writes, merges and reads" : "reads", first,
+             last, state, mon_count(mon_bg_b_err, mon_key(subch, err_line)), err_line);
+    if (!stalled || stopped) begin
+      tb_error($sformatf("%s: the window did not stall at line %0d with bits 0x%02x before the stop",
+                         test_name, err_line, stall_bits(err_line)));
+    end else begin
+      tb_pass();
+    end
+    for (int h = 0; h < NumHosts; h++) begin
+      if (hosts[h]) stop_round(h, subch, err_line, last, write);
+    end
+    for (int h = 0; h < NumHosts; h++) if (hosts[h]) wait_host_idle(h);
+  endtask
+
+  // The stopped rank keeps its watermark and window bits whatever the hosts do
+  task automatic stop_check_still(int subch, int rank, logic [HF_APB_DATA_W-1:0] stop_state,
+                                  longint stop_mark, string after);
+    logic [HF_APB_DATA_W-1:0] state;
+    logic [HF_APB_DATA_W-1:0] value;
+    reg_read(rank_state_reg(subch, rank), state);
+    reg_read(spare_mark_reg(subch, rank), value);
+    collect_events(32);
+    if (state != stop_state || longint'(value) != stop_mark) begin
+      tb_error($sformatf("%s: RANK_STATE 0x%08x and SPARE_MARK %0d after %s, 0x%08x and %0d at the stop",
+                         test_name, state, value, after, stop_state, stop_mark));
+    end else begin
+      tb_pass();
+    end
+  endtask
+
+  // Check a stop at a stalled window and the write-backs of its failing line
+  task automatic stop_check_line(int subch, int rank, longint err_line, int retries,
+                                 output int window, output longint mark);
+    longint key = mon_key(subch, err_line);
+    spare_check_stop(subch, rank, err_line, window, mark);
+    if (mark != err_line || window == 0) begin
+      tb_error($sformatf("%s: watermark %0d and window bits 0x%02x, the test needs line %0d at the watermark with published lines above it",
+                         test_name, mark, window, err_line));
+    end else begin
+      tb_pass();
+    end
+    if (mon_count(mon_bg_aw, key) != retries + 1 || mon_count(mon_bg_b_err, key) != retries + 1) begin
+      tb_error($sformatf("%s: line %0d written back %0d times with %0d errors, expected %0d",
+                         test_name, err_line, mon_count(mon_bg_aw, key),
+                         mon_count(mon_bg_b_err, key), retries + 1));
+    end else begin
+      tb_pass();
+    end
+  endtask
+
+  // The write-back of a line in the middle of a full window fails every try, twice. An extent
+  // has one writer or a set of read-only sharers, and every window line lies in one extent, so
+  // the hosts reach the lines in turns through extent commands. At the first stop host 0, the
+  // owner, writes, merges and reads every line of the window and above it while the window
+  // fills. Every other host then owns the extent in turn and does the same on the stopped
+  // rank, and the extent is shared with every host. The restart runs into a second failing
+  // line while every host reads the window through the share. At each stop the stop event,
+  // RANK_STATE and SPARE_MARK match the model and stay as they are while the hosts access the
+  // rank, and every line reads back in the layout the model gives. Once both faults are
+  // lifted a restart finishes the range.
   task automatic test_spare_stop();
     int Subch = 2;
     int Rank = 0;
@@ -1075,83 +1184,102 @@
     int Limit = 127;
     int Retries = 5;
     longint ErrLine = 45;
+    longint SecondLine = ErrLine + longint'(Cfg.SpareInFlight) + 4;
     longint First = ErrLine - 5;
-    longint Last = ErrLine + 10;
-    longint key;
-    longint start;
+    longint Last = ErrLine + longint'(Cfg.SpareInFlight) + 2;
+    longint SecondLast = SecondLine + longint'(Cfg.SpareInFlight) + 2;
+    int Ext = extent_of(Subch, ErrLine);
+    logic [7:0] AllHosts = 8'((1 << NumHosts) - 1);
     longint mark;
+    longint first_mark;
     int window;
-    int rounds = 0;
+    int first_window;
     int counts[$];
-    bit stopped = 1'b0;
-    logic [HF_APB_DATA_W-1:0] state;
+    int first_counts[$];
+    bit stopped;
+    logic [HF_APB_DATA_W-1:0] stop_state;
 
     if (!needs_units(1'b1, 1'b1)) return;
     scrub_setup(20, Limit);
     set_spare_retry(Retries);
-    $display("[%0d] spare_stop: %0d retries, every sparing write-back of line %0d answered with SLVERR",
-             cycle, Retries, ErrLine);
+    for (int h = 0; h < NumHosts; h++) begin
+      set_window(h, 1, StopWinBase, NumSubch, $clog2(NumSubch), 0);
+    end
+    $display("[%0d] spare_stop: %0d retries, every sparing write-back of line %0d answered with SLVERR, extent %0d reached by every host through window 1",
+             cycle, Retries, ErrLine, Ext);
 
     // Host data in the range, then a fault on the sparing write-backs of one line
     for (int i = 0; i <= Limit; i++) push(Host, HF_OP_WR, host_addr(Subch, longint'(i)));
     wait_host_idle(Host);
     hf_model_set_background_write_err(Subch, ErrLine, 1);
-    key = mon_key(Subch, ErrLine);
     collect_events(EvqStored + 1);
     ev_got1.delete();
     ev_got0.delete();
     ev_base = hf_err_event_count();
     mon_start();
 
-    // Mark a device and leave it dead, then hammer the lines around the failing one
+    // Mark a device and leave it dead, then let the owner hammer the lines around the
+    // failing one until the pass stops
     mark_device(Host, Subch, Rank, Failing, 8);
     other_traffic(Other);
-    start = cycle;
-    while (!stopped && cycle - start < SpareStopBound) begin
-      for (longint l = First; l <= Last; l++) begin
-        push(Host, HF_OP_WR, host_addr(Subch, l));
-        push(Host, HF_OP_RD, host_addr(Subch, l));
-        push(Host, HF_OP_WR_PTL, host_addr(Subch, l), rng_next(rng) | 64'h1);
-        push(Host, HF_OP_RD, host_addr(Subch, l));
-      end
-      wait_host_idle(Host);
-      rounds++;
-      reg_read(rank_state_reg(Subch, Rank), state);
-      stopped = (state & reg_const("HF_PMC_RANK_STATE_STOPPED")) != 0;
-    end
-    $display("[%0d] spare_stop: %0d rounds of accesses to lines %0d to %0d, pass %0s",
-             cycle, rounds, First, Last, stopped ? "stopped" : "still running");
-    if (!stopped) tb_error("spare_stop: the pass did not stop");
-    spare_check_stop(Subch, Rank, ErrLine, window, mark);
-    if (mark != ErrLine || window == 0) begin
-      tb_error($sformatf("spare_stop: watermark %0d and window bits 0x%02x, the test needs line %0d at the watermark with published lines above it",
-                         mark, window, ErrLine));
-    end else begin
-      tb_pass();
-    end
-    if (mon_count(mon_bg_aw, key) != Retries + 1 || mon_count(mon_bg_b_err, key) != Retries + 1) begin
-      tb_error($sformatf("spare_stop: line %0d written back %0d times with %0d errors, expected %0d",
-                         ErrLine, mon_count(mon_bg_aw, key), mon_count(mon_bg_b_err, key),
-                         Retries + 1));
-    end else begin
-      tb_pass();
-    end
-    window_snapshot(Subch, Rank, mark, window, counts);
+    stop_hammer(Subch, Rank, 8'(1) << Host, 1'b1, First, Last, ErrLine);
+    spare_wait_stop(Subch, Rank, ErrLine, stopped);
+    quiet_other(Other);
+    stop_check_line(Subch, Rank, ErrLine, Retries, first_window, first_mark);
+    window_snapshot(Subch, Rank, first_mark, first_window, first_counts);
+    reg_read(rank_state_reg(Subch, Rank), stop_state);
 
-    // Every lock is gone: the stopped rank serves every kind of access in its mixed layout
-    for (longint l = First; l <= Last; l++) begin
+    // Every lock is gone: every host in turn owns the extent and writes, merges and reads the
+    // stopped rank in its mixed layout, and then every host reads it through a share
+    for (int h = 0; h < NumHosts; h++) begin
+      if (h == Host) continue;
+      ext_command(HF_EXT_RELEASE, Ext, 0, '0);
+      ext_command(HF_EXT_ADD, Ext, h, '0);
+      stop_round(h, Subch, First, SecondLast, 1'b1);
+      wait_host_idle(h);
+    end
+    stop_check_still(Subch, Rank, stop_state, first_mark, "writes of every host");
+    ext_command(HF_EXT_RELEASE, Ext, 0, '0);
+    ext_command(HF_EXT_SHARE, Ext, 0, AllHosts);
+    for (int h = 0; h < NumHosts; h++) stop_round(h, Subch, First, SecondLast, 1'b0);
+    for (int h = 0; h < NumHosts; h++) wait_host_idle(h);
+    stop_check_still(Subch, Rank, stop_state, first_mark, "reads of every host");
+
+    // Move the fault to a line in the middle of the next window and restart while every host
+    // reads the window lines, so reads of every host wait for lines in flight
+    hf_model_set_background_write_err(Subch, ErrLine, 0);
+    hf_model_set_background_write_err(Subch, SecondLine, 1);
+    $display("[%0d] spare_stop: line %0d written normally, every sparing write-back of line %0d answered with SLVERR",
+             cycle, ErrLine, SecondLine);
+    for (int h = 0; h < NumHosts; h++) stop_round(h, Subch, ErrLine, SecondLast, 1'b0, SecondLine);
+    spare_restart(Subch, Rank);
+    stop_hammer(Subch, Rank, AllHosts, 1'b0, ErrLine, SecondLast, SecondLine);
+    spare_wait_stop(Subch, Rank, SecondLine, stopped);
+    stop_check_line(Subch, Rank, SecondLine, Retries, window, mark);
+    check_not_reissued(Subch, Rank, first_mark, first_window, first_counts);
+    window_snapshot(Subch, Rank, mark, window, counts);
+    reg_read(rank_state_reg(Subch, Rank), stop_state);
+    for (int h = 0; h < NumHosts; h++) stop_round(h, Subch, First, SecondLast, 1'b0);
+    for (int h = 0; h < NumHosts; h++) wait_host_idle(h);
+    stop_check_still(Subch, Rank, stop_state, mark, "reads of every host");
+
+    // Give the extent back to host 0, which merges and reads the lines and reads the range
+    ext_command(HF_EXT_RELEASE, Ext, 0, '0);
+    ext_command(HF_EXT_ADD, Ext, Host, '0);
+    for (longint l = First; l <= SecondLast; l++) begin
       push(Host, HF_OP_RD, host_addr(Subch, l));
       push(Host, HF_OP_WR_PTL, host_addr(Subch, l), rng_next(rng) | 64'h1);
       push(Host, HF_OP_RD, host_addr(Subch, l));
     end
     read_lines(Subch, 0, longint'(Limit));
-    quiet_other(Other);
+    stop_check_still(Subch, Rank, stop_state, mark, "accesses of the owner");
 
     // Lift the fault and restart the pass
-    hf_model_set_background_write_err(Subch, ErrLine, 0);
-    spare_finish_restart(Subch, Rank, Other, Limit, Retries + 1, mark, window, counts);
-    if (!mon_b_ok.exists(key)) begin
-      tb_error($sformatf("spare_stop: line %0d never written with an OKAY response", ErrLine));
+    hf_model_set_background_write_err(Subch, SecondLine, 0);
+    spare_finish_restart(Subch, Rank, Other, Limit, 2 * (Retries + 1), mark, window, counts);
+    if (!mon_b_ok.exists(mon_key(Subch, ErrLine)) || !mon_b_ok.exists(mon_key(Subch, SecondLine))) begin
+      tb_error($sformatf("spare_stop: line %0d or %0d never written with an OKAY response",
+                         ErrLine, SecondLine));
     end else begin
       tb_pass();
     end
