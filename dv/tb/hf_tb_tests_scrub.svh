@@ -1063,6 +1063,33 @@
 
   // Every host reaches slot 0 of every subchannel through its window 1 at 256 GB
   localparam longint StopWinBase = 1024;
+  localparam longint ParkSlack = 24;
+
+  // Host commands that reach the port just after a background write-back of their line has
+  // completed, which is where a host request parked on a sparing line issues
+  bit park_mon_en = 1'b0;
+  int park_hits = 0;
+  longint park_bg_b[longint];
+
+  always @(posedge clk) begin
+    longint key;
+    if (rst_ni && park_mon_en) begin
+      for (int s = 0; s < NumSubch; s++) begin
+        if (axi_b_valid[s] && axi_b_ready[s] && int'(axi_b[s].id) >= BgAwIdFirst &&
+            mon_wr_key[s][axi_b[s].id] >= 0) begin
+          park_bg_b[mon_wr_key[s][axi_b[s].id]] = cycle;
+        end
+        if (axi_ar_valid[s] && axi_ar_ready[s] && int'(axi_ar[s].id) < BgArIdFirst) begin
+          key = mon_key(s, longint'(axi_ar[s].addr[HF_AXI_ADDR_W-1:6]));
+          if (park_bg_b.exists(key) && cycle - park_bg_b[key] <= ParkSlack) park_hits++;
+        end
+        if (axi_aw_valid[s] && axi_aw_ready[s] && int'(axi_aw[s].id) < BgAwIdFirst) begin
+          key = mon_key(s, longint'(axi_aw[s].addr[HF_AXI_ADDR_W-1:6]));
+          if (park_bg_b.exists(key) && cycle - park_bg_b[key] <= ParkSlack) park_hits++;
+        end
+      end
+    end
+  end
 
   function automatic logic [HF_HOST_LINE_W-1:0] stop_addr(int subch, longint line);
     return HF_HOST_LINE_W'(StopWinBase << HF_EXT_LINE_W) + host_addr(subch, line);
@@ -1101,18 +1128,23 @@
     int rounds = 0;
     bit stalled = 1'b0;
     bit stopped = 1'b0;
+    park_bg_b.delete();
+    park_hits = 0;
+    park_mon_en = 1'b1;
     while (!stalled && !stopped && cycle - start < SpareStopBound) begin
       for (int h = 0; h < NumHosts; h++) begin
         if (hosts[h]) stop_round(h, subch, first, last, write, err_line);
       end
-      for (int h = 0; h < NumHosts; h++) if (hosts[h]) wait_host_idle(h);
       rounds++;
+
+      // Poll while the round runs, so the hosts never pause while the window moves
       reg_read(rank_state_reg(subch, rank), state);
       reg_read(spare_mark_reg(subch, rank), value);
       collect_events(32);
       stopped = (state & reg_const("HF_PMC_RANK_STATE_STOPPED")) != 0;
       stalled = longint'(value & reg_const("HF_PMC_SPARE_MARK_MASK")) == err_line &&
           state[RankWindowShift+:8] == stall_bits(err_line);
+      for (int h = 0; h < NumHosts; h++) if (hosts[h]) wait_host_idle(h);
     end
     $display("[%0d] %s: hosts 0x%02x made %0d rounds of %0s on lines %0d to %0d, RANK_STATE 0x%08x, %0d failed write-backs of line %0d",
              cycle, test_name, hosts, rounds, write ? "writes, merges and reads" : "reads", first,
@@ -1127,6 +1159,12 @@
       if (hosts[h]) stop_round(h, subch, err_line, last, write);
     end
     for (int h = 0; h < NumHosts; h++) if (hosts[h]) wait_host_idle(h);
+
+    // Report how many host commands followed a sparing write-back of their line closely, which
+    // is how a request parked on a sparing line shows at the port
+    park_mon_en = 1'b0;
+    $display("[%0d] %s: %0d host commands issued within %0d cycles of a background write-back of their line",
+             cycle, test_name, park_hits, ParkSlack);
   endtask
 
   // The stopped rank keeps its watermark and window bits whatever the hosts do
@@ -1183,6 +1221,7 @@
     int Failing = 6;
     int Limit = 127;
     int Retries = 5;
+    int SlowWrite = 60;
     longint ErrLine = 45;
     longint SecondLine = ErrLine + longint'(Cfg.SpareInFlight) + 4;
     longint First = ErrLine - 5;
@@ -1219,7 +1258,9 @@
     mon_start();
 
     // Mark a device and leave it dead, then let the owner hammer the lines around the
-    // failing one until the pass stops
+    // failing one until the pass stops. Slow writes keep each window line in flight longer.
+    wr_latency[Subch] = SlowWrite;
+    latency_jitter[Subch] = SlowWrite / 4;
     mark_device(Host, Subch, Rank, Failing, 8);
     other_traffic(Other);
     stop_hammer(Subch, Rank, 8'(1) << Host, 1'b1, First, Last, ErrLine);
@@ -1255,6 +1296,8 @@
     spare_restart(Subch, Rank);
     stop_hammer(Subch, Rank, AllHosts, 1'b0, ErrLine, SecondLast, SecondLine);
     spare_wait_stop(Subch, Rank, SecondLine, stopped);
+    wr_latency[Subch] = 10;
+    latency_jitter[Subch] = 10;
     stop_check_line(Subch, Rank, SecondLine, Retries, window, mark);
     check_not_reissued(Subch, Rank, first_mark, first_window, first_counts);
     window_snapshot(Subch, Rank, mark, window, counts);
