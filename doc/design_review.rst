@@ -230,9 +230,17 @@ exists with ``scripts/check_review_tests.py``.
      - ``test-sparing``: every unlock checked against the rank state of the
        cycle before, every new window bit checked to belong to a locked
        line, assertions ``a_bit_set_locked`` and ``a_unlock_after_bit``.
-       ``make formal-layout``. ``test-top`` ``spare_stop``, in which host 0
-       writes, reads and merges lines 40 to 55 around the window until the
-       pass stops, and ``spare_stop_open``.
+       ``make formal-layout``. ``test-top`` ``spare_stop``, in which line 45
+       and, after a restart, line 57 fail every write-back in the middle of
+       a full window. The window lines lie in one extent, which has one
+       writer or read-only sharers, so the hosts take turns. Host 0 owns the
+       extent and writes, merges and reads lines 40 to 55 while the first
+       window fills, every other host then owns it in turn and writes,
+       merges and reads lines 40 to 67 on the stopped rank, and all eight
+       hosts read lines 45 to 67 through a share while the second window
+       fills. Each window must be seen
+       stalled at its failing line with every other line published before
+       the stop. ``spare_stop_open``.
    * - R3-2
      - A window bitmap that shifts with the watermark loses a bit that is
        set in the cycle the watermark moves.
