@@ -754,23 +754,28 @@ spare_bresp        Subchannel 6 rank 0 is spared to line 95 with write responses
                    ``HF_EV_SPARE_ERR`` and one ``HF_EV_SPARE_DONE`` logged, and all 96 lines stored spared and
                    read back correct
 spare_stop         Subchannel 2 rank 0 is spared to line 127 with ``SPARE_RETRY`` 5 while device 6 stays dead,
-                   and every sparing write-back of line 45 is answered with SLVERR. Host 0 writes, partially
-                   writes and reads lines 40 to 55 throughout, and host 1 runs random traffic on the rank. The
-                   pass must stop within 40,000 cycles. ``HF_EV_SPARE_STOP`` must name the line the model gave
-                   up, the ``HF_EV_SPARE_ERR`` count must match the model, ``RANK_STATE`` must read bit 9
-                   clear, bit 10 set and the model's window bits, and ``SPARE_MARK`` must be the model's, at
-                   45 with published lines above it. Line 45 must be written back exactly 6 times, all with
-                   errors. Every line of the range is then read and written in the mixed layout. Once the
-                   fault is lifted, a restart committed through ``SPARE_CTRL`` bit 31, which must read back
-                   clear, must finish the range without writing a published line again, and lines 0 to 135
-                   must read back as the model predicts
+                   and every sparing write-back of line 45, in the middle of a full window, is answered with
+                   SLVERR, with 60-cycle writes during the stops. Every host reaches lines 40 to 67 through a
+                   decoder window at 256 GB and takes turns on extent 2048: host 0 owns it and writes,
+                   partially writes and reads the lines while the window fills and host 1 runs random
+                   traffic. The window must be seen stalled at line 45 with every other window line
+                   published, and the pass must stop within 40,000 cycles. ``HF_EV_SPARE_STOP`` must name
+                   the line, the ``HF_EV_SPARE_ERR`` count must match the model, ``RANK_STATE`` must read
+                   bit 9 clear, bit 10 set and the model's window bits, ``SPARE_MARK`` must be the model's,
+                   and line 45 must be written back exactly 6 times. While the rank is stopped, hosts 1 to 7
+                   each own the extent in turn and write, merge and read the lines, then all eight read them
+                   through a share, and ``RANK_STATE`` and ``SPARE_MARK`` must not change. A restart then
+                   stops in the same way at line 57 while all eight hosts read lines 45 to 67, and no line
+                   published at the first stop may be written again. With both faults lifted, a last
+                   restart must finish the range, both failing lines must end with an OKAY write-back, and
+                   lines 0 to 135 must read back as the model predicts
 spare_stop_open    Subchannel 1 is spared to line 95 with ``SPARE_RETRY`` 3. Line 30 fails every write-back,
                    and the B responses of the sparing write-backs of lines 31, 34 and 36 are held, the one of
                    34 to be answered with an error. While they are held, ``RANK_STATE`` must not show the rank
                    stopped. Once they are answered, 31 and 36 must be published and 34 left degraded without a
                    retry, and ``RANK_STATE``, ``SPARE_MARK`` and the stop event must match the model. Every
                    window line and then the whole range are read, and a restart finishes the range
-spare_restart_sl   w Subchannel 7 is spared to line 191 with ``SPARE_RETRY`` 2 and stopped at line 100. The
+spare_restart_slow Subchannel 7 is spared to line 191 with ``SPARE_RETRY`` 2 and stopped at line 100. The
                    restart runs with a memory read latency of 300 cycles, a write latency of 400 and a jitter
                    of 200, while the host partially writes and reads the window lines. The watermark may pass
                    only lines answered OKAY, no published line may be written again, and the range and the 8
