@@ -3,7 +3,11 @@
 package hf_tb_pkg;
   import hf_pkg::*;
 
+`ifdef HF_TB_PNR
+  localparam hf_cfg_t Cfg = hf_pnr_pkg::HF_PNR_CFG;
+`else
   localparam hf_cfg_t Cfg = HF_CFG_BUILD;
+`endif
   localparam int NumHosts = Cfg.NumHosts;
   localparam int NumSubch = Cfg.NumSubch;
   localparam int RspCreditMax = Cfg.RspCreditMax;
@@ -11,6 +15,7 @@ package hf_tb_pkg;
   localparam longint PartitionLoadCycles = 512;
   localparam longint TimeoutCycles = longint'(Cfg.TimeoutTicks) * Cfg.TimeoutPrescale;
   localparam int MaxPrinted = 30;
+  localparam int SubchBits = $clog2(NumSubch);
 
   // Fields of the model's expectation word
   localparam int ExpStatusMask = 'h7;
@@ -395,10 +400,9 @@ package hf_tb_pkg;
   function automatic logic [HF_HOST_LINE_W-1:0] host_addr(int unsigned subch, longint index);
     /*verilator no_inline_task*/
     logic [HF_HOST_LINE_W-1:0] addr;
-    addr = '0;
+    addr = HF_HOST_LINE_W'(index[28:6]) << (6 + SubchBits);
     addr[5:0] = index[5:0];
-    addr[8:6] = subch[2:0];
-    addr[31:9] = index[28:6];
+    addr = addr | (HF_HOST_LINE_W'(subch % NumSubch) << 6);
     return addr;
   endfunction
 
@@ -428,6 +432,48 @@ package hf_tb_pkg;
     endcase
   endfunction
 
+`ifdef HF_TB_PNR
+  // Fit the counts in BUILD and the default windows to the layout build
+  function automatic void reg_fit_build();
+    reg_entry_t entry;
+    int offset;
+    offset = reg_offset("BUILD");
+    entry = reg_table[offset];
+    entry.reset_value[11:8] = 4'(NumHosts);
+    entry.reset_value[19:16] = 4'(NumSubch);
+    reg_table[offset] = entry;
+    for (int h = 0; h < NumHosts; h++) begin
+      offset = reg_offset($sformatf("WIN_SIZE[%0d][0]", h));
+      entry = reg_table[offset];
+      entry.reset_value = entry.reset_value / reg_const("HF_PMC_SUBCH") * NumSubch;
+      reg_table[offset] = entry;
+      offset = reg_offset($sformatf("WIN_CTRL[%0d][0]", h));
+      entry = reg_table[offset];
+      entry.reset_value = (entry.reset_value & ~reg_const("HF_PMC_WIN_CTRL_WAYS_MASK")) |
+          (SubchBits << reg_const("HF_PMC_WIN_CTRL_WAYS_SHIFT"));
+      reg_table[offset] = entry;
+    end
+  endfunction
+
+  // Registers of hosts, subchannels and devices that the layout build leaves out
+  function automatic bit reg_outside_build(string name);
+    int open = -1;
+    int index;
+    string prefix;
+    for (int i = 0; i < name.len() && open < 0; i++) if (name.getc(i) == "[") open = i;
+    if (open < 0) return 1'b0;
+    prefix = name.substr(0, open - 1);
+    index  = name.substr(open + 1, name.len() - 1).atoi();
+    if (prefix == "WIN_BASE" || prefix == "WIN_SIZE" || prefix == "WIN_CTRL" ||
+        prefix == "HOST_CTRL" || prefix == "HOST_STATUS") begin
+      return index >= NumHosts;
+    end
+    if (prefix == "DEV_CORR" || prefix == "DEV_UNCORR") return index >= NumSubch * HF_RANKS * HF_DEVICES;
+    if (prefix == "POISON_LINE" || prefix == "POISON_INFO") return 1'b0;
+    return index >= NumSubch;
+  endfunction
+`endif
+
   // Load the register table and return the model to its reset values
   function automatic void reg_model_reset();
     reg_entry_t entry;
@@ -449,6 +495,9 @@ package hf_tb_pkg;
         end
         reg_table[offset] = entry;
       end
+`ifdef HF_TB_PNR
+      reg_fit_build();
+`endif
     end
     foreach (reg_table[offset]) begin
       if (reg_table[offset].kind == RegCfg) begin
@@ -463,6 +512,9 @@ package hf_tb_pkg;
   function automatic bit reg_refused(bit write, int addr);
     if (!reg_table.exists(addr)) return 1'b1;
     if (!reg_present(reg_table[addr].unit)) return 1'b1;
+`ifdef HF_TB_PNR
+    if (reg_outside_build(reg_table[addr].name)) return 1'b1;
+`endif
     if (write) return reg_table[addr].kind inside {RegRo, RegRoConst, RegIndirect};
     return reg_table[addr].kind == RegWo;
   endfunction

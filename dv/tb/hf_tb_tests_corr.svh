@@ -105,15 +105,26 @@
   // Correction records counted per subchannel at the top level
   logic [31:0] rec_corrected[NumSubch];
   logic [31:0] rec_uncorr[NumSubch];
+`ifndef HF_TB_GATE
   for (genvar s = 0; s < NumSubch; s++) begin : g_corr_rec
+`ifdef HF_TB_PNR
+    assign rec_corrected[s] = 32'(u_dut.u_pmc.g_subch[s].corr_lines_q);
+    assign rec_uncorr[s] = 32'(u_dut.u_pmc.g_subch[s].uncorr_lines_q);
+`else
     assign rec_corrected[s] = 32'(u_dut.g_subch[s].corr_lines_q);
     assign rec_uncorr[s] = 32'(u_dut.g_subch[s].uncorr_lines_q);
+`endif
   end
+`endif
 
   // Compare the record counts with the reads the model corrected or failed
   function automatic void check_corr_records();
     int want_corrected;
     int want_uncorr;
+`ifdef HF_TB_GATE
+    tb_error("records: the netlist has no record counters, so this check cannot run");
+    return;
+`endif
     for (int s = 0; s < NumSubch; s++) begin
       if (hf_model_subch_stat(s, SubchUnknown) > 0) begin
         $display("[%0d] records: subch %0d skipped, %0d reads of lines the model cannot predict",

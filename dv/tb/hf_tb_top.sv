@@ -73,9 +73,16 @@ module hf_tb_top;
   // Count cycles away from the sampling edge so every model sees one value
   always @(negedge clk) cycle++;
 
+  // Pick the design: the default top, the layout top or its netlist
+`ifdef HF_TB_GATE
+  hf_gate_pmc_pnr_top u_dut (
+`elsif HF_TB_PNR
+  hf_pmc_pnr_top u_dut (
+`else
   hf_pmc_top #(
       .Cfg(Cfg)
   ) u_dut (
+`endif
       .clk_i               (clk),
       .rst_ni              (rst_ni),
       .host_req_valid_i    (host_req_valid),
@@ -774,11 +781,11 @@ module hf_tb_top;
     for (int h = 0; h < NumHosts; h++) random_traffic(h);
     hf_model_set_fault(rng_below(rng, NumSubch), rng_below(rng, HF_RANKS), rng_below(rng, HF_DEVICES
                        ), FaultXor, longint'(rng_next(rng) | 64'h1));
-    subch = 2;
-    hf_model_set_resp_err(subch, sub_line(2, host_addr(subch, 64'h81)), 1, 0);
-    hot_lines[2].push_back(host_addr(subch, 64'h81));
-    hf_model_set_resp_err(subch, sub_line(5, host_addr(subch, 64'h82)), 0, 1);
-    hot_lines[5].push_back(host_addr(subch, 64'h82));
+    subch = 2 % NumSubch;
+    hf_model_set_resp_err(subch, sub_line(2 % NumHosts, host_addr(subch, 64'h81)), 1, 0);
+    hot_lines[2%NumHosts].push_back(host_addr(subch, 64'h81));
+    hf_model_set_resp_err(subch, sub_line(5 % NumHosts, host_addr(subch, 64'h82)), 0, 1);
+    hot_lines[5%NumHosts].push_back(host_addr(subch, 64'h82));
     random_apb(16);
     run_cycles(15000);
     random_apb(16);
