@@ -158,6 +158,74 @@ gate-xreset: $(GATE_BUILD)/cells.v
 	@$(VVP) -n $(GATE_BUILD)/xreset.vvp 2>&1 | tee $(GATE_BUILD)/xreset.log
 	@grep -q "^gate_xreset: [0-9]* passed, 0 failed" $(GATE_BUILD)/xreset.log
 
+# Top-level testbench on the layout top at two hosts and two subchannels, on
+# its RTL (test-top-pnr) and on its netlist (gate-test). Both run outside CI.
+# This file is read before top.mk, so the dependencies are listed here and the
+# recipes take the testbench's flags from top.mk when they run.
+TOP_PNR_DIR := $(BUILD)/top_pnr
+TOP_PNR_LIST := dv/gate/pnr_tests.txt
+TOP_PNR_KNOWN := dv/gate/pnr_known_issues.txt
+TOP_PNR_DEPS := $(shell cat $(RTL_F)) $(PNR_TOP_SOURCES) $(wildcard dv/tb/* dv/cover/* dv/model/*.c \
+  dv/model/*.h) sw/include/hf_pmc_regs.h dv/mk/top.mk dv/mk/synth.mk
+
+# List the RTL with the layout top after it
+$(TOP_PNR_DIR)/rtl.f: $(RTL_F) $(PNR_TOP_SOURCES)
+	@mkdir -p $(@D)
+	@cat $(RTL_F) > $@
+	@printf '%s\n' $(PNR_TOP_SOURCES) >> $@
+
+$(TOP_PNR_DIR)/Vhf_tb_top: TOP_RTL_F = $(TOP_PNR_DIR)/rtl.f
+$(TOP_PNR_DIR)/Vhf_tb_top: $(TOP_PNR_DIR)/rtl.f $(TOP_PNR_DEPS)
+	$(call TOP_BUILD,layout top,+define+HF_TB_PNR)
+
+.PHONY: test-top-pnr
+test-top-pnr: $(TOP_PNR_DIR)/Vhf_tb_top
+	dv/tb/run_tests.sh $< $(TOP_PNR_LIST) $(TOP_PNR_KNOWN) pnr $(TOP_RUN_JOBS) ""
+
+# The same testbench on the synthesized netlist through a wrapper that packs
+# the structs to the netlist's flat ports, running one test that the list marks
+# gate. Only the packages of the RTL are read, and the testbench's hierarchical
+# references are left out. Coverage is left out too, because the netlist has
+# none of the bound modules.
+GATE_TOP_DIR := $(GATE_BUILD)/top
+GATE_TEST ?= random
+GATE_SEED ?= 12
+GATE_PKG_FILES := $(filter %_pkg.sv,$(shell cat $(RTL_F))) syn/pnr/hf_pnr_pkg.sv
+GATE_TB_FILES := dv/tb/hf_tb.vlt dv/tb/hf_tb_pkg.sv dv/tb/hf_tb_host.sv \
+  dv/tb/hf_tb_axi_mem.sv dv/tb/hf_tb_apb.sv dv/gate/hf_gate_pmc_pnr_top.sv dv/tb/hf_tb_top.sv
+GATE_C_FILES = $(filter-out dv/cover/%,$(TOP_C_FILES))
+GATE_VFLAGS = $(filter-out --coverage% -LDFLAGS -Wl$(comma)--wrap=exit,$(TOP_VFLAGS)) \
+  -Werror-USERFATAL +define+HF_TB_PNR +define+HF_TB_GATE
+comma := ,
+
+$(GATE_TOP_DIR)/Vhf_tb_top: $(GATE_NETLIST) $(GATE_BUILD)/ports.vh $(GATE_BUILD)/cells.v $(GATE_MACROS) \
+    $(GATE_PKG_FILES) $(TOP_PNR_DEPS) dv/gate/hf_gate_pmc_pnr_top.sv
+	@mkdir -p $(@D)
+	@echo "gate-test: verilating $(GATE_NETLIST)"
+	@start=$$(date +%s); \
+	$(VERILATOR) $(GATE_VFLAGS) --Mdir $(@D) $(GATE_BUILD)/ports.vh $(GATE_PKG_FILES) \
+	  $(GATE_BUILD)/cells.v $(GATE_MACROS) $(GATE_NETLIST) $(GATE_TB_FILES) $(GATE_C_FILES) \
+	  > $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; exit 1; }; \
+	echo "gate-test: verilated in $$(($$(date +%s) - start)) s"
+	+@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -C $(@D) $(TOP_CXX_FLAGS) \
+	  $$(case "$$MAKEFLAGS" in *jobserver*) ;; *) echo -j$(JOBS) ;; esac) \
+	  >> $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }; \
+	echo "gate-test: compiled in $$(($$(date +%s) - start)) s"
+
+.PHONY: gate-test
+gate-test:
+	@test -s $(GATE_NETLIST) && grep -qs ok $(SYNTH_BUILD)/hf_pmc_pnr_top/status || \
+	  { echo "gate-test: FAILED, no synthesized hf_pmc_pnr_top, run make synth first"; exit 1; }
+	@awk -v test=$(GATE_TEST) -v seed=$(GATE_SEED) '!/^#/ && $$1 == test && $$2 == seed { \
+	  for (i = 3; i <= NF; i++) if ($$i == "gate") found = 1 } END { exit !found }' $(TOP_PNR_LIST) || \
+	  { echo "gate-test: FAILED, $(GATE_TEST) seed $(GATE_SEED) is not a gate test in $(TOP_PNR_LIST)"; \
+	    exit 1; }
+	@$(MAKE) --no-print-directory $(GATE_TOP_DIR)/Vhf_tb_top
+	@echo "$(GATE_TEST) $(GATE_SEED) gate" > $(GATE_TOP_DIR)/list.txt
+	dv/tb/run_tests.sh $(GATE_TOP_DIR)/Vhf_tb_top $(GATE_TOP_DIR)/list.txt /dev/null gate 1 ""
+
 # Generic cells of every part of the full-size sum by kind, before mapping
 .PHONY: synth-kinds
 synth-kinds:
