@@ -468,7 +468,8 @@ package hf_tb_pkg;
         prefix == "HOST_CTRL" || prefix == "HOST_STATUS") begin
       return index >= NumHosts;
     end
-    if (prefix == "DEV_CORR" || prefix == "DEV_UNCORR") return index >= NumSubch * HF_RANKS * HF_DEVICES;
+    if (prefix == "DEV_CORR" || prefix == "DEV_UNCORR")
+      return index >= NumSubch * HF_RANKS * HF_DEVICES;
     if (prefix == "POISON_LINE" || prefix == "POISON_INFO") return 1'b0;
     return index >= NumSubch;
   endfunction

@@ -75,14 +75,14 @@ module hf_tb_top;
 
   // Pick the design: the default top, the layout top or its netlist
 `ifdef HF_TB_GATE
-  hf_gate_pmc_pnr_top u_dut (
+  `define HF_TB_DUT hf_gate_pmc_pnr_top
 `elsif HF_TB_PNR
-  hf_pmc_pnr_top u_dut (
+  `define HF_TB_DUT hf_pmc_pnr_top
 `else
-  hf_pmc_top #(
-      .Cfg(Cfg)
-  ) u_dut (
+  `define HF_TB_DUT hf_pmc_top #(.Cfg(Cfg))
 `endif
+
+  `HF_TB_DUT u_dut (
       .clk_i               (clk),
       .rst_ni              (rst_ni),
       .host_req_valid_i    (host_req_valid),
@@ -121,6 +121,7 @@ module hf_tb_top;
       .msi_data_o          (msi_data),
       .msi_ready_i         (msi_ready)
   );
+  `undef HF_TB_DUT
 
   // Show the host links the port reset input a cycle late, as the host ports register it
   logic [NumHosts-1:0] port_rst_seen;
