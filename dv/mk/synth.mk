@@ -131,8 +131,8 @@ pnr-report:
 
 # Reset of the synthesized two-host, two-subchannel netlist from X in Icarus,
 # with cell models written by Yosys from the WC Liberty files. The clock gates
-# have no function in their Liberty view and are written with undriven
-# outputs, which synthesis never uses.
+# have no function in their Liberty view, so Yosys leaves them out of the
+# models. Synthesis never uses them, and a netlist that did would not compile.
 GATE_BUILD := $(BUILD)/gate
 GATE_NETLIST := $(SYNTH_BUILD)/hf_pmc_pnr_top/netlist.v
 GATE_MACROS := $(wildcard rtl/prim/macros/*.sv)
