@@ -1846,6 +1846,28 @@ of all stages of the warm run, 58 minutes, is a lower bound that assumes
 perfect packing of the two slots. One earlier two-core run of an older tree was stopped at 107
 minutes as its mutant stage began.
 
+Layout build tests
+------------------
+
+``make test-top-pnr`` builds the top-level testbench with ``HF_TB_PNR``
+defined, which instantiates ``hf_pmc_pnr_top`` (two hosts, two subchannels,
+the layout build's smaller tracker and queues) in place of ``hf_pmc_top`` and
+starts the reference model at that size. It runs the 53 tests of
+``dv/gate/pnr_tests.txt``, and the file lists the tests left out with their
+reasons, most of which drive hosts or subchannels that this build does not
+have. ``throughput`` fails here at 0.764 against 0.85, because the tracker of
+this build holds 128 entries, 64 per host, and it is listed in
+``dv/gate/pnr_known_issues.txt``. The other 52 tests pass. Tests that name
+hosts or subchannels 2 to 7 in part (``dev_fault``, ``ptl_poisoned``,
+``ext_share``, ``ext_random``) check less here than in the shipped build.
+
+``make gate-test`` runs one of the tests marked ``gate`` (``random`` seed 12
+unless ``GATE_TEST`` and ``GATE_SEED`` say otherwise) on the netlist that
+``make synth`` writes, through ``dv/gate/hf_gate_pmc_pnr_top.sv``, which packs
+the port structs to the netlist's flat ports and stops elaboration if a port
+width differs from the RTL. The tests marked ``gate`` read no signal inside
+the design. ``doc/synthesis.rst`` (Gate-level checks) gives the results.
+
 Known failures
 --------------
 
