@@ -96,71 +96,64 @@ and stands for all eight.
 Unit results
 ~~~~~~~~~~~~
 
-All figures in this table were measured by ``make synth``. Cells include the
-RAM macros, the area is the Liberty area of cells and macros before placement,
-and slack is the WC setup slack after buffering. Every unit meets the
-2,353 ps clock after buffering. ``make synth`` was not run again after the
-last RTL changes of this release, so its figures predate them.
+All figures in this table were measured by ``make synth`` on the present
+RTL. Cells include the RAM macros, the area is the Liberty area of cells and
+macros before placement, and slack is the WC setup slack after buffering.
+Every unit meets the 2,353 ps clock after buffering. The last row is the
+two-host, two-subchannel build that the gate-level checks run, synthesized
+whole with its hierarchy kept.
 
-===================================== ======= ====== =========== =============================================
+===================================== ======= ====== =========== =======================================
 Unit                                  Cells   Macros Area (um^2) Slack (ps)
-===================================== ======= ====== =========== =============================================
+===================================== ======= ====== =========== =======================================
 ``hf_ecc_enc``                        18,239  0      3,195       +1,350
 ``hf_ecc_check``                      18,328  0      3,167       +1,074
-``hf_corrector``                      67,390  9      11,697      +1,143
-``hf_rdbuf`` (with ``hf_corrector``)  145,985 23     28,172      +1,055
+``hf_corrector``                      67,387  9      11,704      +1,142
+``hf_rdbuf`` (with ``hf_corrector``)  146,303 23     28,195      +1,077
 ``hf_rmw``                            12,719  0      2,160       +1,241
-``hf_sched``                          111,364 0      17,140      +856
-``hf_subch`` slice                    273,051 22     47,606      +978
+``hf_sched``                          111,761 0      17,165      +850
+``hf_subch`` slice                    269,712 23     47,443      +791
 ``hf_ingress_fifo``                   229     0      33          +1,533
-``hf_host_contain``                   89      0      14          +1,268
-``hf_host_port``                      62,223  10     11,882      +754
+``hf_host_contain``                   93      0      14          +1,254
+``hf_host_port``                      61,789  10     11,820      +535
 ``hf_addr_decode``                    4,556   0      655         +824
-``hf_firewall``                       4,650   4      1,904       +1,023
-``hf_host`` slice                     69,506  14     14,185      +727
-``hf_tracker`` (hierarchical)         212,533 72     49,116      +787
+``hf_firewall``                       4,653   4      1,904       +1,060
+``hf_host`` slice                     69,762  14     14,204      +681
+``hf_tracker`` (hierarchical)         212,675 72     49,124      +787
 ``hf_rsp_switch``                     42,329  0      5,895       +581
-``hf_ext_mgr``                        2,490   14     5,162       +1,249
-``hf_pool_map`` (with ``hf_ext_mgr``) 2,664   14     5,181       +1,325
-``hf_bg_arb``                         85      0      8           +1,227
-``hf_scrubber``                       18,360  0      2,901       +768
-``hf_sparing``                        7,140   0      972         +1,095
-``hf_err_count``                      5,705   3      1,647       +898
-``hf_err_poison``                     550     2      638         +1,041
-``hf_err_evq``                        14,075  0      2,280       +1,256
-``hf_err_mgr``                        37,210  5      7,132       +740
-``hf_regs``                           33,772  0      5,436       +1,152
-===================================== ======= ====== =========== =============================================
-
-``hf_rdbuf`` was measured after its write records moved into a macro. The
-``hf_subch`` slice and the full-size sum were not measured again after that
-change, so they still hold the flops that it removed, about 11,600 cells per
-subchannel. The units that tile macros behind ``hf_ram_1r1w`` (the two slices,
-``hf_rdbuf``, ``hf_corrector``, ``hf_host_port``, ``hf_firewall``,
-``hf_tracker`` and the error manager with its counter and poison tables) were
-measured after the wrapper change listed under Proposed reductions, and the
-other units do not use the macro tiling.
+``hf_ext_mgr``                        2,465   14     5,159       +1,339
+``hf_pool_map`` (with ``hf_ext_mgr``) 2,679   14     5,185       +1,389
+``hf_bg_arb``                         87      0      8           +1,226
+``hf_scrubber``                       18,407  0      2,912       +803
+``hf_sparing``                        8,528   0      1,312       +986
+``hf_err_count``                      5,737   3      1,645       +897
+``hf_err_poison``                     560     2      640         +959
+``hf_err_evq``                        14,261  0      2,309       +1,294
+``hf_err_mgr``                        37,582  5      7,180       +742
+``hf_regs``                           34,494  0      5,564       +1,120
+``hf_pmc_pnr_top`` (layout build)     768,271 102    144,138     +741
+===================================== ======= ====== =========== =======================================
 
 The corrector's worst path is one Berlekamp-Massey step, from the locator
 register through the discrepancy and the update back to the register. Its
-cells are mostly XOR networks (23,958 XNOR2 and 3,044 XOR2) and 5,588 flops.
-The tightest unit is ``hf_rsp_switch`` (+581 ps, from ``host_open_i`` through
-the grant to ``gnt_valid_o``), followed by the host slice (+727 ps, from the
-switch response into the response credit count).
+cells are mostly XOR networks (23,846 XNOR2 and 3,182 XOR2) and 5,588 flops.
+The tightest unit is ``hf_host_port`` (+535 ps, from the switch response
+through the tag's generation match into the tag table), followed by the
+response switch (+581 ps, from ``host_open_i`` through the grant to
+``gnt_valid_o``).
 
-The full-size sum is 3,095,144 cells with 379 macros and an area of
-571,026 um^2, far above the 0.8 million cells of the size budget. The
-subchannel slices make up 2.2 million of it, the host slices 556,000 and the
+The full-size sum is 3,073,182 cells with 387 macros and an area of
+570,411 um^2, far above the 0.8 million cells of the size budget. The
+subchannel slices make up 2.2 million of it, the host slices 558,000 and the
 tracker 213,000. The response switch adds 42,000, and the error manager,
 register block, scrubber, sparing engine, pool map and the eight background
-arbiters add 100,000 together.
+arbiters add 102,000 together.
 
-Without buffering, 16 of the 25 units fail, by 13 ps (``hf_pool_map``) up to
-41 ns (``hf_regs``). The worst unbuffered path of each runs through a net with
-192 to 7,315 loads, the largest being one address decode term of the register
-block. The two ECC networks, ``hf_ingress_fifo``, ``hf_host_contain``,
-``hf_ext_mgr``, ``hf_bg_arb``, ``hf_scrubber``, ``hf_err_count`` and
-``hf_err_poison`` pass without buffering.
+Without buffering, 15 of the 25 units fail, by 510 ps (``hf_sparing``) up to
+41 ns (``hf_regs``), on paths through nets with hundreds to thousands of
+loads. The two ECC networks, ``hf_ingress_fifo``, ``hf_host_contain``,
+``hf_ext_mgr``, ``hf_pool_map``, ``hf_bg_arb``, ``hf_scrubber``,
+``hf_err_count`` and ``hf_err_poison`` pass without buffering.
 
 Where the cells go
 ~~~~~~~~~~~~~~~~~~
@@ -189,7 +182,7 @@ Part               Bit cells XOR networks Multiplexers Flops  Comparators AND/OR
 In the subchannel slice the two constant XOR networks of the RS(80,64) code
 (the encoder in ``hf_sched`` and the fast check in ``hf_rdbuf``) map to about
 36,600 cells, 13% of the slice, and are set by the code. The corrector adds
-67,390 cells. The rest is the line-order check (192 line signatures of 32 bits
+67,387 cells. The rest is the line-order check (192 line signatures of 32 bits
 in flops, each compared with the arbitration winner every cycle), the eight
 host queues, the FIFOs of ``hf_rdbuf`` and the 512-bit merge of ``hf_rmw``.
 Note that ASAP7 has no flop with an enable, so every flop of a table that is
@@ -374,7 +367,7 @@ syndrome, Berlekamp-Massey, evaluator, Chien and line store parts, and the
 return buffer by its slots, write records and release, beside the fast check
 and the corrector, which ``hf_rdbuf`` instantiates next to its slots. No
 parent fits one run at these sizes: the scheduler's submodules add up to over
-62,000 cells, the corrector is 67,390 and the return buffer with its check and
+62,000 cells, the corrector is 67,387 and the return buffer with its check and
 corrector over 140,000. Abstracts of laid-out children were not used, so the
 own logic of these parents lies in no layout top. A generic Yosys count of
 ``hf_pmc_pnr_top`` with every listed unit as a black box gives it as follows.
