@@ -67,6 +67,8 @@ make synth-kinds  # generic cells of each slice by kind (outside CI)
 make pnr-check    # lint and elaboration of the two-host, two-subchannel build and its layout tops
 make pnr PNR_TOP=hf_pnr_sched_queues   # layout of one layout top (outside CI)
 make pnr-report   # sign-off table of every layout top (outside CI)
+make test-top-pnr # top-level tests on the RTL of the two-host, two-subchannel build (outside CI)
+make gate-test    # one top-level test on the synthesized netlist of that build (outside CI)
 make gate-xreset  # X-start reset check of the synthesized netlist in Icarus (outside CI)
 make ecc-vectors  # regenerate the committed ECC test vectors
 ```
@@ -77,7 +79,8 @@ machine you can run, for example, `make JOBS=2 test-ecc` and `make -j2
 formal`. `make coverage` reads the data of the last `make test-top` and
 builds nothing, so it fails until the top-level tests have run.
 `make pnr-report` fails while a top has no layout and names those tops, and
-`make gate-xreset` fails until `make synth` has written its netlist.
+`make gate-test` and `make gate-xreset` fail until `make synth` has written
+the netlist of the two-host, two-subchannel build.
 
 The times below were taken on a shared eight-core machine and grow with its
 load.
@@ -94,9 +97,10 @@ load.
 | `make ci` | 36 to 41 minutes on eight cores, set by the mutant stage (`doc/verification.rst`, CI time) |
 | `make test-top` | 734 s and 527 s for the default and minimal builds as stages of one CI run, 39 processor minutes with their builds |
 | `make mutants` | not timed on this release, and its CI stage `mutants-ci`, which skips the baselines, took 28 to 32 minutes on eight cores |
-| `make synth` | each unit stopped after 45 minutes (`SYNTH_TIMEOUT`), 8 units at a time (`SYNTH_JOBS`) |
+| `make synth` | about 30 minutes with `SYNTH_JOBS=2`, 15 of them for the two-host, two-subchannel build; each unit is stopped after 45 minutes (`SYNTH_TIMEOUT`) |
 | `make pnr` | up to hours for one top, 2 hours 18 minutes for `hf_pnr_sched_arb` |
-| `make gate-xreset` | did not finish (see Known issues) |
+| `make test-top-pnr` | its build and 53 tests, several minutes |
+| `make gate-test`, `make gate-xreset` | did not finish (see Known issues) |
 
 CI runs `.ci/run`, which installs what Debian provides and calls `make ci`.
 The tools are GNU make, Verilator 5.052 with `verilator_coverage`, slang,
