@@ -1342,7 +1342,7 @@ Figure                             Goal Measured
 Line points of ``rtl/``, default   90%  98.3%
 Branch points of ``rtl/``, default 90%  98.0%
 Line points of ``rtl/``, minimal   90%  97.8%
-Branch points of ``rtl/``, minimal 90%  93.8%
+Branch points of ``rtl/``, minimal 90%  93.9%
 Cover points, both builds          all  156 of 163, 4 known misses, 3 excluded
 ================================== ==== ======================================================================
 
