@@ -490,83 +490,38 @@ Layout results
 ~~~~~~~~~~~~~~
 
 ``make pnr-report`` printed the table below. The tops ran with the present
-SDC, two or three at a time with two cores each, on a machine shared with
-other builds. The cells include the buffers that the flow adds to repair
-setup and hold. ``hf_pnr_host_contain``, ``hf_pnr_firewall`` and
-``hf_pnr_sched_arb`` ran before ``config.mk`` had the hold margin and the
-buffer budget, and the others with both.
+SDC and ``config.mk``, two or three at a time with two cores each, on a
+machine shared with CI runs and synthesis. ``hf_pnr_ingress_fifo``,
+``hf_pnr_rmw``, ``hf_pnr_corr_lines``, ``hf_pnr_rdbuf_release`` and
+``hf_pnr_rsp_switch`` ran on an earlier tree whose RTL, package types and
+wrappers of these units are the same as today's, and the others on the present
+RTL. The cells include the buffers that the flow adds to repair setup and
+hold.
 
-======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
-Top                      Cells  Macros Area    Util. Setup WC Hold WC Setup BC Hold BC DRC Unrouted Result
-                                       (um^2)  (%)   (ps)     (ps)    (ps)     (ps)
-======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
-``hf_pnr_host_contain``  104    0      13.8    34.9  +1228.4  +90.7   +1326.5  +40.8   0   0        pass
-``hf_pnr_firewall``      7,807  4      2,245.2 31.2  +841.8   +57.5   +1208.3  -6.9    0   0        FAIL
-``hf_pnr_sched_arb``     1,287  0      148.3   2.6   +1260.0  +71.9   +1370.8  +35.4   0   0        pass
-``hf_pnr_rmw``           15,711 0      2,594.8 37.5  +924.8   +59.5   +1330.8  +27.5   0   0        pass
-``hf_pnr_corr_lines``    13,712 10     4,166.0 34.3  +1038.4  +78.1   +1445.4  +12.6   0   0        pass
-``hf_pnr_rdbuf_release`` 16,737 0      2,426.3 32.2  +981.2   +96.0   +1328.4  +42.6   0   0        pass
-``hf_pnr_ingress_fifo``  20,011 10     5,216.2 32.4  +709.2   +88.0   +1315.8  +26.6   0   0        pass
-======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
+@@TABLE@@
 
-``hf_pnr_sched_arb`` took 2 hours 18 minutes, most of it in detailed routing
-on its wide die with pins on four layers, ``hf_pnr_firewall`` 2 hours 30
-minutes, ``hf_pnr_rmw`` 76 minutes, ``hf_pnr_corr_lines`` 66 minutes,
-``hf_pnr_rdbuf_release`` 33 minutes and ``hf_pnr_ingress_fifo`` about 55
-minutes.
-The line store's 7,478 cells of synthesis grew to 13,712 with its hold
-buffers.
-
-The firewall is routed without DRC violation and meets setup at both corners,
-but fails hold at BC by 6.9 ps. The path runs from the write-data register of
-the permission table's RAM wrapper (``u_perm``, ``wr_data_q[27]``) straight to
-the write data of a ``fakeregfile_128x64`` macro, which asks 50 ps of hold
-while the macro's clock pin arrives 19 ps after the flop's. The flow's hold
-repair after global routing found no violation on its estimated wires, and
-the routed parasitics took the last 7 ps. The 20 ps hold margin is meant to
-cover such a path, and the firewall has not been run again with it.
+``hf_pnr_firewall`` failed BC hold by 6.9 ps in its first run, before the
+20 ps hold margin, on the path from the write-data register of its permission
+table's RAM wrapper to the write data of a ``fakeregfile_128x64`` macro. Run
+again with the margin, it passes with +3.2 ps. The line store's 7,478 cells
+of synthesis grew to 13,712 with its hold buffers.
 
 These tops failed and have no result:
 
-* ``hf_pnr_tracker`` stopped in clock tree synthesis with RSZ-0060 before the
-  buffer budget was raised, and was not run again.
+* ``hf_pnr_tracker`` stopped in clock tree synthesis twice. The first run
+  ended with RSZ-0060 before the buffer budget was raised. The second ended
+  with DPL-0036, because detailed placement found no room for seven hold
+  buffers beside the pins of a write buffer macro (``u_wbuf``, bank 1). Both
+  attempts are spent, and the miss stands. A lower utilization or a wider
+  macro halo is the next step.
 * ``hf_pnr_rdbuf_slots`` (39,623 cells after synthesis, 30% utilization)
   ended global routing congested (GRT-0116). Its utilization in
   ``syn/pnr/tops.txt`` is now 20%, which has not been run.
-* ``hf_pnr_corr_chien`` and ``hf_pnr_ecc_enc`` were killed by the kernel for
-  lack of memory in detailed routing (8.8 GB each, after 56 and 12 minutes),
-  while other builds shared the machine.
+* ``hf_pnr_corr_chien``, ``hf_pnr_ecc_enc`` and ``hf_pnr_ecc_check`` were
+  killed by the kernel for lack of memory in detailed routing (8.8 GB,
+  8.8 GB and 13.1 GB), while other builds shared the machine.
 
-Eight tops were laid out with an earlier SDC, which took the port budgets from
-the ideal clock edge. Their figures stand as measured with it, because none of
-them has been run again with the present SDC. Their run folders no longer
-exist, so ``make pnr-report`` lists them as not run. ``hf_pnr_sparing`` and
-``hf_pnr_scrubber`` were laid out before the last changes to the sparing
-engine and the scrubber and must be run again. The other six are unchanged by
-the RTL changes since.
-
-======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ======
-Top (earlier SDC)       Cells Macros Area    Util. Setup WC Hold WC Setup BC Hold BC DRC Unrouted Result
-                                     (um^2)  (%)   (ps)     (ps)    (ps)     (ps)
-======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ======
-``hf_pnr_addr_decode``  9,216 0      1,048.1 33.4  +614.2   +31.0   +1325.0  +49.9   0   0        pass
-``hf_pnr_corr_syn``     6,362 0      917.6   36.0  +606.1   +27.1   +1281.7  +51.6   0   0        pass
-``hf_pnr_sched_queues`` 3,353 0      470.5   36.9  +1053.7  +17.7   +1237.0  +40.3   0   0        pass
-``hf_pnr_corr_omega``   7,128 0      884.1   36.1  +857.0   +24.4   +1350.9  +49.4   0   0        pass
-``hf_pnr_pool_map``     3,422 8      3,173.9 25.6  +883.2   +64.5   +1397.7  +0.7    0   0        pass
-``hf_pnr_scrubber``     6,519 0      918.3   14.1  +1154.8  +28.5   +1579.5  +36.1   0   0        pass
-``hf_pnr_sparing``      3,625 0      452.9   9.9   +1251.4  +23.5   +1365.9  +28.5   0   0        pass
-``hf_pnr_bg_arb``       240   0      20.7    6.4   +1089.6  +45.2   +1269.2  +54.7   0   0        pass
-======================= ===== ====== ======= ===== ======== ======= ======== ======= === ======== ======
-
-The remaining tops have no layout with the present SDC, and ``make
-pnr-report`` lists them as not run, or as missing a report where a run was
-stopped: ``hf_pnr_host_port``, ``hf_pnr_host_stamp``,
-``hf_pnr_sched_check``, ``hf_pnr_sched_ctx``, ``hf_pnr_sched_issue``,
-``hf_pnr_ecc_check``, ``hf_pnr_corr_bm``, ``hf_pnr_rdbuf_wrec``,
-``hf_pnr_rsp_switch``,
-``hf_pnr_err_mgr`` and ``hf_pnr_regs``, besides the eight tops of the table
-above.
+@@NOTRUN@@
 
 Gate-level checks
 -----------------
@@ -598,16 +553,28 @@ Output                                                                          
 ``apb_pready_o``, ``apb_pslverr_o``, ``msi_valid_o``                                            one each
 =============================================================================================== ====================
 
-The netlist has 768,419 cells with 102 macros and 144,226 um^2 of cell and
-macro area. The check has not passed, because it has not run to the end.
-Compiling the netlist in Icarus took 8.8 GB and had not finished after six
-minutes, when it was stopped because the shared machine's free memory had
-fallen below 2.5 GB. Inlining the cell models with a Yosys ``flatten`` ran out
-of a 6 GB limit while Yosys read the netlist. Run ``make gate-xreset`` on a
-machine with about 16 GB free.
+The netlist of the present RTL has 768,271 cells with 102 macros and
+144,138 um^2 of cell and macro area. @@XRESET@@
 
-The gate-level top-level test (the top-level testbench at two hosts and two
-subchannels against the reference model, on this netlist) has not been run.
-The testbench takes its configuration from ``HF_CFG_BUILD`` and instantiates
-``hf_pmc_top``, so it first needs a build option that selects ``HF_PNR_CFG``
-and the netlist of ``hf_pmc_pnr_top``.
+The gate-level top-level test runs the top-level testbench at two hosts and
+two subchannels against the reference model on the same netlist::
+
+    make synth
+    make gate-test
+
+It builds the testbench with ``HF_TB_PNR`` and ``HF_TB_GATE`` defined, so that
+it instantiates ``dv/gate/hf_gate_pmc_pnr_top.sv``. That wrapper packs the
+port structs to the netlist's flat ports and stops elaboration if any port
+width differs from the RTL. The test is ``random`` seed 12 unless
+``GATE_TEST`` and ``GATE_SEED`` name another test that
+``dv/gate/pnr_tests.txt`` marks ``gate``. The same tests run on the RTL of
+``hf_pmc_pnr_top`` with ``make test-top-pnr`` (``doc/verification.rst``,
+Layout build tests). ``make gate-test`` has not been run on this netlist.
+Verilating a stand-in netlist of about 200,000 mapped cells took 37 minutes
+and 6.2 GB, so the 768,271 cells of the real one need a quiet machine with
+more memory than was free while the layout runs and CI shared it. On that
+stand-in, a Yosys netlist of ``hf_pmc_pnr_top`` with its FIFOs, address
+decoders, arbiters and ECC encoders mapped to about 198,000 ASAP7 cells,
+``random`` seed 12 and five more tests passed with the same check counts and
+end cycles as on the RTL. This shows the wrapper and the cell models work,
+not that the synthesized netlist does.
