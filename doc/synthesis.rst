@@ -554,7 +554,11 @@ Output                                                                          
 =============================================================================================== ====================
 
 The netlist of the present RTL has 768,271 cells with 102 macros and
-144,138 um^2 of cell and macro area. @@XRESET@@
+144,138 um^2 of cell and macro area. The check has not passed, because it has
+not run to the end. In two attempts Icarus compiled the netlist for 21 and 25
+minutes at 8.8 GB without finishing, and each was stopped to keep memory for
+the CI runs and layouts that shared the machine. Run ``make gate-xreset`` on
+a quiet machine.
 
 The gate-level top-level test runs the top-level testbench at two hosts and
 two subchannels against the reference model on the same netlist::

@@ -100,7 +100,7 @@ load.
 | `make synth` | about 30 minutes with `SYNTH_JOBS=2`, 15 of them for the two-host, two-subchannel build; each unit is stopped after 45 minutes (`SYNTH_TIMEOUT`) |
 | `make pnr` | up to hours for one top, 2 hours 18 minutes for `hf_pnr_sched_arb` |
 | `make test-top-pnr` | not timed |
-| `make gate-test`, `make gate-xreset` | did not finish (see Known issues) |
+| `make gate-test`, `make gate-xreset` | not run to the end on the real netlist (see Known issues) |
 
 CI runs `.ci/run`, which installs what Debian provides and calls `make ci`.
 The tools are GNU make, Verilator 5.052 with `verilator_coverage`, slang,
@@ -167,7 +167,7 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 | Background slot | The scheduler of a subchannel holds one background request at a time, so a scrub parked on a hot line delays the sparing requests behind it until that line drains. A scrub of a line that sparing still holds locked ends at once without a write-back. |
 | Size | The full-size sum of the slices and shared units is 3,073,182 cells (`make synth`) against the plan's 0.8 M, 2.2 M of it in the eight subchannel slices, with one corrector at 67,387 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers and the proposed reductions, two of which are applied. |
 | Layout | Of the 30 layout tops, 6 pass sign-off with the present SDC and `hf_pnr_firewall` fails BC hold by 6.9 ps at a RAM macro's write data. `hf_pnr_tracker` stopped at clock tree synthesis before the hold buffer budget was raised, `hf_pnr_rdbuf_slots` ended global routing congested at 30% utilization (now 20%, not run), and `hf_pnr_corr_chien` and `hf_pnr_ecc_enc` were killed for lack of memory on the shared machine. 8 tops passed with an earlier SDC, 11 have no layout, `hf_pnr_host_port` exceeds one run, the own logic of the split parents (about 8,200 generic cells) lies in no top, and the macros have one Liberty view for both corners (`doc/synthesis.rst`, Layout results). |
-| Gate-level checks | The X-start reset check (`make gate-xreset`) did not finish, because Icarus needs more than 8.8 GB for the 768,419-cell netlist of the two-host, two-subchannel build. The gate-level top-level test was not run, because the top-level testbench is fixed to the shipped configuration and `hf_pmc_top`. |
+| Gate-level checks | `make gate-xreset` has not run to the end: Icarus compiled the 768,271-cell netlist of the two-host, two-subchannel build for 21 and 25 minutes at 8.8 GB in two attempts on the shared machine and was stopped. `make gate-test` has not been run on that netlist (its Verilator build needs a quiet machine) and was checked on a 198,000-cell stand-in only. `make test-top-pnr` passes 52 of its 53 tests on the RTL of that build, `throughput` failing at 0.764 with the build's 128-entry tracker (`doc/synthesis.rst`, Gate-level checks). |
 | Timing | Unit slacks are measured after buffering without placement or wires, so wire delay is left to the layout tops. |
 | Error manager input queues | A record storm beyond one device update per cycle overflows the per-source input queues (four records per subchannel), and the lost events are counted in the overflow record but their counts and poison entries are lost. An uncorrectable line is one update, so only corrected lines that touch several devices can cause such a storm from one subchannel. |
 | Write contexts with several silent hosts | Four hosts that all withhold response credits can hold 64 write contexts of a subchannel, more than the 56 that host traffic may use, and then stall writes there for every host. One silent host cannot. |
