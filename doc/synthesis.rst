@@ -498,7 +498,25 @@ wrappers of these units are the same as today's, and the others on the present
 RTL. The cells include the buffers that the flow adds to repair setup and
 hold.
 
-@@TABLE@@
+======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
+Top                      Cells  Macros Area    Util. Setup WC Hold WC Setup BC Hold BC DRC Unrouted Result
+                                       (um^2)  (%)   (ps)     (ps)    (ps)     (ps)
+======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
+``hf_pnr_ingress_fifo``  20,011 10     5,216.2 32.4  +709.2   +88.0   +1315.8  +26.6   0   0        pass
+``hf_pnr_host_contain``  104    0      13.8    34.9  +1228.4  +90.7   +1326.5  +40.8   0   0        pass
+``hf_pnr_firewall``      7,941  4      2,254.9 31.4  +842.0   +70.8   +1205.9  +3.2    0   0        pass
+``hf_pnr_sched_queues``  3,351  0      470.3   36.9  +976.7   +89.3   +1231.6  +40.4   0   0        pass
+``hf_pnr_corr_syn``      6,361  0      917.6   36.0  +699.3   +101.5  +1338.8  +51.6   0   0        pass
+``hf_pnr_corr_bm``       8,670  0      1,123.7 34.9  +853.1   +102.3  +1363.9  +50.9   0   0        pass
+``hf_pnr_corr_omega``    7,127  0      884.0   36.1  +856.1   +100.8  +1350.8  +49.4   0   0        pass
+``hf_pnr_corr_lines``    13,712 10     4,166.0 34.3  +1038.4  +78.1   +1445.4  +12.6   0   0        pass
+``hf_pnr_rdbuf_release`` 16,737 0      2,426.3 32.2  +981.2   +96.0   +1328.4  +42.6   0   0        pass
+``hf_pnr_rmw``           15,711 0      2,594.8 37.5  +924.8   +59.5   +1330.8  +27.5   0   0        pass
+``hf_pnr_rsp_switch``    8,487  0      1,154.1 34.4  +971.0   +83.6   +1287.6  +37.1   0   0        pass
+``hf_pnr_pool_map``      3,619  8      3,189.8 25.6  +906.6   +80.9   +1444.0  +35.1   0   0        pass
+``hf_pnr_sparing``       4,185  0      557.5   9.7   +849.4   +67.4   +1310.9  +30.2   0   0        pass
+``hf_pnr_bg_arb``        246    0      21.2    6.4   +1000.9  +104.5  +1232.7  +54.4   0   0        pass
+======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
 
 ``hf_pnr_firewall`` failed BC hold by 6.9 ps in its first run, before the
 20 ps hold margin, on the path from the write-data register of its permission
@@ -521,7 +539,22 @@ These tops failed and have no result:
   killed by the kernel for lack of memory in detailed routing (8.8 GB,
   8.8 GB and 13.1 GB), while other builds shared the machine.
 
-@@NOTRUN@@
+The other tops have no layout of the present RTL with the present SDC:
+
+* ``hf_pnr_host_port`` is listed whole, above the size that one run holds,
+  and has not been run, alone or beside other runs.
+* ``hf_pnr_sched_arb`` passed with the present SDC (1,287 cells, +1,260.0 ps
+  and +35.4 ps at the WC and BC worst corners, in 2 hours 18 minutes on its
+  wide die) before the last change to the scheduler's arbiter, and has not
+  been run again.
+* ``hf_pnr_addr_decode`` (9,216 cells) and ``hf_pnr_scrubber`` (6,519 cells)
+  passed with an earlier SDC that took the port budgets from the ideal clock
+  edge, the scrubber before its last change, and were not run to the end
+  again.
+* ``hf_pnr_host_stamp`` and ``hf_pnr_rdbuf_wrec`` were started and not run to
+  the end.
+* ``hf_pnr_sched_check``, ``hf_pnr_sched_ctx``, ``hf_pnr_sched_issue``,
+  ``hf_pnr_err_mgr`` and ``hf_pnr_regs`` have never been run.
 
 Gate-level checks
 -----------------
