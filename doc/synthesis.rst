@@ -543,9 +543,9 @@ The other tops have no layout of the present RTL with the present SDC:
 
 * ``hf_pnr_host_port`` is listed whole, above the size that one run holds,
   and has not been run, alone or beside other runs.
-* ``hf_pnr_sched_arb`` passed with the present SDC (1,287 cells, +1,260.0 ps
-  and +35.4 ps at the WC and BC worst corners, in 2 hours 18 minutes on its
-  wide die) before the last change to the scheduler's arbiter, and has not
+* ``hf_pnr_sched_arb`` passed with the present SDC (1,287 cells, worst setup
+  slack +1,260.0 ps at WC and worst hold slack +35.4 ps at BC, in 2 hours 18
+  minutes on its wide die) before the last change to the scheduler's arbiter, and has not
   been run again.
 * ``hf_pnr_addr_decode`` (9,216 cells) and ``hf_pnr_scrubber`` (6,519 cells)
   passed with an earlier SDC that took the port budgets from the ideal clock
