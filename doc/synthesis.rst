@@ -504,6 +504,7 @@ Top                      Cells  Macros Area    Util. Setup WC Hold WC Setup BC H
 ======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
 ``hf_pnr_ingress_fifo``  20,011 10     5,216.2 32.4  +709.2   +88.0   +1315.8  +26.6   0   0        pass
 ``hf_pnr_host_contain``  104    0      13.8    34.9  +1228.4  +90.7   +1326.5  +40.8   0   0        pass
+``hf_pnr_addr_decode``   9,178  0      1,045.3 33.3  +485.9   +87.5   +1255.5  +49.8   0   0        pass
 ``hf_pnr_firewall``      7,941  4      2,254.9 31.4  +842.0   +70.8   +1205.9  +3.2    0   0        pass
 ``hf_pnr_sched_queues``  3,351  0      470.3   36.9  +976.7   +89.3   +1231.6  +40.4   0   0        pass
 ``hf_pnr_corr_syn``      6,361  0      917.6   36.0  +699.3   +101.5  +1338.8  +51.6   0   0        pass
@@ -514,6 +515,7 @@ Top                      Cells  Macros Area    Util. Setup WC Hold WC Setup BC H
 ``hf_pnr_rmw``           15,711 0      2,594.8 37.5  +924.8   +59.5   +1330.8  +27.5   0   0        pass
 ``hf_pnr_rsp_switch``    8,487  0      1,154.1 34.4  +971.0   +83.6   +1287.6  +37.1   0   0        pass
 ``hf_pnr_pool_map``      3,619  8      3,189.8 25.6  +906.6   +80.9   +1444.0  +35.1   0   0        pass
+``hf_pnr_scrubber``      6,389  0      906.8   14.0  +1061.7  +80.9   +1509.3  +36.1   0   0        pass
 ``hf_pnr_sparing``       4,185  0      557.5   9.7   +849.4   +67.4   +1310.9  +30.2   0   0        pass
 ``hf_pnr_bg_arb``        246    0      21.2    6.4   +1000.9  +104.5  +1232.7  +54.4   0   0        pass
 ======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
@@ -547,10 +549,6 @@ The other tops have no layout of the present RTL with the present SDC:
   slack +1,260.0 ps at WC and worst hold slack +35.4 ps at BC, in 2 hours 18
   minutes on its wide die) before the last change to the scheduler's arbiter, and has not
   been run again.
-* ``hf_pnr_addr_decode`` (9,216 cells) and ``hf_pnr_scrubber`` (6,519 cells)
-  passed with an earlier SDC that took the port budgets from the ideal clock
-  edge, the scrubber before its last change, and were not run to the end
-  again.
 * ``hf_pnr_host_stamp`` and ``hf_pnr_rdbuf_wrec`` were started and not run to
   the end.
 * ``hf_pnr_sched_check``, ``hf_pnr_sched_ctx``, ``hf_pnr_sched_issue``,
