@@ -161,7 +161,7 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 
 | Item | Reason |
 |---|---|
-| Background writes | Until the ports show a device marking, the model accepts a scrub with or without the normal layout's demand record, because the design may still read the rank in the normal layout. A test that ends with a whole-rank sparing run going does not close its open reads (`doc/verification.rst`, Limits). |
+| Scrub checks near a marking | The model accounts for every scrub and sparing write on the ports, and every top-level test fails on one it cannot place. Until the ports show a device marking, though, it accepts a scrub with or without the normal layout's demand record, because the design may still read the rank in the normal layout, and a test that ends with a whole-rank sparing run going does not close its open reads (`doc/verification.rst`, Limits). |
 | Demand scrub records | A demand scrub's record changes no count, bucket, line counter or event and only enters an uncorrectable or unreadable line in the poison list, so a line corrected by its host read and found uncorrectable by its demand scrub counts as corrected only, and such a record lost at a full error manager input queue loses its poison entry without an overflow count. A line corrected on the failed group alone adds to the counts on every read without an event, and the tests mark devices with a partial write because the demand scrub of the marking read can read in either layout (`doc/verification.rst`, Error manager tests). |
 | Sparing rate | The engine keeps at most `SpareInFlight` (8) lines in flight, one window bit each, so it reaches 0.181 lines a cycle in the unit testbench and 0.054 at the top level, where a line takes about 139 cycles from read to OKAY, against one line every 4 cycles. The top level would need about 38 lines in flight and as many reserved write contexts (`doc/microarchitecture.rst`, Sparing engine). |
 | Background slot | The scheduler of a subchannel holds one background request at a time, so a scrub parked on a hot line delays the sparing requests behind it until that line drains. A scrub of a line that sparing still holds locked ends at once without a write-back. |
