@@ -504,6 +504,7 @@ Top                      Cells  Macros Area    Util. Setup WC Hold WC Setup BC H
 ======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
 ``hf_pnr_ingress_fifo``  20,011 10     5,216.2 32.4  +709.2   +88.0   +1315.8  +26.6   0   0        pass
 ``hf_pnr_host_contain``  104    0      13.8    34.9  +1228.4  +90.7   +1326.5  +40.8   0   0        pass
+``hf_pnr_host_stamp``    28,987 0      4,040.8 30.4  +766.7   +101.8  +1317.4  +50.5   0   0        pass
 ``hf_pnr_addr_decode``   9,178  0      1,045.3 33.3  +485.9   +87.5   +1255.5  +49.8   0   0        pass
 ``hf_pnr_firewall``      7,941  4      2,254.9 31.4  +842.0   +70.8   +1205.9  +3.2    0   0        pass
 ``hf_pnr_sched_queues``  3,351  0      470.3   36.9  +976.7   +89.3   +1231.6  +40.4   0   0        pass
@@ -549,8 +550,7 @@ The other tops have no layout of the present RTL with the present SDC:
   slack +1,260.0 ps at WC and worst hold slack +35.4 ps at BC, in 2 hours 18
   minutes on its wide die) before the last change to the scheduler's arbiter, and has not
   been run again.
-* ``hf_pnr_host_stamp`` and ``hf_pnr_rdbuf_wrec`` were started and not run to
-  the end.
+* ``hf_pnr_rdbuf_wrec`` was started and not run to the end.
 * ``hf_pnr_sched_check``, ``hf_pnr_sched_ctx``, ``hf_pnr_sched_issue``,
   ``hf_pnr_err_mgr`` and ``hf_pnr_regs`` have never been run.
 
