@@ -99,7 +99,7 @@ load.
 | `make mutants` | not timed on this release, and its CI stage `mutants-ci`, which skips the baselines, took 28 to 32 minutes on eight cores |
 | `make synth` | about 30 minutes with `SYNTH_JOBS=2`, 15 of them for the two-host, two-subchannel build; each unit is stopped after 45 minutes (`SYNTH_TIMEOUT`) |
 | `make pnr` | up to hours for one top, 2 hours 18 minutes for `hf_pnr_sched_arb` |
-| `make test-top-pnr` | not timed |
+| `make test-top-pnr` | about 3 minutes with its build, on four cores |
 | `make gate-test`, `make gate-xreset` | not run to the end on the real netlist (see Known issues) |
 
 CI runs `.ci/run`, which installs what Debian provides and calls `make ci`.
