@@ -176,5 +176,6 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 | Formal proofs | The tag proof does not show that every busy tag is answered, and the port reset bound is proved relative to an assumed retirement time of the return path. The other proofs hold at small sizes and under stated assumptions on their inputs (`doc/verification.rst`, Formal proofs). |
 | Coverage | Four of the 163 cover points stay missed and are listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` reports as KNOWN. Three points of queues that cannot fill are excluded and replaced by assertions (`doc/verification.rst`, Coverage results). |
 | Random test | `random_all` spaces its window commits and arms only repeating injections so that the model's predictions stay exact, and about a tenth of its reads are checked for status only (`doc/verification.rst`, Random test of every mechanism). |
+| Sparing stop test | An extent has one writer, so in `spare_stop` one host writes the window lines while a window fills, the other hosts write them in turn while the rank is stopped, and all eight read them through a share during the restart (`doc/design_review.rst`, R3-1). |
 | CI time | On eight cores `.ci/run` of this release from a clean clone took 2,441 s with a partly warm object cache and 2,161 s (6,905 processor seconds) with a warm one, against the 30-minute aim. The two-core time was not measured with this tree, and half the processor time of the warm run gives a lower bound of 58 minutes (`doc/verification.rst`, CI time). |
 | Murphi models | Cut to fit five minutes. Tag generations and port reset are in neither model (`doc/models.rst`). |
