@@ -512,6 +512,7 @@ Top                      Cells  Macros Area    Util. Setup WC Hold WC Setup BC H
 ``hf_pnr_corr_bm``       8,670  0      1,123.7 34.9  +853.1   +102.3  +1363.9  +50.9   0   0        pass
 ``hf_pnr_corr_omega``    7,127  0      884.0   36.1  +856.1   +100.8  +1350.8  +49.4   0   0        pass
 ``hf_pnr_corr_lines``    13,712 10     4,166.0 34.3  +1038.4  +78.1   +1445.4  +12.6   0   0        pass
+``hf_pnr_rdbuf_wrec``    10,659 1      1,885.0 30.9  +529.4   +80.6   +971.8   +12.9   0   0        pass
 ``hf_pnr_rdbuf_release`` 16,737 0      2,426.3 32.2  +981.2   +96.0   +1328.4  +42.6   0   0        pass
 ``hf_pnr_rmw``           15,711 0      2,594.8 37.5  +924.8   +59.5   +1330.8  +27.5   0   0        pass
 ``hf_pnr_rsp_switch``    8,487  0      1,154.1 34.4  +971.0   +83.6   +1287.6  +37.1   0   0        pass
@@ -550,7 +551,6 @@ The other tops have no layout of the present RTL with the present SDC:
   slack +1,260.0 ps at WC and worst hold slack +35.4 ps at BC, in 2 hours 18
   minutes on its wide die) before the last change to the scheduler's arbiter, and has not
   been run again.
-* ``hf_pnr_rdbuf_wrec`` was started and not run to the end.
 * ``hf_pnr_sched_check``, ``hf_pnr_sched_ctx``, ``hf_pnr_sched_issue``,
   ``hf_pnr_err_mgr`` and ``hf_pnr_regs`` have never been run.
 
