@@ -1812,39 +1812,59 @@ two slots and wait on each other.
 CI time
 ~~~~~~~
 
-One eight-core run of ``.ci/run`` from a clean clone of this release, with an
-empty home folder and an object cache left partly warm by an earlier run of a
-nearly identical tree (312 of 745 compiles hit), took 2,441 s and 10,357
-processor seconds over all stages. Its coverage stage failed on a line of the
-cover point table that has been reworded since, and the coverage script then
-passed on the same data. The mutant stage set the length of the run, and one
-row, M071, took 27 minutes of it alone, because its sparing run ends only at
-the testbench's watchdog.
+``.ci/run`` was timed from a clean clone with an empty home folder, on two
+cores (``taskset -c`` with two processors, so ``nproc`` gives two job slots)
+and on eight, with the object cache warm from an earlier run or empty
+(``HF_CI_CCACHE_DIR`` naming an empty folder, or the cache cleared). Every run
+passed every stage. Layout runs and synthesis shared the machine during the
+two-core runs, and an Icarus build and two layout runs during parts of the
+eight-core run, so the figures are upper bounds for a quiet machine.
 
-==================== ======== =============
-Stage                Wall (s) Processor (s)
-==================== ======== =============
-``mutants-ci``       1,916    6,155
-``test-top-default`` 734      1,620
-``test-top-minimal`` 527      715
-``test-sparing``     393      677
-``elab-minimal``     172      153
-``elab-default``     168      144
-``test-host``        162      129
-``formal``           131      140
-``test-subch``       121      102
-``test-regs``        106      82
-Other stages         15 to 86 10 to 104
-==================== ======== =============
+On two cores the present tree passed in 3,810 s (64 minutes, 7,297 processor
+seconds) with the cache warm from the eight-core run before it, against the
+limit of 100 minutes. An earlier tree took 5,155 s (86 minutes) on two cores
+with an empty cache. On eight cores the present tree passed in 2,601 s
+(12,238 processor seconds) with an empty cache, against the aim of about 30
+minutes.
 
-A second eight-core run of the same tree with the cache warm from the first
-passed every stage in 2,161 s and 6,905 processor seconds, of which the
-mutant stage took 1,692 s and 3,864 processor seconds, M071 alone 26 minutes.
+The table gives wall and processor seconds per stage. The two runs marked *
+are of the tree before its last tests were added (the host port's long
+timeout and tag reuse cases and ``prst_rmw_degraded``). A warm eight-core run
+of that tree took 2,161 s and 6,905 processor seconds.
 
-The two-core time was not measured with this tree. Half the processor time
-of all stages of the warm run, 58 minutes, is a lower bound that assumes
-perfect packing of the two slots. One earlier two-core run of an older tree was stopped at 107
-minutes as its mutant stage began.
+====================== =============== =============== =============== ===============
+Stage                  2 cores, warm   8 cores, cold   2 cores, warm * 2 cores, cold *
+====================== =============== =============== =============== ===============
+``mutants-ci``         2,055 / 3,788   1,745 / 6,238   2,044 / 3,624   3,037 / 5,949
+``test-top-default``   893 / 1,352     1,132 / 1,843   832 / 1,251     1,131 / 1,539
+``test-top-minimal``   425 / 424       925 / 929       385 / 383       689 / 676
+``test-sparing``       318 / 551       699 / 1,297     134 / 195       361 / 568
+``test-host``          266 / 279       741 / 526       125 / 120       220 / 218
+``elab-default``       131 / 130       110 / 133       128 / 127       139 / 137
+``elab-minimal``       127 / 128       110 / 133       126 / 125       129 / 129
+``formal``             90 / 123        544 / 315       117 / 135       116 / 136
+``test-errmgr``        89 / 62         124 / 92        82 / 61         132 / 97
+``test-regs``          76 / 76         153 / 117       76 / 75         109 / 108
+``test-corr``          70 / 99         110 / 130       72 / 97         97 / 129
+``test-scrub``         46 / 46         44 / 61         13 / 12         50 / 49
+``lint-minimal``       42 / 42         42 / 42         39 / 39         45 / 44
+``lint-default``       42 / 42         52 / 45         42 / 41         43 / 43
+``test-sched``         33 / 33         41 / 47         20 / 20         39 / 39
+``test-subch``         31 / 33         91 / 106        30 / 31         97 / 96
+``test-tracker``       28 / 28         52 / 45         31 / 30         43 / 42
+``coverage``           18 / 17         18 / 18         17 / 17         17 / 17
+``test-retpath``       17 / 17         37 / 48         16 / 17         44 / 44
+``test-ecc``           15 / 11         40 / 29         18 / 9          31 / 30
+``test-rs``            9 / 8           11 / 9          8 / 8           9 / 8
+``test-prim``          9 / 8           48 / 35         9 / 8           29 / 28
+All stages             3,810 / 7,297   2,601 / 12,238  3,467 / 6,425   5,155 / 10,126
+====================== =============== =============== =============== ===============
+
+The mutant stage sets the length of every run. One row, M071, runs for 26
+minutes alone, because its sparing run ends only at the testbench's cycle
+watchdog, so no run on eight cores can end before the unit tests, the mutant
+baselines and that row have passed one after another. The compiler cache
+saves about 3,700 processor seconds, which is about 28 minutes on two cores.
 
 Layout build tests
 ------------------
