@@ -139,6 +139,22 @@ GATE_MACROS := $(wildcard rtl/prim/macros/*.sv)
 IVERILOG ?= iverilog
 VVP ?= vvp
 
+# Icarus runs the nodangle functor on every netlist, and it grows faster than
+# the netlist: it took 198 s of the 234 s compile of one subchannel slice, and
+# the whole netlist did not finish in 25 minutes. The reset check compiles
+# with a copy of Icarus's own vvp target configuration that leaves nodangle
+# out. It only removes signals that nothing reads or drives, so the simulated
+# logic is the same. The folder of Icarus's modules is read from its driver.
+IVL_LIB ?= $(shell $(IVERILOG) -v -E -o /dev/null $(firstword $(GATE_MACROS)) 2>&1 | \
+  sed -n 's|^preprocess: \(.*\)/ivlpp .*|\1|p')
+
+$(GATE_BUILD)/ivl/vvp.conf:
+	@test -f "$(IVL_LIB)/vvp.conf" || { echo "gate: FAILED, no vvp.conf of Icarus in '$(IVL_LIB)'"; exit 1; }
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@for f in $(IVL_LIB)/*; do ln -s $$f $(@D)/; done
+	@rm $@ && grep -v '^functor:nodangle$$' $(IVL_LIB)/vvp.conf > $@
+	@! grep -q nodangle $@
+
 $(GATE_BUILD)/cells.v: $(SYNTH_BUILD)/lib/done
 	@mkdir -p $(@D)
 	@echo "gate: writing cell models from the Liberty files"
@@ -160,9 +176,9 @@ $(GATE_BUILD)/ports.vh: $(GATE_NETLIST)
 gate-xreset:
 	@grep -qs ok $(SYNTH_BUILD)/hf_pmc_pnr_top/status || \
 	  { echo "gate-xreset: FAILED, no synthesized hf_pmc_pnr_top in $(SYNTH_BUILD), run make synth or make $(SYNTH_BUILD)/hf_pmc_pnr_top/status first"; exit 1; }
-	@$(MAKE) --no-print-directory $(GATE_BUILD)/cells.v $(GATE_BUILD)/ports.vh
+	@$(MAKE) --no-print-directory $(GATE_BUILD)/cells.v $(GATE_BUILD)/ports.vh $(GATE_BUILD)/ivl/vvp.conf
 	@echo "gate-xreset: compiling $(GATE_NETLIST)"
-	@$(IVERILOG) -g2012 -o $(GATE_BUILD)/xreset.vvp -s hf_gate_xreset_tb $(GATE_BUILD)/ports.vh \
+	@$(IVERILOG) -B $(GATE_BUILD)/ivl -g2012 -o $(GATE_BUILD)/xreset.vvp -s hf_gate_xreset_tb $(GATE_BUILD)/ports.vh \
 	  $(GATE_BUILD)/cells.v $(GATE_MACROS) $(GATE_NETLIST) dv/gate/hf_gate_xreset_tb.sv \
 	  > $(GATE_BUILD)/compile.log 2>&1 || { tail -20 $(GATE_BUILD)/compile.log; exit 1; }
 	@$(VVP) -n $(GATE_BUILD)/xreset.vvp 2>&1 | tee $(GATE_BUILD)/xreset.log
