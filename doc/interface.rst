@@ -993,9 +993,9 @@ marked scrubber, sparing and extent manager.
    * - 0x0004
      - ``BUILD``
      - RO
-     - 0x00080807 (minimal 0x00080800)
+     - 0x10080807 (minimal 0x10080800)
      - [0] scrubber, [1] sparing engine, [2] extent manager, [11:8] hosts,
-       [19:16] subchannels
+       [19:16] subchannels, [27:24] minor and [31:28] major version (1.0)
    * - 0x0008
      - ``COMMIT``
      - WO

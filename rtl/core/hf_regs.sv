@@ -81,6 +81,9 @@ module hf_regs
   localparam int unsigned DataW = HF_APB_DATA_W;
   localparam int unsigned CountW = 32;
   localparam logic [DataW-1:0] IdValue = 32'h4846_5043;
+  // Release of the block and its register map, read in BUILD[31:28].BUILD[27:24]
+  localparam logic [3:0] VersionMajor = 4'd1;
+  localparam logic [3:0] VersionMinor = 4'd0;
 
   // Indirect read sources
   localparam logic [1:0] StatDevCorr = 2'd0;
@@ -233,6 +236,8 @@ module hf_regs
               dec_word[2] = Cfg.ExtentMgrEn;
               dec_word[11:8] = 4'(NumHosts);
               dec_word[19:16] = 4'(NumSubch);
+              dec_word[27:24] = VersionMinor;
+              dec_word[31:28] = VersionMajor;
             end
             AddrCommit: begin
               dec_access = AccessWo;
