@@ -48,7 +48,10 @@ NumHosts        8       Host ports
 NumSubch        8       Subchannel ports
 IngressDepth    16      Request credits per host port
 RspCreditMax    32      Response credits a host may hold
+ErrRspDepth     4       Error responses a host port can hold waiting
+                        for a response credit
 TrkEntries      1024    Tracker entries shared by all hosts
+TrkBanks        8       Tracker and write buffer banks
 TrkReserved     32      Entries every host can always obtain
 TrkHostMax      256     Entries one host can hold at most
 HostQDepth      8       Descriptors per host queue per subchannel
@@ -56,15 +59,25 @@ RdCtx           128     Read contexts (return slots) per subchannel
 WrCtx           64      Write contexts per subchannel
 RdCtxHostCap    32      Read contexts one host may hold per subchannel
 WrCtxHostCap    16      Write contexts one host may hold per subchannel
-TimeoutTicks    255     Default request timeout in ticks
-TimeoutPrescale 256     Default cycles per timeout tick
 RdCtxRsv        8       Read contexts per subchannel kept for the
                         scrubber and the sparing engine
 WrCtxRsv        8       Write contexts per subchannel kept for the
                         scrubber and the sparing engine
+PendingDepth    4       Pending-list places per subchannel scheduler
+CplDepth        16      Not used by this release
+TimeoutTicks    255     Default request timeout in ticks
+TimeoutPrescale 256     Default cycles per timeout tick
+EventDepth      64      Records of the event queue
+PoisonDepth     256     Entries of the poison list
 SpareInFlight   8       Lines the sparing engine re-encodes at a time, at
                         most ``WrCtxRsv``
+ScrubEn         1       Build the scrubber
+SparingEn       1       Build the sparing engine
+ExtentMgrEn     1       Build the extent manager
 =============== ======= ===============================================
+
+In the minimal build ``ScrubEn``, ``SparingEn`` and ``ExtentMgrEn`` are 0,
+and every other field is as in the default build.
 
 Host port
 ---------
@@ -503,10 +516,18 @@ holders left (see Extent commands).
    * - A host request meets a sparing line
      - Waits until the line's write-back has completed. It then reads or
        writes the line in the layout the completion left (see Sparing)
+   * - A scrub meets a sparing line
+     - Waits like a host request, or ends with no read and no write-back
+       once the line's sparing write-back has completed (see Scrubbing)
+   * - Port reset meets the port's own requests in flight
+     - See Port reset. No old request is answered, and each old write is
+       stored whole or not at all
+   * - A commit meets requests in flight
+     - See Shadow, active copy and commit
 
 A line is correctable when the decoder of the error correction code
 specification (Failure rules and results) decodes it: up to 8
-wrong symbols anywhere in a rank without a failed device, which covers every
+wrong symbols anywhere in the line on a rank without a failed device, which covers every
 pattern on one x4 device, and with a failed device up to 4 wrong symbols
 besides that device. Any other line is returned with ``poison``, never with a
 partial correction. A corrected read returns at most 48 cycles later than a
@@ -605,11 +626,10 @@ merge read. The minimal build never uses the top ranges.
 The block keeps ``axi_b_ready_o`` high. ``axi_r_ready_o`` can drop for a
 few cycles while lines that need correction are returned, and for longer
 when they arrive faster than one every 4 cycles. The memory must then hold R
-as AXI requires. It may have up
-to 128 reads and 64 writes outstanding on one port, and the memory may
-answer them in any order. Requests with different IDs have no order; the
-block never has two commands outstanding on one line when one of them is a
-write.
+as AXI requires. The block may have up to 128 reads and 64 writes
+outstanding on one port, and the memory may answer them in any order.
+Commands with different IDs have no order, because the block never has two
+commands outstanding on one line when one of them is a write.
 
 Every line is stored as an RS(80,64) codeword with data byte ``i`` in WDATA
 byte ``i`` and check byte ``j`` in WUSER byte ``j``. Device ``d`` of the
@@ -1304,8 +1324,7 @@ so neither ``scrub_en``, a change of interval, a commit, a port reset nor a
 sparing pass moves it back or restarts it. Patrol reads reach the subchannel
 port in pointer order, and each patrol read of a subchannel is of a higher
 line than the one before it until the pointer wraps. Demand scrubs and
-sparing reads can come between them. A patrol line that the sparing engine
-holds locked is skipped with no read at the port. Several scrub sequences of
+sparing reads can come between them. Several scrub sequences of
 one subchannel can be open at once, each holding the lock of its own line,
 so their write-backs reach the port in the order the memory answers the
 reads, not in pointer order. To check a patrol write-back, compare its line
@@ -1330,6 +1349,12 @@ that rewrite, as a poisoned line, and later scrubs of it write nothing. Read
 and write-back hold the line lock, so a host write to the same line lands
 before or after the whole scrub, never between, and is never overwritten by
 the scrub's older data.
+
+A scrub of a line that the sparing engine is re-encoding waits for the line
+like a host request. A scrub that finds the line's sparing write-back already
+completed but the line still locked ends at once, with no read and no
+write-back, and counts in ``SCRUB_DONE`` only. The line has just been written
+in the spared layout, so nothing is lost.
 
 A scrub write-back answered with an AXI error is counted in ``SCRUB_ERR``,
 raises no event and is not retried, and the contents of its line are then
