@@ -1285,7 +1285,7 @@ assertion in the unit, so every test checks the argument.
   ``a_order_never_full``). The release waits only for a slot that is in the
   corrector. While a line waits for the corrector's input, nothing behind it
   is written, and once it is taken it returns within the corrector's latency
-  (29 to 44 cycles in ``make test-corr``), because the corrector takes at most
+  (measured under Corrector), because the corrector takes at most
   one line every 4 cycles and its output is never stalled. At most one line
   arrives per cycle, so the queue holds about 50 of its 128 entries at most.
 
@@ -1419,6 +1419,7 @@ measured.
 Proof     Wall (s) Processor (s) Loaded wall Loaded processor
 ========= ======== ============= =========== =================================================================
 order     26       26            113         34
+layout    13                                 processor and loaded times not measured
 tracker   7        7             25          7
 ownership 33       32            93          33
 progress  3        3             11          2
@@ -1514,9 +1515,8 @@ same cases. At these limits the watermark never reaches the end of a whole
 rank, so the spared flag and the saturated watermark are checked only by
 ``make test-sparing``. The cover task reaches a published and a failed
 release, a late OKAY in a stop, an OKAY in the cycle the watermark steps, the
-stop and a restart over a published line. ``abc pdr`` also proves the same
-harness, in 162 s. You run it alone with ``make formal-layout``, which takes
-about 13 s.
+stop and a restart over a published line. You run it alone with ``make
+formal-layout``.
 
 Tracker entries
 ~~~~~~~~~~~~~~~
@@ -1674,10 +1674,9 @@ reset     ``hf_host_port``             ``a_reset_done_lag``
 (NumHosts - 1) x 15 + 1 cycles, 106 at eight hosts, and only the two-host
 bound is proved. ``a_rsp_open`` and ``a_open_held`` follow every tag, not one.
 ``a_reset_done_lag`` uses IngressDepth + 1 cycles, 17 at the built size, and
-only the lag at an ingress depth of 2 is proved. The host port unit test
-passes with all three, but how often it holds a port reset settled long
-enough for ``a_reset_done_lag`` to fire was not measured, and the top-level
-tests were not run with them.
+only the lag at an ingress depth of 2 is proved. The unit and top-level
+tests pass with all three, but how often a test holds a port reset settled
+long enough for ``a_reset_done_lag`` to fire was not measured.
 
 Running the proofs
 ~~~~~~~~~~~~~~~~~~
@@ -1820,51 +1819,46 @@ passed every stage. Layout runs and synthesis shared the machine during the
 two-core runs, and an Icarus build and two layout runs during parts of the
 eight-core run, so the figures are upper bounds for a quiet machine.
 
-On two cores the present tree passed in 3,810 s (64 minutes, 7,297 processor
+On two cores the tree passed in 3,810 s (64 minutes, 7,297 processor
 seconds) with the cache warm from the eight-core run before it, against the
-limit of 100 minutes. An earlier tree took 5,155 s (86 minutes) on two cores
-with an empty cache. On eight cores the present tree passed in 2,601 s
-(12,238 processor seconds) with an empty cache, against the aim of about 30
-minutes.
+limit of 100 minutes. On eight cores it passed in 2,601 s (12,238 processor
+seconds) with an empty cache, against the aim of about 30 minutes. A
+two-core run with an empty cache was not timed on this release.
 
-The table gives wall and processor seconds per stage. The two runs marked *
-are of the tree before its last tests were added (the host port's long
-timeout and tag reuse cases and ``prst_rmw_degraded``). A warm eight-core run
-of that tree took 2,161 s and 6,905 processor seconds.
+The table gives wall and processor seconds per stage.
 
-====================== =============== =============== =============== ===============
-Stage                  2 cores, warm   8 cores, cold   2 cores, warm * 2 cores, cold *
-====================== =============== =============== =============== ===============
-``mutants-ci``         2,055 / 3,788   1,745 / 6,238   2,044 / 3,624   3,037 / 5,949
-``test-top-default``   893 / 1,352     1,132 / 1,843   832 / 1,251     1,131 / 1,539
-``test-top-minimal``   425 / 424       925 / 929       385 / 383       689 / 676
-``test-sparing``       318 / 551       699 / 1,297     134 / 195       361 / 568
-``test-host``          266 / 279       741 / 526       125 / 120       220 / 218
-``elab-default``       131 / 130       110 / 133       128 / 127       139 / 137
-``elab-minimal``       127 / 128       110 / 133       126 / 125       129 / 129
-``formal``             90 / 123        544 / 315       117 / 135       116 / 136
-``test-errmgr``        89 / 62         124 / 92        82 / 61         132 / 97
-``test-regs``          76 / 76         153 / 117       76 / 75         109 / 108
-``test-corr``          70 / 99         110 / 130       72 / 97         97 / 129
-``test-scrub``         46 / 46         44 / 61         13 / 12         50 / 49
-``lint-minimal``       42 / 42         42 / 42         39 / 39         45 / 44
-``lint-default``       42 / 42         52 / 45         42 / 41         43 / 43
-``test-sched``         33 / 33         41 / 47         20 / 20         39 / 39
-``test-subch``         31 / 33         91 / 106        30 / 31         97 / 96
-``test-tracker``       28 / 28         52 / 45         31 / 30         43 / 42
-``coverage``           18 / 17         18 / 18         17 / 17         17 / 17
-``test-retpath``       17 / 17         37 / 48         16 / 17         44 / 44
-``test-ecc``           15 / 11         40 / 29         18 / 9          31 / 30
-``test-rs``            9 / 8           11 / 9          8 / 8           9 / 8
-``test-prim``          9 / 8           48 / 35         9 / 8           29 / 28
-All stages             3,810 / 7,297   2,601 / 12,238  3,467 / 6,425   5,155 / 10,126
-====================== =============== =============== =============== ===============
+====================== =============== ===============
+Stage                  2 cores, warm   8 cores, cold
+====================== =============== ===============
+``mutants-ci``         2,055 / 3,788   1,745 / 6,238
+``test-top-default``   893 / 1,352     1,132 / 1,843
+``test-top-minimal``   425 / 424       925 / 929
+``test-sparing``       318 / 551       699 / 1,297
+``test-host``          266 / 279       741 / 526
+``elab-default``       131 / 130       110 / 133
+``elab-minimal``       127 / 128       110 / 133
+``formal``             90 / 123        544 / 315
+``test-errmgr``        89 / 62         124 / 92
+``test-regs``          76 / 76         153 / 117
+``test-corr``          70 / 99         110 / 130
+``test-scrub``         46 / 46         44 / 61
+``lint-minimal``       42 / 42         42 / 42
+``lint-default``       42 / 42         52 / 45
+``test-sched``         33 / 33         41 / 47
+``test-subch``         31 / 33         91 / 106
+``test-tracker``       28 / 28         52 / 45
+``coverage``           18 / 17         18 / 18
+``test-retpath``       17 / 17         37 / 48
+``test-ecc``           15 / 11         40 / 29
+``test-rs``            9 / 8           11 / 9
+``test-prim``          9 / 8           48 / 35
+All stages             3,810 / 7,297   2,601 / 12,238
+====================== =============== ===============
 
 The mutant stage sets the length of every run. One row, M071, runs for 26
 minutes alone, because its sparing run ends only at the testbench's cycle
-watchdog, so no run on eight cores can end before the unit tests, the mutant
-baselines and that row have passed one after another. The compiler cache
-saves about 3,700 processor seconds, which is about 28 minutes on two cores.
+watchdog, so no run on eight cores can end before the unit tests and that row
+have passed one after another.
 
 Layout build tests
 ------------------
