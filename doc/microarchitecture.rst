@@ -272,10 +272,8 @@ parked can only leave. Once the last of them has left line matching the
 request issues within 16 cycles, counted while AR space and the reserve
 allow it (``a_bg_progress`` in ``hf_sched``). A request therefore waits at
 most for the reads and writes that held its line when it parked, plus those
-16 cycles. Under a read storm of six hosts on its line, a scrub and a
-sparing request each issued 8 cycles after the last earlier read returned
-and finished 112 and 129 cycles after they were taken (``make
-test-subch``, storm).
+16 cycles. The verification guide (Subchannel) gives the times measured
+under a read storm on the request's line.
 
 The read uses the layout that the rank state gives for the line. A scrub
 writes back in the same layout, and a sparing line is encoded in the spared
@@ -824,10 +822,9 @@ Top level, 80-cycle reads     8        8         0.054      ``make test-top`` (s
 
 Each unit run spares 256 lines. The top-level run spares 1,024 lines of a
 rank whose failed device still returns garbage, with 20-cycle writes. There
-a line takes 139 cycles on average from AR to OKAY B, so 8 lines in flight
-reach 0.054 lines a cycle. The window of 8 lines, not the context reserve,
-bounds that figure, so the early release of OKAY lines raised it only from
-0.053. Reaching the target at the top level would need about 38 lines in
+a line takes 139 cycles on average from AR to OKAY B, which with 8 lines in
+flight gives the rate in the table. The window of 8 lines, not the context reserve,
+bounds that figure. Reaching the target at the top level would need about 38 lines in
 flight and as many reserved write contexts per subchannel, and a window
 wider than the 8 bits that ``RANK_STATE`` shows.
 
