@@ -202,7 +202,7 @@ is used by the testbench model.
 Vector files
 ------------
 
-Two vector files in ``dv/tests/cases`` are produced by
+Three vector files in ``dv/tests/cases`` are produced by
 ``scripts/gen_ecc_vectors.py`` from a fixed seed. The script encodes every
 codeword with both galois and reedsolo and stops if they disagree. Remainders
 are found by polynomial division with galois, independently of the encoder.
@@ -279,13 +279,57 @@ first, so data byte 0 is the last two hex digits of the ``WDATA`` field.
 A MISCORRECT line is satisfied either by a failed decode or by the recorded
 codeword. Both are counted.
 
+``corr_vectors.txt`` holds the corrector's inputs and outputs in every
+layout, one line per vector::
+
+    <layout N, D or S> <failed device> <data> <check bytes> <expected data or FAIL> <changed symbols per device, device 0 first> <failed group only>
+
+A spared line carries group f as read from device 9, with a copy of it in
+check bytes 8 to 15, as the fast check hands it on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Vectors
+     - Count
+     - Expected
+   * - NORMAL, one garbled device, ten per device
+     - 100
+     - corrected
+   * - NORMAL, 1 to 8 symbol errors
+     - 30
+     - corrected
+   * - NORMAL, two garbled devices, or 9 to 16 symbol errors
+     - 50
+     - FAIL
+   * - NORMAL, words moved towards a neighbouring codeword
+     - 10
+     - the neighbour
+   * - DEGRADED, each failed device with 0 to 4 further symbol errors
+     - 100
+     - corrected
+   * - DEGRADED, each failed device and a second garbled device
+     - 30
+     - FAIL
+   * - SPARED, each failed device with 1 to 4 further symbol errors
+     - 80
+     - corrected
+   * - SPARED, each failed device and a second garbled device
+     - 20
+     - FAIL
+
+``make test-ecc`` runs the encoder and the fast check against
+``ecc_vectors.txt``, ``make test-rs`` runs the C codec against all three
+files, and ``make test-corr`` runs the corrector against
+``corr_vectors.txt`` (see the verification guide, Corrector).
+
 To regenerate the files after a change to the script, run::
 
     make ecc-vectors
 
-This needs galois and reedsolo (``pip install galois reedsolo``) and takes
-about a minute. The test reads only the committed files, so you do not need the
-Python packages to run it.
+This needs galois and reedsolo (``pip install galois reedsolo``). The tests
+read only the committed files, so you do not need the Python packages to run
+them.
 
 Miscorrection rate
 ------------------
@@ -307,7 +351,7 @@ The second term removes the garbage patterns that happen to be correctable.
 
    * - Case
      - Theory
-     - Measured (500,000 trials)
+     - C codec, 500,000 trials (``make test-rs``)
    * - two garbled devices, NORMAL (n = 80, t = 8)
      - 1.52e-9
      - 0 miscorrections (0.0008 expected)
@@ -315,9 +359,11 @@ The second term removes the garbage patterns that happen to be correctable.
      - 2.36e-4
      - 114 miscorrections, 2.28e-4 (117.9 expected)
 
-The test accepts a measured count when both Poisson tail probabilities of the
+A measured count is accepted when both Poisson tail probabilities of the
 theory are above 1e-6. Note that the normal-layout figure is far below what any
-simulation can observe, so only the degraded case tests the formula.
+simulation can observe, so only the degraded case tests the formula. The
+corrector's own counts over the same number of lines are given in the
+verification guide (Corrector).
 
 Running the test
 ----------------
@@ -331,4 +377,4 @@ decodes 20,000 random single-device patterns, 5,000 patterns of up to eight
 scattered symbol errors and 500 patterns for every erased device with each of 0
 to 4 further errors, and prints the theoretical and measured miscorrection
 rates above. It ends with a line of the form ``rs: N passed, 0 failed`` and
-exits nonzero on any failure. It takes about 20 seconds.
+exits nonzero on any failure.
