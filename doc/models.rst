@@ -235,9 +235,9 @@ Extent, holders taken from    A release times out on an access that never   Hold
 the copies                    answers. A second release finds no copy with  above). A free extent has a live
                               permission, takes an empty snapshot and frees access.
                               the extent.
-Pipeline, plan's variant      Host 0 withholds responses. It writes line 0  Rule (a) in the spec. The invariant
-(write in matching until      and the B arrives. The extent is released     on withheld responses fails.
-response)                     (the write's access is complete) and added to
+Pipeline, plan's variant      Host 0 withholds responses. It writes line 0  A write leaves matching at its B
+(write in matching until      and the B arrives. The extent is released     (R2-1). The invariant on withheld
+response)                     (the write's access is complete) and added to responses fails.
                               host 1. Host 1 reads line 0 and parks on host
                               0's write context for good.
 Pipeline, no pending list     Hosts 0 and 1 read line 1 one after the       Shows why the pending list is
@@ -256,7 +256,8 @@ it with ``rumur`` and the C compiler as ``run.sh`` does.
 Tests derived from the models
 -----------------------------
 
-Each test below runs at the top level. A line is one 64 B line address, and
+Each case below comes from a counterexample or a rule above, and the test
+that covers it is named in parentheses. A line is one 64 B line address, and
 every expected value comes from the reference model.
 
 #. **Release status and event order** (``ext_events``). Release an extent
@@ -287,22 +288,25 @@ every expected value comes from the reference model.
    receiving their B. Release the extent (it must drain) and add it to
    host 1, then read and write those lines from host 1. Expect host 1's
    accesses to finish within 2,000 cycles with host 0's data.
-#. **Read burst then write.** One host issues more reads to one line than it
-   has read contexts, then a write to the line, then a read. Expect every
-   earlier read to return the old data and the last read to return the new
-   data, and no AXI write to the line while any of the reads is open.
-#. **Read storm over a scrub.** Two hosts keep reads in flight to one shared
-   line, and a patrol scrub is pointed at it. Expect the scrub read to issue
-   within a bound set by the open reads, no host read of the line to issue
-   while the scrub waits in the pending list, and the line's data unchanged.
-#. **Sequence and next-cycle read.** Start a scrub or RMW on a line and
-   issue a host read of the same line so that it wins arbitration in the
-   cycle after the sequence's first command. Expect the read to issue only
-   after the write-back's B and to return the written-back data.
-#. **RMW against writes.** Host 0 issues a byte-masked write to a line,
-   then a full write and a read of the line. Expect the merged line to hold
-   the old bytes outside the mask, the read to return the full write, and no
-   access to the line between the RMW read and its write-back's B.
+#. **Read burst then write** (``same_line``). One host issues more reads to
+   one line than it has read contexts, then a write to the line, then a read.
+   Expect every earlier read to return the old data and the last read to
+   return the new data, and no AXI write to the line while any of the reads is
+   open.
+#. **Read storm over a scrub** (``storm_dr2``, and ``make test-subch`` storm).
+   Two hosts keep reads in flight to one shared line, and a patrol scrub is
+   pointed at it. Expect the scrub read to issue within a bound set by the
+   open reads, no host read of the line to issue while the scrub waits in the
+   pending list, and the line's data unchanged.
+#. **Sequence and next-cycle read** (``make test-subch`` race, and ``make
+   formal-order``). Start a scrub or RMW on a line and issue a host read of
+   the same line so that it wins arbitration in the cycle after the sequence's
+   first command. Expect the read to issue only after the write-back's B and
+   to return the written-back data.
+#. **RMW against writes** (``same_line``). Host 0 issues a byte-masked write
+   to a line, then a full write and a read of the line. Expect the merged line
+   to hold the old bytes outside the mask, the read to return the full write,
+   and no access to the line between the RMW read and its write-back's B.
 
 Tag generations and the latched port reset request are not in either model.
 The containment tests cover them.
