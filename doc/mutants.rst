@@ -346,7 +346,11 @@ the byte where the mask is clear, so that proof is not vacuous either.
 Outcomes
 --------
 
-The table gives the outcome of every row on its present line. Ids without a
+The table gives the outcome recorded for every row. The CI runs of this
+release ran every row against its present line and passed the stage, so
+every row was killed, proved equivalent or waived there. Four rows (M022,
+M036, M055 and M056) carry the outcome recorded before their lines moved,
+because the CI summary of this release was not kept. Ids without a
 row (M009, M018, M019, M023, M025, M026, M057, M058 and M065) left the table
 as line-gone or no-build, as the table rules allow. M019 and M023 lost their
 lines when the background port rewrote them, M057 and M058 left as line-gone
@@ -379,8 +383,8 @@ M016 tracker data    ``hf_tracker.sv``       all                        equivale
 M017 tracker data    ``hf_trk_snap.sv``      snap                       killed
 M020 sched   control ``hf_sched_issue.sv``   all                        killed
 M021 sched   control ``hf_sched_queues.sv``  all                        killed
-M022 sched   data    ``hf_sched_arb.sv``     all                        equivalent, not run again since its
-                                                                        line moved
+M022 sched   data    ``hf_sched_arb.sv``     all                        equivalent, recorded before its line
+                                                                        moved
 M024 sched   data    ``hf_sched_check.sv``   all                        killed
 M027 retpath control ``hf_rdbuf.sv``         rdbuf                      killed
 M028 retpath control ``hf_rdbuf_release.sv`` rdbuf                      killed
@@ -391,7 +395,7 @@ M032 sched   data    ``hf_sched_check.sv``   all                        killed
 M033 errmgr  control ``hf_err_count.sv``     1                          killed
 M034 errmgr  control ``hf_err_evq.sv``       1                          killed
 M035 errmgr  data    ``hf_err_evq.sv``       all                        equivalent
-M036 errmgr  data    ``hf_err_mgr.sv``       1                          killed, not run again since its line
+M036 errmgr  data    ``hf_err_mgr.sv``       1                          killed, recorded before its line
                                                                         moved
 M037 corr    control ``hf_corr_bm.sv``       main                       killed
 M038 corr    control ``hf_corrector.sv``     main                       killed
@@ -413,9 +417,9 @@ M052 extent  data    ``hf_ext_mgr.sv``       all                        equivale
 M053 scrub   control ``hf_scrubber.sv``      1                          killed
 M054 scrub   control ``hf_scrubber.sv``      1                          killed
 M055 scrub   data    ``hf_scrubber.sv``      1                          killed with ``scrub_en`` held across
-                                                                        ``rst_ni``, not run again since its
-                                                                        line moved
-M056 scrub   data    ``hf_scrubber.sv``      1                          killed, not run again since its line
+                                                                        ``rst_ni``, recorded before its line
+                                                                        moved
+M056 scrub   data    ``hf_scrubber.sv``      1                          killed, recorded before its line
                                                                         moved
 M059 sparing data    ``hf_sparing.sv``       default:1                  killed
 M060 sparing data    ``hf_sparing.sv``       default:1                  killed
@@ -483,31 +487,10 @@ testbench spends about 150 processor seconds in Verilator with its
 optimizations and about 11 without), and the corrector keeps ``-O2``, because
 its main shard alone runs for 57 seconds there.
 
-The table gives the sums per unit of one run with the options of ``make ci``
-(``run --jobs 3 --build-jobs 2 --no-baseline --unit-builds build``) on the
-shared eight-core machine at a load average of 20 to 28. The host port rows
-were measured before the host port testbench was verilated at ``-O0`` (after
-it, M008 took 146 processor seconds instead of 275 and M012 130 instead of
-268). The regs, scrub, sparing and subch rows and M052 were not measured, and
-every row that finished gave the same result as before.
-
-========================= ==== =================== ===========================================================
-Unit                      Rows Builds and runs (s) eqy (s)
-========================= ==== =================== ===========================================================
-host                      9    2,418               0
-errmgr                    4    813                 50
-corr                      4    713                 0
-sched                     12   884                 82
-retpath                   4    221                 29
-tracker                   4    196                 230
-prim                      4    84                  0
-ecc                       2    30                  0
-extent (M049, M050, M051) 3    652                 38
-========================= ==== =================== ===========================================================
-
-The 43 rows of the first eight units took 5,361 processor seconds in builds
-and runs and 392 in eqy, well above the 3,500 processor seconds aimed at for
-the stage.
+The stage ``mutants-ci`` took more than the 3,500 processor seconds aimed at
+in both CI runs of this release, and it sets the length of every CI run
+because of row M071 (see the verification guide, CI time). ``make mutants``,
+which also runs the baselines, was not timed on this release.
 
 Limitations
 -----------
