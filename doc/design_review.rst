@@ -164,8 +164,11 @@ exists with ``scripts/check_review_tests.py``.
    * - DR-13
      - Write buffer bank conflicts cost throughput.
      - medium
-     - Counted in the throughput budget.
-     - ``test-top`` ``throughput``. ``test-tracker`` ``bank`` (grant rate).
+     - Counted in the throughput budget. The banks are shared round robin
+       between subchannels, so every read of the write buffer is granted
+       within a bounded wait.
+     - ``test-top`` ``throughput``. ``test-tracker`` ``bank`` (grant rate,
+       and every grant wait checked against twice the subchannel count).
    * - R2-1
      - A host that takes no responses keeps its finished write contexts
        in line matching. Another host's reads park on them by false or
