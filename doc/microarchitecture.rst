@@ -523,9 +523,11 @@ Input queues                 about 3,400    flops
                              bits
 ============================ ============== =================================
 
-The unit elaborates alone in Yosys (``make elab-errmgr``) and lints alone and
-at two hosts and two subchannels (``make lint-errmgr``). In ``hf_pmc_top``
-its failed-device table drives the layout of every rank together with the
+You can elaborate the unit alone in Yosys with ``make elab-errmgr`` and lint
+it alone and at two hosts and two subchannels with ``make lint-errmgr``.
+Neither target is part of ``make ci``, and this release records no run of
+them. In ``hf_pmc_top`` its failed-device table drives the layout of every
+rank together with the
 sparing engine's watermarks, and its sparing requests go to the sparing
 engine, or are taken and dropped in a build without it.
 

@@ -923,6 +923,11 @@ Target                Testbenches                          Run variable and runs
 ``make test-regs``    ``dv/unit/regs``                     ``REGS_RUNS``: default, minimal
 ===================== ==================================== ===================================================
 
+``make lint-sched``, ``make lint-retpath``, ``make lint-tracker`` and ``make
+lint-errmgr`` lint one unit alone, and most of them also at a reduced size.
+They are not part of ``make ci``, which lints the whole design, and this
+release records no run of them.
+
 ``make test`` runs every unit target and ``make test-top``. The error
 manager, scrubber and sparing testbenches are described with their top-level
 tests above.
