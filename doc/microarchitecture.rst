@@ -526,10 +526,11 @@ Input queues                 about 3,400    flops
 You can elaborate the unit alone in Yosys with ``make elab-errmgr`` and lint
 it alone and at two hosts and two subchannels with ``make lint-errmgr``.
 Neither target is part of ``make ci``, and this release records no run of
-them. In ``hf_pmc_top`` its failed-device table drives the layout of every
-rank together with the
-sparing engine's watermarks, and its sparing requests go to the sparing
-engine, or are taken and dropped in a build without it.
+them.
+
+In ``hf_pmc_top`` the failed-device table drives the layout of every rank
+together with the sparing engine's watermarks, and the sparing requests go
+to the sparing engine, or are taken and dropped in a build without it.
 
 Containment
 -----------
