@@ -1770,9 +1770,8 @@ optimization:
 
 The eight host slices share one ``hf_host`` class, because
 ``dv/tb/hf_tb.vlt`` keeps Verilator from inlining ``hf_host``
-(``no_inline``) and every slice takes its number as an input. This cut the
-root class of the default model from 1,380,349 to 723,413 lines and the C++
-of the model from 211.9 to 172.5 MB. In the instrumented model each
+(``no_inline``) and every slice takes its number as an input, so the
+model holds the slice's code once. In the instrumented model each
 evaluation function of ``hf_subch`` and ``hf_host`` is still written once per
 instance, because each copy names its own instance in its assertion messages
 and reads its parent's signals directly. Hierarchical verilation with
