@@ -526,8 +526,8 @@ holders left (see Extent commands).
      - See Shadow, active copy and commit
 
 A line is correctable when the decoder of the error correction code
-specification (Failure rules and results) decodes it: up to 8
-wrong symbols anywhere in the line on a rank without a failed device, which covers every
+specification (Failure rules and results) decodes it: up to 8 wrong symbols
+anywhere in the line on a rank without a failed device, which covers every
 pattern on one x4 device, and with a failed device up to 4 wrong symbols
 besides that device. Any other line is returned with ``poison``, never with a
 partial correction. A corrected read returns at most 48 cycles later than a
@@ -1324,10 +1324,10 @@ so neither ``scrub_en``, a change of interval, a commit, a port reset nor a
 sparing pass moves it back or restarts it. Patrol reads reach the subchannel
 port in pointer order, and each patrol read of a subchannel is of a higher
 line than the one before it until the pointer wraps. Demand scrubs and
-sparing reads can come between them. Several scrub sequences of
-one subchannel can be open at once, each holding the lock of its own line,
-so their write-backs reach the port in the order the memory answers the
-reads, not in pointer order. To check a patrol write-back, compare its line
+sparing reads can come between them. Several scrub sequences of one
+subchannel can be open at once, each holding the lock of its own line, so
+their write-backs reach the port in the order the memory answers the reads,
+not in pointer order. To check a patrol write-back, compare its line
 with the patrol reads that reached the port before its AR, not before its
 write-back.
 
