@@ -311,9 +311,11 @@ Layout tops
 The flow's own synthesis mapped the whole reduced build to 1,093,363 cells
 (``make pnr PNR_TARGET=synth`` on ``hf_pmc_pnr_top``), measured before the
 change to ``hf_ram_1r1w`` and with the ingress FIFO and the poison list in
-flops, and not run again since. One layout run holds about 60,000 cells on
-ASAP7 (18 GB of the machine's 24 GB) and routes about 30,000 cells an hour, so
-the build is laid out unit by unit. Each unit is its own layout top, a wrapper
+flops, and not run again since. Detailed routing sets the memory of a run.
+It took 6.3 GB for ``hf_pnr_rmw`` (15,711 cells) and 10.0 GB for
+``hf_pnr_host_stamp`` (28,987 cells), and the host port (94,872 cells) passed
+the machine's 24 GB a fifth of the way through its first pass, so the build
+is laid out unit by unit. Each unit is its own layout top, a wrapper
 in ``syn/pnr/tops`` that instantiates the unit with ``HF_PNR_CFG``, the same
 parameters that ``hf_pmc_pnr_top`` gives it and its own ports as the top's
 ports. A unit over about 40,000 cells is laid out by its submodules instead.
@@ -322,7 +324,7 @@ The list is ``syn/pnr/tops.txt``, with the core utilization of each top.
 ======================== ====================================================== ================== ====================
 Layout top               Unit                                                   Part of            Cells (estimate)
 ======================== ====================================================== ================== ====================
-``hf_pnr_host_port``     ``hf_host_port`` with its ingress FIFO and containment host slice         62,223
+``hf_pnr_host_port``     ``hf_host_port`` with its FIFO, containment and stamps host slice         94,872
 ``hf_pnr_ingress_fifo``  ``hf_ingress_fifo`` with the host port's record width  ``hf_host_port``   3,319
 ``hf_pnr_host_contain``  ``hf_host_contain``                                    ``hf_host_port``   89
 ``hf_pnr_host_stamp``    ``hf_ram_1r1w`` with the 256 tag stamps, in flops      ``hf_host_port``   12,904
@@ -357,8 +359,8 @@ The estimates come from the flow's synthesis of the whole reduced build for
 the shared units (the error manager less its poison list in flops), from
 ``make synth`` at full size for the host slice's units, the ECC networks, the
 merge and the background arbiter, from the flow's synthesis of the wrapper
-(``make pnr PNR_TARGET=synth``) for ``hf_pnr_rdbuf_slots`` and
-``hf_pnr_corr_lines``, and from a generic Yosys mapping of the wrapper for the
+(``make pnr PNR_TARGET=synth``) for ``hf_pnr_host_port``,
+``hf_pnr_rdbuf_slots`` and ``hf_pnr_corr_lines``, and from a generic Yosys mapping of the wrapper for the
 other submodules. The generic mapping synthesizes the macro models into
 flops, so it overstates ``hf_rdbuf_wrec``.
 
@@ -385,12 +387,13 @@ Module                    Generic cells  Contents
 
 That is about 8,200 generic cells in the two-host, two-subchannel build.
 
-``hf_host_port`` is too large for one run and cannot be split along its
-submodules as it stands. Its bulk is its own tag table, which is not a
-submodule, so only its ingress FIFO, its containment state and its tag stamps
-have tops of their own. The port's own logic is about 34,000 generic cells of
-its 58,000. It stays listed whole, above the size that one run holds, and has
-not been run. Laying it out needs the tag table in a module of its own.
+``hf_host_port`` cannot be split along its submodules as it stands. Its bulk
+is its own tag table, which is not a submodule, so only its ingress FIFO, its
+containment state and its tag stamps have tops of their own, and the port's
+own logic is about 34,000 generic cells of its 58,000. It is listed whole and
+was run twice, and both runs ran out of memory in detailed routing (see
+Layout results). Laying it out needs the tag table in a module of its own or
+a machine with more than 24 GB.
 
 A top with many ports and little logic gets a low utilization, because its die
 must be wide enough for every port on its edge. On M4 and M5 the pin placer
@@ -530,6 +533,17 @@ of synthesis grew to 13,712 with its hold buffers.
 
 These tops failed and have no result:
 
+* ``hf_pnr_host_port`` ran out of memory in detailed routing twice. The
+  flow mapped it to 94,872 cells (15,175 um^2, 30% utilization), and
+  placement, clock tree synthesis and global routing passed in 31 minutes on
+  eight threads. The first run routed on eight threads and was killed by the
+  kernel at 24.3 GB, a fifth of the way through the first pass. The second
+  resumed after global routing on two threads, with ``MALLOC_ARENA_MAX=2``,
+  and reached 21.4 GB at a fifth of the pass and then 24.3 GB with no memory
+  left, where it was stopped. The gate-level reset check (4.7 GB) ran beside
+  the first run until the kernel killed it and beside the first minutes of
+  the second, and at both stops the router alone held 24.3 GB. Both attempts
+  are spent, and the miss stands.
 * ``hf_pnr_tracker`` stopped in clock tree synthesis twice. The first run
   ended with RSZ-0060 before the buffer budget was raised. The second ended
   with DPL-0036, because detailed placement found no room for seven hold
@@ -545,8 +559,6 @@ These tops failed and have no result:
 
 The other tops have no layout of the present RTL with the present SDC:
 
-* ``hf_pnr_host_port`` is listed whole, above the size that one run holds,
-  and has not been run, alone or beside other runs.
 * ``hf_pnr_sched_arb`` passed with the present SDC (1,287 cells, worst setup
   slack +1,260.0 ps at WC and worst hold slack +35.4 ps at BC, in 2 hours 18
   minutes on its wide die) before the last change to the scheduler's arbiter, and has not
@@ -569,7 +581,9 @@ The cell models are written by Yosys from the platform's WC Liberty files
 Verilog models of its standard cells, and the RAM macros run on the project's
 own models in ``rtl/prim/macros``. Icarus starts every flop at X. The
 testbench (``dv/gate/hf_gate_xreset_tb.sv``) runs three clocks with the reset
-high, asserts ``rst_ni`` for 10 clocks and releases it, with every input held
+high and requires at least one of the outputs below to be unknown then, so
+that a netlist that does not start from X fails. It asserts ``rst_ni`` for 10
+clocks and releases it, with every input held
 at a known idle value (no request, no credit, no port reset, AXI ready
 asserted, no B or R beat, APB idle, MSI ready). From the release on it checks
 in every clock for 4,000 clocks that the outputs below are 0 or 1, with one
@@ -584,12 +598,19 @@ Output                                                                          
 ``apb_pready_o``, ``apb_pslverr_o``, ``msi_valid_o``                                            one each
 =============================================================================================== ====================
 
-The netlist of the present RTL has 768,271 cells with 102 macros and
-144,138 um^2 of cell and macro area. The check has not passed, because it has
-not run to the end. In two attempts Icarus compiled the netlist for 21 and 25
-minutes at 8.8 GB without finishing, and each was stopped to keep memory for
-the CI runs and layouts that shared the machine. Run ``make gate-xreset`` on
-a quiet machine.
+Icarus runs its ``nodangle`` functor on every design by default. On this
+netlist it grows faster than the netlist (198 s of a 234 s compile of one
+subchannel slice, and the whole netlist did not finish in 25 minutes), so the
+check compiles with a copy of Icarus's vvp target configuration that leaves
+the functor out. The functor only removes signals that nothing drives or
+reads, so the simulated logic is the same.
+
+``make gate-xreset`` passed on the netlist of the release RTL (768,241 cells
+with 102 macros, 144,116 um^2, from ``make build/synth/hf_pmc_pnr_top/buffered``).
+Before the reset, 17 of the 21 output bits were unknown. After it, all 84,042
+output checks of 4,002 clocks found 0 or 1, the APB read was answered and both
+hosts got request credits. The run took 19 minutes, about 5 of them to compile,
+and 12.9 GB at its peak in the compile.
 
 The gate-level top-level test runs the top-level testbench at two hosts and
 two subchannels against the reference model on the same netlist::

@@ -131,8 +131,31 @@ module hf_gate_xreset_tb;
       check_known("apb_pslverr_o", 8'(apb_pslverr_o), 1);
       check_known("msi_valid_o", 8'(msi_valid_o), 1);
       cycle++;
+
+      // Report progress, the netlist simulates at a few cycles a second
+      if (cycle % 250 == 0) begin
+        $display("gate_xreset: cycle %0d, %0d checks passed, %0d failed", cycle, passed, failed);
+        $fflush();
+      end
     end
   end
+
+  int unknown_before;
+
+  // Count the unknown bits of the control outputs
+  function automatic int count_unknown();
+    logic [8*12-1:0] outputs;
+    int unknown = 0;
+    outputs = {8'(host_req_credit_o), 8'(host_rsp_valid_o), 8'(host_fatal_o), 8'(host_port_rst_done_o),
+               8'(axi_aw_valid_o), 8'(axi_w_valid_o), 8'(axi_b_ready_o), 8'(axi_ar_valid_o),
+               8'(axi_r_ready_o), 8'(apb_pready_o), 8'(apb_pslverr_o), 8'(msi_valid_o)};
+    for (int i = 0; i < $bits(outputs); i++) begin
+      if (outputs[i] !== 1'b0 && outputs[i] !== 1'b1) begin
+        unknown++;
+      end
+    end
+    return unknown;
+  endfunction
 
   logic [NumHosts-1:0] credit_seen = '0;
 
@@ -149,7 +172,16 @@ module hf_gate_xreset_tb;
 
   initial begin
     $display("gate_xreset: every flop starts at X");
+    $fflush();
     repeat (3) @(posedge clk_i);
+
+    // Confirm that the outputs start unknown, so the check below can fail
+    #0.3 unknown_before = count_unknown();
+    $display("gate_xreset: %0d control output bits unknown before reset", unknown_before);
+    if (unknown_before == 0) begin
+      $display("gate_xreset: no control output is unknown before reset, the netlist did not start from X");
+      failed++;
+    end
 
     // Assert reset without a clock edge, then hold it
     #0.3 rst_ni = 1'b0;
@@ -157,6 +189,7 @@ module hf_gate_xreset_tb;
     #0.3 rst_ni = 1'b1;
     checking = 1'b1;
     $display("gate_xreset: reset released, checking 12 control outputs every cycle");
+    $fflush();
 
     // Read the first register once the pool map has loaded
     repeat (ApbReadAt) @(posedge clk_i);
