@@ -96,8 +96,10 @@ and stands for all eight.
 Unit results
 ~~~~~~~~~~~~
 
-All figures in this table were measured by ``make synth`` on the present
-RTL. Cells include the RAM macros, the area is the Liberty area of cells and
+All figures in this table were measured by ``make synth``. The rows of
+``hf_regs`` and ``hf_pmc_pnr_top`` are of the release RTL, and the others of
+the RTL before the version field of ``BUILD`` was added to ``hf_regs``, which
+changes no other unit. Cells include the RAM macros, the area is the Liberty area of cells and
 macros before placement, and slack is the WC setup slack after buffering.
 Every unit meets the 2,353 ps clock after buffering. The last row is the
 two-host, two-subchannel build that the gate-level checks run, synthesized
@@ -130,8 +132,8 @@ Unit                                  Cells   Macros Area (um^2) Slack (ps)
 ``hf_err_poison``                     560     2      640         +959
 ``hf_err_evq``                        14,261  0      2,309       +1,294
 ``hf_err_mgr``                        37,582  5      7,180       +742
-``hf_regs``                           34,494  0      5,564       +1,120
-``hf_pmc_pnr_top`` (layout build)     768,271 102    144,138     +741
+``hf_regs``                           35,377  0      5,562       +1,122
+``hf_pmc_pnr_top`` (layout build)     768,241 102    144,116     +715
 ===================================== ======= ====== =========== =======================================
 
 The corrector's worst path is one Berlekamp-Massey step, from the locator
@@ -142,8 +144,8 @@ through the tag's generation match into the tag table), followed by the
 response switch (+581 ps, from ``host_open_i`` through the grant to
 ``gnt_valid_o``).
 
-The full-size sum is 3,073,182 cells with 387 macros and an area of
-570,411 um^2, far above the 0.8 million cells of the size budget. The
+The full-size sum is 3,074,065 cells with 387 macros and an area of
+570,409 um^2, far above the 0.8 million cells of the size budget. The
 subchannel slices make up 2.2 million of it, the host slices 558,000 and the
 tracker 213,000. The response switch adds 42,000, and the error manager,
 register block, scrubber, sparing engine, pool map and the eight background
@@ -544,6 +546,17 @@ These tops failed and have no result:
   the first run until the kernel killed it and beside the first minutes of
   the second, and at both stops the router alone held 24.3 GB. Both attempts
   are spent, and the miss stands.
+* ``hf_pnr_sched_check`` ran out of memory in detailed routing twice. At 30%
+  utilization its 6,950 ports did not fit the die edge (PPL-0024, 6,180
+  places), so ``syn/pnr/tops.txt`` gives it 4%, a core of 53,429 um^2 for
+  2,915 um^2 of cells (19,195 after the flow's synthesis). Placement, clock
+  tree synthesis and global routing passed in 17 minutes. The first routing
+  run was killed by the kernel at 11.8 GB and the second, resumed after
+  global routing on two threads, at 16.5 GB, both within the first fifth of
+  the first pass, while the gate-level test's Verilator build held 7.8 GB
+  beside them. Both attempts are spent, and the miss stands. About 12% would
+  still give the ports room, on a die a third of the size, and the run needs
+  the machine to itself.
 * ``hf_pnr_tracker`` stopped in clock tree synthesis twice. The first run
   ended with RSZ-0060 before the buffer budget was raised. The second ended
   with DPL-0036, because detailed placement found no room for seven hold
@@ -563,8 +576,12 @@ The other tops have no layout of the present RTL with the present SDC:
   slack +1,260.0 ps at WC and worst hold slack +35.4 ps at BC, in 2 hours 18
   minutes on its wide die) before the last change to the scheduler's arbiter, and has not
   been run again.
-* ``hf_pnr_sched_check``, ``hf_pnr_sched_ctx``, ``hf_pnr_sched_issue``,
-  ``hf_pnr_err_mgr`` and ``hf_pnr_regs`` have never been run.
+* ``hf_pnr_sched_ctx``, ``hf_pnr_sched_issue``, ``hf_pnr_err_mgr`` and
+  ``hf_pnr_regs`` have run to the floorplan only
+  (``make pnr PNR_TARGET=floorplan``), which they pass. At the pin placer's
+  density seen in ``hf_pnr_sched_check`` (about 18 places a micron on M4 to
+  M7), their port counts (10,428, 2,086, 4,282 and 4,890) fit the edges of
+  these floorplans, but pin placement itself has not run.
 
 Gate-level checks
 -----------------
@@ -627,7 +644,7 @@ width differs from the RTL. The test is ``random`` seed 12 unless
 ``hf_pmc_pnr_top`` with ``make test-top-pnr`` (``doc/verification.rst``,
 Layout build tests). ``make gate-test`` has not been run on this netlist.
 Verilating a stand-in netlist of about 200,000 mapped cells took 37 minutes
-and 6.2 GB, so the 768,271 cells of the real one need a quiet machine with
+and 6.2 GB, so the 768,241 cells of the real one need a quiet machine with
 more memory than was free while the layout runs and CI shared it. On that
 stand-in, a Yosys netlist of ``hf_pmc_pnr_top`` with its FIFOs, address
 decoders, arbiters and ECC encoders mapped to about 198,000 ASAP7 cells,

@@ -7,6 +7,10 @@ RS(80,64) code whose symbols are laid out so that a whole failed x4 device
 can be corrected. It is written in SystemVerilog for one clock of 425 MHz on
 ASAP7.
 
+This README describes release 1.0, which software reads in `BUILD[31:28]` and
+`BUILD[27:24]` (`HF_PMC_VERSION_MAJOR` and `HF_PMC_VERSION_MINOR` in the
+register header).
+
 ```
  host h (x8)                                                       subchannel s (x8)
  req -> host port -> decode -> firewall+alloc -> queue[h] -> scheduler s -> ECC encode -> AXI AW/W
@@ -98,9 +102,10 @@ load.
 | `make test-top` | 893 s and 425 s for the default and minimal builds as stages of the warm two-core CI run, 30 processor minutes with their builds |
 | `make mutants` | not timed on this release, and its CI stage `mutants-ci`, which skips the baselines, took 28 to 32 minutes on eight cores |
 | `make synth` | about 30 minutes with `SYNTH_JOBS=2`, 15 of them for the two-host, two-subchannel build; each unit is stopped after 45 minutes (`SYNTH_TIMEOUT`) |
-| `make pnr` | up to hours for one top, 2 hours 18 minutes for `hf_pnr_sched_arb` |
+| `make pnr` | minutes to hours for one top (`hf_pnr_host_stamp`, 28,987 cells, took 44 minutes), with 6 to over 24 GB in detailed routing (`doc/synthesis.rst`, Layout tops) |
 | `make test-top-pnr` | about 3 minutes with its build, on four cores |
-| `make gate-test`, `make gate-xreset` | not run to the end on the real netlist (see Known issues) |
+| `make gate-xreset` | 19 minutes and 12.9 GB on the 768,241-cell netlist |
+| `make gate-test` | GATE_TEST_TIME |
 
 CI runs `.ci/run`, which installs what Debian provides and calls `make ci`.
 The tools are GNU make, Verilator 5.052 with `verilator_coverage`, slang,
@@ -129,14 +134,14 @@ Python packages galois and reedsolo.
 | Sparing rate, 256 lines with 40-cycle sequences / 1,024 lines of a rank with a dead device and 80-cycle reads | one line every 4 cycles (0.25 lines a cycle) | 0.181 / 0.054 lines a cycle, limited by the 8 lines in flight (known issue) | `make test-sparing` / `make test-top` (spare_rate) |
 | Line and branch coverage of `rtl/` from the top-level tests | at least 90% each, every cover point hit | default 98.3% / 98.0%, minimal 97.8% / 93.9%; 156 of 163 cover points hit, 4 listed as known misses, 3 replaced by assertions that their queues never fill | `make coverage` |
 | Formal proofs (order, layout, tracker, ownership, progress, tags, reset) | every property proved | 7 of 7 proved; `make formal-layout` alone in about 13 s | `make formal-NAME` each, `make -j2 formal` |
-| Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC | every top routed, no DRC, no negative slack | 18 of 30 layout tops pass with the present SDC and RTL; `hf_pnr_tracker` failed twice in clock tree synthesis, 4 tops failed to finish, and 7 have no layout of the present RTL | `make pnr`, `make pnr-report` |
-| Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | every one of the 25 units has positive slack, the tightest `hf_host_port` at +535 ps; `hf_subch` with its corrector 269,712 cells, tracker 212,675 cells, the two-host, two-subchannel build 768,271 cells (see `doc/synthesis.rst`) | `make synth` |
+| Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC | every top routed, no DRC, no negative slack | 18 of 30 layout tops pass with the present SDC and RTL; `hf_pnr_host_port`, `hf_pnr_sched_check` (out of memory in detailed routing) and `hf_pnr_tracker` (clock tree synthesis) missed in two attempts each, 4 tops failed in one attempt, and 5 have no layout of the present RTL | `make pnr`, `make pnr-report` |
+| Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | every one of the 25 units has positive slack, the tightest `hf_host_port` at +535 ps; `hf_subch` with its corrector 269,712 cells, tracker 212,675 cells, the two-host, two-subchannel build 768,241 cells (see `doc/synthesis.rst`) | `make synth` |
 
 ## Layout
 
 `make pnr` runs at two host ports and two subchannels. That build maps to 1,093,363 cells in the layout flow's own synthesis (measured
 before the last RAM wrapper change), about 18 times what one layout run holds
-on these machines (24 GB, about 60,000 cells on ASAP7). So `make pnr` lays it
+on these machines (24 GB, whose detailed routing ran out of memory on the 94,872-cell host port). So `make pnr` lays it
 out unit by unit, from one `config.mk` and one SDC (`syn/pnr`), with the 30
 layout tops of `syn/pnr/tops.txt`. The scheduler, the corrector and the return
 buffer are laid out by their submodules, and the host port is listed whole
@@ -162,11 +167,12 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 | Item | Reason |
 |---|---|
 | Scrub checks near a marking | The model accounts for every scrub and sparing write on the ports, and every top-level test fails on one it cannot place. Until the ports show a device marking, though, it accepts a scrub with or without the normal layout's demand record, because the design may still read the rank in the normal layout, and a test that ends with a whole-rank sparing run going does not close its open reads (`doc/verification.rst`, Limits). |
+| Requests at a port reset | The requirement that every accepted request gets exactly one response within its timeout holds until a port reset or a protocol error. Requests still outstanding then are retired without a response, and the host learns of them from the reset, whose tag generation step keeps an old response from ever matching a new request (`doc/interface.rst`, Port reset). |
 | Demand scrub records | A demand scrub's record changes no count, bucket, line counter or event and only enters an uncorrectable or unreadable line in the poison list, so a line corrected by its host read and found uncorrectable by its demand scrub counts as corrected only, and such a record lost at a full error manager input queue loses its poison entry without an overflow count. A line corrected on the failed group alone adds to the counts on every read without an event, and the tests mark devices with a partial write because the demand scrub of the marking read can read in either layout (`doc/verification.rst`, Error manager tests). |
 | Sparing rate | The engine keeps at most `SpareInFlight` (8) lines in flight, one window bit each, so it reaches 0.181 lines a cycle in the unit testbench and 0.054 at the top level, where a line takes about 139 cycles from read to OKAY, against one line every 4 cycles. The top level would need about 38 lines in flight and as many reserved write contexts (`doc/microarchitecture.rst`, Sparing engine). |
 | Background slot | The scheduler of a subchannel holds one background request at a time, so a scrub parked on a hot line delays the sparing requests behind it until that line drains. A scrub of a line that sparing still holds locked ends at once without a write-back. |
-| Size | The full-size sum of the slices and shared units is 3,073,182 cells (`make synth`) against the plan's 0.8 M, 2.2 M of it in the eight subchannel slices, with one corrector at 67,387 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers and the proposed reductions, two of which are applied. |
-| Layout | Of the 30 layout tops, 18 pass sign-off with the present SDC and RTL. `hf_pnr_tracker` failed clock tree synthesis in both attempts (RSZ-0060, then DPL-0036 with no room for hold buffers beside a write buffer macro), and that miss stands. `hf_pnr_rdbuf_slots` ended global routing congested at 30% utilization (now 20%, not run), and `hf_pnr_corr_chien`, `hf_pnr_ecc_enc` and `hf_pnr_ecc_check` were killed for lack of memory in detailed routing on the shared machine. 7 tops have no layout of the present RTL, `hf_pnr_host_port` among them, which exceeds one run and has not been run alone. The own logic of the split parents (about 8,200 generic cells) lies in no top, and the macros have one Liberty view for both corners (`doc/synthesis.rst`, Layout results). |
+| Size | The full-size sum of the slices and shared units is 3,074,065 cells (`make synth`) against the plan's 0.8 M, 2.2 M of it in the eight subchannel slices, with one corrector at 67,387 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers and the proposed reductions, two of which are applied. |
+| Layout | Of the 30 layout tops, 18 pass sign-off with the present SDC and RTL. Three missed in two attempts each, and those misses stand. `hf_pnr_host_port` (94,872 cells) ran out of memory in detailed routing at 24.3 GB both times, the second time alone on the machine, so it needs its tag table in a module of its own. `hf_pnr_sched_check` was killed in detailed routing at 11.8 and 16.5 GB beside a 7.8 GB gate-level build, on a die widened to 4% utilization for its 6,950 ports. `hf_pnr_tracker` failed clock tree synthesis (RSZ-0060, then DPL-0036 with no room for hold buffers beside a write buffer macro). `hf_pnr_rdbuf_slots` ended global routing congested at 30% utilization (now 20%, not run), and `hf_pnr_corr_chien`, `hf_pnr_ecc_enc` and `hf_pnr_ecc_check` were killed for lack of memory in detailed routing on the shared machine. `hf_pnr_sched_arb` passed before the last change to its RTL, and `hf_pnr_sched_ctx`, `hf_pnr_sched_issue`, `hf_pnr_err_mgr` and `hf_pnr_regs` have run to their floorplans only. The own logic of the split parents (about 8,200 generic cells) lies in no top, and the macros have one Liberty view for both corners (`doc/synthesis.rst`, Layout results). |
 | Gate-level checks | `make gate-xreset` has not run to the end: Icarus compiled the 768,271-cell netlist of the two-host, two-subchannel build for 21 and 25 minutes at 8.8 GB in two attempts on the shared machine and was stopped. `make gate-test` has not been run on that netlist (its Verilator build needs a quiet machine) and was checked on a 198,000-cell stand-in only. `make test-top-pnr` passes 52 of its 53 tests on the RTL of that build, `throughput` failing at 0.764 with the build's 128-entry tracker (`doc/synthesis.rst`, Gate-level checks). |
 | Timing | Unit slacks are measured after buffering without placement or wires, so wire delay is left to the layout tops. |
 | Error manager input queues | A record storm beyond one device update per cycle overflows the per-source input queues (four records per subchannel), and the lost events are counted in the overflow record but their counts and poison entries are lost. An uncorrectable line is one update, so only corrected lines that touch several devices can cause such a storm from one subchannel. |
@@ -177,5 +183,5 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 | Coverage | Four of the 163 cover points stay missed and are listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` reports as KNOWN. Three points of queues that cannot fill are excluded and replaced by assertions (`doc/verification.rst`, Coverage results). |
 | Random test | `random_all` spaces its window commits and arms only repeating injections so that the model's predictions stay exact, and about a tenth of its reads are checked for status only (`doc/verification.rst`, Random test of every mechanism). |
 | Sparing stop test | An extent has one writer, so in `spare_stop` one host writes the window lines while a window fills, the other hosts write them in turn while the rank is stopped, and all eight read them through a share during the restart (`doc/design_review.rst`, R3-1). |
-| CI time | `.ci/run` of this release from a clean clone passed in 3,810 s (64 minutes) on two cores with a warm object cache, within the 100-minute limit, and in 2,601 s on eight cores with an empty cache, against the 30-minute aim. An earlier tree took 86 minutes on two cores with an empty cache. The mutant row M071 alone runs for 26 minutes, until the sparing testbench's watchdog (`doc/verification.rst`, CI time). |
+| CI time | `.ci/run` of this release from a clean clone passed in 3,810 s (64 minutes) on two cores with a warm object cache, within the 100-minute limit, and in 2,601 s on eight cores with an empty cache, against the 30-minute aim. The mutant row M071 alone runs for 26 minutes, until the sparing testbench's watchdog (`doc/verification.rst`, CI time). |
 | Murphi models | Cut to fit five minutes. Tag generations and port reset are in neither model (`doc/models.rst`). |
