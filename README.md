@@ -105,7 +105,7 @@ load.
 | `make pnr` | minutes to hours for one top (`hf_pnr_host_stamp`, 28,987 cells, took 44 minutes), with 6 to over 24 GB in detailed routing (`doc/synthesis.rst`, Layout tops) |
 | `make test-top-pnr` | about 3 minutes with its build, on four cores |
 | `make gate-xreset` | 19 minutes and 12.9 GB on the 768,241-cell netlist |
-| `make gate-test` | GATE_TEST_TIME |
+| `make gate-test` | not finished: Verilator alone ran 75 minutes at 7.8 GB on that netlist (see Known issues) |
 
 CI runs `.ci/run`, which installs what Debian provides and calls `make ci`.
 The tools are GNU make, Verilator 5.052 with `verilator_coverage`, slang,
@@ -173,7 +173,7 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 | Background slot | The scheduler of a subchannel holds one background request at a time, so a scrub parked on a hot line delays the sparing requests behind it until that line drains. A scrub of a line that sparing still holds locked ends at once without a write-back. |
 | Size | The full-size sum of the slices and shared units is 3,074,065 cells (`make synth`) against the plan's 0.8 M, 2.2 M of it in the eight subchannel slices, with one corrector at 67,387 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers and the proposed reductions, two of which are applied. |
 | Layout | Of the 30 layout tops, 18 pass sign-off with the present SDC and RTL. Three missed in two attempts each, and those misses stand. `hf_pnr_host_port` (94,872 cells) ran out of memory in detailed routing at 24.3 GB both times, the second time alone on the machine, so it needs its tag table in a module of its own. `hf_pnr_sched_check` was killed in detailed routing at 11.8 and 16.5 GB beside a 7.8 GB gate-level build, on a die widened to 4% utilization for its 6,950 ports. `hf_pnr_tracker` failed clock tree synthesis (RSZ-0060, then DPL-0036 with no room for hold buffers beside a write buffer macro). `hf_pnr_rdbuf_slots` ended global routing congested at 30% utilization (now 20%, not run), and `hf_pnr_corr_chien`, `hf_pnr_ecc_enc` and `hf_pnr_ecc_check` were killed for lack of memory in detailed routing on the shared machine. `hf_pnr_sched_arb` passed before the last change to its RTL, and `hf_pnr_sched_ctx`, `hf_pnr_sched_issue`, `hf_pnr_err_mgr` and `hf_pnr_regs` have run to their floorplans only. The own logic of the split parents (about 8,200 generic cells) lies in no top, and the macros have one Liberty view for both corners (`doc/synthesis.rst`, Layout results). |
-| Gate-level checks | `make gate-xreset` has not run to the end: Icarus compiled the 768,271-cell netlist of the two-host, two-subchannel build for 21 and 25 minutes at 8.8 GB in two attempts on the shared machine and was stopped. `make gate-test` has not been run on that netlist (its Verilator build needs a quiet machine) and was checked on a 198,000-cell stand-in only. `make test-top-pnr` passes 52 of its 53 tests on the RTL of that build, `throughput` failing at 0.764 with the build's 128-entry tracker (`doc/synthesis.rst`, Gate-level checks). |
+| Gate-level checks | `make gate-xreset` passes on the 768,241-cell netlist of the two-host, two-subchannel build. `make gate-test` has not passed on it: Verilator worked on the netlist for 75 minutes at a steady 7.8 GB, without warnings past width checking and without writing any C++, until the kernel killed it when memory ran out on the shared machine. It was checked on a 198,000-cell stand-in only. `make test-top-pnr` passes 52 of its 53 tests on the RTL of that build, `throughput` failing at 0.764 with the build's 128-entry tracker (`doc/synthesis.rst`, Gate-level checks). |
 | Timing | Unit slacks are measured after buffering without placement or wires, so wire delay is left to the layout tops. |
 | Error manager input queues | A record storm beyond one device update per cycle overflows the per-source input queues (four records per subchannel), and the lost events are counted in the overflow record but their counts and poison entries are lost. An uncorrectable line is one update, so only corrected lines that touch several devices can cause such a storm from one subchannel. |
 | Write contexts with several silent hosts | Four hosts that all withhold response credits can hold 64 write contexts of a subchannel, more than the 56 that host traffic may use, and then stall writes there for every host. One silent host cannot. |
