@@ -336,7 +336,7 @@ Layout top               Unit                                                   
 ``hf_pnr_sched_arb``     ``hf_sched_arb``                                       ``hf_sched``       588
 ``hf_pnr_sched_check``   ``hf_sched_check``                                     ``hf_sched``       23,437
 ``hf_pnr_sched_ctx``     ``hf_sched_ctx``                                       ``hf_sched``       18,471
-``hf_pnr_sched_issue``   ``hf_sched_issue`` with ``hf_ecc_enc``                 ``hf_sched``       over 18,239
+``hf_pnr_sched_issue``   ``hf_sched_issue`` with ``hf_ecc_enc``                 ``hf_sched``       66,282
 ``hf_pnr_ecc_enc``       ``hf_ecc_enc``                                         ``hf_sched_issue`` 18,239
 ``hf_pnr_ecc_check``     ``hf_ecc_check``                                       ``hf_rdbuf``       18,328
 ``hf_pnr_corr_syn``      ``hf_corr_syn``                                        ``hf_corrector``   4,179
@@ -362,7 +362,7 @@ the shared units (the error manager less its poison list in flops), from
 ``make synth`` at full size for the host slice's units, the ECC networks, the
 merge and the background arbiter, from the flow's synthesis of the wrapper
 (``make pnr PNR_TARGET=synth``) for ``hf_pnr_host_port``,
-``hf_pnr_rdbuf_slots`` and ``hf_pnr_corr_lines``, and from a generic Yosys mapping of the wrapper for the
+``hf_pnr_sched_issue``, ``hf_pnr_rdbuf_slots`` and ``hf_pnr_corr_lines``, and from a generic Yosys mapping of the wrapper for the
 other submodules. The generic mapping synthesizes the macro models into
 flops, so it overstates ``hf_rdbuf_wrec``.
 
@@ -576,12 +576,16 @@ The other tops have no layout of the present RTL with the present SDC:
   slack +1,260.0 ps at WC and worst hold slack +35.4 ps at BC, in 2 hours 18
   minutes on its wide die) before the last change to the scheduler's arbiter, and has not
   been run again.
-* ``hf_pnr_sched_ctx``, ``hf_pnr_sched_issue``, ``hf_pnr_err_mgr`` and
-  ``hf_pnr_regs`` have run to the floorplan only
-  (``make pnr PNR_TARGET=floorplan``), which they pass. At the pin placer's
-  density seen in ``hf_pnr_sched_check`` (about 18 places a micron on M4 to
-  M7), their port counts (10,428, 2,086, 4,282 and 4,890) fit the edges of
-  these floorplans, but pin placement itself has not run.
+* ``hf_pnr_sched_issue`` (66,282 cells after the flow's synthesis, 9,427
+  um^2 at 36%) passed placement, clock tree synthesis and global routing
+  once. Its detailed routing was killed by the kernel in pin access at
+  1.1 GB, when other jobs had run the machine out of memory, so what it needs
+  is not known. At that size it may not fit one run, like the host port.
+* ``hf_pnr_sched_ctx``, ``hf_pnr_err_mgr`` and ``hf_pnr_regs`` have run to
+  the floorplan only (``make pnr PNR_TARGET=floorplan``), which they pass. At
+  the pin placer's density seen in ``hf_pnr_sched_check`` (about 18 places a
+  micron on M4 to M7), their port counts (10,428, 4,282 and 4,890) fit the
+  edges of these floorplans, but pin placement itself has not run.
 
 Gate-level checks
 -----------------
@@ -642,12 +646,17 @@ width differs from the RTL. The test is ``random`` seed 12 unless
 ``GATE_TEST`` and ``GATE_SEED`` name another test that
 ``dv/gate/pnr_tests.txt`` marks ``gate``. The same tests run on the RTL of
 ``hf_pmc_pnr_top`` with ``make test-top-pnr`` (``doc/verification.rst``,
-Layout build tests). ``make gate-test`` has not been run on this netlist.
-Verilating a stand-in netlist of about 200,000 mapped cells took 37 minutes
-and 6.2 GB, so the 768,241 cells of the real one need a quiet machine with
-more memory than was free while the layout runs and CI shared it. On that
-stand-in, a Yosys netlist of ``hf_pmc_pnr_top`` with its FIFOs, address
-decoders, arbiters and ECC encoders mapped to about 198,000 ASAP7 cells,
-``random`` seed 12 and five more tests passed with the same check counts and
-end cycles as on the RTL. This shows the wrapper and the cell models work,
-not that the synthesized netlist does.
+Layout build tests). ``make gate-test`` has not passed on the netlist of
+the release RTL. Its Verilator step ran for 75 minutes at a steady 7.8 GB,
+past width checking (its last output) but before writing any C++, until the
+kernel killed it when other jobs ran the machine out of memory. Verilator
+takes 10 s for the 13,049-cell check stage alone when it reads only that
+stage's modules, and over 8 minutes at 4.9 GB when it reads the whole
+netlist file with the same stage as its top. Which step of Verilator takes
+that time was not found. The run needs a machine that can give it several
+hours. A stand-in netlist, a Yosys netlist
+of ``hf_pmc_pnr_top`` with its FIFOs, address decoders, arbiters and ECC
+encoders mapped to about 198,000 ASAP7 cells, took 37 minutes and 6.2 GB to
+build, and on it ``random`` seed 12 and five more tests passed with the same
+check counts and end cycles as on the RTL. This shows the wrapper and the
+cell models work, not that the synthesized netlist does.
