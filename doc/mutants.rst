@@ -346,11 +346,11 @@ the byte where the mask is clear, so that proof is not vacuous either.
 Outcomes
 --------
 
-The table gives the outcome recorded for every row. The CI runs of this
-release ran every row against its present line and passed the stage, so
-every row was killed, proved equivalent or waived there. Four rows (M022,
-M036, M055 and M056) carry the outcome recorded before their lines moved,
-because the CI summary of this release was not kept. Ids without a
+The table gives the outcome of every row in a ``.ci/run`` of this release
+from a clean clone on eight cores: 53 killed, 8 proved equivalent and 2
+waived. M071 ran past the 40-minute wall-clock limit in that run while other
+jobs loaded the machine, ran again alone as the runner does, and was killed
+by the sparing testbench's watchdog after 25 minutes 48 seconds. Ids without a
 row (M009, M018, M019, M023, M025, M026, M057, M058 and M065) left the table
 as line-gone or no-build, as the table rules allow. M019 and M023 lost their
 lines when the background port rewrote them, M057 and M058 left as line-gone
@@ -383,8 +383,7 @@ M016 tracker data    ``hf_tracker.sv``       all                        equivale
 M017 tracker data    ``hf_trk_snap.sv``      snap                       killed
 M020 sched   control ``hf_sched_issue.sv``   all                        killed
 M021 sched   control ``hf_sched_queues.sv``  all                        killed
-M022 sched   data    ``hf_sched_arb.sv``     all                        equivalent, recorded before its line
-                                                                        moved
+M022 sched   data    ``hf_sched_arb.sv``     all                        equivalent
 M024 sched   data    ``hf_sched_check.sv``   all                        killed
 M027 retpath control ``hf_rdbuf.sv``         rdbuf                      killed
 M028 retpath control ``hf_rdbuf_release.sv`` rdbuf                      killed
@@ -395,8 +394,7 @@ M032 sched   data    ``hf_sched_check.sv``   all                        killed
 M033 errmgr  control ``hf_err_count.sv``     1                          killed
 M034 errmgr  control ``hf_err_evq.sv``       1                          killed
 M035 errmgr  data    ``hf_err_evq.sv``       all                        equivalent
-M036 errmgr  data    ``hf_err_mgr.sv``       1                          killed, recorded before its line
-                                                                        moved
+M036 errmgr  data    ``hf_err_mgr.sv``       1                          killed
 M037 corr    control ``hf_corr_bm.sv``       main                       killed
 M038 corr    control ``hf_corrector.sv``     main                       killed
 M039 corr    data    ``hf_corr_bm.sv``       main                       killed
@@ -417,10 +415,8 @@ M052 extent  data    ``hf_ext_mgr.sv``       all                        equivale
 M053 scrub   control ``hf_scrubber.sv``      1                          killed
 M054 scrub   control ``hf_scrubber.sv``      1                          killed
 M055 scrub   data    ``hf_scrubber.sv``      1                          killed with ``scrub_en`` held across
-                                                                        ``rst_ni``, recorded before its line
-                                                                        moved
-M056 scrub   data    ``hf_scrubber.sv``      1                          killed, recorded before its line
-                                                                        moved
+                                                                        ``rst_ni``
+M056 scrub   data    ``hf_scrubber.sv``      1                          killed
 M059 sparing data    ``hf_sparing.sv``       default:1                  killed
 M060 sparing data    ``hf_sparing.sv``       default:1                  killed
 M061 subch   control ``hf_subch.sv``         all                        killed

@@ -524,6 +524,8 @@ Top                      Cells  Macros Area    Util. Setup WC Hold WC Setup BC H
 ``hf_pnr_pool_map``      3,619  8      3,189.8 25.6  +906.6   +80.9   +1444.0  +35.1   0   0        pass
 ``hf_pnr_scrubber``      6,389  0      906.8   14.0  +1061.7  +80.9   +1509.3  +36.1   0   0        pass
 ``hf_pnr_sparing``       4,185  0      557.5   9.7   +849.4   +67.4   +1310.9  +30.2   0   0        pass
+``hf_pnr_ecc_enc``       37,827 0      4,929.2 36.1  +1020.6  +55.2   +1467.1  +25.1   0   0        pass
+``hf_pnr_ecc_check``     44,774 0      5,605.7 36.3  +350.4   +60.0   +1169.1  +27.4   0   0        pass
 ``hf_pnr_bg_arb``        246    0      21.2    6.4   +1000.9  +104.5  +1232.7  +54.4   0   0        pass
 ======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
 
@@ -566,9 +568,15 @@ These tops failed and have no result:
 * ``hf_pnr_rdbuf_slots`` (39,623 cells after synthesis, 30% utilization)
   ended global routing congested (GRT-0116). Its utilization in
   ``syn/pnr/tops.txt`` is now 20%, which has not been run.
-* ``hf_pnr_corr_chien``, ``hf_pnr_ecc_enc`` and ``hf_pnr_ecc_check`` were
-  killed by the kernel for lack of memory in detailed routing (8.8 GB,
-  8.8 GB and 13.1 GB), while other builds shared the machine.
+* ``hf_pnr_corr_chien`` was killed by the kernel for lack of memory in
+  detailed routing at 8.8 GB while other builds shared the machine. Its second
+  run passed global routing and was stopped in detailed routing when the
+  working session ended, so it has one attempt left.
+
+``hf_pnr_ecc_enc`` and ``hf_pnr_ecc_check`` had been killed for lack of memory
+in detailed routing in their first runs. Their second runs, on four threads
+each and one at a time, passed and are in the table above; detailed routing
+peaked at about 12 GB.
 
 The other tops have no layout of the present RTL with the present SDC:
 
@@ -646,17 +654,29 @@ width differs from the RTL. The test is ``random`` seed 12 unless
 ``GATE_TEST`` and ``GATE_SEED`` name another test that
 ``dv/gate/pnr_tests.txt`` marks ``gate``. The same tests run on the RTL of
 ``hf_pmc_pnr_top`` with ``make test-top-pnr`` (``doc/verification.rst``,
-Layout build tests). ``make gate-test`` has not passed on the netlist of
-the release RTL. Its Verilator step ran for 75 minutes at a steady 7.8 GB,
-past width checking (its last output) but before writing any C++, until the
-kernel killed it when other jobs ran the machine out of memory. Verilator
-takes 10 s for the 13,049-cell check stage alone when it reads only that
-stage's modules, and over 8 minutes at 4.9 GB when it reads the whole
-netlist file with the same stage as its top. Which step of Verilator takes
-that time was not found. The run needs a machine that can give it several
-hours. A stand-in netlist, a Yosys netlist
-of ``hf_pmc_pnr_top`` with its FIFOs, address decoders, arbiters and ECC
-encoders mapped to about 198,000 ASAP7 cells, took 37 minutes and 6.2 GB to
-build, and on it ``random`` seed 12 and five more tests passed with the same
-check counts and end cycles as on the RTL. This shows the wrapper and the
-cell models work, not that the synthesized netlist does.
+Layout build tests). With no ``GATE_TEST`` the target runs every
+test that the list marks ``gate``, with ``dv/gate/pnr_known_issues.txt`` as
+its known failures.
+
+Verilator's time on a netlist of cell instances grows with the square of the
+instances in one module: one return buffer (147,030 cells) took 650 s, 488 s
+of it in inlining, against 38 s for the 18,328 cells of the fast check, and
+the whole netlist did not finish in 75 minutes. So ``scripts/gate_expand.py``
+first writes each standard cell instance as the logic of its Liberty view,
+in the netlist's own modules: a continuous assignment per output from the
+pin's ``function``, and a register with its ``clocked_on``, ``next_state``,
+``clear`` and ``preset`` for a flop. Cells with latches, state tables or
+clock gating stop it. Before the testbench builds, Yosys proves the written
+form of one module, the fast check of subchannel 0, which holds both kinds of
+flop the netlist uses, equal to the same module on the cell models of the
+reset check (2,856 equivalence points, all proven). The other modules are
+not proved equal; the tests below are what checks them.
+
+On the netlist of the release RTL (768,241 cells, the one that the reset
+check passed on), writing the cells as logic took about a minute, Verilator
+476 s and the C++ compile 407 s on three cores. All 51 tests marked ``gate``
+ran on it: 50 pass, and ``throughput`` fails at 0.764 AXI commands per cycle
+per port, as it does on the RTL of this build, because of its 128-entry
+tracker. Each of the 51 ended with the same count of passed checks as the
+same test and seed on the RTL in ``make test-top-pnr`` (for example
+``random`` seed 12, 22,657 checks).

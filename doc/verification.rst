@@ -1879,8 +1879,8 @@ this build holds 128 entries, 64 per host, and it is listed in
 hosts or subchannels 2 to 7 in part (``dev_fault``, ``ptl_poisoned``,
 ``ext_share``, ``ext_random``) check less here than in the shipped build.
 
-``make gate-test`` runs one of the tests marked ``gate`` (``random`` seed 12
-unless ``GATE_TEST`` and ``GATE_SEED`` say otherwise) on the netlist that
+``make gate-test`` runs every test marked ``gate`` (or the one that
+``GATE_TEST`` and ``GATE_SEED`` name) on the netlist that
 ``make synth`` writes, through ``dv/gate/hf_gate_pmc_pnr_top.sv``, which packs
 the port structs to the netlist's flat ports and stops elaboration if a port
 width differs from the RTL. The tests marked ``gate`` read no signal inside

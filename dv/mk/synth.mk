@@ -213,9 +213,47 @@ test-top-pnr: $(TOP_PNR_DIR)/Vhf_tb_top
 # gate. Only the packages of the RTL are read, and the testbench's hierarchical
 # references are left out. Coverage is left out too, because the netlist has
 # none of the bound modules.
+#
+# Verilator's time on cell instances grows with the square of their number in a
+# module (one return buffer's 147,030 cells took 650 s, 488 s of it inlining),
+# so scripts/gate_expand.py first writes every standard cell instance as the
+# logic of its Liberty function and flop groups, in the netlist's own modules
+# (98 s for the same return buffer). Before the test builds, Yosys proves the
+# expanded fast check of subchannel 0, which holds both kinds of flop, equal to
+# the same module on the cell models that the reset check uses.
 GATE_TOP_DIR := $(GATE_BUILD)/top
-GATE_TEST ?= random
-GATE_SEED ?= 12
+GATE_EXPANDED := $(GATE_BUILD)/netlist_expanded.v
+GATE_EQ_MODULE := hf_ecc_check$$hf_pmc_pnr_top.u_pmc.g_subch[0].u_subch.u_rdbuf.u_check
+
+$(GATE_EXPANDED): $(GATE_NETLIST) scripts/gate_expand.py $(SYNTH_BUILD)/lib/done
+	@mkdir -p $(@D)
+	@echo "gate: writing the cells of $(GATE_NETLIST) as logic"
+	@$(PYTHON) scripts/gate_expand.py $< $@.tmp $(wildcard $(SYNTH_BUILD)/lib/*.lib) && mv $@.tmp $@
+
+# Cut one module out of both netlists, rename both and prove them equal
+$(GATE_BUILD)/expand_equiv.ok: $(GATE_EXPANDED) $(GATE_BUILD)/cells.v
+	@echo 'gate: proving the expanded $(GATE_EQ_MODULE) equal to its cells'
+	@rm -f $@
+	@awk -v m='\\$(GATE_EQ_MODULE)' '$$1 == "module" && $$2 == m { on = 1; $$2 = "hf_gate_eq_cells" } \
+	  on { print } on && /^endmodule/ { exit }' $(GATE_NETLIST) > $(GATE_BUILD)/eq_cells.v
+	@awk -v m='\\$(GATE_EQ_MODULE)' '$$1 == "module" && $$2 == m { on = 1; $$2 = "hf_gate_eq_logic" } \
+	  on { print } on && /^endmodule/ { exit }' $(GATE_EXPANDED) > $(GATE_BUILD)/eq_logic.v
+	@grep -q "_ASAP7_75t_R " $(GATE_BUILD)/eq_cells.v && grep -q "always @" $(GATE_BUILD)/eq_logic.v || \
+	  { echo 'gate: FAILED, $(GATE_EQ_MODULE) not found in both netlists'; exit 1; }
+	@$(YOSYS) -q -l $(GATE_BUILD)/expand_equiv.log -p "read_verilog $(GATE_BUILD)/cells.v \
+	  $(GATE_BUILD)/eq_cells.v $(GATE_BUILD)/eq_logic.v; hierarchy -check; proc; flatten; async2sync; \
+	  opt_clean; equiv_make hf_gate_eq_cells hf_gate_eq_logic hf_gate_eq; hierarchy -top hf_gate_eq; \
+	  equiv_simple -seq 2; equiv_induct; equiv_status -assert" > /dev/null 2>&1 || \
+	  { echo "gate: FAILED, see $(GATE_BUILD)/expand_equiv.log"; exit 1; }
+	@grep -E "Of those cells [0-9]+ are proven and 0 are unproven" $(GATE_BUILD)/expand_equiv.log | \
+	  sed 's/^ */gate: equivalence, /'
+	@touch $@
+
+# Every test that the list marks gate runs, or the one that GATE_TEST and
+# GATE_SEED name
+GATE_TEST ?=
+GATE_SEED ?=
+GATE_RUN_JOBS ?= $(JOBS)
 GATE_PKG_FILES := $(filter %_pkg.sv,$(shell cat $(RTL_F))) syn/pnr/hf_pnr_pkg.sv
 GATE_TB_FILES := dv/tb/hf_tb.vlt dv/tb/hf_tb_pkg.sv dv/tb/hf_tb_host.sv \
   dv/tb/hf_tb_axi_mem.sv dv/tb/hf_tb_apb.sv dv/gate/hf_gate_pmc_pnr_top.sv dv/tb/hf_tb_top.sv
@@ -224,13 +262,13 @@ GATE_VFLAGS = $(filter-out --coverage% -LDFLAGS -Wl$(comma)--wrap=exit,$(TOP_VFL
   -Werror-USERFATAL +define+HF_TB_PNR +define+HF_TB_GATE
 comma := ,
 
-$(GATE_TOP_DIR)/Vhf_tb_top: $(GATE_NETLIST) $(GATE_BUILD)/ports.vh $(GATE_BUILD)/cells.v $(GATE_MACROS) \
-    $(GATE_PKG_FILES) $(TOP_PNR_DEPS) dv/gate/hf_gate_pmc_pnr_top.sv
+$(GATE_TOP_DIR)/Vhf_tb_top: $(GATE_EXPANDED) $(GATE_BUILD)/expand_equiv.ok $(GATE_BUILD)/ports.vh \
+    $(GATE_MACROS) $(GATE_PKG_FILES) $(TOP_PNR_DEPS) dv/gate/hf_gate_pmc_pnr_top.sv
 	@mkdir -p $(@D)
-	@echo "gate-test: verilating $(GATE_NETLIST)"
+	@echo "gate-test: verilating $(GATE_EXPANDED)"
 	@start=$$(date +%s); \
 	$(VERILATOR) $(GATE_VFLAGS) --Mdir $(@D) $(GATE_BUILD)/ports.vh $(GATE_PKG_FILES) \
-	  $(GATE_BUILD)/cells.v $(GATE_MACROS) $(GATE_NETLIST) $(GATE_TB_FILES) $(GATE_C_FILES) \
+	  $(GATE_MACROS) $(GATE_EXPANDED) $(GATE_TB_FILES) $(GATE_C_FILES) \
 	  > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }; \
 	echo "gate-test: verilated in $$(($$(date +%s) - start)) s"
@@ -244,13 +282,18 @@ $(GATE_TOP_DIR)/Vhf_tb_top: $(GATE_NETLIST) $(GATE_BUILD)/ports.vh $(GATE_BUILD)
 gate-test:
 	@test -s $(GATE_NETLIST) && grep -qs ok $(SYNTH_BUILD)/hf_pmc_pnr_top/status || \
 	  { echo "gate-test: FAILED, no synthesized hf_pmc_pnr_top, run make synth first"; exit 1; }
-	@awk -v test=$(GATE_TEST) -v seed=$(GATE_SEED) '!/^#/ && $$1 == test && $$2 == seed { \
-	  for (i = 3; i <= NF; i++) if ($$i == "gate") found = 1 } END { exit !found }' $(TOP_PNR_LIST) || \
-	  { echo "gate-test: FAILED, $(GATE_TEST) seed $(GATE_SEED) is not a gate test in $(TOP_PNR_LIST)"; \
-	    exit 1; }
+	@if [ -n "$(GATE_TEST)$(GATE_SEED)" ]; then \
+	  awk -v test="$(GATE_TEST)" -v seed="$(GATE_SEED)" '!/^#/ && $$1 == test && $$2 == seed { \
+	    for (i = 3; i <= NF; i++) if ($$i == "gate") found = 1 } END { exit !found }' $(TOP_PNR_LIST) || \
+	    { echo "gate-test: FAILED, '$(GATE_TEST)' seed '$(GATE_SEED)' is not a gate test in $(TOP_PNR_LIST)"; \
+	      exit 1; }; \
+	fi
 	@$(MAKE) --no-print-directory $(GATE_TOP_DIR)/Vhf_tb_top
-	@echo "$(GATE_TEST) $(GATE_SEED) gate" > $(GATE_TOP_DIR)/list.txt
-	dv/tb/run_tests.sh $(GATE_TOP_DIR)/Vhf_tb_top $(GATE_TOP_DIR)/list.txt /dev/null gate 1 ""
+	@mkdir -p $(GATE_TOP_DIR)
+	@if [ -n "$(GATE_TEST)" ]; then echo "$(GATE_TEST) $(GATE_SEED) gate"; else cat $(TOP_PNR_LIST); fi \
+	  > $(GATE_TOP_DIR)/list.txt
+	dv/tb/run_tests.sh $(GATE_TOP_DIR)/Vhf_tb_top $(GATE_TOP_DIR)/list.txt $(TOP_PNR_KNOWN) gate \
+	  $(GATE_RUN_JOBS) ""
 
 # Generic cells of every part of the full-size sum by kind, before mapping
 .PHONY: synth-kinds

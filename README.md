@@ -105,7 +105,7 @@ load.
 | `make pnr` | minutes to hours for one top (`hf_pnr_host_stamp`, 28,987 cells, took 44 minutes), with 6 to over 24 GB in detailed routing (`doc/synthesis.rst`, Layout tops) |
 | `make test-top-pnr` | about 3 minutes with its build, on four cores |
 | `make gate-xreset` | 19 minutes and 12.9 GB on the 768,241-cell netlist |
-| `make gate-test` | not finished: Verilator alone ran 75 minutes at 7.8 GB on that netlist (see Known issues) |
+| `make gate-test` | about 19 minutes on the 768,241-cell netlist: 8 to write and verilate it, 7 to compile, 4 for its 51 tests on three cores |
 
 CI runs `.ci/run`, which installs what Debian provides and calls `make ci`.
 The tools are GNU make, Verilator 5.052 with `verilator_coverage`, slang,
@@ -134,7 +134,7 @@ Python packages galois and reedsolo.
 | Sparing rate, 256 lines with 40-cycle sequences / 1,024 lines of a rank with a dead device and 80-cycle reads | one line every 4 cycles (0.25 lines a cycle) | 0.181 / 0.054 lines a cycle, limited by the 8 lines in flight (known issue) | `make test-sparing` / `make test-top` (spare_rate) |
 | Line and branch coverage of `rtl/` from the top-level tests | at least 90% each, every cover point hit | default 98.3% / 98.0%, minimal 97.8% / 93.9%; 156 of 163 cover points hit, 4 listed as known misses, 3 replaced by assertions that their queues never fill | `make coverage` |
 | Formal proofs (order, layout, tracker, ownership, progress, tags, reset) | every property proved | 7 of 7 proved; `make formal-layout` alone in about 13 s | `make formal-NAME` each, `make -j2 formal` |
-| Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC | every top routed, no DRC, no negative slack | 18 of 30 layout tops pass with the present SDC and RTL; `hf_pnr_host_port`, `hf_pnr_sched_check` (out of memory in detailed routing) and `hf_pnr_tracker` (clock tree synthesis) missed in two attempts each, 5 tops failed in one attempt, and 4 have no layout of the present RTL | `make pnr`, `make pnr-report` |
+| Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC | every top routed, no DRC, no negative slack | 20 of 30 layout tops pass with the present SDC and RTL; `hf_pnr_host_port`, `hf_pnr_sched_check` (out of memory in detailed routing) and `hf_pnr_tracker` (clock tree synthesis) missed in two attempts each, 3 tops failed in one attempt, and 4 have no layout of the present RTL | `make pnr`, `make pnr-report` |
 | Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | every one of the 25 units has positive slack, the tightest `hf_host_port` at +535 ps; `hf_subch` with its corrector 269,712 cells, tracker 212,675 cells, the two-host, two-subchannel build 768,241 cells (see `doc/synthesis.rst`) | `make synth` |
 
 ## Layout
@@ -172,8 +172,8 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 | Sparing rate | The engine keeps at most `SpareInFlight` (8) lines in flight, one window bit each, so it reaches 0.181 lines a cycle in the unit testbench and 0.054 at the top level, where a line takes about 139 cycles from read to OKAY, against one line every 4 cycles. The top level would need about 38 lines in flight and as many reserved write contexts (`doc/microarchitecture.rst`, Sparing engine). |
 | Background slot | The scheduler of a subchannel holds one background request at a time, so a scrub parked on a hot line delays the sparing requests behind it until that line drains. A scrub of a line that sparing still holds locked ends at once without a write-back. |
 | Size | The full-size sum of the slices and shared units is 3,074,065 cells (`make synth`) against the plan's 0.8 M, 2.2 M of it in the eight subchannel slices, with one corrector at 67,387 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers and the proposed reductions, two of which are applied. |
-| Layout | Of the 30 layout tops, 18 pass sign-off with the present SDC and RTL. Three missed in two attempts each, and those misses stand. `hf_pnr_host_port` (94,872 cells) ran out of memory in detailed routing at 24.3 GB both times, the second time alone on the machine, so it needs its tag table in a module of its own. `hf_pnr_sched_check` was killed in detailed routing at 11.8 and 16.5 GB beside a 7.8 GB gate-level build, on a die widened to 4% utilization for its 6,950 ports. `hf_pnr_tracker` failed clock tree synthesis (RSZ-0060, then DPL-0036 with no room for hold buffers beside a write buffer macro). `hf_pnr_rdbuf_slots` ended global routing congested at 30% utilization (now 20%, not run), and `hf_pnr_corr_chien`, `hf_pnr_ecc_enc` and `hf_pnr_ecc_check` were killed for lack of memory in detailed routing on the shared machine. `hf_pnr_sched_issue` (66,282 cells) was killed in pin access when other jobs ran the machine out of memory. `hf_pnr_sched_arb` passed before the last change to its RTL, and `hf_pnr_sched_ctx`, `hf_pnr_err_mgr` and `hf_pnr_regs` have run to their floorplans only. The own logic of the split parents (about 8,200 generic cells) lies in no top, and the macros have one Liberty view for both corners (`doc/synthesis.rst`, Layout results). |
-| Gate-level checks | `make gate-xreset` passes on the 768,241-cell netlist of the two-host, two-subchannel build. `make gate-test` has not passed on it: Verilator worked on the netlist for 75 minutes at a steady 7.8 GB, without warnings past width checking and without writing any C++, until the kernel killed it when memory ran out on the shared machine. It was checked on a 198,000-cell stand-in only. `make test-top-pnr` passes 52 of its 53 tests on the RTL of that build, `throughput` failing at 0.764 with the build's 128-entry tracker (`doc/synthesis.rst`, Gate-level checks). |
+| Layout | Of the 30 layout tops, 20 pass sign-off with the present SDC and RTL. Three missed in two attempts each, and those misses stand. `hf_pnr_host_port` (94,872 cells) ran out of memory in detailed routing at 24.3 GB both times, the second time alone on the machine, so it needs its tag table in a module of its own. `hf_pnr_sched_check` was killed in detailed routing at 11.8 and 16.5 GB beside a 7.8 GB gate-level build, on a die widened to 4% utilization for its 6,950 ports. `hf_pnr_tracker` failed clock tree synthesis (RSZ-0060, then DPL-0036 with no room for hold buffers beside a write buffer macro). `hf_pnr_rdbuf_slots` ended global routing congested at 30% utilization (now 20%, not run), and `hf_pnr_corr_chien` was killed for lack of memory in detailed routing on the shared machine; its second run was stopped in detailed routing when the session ended. `hf_pnr_ecc_enc` and `hf_pnr_ecc_check` pass on their second runs. `hf_pnr_sched_issue` (66,282 cells) was killed in pin access when other jobs ran the machine out of memory. `hf_pnr_sched_arb` passed before the last change to its RTL, and `hf_pnr_sched_ctx`, `hf_pnr_err_mgr` and `hf_pnr_regs` have run to their floorplans only. The own logic of the split parents (about 8,200 generic cells) lies in no top, and the macros have one Liberty view for both corners (`doc/synthesis.rst`, Layout results). |
+| Gate-level checks | `make gate-xreset` and `make gate-test` pass on the 768,241-cell netlist of the two-host, two-subchannel build. `make gate-test` runs the 51 tests marked `gate` against the reference model: 50 pass with the same check counts as on the RTL, and `throughput` fails at 0.764 with the build's 128-entry tracker, as on the RTL, where `make test-top-pnr` passes 52 of its 53 tests. The netlist's cells are written as their Liberty logic first (`scripts/gate_expand.py`), and Yosys proves that form equal to the cell models on one module only, the fast check of subchannel 0 (`doc/synthesis.rst`, Gate-level checks). |
 | Timing | Unit slacks are measured after buffering without placement or wires, so wire delay is left to the layout tops. |
 | Error manager input queues | A record storm beyond one device update per cycle overflows the per-source input queues (four records per subchannel), and the lost events are counted in the overflow record but their counts and poison entries are lost. An uncorrectable line is one update, so only corrected lines that touch several devices can cause such a storm from one subchannel. |
 | Write contexts with several silent hosts | Four hosts that all withhold response credits can hold 64 write contexts of a subchannel, more than the 56 that host traffic may use, and then stall writes there for every host. One silent host cannot. |
