@@ -56,8 +56,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # its die must be wide enough to take every port on its edge.
 export CORE_UTILIZATION = $(word 3,$(PNR_TOP_ROW))
 export CORE_ASPECT_RATIO = 1
-export PLACE_DENSITY = 0.55
-export MACRO_PLACE_HALO = 2 2
+export PLACE_DENSITY = $(or $(word 6,$(PNR_TOP_ROW)),0.55)
+
+# Keep macros apart by the halo of the top's row, and block only 2 um around
+# each. The channel between two macros then takes the hold buffers of their
+# write pins, which detailed placement found no room for with macros abutted.
+export MACRO_PLACE_HALO = $(or $(word 5,$(PNR_TOP_ROW)),2) $(or $(word 5,$(PNR_TOP_ROW)),2)
+export MACRO_BLOCKAGE_HALO = 2
 
 # Repair hold to 20 ps above zero after clock tree synthesis and global
 # routing. The fakeram7 and fakeregfile views ask 50 ps of hold at both
