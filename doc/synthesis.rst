@@ -321,7 +321,10 @@ is laid out unit by unit. Each unit is its own layout top, a wrapper
 in ``syn/pnr/tops`` that instantiates the unit with ``HF_PNR_CFG``, the same
 parameters that ``hf_pmc_pnr_top`` gives it and its own ports as the top's
 ports. A unit over about 40,000 cells is laid out by its submodules instead.
-The list is ``syn/pnr/tops.txt``, with the core utilization of each top.
+Two siblings that pass wide signals between them share one top, connected
+exactly as their parent connects them, so those signals are wires inside the
+top and only the signals that leave the pair are its ports. The list is
+``syn/pnr/tops.txt``, with the core utilization of each top.
 
 ======================== ====================================================== ================== ====================
 Layout top               Unit                                                   Part of            Cells (estimate)
@@ -332,10 +335,8 @@ Layout top               Unit                                                   
 ``hf_pnr_host_stamp``    ``hf_ram_1r1w`` with the 256 tag stamps, in flops      ``hf_host_port``   12,904
 ``hf_pnr_addr_decode``   ``hf_addr_decode``                                     host slice         4,556
 ``hf_pnr_firewall``      ``hf_firewall``                                        host slice         4,650
-``hf_pnr_sched_queues``  ``hf_sched_queues``                                    ``hf_sched``       1,309
-``hf_pnr_sched_arb``     ``hf_sched_arb``                                       ``hf_sched``       588
-``hf_pnr_sched_check``   ``hf_sched_check``                                     ``hf_sched``       23,437
-``hf_pnr_sched_ctx``     ``hf_sched_ctx``                                       ``hf_sched``       18,471
+``hf_pnr_sched_select``  ``hf_sched_queues`` and ``hf_sched_arb``                ``hf_sched``       3,925
+``hf_pnr_sched_track``   ``hf_sched_check`` and ``hf_sched_ctx``                 ``hf_sched``       54,685
 ``hf_pnr_sched_issue``   ``hf_sched_issue`` with ``hf_ecc_enc``                 ``hf_sched``       66,282
 ``hf_pnr_ecc_enc``       ``hf_ecc_enc``                                         ``hf_sched_issue`` 18,239
 ``hf_pnr_ecc_check``     ``hf_ecc_check``                                       ``hf_rdbuf``       18,328
@@ -361,20 +362,30 @@ The estimates come from the flow's synthesis of the whole reduced build for
 the shared units (the error manager less its poison list in flops), from
 ``make synth`` at full size for the host slice's units, the ECC networks, the
 merge and the background arbiter, from the flow's synthesis of the wrapper
-(``make pnr PNR_TARGET=synth``) for ``hf_pnr_host_port``,
-``hf_pnr_sched_issue``, ``hf_pnr_rdbuf_slots`` and ``hf_pnr_corr_lines``, and from a generic Yosys mapping of the wrapper for the
-other submodules. The generic mapping synthesizes the macro models into
-flops, so it overstates ``hf_rdbuf_wrec``.
+(``make pnr PNR_TARGET=synth``) for ``hf_pnr_host_port``, the scheduler's
+three tops, ``hf_pnr_rdbuf_slots`` and ``hf_pnr_corr_lines``, and from a
+generic Yosys mapping of the wrapper for the other submodules. The generic
+mapping synthesizes the macro models into flops, so it overstates
+``hf_rdbuf_wrec``. It understated ``hf_sched_ctx`` (18,471 generic cells),
+which the flow maps to 36,160 cells on its own and to 34,704 inside
+``hf_pnr_sched_track``.
 
-The scheduler is laid out by its five submodules, the corrector by its
-syndrome, Berlekamp-Massey, evaluator, Chien and line store parts, and the
-return buffer by its slots, write records and release, beside the fast check
-and the corrector, which ``hf_rdbuf`` instantiates next to its slots. No
-parent fits one run at these sizes: the scheduler's submodules add up to over
-62,000 cells, the corrector is 67,387 and the return buffer with its check and
-corrector over 140,000. Abstracts of laid-out children were not used, so the
-own logic of these parents lies in no layout top. A generic Yosys count of
-``hf_pmc_pnr_top`` with every listed unit as a black box gives it as follows.
+The scheduler is laid out in three tops. ``hf_pnr_sched_select`` holds the
+host queues and the arbiter, which takes the queue fronts, and
+``hf_pnr_sched_track`` holds the line-order check and the context tables,
+whose lines and flags (6,528 bits) the check compares against. Its
+issue stage is the third. The corrector is laid out by its syndrome,
+Berlekamp-Massey, evaluator, Chien and line store parts, and the return
+buffer by its slots, write records and release, beside the fast check and
+the corrector, which ``hf_rdbuf`` instantiates next to its slots. No parent
+fits one run at these sizes: the scheduler's three tops add up to about
+125,000 cells, the corrector is 67,387 and the return buffer with its check
+and corrector over 140,000. Abstracts of laid-out children were not used,
+so the own logic of these parents lies in no layout top, apart from the few
+gates that ``hf_sched`` puts on the pins between paired submodules (the
+record enables of the context tables and the arbiter's background issue),
+which the pair tops repeat. A generic Yosys count of ``hf_pmc_pnr_top`` with
+every listed unit as a black box gives it as follows.
 
 ========================= ============== =====================================================
 Module                    Generic cells  Contents
@@ -402,16 +413,20 @@ must be wide enough for every port on its edge. On M4 and M5 the pin placer
 puts about 9.7 pins on each micron of the edge. A top marked ``dense`` in the
 list also places pins on M6 and M7, about 18 to the micron, because a die
 sized for M4 and M5 alone grows to hundreds of microns and is slow and large
-to route. For example ``hf_sched_ctx`` with 10,419 port bits gets a core about
-165 um wide for 3,200 um^2 of cells, a utilization of 11%.
+to route. For example ``hf_pnr_sched_select`` has 4,054 port bits, 3,724 of
+them the run-time settings ``rt_cfg_i`` that the arbiter reads a few fields
+of, and 536 um^2 of cells. At 12% its core is 67 um wide, and the pin placer
+finds 4,896 places on M4 to M7 around it, where M4 and M5 alone would give
+about 2,700. ``hf_pnr_sched_track`` has 4,207 port bits and 7,523 um^2 of
+cells, so at 30% its 158 um core takes them on M4 and M5 alone.
 
 Running the layout
 ~~~~~~~~~~~~~~~~~~
 
 You run every listed top, in list order, with ``make pnr``, and one top, for
-example the scheduler's arbiter, with::
+example the scheduler's queues and arbiter, with::
 
-    make pnr PNR_TOP=hf_pnr_sched_arb
+    make pnr PNR_TOP=hf_pnr_sched_select
 
 ``PNR_TOPS`` takes a list of tops, ``PNR_TARGET`` the flow step to stop at
 (``finish`` by default, for example ``synth`` or ``grt``) and ``PNR_CORES``
@@ -512,7 +527,6 @@ Top                      Cells  Macros Area    Util. Setup WC Hold WC Setup BC H
 ``hf_pnr_host_stamp``    28,987 0      4,040.8 30.4  +766.7   +101.8  +1317.4  +50.5   0   0        pass
 ``hf_pnr_addr_decode``   9,178  0      1,045.3 33.3  +485.9   +87.5   +1255.5  +49.8   0   0        pass
 ``hf_pnr_firewall``      7,941  4      2,254.9 31.4  +842.0   +70.8   +1205.9  +3.2    0   0        pass
-``hf_pnr_sched_queues``  3,351  0      470.3   36.9  +976.7   +89.3   +1231.6  +40.4   0   0        pass
 ``hf_pnr_corr_syn``      6,361  0      917.6   36.0  +699.3   +101.5  +1338.8  +51.6   0   0        pass
 ``hf_pnr_corr_bm``       8,670  0      1,123.7 34.9  +853.1   +102.3  +1363.9  +50.9   0   0        pass
 ``hf_pnr_corr_omega``    7,127  0      884.0   36.1  +856.1   +100.8  +1350.8  +49.4   0   0        pass
@@ -548,17 +562,6 @@ These tops failed and have no result:
   the first run until the kernel killed it and beside the first minutes of
   the second, and at both stops the router alone held 24.3 GB. Both attempts
   are spent, and the miss stands.
-* ``hf_pnr_sched_check`` ran out of memory in detailed routing twice. At 30%
-  utilization its 6,950 ports did not fit the die edge (PPL-0024, 6,180
-  places), so ``syn/pnr/tops.txt`` gives it 4%, a core of 53,429 um^2 for
-  2,915 um^2 of cells (19,195 after the flow's synthesis). Placement, clock
-  tree synthesis and global routing passed in 17 minutes. The first routing
-  run was killed by the kernel at 11.8 GB and the second, resumed after
-  global routing on two threads, at 16.5 GB, both within the first fifth of
-  the first pass, while the gate-level test's Verilator build held 7.8 GB
-  beside them. Both attempts are spent, and the miss stands. About 12% would
-  still give the ports room, on a die a third of the size, and the run needs
-  the machine to itself.
 * ``hf_pnr_tracker`` stopped in clock tree synthesis twice. The first run
   ended with RSZ-0060 before the buffer budget was raised. The second ended
   with DPL-0036, because detailed placement found no room for seven hold
@@ -580,20 +583,43 @@ peaked at about 12 GB.
 
 The other tops have no layout of the present RTL with the present SDC:
 
-* ``hf_pnr_sched_arb`` passed with the present SDC (1,287 cells, worst setup
-  slack +1,260.0 ps at WC and worst hold slack +35.4 ps at BC, in 2 hours 18
-  minutes on its wide die) before the last change to the scheduler's arbiter, and has not
-  been run again.
 * ``hf_pnr_sched_issue`` (66,282 cells after the flow's synthesis, 9,427
   um^2 at 36%) passed placement, clock tree synthesis and global routing
   once. Its detailed routing was killed by the kernel in pin access at
   1.1 GB, when other jobs had run the machine out of memory, so what it needs
   is not known. At that size it may not fit one run, like the host port.
-* ``hf_pnr_sched_ctx``, ``hf_pnr_err_mgr`` and ``hf_pnr_regs`` have run to
-  the floorplan only (``make pnr PNR_TARGET=floorplan``), which they pass. At
-  the pin placer's density seen in ``hf_pnr_sched_check`` (about 18 places a
-  micron on M4 to M7), their port counts (10,428, 4,282 and 4,890) fit the
-  edges of these floorplans, but pin placement itself has not run.
+* ``hf_pnr_err_mgr`` and ``hf_pnr_regs`` have run to the floorplan only
+  (``make pnr PNR_TARGET=floorplan``), which they pass. At the pin placer's
+  density of about 18 places a micron on M4 to M7, their port counts (4,282
+  and 4,890) fit the edges of these floorplans, but pin placement itself has
+  not run.
+* ``hf_pnr_sched_select`` and ``hf_pnr_sched_track`` have run to placement
+  only (``make pnr PNR_TARGET=place``), with the results below.
+
+======================== ========= ====== ======= ===== ===== ====== ====== ======== =====
+Top                      Port bits Cells  Area    Util. Die   Pin    Placed Setup WC Time
+                                          (um^2)  (%)   (um)  places cells  (ps)     (min)
+======================== ========= ====== ======= ===== ===== ====== ====== ======== =====
+``hf_pnr_sched_select``  4,054     3,925  536.4   12    68.9  4,896  3,892  +851.2   6
+``hf_pnr_sched_track``   4,207     54,685 7,523.3 30    159.9 6,596  52,972 +42.0    13
+======================== ========= ====== ======= ===== ===== ====== ====== ======== =====
+
+Cells and area are those of the flow's synthesis, the die is its side, the
+placed cells leave out tap and end cells, and the time is that of the
+placement steps on two threads. Both tops placed their pins and cells with
+no error and no routing overflow in global placement. The worst path of
+``hf_pnr_sched_track`` runs from ``b_desc_i`` through the check's write
+allocation into the write counters of the context tables. The separate tops
+cut it at their ports, so its margin of 42 ps before clock tree synthesis is
+the one to watch in the full run.
+
+The scheduler's queues, arbiter, line-order check and context tables had a
+top each before. The check and the context tables then needed dies sized for
+the context lines on their ports (6,950 and 10,428 port bits, at 4% and 11%),
+and the check ran out of memory in detailed routing twice on its 53,429 um^2
+core, while the arbiter (4,135 port bits, 2%) took 2 hours 18 minutes to
+route. Paired, their tops have 4,054 and 4,207 port bits. Of the four, only
+the queues had passed with the present RTL (3,351 cells).
 
 Gate-level checks
 -----------------
