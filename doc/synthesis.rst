@@ -650,13 +650,12 @@ two subchannels against the reference model on the same netlist::
 It builds the testbench with ``HF_TB_PNR`` and ``HF_TB_GATE`` defined, so that
 it instantiates ``dv/gate/hf_gate_pmc_pnr_top.sv``. That wrapper packs the
 port structs to the netlist's flat ports and stops elaboration if any port
-width differs from the RTL. The test is ``random`` seed 12 unless
-``GATE_TEST`` and ``GATE_SEED`` name another test that
-``dv/gate/pnr_tests.txt`` marks ``gate``. The same tests run on the RTL of
+width differs from the RTL. The target runs every test that
+``dv/gate/pnr_tests.txt`` marks ``gate``, with
+``dv/gate/pnr_known_issues.txt`` as its known failures, or the one test that
+``GATE_TEST`` and ``GATE_SEED`` name. The same tests run on the RTL of
 ``hf_pmc_pnr_top`` with ``make test-top-pnr`` (``doc/verification.rst``,
-Layout build tests). With no ``GATE_TEST`` the target runs every
-test that the list marks ``gate``, with ``dv/gate/pnr_known_issues.txt`` as
-its known failures.
+Layout build tests).
 
 Verilator's time on a netlist of cell instances grows with the square of the
 instances in one module: one return buffer (147,030 cells) took 650 s, 488 s
@@ -666,17 +665,65 @@ first writes each standard cell instance as the logic of its Liberty view,
 in the netlist's own modules: a continuous assignment per output from the
 pin's ``function``, and a register with its ``clocked_on``, ``next_state``,
 ``clear`` and ``preset`` for a flop. Cells with latches, state tables or
-clock gating stop it. Before the testbench builds, Yosys proves the written
-form of one module, the fast check of subchannel 0, which holds both kinds of
-flop the netlist uses, equal to the same module on the cell models of the
-reset check (2,856 equivalence points, all proven). The other modules are
-not proved equal; the tests below are what checks them.
+clock gating stop it.
 
-On the netlist of the release RTL (768,241 cells, the one that the reset
-check passed on), writing the cells as logic took about a minute, Verilator
-476 s and the C++ compile 407 s on three cores. All 51 tests marked ``gate``
-ran on it: 50 pass, and ``throughput`` fails at 0.764 AXI commands per cycle
-per port, as it does on the RTL of this build, because of its 128-entry
-tracker. Each of the 51 ended with the same count of passed checks as the
-same test and seed on the RTL in ``make test-top-pnr`` (for example
-``random`` seed 12, 22,657 checks).
+Before the testbench builds, ``make gate-cells`` proves the written form of
+every cell kind in the netlist equal to the kind's cell model, the one that
+the reset check uses. It lists the kinds that the netlist instantiates and
+writes two modules for each, one with an instance of the kind on its cell
+model and one with the same instance passed through ``scripts/gate_expand.py``
+itself. Yosys then proves each pair equal in one run: ``clk2fflogic`` turns
+every flop into logic on a global clock, with the clock edge, clear and
+preset as sampled inputs, so that the proof compares the active edge, the
+asynchronous clear and preset and their priority when both are asserted, and
+not only the next state. ``sat -tempinduct`` proves the miter of each pair
+from a zero start. A kind with no Liberty cell, no cell model or no written
+form fails the target, as does a proof that finds a difference or is not
+decided within 12 steps. The RAM macros are listed and run on their own
+models, as in the reset check. The build also proves the written form of one
+whole module, the fast check of subchannel 0, equal to the same module on
+the cell models (2,856 equivalence points), which covers the script's
+reading of real instances and nets.
+
+The netlist of the release RTL has 41 cell kinds besides its 102 macros, and
+all 41 were proved in about 10 s:
+
+======================================== ===== =========
+Cell kinds                               Kinds Instances
+======================================== ===== =========
+Combinational                            39    628,458
+Flop without clear or preset (DFFHQx4)   1     121,992
+Flop with clear and preset (DFFASRHQNx1) 1     17,689
+======================================== ===== =========
+
+Every DFFASRHQNx1 instance has ``rst_ni`` on one of ``SETN`` and ``RESETN``
+and a tie-high cell on the other. To show that the proof can fail, five
+faults were planted once, each in a copy of one written form: an inverted
+input of AO21x1, clear and preset swapped in DFFASRHQNx1, their priority
+when both are asserted reversed, and the falling clock edge and an inverted
+next state in DFFHQx4. Each failed its own kind's proof with a
+counterexample, and the other 40 kinds stayed proved.
+
+``make gate-test`` ran end to end on a fresh netlist of the release RTL
+(768,241 cells, from ``make build/synth/hf_pmc_pnr_top/status``, which took
+about 21 minutes) with ``JOBS=3 GATE_RUN_JOBS=3`` on the shared machine. It
+took 29 minutes, and its largest process, Verilator, peaked at 6.7 GB:
+
+=========================================== ==========
+Step                                        Time
+=========================================== ==========
+Cell kind proofs                            10 s
+Writing the cells as logic                  about 15 s
+Proof of the fast check of subchannel 0     about 150 s
+Verilator                                   755 s
+C++ compile on three cores                  467 s
+51 tests, three at a time                   335 s
+=========================================== ==========
+
+All 51 tests marked ``gate`` ran: 50 pass, and ``throughput`` seed 16 fails
+as its known issue at 0.764 AXI commands per cycle per port (91,329 checks
+passed, the one failed check being the 0.85 target), as it does on the RTL of
+this build, because of its 128-entry tracker. ``random`` seed 12 ended with
+22,657 passed checks, the count of the same test and seed on the RTL in
+``make test-top-pnr``. The RTL tests themselves were not run again for this
+result, and neither was ``make gate-xreset``.

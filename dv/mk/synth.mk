@@ -219,8 +219,9 @@ test-top-pnr: $(TOP_PNR_DIR)/Vhf_tb_top
 # so scripts/gate_expand.py first writes every standard cell instance as the
 # logic of its Liberty function and flop groups, in the netlist's own modules
 # (98 s for the same return buffer). Before the test builds, Yosys proves the
-# expanded fast check of subchannel 0, which holds both kinds of flop, equal to
-# the same module on the cell models that the reset check uses.
+# written form of every cell kind in the netlist equal to the cell model that
+# the reset check uses, and the expanded fast check of subchannel 0 equal to
+# the same module on those models.
 GATE_TOP_DIR := $(GATE_BUILD)/top
 GATE_EXPANDED := $(GATE_BUILD)/netlist_expanded.v
 GATE_EQ_MODULE := hf_ecc_check$$hf_pmc_pnr_top.u_pmc.g_subch[0].u_subch.u_rdbuf.u_check
@@ -249,6 +250,25 @@ $(GATE_BUILD)/expand_equiv.ok: $(GATE_EXPANDED) $(GATE_BUILD)/cells.v
 	  sed 's/^ */gate: equivalence, /'
 	@touch $@
 
+# Prove one instance of each cell kind, written by gate_expand.py, equal to the
+# kind's cell model. gate-cells always runs the proofs, and the stamp is only
+# an order-only prerequisite of the build, so a rerun does not rebuild it.
+GATE_KINDS_DIR := $(GATE_BUILD)/kinds
+
+$(GATE_KINDS_DIR)/proved: $(GATE_NETLIST) $(GATE_BUILD)/cells.v scripts/gate_cells.py scripts/gate_expand.py \
+    $(GATE_MACROS) $(SYNTH_BUILD)/lib/done
+	@rm -f $@
+	@YOSYS=$(YOSYS) $(PYTHON) scripts/gate_cells.py $(GATE_NETLIST) $(GATE_BUILD)/cells.v $(@D) \
+	  $(GATE_MACROS) -- $(wildcard $(SYNTH_BUILD)/lib/*.lib)
+	@touch $@
+
+.PHONY: gate-cells
+gate-cells:
+	@test -s $(GATE_NETLIST) && grep -qs ok $(SYNTH_BUILD)/hf_pmc_pnr_top/status || \
+	  { echo "gate-cells: FAILED, no synthesized hf_pmc_pnr_top, run make synth first"; exit 1; }
+	@rm -f $(GATE_KINDS_DIR)/proved
+	@$(MAKE) --no-print-directory $(GATE_KINDS_DIR)/proved
+
 # Every test that the list marks gate runs, or the one that GATE_TEST and
 # GATE_SEED name
 GATE_TEST ?=
@@ -263,7 +283,7 @@ GATE_VFLAGS = $(filter-out --coverage% -LDFLAGS -Wl$(comma)--wrap=exit,$(TOP_VFL
 comma := ,
 
 $(GATE_TOP_DIR)/Vhf_tb_top: $(GATE_EXPANDED) $(GATE_BUILD)/expand_equiv.ok $(GATE_BUILD)/ports.vh \
-    $(GATE_MACROS) $(GATE_PKG_FILES) $(TOP_PNR_DEPS) dv/gate/hf_gate_pmc_pnr_top.sv
+    $(GATE_MACROS) $(GATE_PKG_FILES) $(TOP_PNR_DEPS) dv/gate/hf_gate_pmc_pnr_top.sv | $(GATE_KINDS_DIR)/proved
 	@mkdir -p $(@D)
 	@echo "gate-test: verilating $(GATE_EXPANDED)"
 	@start=$$(date +%s); \
@@ -288,6 +308,7 @@ gate-test:
 	    { echo "gate-test: FAILED, '$(GATE_TEST)' seed '$(GATE_SEED)' is not a gate test in $(TOP_PNR_LIST)"; \
 	      exit 1; }; \
 	fi
+	@$(MAKE) --no-print-directory gate-cells
 	@$(MAKE) --no-print-directory $(GATE_TOP_DIR)/Vhf_tb_top
 	@mkdir -p $(GATE_TOP_DIR)
 	@if [ -n "$(GATE_TEST)" ]; then echo "$(GATE_TEST) $(GATE_SEED) gate"; else cat $(TOP_PNR_LIST); fi \

@@ -72,7 +72,8 @@ make pnr-check    # lint and elaboration of the two-host, two-subchannel build a
 make pnr PNR_TOP=hf_pnr_sched_queues   # layout of one layout top (outside CI)
 make pnr-report   # sign-off table of every layout top (outside CI)
 make test-top-pnr # top-level tests on the RTL of the two-host, two-subchannel build (outside CI)
-make gate-test    # one top-level test on the synthesized netlist of that build (outside CI)
+make gate-cells   # proofs of the netlist's cell kinds in their gate-level form (outside CI)
+make gate-test    # top-level tests marked gate on the synthesized netlist of that build (outside CI)
 make gate-xreset  # X-start reset check of the synthesized netlist in Icarus (outside CI)
 make ecc-vectors  # regenerate the committed ECC test vectors
 ```
@@ -83,8 +84,8 @@ machine you can run, for example, `make JOBS=2 test-ecc` and `make -j2
 formal`. `make coverage` reads the data of the last `make test-top` and
 builds nothing, so it fails until the top-level tests have run.
 `make pnr-report` fails while a top has no layout and names those tops, and
-`make gate-test` and `make gate-xreset` fail until `make synth` has written
-the netlist of the two-host, two-subchannel build.
+`make gate-cells`, `make gate-test` and `make gate-xreset` fail until `make
+synth` has written the netlist of the two-host, two-subchannel build.
 
 The times below were taken on a shared eight-core machine and grow with its
 load.
@@ -105,7 +106,8 @@ load.
 | `make pnr` | minutes to hours for one top (`hf_pnr_host_stamp`, 28,987 cells, took 44 minutes), with 6 to over 24 GB in detailed routing (`doc/synthesis.rst`, Layout tops) |
 | `make test-top-pnr` | about 3 minutes with its build, on four cores |
 | `make gate-xreset` | 19 minutes and 12.9 GB on the 768,241-cell netlist |
-| `make gate-test` | about 19 minutes on the 768,241-cell netlist: 8 to write and verilate it, 7 to compile, 4 for its 51 tests on three cores |
+| `make gate-cells` | about 10 s for the 41 cell kinds of the 768,241-cell netlist |
+| `make gate-test` | 29 minutes on the 768,241-cell netlist with `JOBS=3 GATE_RUN_JOBS=3`: 3 for the proofs, 13 to verilate at up to 6.7 GB, 8 to compile, 6 for its 51 tests |
 
 CI runs `.ci/run`, which installs what Debian provides and calls `make ci`.
 The tools are GNU make, Verilator 5.052 with `verilator_coverage`, slang,
@@ -173,7 +175,7 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 | Background slot | The scheduler of a subchannel holds one background request at a time, so a scrub parked on a hot line delays the sparing requests behind it until that line drains. A scrub of a line that sparing still holds locked ends at once without a write-back. |
 | Size | The full-size sum of the slices and shared units is 3,074,065 cells (`make synth`) against the plan's 0.8 M, 2.2 M of it in the eight subchannel slices, with one corrector at 67,387 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers and the proposed reductions, two of which are applied. |
 | Layout | Of the 30 layout tops, 20 pass sign-off with the present SDC and RTL. Three missed in two attempts each, and those misses stand. `hf_pnr_host_port` (94,872 cells) ran out of memory in detailed routing at 24.3 GB both times, the second time alone on the machine, so it needs its tag table in a module of its own. `hf_pnr_sched_check` was killed in detailed routing at 11.8 and 16.5 GB beside a 7.8 GB gate-level build, on a die widened to 4% utilization for its 6,950 ports. `hf_pnr_tracker` failed clock tree synthesis (RSZ-0060, then DPL-0036 with no room for hold buffers beside a write buffer macro). `hf_pnr_rdbuf_slots` ended global routing congested at 30% utilization (now 20%, not run), and `hf_pnr_corr_chien` was killed for lack of memory in detailed routing on the shared machine; its second run was stopped in detailed routing when the session ended. `hf_pnr_ecc_enc` and `hf_pnr_ecc_check` pass on their second runs. `hf_pnr_sched_issue` (66,282 cells) was killed in pin access when other jobs ran the machine out of memory. `hf_pnr_sched_arb` passed before the last change to its RTL, and `hf_pnr_sched_ctx`, `hf_pnr_err_mgr` and `hf_pnr_regs` have run to their floorplans only. The own logic of the split parents (about 8,200 generic cells) lies in no top, and the macros have one Liberty view for both corners (`doc/synthesis.rst`, Layout results). |
-| Gate-level checks | `make gate-xreset` and `make gate-test` pass on the 768,241-cell netlist of the two-host, two-subchannel build. `make gate-test` runs the 51 tests marked `gate` against the reference model: 50 pass with the same check counts as on the RTL, and `throughput` fails at 0.764 with the build's 128-entry tracker, as on the RTL, where `make test-top-pnr` passes 52 of its 53 tests. The netlist's cells are written as their Liberty logic first (`scripts/gate_expand.py`), and Yosys proves that form equal to the cell models on one module only, the fast check of subchannel 0 (`doc/synthesis.rst`, Gate-level checks). |
+| Gate-level checks | `make gate-test` passes on a netlist of the two-host, two-subchannel build synthesized again from the release RTL (768,241 cells). Yosys first proves the written form of each of its 41 cell kinds (39 combinational, one flop without and one with clear and preset) equal to the kind's cell model, with the clock edge, clear and preset compared, and five planted faults each failed that proof. Of the 51 tests marked `gate`, 50 pass and `throughput` fails at 0.764 with the build's 128-entry tracker, its known issue, as on the RTL. `make gate-xreset` passed on the earlier netlist of the same RTL and was not run again (`doc/synthesis.rst`, Gate-level checks). |
 | Timing | Unit slacks are measured after buffering without placement or wires, so wire delay is left to the layout tops. |
 | Error manager input queues | A record storm beyond one device update per cycle overflows the per-source input queues (four records per subchannel), and the lost events are counted in the overflow record but their counts and poison entries are lost. An uncorrectable line is one update, so only corrected lines that touch several devices can cause such a storm from one subchannel. |
 | Write contexts with several silent hosts | Four hosts that all withhold response credits can hold 64 write contexts of a subchannel, more than the 56 that host traffic may use, and then stall writes there for every host. One silent host cannot. |
