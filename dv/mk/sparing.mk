@@ -43,7 +43,7 @@ test-sparing: $(addsuffix /Vtb_hf_sparing,$(SPARING_RUN_DIRS))
 	  echo "sparing: running seed $$seed of $$dir"; \
 	  $$dir/Vtb_hf_sparing +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
 	    > $$dir/run_$$seed.log 2>&1 || status=1; \
-	  grep -E "^\[.*\] .*(lines in|rate|stopped at|cases)|FAIL|^test-sparing|%Error" $$dir/run_$$seed.log; \
+	  grep -E "^\[.*\] .*(lines in|rate|stopped at|cases)|without progress|FAIL|^test-sparing|%Error" $$dir/run_$$seed.log; \
 	  grep -q "^test-sparing: " $$dir/run_$$seed.log || { echo "sparing: seed $$seed gave no result"; status=1; }; \
 	  grep -q "^test-sparing: [0-9]* passed, 0 failed" $$dir/run_$$seed.log || status=1; \
 	  [ -z "$(FAIL_FAST)" ] || [ $$status -eq 0 ] || break; \

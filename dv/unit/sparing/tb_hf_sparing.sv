@@ -26,6 +26,12 @@ module tb_hf_sparing
   localparam real RateTarget = 0.25;
   localparam int RankLines = 1 << HF_RANK_LINE_W;
   localparam int TimeLimit = 100000;
+  // Slowest sequence of the port model, taken by the lines that complete after a stop
+  localparam int SlowLatency = 300;
+  localparam int MaxRetry = int'(hf_default_rt_cfg(Cfg).spare_retry);
+  // A line takes at most SlowLatency cycles a try and MaxRetry + 1 tries, so twice that with no
+  // handshake at the ports while work is outstanding is a hang. TimeLimit still bounds each job.
+  localparam int WatchdogCycles = 2 * SlowLatency * (MaxRetry + 1);
   localparam logic [HF_RANK_LINE_W-1:0] AllLines = '1;
 
   // DUT connections
@@ -177,6 +183,14 @@ module tb_hf_sparing
   bit busy_unknown;
   longint err_lines[$];
 
+  // Progress watchdog
+  int quiet_cycles;
+  int longest_quiet;
+  int seen_cycle;
+  string seen;
+  logic [Subch-1:0][HF_RANKS-1:0] seen_busy;
+  logic [Subch-1:0][HF_RANKS-1:0] seen_stopped;
+
   function automatic int rank_of(int s, int r);
     return s * HF_RANKS + r;
   endfunction
@@ -249,6 +263,11 @@ module tb_hf_sparing
     okay_prev    = 1'b0;
     err_lines.delete();
     okay_now.delete();
+    quiet_cycles = 0;
+    seen_cycle = cycle;
+    seen = "the reset";
+    seen_busy = '0;
+    seen_stopped = '0;
   endfunction
 
   // Contexts other than w that hold the lock of a line
@@ -573,6 +592,55 @@ module tb_hf_sparing
     prev_valid = 1'b1;
   endtask
 
+  // Stop the run once work is outstanding and no handshake has moved for WatchdogCycles. The
+  // test waits with nothing outstanding only while no rank runs and no start can be taken.
+  task automatic watch_progress();
+    bit armed;
+    bit moved;
+    armed = job_active || busy != '0 || (spare_valid && rt_cfg.spare_en);
+    moved = 1'b0;
+    for (int s = 0; s < Subch; s++) begin
+      if (pending[s].size() > 0) armed = 1'b1;
+      if (bg_valid[s] && bg_ready[s]) begin
+        moved = 1'b1;
+        seen  = $sformatf("request for line 0x%08x on subchannel %0d", bg[s].line, s);
+      end
+      if (done_valid[s]) begin
+        moved = 1'b1;
+        seen  = $sformatf("completion of line 0x%08x on subchannel %0d", done[s].line, s);
+      end
+      if (unlock_valid[s]) begin
+        moved = 1'b1;
+        seen  = $sformatf("unlock of write context %0d on subchannel %0d", unlock_wctx[s], s);
+      end
+    end
+    if (event_valid) begin
+      moved = 1'b1;
+      seen  = $sformatf("event %s for line 0x%08x", event_rec.kind.name(), event_rec.info);
+    end
+    if (spare_valid && spare_ready) begin
+      moved = 1'b1;
+      seen  = $sformatf("start of rank %0d.%0d", spare.subch, spare.rank);
+    end
+    if (busy != seen_busy || stopped != seen_stopped) begin
+      moved = 1'b1;
+      seen  = $sformatf("busy 0x%0h and stopped 0x%0h", busy, stopped);
+    end
+    seen_busy = busy;
+    seen_stopped = stopped;
+
+    if (moved) seen_cycle = cycle;
+    quiet_cycles = (moved || !armed) ? 0 : quiet_cycles + 1;
+    if (quiet_cycles > longest_quiet) longest_quiet = quiet_cycles;
+    if (quiet_cycles > WatchdogCycles) begin
+      $display(
+          "[%0t] FAIL %s: sparing watchdog at cycle %0d, no request, completion or event for %0d cycles, last seen %s at cycle %0d",
+          $time, test_name, cycle, quiet_cycles, seen, seen_cycle);
+      $display("test-sparing: %0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "sparing watchdog");
+    end
+  endtask
+
   // One clock cycle of the model
   task automatic step();
     @(negedge clk);
@@ -580,6 +648,7 @@ module tb_hf_sparing
     drive_inputs();
     #1;
     observe();
+    watch_progress();
   endtask
 
   // Present a start and take it at the next edge
@@ -684,6 +753,8 @@ module tb_hf_sparing
     int errors;
     int mark;
     int late_before;
+    check(retries <= MaxRetry && lat_slow <= SlowLatency, $sformatf(
+          "%0d retries at %0d cycles beyond the watchdog's bound", retries, lat_slow));
     rt_cfg.spare_retry = HF_SPARE_RETRY_W'(retries);
     foreach (fail_lines[i]) always_fail[s][sub_line(r, fail_lines[i])] = 1'b1;
     foreach (slow_lines[i]) line_latency[s][sub_line(r, slow_lines[i])] = lat_slow;
@@ -807,6 +878,7 @@ module tb_hf_sparing
   endtask
 
   task automatic set_port(int ready, int err, int lo, int hi, int depth);
+    check(hi <= SlowLatency, $sformatf("latency %0d above the watchdog's %0d", hi, SlowLatency));
     ready_pct  = ready;
     err_pct    = err;
     lat_min    = lo;
@@ -838,6 +910,7 @@ module tb_hf_sparing
     passed = 0;
     failed = 0;
     cycle = 0;
+    longest_quiet = 0;
     publish_on_step = 0;
     late_okays = 0;
     late_errors = 0;
@@ -906,7 +979,7 @@ module tb_hf_sparing
     mid = 32 + InFlight / 2;
     slow.delete();
     for (int line = mid + 1; line < 32 + InFlight; line++) slow.push_back(line);
-    run_stop_job("stop with a full window", 1, 0, 2, 200, 0, 3, '{mid}, slow, 300, cycles);
+    run_stop_job("stop with a full window", 1, 0, 2, 200, 0, 3, '{mid}, slow, SlowLatency, cycles);
     check(int'(watermark[1][0]) == mid, $sformatf(
           "watermark %0d, expected the line given up %0d", watermark[1][0], mid));
     check(window[1][0][InFlight-1:0] != '0, "no line published above the line given up");
@@ -1041,7 +1114,9 @@ module tb_hf_sparing
         "[%0t] sparing cases: %0d publications as the watermark stepped, %0d OKAY and %0d error completions after a stop, %0d published lines taken as done at a restart",
         $time, publish_on_step, late_okays, late_errors, skipped_lines);
 
-    $display("sparing: %0d cycles simulated", cycle);
+    $display(
+        "sparing: %0d cycles simulated, at most %0d without progress against a watchdog of %0d",
+        cycle, longest_quiet, WatchdogCycles);
     $display("test-sparing: %0d passed, %0d failed", passed, failed);
     $finish;
   end
