@@ -350,7 +350,9 @@ The table gives the outcome of every row in a ``.ci/run`` of this release
 from a clean clone on eight cores: 53 killed, 8 proved equivalent and 2
 waived. M071 ran past the 40-minute wall-clock limit in that run while other
 jobs loaded the machine, ran again alone as the runner does, and was killed
-by the sparing testbench's watchdog after 25 minutes 48 seconds. Ids without a
+by the sparing testbench's job limit after 25 minutes 48 seconds. The sparing
+testbench has since been given a progress watchdog, which kills M071 early
+(see below). Ids without a
 row (M009, M018, M019, M023, M025, M026, M057, M058 and M065) left the table
 as line-gone or no-build, as the table rules allow. M019 and M023 lost their
 lines when the background port rewrote them, M057 and M058 left as line-gone
@@ -466,6 +468,13 @@ The rows whose notes need more than the table gives:
 * M070 drops the device range term of the injection flag. The ``inject`` test
   of ``make test-sched`` arms each device number from 10 to 15 on a rank while
   eight writes go to that rank, and fails if ``inj_fired_o`` rises.
+* M071 loads a new line in the same cycle as a retry. The retry takes the
+  request register, and the new line's slot is marked issued but never
+  requested, so the pass hangs with its watermark below that line. The sparing
+  testbench's progress watchdog (verification guide, Scrubber and sparing unit
+  tests) fails the run at cycle 15,310 of seed 1, in the random test, 9,601
+  cycles after the last unlock. Before the watchdog every later test waited
+  out the job limit, and the run lasted 3.3 million cycles.
 
 Run time
 --------
@@ -484,9 +493,31 @@ optimizations and about 11 without), and the corrector keeps ``-O2``, because
 its main shard alone runs for 57 seconds there.
 
 The stage ``mutants-ci`` took more than the 3,500 processor seconds aimed at
-in both CI runs of this release, and it sets the length of every CI run
-because of row M071 (see the verification guide, CI time). ``make mutants``,
-which also runs the baselines, was not timed on this release.
+in both CI runs of this release, and its length was set by row M071 (see the
+verification guide, CI time). ``make mutants``, which also runs the baselines,
+was not timed on this release.
+
+The table gives the wall time of the sparing rows before and after the
+progress watchdog, each with the rebuild of the sparing testbench, on a
+machine shared with layout runs. The times before come from one run of every
+row with the baselines (``run --jobs 2 --build-jobs 2``). The times after come
+from a run of the sparing rows (``run --units sparing --jobs 1 --build-jobs 2
+--no-baseline --unit-builds build``), whose runtime object cache started empty.
+Every row gave the same outcome in both runs. M059, M060 and M072 fail within
+seconds of simulation either way, so their time is the rebuild, which takes
+five to six minutes. In the run before, no row of another unit took longer
+than the 3 minutes 51 seconds of M011, so the other testbenches were left as
+they are.
+
+==== ============ =========== =====================================================
+Id   Before       After       Ends at
+==== ============ =========== =====================================================
+M059 4 min 58 s   5 min 39 s  a testbench check within the first five cycles
+M060 4 min 44 s   6 min 42 s  an engine assertion within the first five cycles
+M071 34 min 42 s  6 min 29 s  the job limit before, the progress watchdog after (11 s
+                              of simulation)
+M072 4 min 49 s   5 min 22 s  an engine assertion within the first five cycles
+==== ============ =========== =====================================================
 
 Limitations
 -----------

@@ -592,6 +592,21 @@ response. At the end the testbench fails unless the runs met a line
 published in the cycle the watermark stepped, a write-back answered OKAY
 after a stop and a published line taken as done at a restart.
 
+A progress watchdog ends the run with a failure naming the cycle and the
+last handshake seen when nothing has moved at the ports for 9,600 cycles while
+work is outstanding. Moving means a request taken, a completion, an unlock, an
+event, a start taken or a change of the busy or stopped flags. Work is
+outstanding while a job runs, a rank is busy, a sequence of the port model is
+open, or a start is presented with ``spare_en`` set. The bound is twice the
+slowest sequence of the port model (300 cycles) times the 16 tries that a line
+gets at the default ``spare_retry`` of 15, the largest the tests program, and
+the testbench fails if a test asks for a slower sequence or more retries. The
+longest wait seen on the shipped design is 269 cycles on every seed of both
+builds. The waits that the tests make on purpose (``spare_en`` low, a restart
+with nothing stopped, the cycles after a pass) have no rank running and no
+start that can be taken, so the watchdog is idle there. Each job keeps its
+limit of 100,000 cycles as a second bound.
+
 ================================ =============================================================================
 Test                             Stimulus and checks
 ================================ =============================================================================
@@ -1859,10 +1874,14 @@ Stage                  2 cores, warm   8 cores, cold
 All stages             3,810 / 7,297   2,601 / 12,238
 ====================== =============== ===============
 
-The mutant stage sets the length of every run. One row, M071, runs for 26
-minutes alone, because its sparing run ends only at the testbench's cycle
-watchdog, so no run on eight cores can end before the unit tests and that row
-have passed one after another.
+The mutant stage set the length of these runs. Row M071 ran for 26 minutes
+alone, because its sparing run ended only at the job limit of 100,000 cycles,
+so no run on eight cores could end before the unit tests and that row had
+passed one after another. The sparing testbench now has a progress watchdog
+(see Scrubber and sparing unit tests), which stops the M071 run 9,601 cycles
+after its pass hangs, at cycle 15,310 of seed 1. That run takes 11 s, and the
+whole row took 389 s on a shared machine, nearly all of it the rebuild of the
+sparing testbench. The CI figures above were measured before this change.
 
 Layout build tests
 ------------------

@@ -183,5 +183,5 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 | Coverage | Four of the 163 cover points stay missed and are listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` reports as KNOWN. Three points of queues that cannot fill are excluded and replaced by assertions (`doc/verification.rst`, Coverage results). |
 | Random test | `random_all` spaces its window commits and arms only repeating injections so that the model's predictions stay exact, and about a tenth of its reads are checked for status only (`doc/verification.rst`, Random test of every mechanism). |
 | Sparing stop test | An extent has one writer, so in `spare_stop` one host writes the window lines while a window fills, the other hosts write them in turn while the rank is stopped, and all eight read them through a share during the restart (`doc/design_review.rst`, R3-1). |
-| CI time | `.ci/run` of this release from a clean clone passed in 3,810 s (64 minutes) on two cores with a warm object cache, within the 100-minute limit, and in 2,601 s on eight cores with an empty cache, against the 30-minute aim. The mutant row M071 alone runs for 26 minutes, until the sparing testbench's watchdog (`doc/verification.rst`, CI time). |
+| CI time | `.ci/run` of this release from a clean clone passed in 3,810 s (64 minutes) on two cores with a warm object cache, within the 100-minute limit, and in 2,601 s on eight cores with an empty cache, against the 30-minute aim. The mutant row M071 alone ran for 26 minutes in those runs, until the sparing testbench's job limit. The testbench's progress watchdog now ends that row in 389 s on a shared machine, nearly all of it the testbench's rebuild (`doc/verification.rst`, CI time). |
 | Murphi models | Cut to fit five minutes. Tag generations and port reset are in neither model (`doc/models.rst`). |
