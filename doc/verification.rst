@@ -1166,13 +1166,13 @@ Cover point                         Bound into          Hit when
                                                         request credit
 ``rsp_credits_exhausted``           ``hf_host_port``    A local response waits while the port holds no
                                                         response credit
-``tag_table_full``                  ``hf_host_port``    All 256 tags are in use
 ``timeout_fired``                   ``hf_host_port``    The sweep times out a tag
 ``proto_no_credit``                 ``hf_host_port``    A request without a credit
 ``proto_bad_opcode``                ``hf_host_port``    A request with an illegal opcode
 ``proto_bad_mask``                  ``hf_host_port``    A request with an illegal mask
 ``proto_tag_busy``                  ``hf_host_port``    A request with a tag in use
 ``proto_rsp_credit``                ``hf_host_port``    A response credit above ``RspCreditMax``
+``tag_table_full``                  ``hf_host_tags``    All 256 tags are in use
 ``state_fatal``                     ``hf_host_contain`` The port is in the fatal state
 ``state_reset_abort``               ``hf_host_contain`` The port retires its work in abort mode
 ``state_reset_drain``               ``hf_host_contain`` The port retires its work in drain mode

@@ -19,6 +19,7 @@ rtl/prim/macros/fakeregfile_128x64.sv
 rtl/prim/macros/fakeregfile_64x64.sv
 rtl/host/hf_ingress_fifo.sv
 rtl/host/hf_host_contain.sv
+rtl/host/hf_host_tags.sv
 rtl/host/hf_host_port.sv
 rtl/host/hf_addr_decode.sv
 rtl/host/hf_firewall.sv

@@ -4,6 +4,7 @@ dv/cover/hf_cover_evq.sv
 dv/cover/hf_cover_ext_mgr.sv
 dv/cover/hf_cover_fifo.sv
 dv/cover/hf_cover_host_port.sv
+dv/cover/hf_cover_host_tags.sv
 dv/cover/hf_cover_pool_map.sv
 dv/cover/hf_cover_rmw.sv
 dv/cover/hf_cover_sched.sv

@@ -15,7 +15,6 @@ bind hf_host_port hf_cover_host_port u_cover (
     .ingress_full_i       (ingress_full),
     .rsp_credit_none_i    (rsp_credit_q == '0),
     .rsp_waiting_i        (!local_empty),
-    .tags_full_i          (&tag_busy_q),
     .timeout_i            (timeout_push),
     .req_seen_i           (req_seen),
     .req_no_credit_i      (req_no_credit),
@@ -23,6 +22,12 @@ bind hf_host_port hf_cover_host_port u_cover (
     .req_bad_mask_i       (req_bad_mask),
     .req_tag_busy_i       (req_tag_busy),
     .rsp_credit_overflow_i(rsp_credit_overflow)
+);
+
+bind hf_host_tags hf_cover_host_tags u_cover (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .tags_full_i(&tag_busy_q)
 );
 
 bind hf_host_contain hf_cover_contain #(

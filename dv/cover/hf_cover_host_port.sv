@@ -6,7 +6,6 @@ module hf_cover_host_port (
     input logic ingress_full_i,
     input logic rsp_credit_none_i,
     input logic rsp_waiting_i,
-    input logic tags_full_i,
     input logic timeout_i,
     input logic req_seen_i,
     input logic req_no_credit_i,
@@ -21,8 +20,6 @@ module hf_cover_host_port (
   cover property (@(posedge clk_i) disable iff (!rst_ni) ingress_full_i);
   rsp_credits_exhausted :
   cover property (@(posedge clk_i) disable iff (!rst_ni) rsp_credit_none_i && rsp_waiting_i);
-  tag_table_full :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) tags_full_i);
   timeout_fired :
   cover property (@(posedge clk_i) disable iff (!rst_ni) timeout_i);
 

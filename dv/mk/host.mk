@@ -20,7 +20,8 @@ HOST_RUNS ?= addr_decode $(addprefix host_port:,$(HOST_PORT_SEEDS)) firewall poo
 HOST_RUN_TESTS := $(sort $(foreach run,$(HOST_RUNS),$(firstword $(subst :, ,$(run)))))
 
 HOST_RTL_addr_decode := rtl/host/hf_addr_decode.sv
-HOST_RTL_host_port := rtl/host/hf_ingress_fifo.sv rtl/host/hf_host_contain.sv rtl/host/hf_host_port.sv
+HOST_RTL_host_port := rtl/host/hf_ingress_fifo.sv rtl/host/hf_host_contain.sv rtl/host/hf_host_tags.sv \
+  rtl/host/hf_host_port.sv
 HOST_RTL_firewall := rtl/core/hf_ext_mgr.sv rtl/core/hf_pool_map.sv rtl/host/hf_firewall.sv
 HOST_RTL_pool_map := rtl/core/hf_ext_mgr.sv rtl/core/hf_pool_map.sv rtl/core/hf_trk_snap.sv
 

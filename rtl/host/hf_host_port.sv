@@ -95,116 +95,112 @@ module hf_host_port
   } local_rsp_t;
 
   // Containment
-  logic                                          rst_request;
-  logic                                          rst_enter;
-  logic                                          rst_active_q;
-  logic                                          rst_active_d;
-  logic                                          fatal_d;
-  logic                                          fatal_q;
-  logic                                          retire_q;
-  logic                                          retire_d;
-  logic                                          quiet;
-  logic                                          proto_err;
-  logic                                          port_idle;
-
-  // Tag table
-  logic       [     HF_TAGS-1:0]                 tag_busy_q;
-  logic       [     HF_TAGS-1:0]                 tag_pend_q;
-  logic       [     HF_TAGS-1:0]                 tag_bound_q;
-  logic       [     HF_TAGS-1:0]                 tag_write_q;
-  logic       [     HF_TAGS-1:0][  HF_GEN_W-1:0] tag_gen_q;
-  logic       [     HF_TAGS-1:0][HF_ENTRY_W-1:0] tag_entry_q;
+  logic                          rst_request;
+  logic                          rst_enter;
+  logic                          rst_active_q;
+  logic                          rst_active_d;
+  logic                          fatal_d;
+  logic                          fatal_q;
+  logic                          retire_q;
+  logic                          retire_d;
+  logic                          quiet;
+  logic                          proto_err;
+  logic                          port_idle;
 
   // Request acceptance
-  logic                                          req_seen;
-  logic                                          req_no_credit;
-  logic                                          req_bad_opcode;
-  logic                                          req_bad_mask;
-  logic                                          req_tag_busy;
-  logic                                          req_error;
-  logic                                          acc_fire;
+  logic                          req_seen;
+  logic                          req_no_credit;
+  logic                          req_bad_opcode;
+  logic                          req_bad_mask;
+  logic                          req_tag_busy;
+  logic       [    HF_GEN_W-1:0] req_gen;
+  logic                          req_error;
+  logic                          acc_fire;
 
   // Ingress queue and credits
-  ingress_t                                      ingress_in;
-  ingress_t                                      ingress_head;
-  logic                                          ingress_full;
-  logic                                          ingress_empty;
-  logic       [ IngressCntW-1:0]                 ingress_count;
-  logic                                          pipe_pop;
-  logic       [ IngressCntW-1:0]                 credit_owed_q;
-  logic       [ IngressCntW-1:0]                 credit_owed_d;
-  logic       [ IngressCntW-1:0]                 host_credit_q;
-  logic       [ IngressCntW-1:0]                 host_credit_d;
-  logic                                          credit_q;
-  logic                                          credit_d;
+  ingress_t                      ingress_in;
+  ingress_t                      ingress_head;
+  logic                          ingress_full;
+  logic                          ingress_empty;
+  logic       [ IngressCntW-1:0] ingress_count;
+  logic                          pipe_pop;
+  logic       [ IngressCntW-1:0] credit_owed_q;
+  logic       [ IngressCntW-1:0] credit_owed_d;
+  logic       [ IngressCntW-1:0] host_credit_q;
+  logic       [ IngressCntW-1:0] host_credit_d;
+  logic                          credit_q;
+  logic                          credit_d;
 
   // Bind and error lookups
-  logic                                          bind_ok;
-  logic                                          err_fire;
-  logic                                          err_push;
+  logic                          bind_ok;
+  logic                          err_ok;
+  logic                          err_write;
+  logic                          err_fire;
+  logic                          err_push;
 
   // Switch responses
-  logic                                          sw_deliver;
+  logic                          sw_ok;
+  logic                          sw_deliver;
 
   // Timeout sweep
-  logic       [HF_TIMEOUT_W-1:0]                 prescale_count_q;
-  logic       [HF_TIMEOUT_W-1:0]                 now_q;
-  logic                                          tick;
-  logic       [    HF_TAG_W-1:0]                 sweep_ptr_q;
-  logic       [    HF_TAG_W-1:0]                 sweep_tag_q;
-  logic                                          sweep_valid_q;
-  logic                                          sweep_skip_q;
-  logic       [HF_TIMEOUT_W-1:0]                 sweep_stamp;
-  logic       [HF_TIMEOUT_W-1:0]                 sweep_age;
-  logic       [HF_TIMEOUT_W-1:0]                 timeout_limit;
-  logic                                          sweep_due;
-  logic                                          timeout_push;
+  logic       [HF_TIMEOUT_W-1:0] prescale_count_q;
+  logic       [HF_TIMEOUT_W-1:0] now_q;
+  logic                          tick;
+  logic       [    HF_TAG_W-1:0] sweep_ptr_q;
+  logic       [    HF_TAG_W-1:0] sweep_tag_q;
+  logic                          sweep_valid_q;
+  logic                          sweep_skip_q;
+  logic                          sweep_busy;
+  logic       [HF_TIMEOUT_W-1:0] sweep_stamp;
+  logic       [HF_TIMEOUT_W-1:0] sweep_age;
+  logic       [HF_TIMEOUT_W-1:0] timeout_limit;
+  logic                          sweep_due;
+  logic                          timeout_push;
 
   // Timed-out tags waiting for their response
-  logic       [     HF_TAGS-1:0]                 timeout_wait_q;
-  logic       [ TimeoutCntW-1:0]                 timeout_count_q;
-  logic       [ TimeoutCntW-1:0]                 timeout_count_d;
-  logic                                          timeout_pick_valid;
-  logic       [    HF_TAG_W-1:0]                 timeout_pick_tag;
-  logic       [     HF_TAGS-1:0]                 timeout_pick_onehot;
-  logic                                          timeout_load;
-  logic                                          timeout_head_valid_q;
-  local_rsp_t                                    timeout_head_q;
-  logic                                          timeout_send;
-  logic                                          timeout_pop;
+  logic       [ TimeoutCntW-1:0] timeout_count_q;
+  logic       [ TimeoutCntW-1:0] timeout_count_d;
+  logic                          timeout_pick_valid;
+  logic       [    HF_TAG_W-1:0] timeout_pick_tag;
+  logic                          timeout_pick_write;
+  logic                          timeout_load;
+  logic                          timeout_head_valid_q;
+  local_rsp_t                    timeout_head_q;
+  logic                          timeout_send;
+  logic                          timeout_pop;
 
   // Local responses
-  local_rsp_t                                    local_in;
-  local_rsp_t                                    local_head;
-  logic                                          local_push;
-  logic                                          local_pop;
-  logic                                          local_full;
-  logic                                          local_empty;
-  logic       [   LocalCntW-1:0]                 local_count;
-  logic       [   LocalCntW-1:0]                 local_count_d;
-  logic                                          rsp_gap;
-  logic                                          err_send;
-  logic                                          local_send;
+  local_rsp_t                    local_in;
+  local_rsp_t                    local_head;
+  logic                          local_push;
+  logic                          local_pop;
+  logic                          local_full;
+  logic                          local_empty;
+  logic       [   LocalCntW-1:0] local_count;
+  logic       [   LocalCntW-1:0] local_count_d;
+  logic                          rsp_gap;
+  logic                          err_send;
+  logic                          local_send;
 
   // Response credits
-  logic       [     RspCntW-1:0]                 rsp_credit_q;
-  logic       [     RspCntW-1:0]                 rsp_credit_d;
-  logic                                          rsp_credit_in;
-  logic       [     RspCntW-1:0]                 commit_q;
-  logic       [     RspCntW-1:0]                 commit_d;
-  logic       [       RspCntW:0]                 uncommitted_q;
-  logic       [     RspCntW+1:0]                 uncommitted_next;
-  logic                                          rsp_credit_overflow;
-  logic                                          sw_open_q;
-  logic                                          sw_open_d;
+  logic       [     RspCntW-1:0] rsp_credit_q;
+  logic       [     RspCntW-1:0] rsp_credit_d;
+  logic                          rsp_credit_in;
+  logic       [     RspCntW-1:0] commit_q;
+  logic       [     RspCntW-1:0] commit_d;
+  logic       [       RspCntW:0] uncommitted_q;
+  logic       [     RspCntW+1:0] uncommitted_next;
+  logic                          rsp_credit_overflow;
+  logic                          sw_open_q;
+  logic                          sw_open_d;
 
   // Response register
-  logic                                          rsp_valid_q;
-  logic                                          rsp_valid_d;
-  rsp_t                                          rsp_q;
-  rsp_t                                          rsp_d;
-  logic                                          trk_free_valid_q;
-  logic       [  HF_ENTRY_W-1:0]                 trk_free_entry_q;
+  logic                          rsp_valid_q;
+  logic                          rsp_valid_d;
+  rsp_t                          rsp_q;
+  rsp_t                          rsp_d;
+  logic                          trk_free_valid_q;
+  logic       [  HF_ENTRY_W-1:0] trk_free_entry_q;
 
   // Run the containment state
   hf_host_contain #(
@@ -247,7 +243,6 @@ module hf_host_port
                             req_i.opcode == HF_OP_WR_PTL);
   assign req_bad_mask = (req_i.opcode == HF_OP_WR && req_i.mask != '1) ||
                         (req_i.opcode == HF_OP_WR_PTL && req_i.mask == '0);
-  assign req_tag_busy = tag_busy_q[req_i.tag];
   assign req_error = req_seen && (req_no_credit || req_bad_opcode || req_bad_mask || req_tag_busy);
   assign acc_fire = req_seen && !req_error;
 
@@ -256,7 +251,7 @@ module hf_host_port
     ingress_in        = '0;
     ingress_in.opcode = req_i.opcode;
     ingress_in.tag    = req_i.tag;
-    ingress_in.gen    = tag_gen_q[req_i.tag];
+    ingress_in.gen    = req_gen;
     ingress_in.addr   = req_i.addr;
     ingress_in.mask   = req_i.mask;
     ingress_in.poison = req_i.poison;
@@ -319,26 +314,56 @@ module hf_host_port
 
   assign req_credit_o = credit_q;
 
-  // Look up tags for the firewall, binds and errors
-  assign chk_busy_o = tag_busy_q[chk_tag_i] && !tag_pend_q[chk_tag_i];
-  assign chk_gen_o = tag_gen_q[chk_tag_i];
-
-  assign bind_ok = bind_valid_i && tag_busy_q[bind_tag_i] && !tag_pend_q[bind_tag_i] &&
-                   tag_gen_q[bind_tag_i] == bind_gen_i;
+  // Keep the tag table
+  hf_host_tags u_tags (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .clear_i             (rst_enter),
+      .req_tag_i           (req_i.tag),
+      .req_opcode_i        (req_i.opcode),
+      .req_busy_o          (req_tag_busy),
+      .req_gen_o           (req_gen),
+      .accept_i            (acc_fire),
+      .chk_tag_i           (chk_tag_i),
+      .chk_gen_o           (chk_gen_o),
+      .chk_busy_o          (chk_busy_o),
+      .bind_valid_i        (bind_valid_i),
+      .bind_tag_i          (bind_tag_i),
+      .bind_gen_i          (bind_gen_i),
+      .bind_entry_i        (bind_entry_i),
+      .bind_ok_o           (bind_ok),
+      .err_tag_i           (err_i.tag),
+      .err_gen_i           (err_i.gen),
+      .err_ok_o            (err_ok),
+      .err_write_o         (err_write),
+      .err_push_i          (err_push),
+      .sw_tag_i            (sw_rsp_i.tag),
+      .sw_gen_i            (sw_rsp_i.gen),
+      .sw_entry_i          (sw_rsp_i.entry),
+      .sw_ok_o             (sw_ok),
+      .sw_deliver_i        (sw_deliver),
+      .sweep_tag_i         (sweep_tag_q),
+      .sweep_busy_o        (sweep_busy),
+      .timeout_push_i      (timeout_push),
+      .timeout_pick_valid_o(timeout_pick_valid),
+      .timeout_pick_tag_o  (timeout_pick_tag),
+      .timeout_pick_write_o(timeout_pick_write),
+      .timeout_load_i      (timeout_load),
+      .local_pop_i         (local_pop),
+      .local_tag_i         (local_head.tag),
+      .timeout_pop_i       (timeout_pop),
+      .timeout_tag_i       (timeout_head_q.tag)
+  );
 
   assign err_ready_o = !local_full || retire_q;
   assign err_fire = err_valid_i && err_ready_o;
   // A timeout in the same cycle wins, and the error is dropped as stale
-  assign err_push = err_fire && !quiet && tag_busy_q[err_i.tag] && !tag_pend_q[err_i.tag] &&
-                    !tag_bound_q[err_i.tag] && tag_gen_q[err_i.tag] == err_i.gen &&
+  assign err_push = err_fire && !quiet && err_ok &&
                     !(bind_ok && bind_tag_i == err_i.tag) &&
                     !(timeout_push && sweep_tag_q == err_i.tag);
 
-  // Match a switch response against its tag
-  assign sw_deliver = sw_rsp_valid_i && !quiet && tag_busy_q[sw_rsp_i.tag] &&
-                      !tag_pend_q[sw_rsp_i.tag] && tag_bound_q[sw_rsp_i.tag] &&
-                      tag_gen_q[sw_rsp_i.tag] == sw_rsp_i.gen &&
-                      tag_entry_q[sw_rsp_i.tag] == sw_rsp_i.entry;
+  // Deliver a matching switch response
+  assign sw_deliver = sw_rsp_valid_i && !quiet && sw_ok;
 
   // Count prescaled ticks
   assign tick = {1'b0, prescale_count_q} + 1'b1 >= {1'b0, timeout_prescale_i};
@@ -379,8 +404,7 @@ module hf_host_port
   assign timeout_limit = timeout_ticks_i > TimeoutTicksMax ? TimeoutTicksMax : timeout_ticks_i;
   assign sweep_age = now_q - sweep_stamp;
   assign sweep_due = sweep_valid_q && !sweep_skip_q && !quiet && timeout_limit != '0 &&
-                     tag_busy_q[sweep_tag_q] && !tag_pend_q[sweep_tag_q] &&
-                     sweep_age >= timeout_limit;
+                     sweep_busy && sweep_age >= timeout_limit;
   assign timeout_push = sweep_due && !(sw_deliver && sw_rsp_i.tag == sweep_tag_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -398,15 +422,6 @@ module hf_host_port
   end
 
   // Stage the lowest waiting timed-out tag for the output
-  hf_ffs #(
-      .W(HF_TAGS)
-  ) u_timeout_pick (
-      .in_i    (timeout_wait_q),
-      .valid_o (timeout_pick_valid),
-      .idx_o   (timeout_pick_tag),
-      .onehot_o(timeout_pick_onehot)
-  );
-
   assign timeout_load = timeout_pick_valid && (!timeout_head_valid_q || timeout_pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -424,7 +439,7 @@ module hf_host_port
 
   always_ff @(posedge clk_i) begin
     if (timeout_load) begin
-      timeout_head_q.kind   <= (timeout_pick_onehot & tag_write_q) != '0 ? HF_RSP_CPL : HF_RSP_DATA;
+      timeout_head_q.kind   <= timeout_pick_write ? HF_RSP_CPL : HF_RSP_DATA;
       timeout_head_q.tag    <= timeout_pick_tag;
       timeout_head_q.status <= HF_ST_TIMEOUT;
     end
@@ -432,85 +447,12 @@ module hf_host_port
 
   assign timeout_count_d = timeout_count_q + TimeoutCntW'(timeout_push) - TimeoutCntW'(timeout_pop);
 
-  // Update the tag table
-  for (genvar t = 0; t < HF_TAGS; t++) begin : gen_tag
-    logic accept_hit;
-    logic bind_hit;
-    logic deliver_hit;
-    logic err_hit;
-    logic timeout_hit;
-    logic send_hit;
-
-    assign accept_hit = acc_fire && req_i.tag == HF_TAG_W'(t);
-    assign bind_hit = bind_ok && bind_tag_i == HF_TAG_W'(t);
-    assign deliver_hit = sw_deliver && sw_rsp_i.tag == HF_TAG_W'(t);
-    assign err_hit = err_push && err_i.tag == HF_TAG_W'(t);
-    assign timeout_hit = timeout_push && sweep_tag_q == HF_TAG_W'(t);
-    assign send_hit = (local_pop && local_head.tag == HF_TAG_W'(t)) ||
-                      (timeout_pop && timeout_head_q.tag == HF_TAG_W'(t));
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        tag_busy_q[t] <= 1'b0;
-        tag_pend_q[t] <= 1'b0;
-        tag_bound_q[t] <= 1'b0;
-        tag_gen_q[t] <= '0;
-        timeout_wait_q[t] <= 1'b0;
-      end else begin
-        if (accept_hit) begin
-          tag_busy_q[t]  <= 1'b1;
-          tag_bound_q[t] <= 1'b0;
-        end
-        if (bind_hit) begin
-          tag_bound_q[t] <= 1'b1;
-        end
-        if (deliver_hit) begin
-          tag_busy_q[t]  <= 1'b0;
-          tag_bound_q[t] <= 1'b0;
-        end
-        if (err_hit) begin
-          tag_pend_q[t] <= 1'b1;
-        end
-        if (timeout_hit) begin
-          tag_pend_q[t] <= 1'b1;
-          tag_bound_q[t] <= 1'b0;
-          tag_gen_q[t] <= tag_gen_q[t] + 1'b1;
-          timeout_wait_q[t] <= 1'b1;
-        end
-        if (timeout_load && timeout_pick_onehot[t]) begin
-          timeout_wait_q[t] <= 1'b0;
-        end
-        if (send_hit) begin
-          tag_busy_q[t] <= 1'b0;
-          tag_pend_q[t] <= 1'b0;
-        end
-        if (rst_enter) begin
-          tag_busy_q[t] <= 1'b0;
-          tag_pend_q[t] <= 1'b0;
-          tag_bound_q[t] <= 1'b0;
-          tag_gen_q[t] <= tag_gen_q[t] + 1'b1;
-          timeout_wait_q[t] <= 1'b0;
-        end
-      end
-    end
-
-    // Entry and opcode class are only read while the tag is busy
-    always_ff @(posedge clk_i) begin
-      if (accept_hit) begin
-        tag_write_q[t] <= req_i.opcode != HF_OP_RD;
-      end
-      if (bind_hit) begin
-        tag_entry_q[t] <= bind_entry_i;
-      end
-    end
-  end
-
   // Queue error responses
   assign local_push = err_push;
 
   always_comb begin
     local_in        = '0;
-    local_in.kind   = tag_write_q[err_i.tag] ? HF_RSP_CPL : HF_RSP_DATA;
+    local_in.kind   = err_write ? HF_RSP_CPL : HF_RSP_DATA;
     local_in.tag    = err_i.tag;
     local_in.status = err_i.status;
   end
@@ -662,42 +604,32 @@ module hf_host_port
   a_retire_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire_q |-> sw_open_o);
 
-  // Tag table invariants
-  a_pend_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (tag_pend_q & ~tag_busy_q) == '0);
-  a_bound_live :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (tag_bound_q & (~tag_busy_q | tag_pend_q)) == '0);
-  a_send_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      local_pop && !retire_q |-> tag_busy_q[local_head.tag] && tag_pend_q[local_head.tag]);
-  a_timeout_send_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      timeout_head_valid_q |-> tag_busy_q[timeout_head_q.tag] && tag_pend_q[timeout_head_q.tag] &&
-      !timeout_wait_q[timeout_head_q.tag]);
+  // Count the timed-out tags handed to the table and not yet loaded. The
+  // table checks that its wait set moves by the same steps.
+  logic [TimeoutCntW-1:0] timeout_waiting_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timeout_waiting_q <= '0;
+    end else if (rst_enter) begin
+      timeout_waiting_q <= '0;
+    end else begin
+      timeout_waiting_q <= timeout_waiting_q + TimeoutCntW'(timeout_push) -
+                           TimeoutCntW'(timeout_load);
+    end
+  end
 
   // Timed-out tags
-  a_timeout_wait_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (timeout_wait_q & ~(tag_busy_q & tag_pend_q)) == '0);
   a_timeout_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(timeout_count_q) == $countones(
-      timeout_wait_q
-  ) + 32'(timeout_head_valid_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(timeout_count_q) == 32'(timeout_waiting_q) + 32'(timeout_head_valid_q));
   a_timeout_no_deliver :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sw_deliver |-> !timeout_wait_q[sw_rsp_i.tag] &&
-      !(timeout_head_valid_q && timeout_head_q.tag == sw_rsp_i.tag));
+      sw_deliver |-> !(timeout_head_valid_q && timeout_head_q.tag == sw_rsp_i.tag));
   a_timeout_not_queued :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       err_push |-> !(timeout_push && sweep_tag_q == err_i.tag));
-  a_timeout_head_kind :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      timeout_head_valid_q |-> (timeout_head_q.kind == HF_RSP_CPL) ==
-      tag_write_q[timeout_head_q.tag] && timeout_head_q.status == HF_ST_TIMEOUT);
-  a_deliver_kind :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sw_deliver |-> (sw_rsp_i.kind == HF_RSP_CPL) == tag_write_q[sw_rsp_i.tag]);
+
   // Entries are freed exactly for switch responses
   a_free_follows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -705,9 +637,8 @@ module hf_host_port
       sw_rsp_i.entry
   ));
 
-  // Port reset starts from a free tag table and empty local queues
-  a_reset_tags_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_active_q |-> tag_busy_q == '0);
+  // Port reset starts from empty local queues. The table checks that it
+  // frees every tag, and no request is accepted until the reset ends.
   a_reset_local_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rst_active_q |-> local_empty && timeout_count_q == '0 && rsp_credit_q == '0);
@@ -715,16 +646,12 @@ module hf_host_port
   assert property (@(posedge clk_i) disable iff (!rst_ni) rst_active_q |-> host_credit_q == '0);
   a_drain_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) drain_o |-> rst_active_q);
-  for (genvar t = 0; t < HF_TAGS; t++) begin : gen_tag_sva
-    a_gen_step :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) rst_enter |=> tag_gen_q[t] == $past(
-        tag_gen_q[t]
-    ) + 1'b1);
-  end
 
-  // Follow the tags that the host holds outstanding, as the host sees them.
-  // The host drops them all when it sees a port reset request.
+  // Follow the tags that the host holds outstanding, and whether each is a
+  // write, as the host sees them. The host drops them all when it sees a port
+  // reset request.
   logic [HF_TAGS-1:0] host_open_q;
+  logic [HF_TAGS-1:0] host_write_q;
   logic [HF_TAGS-1:0] accept_tag;
   logic [HF_TAGS-1:0] rsp_tag;
 
@@ -739,12 +666,29 @@ module hf_host_port
     end
   end
 
-  // Answer each accepted tag once, and keep it in the table until then
+  always_ff @(posedge clk_i) begin
+    if (acc_fire) begin
+      host_write_q[req_i.tag] <= req_i.opcode != HF_OP_RD;
+    end
+  end
+
+  // Answer each accepted tag once, and keep it in the table until then. The
+  // busy flags are read by hierarchical name, because this check needs all of
+  // them and the table gives them to no port.
   a_rsp_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o |-> host_open_q[rsp_o.tag]);
   a_open_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !retire_q |-> (host_open_q & ~rsp_tag & ~tag_busy_q) == '0);
+      !retire_q |-> (host_open_q & ~rsp_tag & ~u_tags.tag_busy_q) == '0);
+
+  // Answer with the kind of the request
+  a_timeout_head_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      timeout_head_valid_q |-> (timeout_head_q.kind == HF_RSP_CPL) ==
+      host_write_q[timeout_head_q.tag] && timeout_head_q.status == HF_ST_TIMEOUT);
+  a_deliver_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sw_deliver |-> (sw_rsp_i.kind == HF_RSP_CPL) == host_write_q[sw_rsp_i.tag]);
 
   // Count the cycles of a port reset in which nothing of the port is left
   // outside it and nothing new arrives

@@ -4,4 +4,5 @@ rtl/host/hf_addr_decode.sv
 rtl/host/hf_firewall.sv
 rtl/host/hf_ingress_fifo.sv
 rtl/host/hf_host_contain.sv
+rtl/host/hf_host_tags.sv
 rtl/host/hf_host_port.sv

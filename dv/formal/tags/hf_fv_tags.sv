@@ -230,7 +230,7 @@ module hf_fv_tags
     local_watch[1] = local_slot_live[1] && u_port.u_local.mem_q[1].tag == watch_q;
     timeout_head_watch = u_port.timeout_head_valid_q && u_port.timeout_head_q.tag == watch_q;
     waiting = 3'(local_watch[0]) + 3'(local_watch[1]) + 3'(timeout_head_watch) +
-              3'(u_port.timeout_wait_q[watch_q]);
+              3'(u_port.u_tags.timeout_wait_q[watch_q]);
   end
 
   // Hold the invariants that make the proof inductive
@@ -238,17 +238,19 @@ module hf_fv_tags
     if (rst_ni) begin
       h_fatal_active : assert (!(u_port.u_contain.fatal_q && u_port.u_contain.active_q));
       h_reset_free :
-      assert (!u_port.u_contain.active_q || (!u_port.tag_busy_q[watch_q] && !outstanding_q));
+      assert (!u_port.u_contain.active_q || (!u_port.u_tags.tag_busy_q[watch_q] && !outstanding_q));
       h_local_count : assert (u_port.u_local.count_q <= 2'd2);
       h_local_ptr :
       assert (u_port.u_local.wr_ptr_q == (u_port.u_local.rd_ptr_q ^ u_port.u_local.count_q[0]));
-      h_busy_outstanding : assert (!u_port.tag_busy_q[watch_q] || (outstanding_q && !rsp_watch));
-      h_pend_busy : assert (!u_port.tag_pend_q[watch_q] || u_port.tag_busy_q[watch_q]);
+      h_busy_outstanding :
+      assert (!u_port.u_tags.tag_busy_q[watch_q] || (outstanding_q && !rsp_watch));
+      h_pend_busy :
+      assert (!u_port.u_tags.tag_pend_q[watch_q] || u_port.u_tags.tag_busy_q[watch_q]);
       h_bound_live :
-      assert (!u_port.tag_bound_q[watch_q] ||
-              (u_port.tag_busy_q[watch_q] && !u_port.tag_pend_q[watch_q]));
+      assert (!u_port.u_tags.tag_bound_q[watch_q] ||
+              (u_port.u_tags.tag_busy_q[watch_q] && !u_port.u_tags.tag_pend_q[watch_q]));
       h_one_waiting : assert (waiting <= 3'd1);
-      h_waiting_pend : assert ((waiting == 3'd1) == u_port.tag_pend_q[watch_q]);
+      h_waiting_pend : assert ((waiting == 3'd1) == u_port.u_tags.tag_pend_q[watch_q]);
     end
   end
 
@@ -257,7 +259,7 @@ module hf_fv_tags
     if (rst_ni) begin
       a_rsp_outstanding : assert (!rsp_watch || outstanding_q);
       a_tag_held :
-      assert (!outstanding_q || rsp_watch || u_port.retire_q || u_port.tag_busy_q[watch_q]);
+      assert (!outstanding_q || rsp_watch || u_port.retire_q || u_port.u_tags.tag_busy_q[watch_q]);
     end
   end
 
