@@ -375,8 +375,8 @@ M008 host    control ``hf_host_port.sv``     host_port:default          killed
 M010 host    control ``hf_host_port.sv``     host_port:2468ace013579bdf killed by the timeout response cycle
                                                                         check
 M011 host    data    ``hf_host_port.sv``     host_port:default          killed
-M012 host    data    ``hf_host_port.sv``     host_port:default          killed
-M013 host    data    ``hf_host_port.sv``     host_port:default          killed
+M012 host    data    ``hf_host_tags.sv``     host_port:default          killed
+M013 host    data    ``hf_host_tags.sv``     host_port:default          killed
 M014 tracker control ``hf_tracker.sv``       alloc                      killed
 M015 tracker control ``hf_trk_wbuf.sv``      alloc                      killed
 M016 tracker data    ``hf_tracker.sv``       all                        equivalent at a reduced tracker size
@@ -400,7 +400,7 @@ M038 corr    control ``hf_corrector.sv``     main                       killed
 M039 corr    data    ``hf_corr_bm.sv``       main                       killed
 M040 corr    data    ``hf_corr_pkg.sv``      all                        waived
 M041 host    control ``hf_host_port.sv``     host_port:default          killed
-M042 host    data    ``hf_host_port.sv``     host_port:default          killed
+M042 host    data    ``hf_host_tags.sv``     host_port:default          killed
 M043 sched   control ``hf_sched_issue.sv``   all                        killed
 M044 sched   data    ``hf_sched_check.sv``   all                        equivalent at two hosts and eight
                                                                         contexts
@@ -450,6 +450,13 @@ The rows whose notes need more than the table gives:
   reset of ``rst_ni``, and checks it exactly, which the row's seed catches.
   This is a check of the documented microarchitecture: a design with another
   sweep order that keeps the interface bounds would fail it as well.
+* M012, M013 and M042 fault lines of the tag table, which moved with their
+  rows from ``hf_host_port.sv`` into ``hf_host_tags.sv``. Its updates are
+  procedural loops there, so M012 faults the ``bind_hit[t]`` term of the
+  decode loop and M013 compares the opcode input ``req_opcode_i``, each with
+  the same operator as before. The eight rows of the two files were run again
+  after the move (``--ids`` of the eight, against the passed unit build), and
+  each was killed on its run.
 * M054, M055 and M056 are killed by the full queue and patrol start tests of
   ``make test-scrub``. M055 shows only while ``scrub_en`` is held set across
   ``rst_ni``, as the unit test does. In the whole block the register block
