@@ -92,7 +92,9 @@ synth:
 	@$(PYTHON) syn/synth_report.py $(SYNTH_BUILD) "$(SYNTH_UNITS)" "$(SYNTH_TOPS)" "$(SYNTH_FULL_COUNTS)"
 
 # Layout of the two-host, two-subchannel build with the OpenROAD flow, one
-# listed top at a time
+# listed top at a time. A top that another top places as a macro also writes
+# its abstract after finish, and a top that places one stops unless that
+# abstract is there.
 PNR_BUILD := $(BUILD)/pnr
 PNR_TOPS_FILE := syn/pnr/tops.txt
 PNR_TOPS ?= $(shell awk '!/^\#/ && NF { print $$1 }' $(PNR_TOPS_FILE))
@@ -111,12 +113,28 @@ pnr:
 	done
 	@status=0; \
 	for top in $(or $(PNR_TOP),$(PNR_TOPS)); do \
-	  echo "pnr: $$top to $(PNR_TARGET) in $(PNR_BUILD)/$$top"; \
+	  macros=$$(awk -v top=$$top '$$1 == top { print $$7 }' $(PNR_TOPS_FILE) | tr , ' '); \
+	  users=$$(awk -v top=$$top '!/^#/ && index("," $$7 ",", "," top ",") { print $$1 }' $(PNR_TOPS_FILE)); \
+	  missing=""; \
+	  for macro in $$macros; do \
+	    for file in $$macro.lef $${macro}_WC.lib $${macro}_BC.lib; do \
+	      test -f $(PNR_BUILD)/$$macro/results/asap7/$$macro/base/$$file || missing="$${missing:+$$missing }$$file"; \
+	    done; \
+	  done; \
+	  if [ -n "$$missing" ]; then \
+	    echo "pnr: $$top FAILED, it places $$macros as a macro and its abstract is missing ($$missing), run make pnr PNR_TOP=$$macros first"; \
+	    status=1; \
+	    continue; \
+	  fi; \
+	  targets="$(PNR_TARGET)"; \
+	  if [ -n "$$users" ] && [ "$(PNR_TARGET)" = finish ]; then targets="finish generate_abstract"; fi; \
+	  echo "pnr: $$top to $$targets in $(PNR_BUILD)/$$top"; \
 	  mkdir -p $(PNR_BUILD)/$$top; \
 	  start=$$(date +%s); \
 	  if $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	      DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk HF_ROOT=$(CURDIR) PNR_TOP=$$top \
-	      WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$$top NUM_CORES=$(PNR_CORES) $(PNR_TARGET) \
+	      HF_PNR_BUILD=$(CURDIR)/$(PNR_BUILD) WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$$top \
+	      NUM_CORES=$(PNR_CORES) $$targets \
 	      > $(PNR_BUILD)/$$top/flow.log 2>&1; then \
 	    echo "pnr: $$top done in $$(($$(date +%s) - start)) s"; \
 	  else \
@@ -321,7 +339,9 @@ pnr-check:
 	$(VERILATOR) --lint-only -Wall --top-module hf_pmc_pnr_top $(LINT_VLT) $(PNR_TOP_FILES)
 	@for top in $(PNR_TOPS); do \
 	  echo "pnr-check: elaborating $$top"; \
-	  $(SLANG) --top $$top -f $(RTL_F) syn/pnr/hf_pnr_pkg.sv syn/pnr/tops/$$top.sv -Werror -q \
+	  wrapper=syn/pnr/tops/$$top.sv; \
+	  [ -f $$wrapper ] || wrapper=; \
+	  $(SLANG) --top $$top -f $(RTL_F) syn/pnr/hf_pnr_pkg.sv $$wrapper -Werror -q \
 	    > $(BUILD)/lint/slang_$$top.log 2>&1 || { cat $(BUILD)/lint/slang_$$top.log; exit 1; }; \
 	done
 	@echo "pnr-check: hf_pmc_pnr_top and $(words $(PNR_TOPS)) layout tops clean"

@@ -12,8 +12,10 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(PNR_TOP)
 export DESIGN_NICKNAME = $(PNR_TOP)
 
+# Take the top's wrapper where it has one. A top that another top places as
+# a macro is its unit itself, because the macro is matched by module name.
 export VERILOG_FILES = $(addprefix $(HF_ROOT)/,$(shell cat $(HF_ROOT)/rtl/hf_pmc.f)) \
-  $(HF_ROOT)/syn/pnr/hf_pnr_pkg.sv $(HF_ROOT)/syn/pnr/tops/$(PNR_TOP).sv
+  $(HF_ROOT)/syn/pnr/hf_pnr_pkg.sv $(wildcard $(HF_ROOT)/syn/pnr/tops/$(PNR_TOP).sv)
 export SDC_FILE = $(HF_ROOT)/syn/pnr/constraint.sdc
 
 # Read with slang, keep repeated modules as one, and leave ABC to the mapping
@@ -28,28 +30,66 @@ export ABC_AREA = 1
 # Skip full-adder cell mapping so adders keep the Kogge-Stone map of synthesis
 export ADDER_MAP_FILE =
 
+# Layout tops that this top places as hard macros, and the tops that place it
+comma := ,
+PNR_MACRO_TOPS := $(subst $(comma), ,$(word 7,$(PNR_TOP_ROW)))
+PNR_MACRO_USERS := $(shell awk '!/^\#/ && NF >= 7 && index("," $$7 ",", ",$(PNR_TOP),") { print $$1 }' \
+  $(HF_ROOT)/syn/pnr/tops.txt)
+
+# Abstracts of the macro tops, written by their own layout runs
+HF_PNR_BUILD ?= $(HF_ROOT)/build/pnr
+PNR_MACRO_DIRS := $(foreach top,$(PNR_MACRO_TOPS),$(HF_PNR_BUILD)/$(top)/results/asap7/$(top)/base)
+PNR_MACRO_LEFS := $(foreach top,$(PNR_MACRO_TOPS),$(HF_PNR_BUILD)/$(top)/results/asap7/$(top)/base/$(top).lef)
+PNR_MACRO_WC_LIBS := $(patsubst %.lef,%_WC.lib,$(PNR_MACRO_LEFS))
+PNR_MACRO_BC_LIBS := $(patsubst %.lef,%_BC.lib,$(PNR_MACRO_LEFS))
+PNR_MACRO_MISSING := $(filter-out $(wildcard $(PNR_MACRO_LEFS) $(PNR_MACRO_WC_LIBS) $(PNR_MACRO_BC_LIBS)), \
+  $(PNR_MACRO_LEFS) $(PNR_MACRO_WC_LIBS) $(PNR_MACRO_BC_LIBS))
+ifneq ($(PNR_MACRO_MISSING),)
+  $(error $(PNR_TOP) places $(PNR_MACRO_TOPS) as a macro, and its abstract is missing: \
+    $(PNR_MACRO_MISSING). Run make pnr PNR_TOP=$(PNR_MACRO_TOPS) first)
+endif
+
 # RAM macros behind the project's RAM wrappers
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
-  $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
-  $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
-  $(PLATFORM_DIR)/lef/fakeram7_128x64.lef \
-  $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
-  $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
-  $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
-export ADDITIONAL_LIBS = $(LIB_DIR)/fakeram7_256x256.lib \
+HF_RAM_LIBS = $(LIB_DIR)/fakeram7_256x256.lib \
   $(LIB_DIR)/fakeram7_64x256.lib \
   $(LIB_DIR)/fakeram7_256x32.lib \
   $(LIB_DIR)/fakeram7_128x64.lib \
   $(LIB_DIR)/fakeram7_2048x39.lib \
   $(LIB_DIR)/fakeregfile_128x64.lib \
   $(LIB_DIR)/fakeregfile_64x64.lib
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+  $(PLATFORM_DIR)/lef/fakeram7_64x256.lef \
+  $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
+  $(PLATFORM_DIR)/lef/fakeram7_128x64.lef \
+  $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+  $(PNR_MACRO_LEFS)
 export GDS_ALLOW_EMPTY = fake.*
+export ADDITIONAL_GDS = $(wildcard $(addsuffix /6_final.gds,$(PNR_MACRO_DIRS)))
 
-# Slow and fast corners, the macros have one Liberty view for both
+# Synthesis reads the macros' slow views, which also leave their modules as
+# black boxes
+export ADDITIONAL_LIBS = $(HF_RAM_LIBS) $(PNR_MACRO_WC_LIBS)
+
+# Slow and fast corners. The RAM macros have one Liberty view for both, and
+# a macro top has one view per corner from its own layout.
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(HF_RAM_LIBS) $(PNR_MACRO_WC_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(HF_RAM_LIBS) $(PNR_MACRO_BC_LIBS)
+
+# Power a macro top with a ring and M5 pins and keep its routing below M6,
+# where the top that places it runs its M6 straps over the macro and joins
+# them to those pins
+ifneq ($(PNR_MACRO_USERS),)
+  export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+  export MAX_ROUTING_LAYER = M5
+endif
+ifneq ($(PNR_MACRO_TOPS),)
+  export PNR_MACRO_TOPS
+  export PDN_TCL = $(HF_ROOT)/syn/pnr/pdn_macro_tops.tcl
+endif
 
 # Floorplan and placement
 # A unit with many ports and little logic gets a low utilization, because
