@@ -39,6 +39,40 @@ opcode, mask and tag, marks the tag busy with the tag's current generation
 and pushes the request into the 16-entry ingress FIFO. Its output is an
 ``hf_pipe_t`` with the tag, generation, address, mask, poison and data.
 
+The tag table is a module of its own, ``hf_host_tags``, inside the host port.
+It holds for each of the 256 tags the busy, pending, bound and write flags,
+the generation, the bound tracker entry and the flag of a timed-out tag that
+waits for its response, and it picks the lowest waiting tag for the timeout
+output. It takes no parameters, because the tag count and the generation and
+entry widths are package constants, so one layout of it serves every build.
+Each lookup has its tag input and its result outputs, and the update that
+follows it names the same tag. Every lookup is combinational and every
+update takes effect at the next edge, so the port's timing is the same as
+with the table inline.
+
+================ ==================== ================================================ ==================
+Lookup           Tag                  Result                                           Update
+================ ==================== ================================================ ==================
+``req``          request              busy, generation                                 ``accept_i``: busy,
+                                                                                       write flag
+``chk``          firewall stale check busy and not pending, generation
+``bind``         bind                 busy, not pending and same generation            bound to the entry
+``err``          error response       busy, not pending, unbound and same generation,  ``err_push_i``:
+                                      write flag                                       pending
+``sw``           switch response      busy, not pending, bound, same generation and    ``sw_deliver_i``:
+                                      entry                                            free
+``sweep``        swept tag            busy and not pending                             ``timeout_push_i``:
+                                                                                       timed out
+``timeout_pick`` lowest waiting tag   valid, tag, write flag                           ``timeout_load_i``:
+                                                                                       no longer waiting
+================ ==================== ================================================ ==================
+
+A timed-out tag is pending and waiting, unbound, and its generation steps. A
+tag is freed when its local response is sent or dropped (``local_pop_i`` and
+``timeout_pop_i`` with the tag of the queue head), and ``clear_i``, the start
+of a port reset, frees every tag, empties the wait set and steps every
+generation.
+
 The address decoder takes one stage. It compares the eight windows in
 parallel, lets the lowest-numbered hit win and fills ``dec_err``, ``subch``
 and ``line``.

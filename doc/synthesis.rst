@@ -76,8 +76,8 @@ their own.
 ================= ========= ==================================================================================
 Unit              Instances Contains
 ================= ========= ==================================================================================
-``hf_host``       8         ``hf_host_port`` (with ``hf_ingress_fifo`` and ``hf_host_contain``),
-                            ``hf_addr_decode``, ``hf_firewall``
+``hf_host``       8         ``hf_host_port`` (with ``hf_ingress_fifo``, ``hf_host_contain`` and
+                            ``hf_host_tags``), ``hf_addr_decode``, ``hf_firewall``
 ``hf_subch``      8         ``hf_sched`` (with ``hf_ecc_enc``), ``hf_rdbuf`` (with ``hf_ecc_check`` and
                             ``hf_corrector``), ``hf_rmw``
 ``hf_bg_arb``     8
@@ -103,7 +103,9 @@ changes no other unit. Cells include the RAM macros, the area is the Liberty are
 macros before placement, and slack is the WC setup slack after buffering.
 Every unit meets the 2,353 ps clock after buffering. The last row is the
 two-host, two-subchannel build that the gate-level checks run, synthesized
-whole with its hierarchy kept.
+whole with its hierarchy kept. The tag table moved from ``hf_host_port`` into
+``hf_host_tags`` after these runs, with the same logic, and ``make synth`` has
+not been run on the new module.
 
 ===================================== ======= ====== =========== =======================================
 Unit                                  Cells   Macros Area (um^2) Slack (ps)
@@ -237,7 +239,7 @@ top-level tests pass.
   bits per subchannel). A 16-bit signature, which the architecture allows
   (false matches stay below 1% at full load), halves them. A false match only
   parks a command until the context frees.
-* Tag table (``rtl/host/hf_host_port.sv``), proposed. ``tag_gen_q`` (256 x 5
+* Tag table (``rtl/host/hf_host_tags.sv``), proposed. ``tag_gen_q`` (256 x 5
   bits) is read at five places per cycle and the busy, pending and bound bits
   at up to six, so they stay in flops, because a RAM read adds a cycle on the
   request and response paths and the unloaded read latency is 17 of its 20
@@ -320,13 +322,15 @@ the machine's 24 GB a fifth of the way through its first pass, so the build
 is laid out unit by unit. Each unit is its own layout top, a wrapper
 in ``syn/pnr/tops`` that instantiates the unit with ``HF_PNR_CFG``, the same
 parameters that ``hf_pmc_pnr_top`` gives it and its own ports as the top's
-ports. A unit over about 40,000 cells is laid out by its submodules instead.
-The list is ``syn/pnr/tops.txt``, with the core utilization of each top.
+ports. A unit over about 40,000 cells is laid out by its submodules instead,
+or, like the host port, places its largest submodule as a hard macro. The
+list is ``syn/pnr/tops.txt``, with the core utilization of each top.
 
 ======================== ====================================================== ================== ====================
 Layout top               Unit                                                   Part of            Cells (estimate)
 ======================== ====================================================== ================== ====================
-``hf_pnr_host_port``     ``hf_host_port`` with its FIFO, containment and stamps host slice         94,872
+``hf_host_tags``         ``hf_host_tags``, the tag table, with no wrapper       ``hf_host_port``   41,708
+``hf_pnr_host_port``     ``hf_host_port`` with the tag table as a macro         host slice         49,730
 ``hf_pnr_ingress_fifo``  ``hf_ingress_fifo`` with the host port's record width  ``hf_host_port``   3,319
 ``hf_pnr_host_contain``  ``hf_host_contain``                                    ``hf_host_port``   89
 ``hf_pnr_host_stamp``    ``hf_ram_1r1w`` with the 256 tag stamps, in flops      ``hf_host_port``   12,904
@@ -361,8 +365,8 @@ The estimates come from the flow's synthesis of the whole reduced build for
 the shared units (the error manager less its poison list in flops), from
 ``make synth`` at full size for the host slice's units, the ECC networks, the
 merge and the background arbiter, from the flow's synthesis of the wrapper
-(``make pnr PNR_TARGET=synth``) for ``hf_pnr_host_port``,
-``hf_pnr_sched_issue``, ``hf_pnr_rdbuf_slots`` and ``hf_pnr_corr_lines``, and from a generic Yosys mapping of the wrapper for the
+(``make pnr PNR_TARGET=synth``) for ``hf_host_tags``, ``hf_pnr_host_port``
+(with the tag table as one macro cell), ``hf_pnr_sched_issue``, ``hf_pnr_rdbuf_slots`` and ``hf_pnr_corr_lines``, and from a generic Yosys mapping of the wrapper for the
 other submodules. The generic mapping synthesizes the macro models into
 flops, so it overstates ``hf_rdbuf_wrec``.
 
@@ -389,13 +393,26 @@ Module                    Generic cells  Contents
 
 That is about 8,200 generic cells in the two-host, two-subchannel build.
 
-``hf_host_port`` cannot be split along its submodules as it stands. Its bulk
-is its own tag table, which is not a submodule, so only its ingress FIFO, its
-containment state and its tag stamps have tops of their own, and the port's
-own logic is about 34,000 generic cells of its 58,000. It is listed whole and
-was run twice, and both runs ran out of memory in detailed routing (see
-Layout results). Laying it out needs the tag table in a module of its own or
-a machine with more than 24 GB.
+The host port places its tag table, ``hf_host_tags``, as a hard macro. The
+tag table is laid out first as a top of its own, and because the flow matches
+a macro by module name, that top is the module itself with no wrapper. The
+module has no parameters, so its layout fits the instance in every build.
+After ``finish`` its run writes the abstract with the flow's
+``generate_abstract`` step: a LEF view (``hf_host_tags.lef``) and one Liberty
+timing model per corner (``hf_host_tags_WC.lib`` and ``hf_host_tags_BC.lib``)
+in ``build/pnr/hf_host_tags/results/asap7/hf_host_tags/base``. The seventh
+column of ``hf_pnr_host_port`` in ``syn/pnr/tops.txt`` names the macro top,
+and ``syn/pnr/config.mk`` then adds the LEF to ``ADDITIONAL_LEFS``, the slow
+model to ``ADDITIONAL_LIBS`` (so that synthesis keeps ``hf_host_tags`` as a
+black box), each model to its corner's Liberty files and the macro's
+``6_final.gds`` to ``ADDITIONAL_GDS``. A macro top has a power ring and M5
+pins (the platform's ``BLOCK_grid_strategy.tcl``) and routes no higher than
+M5. The top that places it uses ``syn/pnr/pdn_macro_tops.tcl``, the
+platform's grid with a macro grid that joins the macro's M5 pins to the M6
+straps above it. The two earlier host port runs, with the tag table inline,
+ran out of memory in detailed routing (see Layout results) on 94,872 cells.
+The flow's synthesis gives 41,708 cells for the tag table and 49,730 for the
+rest of the port, and neither top has been laid out yet.
 
 A top with many ports and little logic gets a low utilization, because its die
 must be wide enough for every port on its edge. On M4 and M5 the pin placer
@@ -424,6 +441,16 @@ background on a clean copy of the repository and keep other builds small
 meanwhile. To run two tops at a time you start two ``make pnr``, each with its
 own ``PNR_TOPS``.
 
+The host port needs the abstract of its tag table, so you run the two in this
+order::
+
+    make pnr PNR_TOP=hf_host_tags
+    make pnr PNR_TOP=hf_pnr_host_port
+
+The first runs to ``finish`` and then ``generate_abstract``. The second stops
+at once with a message naming the missing files if the abstract is not there.
+A run of ``hf_host_tags`` to an earlier step writes no abstract.
+
 ================= ============================================================================================
 Setting           Value
 ================= ============================================================================================
@@ -434,7 +461,8 @@ Output delay      470.6 ps max, 117.65 ps min, on every output, from the clock a
 Corners           WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C)
 Synthesis         slang front end, ``-noabc`` for Yosys's own ``synth``, then the flow's ABC mapping with its
                   area script, hierarchical, no full-adder map
-Macros            fakeram7 and fakeregfile LEF and Liberty views from the platform
+Macros            fakeram7 and fakeregfile LEF and Liberty views from the platform, and the abstract of a
+                  macro top from its own run
 Macro halo        2 um by 2 um
 Utilization       per top, from ``syn/pnr/tops.txt``
 Placement density 0.55

@@ -134,7 +134,7 @@ Python packages galois and reedsolo.
 | Sparing rate, 256 lines with 40-cycle sequences / 1,024 lines of a rank with a dead device and 80-cycle reads | one line every 4 cycles (0.25 lines a cycle) | 0.181 / 0.054 lines a cycle, limited by the 8 lines in flight (known issue) | `make test-sparing` / `make test-top` (spare_rate) |
 | Line and branch coverage of `rtl/` from the top-level tests | at least 90% each, every cover point hit | default 98.3% / 98.0%, minimal 97.8% / 93.9%; 156 of 163 cover points hit, 4 listed as known misses, 3 replaced by assertions that their queues never fill | `make coverage` |
 | Formal proofs (order, layout, tracker, ownership, progress, tags, reset) | every property proved | 7 of 7 proved; `make formal-layout` alone in about 13 s | `make formal-NAME` each, `make -j2 formal` |
-| Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC | every top routed, no DRC, no negative slack | 20 of 30 layout tops pass with the present SDC and RTL; `hf_pnr_host_port`, `hf_pnr_sched_check` (out of memory in detailed routing) and `hf_pnr_tracker` (clock tree synthesis) missed in two attempts each, 3 tops failed in one attempt, and 4 have no layout of the present RTL | `make pnr`, `make pnr-report` |
+| Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC | every top routed, no DRC, no negative slack | 20 of 30 layout tops pass with the present SDC and RTL; `hf_pnr_host_port`, `hf_pnr_sched_check` (out of memory in detailed routing) and `hf_pnr_tracker` (clock tree synthesis) missed in two attempts each, 3 tops failed in one attempt, and 4 have no layout of the present RTL; `hf_host_tags`, added since, has none | `make pnr`, `make pnr-report` |
 | Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | every one of the 25 units has positive slack, the tightest `hf_host_port` at +535 ps; `hf_subch` with its corrector 269,712 cells, tracker 212,675 cells, the two-host, two-subchannel build 768,241 cells (see `doc/synthesis.rst`) | `make synth` |
 
 ## Layout
@@ -142,10 +142,11 @@ Python packages galois and reedsolo.
 `make pnr` runs at two host ports and two subchannels. That build maps to 1,093,363 cells in the layout flow's own synthesis (measured
 before the last RAM wrapper change), about 18 times what one layout run holds
 on these machines (24 GB, whose detailed routing ran out of memory on the 94,872-cell host port). So `make pnr` lays it
-out unit by unit, from one `config.mk` and one SDC (`syn/pnr`), with the 30
+out unit by unit, from one `config.mk` and one SDC (`syn/pnr`), with the 31
 layout tops of `syn/pnr/tops.txt`. The scheduler, the corrector and the return
-buffer are laid out by their submodules, and the host port is listed whole
-beside tops of its three submodules that can stand alone. The port budgets of
+buffer are laid out by their submodules. The host port places its tag table
+(`hf_host_tags`, laid out first as a top of its own) as a hard macro, and its
+other three submodules have tops of their own. The port budgets of
 the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 (Layout) gives the tops, the settings and the results.
 
@@ -172,7 +173,7 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 | Sparing rate | The engine keeps at most `SpareInFlight` (8) lines in flight, one window bit each, so it reaches 0.181 lines a cycle in the unit testbench and 0.054 at the top level, where a line takes about 139 cycles from read to OKAY, against one line every 4 cycles. The top level would need about 38 lines in flight and as many reserved write contexts (`doc/microarchitecture.rst`, Sparing engine). |
 | Background slot | The scheduler of a subchannel holds one background request at a time, so a scrub parked on a hot line delays the sparing requests behind it until that line drains. A scrub of a line that sparing still holds locked ends at once without a write-back. |
 | Size | The full-size sum of the slices and shared units is 3,074,065 cells (`make synth`) against the plan's 0.8 M, 2.2 M of it in the eight subchannel slices, with one corrector at 67,387 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers and the proposed reductions, two of which are applied. |
-| Layout | Of the 30 layout tops, 20 pass sign-off with the present SDC and RTL. Three missed in two attempts each, and those misses stand. `hf_pnr_host_port` (94,872 cells) ran out of memory in detailed routing at 24.3 GB both times, the second time alone on the machine, so it needs its tag table in a module of its own. `hf_pnr_sched_check` was killed in detailed routing at 11.8 and 16.5 GB beside a 7.8 GB gate-level build, on a die widened to 4% utilization for its 6,950 ports. `hf_pnr_tracker` failed clock tree synthesis (RSZ-0060, then DPL-0036 with no room for hold buffers beside a write buffer macro). `hf_pnr_rdbuf_slots` ended global routing congested at 30% utilization (now 20%, not run), and `hf_pnr_corr_chien` was killed for lack of memory in detailed routing on the shared machine; its second run was stopped in detailed routing when the session ended. `hf_pnr_ecc_enc` and `hf_pnr_ecc_check` pass on their second runs. `hf_pnr_sched_issue` (66,282 cells) was killed in pin access when other jobs ran the machine out of memory. `hf_pnr_sched_arb` passed before the last change to its RTL, and `hf_pnr_sched_ctx`, `hf_pnr_err_mgr` and `hf_pnr_regs` have run to their floorplans only. The own logic of the split parents (about 8,200 generic cells) lies in no top, and the macros have one Liberty view for both corners (`doc/synthesis.rst`, Layout results). |
+| Layout | Of the 30 layout tops, 20 pass sign-off with the present SDC and RTL. Three missed in two attempts each, and those misses stand. `hf_pnr_host_port` (94,872 cells) ran out of memory in detailed routing at 24.3 GB both times, the second time alone on the machine, with its tag table inline. The tag table is now the top `hf_host_tags` (41,708 cells in the flow's synthesis), which the host port (49,730 cells without it) places as a hard macro, and neither has been laid out. `hf_pnr_sched_check` was killed in detailed routing at 11.8 and 16.5 GB beside a 7.8 GB gate-level build, on a die widened to 4% utilization for its 6,950 ports. `hf_pnr_tracker` failed clock tree synthesis (RSZ-0060, then DPL-0036 with no room for hold buffers beside a write buffer macro). `hf_pnr_rdbuf_slots` ended global routing congested at 30% utilization (now 20%, not run), and `hf_pnr_corr_chien` was killed for lack of memory in detailed routing on the shared machine; its second run was stopped in detailed routing when the session ended. `hf_pnr_ecc_enc` and `hf_pnr_ecc_check` pass on their second runs. `hf_pnr_sched_issue` (66,282 cells) was killed in pin access when other jobs ran the machine out of memory. `hf_pnr_sched_arb` passed before the last change to its RTL, and `hf_pnr_sched_ctx`, `hf_pnr_err_mgr` and `hf_pnr_regs` have run to their floorplans only. The own logic of the split parents (about 8,200 generic cells) lies in no top, and the macros have one Liberty view for both corners (`doc/synthesis.rst`, Layout results). |
 | Gate-level checks | `make gate-xreset` and `make gate-test` pass on the 768,241-cell netlist of the two-host, two-subchannel build. `make gate-test` runs the 51 tests marked `gate` against the reference model: 50 pass with the same check counts as on the RTL, and `throughput` fails at 0.764 with the build's 128-entry tracker, as on the RTL, where `make test-top-pnr` passes 52 of its 53 tests. The netlist's cells are written as their Liberty logic first (`scripts/gate_expand.py`), and Yosys proves that form equal to the cell models on one module only, the fast check of subchannel 0 (`doc/synthesis.rst`, Gate-level checks). |
 | Timing | Unit slacks are measured after buffering without placement or wires, so wire delay is left to the layout tops. |
 | Error manager input queues | A record storm beyond one device update per cycle overflows the per-source input queues (four records per subchannel), and the lost events are counted in the overflow record but their counts and poison entries are lost. An uncorrectable line is one update, so only corrected lines that touch several devices can cause such a storm from one subchannel. |
