@@ -1712,6 +1712,53 @@ left the layout proof unproved, and a bounded run without the helper
 assertions found the trace of the first three (the fourth only at 2 lines in
 flight).
 
+Tag table split
+~~~~~~~~~~~~~~~
+
+The host port's 256-entry tag table was moved out of ``hf_host_port`` into
+``hf_host_tags``, which the port instantiates as ``u_tags``. An eqy proof shows
+that the move changed no behaviour, latency or port of ``hf_host_port``. It
+compares the port of commit 1238a81, the last one before the split, with the
+port of the tree under test, at the default configuration and at the layout
+build's configuration (``HF_PNR_CFG``). You run both proofs with ``make
+eqv-host-tags``, which is not part of CI. The target unpacks the earlier RTL
+with ``git archive`` into ``build/eqv/host_tags``, proves this tree against it
+unless ``EQV_HOST_TAGS_GATE`` names another, and prints one verdict per proof.
+A proof that runs past ``EQV_TIMEOUT`` (1,800 s) fails.
+
+Both designs are read with ``-DSYNTHESIS`` and flattened. Every net of the
+earlier port is matched to the net of the same name in the new one or, where
+there is none, to that name under ``u_tags``. Every flop, the two memories
+held in flops (the timeout stamps and the local response queue) and the ten
+RAM macros of the ingress queue, which stay black boxes, thus have exactly one
+partner. eqy then proves the logic between these matched points equal with
+its sat strategy at depth 5. The flops' reset values are part of that logic,
+so both ports leave a reset with ``rst_ni`` in the same state and give the
+same outputs in every later cycle. The memories and macros are not reset, and
+the proof takes their contents to be equal in both designs.
+
+============== ========== ========== ======== =============
+Configuration  Partitions Result     Wall (s) Processor (s)
+============== ========== ========== ======== =============
+Default        142        equivalent 100      192
+Layout build   142        equivalent 91       173
+============== ========== ========== ======== =============
+
+The times are for two eqy jobs on the eight-core machine at a load average
+of 3 to 4. No eqy process took more than 0.9 GB.
+
+To show that the flow finds a difference, the proof was run on two copies
+with one assignment changed from 0 to 1. A bound flag set on acceptance in
+the earlier port failed in the partition ``tag_bound_q``, and a timeout wait
+flag in ``hf_host_tags`` failed in ``timeout_wait_q``. A bounded run of a
+miter of the first pair from reset (yosys-smtbmc) found the first differing
+output in the fifth cycle after reset.
+
+Not proved: the minimal build's configuration, the RAM macros' models, and
+the concurrent assertions, which ``-DSYNTHESIS`` leaves out. The proof covers
+``hf_host_port`` as a whole only. It says nothing about ``hf_host_tags`` used
+on its own, whose ports are new.
+
 Continuous integration
 ----------------------
 

@@ -11,19 +11,22 @@ EQV_TIMEOUT ?= 1800
 EQV_HOST_TAGS_GOLD := 1238a81
 EQV_HOST_TAGS_PROOFS := host_tags_split host_tags_split_pnr
 
+# Tree under test, this one unless set
+EQV_HOST_TAGS_GATE ?= $(CURDIR)
+
 .PHONY: eqv-host-tags
 
 eqv-host-tags:
 	@rm -rf $(EQV_DIR)/host_tags
 	@mkdir -p $(EQV_DIR)/host_tags/before
-	@echo "eqv: unpacking the host port of commit $(EQV_HOST_TAGS_GOLD) as gold"
+	@echo "eqv: unpacking the host port of commit $(EQV_HOST_TAGS_GOLD) as gold, gate $(EQV_HOST_TAGS_GATE)"
 	@git archive $(EQV_HOST_TAGS_GOLD) rtl syn | tar -x -C $(EQV_DIR)/host_tags/before
 	@status=0; \
 	for proof in $(EQV_HOST_TAGS_PROOFS); do \
 	  folder=$(EQV_DIR)/host_tags/$$proof; \
 	  mkdir -p $$folder; \
 	  ln -s ../before $$folder/gold; \
-	  ln -s $(CURDIR) $$folder/gate; \
+	  ln -s $(abspath $(EQV_HOST_TAGS_GATE)) $$folder/gate; \
 	  echo "eqv: $$proof running, limit $(EQV_TIMEOUT) s"; \
 	  start=$$(date +%s); \
 	  (cd $$folder && timeout $(EQV_TIMEOUT) $(EQY) -f -j $(EQV_JOBS) -d run \

@@ -5,8 +5,15 @@
 # earlier tree as gold and this tree as gate.
 # Flatten both sides. The table's flops then carry the u_tags prefix in the
 # gate only, so every gold net is matched to the gate net of the same name or,
-# where there is none, to that name under u_tags.
+# where there is none, to that name under u_tags. The same-name rule is final
+# because eqy refuses a gold net with two gate matches.
 # Keep the RAM macros as black boxes, so their ports must match exactly.
+
+# Leave out eqy's buffers on named nets. With them, a gate net that the split
+# only renames (the error tag that u_tags reads from the local queue's input)
+# ends a buffer chain, and eqy then finds two gate matches for one gold bit.
+[options]
+insbuf off
 
 [gold]
 read_slang -DSYNTHESIS --top hf_host_port --blackboxed-module fakeregfile_128x64 --blackboxed-module fakeregfile_64x64 gold/rtl/pkg/hf_pkg.sv gold/rtl/prim/hf_ffs.sv gold/rtl/prim/hf_fifo.sv gold/rtl/prim/hf_ram_1r1w.sv gold/rtl/prim/macros/fakeregfile_128x64.sv gold/rtl/prim/macros/fakeregfile_64x64.sv gold/rtl/host/hf_ingress_fifo.sv gold/rtl/host/hf_host_contain.sv gold/rtl/host/hf_host_port.sv
@@ -17,6 +24,7 @@ read_slang -DSYNTHESIS --top hf_host_port --blackboxed-module fakeregfile_128x64
 prep -flatten -top hf_host_port
 
 [match hf_host_port]
+final-gold-match *
 gold-match * u_tags.\1
 
 [strategy sat]
