@@ -478,9 +478,10 @@ Synthesis         slang front end, ``-noabc`` for Yosys's own ``synth``, then th
                   area script, hierarchical, no full-adder map
 Macros            fakeram7 and fakeregfile LEF and Liberty views from the platform, and the abstract of a
                   macro top from its own run
-Macro halo        2 um by 2 um
+Macro halo        2 um by 2 um, or the halo of the top's row in ``syn/pnr/tops.txt`` (10 um for the
+                  tracker) as the spacing between macros, with a 2 um placement blockage around each
 Utilization       per top, from ``syn/pnr/tops.txt``
-Placement density 0.55
+Placement density 0.55, or the density of the top's row (0.40 for the tracker)
 Hold margin       20 ps, in the repairs after clock tree synthesis and global routing
 Buffer budget     the resizer may add buffers up to the top's own cell count (``syn/pnr/hold_repair.tcl``)
 ================= ============================================================================================
@@ -543,7 +544,8 @@ machine shared with CI runs and synthesis. ``hf_pnr_ingress_fifo``,
 ``hf_pnr_rmw``, ``hf_pnr_corr_lines``, ``hf_pnr_rdbuf_release`` and
 ``hf_pnr_rsp_switch`` ran on an earlier tree whose RTL, package types and
 wrappers of these units are the same as today's, and the others on the present
-RTL. The cells include the buffers that the flow adds to repair setup and
+RTL. ``hf_pnr_sched_select`` took 20 minutes on two threads, against 2 hours
+18 minutes for its arbiter alone on a die sized for the arbiter's ports. The cells include the buffers that the flow adds to repair setup and
 hold.
 
 ======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
@@ -569,6 +571,7 @@ Top                      Cells  Macros Area    Util. Setup WC Hold WC Setup BC H
 ``hf_pnr_ecc_enc``       37,827 0      4,929.2 36.1  +1020.6  +55.2   +1467.1  +25.1   0   0        pass
 ``hf_pnr_ecc_check``     44,774 0      5,605.7 36.3  +350.4   +60.0   +1169.1  +27.4   0   0        pass
 ``hf_pnr_bg_arb``        246    0      21.2    6.4   +1000.9  +104.5  +1232.7  +54.4   0   0        pass
+``hf_pnr_sched_select``  3,914  0      550.8   12.4  +848.8   +74.9   +1153.9  +37.1   0   0        pass
 ======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
 
 ``hf_pnr_firewall`` failed BC hold by 6.9 ps in its first run, before the
@@ -590,12 +593,20 @@ These tops failed and have no result:
   the first run until the kernel killed it and beside the first minutes of
   the second, and at both stops the router alone held 24.3 GB. Both attempts
   are spent, and the miss stands.
-* ``hf_pnr_tracker`` stopped in clock tree synthesis twice. The first run
-  ended with RSZ-0060 before the buffer budget was raised. The second ended
-  with DPL-0036, because detailed placement found no room for seven hold
-  buffers beside the pins of a write buffer macro (``u_wbuf``, bank 1). Both
-  attempts are spent, and the miss stands. A lower utilization or a wider
-  macro halo is the next step.
+* ``hf_pnr_tracker`` missed in three runs. The first two stopped in clock
+  tree synthesis, with RSZ-0060 before the buffer budget was raised and then
+  with DPL-0036, because detailed placement found no room for hold buffers
+  beside the pins of a write buffer macro. The third run spaced its 18 macros
+  by a 10 um halo with a 2 um placement blockage, at 20% utilization (a core
+  of 43,234 um^2) and a placement density of 0.40. Clock tree synthesis then
+  passed with 3,271 hold buffers, and after global routing the top had
+  9,621 um^2 of cells at 22%, a worst WC setup slack of +426.9 ps and no hold
+  violation. Its detailed routing grew steadily by about 6.5 GB a tenth of the
+  first pass (8.0 GB at 10% and 14.6 GB at 20% on four threads, 7.6 GB at 10%
+  on two), and the kernel killed it at 18.2 GB and, resumed after global
+  routing, at 14.2 GB, both times with other builds holding the rest of the
+  24 GB. At that rate the pass needs far more than the machine has, so the
+  miss stands with the global routing figures as its best.
 * ``hf_pnr_rdbuf_slots`` (39,623 cells after synthesis, 30% utilization)
   ended global routing congested (GRT-0116). Its utilization in
   ``syn/pnr/tops.txt`` is now 20%, which has not been run.
@@ -621,25 +632,15 @@ The other tops have no layout of the present RTL with the present SDC:
   density of about 18 places a micron on M4 to M7, their port counts (4,282
   and 4,890) fit the edges of these floorplans, but pin placement itself has
   not run.
-* ``hf_pnr_sched_select`` and ``hf_pnr_sched_track`` have run to placement
-  only (``make pnr PNR_TARGET=place``), with the results below.
-
-======================== ========= ====== ======= ===== ===== ====== ====== ======== =====
-Top                      Port bits Cells  Area    Util. Die   Pin    Placed Setup WC Time
-                                          (um^2)  (%)   (um)  places cells  (ps)     (min)
-======================== ========= ====== ======= ===== ===== ====== ====== ======== =====
-``hf_pnr_sched_select``  4,054     3,925  536.4   12    68.9  4,896  3,892  +851.2   6
-``hf_pnr_sched_track``   4,207     54,685 7,523.3 30    159.9 6,596  52,972 +42.0    13
-======================== ========= ====== ======= ===== ===== ====== ====== ======== =====
-
-Cells and area are those of the flow's synthesis, the die is its side, the
-placed cells leave out tap and end cells, and the time is that of the
-placement steps on two threads. Both tops placed their pins and cells with
-no error and no routing overflow in global placement. The worst path of
-``hf_pnr_sched_track`` runs from ``b_desc_i`` through the check's write
-allocation into the write counters of the context tables. The separate tops
-cut it at their ports, so its margin of 42 ps before clock tree synthesis is
-the one to watch in the full run.
+* ``hf_host_tags`` and ``hf_pnr_sched_track`` have run to global routing
+  only (``make pnr PNR_TARGET=grt``, 20 and 36 minutes on two threads, each
+  under 1.8 GB). ``hf_host_tags`` has 5,804 um^2 of cells at 26%, a worst WC
+  setup slack of +91.6 ps and no hold violation. ``hf_pnr_sched_track`` has
+  7,805 um^2 at 31%, +8.7 ps and no hold violation. Its worst path runs from
+  ``b_desc_i`` through the check's write allocation into the write counters
+  of the context tables, which the separate tops cut at their ports. Neither
+  has been routed, so neither has a result, and ``hf_pnr_host_port`` cannot
+  run until the tag table's layout has written its abstract.
 
 The scheduler's queues, arbiter, line-order check and context tables had a
 top each before. The check and the context tables then needed dies sized for
