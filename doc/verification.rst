@@ -1361,8 +1361,8 @@ Figure                             Goal Measured
 ================================== ==== ======================================================================
 Line points of ``rtl/``, default   90%  98.3%
 Branch points of ``rtl/``, default 90%  98.0%
-Line points of ``rtl/``, minimal   90%  97.8%
-Branch points of ``rtl/``, minimal 90%  93.9%
+Line points of ``rtl/``, minimal   90%  97.9%
+Branch points of ``rtl/``, minimal 90%  94.0%
 Cover points, both builds          all  156 of 163, 4 known misses, 3 excluded
 ================================== ==== ======================================================================
 

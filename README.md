@@ -135,7 +135,7 @@ Python packages galois and reedsolo.
 | Other hosts' responses per cycle in the same window, with the reset against without it | at most 10% lower | 5.0%, 1.1% and 1.9% higher | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
 | Port reset while 200 of the port's reads wait behind the corrector | at most 2,048 cycles | 329 cycles | `make test-top` (prst_corrector) |
 | Sparing rate, 256 lines with 40-cycle sequences / 1,024 lines of a rank with a dead device and 80-cycle reads | one line every 4 cycles (0.25 lines a cycle) | 0.181 / 0.054 lines a cycle, limited by the 8 lines in flight (known issue) | `make test-sparing` / `make test-top` (spare_rate) |
-| Line and branch coverage of `rtl/` from the top-level tests | at least 90% each, every cover point hit | default 98.3% / 98.0%, minimal 97.8% / 93.9%; 156 of 163 cover points hit, 4 listed as known misses, 3 replaced by assertions that their queues never fill | `make coverage` |
+| Line and branch coverage of `rtl/` from the top-level tests | at least 90% each, every cover point hit | default 98.3% / 98.0%, minimal 97.9% / 94.0%; 156 of 163 cover points hit, 4 listed as known misses, 3 replaced by assertions that their queues never fill | `make coverage` |
 | Formal proofs (order, layout, tracker, ownership, progress, tags, reset) | every property proved | 7 of 7 proved; `make formal-layout` alone in about 13 s | `make formal-NAME` each, `make -j2 formal` |
 | Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC | every top routed, no DRC, no negative slack | 20 of 29 layout tops pass with the present SDC and RTL; `hf_pnr_tracker` missed in three runs (clock tree synthesis twice, then memory in detailed routing), 3 tops failed in one attempt, and 5 have no layout of the present RTL | `make pnr`, `make pnr-report` |
 | Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | every one of the 25 units has positive slack, the tightest `hf_host_port` at +535 ps; `hf_subch` with its corrector 269,712 cells, tracker 212,675 cells, the two-host, two-subchannel build 768,241 cells (see `doc/synthesis.rst`) | `make synth` |
