@@ -499,10 +499,11 @@ testbench spends about 150 processor seconds in Verilator with its
 optimizations and about 11 without), and the corrector keeps ``-O2``, because
 its main shard alone runs for 57 seconds there.
 
-The stage ``mutants-ci`` took more than the 3,500 processor seconds aimed at
-in both CI runs of this release, and its length was set by row M071 (see the
-verification guide, CI time). ``make mutants``, which also runs the baselines,
-was not timed on this release.
+The stage ``mutants-ci`` took 831 s and 5,450 processor seconds in the
+eight-core CI run of the present tree with an empty object cache, more than the
+3,500 processor seconds aimed at (see the verification guide, CI time). In that
+run M071 took 4 minutes 53 s and M072 4 minutes 45 s. ``make mutants``, which
+also runs the baselines, was not timed on this release.
 
 The table gives the wall time of the sparing rows before and after the
 progress watchdog, each with the rebuild of the sparing testbench, on a

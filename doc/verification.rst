@@ -1877,58 +1877,51 @@ two slots and wait on each other.
 CI time
 ~~~~~~~
 
-``.ci/run`` was timed from a clean clone with an empty home folder, on two
-cores (``taskset -c`` with two processors, so ``nproc`` gives two job slots)
-and on eight, with the object cache warm from an earlier run or empty
-(``HF_CI_CCACHE_DIR`` naming an empty folder, or the cache cleared). Every run
-passed every stage. Layout runs and synthesis shared the machine during the
-two-core runs, and an Icarus build and two layout runs during parts of the
-eight-core run, so the figures are upper bounds for a quiet machine.
-
-On two cores the tree passed in 3,810 s (64 minutes, 7,297 processor
-seconds) with the cache warm from the eight-core run before it, against the
-limit of 100 minutes. On eight cores it passed in 2,601 s (12,238 processor
-seconds) with an empty cache, against the aim of about 30 minutes. A
-two-core run with an empty cache was not timed on this release.
-
+``.ci/run`` of the present tree passed from a clean clone with an empty home
+folder on eight cores in 1,410 s (10,097 processor seconds), with the object
+cache empty (ccache had just been installed), against the aim of about 30
+minutes. No other heavy job ran on the machine meanwhile.
 The table gives wall and processor seconds per stage.
 
-====================== =============== ===============
-Stage                  2 cores, warm   8 cores, cold
-====================== =============== ===============
-``mutants-ci``         2,055 / 3,788   1,745 / 6,238
-``test-top-default``   893 / 1,352     1,132 / 1,843
-``test-top-minimal``   425 / 424       925 / 929
-``test-sparing``       318 / 551       699 / 1,297
-``test-host``          266 / 279       741 / 526
-``elab-default``       131 / 130       110 / 133
-``elab-minimal``       127 / 128       110 / 133
-``formal``             90 / 123        544 / 315
-``test-errmgr``        89 / 62         124 / 92
-``test-regs``          76 / 76         153 / 117
-``test-corr``          70 / 99         110 / 130
-``test-scrub``         46 / 46         44 / 61
-``lint-minimal``       42 / 42         42 / 42
-``lint-default``       42 / 42         52 / 45
-``test-sched``         33 / 33         41 / 47
-``test-subch``         31 / 33         91 / 106
-``test-tracker``       28 / 28         52 / 45
-``coverage``           18 / 17         18 / 18
-``test-retpath``       17 / 17         37 / 48
-``test-ecc``           15 / 11         40 / 29
-``test-rs``            9 / 8           11 / 9
-``test-prim``          9 / 8           48 / 35
-All stages             3,810 / 7,297   2,601 / 12,238
-====================== =============== ===============
+====================== ===============
+Stage                  8 cores, cold
+====================== ===============
+``mutants-ci``         831 / 5,450
+``test-top-default``   589 / 1,424
+``test-top-minimal``   469 / 708
+``test-host``          378 / 431
+``test-sparing``       370 / 748
+``elab-default``       139 / 159
+``elab-minimal``       137 / 157
+``test-regs``          125 / 118
+``test-subch``         122 / 124
+``formal``             114 / 161
+``test-errmgr``        104 / 97
+``test-corr``          85 / 137
+``test-scrub``         60 / 59
+``test-retpath``       57 / 48
+``test-tracker``       52 / 51
+``lint-default``       44 / 43
+``lint-minimal``       42 / 43
+``test-sched``         39 / 43
+``test-prim``          38 / 37
+``test-ecc``           32 / 31
+``coverage``           19 / 19
+``test-rs``            9 / 9
+All stages             1,410 / 10,097
+====================== ===============
 
-The mutant stage set the length of these runs. Row M071 ran for 26 minutes
-alone, because its sparing run ended only at the job limit of 100,000 cycles,
-so no run on eight cores could end before the unit tests and that row had
-passed one after another. The sparing testbench now has a progress watchdog
-(see Scrubber and sparing unit tests), which stops the M071 run 9,601 cycles
-after its pass hangs, at cycle 15,310 of seed 1. That run takes 11 s, and the
-whole row took 389 s on a shared machine, nearly all of it the rebuild of the
-sparing testbench. The CI figures above were measured before this change.
+The mutant stage no longer sets the length of the run by itself. Row M071
+used to run for 26 minutes until the sparing testbench's job limit of 100,000
+cycles. The testbench's progress watchdog (see Scrubber and sparing unit
+tests) now stops that run 9,601 cycles after its pass hangs, at cycle 15,310
+of seed 1, and the whole row, nearly all of it the rebuild of the sparing
+testbench, took 4 minutes 53 s in this run.
+
+The earlier tree, before the watchdog and the tag table module, passed on two
+cores (``taskset -c`` with two processors, so ``nproc`` gives two job slots)
+in 3,810 s (64 minutes, 7,297 processor seconds) with the cache warm from an
+eight-core run, against the limit of 100 minutes. TWO_CORE_PRESENT
 
 Layout build tests
 ------------------
