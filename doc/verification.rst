@@ -1921,7 +1921,11 @@ testbench, took 4 minutes 53 s in this run.
 The earlier tree, before the watchdog and the tag table module, passed on two
 cores (``taskset -c`` with two processors, so ``nproc`` gives two job slots)
 in 3,810 s (64 minutes, 7,297 processor seconds) with the cache warm from an
-eight-core run, against the limit of 100 minutes. TWO_CORE_PRESENT
+eight-core run, against the limit of 100 minutes.
+The present tree was started on two cores the same way, with the cache warm
+from the eight-core run, and every stage but the mutant stage had passed
+1,387 s into the run. The mutant stage was still running when the working
+time ran out, so the present tree has no two-core figure.
 
 Layout build tests
 ------------------
