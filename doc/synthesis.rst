@@ -612,8 +612,8 @@ These tops failed and have no result:
   ``syn/pnr/tops.txt`` is now 20%, which has not been run.
 * ``hf_pnr_corr_chien`` was killed by the kernel for lack of memory in
   detailed routing at 8.8 GB while other builds shared the machine. Its second
-  run passed global routing and was stopped in detailed routing when the
-  working session ended, so it has one attempt left.
+  run passed global routing and was stopped in detailed routing before it
+  finished, so it has one attempt left.
 
 ``hf_pnr_ecc_enc`` and ``hf_pnr_ecc_check`` had been killed for lack of memory
 in detailed routing in their first runs. Their second runs, on four threads
