@@ -14,6 +14,13 @@ The block has one clock, ``clk_i``, planned at 425 MHz, and one active-low
 asynchronous reset, ``rst_ni``. Every port samples on the rising edge of
 ``clk_i``. APB runs on the same clock.
 
+============ === ===== =========================================
+Signal       Dir Width Meaning
+============ === ===== =========================================
+``clk_i``    in  1     Clock of every port and of the APB port
+``rst_ni``   in  1     Block reset, asynchronous and active low
+============ === ===== =========================================
+
 While ``rst_ni`` is low, every output valid is low, no host credit is
 granted and every ready is low except ``axi_b_ready_o`` and
 ``axi_r_ready_o``, which are don't-care. After ``rst_ni`` rises, the pool
@@ -161,9 +168,10 @@ Status               Code Meaning
 ==================== ==== ==================================================
 
 An error response has the kind of its request, no data (zero) and
-``poison`` low. A request that gets ``HF_ST_DECODE_ERR`` or
-``HF_ST_PERM_ERR`` never reaches memory, and no data from a foreign extent
-is ever returned.
+``poison`` low. A write completion also carries zero data, and the data of a
+read returned with ``poison`` is unspecified. A request that gets
+``HF_ST_DECODE_ERR`` or ``HF_ST_PERM_ERR`` never reaches memory, and no data
+from a foreign extent is ever returned.
 
 Credits
 ~~~~~~~
@@ -222,8 +230,10 @@ Every accepted request ages on a tick of ``timeout_prescale`` cycles. A
 request that has not been answered after ``timeout_ticks`` ticks gets a
 response with ``HF_ST_TIMEOUT``, and its tag becomes free. A late response
 to the old request is never delivered. A timed-out write may or may not have
-reached memory, and you must not rely on either. A timed-out read has no
-effect.
+reached memory, and you must not rely on either. It is stored whole or not at
+all, and if it is stored it keeps its place among the host's requests to that
+line, so it never overwrites a later write of the host. A timed-out read has
+no effect.
 
 The port counts ticks with one free-running prescaler and stamps each request
 with the tick count when it is accepted. A port checks one tag per cycle, so
@@ -513,6 +523,12 @@ holders left (see Extent commands).
    * - A scrub or sparing pass meets a host write to the same line
      - The host write lands before or after the pass's read and
        write-back, never between, and is never overwritten by older data
+   * - A host read meets a scrub of the same line
+     - Either order is allowed. The read is served before the scrub's read
+       or after its write-back, never between, and returns the same data
+       in both. A read after the write-back finds the line as the scrub
+       left it, so it raises no event for an error that the scrub corrected
+       or marked as poison.
    * - A host request meets a sparing line
      - Waits until the line's write-back has completed. It then reads or
        writes the line in the layout the completion left (see Sparing)
@@ -817,7 +833,10 @@ The queue holds 64 records: stored events and overflow records.
 overflow record is at the head. You read the head record in ``EVQ_HEAD0``
 (``info``) and ``EVQ_HEAD1`` (the other fields, and bit 31 set while the queue
 is not empty), and remove it by writing 1 to ``EVQ_POP`` bit 0. A pop of an
-empty queue is ignored.
+empty queue is ignored. While the queue is empty, bit 31 is clear and the two
+words read as an overflow record (kind 15) that holds the input losses not yet
+placed in a record. With no such losses the counts are zero, so ``EVQ_HEAD0``
+reads 0 and ``EVQ_HEAD1`` reads 0x0000000F, as after reset.
 
 An event is lost when it finds the store full, or when its source's input
 queue is full. The store holds 63 events, or 62 while a closed overflow
@@ -1120,23 +1139,23 @@ marked scrubber, sparing and extent manager.
    * - 0x005C
      - ``EXT_STATUS``
      - RO, extent manager
-     -
+     - 0x00000000
      - [0] busy, [1] done, [2] error, [3] timeout, [15:8] hosts holding the
        extent
    * - 0x0060
      - ``EVQ_STATUS``
      - RO
-     -
+     - 0x00000000
      - [6:0] records queued, [8] the head is an overflow record
    * - 0x0064
      - ``EVQ_HEAD0``
      - RO
-     -
+     - 0x00000000
      - [31:0] information word of the head record
    * - 0x0068
      - ``EVQ_HEAD1``
      - RO
-     -
+     - 0x0000000F
      - [3:0] kind, [6:4] subchannel, [9:8] rank, [15:12] device, [23:16]
        hosts, [31] valid
    * - 0x006C
@@ -1147,7 +1166,7 @@ marked scrubber, sparing and extent manager.
    * - 0x0070
      - ``POISON_STATUS``
      - RO
-     -
+     - 0x00000000
      - [8:0] entries, [16] full
    * - 0x0074
      - ``SPARE_LIMIT``
@@ -1163,23 +1182,23 @@ marked scrubber, sparing and extent manager.
      - ``CORR_LINES[s]``
      - RO
      - 0
-     - lines corrected on subchannel s
+     - [31:0] lines corrected on subchannel s
    * - 0x00A0 + 4s
      - ``UNCORR_LINES[s]``
      - RO
      - 0
-     - lines found uncorrectable on subchannel s
+     - [31:0] lines found uncorrectable on subchannel s
    * - 0x0400 + 4(4s+r)
      - ``RANK_STATE[s][r]``
      - RO
-     -
+     - 0x00000000
      - [0] failed, [7:4] failed device, [8] spared, [9] sparing running,
        [10] sparing stopped at the retry limit, [23:16] sparing window
        (zero without the sparing engine)
    * - 0x0480 + 4(4s+r)
      - ``SPARE_MARK[s][r]``
      - RO, sparing
-     -
+     - 0x00000000
      - [29:0] watermark, the lines of the rank below it are spared
    * - 0x0600 + 4s
      - ``SCRUB_POS[s]``
@@ -1230,27 +1249,27 @@ marked scrubber, sparing and extent manager.
    * - 0x1084 + 0x100h
      - ``HOST_STATUS[h]``
      - RO
-     -
+     - 0x00000000
      - [0] fatal, [1] port reset active, [2] port reset done
    * - 0x2000 + 8d
      - ``DEV_CORR[d]``
      - RO
-     -
+     - 0x00000000
      - [15:0] symbols corrected on device d
    * - 0x2004 + 8d
      - ``DEV_UNCORR[d]``
      - RO
-     -
+     - 0x00000000
      - [15:0] uncorrectable lines touching device d, [31:16] leaky bucket
    * - 0x3000 + 8i
      - ``POISON_LINE[i]``
      - RO
-     -
+     - 0x00000000
      - [31:0] line address of poison-list entry i
    * - 0x3004 + 8i
      - ``POISON_INFO[i]``
      - RO
-     -
+     - 0x00000000
      - [2:0] subchannel, [31] valid
 
 Windows 1 to 7 of every host reset to zero. The window fields have the
@@ -1317,6 +1336,10 @@ cycles (an interval of 0 counts as 1). The count restarts when ``scrub_en``
 is set and at ``rst_ni``, so the first read falls due one interval later,
 and a shorter interval takes effect at once. A read that falls due while the previous one
 still waits for the subchannel is dropped, so patrol reads never pile up.
+When you clear ``scrub_en``, a read that has fallen due but has not yet been
+passed to the subchannel is dropped. One already passed to it still runs as
+usual, so patrol reads can reach the port after the commit that clears the
+bit.
 ``SCRUB_POS`` gives the next patrol line.
 
 The pointer moves only at ``rst_ni`` and by one line for each patrol read,
