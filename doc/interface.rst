@@ -235,6 +235,11 @@ all, and if it is stored it keeps its place among the host's requests to that
 line, so it never overwrites a later write of the host. A timed-out read has
 no effect.
 
+A request without permission is logged as a firewall violation when the
+firewall checks it. If it times out before it reaches the firewall, it gets
+``HF_ST_TIMEOUT`` and no violation is logged. If it times out after the check,
+the violation stands and the host still sees ``HF_ST_TIMEOUT``.
+
 The port counts ticks with one free-running prescaler and stamps each request
 with the tick count when it is accepted. A port checks one tag per cycle, so
 every tag is checked once in 256 cycles. A request is therefore timed out no

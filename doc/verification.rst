@@ -1976,3 +1976,16 @@ sparing range only up to 2^20, and a test that ends with such a run going
 (``random``, ``throughput_dead``, ``prst_rmw_*``, ``prst_corrector``) leaves
 its background reads open. A sparing or scrub write-back answered with an
 error is taken to leave the line as stored before.
+
+Some outcomes of ``doc/interface.rst`` are checked by no test. The model logs
+a firewall violation when a request is accepted, where the design logs it
+when the firewall checks the request, so a request that times out before the
+firewall would be predicted with an event that the design never raises. No
+test times a request out that early, so the difference has not shown. The
+model marks a line whose write timed out as unknown, so the rule that a
+timed-out write never overwrites a later one is stated from the RTL and
+untested. The model accepts a host read while a scrub's read of the same line
+is open, so the order of a host read against a scrub is checked by the data
+only. The APB checker compares only the configuration and constant registers
+with their reset values, so the reset values of the status registers
+(``EVQ_HEAD1`` reads 0x0000000F) are untested.
