@@ -180,6 +180,7 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 | Size | The full-size sum of the slices and shared units is 3,074,065 cells (`make synth`) against the plan's 0.8 M, 2.2 M of it in the eight subchannel slices, with one corrector at 67,387 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers and the proposed reductions, two of which are applied. |
 | Layout | Of the 29 layout tops, 20 pass sign-off with the present SDC and RTL. `hf_pnr_tracker` missed in three runs: twice in clock tree synthesis, and with a 10 um macro halo, 20% utilization and 0.40 placement density it passed clock tree synthesis and global routing (+426.9 ps WC setup, no hold violation), but its detailed routing grew by about 6.5 GB a tenth of its first pass and was killed by the kernel at 18.2 and 14.2 GB. `hf_pnr_rdbuf_slots` ended global routing congested at 30% utilization (now 20%, not run), `hf_pnr_corr_chien` was killed for lack of memory in detailed routing on the shared machine and its second run was stopped in detailed routing, and `hf_pnr_sched_issue` (66,282 cells) was killed in pin access when other jobs ran the machine out of memory. The tag table `hf_host_tags` and the scheduler's `hf_pnr_sched_track` have run to global routing only, and the host port with its tag table as a macro, `hf_pnr_err_mgr` and `hf_pnr_regs` have no layout. The host port with its tag table inline (94,872 cells) ran out of memory in detailed routing at 24.3 GB twice, which is why the table moved. The own logic of the split parents (about 8,200 generic cells) lies in no top, and the macros have one Liberty view for both corners (`doc/synthesis.rst`, Layout results). |
 | Gate-level checks | `make gate-test` passes on a netlist of the two-host, two-subchannel build synthesized again from the release RTL (768,241 cells), before the tag table moved into its own module. Yosys first proves the written form of each of its 41 cell kinds (39 combinational, one flop without and one with clear and preset) equal to the kind's cell model, with the clock edge, clear and preset compared, and five planted faults each failed that proof. Of the 51 tests marked `gate`, 50 pass and `throughput` fails at 0.764 with the build's 128-entry tracker, its known issue, as on the RTL. `make gate-xreset` passed on the earlier netlist of the same RTL and was not run again (`doc/synthesis.rst`, Gate-level checks). |
+| Tag table assertions | Since the tag table moved into `hf_host_tags`, three of the host port's assertions are stated across the module boundary and differ from before. `a_send_pending` also holds during a port reset, so it is stronger. `a_timeout_send_pending` is checked when a timed-out response leaves the queue, not on every cycle that the response waits at its head, so it is weaker. `a_open_held` reads the busy flags of the table by hierarchical name (`u_tags.tag_busy_q`). |
 | Timing | Unit slacks are measured after buffering without placement or wires, so wire delay is left to the layout tops. |
 | Error manager input queues | A record storm beyond one device update per cycle overflows the per-source input queues (four records per subchannel), and the lost events are counted in the overflow record but their counts and poison entries are lost. An uncorrectable line is one update, so only corrected lines that touch several devices can cause such a storm from one subchannel. |
 | Write contexts with several silent hosts | Four hosts that all withhold response credits can hold 64 write contexts of a subchannel, more than the 56 that host traffic may use, and then stall writes there for every host. One silent host cannot. |
