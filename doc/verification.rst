@@ -1881,35 +1881,35 @@ CI time
 folder on eight cores in 1,410 s (10,097 processor seconds), with the object
 cache empty (ccache had just been installed), against the aim of about 30
 minutes. No other heavy job ran on the machine meanwhile.
-The table gives wall and processor seconds per stage.
+The table gives wall and processor seconds per stage of both runs.
 
-====================== ===============
-Stage                  8 cores, cold
-====================== ===============
-``mutants-ci``         831 / 5,450
-``test-top-default``   589 / 1,424
-``test-top-minimal``   469 / 708
-``test-host``          378 / 431
-``test-sparing``       370 / 748
-``elab-default``       139 / 159
-``elab-minimal``       137 / 157
-``test-regs``          125 / 118
-``test-subch``         122 / 124
-``formal``             114 / 161
-``test-errmgr``        104 / 97
-``test-corr``          85 / 137
-``test-scrub``         60 / 59
-``test-retpath``       57 / 48
-``test-tracker``       52 / 51
-``lint-default``       44 / 43
-``lint-minimal``       42 / 43
-``test-sched``         39 / 43
-``test-prim``          38 / 37
-``test-ecc``           32 / 31
-``coverage``           19 / 19
-``test-rs``            9 / 9
-All stages             1,410 / 10,097
-====================== ===============
+====================== =============== ===============
+Stage                  8 cores, cold   2 cores, warm
+====================== =============== ===============
+``mutants-ci``         831 / 5,450     1,969 / 2,815
+``test-top-default``   589 / 1,424     735 / 1,058
+``test-top-minimal``   469 / 708       306 / 304
+``test-host``          378 / 431       275 / 272
+``test-sparing``       370 / 748       186 / 290
+``elab-default``       139 / 159       150 / 149
+``elab-minimal``       137 / 157       145 / 146
+``test-regs``          125 / 118       93 / 93
+``test-subch``         122 / 124       36 / 35
+``formal``             114 / 161       101 / 147
+``test-errmgr``        104 / 97        62 / 61
+``test-corr``          85 / 137        68 / 96
+``test-scrub``         60 / 59         16 / 16
+``test-retpath``       57 / 48         24 / 24
+``test-tracker``       52 / 51         34 / 33
+``lint-default``       44 / 43         35 / 35
+``lint-minimal``       42 / 43         35 / 35
+``test-sched``         39 / 43         24 / 24
+``test-prim``          38 / 37         10 / 10
+``test-ecc``           32 / 31         11 / 13
+``coverage``           19 / 19         19 / 19
+``test-rs``            9 / 9           10 / 10
+All stages             1,410 / 10,097  3,406 / 5,685
+====================== =============== ===============
 
 The mutant stage no longer sets the length of the run by itself. Row M071
 used to run for 26 minutes until the sparing testbench's job limit of 100,000
@@ -1922,10 +1922,12 @@ The earlier tree, before the watchdog and the tag table module, passed on two
 cores (``taskset -c`` with two processors, so ``nproc`` gives two job slots)
 in 3,810 s (64 minutes, 7,297 processor seconds) with the cache warm from an
 eight-core run, against the limit of 100 minutes.
-The present tree was started on two cores the same way, with the cache warm
-from the eight-core run, and every stage but the mutant stage had passed
-1,387 s into the run. The mutant stage was still running when the working
-time ran out, so the present tree has no two-core figure.
+The present tree, less some changes to the documents, passed on two cores
+the same way in 3,406 s (57 minutes, 5,685 processor seconds), against the
+limit of 100 minutes, with every one of its 707 compiles found in the cache
+warm from the earlier runs of the same tree. Layout runs held the other six cores and up to
+18 GB of the memory meanwhile, and the two cores of the run were kept free of
+them.
 
 Layout build tests
 ------------------

@@ -100,7 +100,7 @@ load.
 | `make model` | about 4 minutes, each model stopped at 5 minutes |
 | `make test-ecc` | about 30 s |
 | `make ecc-vectors` | about 30 s |
-| `make ci` | 1,410 s (24 minutes) on eight cores with an empty object cache; on two cores with a warm cache every stage but the mutant stage passed within 1,387 s and the run was not finished, and the earlier tree took 64 minutes (`doc/verification.rst`, CI time) |
+| `make ci` | 1,410 s (24 minutes) on eight cores with an empty object cache, and 3,406 s (57 minutes) on two cores with a warm cache (`doc/verification.rst`, CI time) |
 | `make test-top` | 589 s and 469 s for the default and minimal builds as stages of the cold eight-core CI run, 36 processor minutes with their builds |
 | `make mutants` | not timed on this release, and its CI stage `mutants-ci`, which skips the baselines, took 831 s on eight cores with an empty object cache |
 | `make synth` | about 30 minutes with `SYNTH_JOBS=2`, 15 of them for the two-host, two-subchannel build; each unit is stopped after 45 minutes (`SYNTH_TIMEOUT`) |
@@ -190,5 +190,4 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 | Coverage | Four of the 163 cover points stay missed and are listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` reports as KNOWN. Three points of queues that cannot fill are excluded and replaced by assertions (`doc/verification.rst`, Coverage results). |
 | Random test | `random_all` spaces its window commits and arms only repeating injections so that the model's predictions stay exact, and about a tenth of its reads are checked for status only (`doc/verification.rst`, Random test of every mechanism). |
 | Sparing stop test | An extent has one writer, so in `spare_stop` one host writes the window lines while a window fills, the other hosts write them in turn while the rank is stopped, and all eight read them through a share during the restart (`doc/design_review.rst`, R3-1). |
-| CI time | `.ci/run` of this tree from a clean clone passed in 1,410 s on eight cores with an empty object cache, within the 30-minute aim. On two cores with a warm cache every stage but the mutant stage passed within 1,387 s, and that run was stopped unfinished in the mutant stage, so this tree has no two-core figure against the 100-minute limit (the earlier tree took 3,810 s). The sparing testbench's progress watchdog ends mutant row M071 in under 5 minutes, where it ran 26 minutes until the job limit (`doc/verification.rst`, CI time). |
 | Murphi models | Cut to fit five minutes. Tag generations and port reset are in neither model (`doc/models.rst`). |
