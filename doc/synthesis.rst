@@ -101,11 +101,12 @@ All figures in this table were measured by ``make synth``. The rows of
 the RTL before the version field of ``BUILD`` was added to ``hf_regs``, which
 changes no other unit. Cells include the RAM macros, the area is the Liberty area of cells and
 macros before placement, and slack is the WC setup slack after buffering.
-Every unit meets the 2,353 ps clock after buffering. The last row is the
-two-host, two-subchannel build that the gate-level checks run, synthesized
-whole with its hierarchy kept. The tag table moved from ``hf_host_port`` into
-``hf_host_tags`` after these runs, with the same logic, and ``make synth`` has
-not been run on the new module.
+The last row is the two-host, two-subchannel build that the gate-level
+checks run, synthesized whole with its hierarchy kept. The rows of
+``hf_host_tags``, ``hf_host_port`` and the ``hf_host`` slice are of the RTL
+after the tag table moved into ``hf_host_tags``, from ``make synth`` runs of
+these three units alone. Every unit but the ``hf_host`` slice meets the
+2,353 ps clock after buffering.
 
 ===================================== ======= ====== =========== =======================================
 Unit                                  Cells   Macros Area (um^2) Slack (ps)
@@ -119,10 +120,11 @@ Unit                                  Cells   Macros Area (um^2) Slack (ps)
 ``hf_subch`` slice                    269,712 23     47,443      +791
 ``hf_ingress_fifo``                   229     0      33          +1,533
 ``hf_host_contain``                   93      0      14          +1,254
-``hf_host_port``                      61,789  10     11,820      +535
+``hf_host_tags``                      30,718  0      4,603       +520
+``hf_host_port``                      62,039  10     11,867      +709
 ``hf_addr_decode``                    4,556   0      655         +824
 ``hf_firewall``                       4,653   4      1,904       +1,060
-``hf_host`` slice                     69,762  14     14,204      +681
+``hf_host`` slice                     68,015  14     14,006      -246
 ``hf_tracker`` (hierarchical)         212,675 72     49,124      +787
 ``hf_rsp_switch``                     42,329  0      5,895       +581
 ``hf_ext_mgr``                        2,465   14     5,159       +1,339
@@ -141,19 +143,28 @@ Unit                                  Cells   Macros Area (um^2) Slack (ps)
 The corrector's worst path is one Berlekamp-Massey step, from the locator
 register through the discrepancy and the update back to the register. Its
 cells are mostly XOR networks (23,846 XNOR2 and 3,182 XOR2) and 5,588 flops.
-The tightest unit is ``hf_host_port`` (+535 ps, from the switch response
-through the tag's generation match into the tag table), followed by the
-response switch (+581 ps, from ``host_open_i`` through the grant to
-``gnt_valid_o``).
+The ``hf_host`` slice misses the clock by 246 ps on the path from the tag
+table's timed-out flags through the lowest-tag pick and the write flag of the
+picked tag into the host port's timeout response register. ``hf_ffs`` builds
+the pick as a prefix of depth eight, but in the flattened slice the area
+mapping turned the prefix and the 256-input reduction of
+``timeout_pick_write_o`` into a chain of about 40 AND gates. The same logic
+meets the clock in ``hf_host_tags`` alone (+520 ps, to the port) and in
+``hf_host_port`` (+709 ps), and the layout of the tag table meets it after
+routing (see Layout results). The proposed fix, not yet made, reads the write
+flag at the picked index, a 256-to-1 multiplexer on the pick's index tree,
+in place of the reduction over the one-hot vector. Of the other units the
+tightest are ``hf_host_tags`` on that path and the response switch (+581 ps,
+from ``host_open_i`` through the grant to ``gnt_valid_o``).
 
-The full-size sum is 3,074,065 cells with 387 macros and an area of
-570,409 um^2, far above the 0.8 million cells of the size budget. The
-subchannel slices make up 2.2 million of it, the host slices 558,000 and the
+The full-size sum is 3,060,089 cells with 387 macros and an area of
+about 568,800 um^2, far above the 0.8 million cells of the size budget. The
+subchannel slices make up 2.2 million of it, the host slices 544,000 and the
 tracker 213,000. The response switch adds 42,000, and the error manager,
 register block, scrubber, sparing engine, pool map and the eight background
 arbiters add 102,000 together.
 
-Without buffering, 15 of the 25 units fail, by 510 ps (``hf_sparing``) up to
+Without buffering, 16 of the 26 units fail, by 510 ps (``hf_sparing``) up to
 41 ns (``hf_regs``), on paths through nets with hundreds to thousands of
 loads. The two ECC networks, ``hf_ingress_fifo``, ``hf_host_contain``,
 ``hf_ext_mgr``, ``hf_pool_map``, ``hf_bg_arb``, ``hf_scrubber``,
@@ -484,6 +495,9 @@ Utilization       per top, from ``syn/pnr/tops.txt``
 Placement density 0.55, or the density of the top's row (0.40 for the tracker)
 Hold margin       20 ps, in the repairs after clock tree synthesis and global routing
 Buffer budget     the resizer may add buffers up to the top's own cell count (``syn/pnr/hold_repair.tcl``)
+Global routing    the platform's 25% derating of every layer, and in a top that places a macro top 10% on M6,
+                  the only horizontal layer over the macro, with overflow passed on to detailed routing
+                  (``syn/pnr/grt_macro_tops.tcl``)
 ================= ============================================================================================
 
 Every port of a layout top faces another unit on the same clock, so the input

@@ -112,6 +112,15 @@ export HOLD_SLACK_MARGIN = 20
 export PRE_CTS_TCL = $(HF_ROOT)/syn/pnr/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(HF_ROOT)/syn/pnr/hold_repair.tcl
 
+# Give global routing more of M6 in a top that places a macro top, because
+# M6 is the only horizontal layer over the macro. Let a few cells of overflow
+# through to detailed routing, whose DRC count and unrouted nets decide.
+ifneq ($(PNR_MACRO_TOPS),)
+  export PRE_GLOBAL_ROUTE_TCL = $(HF_ROOT)/syn/pnr/grt_macro_tops.tcl
+  export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
+    -allow_congestion
+endif
+
 # Place the ports of a port-heavy top on two layers each way. With M4 and M5
 # alone its die grows to hundreds of microns, and detailed routing of such a
 # die took 5.7 GB for 3,000 cells.
