@@ -559,8 +559,14 @@ machine shared with CI runs and synthesis. ``hf_pnr_ingress_fifo``,
 ``hf_pnr_rsp_switch`` ran on an earlier tree whose RTL, package types and
 wrappers of these units are the same as today's, and the others on the present
 RTL. ``hf_pnr_sched_select`` took 20 minutes on two threads, against 2 hours
-18 minutes for its arbiter alone on a die sized for the arbiter's ports. The cells include the buffers that the flow adds to repair setup and
-hold.
+18 minutes for its arbiter alone on a die sized for the arbiter's ports.
+``hf_host_tags`` and ``hf_pnr_sched_track`` ran to global routing on two
+threads (20 and 36 minutes) and were then routed one at a time, with no other
+layout routing meanwhile. ``hf_host_tags`` routed in 31 minutes on six
+threads at a peak of 16.7 GB, beside a two-core CI run, and
+``hf_pnr_sched_track`` in 36 minutes on five threads at 19.5 GB, beside the
+steps of another top up to global routing (under 2 GB). The cells include
+the buffers that the flow adds to repair setup and hold.
 
 ======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
 Top                      Cells  Macros Area    Util. Setup WC Hold WC Setup BC Hold BC DRC Unrouted Result
@@ -586,6 +592,8 @@ Top                      Cells  Macros Area    Util. Setup WC Hold WC Setup BC H
 ``hf_pnr_ecc_check``     44,774 0      5,605.7 36.3  +350.4   +60.0   +1169.1  +27.4   0   0        pass
 ``hf_pnr_bg_arb``        246    0      21.2    6.4   +1000.9  +104.5  +1232.7  +54.4   0   0        pass
 ``hf_pnr_sched_select``  3,914  0      550.8   12.4  +848.8   +74.9   +1153.9  +37.1   0   0        pass
+``hf_pnr_sched_track``   53,333 0      7,695.1 30.9  +23.8    +83.0   +741.6   +37.3   0   0        pass
+``hf_host_tags``         40,265 0      5,630.4 25.3  +84.5    +93.6   +733.9   +47.0   0   0        pass
 ======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
 
 ``hf_pnr_firewall`` failed BC hold by 6.9 ps in its first run, before the
@@ -646,15 +654,12 @@ The other tops have no layout of the present RTL with the present SDC:
   density of about 18 places a micron on M4 to M7, their port counts (4,282
   and 4,890) fit the edges of these floorplans, but pin placement itself has
   not run.
-* ``hf_host_tags`` and ``hf_pnr_sched_track`` have run to global routing
-  only (``make pnr PNR_TARGET=grt``, 20 and 36 minutes on two threads, each
-  under 1.8 GB). ``hf_host_tags`` has 5,804 um^2 of cells at 26%, a worst WC
-  setup slack of +91.6 ps and no hold violation. ``hf_pnr_sched_track`` has
-  7,805 um^2 at 31%, +8.7 ps and no hold violation. Its worst path runs from
-  ``b_desc_i`` through the check's write allocation into the write counters
-  of the context tables, which the separate tops cut at their ports. Neither
-  has been routed, so neither has a result, and ``hf_pnr_host_port`` cannot
-  run until the tag table's layout has written its abstract.
+
+``hf_pnr_sched_track`` has the least setup margin of the passing tops
+(+23.8 ps WC). Its worst path runs from ``b_desc_i`` through the check's write
+allocation into the write counters of the context tables, which the separate
+tops cut at their ports. ``hf_host_tags`` writes its abstract after finish,
+for the host port to place.
 
 The scheduler's queues, arbiter, line-order check and context tables had a
 top each before. The check and the context tables then needed dies sized for
