@@ -496,8 +496,10 @@ Placement density 0.55, or the density of the top's row (0.40 for the tracker)
 Hold margin       20 ps, in the repairs after clock tree synthesis and global routing
 Buffer budget     the resizer may add buffers up to the top's own cell count (``syn/pnr/hold_repair.tcl``)
 Global routing    the platform's 25% derating of every layer, and in a top that places a macro top 10% on M6,
-                  the only horizontal layer over the macro, with overflow passed on to detailed routing
-                  (``syn/pnr/grt_macro_tops.tcl``)
+                  the only horizontal layer over the macro (``syn/pnr/grt_macro_tops.tcl``)
+Macro top         placed unturned in the top left corner of the top that places it, 10 um from the core
+                  edges, with that top's pins kept off the die edges beside it
+                  (``syn/pnr/place_macro_tops.tcl``, ``syn/pnr/pins_macro_tops.tcl``)
 ================= ============================================================================================
 
 Every port of a layout top faces another unit on the same clock, so the input

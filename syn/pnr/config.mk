@@ -81,7 +81,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(HF_RAM_LIBS) $(PNR_MACRO_BC_LIBS)
 
 # Power a macro top with a ring and M5 pins and keep its routing below M6,
 # where the top that places it runs its M6 straps over the macro and joins
-# them to those pins
+# them to those pins. That top places the macro in a corner and keeps its own
+# pins off the die edges beside it.
 ifneq ($(PNR_MACRO_USERS),)
   export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
   export MAX_ROUTING_LAYER = M5
@@ -89,6 +90,8 @@ endif
 ifneq ($(PNR_MACRO_TOPS),)
   export PNR_MACRO_TOPS
   export PDN_TCL = $(HF_ROOT)/syn/pnr/pdn_macro_tops.tcl
+  export MACRO_PLACEMENT_TCL = $(HF_ROOT)/syn/pnr/place_macro_tops.tcl
+  export PRE_IO_PLACEMENT_TCL = $(HF_ROOT)/syn/pnr/pins_macro_tops.tcl
 endif
 
 # Floorplan and placement
@@ -113,12 +116,9 @@ export PRE_CTS_TCL = $(HF_ROOT)/syn/pnr/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(HF_ROOT)/syn/pnr/hold_repair.tcl
 
 # Give global routing more of M6 in a top that places a macro top, because
-# M6 is the only horizontal layer over the macro. Let a few cells of overflow
-# through to detailed routing, whose DRC count and unrouted nets decide.
+# M6 is the only horizontal layer over the macro
 ifneq ($(PNR_MACRO_TOPS),)
   export PRE_GLOBAL_ROUTE_TCL = $(HF_ROOT)/syn/pnr/grt_macro_tops.tcl
-  export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose \
-    -allow_congestion
 endif
 
 # Place the ports of a port-heavy top on two layers each way. With M4 and M5
