@@ -1922,12 +1922,14 @@ The earlier tree, before the watchdog and the tag table module, passed on two
 cores (``taskset -c`` with two processors, so ``nproc`` gives two job slots)
 in 3,810 s (64 minutes, 7,297 processor seconds) with the cache warm from an
 eight-core run, against the limit of 100 minutes.
-The present tree, less some changes to the documents, passed on two cores
-the same way in 3,406 s (57 minutes, 5,685 processor seconds), against the
+The present tree, before its last changes to the layout scripts and the
+documents, which CI does not run, passed on two cores the same way in 3,406 s (57 minutes, 5,685 processor seconds), against the
 limit of 100 minutes, with every one of its 707 compiles found in the cache
-warm from the earlier runs of the same tree. Layout runs held the other six cores and up to
-18 GB of the memory meanwhile, and the two cores of the run were kept free of
-them.
+warm from the earlier runs of the same tree. Layout runs held the other six
+cores and up to 19.5 GB of the memory meanwhile, and the two cores of the run
+were kept free of them. With those changes it passed from a clean clone on six cores
+with the warm cache in 1,111 s (6,199 processor seconds), beside a layout run
+on the other two.
 
 Layout build tests
 ------------------
