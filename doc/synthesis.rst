@@ -434,7 +434,8 @@ platform's grid with a macro grid that joins the macro's M5 pins to the M6
 straps above it. The two earlier host port runs, with the tag table inline,
 ran out of memory in detailed routing (see Layout results) on 94,872 cells.
 The flow's synthesis gives 41,708 cells for the tag table and 49,730 for the
-rest of the port, and neither top has been laid out yet.
+rest of the port. The tag table's layout passes and the host port's misses
+(see Layout results).
 
 A top with many ports and little logic gets a low utilization, because its die
 must be wide enough for every port on its edge. On M4 and M5 the pin placer
@@ -567,7 +568,9 @@ threads (20 and 36 minutes) and were then routed one at a time, with no other
 layout routing meanwhile. ``hf_host_tags`` routed in 31 minutes on six
 threads at a peak of 16.7 GB, beside a two-core CI run, and
 ``hf_pnr_sched_track`` in 36 minutes on five threads at 19.5 GB, beside the
-steps of another top up to global routing (under 2 GB). The cells include
+steps of another top up to global routing (under 2 GB). ``hf_pnr_corr_chien``
+ran to global routing on two threads in 9 minutes and routed in 13 minutes on
+six threads at 9.6 GB, beside the synthesis of the gate-level netlist. The cells include
 the buffers that the flow adds to repair setup and hold.
 
 ======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
@@ -596,6 +599,7 @@ Top                      Cells  Macros Area    Util. Setup WC Hold WC Setup BC H
 ``hf_pnr_sched_select``  3,914  0      550.8   12.4  +848.8   +74.9   +1153.9  +37.1   0   0        pass
 ``hf_pnr_sched_track``   53,333 0      7,695.1 30.9  +23.8    +83.0   +741.6   +37.3   0   0        pass
 ``hf_host_tags``         40,265 0      5,630.4 25.3  +84.5    +93.6   +733.9   +47.0   0   0        pass
+``hf_pnr_corr_chien``    26,035 0      3,409.4 35.2  +980.0   +88.2   +1310.0  +40.1   0   0        pass
 ======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
 
 ``hf_pnr_firewall`` failed BC hold by 6.9 ps in its first run, before the
@@ -606,17 +610,35 @@ of synthesis grew to 13,712 with its hold buffers.
 
 These tops failed and have no result:
 
-* ``hf_pnr_host_port`` ran out of memory in detailed routing twice. The
-  flow mapped it to 94,872 cells (15,175 um^2, 30% utilization), and
-  placement, clock tree synthesis and global routing passed in 31 minutes on
-  eight threads. The first run routed on eight threads and was killed by the
-  kernel at 24.3 GB, a fifth of the way through the first pass. The second
-  resumed after global routing on two threads, with ``MALLOC_ARENA_MAX=2``,
-  and reached 21.4 GB at a fifth of the pass and then 24.3 GB with no memory
-  left, where it was stopped. The gate-level reset check (4.7 GB) ran beside
-  the first run until the kernel killed it and beside the first minutes of
-  the second, and at both stops the router alone held 24.3 GB. Both attempts
-  are spent, and the miss stands.
+* ``hf_pnr_host_port`` with the tag table as a hard macro missed in three
+  runs, the last two with floorplan changes. The flow maps the port to 49,730
+  cells around the macro (151 um square) and its ten RAM macros, 32,928 um^2
+  at 31% of a 329 um die. In the first run the macro placer put the tag table
+  mirrored into the bottom right corner, 2 um from the core edge. Placement
+  and clock tree synthesis passed, with a worst WC setup slack of -744.1 ps
+  after clock tree synthesis, and global routing ended congested (GRT-0116,
+  107 global routing cells over capacity by one track, 103 of them on M6 in
+  a strip over the macro beside the port's logic). The worst path runs from
+  ``sw_rsp_i`` into the tag table's switch response lookup (``sw_tag_i`` to
+  ``sw_ok_o``, 1,336 ps in the macro's slow timing model), back out to the
+  port's timeout push and into the table again (``timeout_push_i``). Inside
+  the flattened port this path is one cycle of logic that meets the clock
+  with at least +709 ps after buffering (see Unit results), but across the macro's pins no buffering or
+  resizing can shorten it, so the port misses timing by the RTL and needs the
+  lookup registered or the timeout push taken from the sweep alone. The
+  second run resumed after clock tree synthesis with M6 derated by 10%
+  instead of 25% and the overflow passed on. Global routing ended with 133
+  cells of overflow, and the incremental global routing after the timing
+  repair was stopped after 35 minutes. The third run placed the tag table in
+  the top left corner with its pin-light sides toward the die edge and kept
+  the port's pins off the edges beside it (the present ``config.mk``), and
+  clock tree synthesis failed with DPL-0036, because detailed placement found
+  no room for the hold buffers at the write pins of the ingress queue's RAM
+  macros, as in the tracker's first runs. The miss stands with the first
+  run's figures as its best. The host port with its tag table inline
+  (94,872 cells, 15,175 um^2 at 30%) had run out of memory in detailed
+  routing twice before, at 24.3 GB a fifth of the way through the first
+  pass.
 * ``hf_pnr_tracker`` missed in three runs. The first two stopped in clock
   tree synthesis, with RSZ-0060 before the buffer budget was raised and then
   with DPL-0036, because detailed placement found no room for hold buffers
@@ -634,15 +656,16 @@ These tops failed and have no result:
 * ``hf_pnr_rdbuf_slots`` (39,623 cells after synthesis, 30% utilization)
   ended global routing congested (GRT-0116). Its utilization in
   ``syn/pnr/tops.txt`` is now 20%, which has not been run.
-* ``hf_pnr_corr_chien`` was killed by the kernel for lack of memory in
-  detailed routing at 8.8 GB while other builds shared the machine. Its second
-  run passed global routing and was stopped in detailed routing before it
-  finished, so it has one attempt left.
 
 ``hf_pnr_ecc_enc`` and ``hf_pnr_ecc_check`` had been killed for lack of memory
 in detailed routing in their first runs. Their second runs, on four threads
 each and one at a time, passed and are in the table above; detailed routing
-peaked at about 12 GB.
+peaked at about 12 GB. ``hf_pnr_corr_chien`` was killed by the kernel for lack
+of memory in detailed routing at 8.8 GB in its first run, while other builds
+shared the machine, and its second run was stopped in detailed routing before
+it finished. Its third run, with no other layout routing meanwhile, passed,
+after a first start of it had been stopped before global routing to leave the
+memory to another top.
 
 The other tops have no layout of the present RTL with the present SDC:
 
