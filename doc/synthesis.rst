@@ -733,12 +733,15 @@ check compiles with a copy of Icarus's vvp target configuration that leaves
 the functor out. The functor only removes signals that nothing drives or
 reads, so the simulated logic is the same.
 
-``make gate-xreset`` passed on the netlist of the release RTL (768,241 cells
-with 102 macros, 144,116 um^2, from ``make build/synth/hf_pmc_pnr_top/buffered``).
-Before the reset, 17 of the 21 output bits were unknown. After it, all 84,042
-output checks of 4,002 clocks found 0 or 1, the APB read was answered and both
-hosts got request credits. The run took 19 minutes, about 5 of them to compile,
-and 12.9 GB at its peak in the compile.
+``make gate-xreset`` passed on a netlist of the present RTL, with the tag
+table in its own module (766,431 cells with 102 macros, 144,010 um^2, from
+``make build/synth/hf_pmc_pnr_top/status``, which took 13 minutes). Before
+the reset, 17 of the 21 output bits were unknown. After it, all 84,044 output
+checks of 4,002 clocks found 0 or 1, the APB read was answered and both hosts
+got request credits. The run took 23 minutes beside ``make gate-test``, and
+Icarus peaked at 12.4 GB in the compile. It had passed the same way on the
+netlist of the RTL before the tag table moved (768,241 cells, 19 minutes,
+12.9 GB).
 
 The gate-level top-level test runs the top-level testbench at two hosts and
 two subchannels against the reference model on the same netlist::
@@ -784,13 +787,13 @@ whole module, the fast check of subchannel 0, equal to the same module on
 the cell models (2,856 equivalence points), which covers the script's
 reading of real instances and nets.
 
-The netlist of the release RTL has 41 cell kinds besides its 102 macros, and
+The netlist of the present RTL has 41 cell kinds besides its 102 macros, and
 all 41 were proved in about 10 s:
 
 ======================================== ===== =========
 Cell kinds                               Kinds Instances
 ======================================== ===== =========
-Combinational                            39    628,458
+Combinational                            39    626,648
 Flop without clear or preset (DFFHQx4)   1     121,992
 Flop with clear and preset (DFFASRHQNx1) 1     17,689
 ======================================== ===== =========
@@ -803,26 +806,26 @@ when both are asserted reversed, and the falling clock edge and an inverted
 next state in DFFHQx4. Each failed its own kind's proof with a
 counterexample, and the other 40 kinds stayed proved.
 
-``make gate-test`` ran end to end on a fresh netlist of the release RTL
-(768,241 cells, from ``make build/synth/hf_pmc_pnr_top/status``, which took
-about 21 minutes) with ``JOBS=3 GATE_RUN_JOBS=3`` on the shared machine. It
-took 29 minutes, and its largest process, Verilator, peaked at 6.7 GB:
+``make gate-test`` ran end to end on the same netlist of the present RTL
+(766,431 cells) with ``JOBS=3 GATE_RUN_JOBS=3``, beside ``make gate-xreset``.
+It took 22 minutes, and its largest process, Verilator, peaked at 6.8 GB:
 
 =========================================== ==========
 Step                                        Time
 =========================================== ==========
-Cell kind proofs                            10 s
+Cell kind proofs                            about 10 s
 Writing the cells as logic                  about 15 s
 Proof of the fast check of subchannel 0     about 150 s
-Verilator                                   755 s
-C++ compile on three cores                  467 s
-51 tests, three at a time                   335 s
+Verilator                                   557 s
+C++ compile on three cores                  464 s
+51 tests, three at a time                   about 150 s
 =========================================== ==========
 
-All 51 tests marked ``gate`` ran: 50 pass, and ``throughput`` seed 16 fails
-as its known issue at 0.764 AXI commands per cycle per port (91,329 checks
-passed, the one failed check being the 0.85 target), as it does on the RTL of
-this build, because of its 128-entry tracker. ``random`` seed 12 ended with
-22,657 passed checks, the count of the same test and seed on the RTL in
-``make test-top-pnr``. The RTL tests themselves were not run again for this
-result, and neither was ``make gate-xreset``.
+All 51 tests marked ``gate`` ran: 50 pass, and ``throughput`` seed 16
+fails as its known issue at 0.764 AXI commands per cycle per port (91,329
+checks passed, the one failed check being the 0.85 target), as it does on the
+RTL of this build, because of its 128-entry tracker. ``random`` seed 12
+ended with 22,657 passed checks, the count of the same test and seed on the
+RTL in ``make test-top-pnr``. The RTL tests themselves were not run again
+for this result. An earlier run on the netlist of the RTL before the tag
+table moved (768,241 cells) gave the same outcome in 29 minutes.

@@ -106,9 +106,9 @@ load.
 | `make synth` | about 30 minutes with `SYNTH_JOBS=2`, 15 of them for the two-host, two-subchannel build; each unit is stopped after 45 minutes (`SYNTH_TIMEOUT`) |
 | `make pnr` | minutes to hours for one top (`hf_pnr_host_stamp`, 28,987 cells, took 44 minutes), with 6 to over 24 GB in detailed routing (`doc/synthesis.rst`, Layout tops) |
 | `make test-top-pnr` | about 3 minutes with its build, on four cores |
-| `make gate-xreset` | 19 minutes and 12.9 GB on the 768,241-cell netlist |
-| `make gate-cells` | about 10 s for the 41 cell kinds of the 768,241-cell netlist |
-| `make gate-test` | 29 minutes on the 768,241-cell netlist with `JOBS=3 GATE_RUN_JOBS=3`: 3 for the proofs, 13 to verilate at up to 6.7 GB, 8 to compile, 6 for its 51 tests |
+| `make gate-xreset` | 23 minutes and 12.4 GB on the 766,431-cell netlist, beside `make gate-test` |
+| `make gate-cells` | about 10 s for the 41 cell kinds of the 766,431-cell netlist |
+| `make gate-test` | 22 minutes on the 766,431-cell netlist with `JOBS=3 GATE_RUN_JOBS=3`: 3 for the proofs, 9 to verilate at up to 6.8 GB, 8 to compile, under 3 for its 51 tests |
 
 CI runs `.ci/run`, which installs what Debian provides and calls `make ci`.
 The tools are GNU make, Verilator 5.052 with `verilator_coverage`, slang,
@@ -179,7 +179,7 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 | Background slot | The scheduler of a subchannel holds one background request at a time, so a scrub parked on a hot line delays the sparing requests behind it until that line drains. A scrub of a line that sparing still holds locked ends at once without a write-back. |
 | Size | The full-size sum of the slices and shared units is 3,060,089 cells (`make synth`) against the plan's 0.8 M, 2.2 M of it in the eight subchannel slices, with one corrector at 67,387 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers and the proposed reductions, two of which are applied. |
 | Layout | Of the 29 layout tops, 23 pass sign-off with the present SDC and RTL. `hf_pnr_tracker` missed in three runs: twice in clock tree synthesis, and with a 10 um macro halo, 20% utilization and 0.40 placement density it passed clock tree synthesis and global routing (+426.9 ps WC setup, no hold violation), but its detailed routing grew by about 6.5 GB a tenth of its first pass and was killed by the kernel at 18.2 and 14.2 GB. `hf_pnr_host_port`, which places the tag table `hf_host_tags` (passed) as a hard macro, missed in three runs: global routing ended congested over the macro, and after clock tree synthesis its worst WC setup slack was -744.1 ps, on a path from `sw_rsp_i` through the table's switch response lookup (1,336 ps in the macro) to the port's timeout push and back into the table, which needs an RTL change (the lookup registered, or the timeout push taken from the sweep alone). The third run, with the macro in a corner, failed clock tree synthesis for lack of room for hold buffers beside the ingress queue's RAM macros. `hf_pnr_rdbuf_slots` ended global routing congested at 30% utilization (now 20%, not run), and `hf_pnr_sched_issue` (66,282 cells) was killed in pin access when other jobs ran the machine out of memory. `hf_pnr_err_mgr` and `hf_pnr_regs` have no layout. The own logic of the split parents (about 8,200 generic cells) lies in no top, and the RAM macros have one Liberty view for both corners (`doc/synthesis.rst`, Layout results). |
-| Gate-level checks | `make gate-test` passes on a netlist of the two-host, two-subchannel build synthesized again from the release RTL (768,241 cells), before the tag table moved into its own module. Yosys first proves the written form of each of its 41 cell kinds (39 combinational, one flop without and one with clear and preset) equal to the kind's cell model, with the clock edge, clear and preset compared, and five planted faults each failed that proof. Of the 51 tests marked `gate`, 50 pass and `throughput` fails at 0.764 with the build's 128-entry tracker, its known issue, as on the RTL. `make gate-xreset` passed on the earlier netlist of the same RTL and was not run again (`doc/synthesis.rst`, Gate-level checks). |
+| Gate-level checks | On a netlist of the two-host, two-subchannel build synthesized from the present RTL (766,431 cells), `make gate-xreset` passes and `make gate-test` passes but for its known failure. Yosys first proves the written form of each of the 41 cell kinds (39 combinational, one flop without and one with clear and preset) equal to the kind's cell model, with the clock edge, clear and preset compared, and five planted faults each failed that proof. Of the 51 tests marked `gate`, 50 pass and `throughput` fails at 0.764 with the build's 128-entry tracker, its known issue, as on the RTL (`doc/synthesis.rst`, Gate-level checks). |
 | Tag table assertions | Since the tag table moved into `hf_host_tags`, three of the host port's assertions are stated across the module boundary and differ from before. `a_send_pending` also holds during a port reset, so it is stronger. `a_timeout_send_pending` is checked when a timed-out response leaves the queue, not on every cycle that the response waits at its head, so it is weaker. `a_open_held` reads the busy flags of the table by hierarchical name (`u_tags.tag_busy_q`). |
 | Host slice timing | In `make synth` the flattened `hf_host` slice misses the 2,353 ps clock by 246 ps, from the tag table's timed-out flags through the lowest-tag pick and the write flag of the picked tag into the port's timeout response register. The area mapping made a chain of about 40 AND gates of the pick's depth-eight prefix. Reading the write flag at the picked index would shorten it, and that fix has not been made (`doc/synthesis.rst`, Unit results). |
 | Timing | Unit slacks are measured after buffering without placement or wires, so wire delay is left to the layout tops. |
