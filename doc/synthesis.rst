@@ -608,6 +608,18 @@ table's RAM wrapper to the write data of a ``fakeregfile_128x64`` macro. Run
 again with the margin, it passes with +3.2 ps. The line store's 7,478 cells
 of synthesis grew to 13,712 with its hold buffers.
 
+Two tops missed after three runs each. Their best figures are these:
+
+==================== ==== ================================= ============================================
+Top                  Runs Furthest step                     Best figures
+==================== ==== ================================= ============================================
+``hf_pnr_host_port`` 3    global routing, congested         32,928 um^2 with macros at 31%, WC setup
+                                                            -744.1 ps after clock tree synthesis
+``hf_pnr_tracker``   3    global routing, killed in         9,621 um^2 of cells at 22%, WC setup
+                          detailed routing                  +426.9 ps and no hold violation after
+                                                            global routing
+==================== ==== ================================= ============================================
+
 These tops failed and have no result:
 
 * ``hf_pnr_host_port`` with the tag table as a hard macro missed in three
