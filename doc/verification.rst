@@ -1734,12 +1734,22 @@ The host port's 256-entry tag table was moved out of ``hf_host_port`` into
 ``hf_host_tags``, which the port instantiates as ``u_tags``. An eqy proof shows
 that the move changed no behaviour, latency or port of ``hf_host_port``. It
 compares the port of commit 1238a81, the last one before the split, with the
-port of the tree under test, at the default configuration and at the layout
-build's configuration (``HF_PNR_CFG``). You run both proofs with ``make
-eqv-host-tags``, which is not part of CI. The target unpacks the earlier RTL
-with ``git archive`` into ``build/eqv/host_tags``, proves this tree against it
-unless ``EQV_HOST_TAGS_GATE`` names another, and prints one verdict per proof.
-A proof that runs past ``EQV_TIMEOUT`` (1,800 s) fails.
+port of commit 49dd745, the last one before the next change of the port, at
+the default configuration and at the layout build's configuration
+(``HF_PNR_CFG``). You run both proofs with ``make eqv-host-tags``, which is
+not part of CI. The target unpacks both trees with ``git archive`` into
+``build/eqv/host_tags``, or proves the tree that ``EQV_HOST_TAGS_GATE`` names
+instead, and prints one verdict per proof. A proof that runs past
+``EQV_TIMEOUT`` (1,800 s) fails.
+
+That next change reads the write flag of a timed-out tag from the tag staged
+for the output, where the port had stored the flag of the picked tag with it.
+The flag is written only when its tag is accepted, and the tag stays busy
+until its timeout response leaves, so both give the same response. No net
+match can follow such a sequential change, so the proof does not cover it.
+The host port tests, which check the kind of every response, and
+``a_timeout_head_kind``, which compares the flag with the host's view in
+every cycle that a timed-out tag is staged, check it.
 
 Both designs are read with ``-DSYNTHESIS`` and flattened. Every net of the
 earlier port is matched to the net of the same name in the new one or, where

@@ -11,22 +11,30 @@ EQV_TIMEOUT ?= 1800
 EQV_HOST_TAGS_GOLD := 1238a81
 EQV_HOST_TAGS_PROOFS := host_tags_split host_tags_split_pnr
 
-# Tree under test, this one unless set
-EQV_HOST_TAGS_GATE ?= $(CURDIR)
+# Tree under test. The split ended at the commit below, and the timed-out
+# write flag was then read from the staged tag rather than the pick, a
+# sequential change that no net match can follow, so that commit is the
+# default.
+EQV_HOST_TAGS_GATE_REV := 49dd745
+EQV_HOST_TAGS_GATE ?=
 
 .PHONY: eqv-host-tags
 
 eqv-host-tags:
 	@rm -rf $(EQV_DIR)/host_tags
 	@mkdir -p $(EQV_DIR)/host_tags/before
-	@echo "eqv: unpacking the host port of commit $(EQV_HOST_TAGS_GOLD) as gold, gate $(EQV_HOST_TAGS_GATE)"
+	@echo "eqv: unpacking the host port of commit $(EQV_HOST_TAGS_GOLD) as gold, gate $(or $(EQV_HOST_TAGS_GATE),commit $(EQV_HOST_TAGS_GATE_REV))"
 	@git archive $(EQV_HOST_TAGS_GOLD) rtl syn | tar -x -C $(EQV_DIR)/host_tags/before
+	@if [ -z "$(EQV_HOST_TAGS_GATE)" ]; then \
+	  mkdir -p $(EQV_DIR)/host_tags/after; \
+	  git archive $(EQV_HOST_TAGS_GATE_REV) rtl syn | tar -x -C $(EQV_DIR)/host_tags/after; \
+	fi
 	@status=0; \
 	for proof in $(EQV_HOST_TAGS_PROOFS); do \
 	  folder=$(EQV_DIR)/host_tags/$$proof; \
 	  mkdir -p $$folder; \
 	  ln -s ../before $$folder/gold; \
-	  ln -s $(abspath $(EQV_HOST_TAGS_GATE)) $$folder/gate; \
+	  ln -s $(if $(EQV_HOST_TAGS_GATE),$(abspath $(EQV_HOST_TAGS_GATE)),../after) $$folder/gate; \
 	  echo "eqv: $$proof running, limit $(EQV_TIMEOUT) s"; \
 	  start=$$(date +%s); \
 	  (cd $$folder && timeout $(EQV_TIMEOUT) $(EQY) -f -j $(EQV_JOBS) -d run \

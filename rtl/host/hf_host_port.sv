@@ -162,10 +162,10 @@ module hf_host_port
   logic       [ TimeoutCntW-1:0] timeout_count_d;
   logic                          timeout_pick_valid;
   logic       [    HF_TAG_W-1:0] timeout_pick_tag;
-  logic                          timeout_pick_write;
+  logic                          timeout_write;
   logic                          timeout_load;
   logic                          timeout_head_valid_q;
-  local_rsp_t                    timeout_head_q;
+  logic       [    HF_TAG_W-1:0] timeout_head_tag_q;
   logic                          timeout_send;
   logic                          timeout_pop;
 
@@ -347,12 +347,12 @@ module hf_host_port
       .timeout_push_i      (timeout_push),
       .timeout_pick_valid_o(timeout_pick_valid),
       .timeout_pick_tag_o  (timeout_pick_tag),
-      .timeout_pick_write_o(timeout_pick_write),
       .timeout_load_i      (timeout_load),
       .local_pop_i         (local_pop),
       .local_tag_i         (local_head.tag),
       .timeout_pop_i       (timeout_pop),
-      .timeout_tag_i       (timeout_head_q.tag)
+      .timeout_tag_i       (timeout_head_tag_q),
+      .timeout_write_o     (timeout_write)
   );
 
   assign err_ready_o = !local_full || retire_q;
@@ -439,9 +439,7 @@ module hf_host_port
 
   always_ff @(posedge clk_i) begin
     if (timeout_load) begin
-      timeout_head_q.kind   <= timeout_pick_write ? HF_RSP_CPL : HF_RSP_DATA;
-      timeout_head_q.tag    <= timeout_pick_tag;
-      timeout_head_q.status <= HF_ST_TIMEOUT;
+      timeout_head_tag_q <= timeout_pick_tag;
     end
   end
 
@@ -534,9 +532,9 @@ module hf_host_port
       rsp_d.tag    = local_head.tag;
       rsp_d.status = local_head.status;
     end else begin
-      rsp_d.kind   = timeout_head_q.kind;
-      rsp_d.tag    = timeout_head_q.tag;
-      rsp_d.status = timeout_head_q.status;
+      rsp_d.kind   = timeout_write ? HF_RSP_CPL : HF_RSP_DATA;
+      rsp_d.tag    = timeout_head_tag_q;
+      rsp_d.status = HF_ST_TIMEOUT;
     end
   end
 
@@ -625,7 +623,7 @@ module hf_host_port
       32'(timeout_count_q) == 32'(timeout_waiting_q) + 32'(timeout_head_valid_q));
   a_timeout_no_deliver :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sw_deliver |-> !(timeout_head_valid_q && timeout_head_q.tag == sw_rsp_i.tag));
+      sw_deliver |-> !(timeout_head_valid_q && timeout_head_tag_q == sw_rsp_i.tag));
   a_timeout_not_queued :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       err_push |-> !(timeout_push && sweep_tag_q == err_i.tag));
@@ -684,8 +682,7 @@ module hf_host_port
   // Answer with the kind of the request
   a_timeout_head_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      timeout_head_valid_q |-> (timeout_head_q.kind == HF_RSP_CPL) ==
-      host_write_q[timeout_head_q.tag] && timeout_head_q.status == HF_ST_TIMEOUT);
+      timeout_head_valid_q |-> timeout_write == host_write_q[timeout_head_tag_q]);
   a_deliver_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sw_deliver |-> (sw_rsp_i.kind == HF_RSP_CPL) == host_write_q[sw_rsp_i.tag]);

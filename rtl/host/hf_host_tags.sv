@@ -53,14 +53,14 @@ module hf_host_tags
     // Timed-out tags waiting for their response
     output logic                timeout_pick_valid_o,
     output logic [HF_TAG_W-1:0] timeout_pick_tag_o,
-    output logic                timeout_pick_write_o,
     input  logic                timeout_load_i,
 
     // Local responses sent or dropped
-    input logic                local_pop_i,
-    input logic [HF_TAG_W-1:0] local_tag_i,
-    input logic                timeout_pop_i,
-    input logic [HF_TAG_W-1:0] timeout_tag_i
+    input  logic                local_pop_i,
+    input  logic [HF_TAG_W-1:0] local_tag_i,
+    input  logic                timeout_pop_i,
+    input  logic [HF_TAG_W-1:0] timeout_tag_i,
+    output logic                timeout_write_o
 );
 
   // Tag table
@@ -117,7 +117,11 @@ module hf_host_tags
       .onehot_o(timeout_pick_onehot)
   );
 
-  assign timeout_pick_write_o = (timeout_pick_onehot & tag_write_q) != '0;
+  // Opcode class of the staged timed-out tag, read from the staged tag's
+  // register rather than from the pick, which keeps the 256-way pick off the
+  // path. The class is written only at acceptance, and the tag stays busy
+  // until its timeout response is sent or dropped, so it holds meanwhile.
+  assign timeout_write_o = tag_write_q[timeout_tag_i];
 
   // Decode the tag of each update
   always_comb begin

@@ -228,7 +228,7 @@ module hf_fv_tags
                          (u_port.u_local.count_q == 2'd1 && u_port.u_local.rd_ptr_q == 1'b1);
     local_watch[0] = local_slot_live[0] && u_port.u_local.mem_q[0].tag == watch_q;
     local_watch[1] = local_slot_live[1] && u_port.u_local.mem_q[1].tag == watch_q;
-    timeout_head_watch = u_port.timeout_head_valid_q && u_port.timeout_head_q.tag == watch_q;
+    timeout_head_watch = u_port.timeout_head_valid_q && u_port.timeout_head_tag_q == watch_q;
     waiting = 3'(local_watch[0]) + 3'(local_watch[1]) + 3'(timeout_head_watch) +
               3'(u_port.u_tags.timeout_wait_q[watch_q]);
   end
