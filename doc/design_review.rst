@@ -160,7 +160,7 @@ exists with ``scripts/check_review_tests.py``.
      - high
      - ``make synth`` reports the cells of every unit at full size and at
        two hosts and two subchannels before the layout flow is chosen.
-     - ``make synth``, then ``make pnr``, see :doc:`synthesis`.
+     - ``make synth``, then ``make pnr`` (see Synthesis and layout).
    * - DR-13
      - Write buffer bank conflicts cost throughput.
      - medium
@@ -290,9 +290,9 @@ exists with ``scripts/check_review_tests.py``.
        safely before a restart.
      - medium
      - ``RANK_STATE[23:16]`` shows the window bits beside ``SPARE_MARK``,
-       stable while the rank is not running, and :doc:`interface` gives
-       the layout rule with the window, published lines above a lowered
-       limit included.
+       stable while the rank is not running, and the interface
+       specification gives the layout rule with the window, published
+       lines above a lowered limit included.
      - ``test-sparing`` "restart after lowering the limit": the watermark
        ends at the limit plus one and the bits above it stay set and
        stable. ``test-regs`` ``test_status`` for the field. ``test-top``
