@@ -392,8 +392,8 @@ Figure                                    Test            Target        Measured
 ========================================= =============== ============= ======================================
 AXI commands per cycle per port           throughput      at least 0.85 0.903
 Unloaded read latency, cycles             latency         at most 20    17 (every read)
-Responses per cycle of hosts 1 to 7       withhold        no loss       5.85 baseline, 6.18 with host 0
-                                                                        withholding
+Responses per cycle of hosts 1 to 7       withhold        at most 10%   5.85 baseline, 6.18 with host 0
+                                                          lower         withholding
 Mean read latency of hosts 1 to 7, cycles withhold        none set      205 baseline, 166 with host 0
                                                                         withholding
 Cycles added by correction, unloaded read corr_latency    at most 48    29 (every read)
@@ -1431,9 +1431,9 @@ reset     Done within the retirement     ``hf_host_port``,   2-deep ingress, 4  
 Each proof runs on one core. The times below are for proof and cover task
 together on the eight-core machine: each proof alone under ``make
 formal-NAME`` at a load average of up to 12, and each again within one ``make
--j2 formal`` at a load average of 25 to 29. A proof that reaches ``FORMAL_TIMEOUT`` (900 s of processor
-time by default) fails the target. The time on a two-core machine was not
-measured.
+-j2 formal`` at a load average of 25 to 29. A proof whose proof and cover
+task together run past ``FORMAL_TIMEOUT`` (900 s of wall time by default)
+fails the target. The time on a two-core machine was not measured.
 
 ========= ======== ============= =========== =================================================================
 Proof     Wall (s) Processor (s) Loaded wall Loaded processor
