@@ -209,6 +209,9 @@ hf_extent       249,541      1,077,839      5
 hf_pipeline     4,838,460    32,482,758     126
 =============== ============ ============== ==========
 
+With one thread on one core (``MODEL_THREADS=1``), the same states took 6 s
+and 277 s, so ``hf_pipeline`` comes close to the limit of 300 s there.
+
 Counterexamples
 ---------------
 

@@ -96,8 +96,8 @@ load.
 | `make lint` | about 75 s for both builds |
 | `make elab` | about 2 minutes and 4 GB of memory per build |
 | `make pnr-check` | about a minute |
-| `make -j2 formal` | about 3 minutes, the tag proof the longest at about 2 minutes |
-| `make model` | about 4 minutes, each model stopped at 5 minutes |
+| `make -j2 formal` | about 4 minutes, the tag proof the longest at 198 s (`doc/verification.rst`, Formal proofs) |
+| `make model` | about 2.5 minutes with four threads, 126 s of it checking `hf_pipeline`, and 288 s with one thread (`doc/models.rst`, Results); each model is stopped at 5 minutes |
 | `make test-ecc` | about 30 s |
 | `make ecc-vectors` | about 30 s |
 | `make ci` | 1,410 s (24 minutes) on eight cores with an empty object cache, and 3,406 s (57 minutes) on two cores and 1,111 s on six with a warm cache (`doc/verification.rst`, CI time) |
@@ -110,13 +110,17 @@ load.
 | `make gate-cells` | about 10 s for the 41 cell kinds of the 766,431-cell netlist |
 | `make gate-test` | 22 minutes on the 766,431-cell netlist with `JOBS=3 GATE_RUN_JOBS=3`: 3 for the proofs, 9 to verilate at up to 6.8 GB, 8 to compile, under 3 for its 51 tests |
 
-CI runs `.ci/run`, which installs what Debian provides and calls `make ci`.
-The tools are GNU make, Verilator 5.052 with `verilator_coverage`, slang,
-Yosys with `read_slang`, SymbiYosys with yices and abc, eqy, gcc and g++,
-ccache and Python 3. Outside CI you also need the OpenROAD flow scripts with
-OpenROAD (`FLOW_HOME` set to their `flow` folder), OpenSTA, Icarus Verilog and
-Rumur (the Debian package `rumur`). Regenerating the ECC vectors needs the
-Python packages galois and reedsolo.
+CI runs `.ci/run`, which installs GNU make, gcc, g++, Python 3 and ccache
+with `apt-get` when they are missing (this needs root) and then calls `make
+ci`. It stops if any of the other CI tools is missing: Verilator 5.052 with
+`verilator_coverage`, slang, Yosys with `read_slang`, SymbiYosys with yices
+and abc, and eqy. You install these yourself, because Debian 13 has no
+slang, SymbiYosys or eqy, and its Verilator and Yosys are older. The script
+keeps the object cache in `/var/cache/hf-pmc/ccache`, which must be
+writable, unless `HF_CI_CCACHE_DIR` names another folder. Outside CI you also
+need the OpenROAD flow scripts with OpenROAD (`FLOW_HOME` set to their `flow`
+folder), OpenSTA, Icarus Verilog and Rumur (the Debian package `rumur`).
+Regenerating the ECC vectors needs the Python packages galois and reedsolo.
 
 ## Measured results
 
