@@ -88,7 +88,7 @@
 #define HF_PMC_SPARE_CTRL_MASK 0x80000001u
 #define HF_PMC_SPARE_CTRL_RESET 0x00000001u
 
-/* Lines of a rank to re-encode, all ones for the whole rank */
+/* Last line of a rank to re-encode, all ones for the whole rank */
 #define HF_PMC_SPARE_LIMIT 0x0074u
 #define HF_PMC_SPARE_LIMIT_MASK 0x3fffffffu
 #define HF_PMC_SPARE_LIMIT_RESET 0x3fffffffu
