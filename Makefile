@@ -15,6 +15,9 @@ LINT_VLT := rtl/lint/hf_lint.vlt
 
 TEST_TARGETS :=
 
+# Keep all as the default goal, because the included unit files define targets first
+.DEFAULT_GOAL := all
+
 # A unit test target stops at its first failing test or seed when this is set. The mutant
 # runner sets it, because one failure already kills a mutant.
 FAIL_FAST ?=
