@@ -65,7 +65,7 @@ make test-top     # top-level tests of both builds (doc/verification.rst, Runnin
 make coverage     # line, branch and cover point report of the last make test-top
 make formal       # SymbiYosys proofs at small sizes, one with make formal-NAME
 make mutants      # every mutant row with its baselines (make ci runs them as mutants-ci)
-make eqv-host-tags # eqy proof that the tag table split left the host port unchanged (outside CI)
+make eqv-host-tags # eqy proof that the tag table split left the host port unchanged (outside CI, needs the full history)
 make model        # Murphi models under Rumur (outside CI)
 make synth        # per-unit synthesis and timing on ASAP7 (outside CI)
 make synth-kinds  # generic cells of each slice by kind (outside CI)
