@@ -96,17 +96,18 @@ and stands for all eight.
 Unit results
 ~~~~~~~~~~~~
 
-All figures in this table were measured by ``make synth``. The rows of
-``hf_regs`` and ``hf_pmc_pnr_top`` are of the release RTL, and the others of
-the RTL before the version field of ``BUILD`` was added to ``hf_regs``, which
-changes no other unit. Cells include the RAM macros, the area is the Liberty area of cells and
+All figures in this table were measured by ``make synth``. The row of
+``hf_regs`` is of the RTL after the version field of ``BUILD`` was added to
+it, and the row of ``hf_pmc_pnr_top`` of the RTL before the tag table moved
+into ``hf_host_tags``, and the others, unless stated below, of the RTL before
+that version field, which changes no other unit. Cells include the RAM macros, the area is the Liberty area of cells and
 macros before placement, and slack is the WC setup slack after buffering.
 The last row is the two-host, two-subchannel build that the gate-level
 checks run, synthesized whole with its hierarchy kept. The rows of
-``hf_host_tags``, ``hf_host_port`` and the ``hf_host`` slice are of the RTL
-after the tag table moved into ``hf_host_tags``, from ``make synth`` runs of
-these three units alone. Every unit but the ``hf_host`` slice meets the
-2,353 ps clock after buffering.
+``hf_host_tags``, ``hf_host_port`` and the ``hf_host`` slice are of the
+present RTL, from a ``make synth`` run of these three units alone
+(``make build/synth/hf_host/buffered`` and the same for the other two). Every
+unit meets the 2,353 ps clock after buffering.
 
 ===================================== ======= ====== =========== =======================================
 Unit                                  Cells   Macros Area (um^2) Slack (ps)
@@ -120,11 +121,11 @@ Unit                                  Cells   Macros Area (um^2) Slack (ps)
 ``hf_subch`` slice                    269,712 23     47,443      +791
 ``hf_ingress_fifo``                   229     0      33          +1,533
 ``hf_host_contain``                   93      0      14          +1,254
-``hf_host_tags``                      30,718  0      4,603       +520
-``hf_host_port``                      62,039  10     11,867      +709
+``hf_host_tags``                      31,000  0      4,710       +741
+``hf_host_port``                      61,771  10     11,823      +664
 ``hf_addr_decode``                    4,556   0      655         +824
 ``hf_firewall``                       4,653   4      1,904       +1,060
-``hf_host`` slice                     68,015  14     14,006      -246
+``hf_host`` slice                     68,891  14     14,104      +679
 ``hf_tracker`` (hierarchical)         212,675 72     49,124      +787
 ``hf_rsp_switch``                     42,329  0      5,895       +581
 ``hf_ext_mgr``                        2,465   14     5,159       +1,339
@@ -143,23 +144,23 @@ Unit                                  Cells   Macros Area (um^2) Slack (ps)
 The corrector's worst path is one Berlekamp-Massey step, from the locator
 register through the discrepancy and the update back to the register. Its
 cells are mostly XOR networks (23,846 XNOR2 and 3,182 XOR2) and 5,588 flops.
-The ``hf_host`` slice misses the clock by 246 ps on the path from the tag
-table's timed-out flags through the lowest-tag pick and the write flag of the
-picked tag into the host port's timeout response register. ``hf_ffs`` builds
-the pick as a prefix of depth eight, but in the flattened slice the area
-mapping turned the prefix and the 256-input reduction of
-``timeout_pick_write_o`` into a chain of about 40 AND gates. The same logic
-meets the clock in ``hf_host_tags`` alone (+520 ps, to the port) and in
-``hf_host_port`` (+709 ps), and the layout of the tag table meets it after
-routing (see Layout results). The proposed fix, not yet made, reads the write
-flag at the picked index, a 256-to-1 multiplexer on the pick's index tree,
-in place of the reduction over the one-hot vector. Of the other units the
-tightest are ``hf_host_tags`` on that path and the response switch (+581 ps,
-from ``host_open_i`` through the grant to ``gnt_valid_o``).
+The ``hf_host`` slice had missed the clock by 246 ps, on a path from the tag
+table's timed-out flags through the lowest-tag pick and a 256-input reduction
+that gave the write flag of the picked tag to the port's timeout response
+register. The area mapping had made the reduction and the pick's prefix a
+chain of about 40 AND gates. The port now reads the flag of the timed-out tag
+from the table when the response leaves, indexed by the staged tag's
+register, so the pick feeds only that register, and the slice meets the clock
+with +679 ps. Its worst path now runs from ``sw_rsp_i`` through the switch
+response lookup to the response credits. Of the other units the
+tightest is the response switch (+581 ps, from ``host_open_i`` through the
+grant to ``gnt_valid_o``).
 
-The full-size sum is 3,060,089 cells with 387 macros and an area of
-about 568,800 um^2, far above the 0.8 million cells of the size budget. The
-subchannel slices make up 2.2 million of it, the host slices 544,000 and the
+The full-size sum is 3,067,097 cells with 387 macros and an area of
+about 569,600 um^2, far above the 0.8 million cells of the size budget. It
+adds the rows above with the counts of ``syn/units.txt``, the ``hf_host``
+slice's from the run of the present RTL. The
+subchannel slices make up 2.2 million of it, the host slices 551,000 and the
 tracker 213,000. The response switch adds 42,000, and the error manager,
 register block, scrubber, sparing engine, pool map and the eight background
 arbiters add 102,000 together.
@@ -635,10 +636,33 @@ These tops failed and have no result:
   ``sw_ok_o``, 1,336 ps in the macro's slow timing model), back out to the
   port's timeout push and into the table again (``timeout_push_i``). Inside
   the flattened port this path is one cycle of logic that meets the clock
-  with at least +709 ps after buffering (see Unit results), but across the macro's pins no buffering or
-  resizing can shorten it, so the port misses timing by the RTL and needs the
-  lookup registered or the timeout push taken from the sweep alone. The
-  second run resumed after clock tree synthesis with M6 derated by 10%
+  with at least +664 ps after buffering (see Unit results), but across the
+  macro's pins no buffering or resizing can shorten it.
+
+  OpenSTA on the third run's placement, with the table's WC view and
+  placement parasitics, finds 4,698 endpoints that miss setup, and every one
+  of them lies on a path through one of four lookup outputs of the table:
+
+  ================ ========= ========= ============================================
+  Table output     Endpoints Worst     Decision in the port
+  ================ ========= ========= ============================================
+  ``req_busy_o``   4,134     -310.0 ps acceptance of a request, which writes the
+                                       tag stamps and the ingress queue
+  ``sw_ok_o``      569       -720.5 ps delivery of a switch response, the response
+                                       register and credits, and the timeout push
+  ``bind_ok_o``    29        -311.0 ps binding of a tracker entry
+  ``err_ok_o``     1         -55.0 ps  queueing of an error response
+  ================ ========= ========= ============================================
+
+  In each, the port looks a tag up and acts on the answer in the same cycle.
+  The SDC's input and output delays leave a path from an input of the macro
+  to one of its outputs 60% of the clock, which the table's own layout used
+  up, and the port needs the rest for its decision. The port therefore misses
+  timing by the RTL as partitioned here. Laying it out around the table as a
+  macro needs these lookups registered, so that a request, switch response or
+  error is checked a cycle after it arrives, which adds a cycle to the read
+  latency, now 17 cycles against the 20 allowed (``make test-top``). That change has not
+  been made. The second run resumed after clock tree synthesis with M6 derated by 10%
   instead of 25% and the overflow passed on. Global routing ended with 133
   cells of overflow, and the incremental global routing after the timing
   repair was stopped after 35 minutes. The third run placed the tag table in
