@@ -769,9 +769,10 @@ check compiles with a copy of Icarus's vvp target configuration that leaves
 the functor out. The functor only removes signals that nothing drives or
 reads, so the simulated logic is the same.
 
-``make gate-xreset`` passed on a netlist of the present RTL, with the tag
-table in its own module (766,431 cells with 102 macros, 144,010 um^2, from
-``make build/synth/hf_pmc_pnr_top/status``, which took 13 minutes). Before
+``make gate-xreset`` passed on a netlist of the RTL with the tag table in
+its own module, before the timeout flag change of Unit results (766,431
+cells with 102 macros, 144,010 um^2, from ``make
+build/synth/hf_pmc_pnr_top/status``, which took 13 minutes). Before
 the reset, 17 of the 21 output bits were unknown. After it, all 84,044 output
 checks of 4,002 clocks found 0 or 1, the APB read was answered and both hosts
 got request credits. The run took 23 minutes beside ``make gate-test``, and
@@ -823,7 +824,7 @@ whole module, the fast check of subchannel 0, equal to the same module on
 the cell models (2,856 equivalence points), which covers the script's
 reading of real instances and nets.
 
-The netlist of the present RTL has 41 cell kinds besides its 102 macros, and
+That netlist has 41 cell kinds besides its 102 macros, and
 all 41 were proved in about 10 s:
 
 ======================================== ===== =========
@@ -842,7 +843,7 @@ when both are asserted reversed, and the falling clock edge and an inverted
 next state in DFFHQx4. Each failed its own kind's proof with a
 counterexample, and the other 40 kinds stayed proved.
 
-``make gate-test`` ran end to end on the same netlist of the present RTL
+``make gate-test`` ran end to end on the same netlist
 (766,431 cells) with ``JOBS=3 GATE_RUN_JOBS=3``, beside ``make gate-xreset``.
 It took 22 minutes, and its largest process, Verilator, peaked at 6.8 GB:
 
