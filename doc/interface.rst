@@ -923,8 +923,10 @@ cycles and the next setup phase may follow at once. A read returns the value
 the register had in the cycle of its setup phase. A write takes effect at the
 end of its access phase, so a read whose setup phase follows it returns the
 new value. Every register is 32 bits wide at a 4-byte aligned offset. The C
-header ``sw/include/hf_pmc_regs.h`` gives every offset, field and reset value
-below, and software should take them from it.
+header ``sw/include/hf_pmc_regs.h`` gives every offset and field below and
+the reset value of every writable register, and software should take them
+from it. The reset values of the status registers are given in this document
+only.
 
 Access rules
 ~~~~~~~~~~~~
