@@ -70,6 +70,11 @@ differs from the design fails the register tests. The driver expects
 ``PSLVERR`` exactly where the access rules of the interface specification
 give it, zero data with every refused read, the shadow word from a CFG read
 and the header's value from ``ID`` and ``BUILD``.
+From ``rst_ni`` until the first request beat, port reset or register write,
+every status register must also read its reset value. The header gives no
+reset values for status registers, so ``dv/tb/hf_tb_regs.c`` takes them from
+the register table of the interface specification (``EVQ_HEAD1`` reads
+0x0000000F and every other status register zero).
 
 A commit is followed in the model at the edge after its setup phase. When it
 changes a window or the injection, re-arms an injection or starts an extent
@@ -97,6 +102,21 @@ no line is writable by two hosts. A partial write merges by mask into the
 line that its read returns. A poisoned write poisons the line, a partial
 write to a poisoned or uncorrectable line leaves it poisoned and a full write
 clears it.
+
+A write that times out leaves its line unknown, unless a later full write of
+the same host to that line was sent before the timeout response arrived. If
+the timed-out write is stored, it keeps its place ahead of the later write,
+so the line holds the later write either way.
+
+A violation's event is predicted when the request is sent. The host link
+counts the request credits, so it knows whether a request has left the
+ingress queue, which lies ahead of the firewall. When a violation times out
+while its credit is still out, it has not reached the firewall and its event
+is withdrawn. When it times out after its credit came back, the model cannot
+tell whether the firewall checked it before the timeout, so its event is
+optional. The comparisons of the event queue leave withdrawn events out and
+pass over optional events that no record matches, and an optional event that
+was not found may be counted in an overflow record or not.
 
 A read is classified by passing the stored codeword, with the injected device
 faults applied, through the codec. A zero remainder gives the data, the
@@ -284,9 +304,10 @@ proto_credit         A request without a credit, while the host's reads back up 
 proto_rsp_credit     One response credit above ``RspCreditMax``
 apb                  Random APB reads and writes under traffic, half of them to mapped registers, each checked
                      by the register model
-reg_map              Every register of the header read at reset, written with random data, read back, then
-                     restored and committed, under light traffic, with writes to read-only registers and
-                     unmapped and misaligned addresses
+reg_map              Every register of the header read right after reset, before any request, where every
+                     status register must hold the reset value of the register table, then read again under
+                     light traffic, written with random data, read back, restored and committed, with writes
+                     to read-only registers and unmapped and misaligned addresses
 reg_commit           A second decoder map (half of each window at 256 B, half in a second window) committed
                      under full random traffic, and the default map committed back
 reg_reset            ``rst_ni`` asserted in the setup phase and in the access phase of an APB write under
@@ -304,6 +325,20 @@ timeout              Checked random traffic of hosts 1 to 7, then every host wit
                      past the timeout (40 requests of host 0 and 8 of each other host). Every held request
                      must end with ``HF_ST_TIMEOUT``, and the tags are reused at once. The stall watchdog is
                      stretched over the hold
+fw_timeout_early     A violation, then reads of one host behind a subchannel whose AR port is held until a read
+                     stays in the ingress queue, then a violation behind it at a timeout prescale and tick
+                     limit of 1. That violation must time out while its request credit is still out, and the
+                     event queue must hold the violations before and after the stall and nothing for it
+fw_timeout_late      Eight violations of one host at a tick limit of 64 while the host holds its response
+                     credits, each sent 20 cycles after the request credit of the one before came back. The
+                     port keeps the first error responses, and at least one violation must time out after it
+                     left the ingress queue. The first one that times out met an empty path, so the firewall
+                     checked it before its timeout and its event is required. The event queue is compared in
+                     order
+wr_timeout_order     A full write held at a stalled AW port times out, and its timeout response is released
+                     only after a second full write of the host to the same line was accepted. The model must
+                     still know the line, and reads and a partial write after the port is released must see
+                     the second write
 corr_latency         Forty unloaded reads from host 0 over every subchannel, first clean and then with one
                      device of the line's rank garbled (each device in turn). The cycles added by correction,
                      memory time excluded, must be at most 48
@@ -1981,15 +2016,16 @@ sparing range only up to 2^20, and a test that ends with such a run going
 its background reads open. A sparing or scrub write-back answered with an
 error is taken to leave the line as stored before.
 
-Some outcomes of ``doc/interface.rst`` are checked by no test. The model logs
-a firewall violation when a request is accepted, where the design logs it
-when the firewall checks the request, so a request that times out before the
-firewall would be predicted with an event that the design never raises. No
-test times a request out that early, so the difference has not shown. The
-model marks a line whose write timed out as unknown, so the rule that a
-timed-out write never overwrites a later one is stated from the RTL and
-untested. The model accepts a host read while a scrub's read of the same line
-is open, so the order of a host read against a scrub is checked by the data
-only. The APB checker compares only the configuration and constant registers
-with their reset values, so the reset values of the status registers
-(``EVQ_HEAD1`` reads 0x0000000F) are untested.
+Some outcomes of the interface specification are checked only in part. A
+violation that times out after its request credit came back may or may not
+have been checked by the firewall before the timeout, and the model cannot
+tell, so its event is optional. Only in ``fw_timeout_late`` is one such
+violation known to have been checked, and its event is required. The host link takes a
+request whose credit has not come back as still in the ingress queue, so a
+port that returned the credit of a request only after the firewall had
+checked it would fail ``fw_timeout_early`` even if it logged correctly. A write
+that times out leaves its line unknown unless a later full write of the same
+host to the line was sent before the timeout response, so a timed-out write
+followed only by partial writes is checked for its order by no read. The
+model accepts a host read while a scrub's read of the same line is open, so
+the order of a host read against a scrub is checked by the data only.

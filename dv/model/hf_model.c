@@ -79,6 +79,8 @@ struct line_rec {
     int32_t first;
     int32_t last;
     long long lost_seq;
+    long long full_seq;
+    int full_host;
     struct version cand[MAX_CAND];
 };
 
@@ -215,6 +217,7 @@ static uint8_t changing[MAX_SUBCH * SLOTS_PER_SUBCH];
 static int releases[MAX_SUBCH * SLOTS_PER_SUBCH];
 static int release_running;
 static int last_undo = -1;
+static int last_firewall = -1;
 static struct table lines = {0, 0, 0, 0, sizeof(struct line_rec)};
 static struct table memory = {0, 0, 0, 0, sizeof(struct mem_rec)};
 static struct table errors = {0, 0, 0, 0, sizeof(struct err_rec)};
@@ -1071,6 +1074,7 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
     /* Decode and check permission */
     int race = 0;
     last_undo = -1;
+    last_firewall = -1;
     int status = decode(host, (uint64_t)addr & HOST_ADDR_MASK, &s, &l);
     *subch = s;
     *line = l;
@@ -1086,7 +1090,7 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
           inject.enable && inject.subch == s && inject.rank == (int)(l >> 30) ? ", injection on"
                                                                              : "");
     if (status == HF_MODEL_ST_PERM_ERR)
-        hf_err_firewall(host, s, l, opcode != HF_MODEL_OP_RD);
+        last_firewall = hf_err_firewall(host, s, l, opcode != HF_MODEL_OP_RD);
     if (status != HF_MODEL_ST_OK) {
         stats[status == HF_MODEL_ST_DECODE_ERR ? HF_STAT_DECODE_ERR : HF_STAT_PERM_ERR]++;
         return status | kind;
@@ -1119,6 +1123,8 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
     }
     pend_push(host, s, l, rec);
     if (opcode == HF_MODEL_OP_WR) {
+        rec->full_seq = next_seq;
+        rec->full_host = host;
         memcpy(rec->cand[0].data, wdata, sizeof wdata);
         rec->cand[0].poison = (uint8_t)(poison != 0);
         rec->count = 1;
@@ -1172,6 +1178,16 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
 long long hf_model_last_seq(void)
 {
     return next_seq;
+}
+
+int hf_model_last_firewall(void)
+{
+    return last_firewall;
+}
+
+void hf_model_firewall_timeout(int index, int reached)
+{
+    hf_err_firewall_timeout(index, reached);
 }
 
 void hf_model_write_done(int subch, long long line, long long seq)
@@ -1483,6 +1499,19 @@ void hf_model_line_lost(int subch, long long line)
     a->stray++;
     if (a->maybe_due < a->host_reads)
         a->maybe_due = a->host_reads;
+}
+
+/* A timed-out write that is stored keeps its place among its host's writes to the line, so a
+   later full write of the host decides the line whatever became of the timed-out one */
+void hf_model_write_timeout(int host, int subch, long long line, long long seq)
+{
+    struct line_rec *rec = (struct line_rec *)table_find(&lines, line_key(subch, (uint32_t)line));
+    if (rec && !rec->unknown && rec->full_host == host && rec->full_seq > seq) {
+        trace(subch, (uint32_t)line, "write seq %lld timed out behind full write seq %lld", seq,
+              rec->full_seq);
+        return;
+    }
+    hf_model_line_lost(subch, line);
 }
 
 int hf_model_decode(int host, long long addr, int *subch, long long *line)

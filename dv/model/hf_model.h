@@ -101,7 +101,10 @@ int hf_model_corrector(void);
 int hf_model_request(int host, int opcode, long long addr, long long mask, int poison,
                      const svBitVecVal *data, int *subch, long long *line, svBitVecVal *exp_data);
 void hf_model_line_lost(int subch, long long line);
+void hf_model_write_timeout(int host, int subch, long long line, long long seq);
 long long hf_model_last_seq(void);
+int hf_model_last_firewall(void);
+void hf_model_firewall_timeout(int index, int reached);
 void hf_model_write_done(int subch, long long line, long long seq);
 void hf_model_host_lost(int host);
 void hf_model_host_retired(int host);

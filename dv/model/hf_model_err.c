@@ -47,6 +47,7 @@ struct event {
     int dev;
     int hosts;
     uint32_t info;
+    int state;
 };
 
 static uint16_t dev_corr[ERR_DEVICES];
@@ -157,11 +158,11 @@ static uint16_t saturate(uint32_t value)
     return value > COUNT_MAX ? COUNT_MAX : (uint16_t)value;
 }
 
-static void add_event(int kind, int subch, int rank, int dev, int hosts, uint32_t info)
+static int add_event(int kind, int subch, int rank, int dev, int hosts, uint32_t info)
 {
     if (num_events >= ERR_MAX_EVENTS) {
         fprintf(stderr, "hf_model_err: event list full\n");
-        return;
+        return -1;
     }
     struct event *e = &events[num_events++];
     e->kind = kind;
@@ -170,6 +171,8 @@ static void add_event(int kind, int subch, int rank, int dev, int hosts, uint32_
     e->dev = dev;
     e->hosts = hosts;
     e->info = info;
+    e->state = HF_EV_REQUIRED;
+    return num_events - 1;
 }
 
 /* Enter a line in the poison list, skipping a repeat of the last entry */
@@ -358,9 +361,22 @@ void hf_err_write_error(int host, int subch)
     add_event(EV_WR_ERR, subch, 0, 0, 1 << host, 0);
 }
 
-void hf_err_firewall(int host, int subch, uint32_t line, int write)
+int hf_err_firewall(int host, int subch, uint32_t line, int write)
 {
-    add_event(EV_FIREWALL, subch, (int)(line >> 30), write ? 1 : 0, 1 << host, line);
+    return add_event(EV_FIREWALL, subch, (int)(line >> 30), write ? 1 : 0, 1 << host, line);
+}
+
+/* A violation that timed out is logged only if the firewall checked it first */
+void hf_err_firewall_timeout(int index, int reached)
+{
+    if (index < 0 || index >= num_events || events[index].kind != EV_FIREWALL)
+        return;
+    if (reached == HF_FW_CHECKED)
+        events[index].state = HF_EV_REQUIRED;
+    else if (reached == HF_FW_IN_INGRESS)
+        events[index].state = HF_EV_WITHDRAWN;
+    else
+        events[index].state = HF_EV_OPTIONAL;
 }
 
 /* Register words as the register block returns them */
@@ -424,6 +440,11 @@ int hf_err_poison_info(int i)
 int hf_err_event_count(void)
 {
     return num_events;
+}
+
+int hf_err_event_state(int i)
+{
+    return i >= 0 && i < num_events ? events[i].state : HF_EV_WITHDRAWN;
 }
 
 /* Event i as EVQ_HEAD1 shows it, with its info word in head0 */

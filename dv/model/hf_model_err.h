@@ -37,7 +37,17 @@ void hf_err_access(int host, int subch, uint32_t line, int source);
 void hf_err_record(int host, int subch, uint32_t line, int how, const int count[10],
                    int failed_only, int source);
 void hf_err_write_error(int host, int subch);
-void hf_err_firewall(int host, int subch, uint32_t line, int write);
+int hf_err_firewall(int host, int subch, uint32_t line, int write);
+
+/* Whether a model event must be in the queue: a violation that timed out in the ingress queue
+   is withdrawn, and one that timed out after it left may or may not have been logged */
+#define HF_EV_REQUIRED 0
+#define HF_EV_OPTIONAL 1
+#define HF_EV_WITHDRAWN 2
+#define HF_FW_IN_INGRESS 0
+#define HF_FW_UNKNOWN 1
+#define HF_FW_CHECKED 2
+void hf_err_firewall_timeout(int index, int reached);
 
 /* Record a read of the line gives with device faults and stored errors, -1 when unknown */
 int hf_model_read_record(int subch, uint32_t line, int dev_count[10], int *failed_only);
@@ -72,6 +82,7 @@ int hf_err_poison_line(int i);
 int hf_err_poison_info(int i);
 int hf_err_event_count(void);
 int hf_err_event(int i, int *head0);
+int hf_err_event_state(int i);
 
 #ifdef __cplusplus
 }

@@ -55,6 +55,7 @@ module hf_tb_apb
     apb_last_err = err;
 
     // Follow the shadow words
+    if (access.write) status_at_reset = 1'b0;
     if (access.write) begin
       if (!refused && reg_table[addr].kind == RegCfg) begin
         reg_shadow[addr] = access.data & reg_table[addr].mask;
@@ -68,7 +69,11 @@ module hf_tb_apb
     if (refused) want = '0;
     else if (reg_table[addr].kind == RegCfg) want = reg_shadow[addr];
     else if (reg_table[addr].kind == RegRoConst) want = reg_table[addr].reset_value;
+    else if (status_at_reset) want = reg_table[addr].reset_value;
     else known = 1'b0;
+    if (!refused && status_at_reset && reg_table[addr].kind inside {RegRo, RegIndirect}) begin
+      status_reset_reads++;
+    end
     if (known && rdata != want) begin
       tb_error($sformatf("%s: read 0x%08x, expected 0x%08x", describe(access), rdata, want));
       return;

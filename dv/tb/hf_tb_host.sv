@@ -23,8 +23,6 @@ module hf_tb_host
   localparam int NumTags = HF_TAGS;
   localparam longint ScanPeriod = 1024;
   localparam longint NoResponseLimit = TimeoutCycles + 2 * Cfg.TimeoutPrescale + 1000;
-  localparam longint LateLimit = TimeoutCycles + 2 * Cfg.TimeoutPrescale;
-  localparam longint EarlyTimeout = (longint'(Cfg.TimeoutTicks) - 1) * Cfg.TimeoutPrescale;
 
   // Outstanding request as the scoreboard keeps it
   typedef struct {
@@ -37,6 +35,8 @@ module hf_tb_host
     longint                    sent;
     longint                    seq;
     int                        undo;
+    int                        firewall;
+    longint                    index;
     bit                        alt_valid;
     int                        alt_subch;
     longint                    alt_line;
@@ -200,6 +200,8 @@ module hf_tb_host
     entry.sent = cycle;
     entry.seq = hf_model_last_seq();
     entry.undo = hf_model_last_undo();
+    entry.firewall = hf_model_last_firewall();
+    entry.index = sent_total[Host]++;
     entry.alt_valid = 1'b0;
     open_count(Host, extent_of(subch, line), 1);
     expect_q[req.tag] = entry;
@@ -343,17 +345,32 @@ module hf_tb_host
     // Timeouts are legal only where the test allows them
     if (rsp.status == HF_ST_TIMEOUT) begin
       timeout_count[Host]++;
-      if (!timeout_ok[Host] || age < EarlyTimeout) begin
+      if (!timeout_ok[Host] || age < timeout_early) begin
         tb_error($sformatf("%s: timeout after %0d cycles", where, age));
       end else begin
         tb_pass();
       end
+
+      // The request leaves the ingress queue with the credit it returns, so a violation whose
+      // credit is still out has not reached the firewall
+      if (entry.firewall >= 0) begin
+        if (credits_total[Host] < longint'(IngressDepth) + entry.index + 1) begin
+          fw_timeout_ingress[Host]++;
+          hf_model_firewall_timeout(entry.firewall, FwInIngress);
+          $display("[%0d] %s: violation timed out in the ingress queue", cycle, where);
+        end else begin
+          fw_timeout_left[Host]++;
+          hf_model_firewall_timeout(entry.firewall, FwUnknown);
+          $display("[%0d] %s: violation timed out after leaving the ingress queue", cycle, where);
+        end
+      end
       if (entry.opcode != HF_OP_RD && status == int'(HF_ST_OK)) begin
-        hf_model_line_lost(entry.subch, entry.line);
+        if (entry.alt_valid) hf_model_line_lost(entry.subch, entry.line);
+        else hf_model_write_timeout(int'(Host), entry.subch, entry.line, entry.seq);
       end
       return;
     end
-    if (age > LateLimit) begin
+    if (age > timeout_late) begin
       tb_error($sformatf("%s: answered %0d cycles after it was sent, past its timeout", where, age
                ));
       return;
@@ -429,6 +446,7 @@ module hf_tb_host
 
   // Every outstanding request becomes old: none may be answered from now on
   function automatic void enter_port_reset();
+    status_at_reset = 1'b0;
     prst_active[Host] = 1'b1;
     prst_ever[Host] = 1'b1;
     prst_req_cycle[Host] = cycle;
@@ -466,6 +484,8 @@ module hf_tb_host
     prst_count[Host]++;
     fatal_seen[Host] = 1'b0;
     credits_held[Host] = 0;
+    credits_total[Host] = 0;
+    sent_total[Host] = 0;
     $display("[%0d] host %0d port reset over, first credit %0d cycles after the request", cycle,
              Host, cycle - prst_req_cycle[Host]);
   endfunction
@@ -486,6 +506,8 @@ module hf_tb_host
         rng = rng_seed(seed_i + 32'(reset_count) * 7919, Host);
         drop_outstanding();
         credits_held[Host] = 0;
+        credits_total[Host] = 0;
+        sent_total[Host] = 0;
         rsp_given[Host] = 0;
         fatal_seen[Host] = 1'b0;
         prst_active[Host] = 1'b0;
@@ -524,6 +546,7 @@ module hf_tb_host
         if (first_credit_cycle[Host] < 0) first_credit_cycle[Host] = cycle;
         else if (fatal_seen[Host]) tb_error($sformatf("host %0d: credit after fatal", Host));
         credits_held[Host]++;
+        credits_total[Host]++;
         if (credits_held[Host] > IngressDepth) begin
           tb_error($sformatf("host %0d: %0d request credits held", Host, credits_held[Host]));
         end
@@ -577,6 +600,7 @@ module hf_tb_host
       // Drive the next request
       send = !prst_active[Host] && next_request(req, dir);
       if (send) begin
+        status_at_reset = 1'b0;
         if (!dir.violation) record(req);
         else violation_cycle[Host] = cycle;
         if (credits_held[Host] > 0) credits_held[Host]--;

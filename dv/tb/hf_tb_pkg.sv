@@ -26,6 +26,14 @@ package hf_tb_pkg;
   localparam int ExpVersions = 1 << 10;
   localparam int ExpRace = 1 << 11;
 
+  // How far a timed-out violation got, and whether its model event must be in the queue
+  localparam int FwInIngress = 0;
+  localparam int FwUnknown = 1;
+  localparam int FwChecked = 2;
+  localparam int EvRequired = 0;
+  localparam int EvOptional = 1;
+  localparam int EvWithdrawn = 2;
+
   // Model counters
   localparam int StatReads = 0;
   localparam int StatClean = 1;
@@ -69,7 +77,18 @@ package hf_tb_pkg;
     input int subch,
     input longint line
   );
+  import "DPI-C" function void hf_model_write_timeout(
+    input int host,
+    input int subch,
+    input longint line,
+    input longint seq
+  );
   import "DPI-C" function longint hf_model_last_seq();
+  import "DPI-C" function int hf_model_last_firewall();
+  import "DPI-C" function void hf_model_firewall_timeout(
+    input int index,
+    input int reached
+  );
   import "DPI-C" function void hf_model_write_done(
     input int subch,
     input longint line,
@@ -286,8 +305,16 @@ package hf_tb_pkg;
   longint rsp_count[NumHosts];
   longint timeout_count[NumHosts];
   longint rd_lat_sum[NumHosts];
+  longint credits_total[NumHosts];
+  longint sent_total[NumHosts];
+  int fw_timeout_ingress[NumHosts];
+  int fw_timeout_left[NumHosts];
   longint rd_lat_count[NumHosts];
   int last_latency[NumHosts];
+
+  // Timeout limits of the active TIMEOUT_PRESCALE and TIMEOUT_TICKS
+  longint timeout_early = (longint'(Cfg.TimeoutTicks) - 1) * Cfg.TimeoutPrescale;
+  longint timeout_late = TimeoutCycles + 2 * Cfg.TimeoutPrescale;
 
   // Memory knobs
   int rd_latency[NumSubch];
@@ -336,6 +363,11 @@ package hf_tb_pkg;
   longint apb_last_read_cycle = 0;
   logic [31:0] apb_last_read = '0;
   bit apb_last_err = 1'b0;
+
+  // Status registers hold their reset values from rst_ni until the first request beat, port
+  // reset or register write
+  bit status_at_reset = 1'b0;
+  longint status_reset_reads = 0;
 
   // Commit seen by the testbench: the cycle from which new requests use the new map
   longint commit_cycle = -1;
@@ -507,6 +539,9 @@ package hf_tb_pkg;
       end
     end
     commit_cycle = -1;
+    timeout_early = (longint'(Cfg.TimeoutTicks) - 1) * Cfg.TimeoutPrescale;
+    timeout_late = TimeoutCycles + 2 * Cfg.TimeoutPrescale;
+    status_at_reset = 1'b1;
   endfunction
 
   // Expected PSLVERR of an access

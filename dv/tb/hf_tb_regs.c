@@ -233,6 +233,8 @@ static void build(void)
         HF_PMC_INJ_PATTERN_LO_RESET);
     add("INJ_PATTERN_HI", HF_PMC_INJ_PATTERN_HI, KIND_CFG, UNIT_CORE, HF_PMC_INJ_PATTERN_HI_MASK,
         HF_PMC_INJ_PATTERN_HI_RESET);
+    /* Status reset values come from the register table of the specification, since the header
+       gives none. EVQ_HEAD1 of the empty queue reads as an overflow record with no losses. */
     add("INJ_STATUS", HF_PMC_INJ_STATUS, KIND_RO, UNIT_CORE, 0, 0);
     add("EXT_TARGET", HF_PMC_EXT_TARGET, KIND_CFG, UNIT_EXTENT, HF_PMC_EXT_TARGET_MASK,
         HF_PMC_EXT_TARGET_RESET);
@@ -243,7 +245,7 @@ static void build(void)
     add("EXT_STATUS", HF_PMC_EXT_STATUS, KIND_RO, UNIT_EXTENT, 0, 0);
     add("EVQ_STATUS", HF_PMC_EVQ_STATUS, KIND_RO, UNIT_CORE, 0, 0);
     add("EVQ_HEAD0", HF_PMC_EVQ_HEAD0, KIND_RO, UNIT_CORE, 0, 0);
-    add("EVQ_HEAD1", HF_PMC_EVQ_HEAD1, KIND_RO, UNIT_CORE, 0, 0);
+    add("EVQ_HEAD1", HF_PMC_EVQ_HEAD1, KIND_RO, UNIT_CORE, 0, 0x0000000fu);
     add("EVQ_POP", HF_PMC_EVQ_POP, KIND_WO, UNIT_CORE, 0, 0);
     add("POISON_STATUS", HF_PMC_POISON_STATUS, KIND_RO, UNIT_CORE, 0, 0);
     for (unsigned s = 0; s < HF_PMC_SUBCH; s++) {

@@ -25,6 +25,7 @@
     input int i,
     output int head0
   );
+  import "DPI-C" function int hf_err_event_state(input int i);
   import "DPI-C" function void hf_model_set_spare(
     input int enable,
     input int limit
@@ -73,8 +74,10 @@
   localparam int FollowHostReads = 8;
   localparam int FollowDue = 9;
 
-  // Model events already compared with the queue
+  // Model events already compared with the queue, and the optional ones the last in-order
+  // comparison found
   int ev_base = 0;
+  int ev_optional_seen = 0;
 
   // APB completions seen by these tests
   longint err_apb_done = 0;
@@ -302,29 +305,72 @@
                      head1[6:4], head1[9:8], head1[15:12], head1[23:16], head0);
   endfunction
 
-  // Drain the queue and compare it, in order, with the model's new events
+  // Drain the queue and compare it, in order, with the model's new events. A withdrawn event
+  // is left out, and an optional one is passed over when the record does not match it.
   task automatic check_events_in_order();
     logic [31:0] head1_q[$];
     logic [31:0] head0_q[$];
-    logic [31:0] want1;
-    int want0;
-    int total = hf_err_event_count() - ev_base;
-    drain_events(head1_q, head0_q);
-    if (head1_q.size() != total) begin
-      tb_error($sformatf("evq: %0d records, model %0d", head1_q.size(), total));
+    logic [31:0] want1[$];
+    int want0[$];
+    int state[$];
+    int value;
+    int next = 0;
+    int required = 0;
+    for (int i = ev_base; i < hf_err_event_count(); i++) begin
+      if (hf_err_event_state(i) == EvWithdrawn) continue;
+      want1.push_back(32'(hf_err_event(i, value)));
+      want0.push_back(value);
+      state.push_back(hf_err_event_state(i));
+      if (hf_err_event_state(i) == EvRequired) required++;
     end
+    ev_optional_seen = 0;
+    drain_events(head1_q, head0_q);
     foreach (head1_q[i]) begin
-      if (i >= total) break;
-      want1 = 32'(hf_err_event(ev_base + i, want0));
-      if (head1_q[i] != want1 || head0_q[i] != 32'(want0)) begin
+      while (next < want1.size() && state[next] == EvOptional &&
+             (head1_q[i] != want1[next] || head0_q[i] != 32'(want0[next]))) begin
+        next++;
+      end
+      if (next >= want1.size()) begin
+        tb_error($sformatf("evq: record %0d (%s) is beyond the model's events", i,
+                           event_text(head1_q[i], head0_q[i])));
+      end else if (head1_q[i] != want1[next] || head0_q[i] != 32'(want0[next])) begin
         tb_error($sformatf("evq: record %0d is %s, model %s", i, event_text(head1_q[i], head0_q[i]),
-                           event_text(want1, 32'(want0))));
+                           event_text(want1[next], 32'(want0[next]))));
+        next++;
       end else begin
+        if (state[next] == EvOptional) ev_optional_seen++;
+        next++;
         tb_pass();
       end
     end
+    for (int k = next; k < want1.size(); k++) begin
+      if (state[k] == EvRequired) begin
+        tb_error($sformatf("evq: model event %s missing", event_text(want1[k], 32'(want0[k]))));
+      end
+    end
+    if (want1.size() != required || hf_err_event_count() - ev_base != want1.size()) begin
+      $display("[%0d] %s: %0d records for %0d required, %0d optional (%0d found) and %0d withdrawn model events",
+               cycle, test_name, head1_q.size(), required, want1.size() - required,
+               ev_optional_seen, hf_err_event_count() - ev_base - want1.size());
+    end
     ev_base = hf_err_event_count();
   endtask
+
+  // Whether an overflow record counts the lost events plus some of the optional ones
+  function automatic bit overflow_within(logic [31:0] head1, logic [31:0] head0, int lost,
+                                         int lost_group[8], int spare, int spare_group[8]);
+    int low;
+    int high;
+    low  = (lost > 255) ? 255 : lost;
+    high = (lost + spare > 255) ? 255 : lost + spare;
+    if (int'(head1[23:16]) < low || int'(head1[23:16]) > high) return 1'b0;
+    for (int g = 0; g < 8; g++) begin
+      low  = (lost_group[g] > 15) ? 15 : lost_group[g];
+      high = (lost_group[g] + spare_group[g] > 15) ? 15 : lost_group[g] + spare_group[g];
+      if (int'(head0[4*g+:4]) < low || int'(head0[4*g+:4]) > high) return 1'b0;
+    end
+    return head1[15:4] == '0;
+  endfunction
 
   // Drain the queue and match it against the model's new events in any order. Records not in
   // the queue must be counted in an overflow record, which comes last.
@@ -338,12 +384,18 @@
     int value;
     int found;
     int last;
-    int total = hf_err_event_count() - ev_base;
+    int optional_q[$];
+    int spare_group[8];
+    int spare = 0;
+    int total = 0;
     drain_events(head1_q, head0_q);
-    for (int i = 0; i < total; i++) begin
-      want1.push_back(32'(hf_err_event(ev_base + i, value)));
+    for (int i = ev_base; i < hf_err_event_count(); i++) begin
+      if (hf_err_event_state(i) == EvWithdrawn) continue;
+      want1.push_back(32'(hf_err_event(i, value)));
       want0.push_back(value);
       used.push_back(1'b0);
+      optional_q.push_back(hf_err_event_state(i) == EvOptional);
+      total++;
     end
     last = head1_q.size() - 1;
     stored = 0;
@@ -369,11 +421,18 @@
       end
     end
 
-    // Count what the queue did not keep
+    // Count what the queue did not keep. An optional event not found may have been lost or
+    // never raised, so it widens the counts the overflow record may hold.
     lost = 0;
-    for (int g = 0; g < 8; g++) lost_group[g] = 0;
+    for (int g = 0; g < 8; g++) begin
+      lost_group[g]  = 0;
+      spare_group[g] = 0;
+    end
     foreach (want1[k]) begin
-      if (!used[k]) begin
+      if (!used[k] && optional_q[k]) begin
+        spare++;
+        spare_group[event_group(int'(want1[k][3:0]))]++;
+      end else if (!used[k]) begin
         lost++;
         lost_group[event_group(int'(want1[k][3:0]))]++;
       end
@@ -382,7 +441,15 @@
              cycle, test_name, total, stored, lost, lost_group[0], lost_group[1], lost_group[2],
              lost_group[3], lost_group[4], lost_group[5], lost_group[6], lost_group[7]);
     if (stored > EvqStored) tb_error($sformatf("evq: %0d stored records", stored));
-    if (lost == 0) begin
+    if (head1_q.size() > 0 && head1_q[last][3:0] == 4'(KindOverflow) && spare > 0) begin
+      if (!overflow_within(head1_q[last], head0_q[last], lost, lost_group, spare, spare_group))
+      begin
+        tb_error($sformatf("evq: overflow record %s for %0d lost and %0d optional events",
+                           event_text(head1_q[last], head0_q[last]), lost, spare));
+      end else begin
+        tb_pass();
+      end
+    end else if (lost == 0) begin
       if (head1_q.size() > 0 && head1_q[last][3:0] == 4'(KindOverflow)) begin
         tb_error("evq: overflow record with no lost event");
       end else begin
@@ -1091,4 +1158,235 @@
     check_events_in_order();
     check_counts();
     check_poison_list();
+  endtask
+
+  // Firewall violations that time out
+
+  // Window 1 of the host points at the first extents of the next host
+  task automatic fw_foreign_window(int host);
+    logic [31:0] ctrl;
+    int owner = (host + 1) % NumHosts;
+    ctrl = (32'd3 << reg_const("HF_PMC_WIN_CTRL_WAYS_SHIFT")) |
+        reg_const("HF_PMC_WIN_CTRL_GRAN_4K") |
+        (32'(owner * HF_DEFAULT_SLOTS) << reg_const("HF_PMC_WIN_CTRL_LOCAL_SHIFT"));
+    apb_push(1'b1, reg_offset($sformatf("WIN_BASE[%0d][1]", host)),
+             reg_const("HF_PMC_WIN_BASE_VALID") | 32'(NumSubch * HF_DEFAULT_SLOTS));
+    apb_push(1'b1, reg_offset($sformatf("WIN_SIZE[%0d][1]", host)), 32'(NumSubch));
+    apb_push(1'b1, reg_offset($sformatf("WIN_CTRL[%0d][1]", host)), ctrl);
+    apb_commit();
+    apb_wait();
+  endtask
+
+  function automatic logic [HF_HOST_LINE_W-1:0] fw_foreign_addr();
+    return (HF_HOST_LINE_W'(NumSubch * HF_DEFAULT_SLOTS) << HF_EXT_LINE_W) +
+        HF_HOST_LINE_W'(rng_next(rng) & ((64'(NumSubch) << HF_EXT_LINE_W) - 1));
+  endfunction
+
+  // Commit timeout settings and move the limits the host links check responses against
+  task automatic timeout_commit(int prescale, int ticks);
+    longint tick = (prescale == 0) ? 1 : longint'(prescale);
+    reg_write(HF_APB_ADDR_W'(reg_offset("TIMEOUT_PRESCALE")), 32'(prescale));
+    reg_write(HF_APB_ADDR_W'(reg_offset("TIMEOUT_TICKS")), 32'(ticks));
+    reg_write(ErrRegCommit, 32'h1);
+    timeout_early = (longint'(ticks) - 1) * tick;
+    timeout_late  = longint'(ticks) * tick + 2 * tick + 300;
+    $display("[%0d] %s: timeout prescale %0d, ticks %0d", cycle, test_name, prescale, ticks);
+  endtask
+
+  // A violation that times out in the ingress queue, behind reads that one subchannel's AR
+  // port holds, is never logged. Violations before and after the stall are.
+  task automatic test_fw_timeout_early();
+    int host = int'(rng_below(rng, NumHosts));
+    int subch = int'(rng_below(rng, NumSubch));
+    int reads = 0;
+    longint start;
+    run_cycles(PartitionLoadCycles);
+    fw_foreign_window(host);
+    $display("[%0d] fw_timeout_early: host %0d, stalled subchannel %0d", cycle, host, subch);
+
+    // Logged with nothing in its way
+    push(host, HF_OP_WR, fw_foreign_addr());
+    wait_host_idle(host);
+
+    // Fill the host's path to the stalled subchannel until a read stays in the ingress queue
+    timeout_commit(1, 1);
+    timeout_ok[host] = 1'b1;
+    ar_ready_pct[subch] = 0;
+    do begin
+      push(host, HF_OP_RD, any_line(subch));
+      reads++;
+      start = cycle;
+      while (dir_q[host].size() > 0 && cycle - start < 1000) run_cycles(1);
+      run_cycles(40);
+    end while (credits_total[host] >= sent_total[host] + IngressDepth && reads < 256);
+    if (credits_total[host] >= sent_total[host] + IngressDepth) begin
+      tb_error($sformatf("fw_timeout_early: %0d reads never blocked the ingress queue", reads));
+    end else begin
+      $display("[%0d] fw_timeout_early: ingress queue blocked after %0d reads", cycle, reads);
+    end
+
+    // Time out a violation behind the blocked read
+    push(host, HF_OP_RD, fw_foreign_addr());
+    wait_host_idle(host);
+    if (fw_timeout_ingress[host] != 1) begin
+      tb_error($sformatf("fw_timeout_early: %0d violations timed out in the ingress queue",
+                         fw_timeout_ingress[host]));
+    end else begin
+      tb_pass();
+    end
+    run_cycles(300);
+
+    // Release the stall and let the pipeline empty, so every request leaves the ingress queue
+    timeout_commit(Cfg.TimeoutPrescale, Cfg.TimeoutTicks);
+    ar_ready_pct[subch] = 100;
+    timeout_ok[host] = 1'b0;
+    start = cycle;
+    while (credits_total[host] < sent_total[host] + IngressDepth && cycle - start < 5000) begin
+      run_cycles(1);
+    end
+    if (credits_total[host] < sent_total[host] + IngressDepth) begin
+      tb_error($sformatf("fw_timeout_early: %0d of %0d request credits back after the stall",
+                         credits_total[host], sent_total[host] + IngressDepth));
+    end else begin
+      tb_pass();
+    end
+    run_cycles(200);
+
+    // Logged again once the path is clear
+    push(host, HF_OP_RD, fw_foreign_addr());
+    wait_host_idle(host);
+    run_cycles(SettleCycles);
+    check_events_in_order();
+  endtask
+
+  // With response credits held, violations are sent one at a time, each 20 cycles after the
+  // request credit of the one before came back. The port keeps the error responses of the
+  // first ones, and since none can leave, the rest wait at the firewall and time out there or
+  // behind it.
+  task automatic test_fw_timeout_late();
+    int violations = 8;
+    int host = int'(rng_below(rng, NumHosts));
+    int first;
+    int state;
+    longint start;
+    run_cycles(PartitionLoadCycles);
+    fw_foreign_window(host);
+    $display("[%0d] fw_timeout_late: host %0d", cycle, host);
+    push(host, HF_OP_RD, fw_foreign_addr());
+    wait_host_idle(host);
+    hold_rsp_credits(host);
+
+    // The error responses wait for credits well past the timeout, which does not count the
+    // wait for a credit
+    timeout_commit(1, 64);
+    timeout_late = DrainLimit;
+    timeout_ok[host] = 1'b1;
+    first = hf_err_event_count();
+    for (int i = 0; i < violations; i++) begin
+      push(host, hf_opcode_e'(i % 3), fw_foreign_addr(), 64'hff);
+      while (dir_q[host].size() > 0) run_cycles(1);
+      start = cycle;
+      while (credits_total[host] < sent_total[host] + IngressDepth && cycle - start < 1000) begin
+        run_cycles(1);
+      end
+      run_cycles(20);
+    end
+    run_cycles(1000);
+    $display("[%0d] fw_timeout_late: host %0d returns its response credits", cycle, host);
+    credit_hold[host] = 1'b0;
+    credit_pct[host]  = 100;
+    wait_host_idle(host);
+    if (fw_timeout_left[host] == 0) begin
+      tb_error("fw_timeout_late: no violation timed out after leaving the ingress queue");
+    end else begin
+      $display("[%0d] fw_timeout_late: %0d violations timed out after leaving the ingress queue, %0d in it",
+               cycle, fw_timeout_left[host], fw_timeout_ingress[host]);
+      tb_pass();
+    end
+
+    // The first violation that timed out met an empty path to the firewall. Its error response
+    // found the port full, because the responses before it were taken at once and none left
+    // since, so it waited at the firewall after the check until it timed out.
+    for (int i = 0; i < violations; i++) begin
+      state = hf_err_event_state(first + i);
+      if (state == EvRequired) continue;
+      if (state == EvOptional) begin
+        $display("[%0d] fw_timeout_late: violation %0d of %0d timed out after its check", cycle,
+                 i + 1, violations);
+        hf_model_firewall_timeout(first + i, FwChecked);
+      end
+      break;
+    end
+    timeout_commit(Cfg.TimeoutPrescale, Cfg.TimeoutTicks);
+    timeout_ok[host] = 1'b0;
+    run_cycles(SettleCycles);
+    check_events_in_order();
+  endtask
+
+  // Stop the host's response credits and wait until the port has spent the ones it holds
+  task automatic hold_rsp_credits(int host);
+    credit_hold[host] = 1'b1;
+    run_cycles(2);
+    while (rsp_given[host] > 0) begin
+      for (int i = 0; i < rsp_given[host]; i++) push(host, HF_OP_RD, any_addr());
+      wait_host_idle(host);
+    end
+  endtask
+
+  // A full write held at the AW port times out, and its timeout response reaches the host only
+  // after a later full write of the host to the same line was accepted. The timed-out write may
+  // be stored, but never over the later one, so the line reads back as the later write.
+  task automatic test_wr_timeout_order();
+    int host = int'(rng_below(rng, NumHosts));
+    int subch = int'(rng_below(rng, NumSubch));
+    logic [HF_HOST_LINE_W-1:0] addr = any_line(subch);
+    longint start;
+    run_cycles(PartitionLoadCycles);
+    $display("[%0d] wr_timeout_order: host %0d, line 0x%010x on subchannel %0d", cycle, host, addr,
+             subch);
+    push(host, HF_OP_WR, addr);
+    wait_host_idle(host);
+    hold_rsp_credits(host);
+
+    // Time out the first write at the stalled AW port; its response waits for a credit
+    aw_ready_pct[subch] = 0;
+    timeout_ok[host] = 1'b1;
+    push(host, HF_OP_WR, addr);
+    while (dir_q[host].size() > 0) run_cycles(1);
+    run_cycles(20);
+    timeout_commit(1, 1);
+    run_cycles(1000);
+
+    // The second write goes in behind it under the long timeout. The first write's response,
+    // still to come, belongs to the short setting.
+    timeout_commit(Cfg.TimeoutPrescale, Cfg.TimeoutTicks);
+    timeout_early = 0;
+    push(host, HF_OP_WR, addr);
+    while (dir_q[host].size() > 0) run_cycles(1);
+    run_cycles(20);
+    credit_hold[host] = 1'b0;
+    credit_pct[host] = 100;
+    start = cycle;
+    while (timeout_count[host] == 0 && cycle - start < 2000) run_cycles(1);
+    if (timeout_count[host] != 1 || outstanding[host] != 1) begin
+      tb_error($sformatf("wr_timeout_order: %0d timeouts with %0d requests outstanding, 1 and 1 expected",
+                         timeout_count[host], outstanding[host]));
+    end else if (hf_model_versions(subch, sub_line(host, addr)) == 0) begin
+      tb_error("wr_timeout_order: the model lost the line");
+    end else begin
+      $display("[%0d] wr_timeout_order: first write timed out behind the second, line still known",
+               cycle);
+      tb_pass();
+    end
+
+    // Release the port and read the line back
+    timeout_early = (longint'(Cfg.TimeoutTicks) - 1) * Cfg.TimeoutPrescale;
+    run_cycles(200);
+    aw_ready_pct[subch] = 100;
+    wait_host_idle(host);
+    timeout_ok[host] = 1'b0;
+    push(host, HF_OP_RD, addr);
+    push(host, HF_OP_WR_PTL, addr, rng_next(rng) | 64'h1);
+    push(host, HF_OP_RD, addr);
+    wait_host_idle(host);
   endtask

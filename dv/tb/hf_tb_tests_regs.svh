@@ -38,6 +38,15 @@
     int holes[$];
     holes = '{'h000C, 'h0074, 'h00C0, 'h03FC, 'h0500, 'h100C, 'h1088, 'h1800, 'h2A00, 'h3800,
               'h4000, 'hFFFC, 'h0011, 'h1002};
+
+    // Status registers at their reset values, before any request or register write
+    $display("[%0d] reg_map: reading %0d registers right after reset", cycle, reg_table.size());
+    apb_read_all();
+    apb_wait();
+    if (status_reset_reads == 0) tb_error("reg_map: no status register was read at reset");
+    else $display("[%0d] reg_map: %0d status registers read at their reset values", cycle,
+                  status_reset_reads);
+
     for (int h = 0; h < NumHosts; h++) begin
       random_traffic(h);
       issue_pct[h] = 10;

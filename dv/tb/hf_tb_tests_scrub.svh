@@ -277,14 +277,19 @@
     bit used[$];
     int value;
     int found;
+    bit optional_q[$];
     int lost = 0;
+    int spare = 0;
     int overflow_lost = 0;
-    int total = hf_err_event_count() - ev_base;
+    int total = 0;
     collect_events(EvqStored + 1);
-    for (int i = 0; i < total; i++) begin
-      want1.push_back(32'(hf_err_event(ev_base + i, value)));
+    for (int i = ev_base; i < hf_err_event_count(); i++) begin
+      if (hf_err_event_state(i) == EvWithdrawn) continue;
+      want1.push_back(32'(hf_err_event(i, value)));
       want0.push_back(value);
       used.push_back(1'b0);
+      optional_q.push_back(hf_err_event_state(i) == EvOptional);
+      total++;
     end
     foreach (ev_got1[i]) begin
       if (int'(ev_got1[i][3:0]) == KindOverflow) begin
@@ -307,10 +312,13 @@
         tb_pass();
       end
     end
-    foreach (used[k]) if (!used[k]) lost++;
+    foreach (used[k]) begin
+      if (!used[k] && optional_q[k]) spare++;
+      else if (!used[k]) lost++;
+    end
     $display("[%0d] %s: %0d model events, %0d records collected, %0d lost in overflow records",
              cycle, test_name, total, ev_got1.size(), overflow_lost);
-    if (lost != overflow_lost) begin
+    if (overflow_lost < lost || overflow_lost > lost + spare) begin
       tb_error($sformatf("evq: %0d model events not collected, overflow records count %0d", lost,
                          overflow_lost));
       foreach (used[k]) begin
