@@ -719,6 +719,11 @@ the model sorts them by the ID ranges of the interface specification
   injection matches them. Any other write fails the test.
 * A scrub must write back exactly when its read needed a correction outside
   the failed device's group, was uncorrectable or got an AXI read error.
+* A host read or merge read of a line must reach the port before a
+  background read of the line or after its write-back. A background
+  write-back fails the test when a host read of its line reached the port
+  after the background read. A host read after a background read that writes
+  nothing back is accepted, because the ports show no difference.
 * A scrub read takes a demand record due for its line, which a corrected,
   uncorrectable or AXI-error host read leaves unless every correction lay on
   the failed group. Otherwise, once the patrol is on, its line must be above
@@ -785,6 +790,11 @@ scrub_race         Sixteen rounds on four hosts: a line with a stored error of o
                    which starts a demand scrub, and 0 to 159 cycles later a full or partial write and a read
                    of the line are sent. The stored lines must hold the host's writes at the end. The log
                    gives how often the scrub wrote before the host write
+scrub_read_race    Twenty-four rounds on four hosts: a written line gets a stored error of one to three
+                   symbols and is read, which starts a demand scrub, and 0 to 59 cycles later two more reads
+                   (with a partial write between them on every fourth line) are sent. Every read must return
+                   the corrected or merged data, and none may reach the port between the scrub's read and
+                   its write-back. At least one read must be sent while a scrub read of its line is open
 ptl_uncorr_scrub   Partial writes to 24 lines with two garbled devices stored in memory: after a read (with
                    and without a delay, so the demand scrub races the merge), alone and twice, and once
                    followed by a full write. Every line must read poisoned except the fully written ones, and
@@ -2026,6 +2036,11 @@ port that returned the credit of a request only after the firewall had
 checked it would fail ``fw_timeout_early`` even if it logged correctly. A write
 that times out leaves its line unknown unless a later full write of the same
 host to the line was sent before the timeout response, so a timed-out write
-followed only by partial writes is checked for its order by no read. The
-model accepts a host read while a scrub's read of the same line is open, so
-the order of a host read against a scrub is checked by the data only.
+followed only by partial writes is checked for its order by no read. A host
+read that reaches the port after a scrub read which writes nothing back is
+accepted, so the order of a host read against such a scrub is checked by the
+data only. The check of a host read between a background read and its
+write-back was added after the last full run of ``make test-top``. Since then
+only ``scrub_read_race``, ``scrub_race``, ``ptl_uncorr_scrub``, ``dev_fault``,
+``patrol``, ``bg_ids``, ``storm_dr2``, ``spare_gradual``, ``fw_timeout_early``
+and ``random_all`` seed 81 have run, on the default build, and all passed.

@@ -192,6 +192,7 @@ struct port_rec {
     uint8_t lost;
     uint8_t patrol_ok;
     uint8_t due_at_read;
+    uint8_t host_between;
     uint16_t spare_errors;
     struct bg_read read[2];
 };
@@ -218,6 +219,7 @@ static int releases[MAX_SUBCH * SLOTS_PER_SUBCH];
 static int release_running;
 static int last_undo = -1;
 static int last_firewall = -1;
+static long long reads_over_background;
 static struct table lines = {0, 0, 0, 0, sizeof(struct line_rec)};
 static struct table memory = {0, 0, 0, 0, sizeof(struct mem_rec)};
 static struct table errors = {0, 0, 0, 0, sizeof(struct err_rec)};
@@ -1098,6 +1100,8 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
 
     /* Predict a read, then report it; its AR is expected on the port */
     if (opcode == HF_MODEL_OP_RD) {
+        if (port_get(s, l)->open)
+            reads_over_background++;
         int result = predict_read(s, l, exp_data) | kind;
         hf_err_access(host, s, l, HF_SRC_HOST);
         expect_host_read(s, l);
@@ -1178,6 +1182,11 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
 long long hf_model_last_seq(void)
 {
     return next_seq;
+}
+
+long long hf_model_reads_over_background(void)
+{
+    return reads_over_background;
 }
 
 int hf_model_last_firewall(void)
@@ -2064,6 +2073,7 @@ static void read_background(int subch, uint32_t line, struct port_rec *a)
     a->either = 0;
     a->kind = BG_OPEN;
     a->open = 1;
+    a->host_between = 0;
     a->patrol_ok = (uint8_t)(patrol_on && line >= patrol_next[subch]);
     a->due_at_read = (uint8_t)(a->due > 0 || a->maybe_due > 0);
 
@@ -2189,8 +2199,10 @@ static void follow_read(int subch, uint32_t line, int background)
         read_background(subch, line, a);
     } else if (a->host_reads > 0) {
         a->host_reads--;
+        a->host_between |= a->open;
         late_fault_record(subch, line, a, 0);
     } else if (moved_take(subch, line)) {
+        a->host_between |= a->open;
         late_fault_record(subch, line, a, 1);
     } else {
         follow_error("host read the model did not expect", subch, line);
@@ -2324,6 +2336,10 @@ static void follow_write(int subch, uint32_t line, int background,
     trace(subch, line, "%s write%s, %s background read, %d versions%s",
           background ? "background" : "host", okay ? "" : " with an error",
           a->open ? "open" : "no open", rec->count, rec->unknown ? ", unknown" : "");
+
+    /* A host read is served before a scrub's or sparing read or after its write-back */
+    if (background && a->open && a->host_between)
+        follow_error("host read between a background read and its write-back", subch, line);
     if (rec->unknown) {
         a->open = 0;
         a->either = 0;

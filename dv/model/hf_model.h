@@ -104,6 +104,7 @@ void hf_model_line_lost(int subch, long long line);
 void hf_model_write_timeout(int host, int subch, long long line, long long seq);
 long long hf_model_last_seq(void);
 int hf_model_last_firewall(void);
+long long hf_model_reads_over_background(void);
 void hf_model_firewall_timeout(int index, int reached);
 void hf_model_write_done(int subch, long long line, long long seq);
 void hf_model_host_lost(int host);

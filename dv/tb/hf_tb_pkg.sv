@@ -85,6 +85,7 @@ package hf_tb_pkg;
   );
   import "DPI-C" function longint hf_model_last_seq();
   import "DPI-C" function int hf_model_last_firewall();
+  import "DPI-C" function longint hf_model_reads_over_background();
   import "DPI-C" function void hf_model_firewall_timeout(
     input int index,
     input int reached

@@ -612,6 +612,50 @@
     wait_idle();
   endtask
 
+  // Reads of a line whose demand scrub is running. Each read must reach memory before the
+  // scrub's read or after its write-back, which the model checks on the ports, and return the
+  // corrected data either way.
+  task automatic test_scrub_read_race();
+    logic [HF_HOST_LINE_W-1:0] addr[4];
+    int subch;
+    longint line;
+    longint raced;
+
+    if (!needs_units(1'b1, 1'b0)) return;
+    scrub_setup(ThresholdOff, 0);
+    random_memory(70);
+    for (int round = 0; round < 24; round++) begin
+      // Write a line of each of four hosts, store a single-device error in it and read it
+      for (int h = 0; h < 4; h++) begin
+        subch = rng_below(rng, NumSubch);
+        addr[h] = any_line(subch);
+        push(h, HF_OP_WR, addr[h]);
+      end
+      wait_idle();
+      for (int h = 0; h < 4; h++) begin
+        void'(hf_model_decode(h, longint'(addr[h]), subch, line));
+        hf_model_corrupt(subch, line, rng_below(rng, HF_DEVICES),
+                         symbol_pattern(1 + rng_below(rng, 3)));
+        push(h, HF_OP_RD, addr[h]);
+      end
+
+      // Read again while the demand scrubs start, some with a partial write between
+      run_cycles(longint'(rng_below(rng, 60)));
+      for (int h = 0; h < 4; h++) begin
+        push(h, HF_OP_RD, addr[h]);
+        if ((round + h) % 4 == 0) push(h, HF_OP_WR_PTL, addr[h], rng_next(rng) | 64'h1);
+        push(h, HF_OP_RD, addr[h]);
+      end
+      wait_idle();
+      run_cycles(ScrubSettle);
+    end
+    raced = hf_model_reads_over_background();
+    $display("[%0d] scrub_read_race: %0d host reads sent while a scrub read of their line was open",
+             cycle, raced);
+    if (raced == 0) tb_error("scrub_read_race: no read met an open scrub");
+    else tb_pass();
+  endtask
+
   // A partial write to a line that is already uncorrectable stays poisoned
   task automatic test_ptl_uncorr_scrub();
     logic [HF_HOST_LINE_W-1:0] addr;

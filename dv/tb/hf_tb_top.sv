@@ -1246,6 +1246,7 @@ module hf_tb_top;
       "wr_timeout_order": test_wr_timeout_order();
       "spare_gradual": test_spare_gradual();
       "scrub_race": test_scrub_race();
+      "scrub_read_race": test_scrub_read_race();
       "ptl_uncorr_scrub": test_ptl_uncorr_scrub();
       "storm_dr2": test_storm_dr2();
       "spare_bresp": test_spare_bresp();
