@@ -79,6 +79,8 @@ struct line_rec {
     int32_t first;
     int32_t last;
     long long lost_seq;
+    long long full_seq;
+    int full_host;
     struct version cand[MAX_CAND];
 };
 
@@ -190,6 +192,7 @@ struct port_rec {
     uint8_t lost;
     uint8_t patrol_ok;
     uint8_t due_at_read;
+    uint8_t host_between;
     uint16_t spare_errors;
     struct bg_read read[2];
 };
@@ -215,6 +218,8 @@ static uint8_t changing[MAX_SUBCH * SLOTS_PER_SUBCH];
 static int releases[MAX_SUBCH * SLOTS_PER_SUBCH];
 static int release_running;
 static int last_undo = -1;
+static int last_firewall = -1;
+static long long reads_over_background;
 static struct table lines = {0, 0, 0, 0, sizeof(struct line_rec)};
 static struct table memory = {0, 0, 0, 0, sizeof(struct mem_rec)};
 static struct table errors = {0, 0, 0, 0, sizeof(struct err_rec)};
@@ -1071,6 +1076,7 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
     /* Decode and check permission */
     int race = 0;
     last_undo = -1;
+    last_firewall = -1;
     int status = decode(host, (uint64_t)addr & HOST_ADDR_MASK, &s, &l);
     *subch = s;
     *line = l;
@@ -1086,7 +1092,7 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
           inject.enable && inject.subch == s && inject.rank == (int)(l >> 30) ? ", injection on"
                                                                              : "");
     if (status == HF_MODEL_ST_PERM_ERR)
-        hf_err_firewall(host, s, l, opcode != HF_MODEL_OP_RD);
+        last_firewall = hf_err_firewall(host, s, l, opcode != HF_MODEL_OP_RD);
     if (status != HF_MODEL_ST_OK) {
         stats[status == HF_MODEL_ST_DECODE_ERR ? HF_STAT_DECODE_ERR : HF_STAT_PERM_ERR]++;
         return status | kind;
@@ -1094,6 +1100,8 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
 
     /* Predict a read, then report it; its AR is expected on the port */
     if (opcode == HF_MODEL_OP_RD) {
+        if (port_get(s, l)->open)
+            reads_over_background++;
         int result = predict_read(s, l, exp_data) | kind;
         hf_err_access(host, s, l, HF_SRC_HOST);
         expect_host_read(s, l);
@@ -1119,6 +1127,8 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
     }
     pend_push(host, s, l, rec);
     if (opcode == HF_MODEL_OP_WR) {
+        rec->full_seq = next_seq;
+        rec->full_host = host;
         memcpy(rec->cand[0].data, wdata, sizeof wdata);
         rec->cand[0].poison = (uint8_t)(poison != 0);
         rec->count = 1;
@@ -1172,6 +1182,21 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
 long long hf_model_last_seq(void)
 {
     return next_seq;
+}
+
+long long hf_model_reads_over_background(void)
+{
+    return reads_over_background;
+}
+
+int hf_model_last_firewall(void)
+{
+    return last_firewall;
+}
+
+void hf_model_firewall_timeout(int index, int reached)
+{
+    hf_err_firewall_timeout(index, reached);
 }
 
 void hf_model_write_done(int subch, long long line, long long seq)
@@ -1483,6 +1508,19 @@ void hf_model_line_lost(int subch, long long line)
     a->stray++;
     if (a->maybe_due < a->host_reads)
         a->maybe_due = a->host_reads;
+}
+
+/* A timed-out write that is stored keeps its place among its host's writes to the line, so a
+   later full write of the host decides the line whatever became of the timed-out one */
+void hf_model_write_timeout(int host, int subch, long long line, long long seq)
+{
+    struct line_rec *rec = (struct line_rec *)table_find(&lines, line_key(subch, (uint32_t)line));
+    if (rec && !rec->unknown && rec->full_host == host && rec->full_seq > seq) {
+        trace(subch, (uint32_t)line, "write seq %lld timed out behind full write seq %lld", seq,
+              rec->full_seq);
+        return;
+    }
+    hf_model_line_lost(subch, line);
 }
 
 int hf_model_decode(int host, long long addr, int *subch, long long *line)
@@ -2035,6 +2073,7 @@ static void read_background(int subch, uint32_t line, struct port_rec *a)
     a->either = 0;
     a->kind = BG_OPEN;
     a->open = 1;
+    a->host_between = 0;
     a->patrol_ok = (uint8_t)(patrol_on && line >= patrol_next[subch]);
     a->due_at_read = (uint8_t)(a->due > 0 || a->maybe_due > 0);
 
@@ -2160,8 +2199,10 @@ static void follow_read(int subch, uint32_t line, int background)
         read_background(subch, line, a);
     } else if (a->host_reads > 0) {
         a->host_reads--;
+        a->host_between |= a->open;
         late_fault_record(subch, line, a, 0);
     } else if (moved_take(subch, line)) {
+        a->host_between |= a->open;
         late_fault_record(subch, line, a, 1);
     } else {
         follow_error("host read the model did not expect", subch, line);
@@ -2295,6 +2336,10 @@ static void follow_write(int subch, uint32_t line, int background,
     trace(subch, line, "%s write%s, %s background read, %d versions%s",
           background ? "background" : "host", okay ? "" : " with an error",
           a->open ? "open" : "no open", rec->count, rec->unknown ? ", unknown" : "");
+
+    /* A host read is served before a scrub's or sparing read or after its write-back */
+    if (background && a->open && a->host_between)
+        follow_error("host read between a background read and its write-back", subch, line);
     if (rec->unknown) {
         a->open = 0;
         a->either = 0;
