@@ -571,7 +571,10 @@ threads at a peak of 16.7 GB, beside a two-core CI run, and
 ``hf_pnr_sched_track`` in 36 minutes on five threads at 19.5 GB, beside the
 steps of another top up to global routing (under 2 GB). ``hf_pnr_corr_chien``
 ran to global routing on two threads in 9 minutes and routed in 13 minutes on
-six threads at 9.6 GB, beside the synthesis of the gate-level netlist. The cells include
+six threads at 9.6 GB, beside the synthesis of the gate-level netlist.
+``hf_pnr_sched_issue``, the largest top, took 94 minutes in all on three
+threads, 57 of them in detailed routing, which peaked at 21.2 GB with only
+steps up to global routing of other tops beside it. The cells include
 the buffers that the flow adds to repair setup and hold.
 
 ======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
@@ -601,6 +604,7 @@ Top                      Cells  Macros Area    Util. Setup WC Hold WC Setup BC H
 ``hf_pnr_sched_track``   53,333 0      7,695.1 30.9  +23.8    +83.0   +741.6   +37.3   0   0        pass
 ``hf_host_tags``         40,265 0      5,630.4 25.3  +84.5    +93.6   +733.9   +47.0   0   0        pass
 ``hf_pnr_corr_chien``    26,035 0      3,409.4 35.2  +980.0   +88.2   +1310.0  +40.1   0   0        pass
+``hf_pnr_sched_issue``   66,772 0      9,332.0 35.9  +472.7   +51.6   +995.9   +22.9   0   0        pass
 ======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
 
 ``hf_pnr_firewall`` failed BC hold by 6.9 ps in its first run, before the
@@ -705,11 +709,6 @@ memory to another top.
 
 The other tops have no layout of the present RTL with the present SDC:
 
-* ``hf_pnr_sched_issue`` (66,282 cells after the flow's synthesis, 9,427
-  um^2 at 36%) passed placement, clock tree synthesis and global routing
-  once. Its detailed routing was killed by the kernel in pin access at
-  1.1 GB, when other jobs had run the machine out of memory, so what it needs
-  is not known. At that size it may not fit one run, like the host port.
 * ``hf_pnr_err_mgr`` and ``hf_pnr_regs`` have run to the floorplan only
   (``make pnr PNR_TARGET=floorplan``), which they pass. At the pin placer's
   density of about 18 places a micron on M4 to M7, their port counts (4,282
