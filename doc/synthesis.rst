@@ -565,10 +565,11 @@ wrappers of these units are the same as today's, and the others on the present
 RTL. ``hf_pnr_sched_select`` took 20 minutes on two threads, against 2 hours
 18 minutes for its arbiter alone on a die sized for the arbiter's ports.
 ``hf_host_tags`` and ``hf_pnr_sched_track`` ran to global routing on two
-threads (20 and 36 minutes) and were then routed one at a time, with no other
-layout routing meanwhile. ``hf_host_tags`` routed in 31 minutes on six
-threads at a peak of 16.7 GB, beside a two-core CI run, and
-``hf_pnr_sched_track`` in 36 minutes on five threads at 19.5 GB, beside the
+threads and were then routed one at a time, with no other layout routing
+meanwhile. ``hf_host_tags``, laid out again after the timeout flag change of
+Unit results, took 28 minutes to global routing and routed in 32 minutes on
+five threads at a peak of 16.6 GB (31 minutes and 16.7 GB before the change),
+and ``hf_pnr_sched_track`` took 36 minutes to global routing and routed in 36 minutes on five threads at 19.5 GB, beside the
 steps of another top up to global routing (under 2 GB). ``hf_pnr_corr_chien``
 ran to global routing on two threads in 9 minutes and routed in 13 minutes on
 six threads at 9.6 GB, beside the synthesis of the gate-level netlist.
@@ -602,7 +603,7 @@ Top                      Cells  Macros Area    Util. Setup WC Hold WC Setup BC H
 ``hf_pnr_bg_arb``        246    0      21.2    6.4   +1000.9  +104.5  +1232.7  +54.4   0   0        pass
 ``hf_pnr_sched_select``  3,914  0      550.8   12.4  +848.8   +74.9   +1153.9  +37.1   0   0        pass
 ``hf_pnr_sched_track``   53,333 0      7,695.1 30.9  +23.8    +83.0   +741.6   +37.3   0   0        pass
-``hf_host_tags``         40,265 0      5,630.4 25.3  +84.5    +93.6   +733.9   +47.0   0   0        pass
+``hf_host_tags``         40,793 0      5,722.4 25.3  +173.5   +93.7   +812.7   +47.0   0   0        pass
 ``hf_pnr_corr_chien``    26,035 0      3,409.4 35.2  +980.0   +88.2   +1310.0  +40.1   0   0        pass
 ``hf_pnr_sched_issue``   66,772 0      9,332.0 35.9  +472.7   +51.6   +995.9   +22.9   0   0        pass
 ======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
@@ -665,8 +666,9 @@ These tops failed and have no result:
   timing by the RTL as partitioned here. Laying it out around the table as a
   macro needs these lookups registered, so that a request, switch response or
   error is checked a cycle after it arrives, which adds a cycle to the read
-  latency, now 17 cycles against the 20 allowed (``make test-top``). That change has not
-  been made. The second run resumed after clock tree synthesis with M6 derated by 10%
+  latency, now 17 cycles against the 20 allowed (``make test-top``). That
+  change has not been made, so the port was not laid out again around the
+  table's abstract of the present RTL. The second run resumed after clock tree synthesis with M6 derated by 10%
   instead of 25% and the overflow passed on. Global routing ended with 133
   cells of overflow, and the incremental global routing after the timing
   repair was stopped after 35 minutes. The third run placed the tag table in
