@@ -1407,7 +1407,7 @@ Figure                             Goal Measured
 Line points of ``rtl/``, default   90%  98.3%
 Branch points of ``rtl/``, default 90%  98.0%
 Line points of ``rtl/``, minimal   90%  97.9%
-Branch points of ``rtl/``, minimal 90%  94.0%
+Branch points of ``rtl/``, minimal 90%  94.5%
 Cover points, both builds          all  156 of 163, 4 known misses, 3 excluded
 ================================== ==== ======================================================================
 
@@ -2049,8 +2049,4 @@ host to the line was sent before the timeout response, so a timed-out write
 followed only by partial writes is checked for its order by no read. A host
 read that reaches the port after a scrub read which writes nothing back is
 accepted, so the order of a host read against such a scrub is checked by the
-data only. The check of a host read between a background read and its
-write-back was added after the last full run of ``make test-top``. Since then
-only ``scrub_read_race``, ``scrub_race``, ``ptl_uncorr_scrub``, ``dev_fault``,
-``patrol``, ``bg_ids``, ``storm_dr2``, ``spare_gradual``, ``fw_timeout_early``
-and ``random_all`` seed 81 have run, on the default build, and all passed.
+data only.

@@ -139,7 +139,7 @@ Regenerating the ECC vectors needs the Python packages galois and reedsolo.
 | Other hosts' responses per cycle in the same window, with the reset against without it | at most 10% lower | 5.0%, 1.1% and 1.9% higher | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
 | Port reset while 200 of the port's reads wait behind the corrector | at most 2,048 cycles | 329 cycles | `make test-top` (prst_corrector) |
 | Sparing rate, 256 lines with 40-cycle sequences / 1,024 lines of a rank with a dead device and 80-cycle reads | one line every 4 cycles (0.25 lines a cycle) | 0.181 / 0.054 lines a cycle, limited by the 8 lines in flight (known issue) | `make test-sparing` / `make test-top` (spare_rate) |
-| Line and branch coverage of `rtl/` from the top-level tests | at least 90% each, every cover point hit | default 98.3% / 98.0%, minimal 97.9% / 94.0%; 156 of 163 cover points hit, 4 listed as known misses, 3 replaced by assertions that their queues never fill | `make coverage` |
+| Line and branch coverage of `rtl/` from the top-level tests | at least 90% each, every cover point hit | default 98.3% / 98.0%, minimal 97.9% / 94.5%; 156 of 163 cover points hit, 4 listed as known misses, 3 replaced by assertions that their queues never fill | `make coverage` |
 | Formal proofs (order, layout, tracker, ownership, progress, tags, reset) | every property proved | 7 of 7 proved; `make formal-layout` alone in about 13 s | `make formal-NAME` each, `make -j2 formal` |
 | Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC | every top routed, no DRC, no negative slack | 24 of 29 layout tops pass with the present SDC and RTL; `hf_pnr_tracker` and `hf_pnr_host_port` missed in three runs each, `hf_pnr_rdbuf_slots` failed in one attempt, and `hf_pnr_err_mgr` and `hf_pnr_regs` have no layout | `make pnr`, `make pnr-report` |
 | Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | all 26 units have positive slack, the least +581 ps (response switch), the `hf_host` slice +679 ps; `hf_subch` with its corrector 269,712 cells, tracker 212,675 cells, the two-host, two-subchannel build 768,241 cells before the tag table moved into its own module (see `doc/synthesis.rst`, Unit results) | `make synth` |
