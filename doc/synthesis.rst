@@ -696,8 +696,19 @@ These tops failed and have no result:
   24 GB. At that rate the pass needs far more than the machine has, so the
   miss stands with the global routing figures as its best.
 * ``hf_pnr_rdbuf_slots`` (39,623 cells after synthesis, 30% utilization)
-  ended global routing congested (GRT-0116). Its utilization in
-  ``syn/pnr/tops.txt`` is now 20%, which has not been run.
+  ended global routing congested (GRT-0116) in its first run. Its second run,
+  at the 20% of ``syn/pnr/tops.txt``, passed global routing without overflow
+  (49,679 cells, 10,300 um^2 at 22%, WC setup +368.5 ps and no hold
+  violation) in 34 minutes on one thread. Its detailed routing has not run,
+  because the memory went to other tops.
+* ``hf_pnr_err_mgr`` routed in its first run with two violations left
+  (35,738 cells, 5,490.4 um^2 at 30.6%, WC +455.7/+57.2 ps, BC
+  +1208.3/+4.4 ps). Both are M4 spacing violations between the route of
+  ``clk_i`` and the neighbouring input pins ``rt_cfg_i[3075]`` and
+  ``rt_cfg_i[3076]`` at the bottom edge, where the pin placer put the clock
+  pin among the dense configuration pins. Detailed routing took 51 minutes on
+  two threads at 12.2 GB, beside CI runs. A second run needs the clock pin
+  kept apart from its neighbours.
 
 ``hf_pnr_ecc_enc`` and ``hf_pnr_ecc_check`` had been killed for lack of memory
 in detailed routing in their first runs. Their second runs, on four threads
@@ -711,11 +722,10 @@ memory to another top.
 
 The other tops have no layout of the present RTL with the present SDC:
 
-* ``hf_pnr_err_mgr`` and ``hf_pnr_regs`` have run to the floorplan only
-  (``make pnr PNR_TARGET=floorplan``), which they pass. At the pin placer's
-  density of about 18 places a micron on M4 to M7, their port counts (4,282
-  and 4,890) fit the edges of these floorplans, but pin placement itself has
-  not run.
+* ``hf_pnr_regs`` has run to global routing (``make pnr PNR_TARGET=grt``,
+  45 minutes on one thread), which it passes with 57,056 cells, 7,076 um^2 at
+  35%, a WC setup slack of +505.0 ps and no hold violation. Its detailed
+  routing has not run.
 
 ``hf_pnr_sched_track`` has the least setup margin of the passing tops
 (+23.8 ps WC). Its worst path runs from ``b_desc_i`` through the check's write
