@@ -1977,14 +1977,16 @@ The earlier tree, before the watchdog and the tag table module, passed on two
 cores (``taskset -c`` with two processors, so ``nproc`` gives two job slots)
 in 3,810 s (64 minutes, 7,297 processor seconds) with the cache warm from an
 eight-core run, against the limit of 100 minutes.
-The present tree, before its last changes to the layout scripts and the
-documents, which CI does not run, passed on two cores the same way in 3,406 s (57 minutes, 5,685 processor seconds), against the
-limit of 100 minutes, with every one of its 707 compiles found in the cache
-warm from the earlier runs of the same tree. Layout runs held the other six
-cores and up to 19.5 GB of the memory meanwhile, and the two cores of the run
-were kept free of them. With those changes it passed from a clean clone on six cores
-with the warm cache in 1,111 s (6,199 processor seconds), beside a layout run
-on the other two.
+The tree after it, before the timeout flag change of the host port and the
+last tests, passed on two cores the same way in 3,406 s (57 minutes, 5,685
+processor seconds). The present tree passed from a clean clone on six cores
+in 1,303 s (6,668 processor seconds), with 417 of its 707 compiles found in
+the cache, because the RTL change missed the rest, and then on two cores in
+3,903 s (65 minutes, 7,659 processor seconds) with 703 of 707 found, against
+the limit of 100 minutes. The two-core run had ``mutants-ci`` at 2,058 s and
+``test-top-default`` at 897 s. A layout run held two other cores and up to
+12.4 GB of the memory during the six-core run and the first 40 minutes of
+the two-core run.
 
 Layout build tests
 ------------------

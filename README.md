@@ -100,7 +100,7 @@ load.
 | `make model` | about 2.5 minutes with four threads, 126 s of it checking `hf_pipeline`, and 288 s with one thread (`doc/models.rst`, Results); each model is stopped at 5 minutes |
 | `make test-ecc` | about 30 s |
 | `make ecc-vectors` | about 30 s |
-| `make ci` | 1,410 s (24 minutes) on eight cores with an empty object cache, and 3,406 s (57 minutes) on two cores and 1,111 s on six with a warm cache (`doc/verification.rst`, CI time) |
+| `make ci` | 1,410 s (24 minutes) on eight cores with an empty object cache on an earlier tree; on the present tree 1,303 s on six cores with a partly warm cache, and 3,903 s (65 minutes) on two cores with a warm cache (`doc/verification.rst`, CI time) |
 | `make test-top` | 589 s and 469 s for the default and minimal builds as stages of the cold eight-core CI run, 36 processor minutes with their builds |
 | `make mutants` | not timed on this release, and its CI stage `mutants-ci`, which skips the baselines, took 831 s on eight cores with an empty object cache |
 | `make synth` | about 30 minutes with `SYNTH_JOBS=2`, 15 of them for the two-host, two-subchannel build; each unit is stopped after 45 minutes (`SYNTH_TIMEOUT`) |
