@@ -70,7 +70,10 @@ module hf_ext_mgr
 
   mgr_state_e state_q;
   mgr_state_e state_d;
+  // Key IDs of extents are not kept before the key manager is built
+  /* verilator lint_off UNUSEDSIGNAL */
   hf_ext_cmd_t cmd_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [TableW-1:0] word_q;
   logic [TableW-1:0] word_d;
   logic [NumHosts-1:0][1:0] perm_q;

@@ -265,6 +265,7 @@ module hf_regs_cfg
     assign ext_cmd_o.ext   = target_active_q;
     assign ext_cmd_o.owner = owner_active_q;
     assign ext_cmd_o.share = share_active_q;
+    assign ext_cmd_o.key_id = '0;
   end else begin : g_no_ext
     logic unused_writes;
     assign unused_writes = ^{write_flat_i.release_timeout, write_flat_i.ext_target,

@@ -68,6 +68,25 @@ package hf_pkg;
   localparam int unsigned HF_INJ_W = 8 * HF_DEV_BYTES;
   localparam int unsigned HF_EVENT_INFO_W = HF_SUB_LINE_W;
 
+  // Inline encryption
+  localparam int unsigned HF_KEY_ID_W = 6;
+  localparam int unsigned HF_MAX_KEY_IDS = 1 << HF_KEY_ID_W;
+  localparam int unsigned HF_AES_W = 128;
+  localparam int unsigned HF_XTS_BLOCKS = HF_DATA_W / HF_AES_W;
+  localparam int unsigned HF_KEY_EXT_CNT_W = HF_EXT_W + 1;
+  localparam int unsigned HF_KEY_DATA_WORDS = HF_AES_W / HF_APB_DATA_W;
+
+  // Key store ports for keyed accesses past their last key use
+  localparam int unsigned HF_KEY_RETIRE_WRITE = 0;
+  localparam int unsigned HF_KEY_RETIRE_READ = 1;
+  localparam int unsigned HF_KEY_RETIRE_CORR = 2;
+  localparam int unsigned HF_KEY_RETIRE_PORTS = 3;
+
+  // Key store decryption key read ports
+  localparam int unsigned HF_KEY_DEC_READ = 0;
+  localparam int unsigned HF_KEY_DEC_CORR = 1;
+  localparam int unsigned HF_KEY_DEC_PORTS = 2;
+
   // Poison marking XORed into the check bytes of a poisoned line
   localparam logic [HF_CHECK_W-1:0] HF_POISON_MARK = {16{8'h5a}};
 
@@ -99,6 +118,8 @@ package hf_pkg;
     bit ScrubEn;
     bit SparingEn;
     bit ExtentMgrEn;
+    int unsigned KeyIds;
+    bit EncryptEn;
   } hf_cfg_t;
 
   localparam hf_cfg_t HF_CFG_DEFAULT = '{
@@ -127,7 +148,9 @@ package hf_pkg;
       SpareInFlight: 8,
       ScrubEn: 1'b1,
       SparingEn: 1'b1,
-      ExtentMgrEn: 1'b1
+      ExtentMgrEn: 1'b1,
+      KeyIds: 64,
+      EncryptEn: 1'b0
   };
 
   localparam hf_cfg_t HF_CFG_MINIMAL = '{
@@ -156,7 +179,9 @@ package hf_pkg;
       SpareInFlight: 8,
       ScrubEn: 1'b0,
       SparingEn: 1'b0,
-      ExtentMgrEn: 1'b0
+      ExtentMgrEn: 1'b0,
+      KeyIds: 64,
+      EncryptEn: 1'b0
   };
 
   // Shipped build selected at compile time
@@ -335,6 +360,7 @@ package hf_pkg;
     logic                     poison;
     hf_layout_t               layout;
     logic [HF_SUB_LINE_W-1:0] line;
+    logic [HF_KEY_ID_W-1:0]   key_id;
   } hf_rd_meta_t;
 
   typedef struct packed {
@@ -370,9 +396,10 @@ package hf_pkg;
 
   // Merged line written back under the line lock
   typedef struct packed {
-    logic [HF_WCTX_W-1:0] wctx;
-    logic                 poison;
-    logic [HF_DATA_W-1:0] data;
+    logic [HF_WCTX_W-1:0]   wctx;
+    logic                   poison;
+    logic [HF_KEY_ID_W-1:0] key_id;
+    logic [HF_DATA_W-1:0]   data;
   } hf_wbk_t;
 
   // Response inside the block, before the host port
@@ -466,7 +493,62 @@ package hf_pkg;
     logic [HF_EXT_W-1:0]     ext;
     logic [HF_HOST_W-1:0]    owner;
     logic [HF_MAX_HOSTS-1:0] share;
+    logic [HF_KEY_ID_W-1:0]  key_id;
   } hf_ext_cmd_t;
+
+  // Reason in the info of a refused extent command
+  localparam logic [2:0] HF_EXT_WHY_STATE = 3'd0;
+  localparam logic [2:0] HF_EXT_WHY_KEY_INVALID = 3'd1;
+  localparam logic [2:0] HF_EXT_WHY_KEY_OWNER = 3'd2;
+
+  // Key commands, run on the extent manager's command path
+  typedef enum logic [0:0] {
+    HF_KEY_LOAD  = 1'b0,
+    HF_KEY_ERASE = 1'b1
+  } hf_key_op_e;
+
+  typedef struct packed {
+    hf_key_op_e             op;
+    logic [HF_KEY_ID_W-1:0] id;
+    logic [HF_HOST_W-1:0]   owner;
+  } hf_key_cmd_t;
+
+  // Reason of a key command's end, zero when it was carried out
+  typedef enum logic [2:0] {
+    HF_KEY_WHY_DONE   = 3'd0,
+    HF_KEY_WHY_ZERO   = 3'd1,
+    HF_KEY_WHY_IN_USE = 3'd2,
+    HF_KEY_WHY_BUSY   = 3'd3,
+    HF_KEY_WHY_OWNER  = 3'd4
+  } hf_key_why_e;
+
+  typedef struct packed {
+    logic        busy;
+    logic        done;
+    logic        error;
+    hf_key_why_e why;
+  } hf_key_status_t;
+
+  // Key ID state shown in the registers
+  typedef struct packed {
+    logic                        valid;
+    logic [HF_HOST_W-1:0]        owner;
+    logic [HF_KEY_EXT_CNT_W-1:0] extents;
+  } hf_key_info_t;
+
+  // Key copy written into every subchannel's key store. An erase writes zero keys.
+  typedef struct packed {
+    logic [HF_KEY_ID_W-1:0] id;
+    logic [HF_AES_W-1:0]    k1;
+    logic [HF_AES_W-1:0]    k2;
+    logic [HF_AES_W-1:0]    dec_key;
+  } hf_key_wr_t;
+
+  // Key ID of one extent slot, written into its subchannel's key store
+  typedef struct packed {
+    logic [HF_EXT_SLOT_W-1:0] slot;
+    logic [HF_KEY_ID_W-1:0]   id;
+  } hf_ext_key_t;
 
   typedef struct packed {
     logic                    busy;
@@ -499,7 +581,7 @@ package hf_pkg;
     HF_EV_EXT_TIMEOUT = 4'd11,
     HF_EV_POISON_FULL = 4'd12,
     HF_EV_SPARE_STOP  = 4'd13,
-    // Code 14 is reserved
+    HF_EV_KEY_CMD     = 4'd14,
     HF_EV_OVERFLOW    = 4'd15
   } hf_event_e;
 

@@ -155,6 +155,7 @@ module hf_rmw
   always_comb begin
     merged.wctx   = merge_in.wctx;
     merged.poison = merge_in.poison;
+    merged.key_id = '0;
     merged.data   = merge_in.data;
     if (merge_in.use_wb) begin
       for (int unsigned i = 0; i < HF_MASK_W; i++) begin

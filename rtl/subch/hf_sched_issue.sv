@@ -119,7 +119,10 @@ module hf_sched_issue
   logic wbk_full;
   logic wbk_empty;
   logic [WbkCntW-1:0] wbk_count;
+  // Write-backs carry no key ID to the encoder before the cipher is built
+  /* verilator lint_off UNUSEDSIGNAL */
   hf_wbk_t wbk_head;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic wbk_enter;
 
   // Fetches in flight to the write buffer
