@@ -63,7 +63,9 @@ module hf_fv_layout
       SpareInFlight: InFlight,
       ScrubEn: 1'b0,
       SparingEn: 1'b1,
-      ExtentMgrEn: 1'b0
+      ExtentMgrEn: 1'b0,
+      KeyIds: HF_CFG_DEFAULT.KeyIds,
+      EncryptEn: 1'b0
   };
   localparam int unsigned SlotW = $clog2(InFlight);
   localparam int unsigned Entries = 2 ** EntryW;

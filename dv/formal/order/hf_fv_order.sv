@@ -61,7 +61,9 @@ module hf_fv_order
       SpareInFlight: 1,
       ScrubEn: 1'b1,
       SparingEn: 1'b1,
-      ExtentMgrEn: 1'b0
+      ExtentMgrEn: 1'b0,
+      KeyIds: HF_CFG_DEFAULT.KeyIds,
+      EncryptEn: 1'b0
   };
   localparam hf_cfg_t Cfg = CfgOrder;
   localparam int unsigned RdCtx = Cfg.RdCtx;

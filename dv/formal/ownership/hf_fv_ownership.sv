@@ -44,7 +44,9 @@ module hf_fv_ownership
       SpareInFlight: 1,
       ScrubEn: 1'b0,
       SparingEn: 1'b0,
-      ExtentMgrEn: 1'b1
+      ExtentMgrEn: 1'b1,
+      KeyIds: HF_CFG_DEFAULT.KeyIds,
+      EncryptEn: 1'b0
   };
   localparam int unsigned Hosts = Cfg.NumHosts;
   localparam int unsigned Slots = HF_PERM_PER_WORD;

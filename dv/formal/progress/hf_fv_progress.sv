@@ -50,7 +50,9 @@ module hf_fv_progress
       SpareInFlight: 1,
       ScrubEn: 1'b1,
       SparingEn: 1'b1,
-      ExtentMgrEn: 1'b0
+      ExtentMgrEn: 1'b0,
+      KeyIds: HF_CFG_DEFAULT.KeyIds,
+      EncryptEn: 1'b0
   };
 
   // The other host can hold the grant for 15 takes, and the check stage

@@ -63,7 +63,9 @@ module hf_fv_reset
       SpareInFlight: 1,
       ScrubEn: 1'b0,
       SparingEn: 1'b0,
-      ExtentMgrEn: 1'b0
+      ExtentMgrEn: 1'b0,
+      KeyIds: HF_CFG_DEFAULT.KeyIds,
+      EncryptEn: 1'b0
   };
 
   // Cycles from the retirement by the environment to done

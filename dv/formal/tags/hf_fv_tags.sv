@@ -65,7 +65,9 @@ module hf_fv_tags
       SpareInFlight: 1,
       ScrubEn: 1'b0,
       SparingEn: 1'b0,
-      ExtentMgrEn: 1'b0
+      ExtentMgrEn: 1'b0,
+      KeyIds: HF_CFG_DEFAULT.KeyIds,
+      EncryptEn: 1'b0
   };
   localparam int unsigned Copies = 2;
 

@@ -10,11 +10,11 @@
 # the index also sees why the index is unused.
 
 [gold]
-read_slang -DSYNTHESIS --top hf_tracker -G Cfg='{NumHosts:2,NumSubch:1,IngressDepth:16,RspCreditMax:32,ErrRspDepth:4,TrkEntries:16,TrkBanks:2,TrkReserved:1,TrkHostMax:8,HostQDepth:8,RdCtx:128,WrCtx:64,RdCtxHostCap:32,WrCtxHostCap:16,RdCtxRsv:8,WrCtxRsv:8,PendingDepth:4,CplDepth:16,TimeoutPrescale:256,TimeoutTicks:255,ScrubEn:1,SparingEn:1,ExtentMgrEn:1,EventDepth:64,PoisonDepth:256,SpareInFlight:8} --blackboxed-module fakeregfile_128x64 --blackboxed-module fakeregfile_64x64 gold/rtl/pkg/hf_pkg.sv gold/rtl/prim/hf_ffs.sv gold/rtl/prim/hf_rr_arb.sv gold/rtl/prim/hf_ram_1r1w.sv gold/rtl/prim/macros/fakeregfile_128x64.sv gold/rtl/prim/macros/fakeregfile_64x64.sv gold/rtl/core/hf_trk_wbuf.sv gold/rtl/core/hf_trk_snap.sv gold/rtl/core/hf_tracker.sv
+read_slang -DSYNTHESIS --top hf_tracker -G Cfg='{NumHosts:2,NumSubch:1,IngressDepth:16,RspCreditMax:32,ErrRspDepth:4,TrkEntries:16,TrkBanks:2,TrkReserved:1,TrkHostMax:8,HostQDepth:8,RdCtx:128,WrCtx:64,RdCtxHostCap:32,WrCtxHostCap:16,RdCtxRsv:8,WrCtxRsv:8,PendingDepth:4,CplDepth:16,TimeoutPrescale:256,TimeoutTicks:255,ScrubEn:1,SparingEn:1,ExtentMgrEn:1,EventDepth:64,PoisonDepth:256,SpareInFlight:8,KeyIds:64,EncryptEn:0} --blackboxed-module fakeregfile_128x64 --blackboxed-module fakeregfile_64x64 gold/rtl/pkg/hf_pkg.sv gold/rtl/prim/hf_ffs.sv gold/rtl/prim/hf_rr_arb.sv gold/rtl/prim/hf_ram_1r1w.sv gold/rtl/prim/macros/fakeregfile_128x64.sv gold/rtl/prim/macros/fakeregfile_64x64.sv gold/rtl/core/hf_trk_wbuf.sv gold/rtl/core/hf_trk_snap.sv gold/rtl/core/hf_tracker.sv
 prep -top hf_tracker
 
 [gate]
-read_slang -DSYNTHESIS --top hf_tracker -G Cfg='{NumHosts:2,NumSubch:1,IngressDepth:16,RspCreditMax:32,ErrRspDepth:4,TrkEntries:16,TrkBanks:2,TrkReserved:1,TrkHostMax:8,HostQDepth:8,RdCtx:128,WrCtx:64,RdCtxHostCap:32,WrCtxHostCap:16,RdCtxRsv:8,WrCtxRsv:8,PendingDepth:4,CplDepth:16,TimeoutPrescale:256,TimeoutTicks:255,ScrubEn:1,SparingEn:1,ExtentMgrEn:1,EventDepth:64,PoisonDepth:256,SpareInFlight:8} --blackboxed-module fakeregfile_128x64 --blackboxed-module fakeregfile_64x64 gate/rtl/pkg/hf_pkg.sv gate/rtl/prim/hf_ffs.sv gate/rtl/prim/hf_rr_arb.sv gate/rtl/prim/hf_ram_1r1w.sv gate/rtl/prim/macros/fakeregfile_128x64.sv gate/rtl/prim/macros/fakeregfile_64x64.sv gate/rtl/core/hf_trk_wbuf.sv gate/rtl/core/hf_trk_snap.sv gate/rtl/core/hf_tracker.sv
+read_slang -DSYNTHESIS --top hf_tracker -G Cfg='{NumHosts:2,NumSubch:1,IngressDepth:16,RspCreditMax:32,ErrRspDepth:4,TrkEntries:16,TrkBanks:2,TrkReserved:1,TrkHostMax:8,HostQDepth:8,RdCtx:128,WrCtx:64,RdCtxHostCap:32,WrCtxHostCap:16,RdCtxRsv:8,WrCtxRsv:8,PendingDepth:4,CplDepth:16,TimeoutPrescale:256,TimeoutTicks:255,ScrubEn:1,SparingEn:1,ExtentMgrEn:1,EventDepth:64,PoisonDepth:256,SpareInFlight:8,KeyIds:64,EncryptEn:0} --blackboxed-module fakeregfile_128x64 --blackboxed-module fakeregfile_64x64 gate/rtl/pkg/hf_pkg.sv gate/rtl/prim/hf_ffs.sv gate/rtl/prim/hf_rr_arb.sv gate/rtl/prim/hf_ram_1r1w.sv gate/rtl/prim/macros/fakeregfile_128x64.sv gate/rtl/prim/macros/fakeregfile_64x64.sv gate/rtl/core/hf_trk_wbuf.sv gate/rtl/core/hf_trk_snap.sv gate/rtl/core/hf_tracker.sv
 prep -top hf_tracker
 
 [match hf_tracker]

@@ -10,12 +10,12 @@
 # sequential one, where the index differs only while its flag is clear.
 
 [gold]
-read_slang -DSYNTHESIS --top hf_sched_check -G Cfg='{NumHosts:2,NumSubch:1,IngressDepth:16,RspCreditMax:32,ErrRspDepth:4,TrkEntries:16,TrkBanks:2,TrkReserved:1,TrkHostMax:8,HostQDepth:8,RdCtx:8,WrCtx:8,RdCtxHostCap:4,WrCtxHostCap:4,RdCtxRsv:2,WrCtxRsv:2,PendingDepth:4,CplDepth:16,TimeoutPrescale:256,TimeoutTicks:255,EventDepth:64,PoisonDepth:256,SpareInFlight:8,ScrubEn:1,SparingEn:1,ExtentMgrEn:1} gold/rtl/pkg/hf_pkg.sv gold/rtl/prim/hf_ffs.sv gold/rtl/subch/hf_sched_check.sv
+read_slang -DSYNTHESIS --top hf_sched_check -G Cfg='{NumHosts:2,NumSubch:1,IngressDepth:16,RspCreditMax:32,ErrRspDepth:4,TrkEntries:16,TrkBanks:2,TrkReserved:1,TrkHostMax:8,HostQDepth:8,RdCtx:8,WrCtx:8,RdCtxHostCap:4,WrCtxHostCap:4,RdCtxRsv:2,WrCtxRsv:2,PendingDepth:4,CplDepth:16,TimeoutPrescale:256,TimeoutTicks:255,EventDepth:64,PoisonDepth:256,SpareInFlight:8,ScrubEn:1,SparingEn:1,ExtentMgrEn:1,KeyIds:64,EncryptEn:0} gold/rtl/pkg/hf_pkg.sv gold/rtl/prim/hf_ffs.sv gold/rtl/subch/hf_sched_check.sv
 prep -top hf_sched_check
 setattr -set init 2'b00 w:host_pend_q
 
 [gate]
-read_slang -DSYNTHESIS --top hf_sched_check -G Cfg='{NumHosts:2,NumSubch:1,IngressDepth:16,RspCreditMax:32,ErrRspDepth:4,TrkEntries:16,TrkBanks:2,TrkReserved:1,TrkHostMax:8,HostQDepth:8,RdCtx:8,WrCtx:8,RdCtxHostCap:4,WrCtxHostCap:4,RdCtxRsv:2,WrCtxRsv:2,PendingDepth:4,CplDepth:16,TimeoutPrescale:256,TimeoutTicks:255,EventDepth:64,PoisonDepth:256,SpareInFlight:8,ScrubEn:1,SparingEn:1,ExtentMgrEn:1} gate/rtl/pkg/hf_pkg.sv gate/rtl/prim/hf_ffs.sv gate/rtl/subch/hf_sched_check.sv
+read_slang -DSYNTHESIS --top hf_sched_check -G Cfg='{NumHosts:2,NumSubch:1,IngressDepth:16,RspCreditMax:32,ErrRspDepth:4,TrkEntries:16,TrkBanks:2,TrkReserved:1,TrkHostMax:8,HostQDepth:8,RdCtx:8,WrCtx:8,RdCtxHostCap:4,WrCtxHostCap:4,RdCtxRsv:2,WrCtxRsv:2,PendingDepth:4,CplDepth:16,TimeoutPrescale:256,TimeoutTicks:255,EventDepth:64,PoisonDepth:256,SpareInFlight:8,ScrubEn:1,SparingEn:1,ExtentMgrEn:1,KeyIds:64,EncryptEn:0} gate/rtl/pkg/hf_pkg.sv gate/rtl/prim/hf_ffs.sv gate/rtl/subch/hf_sched_check.sv
 prep -top hf_sched_check
 setattr -set init 2'b00 w:host_pend_q
 

@@ -15,7 +15,7 @@
 # guard. No opt pass runs, so no term is merged with a matched one.
 
 [gold]
-read_slang -DSYNTHESIS --top hf_sched -G Cfg='{NumHosts:2,NumSubch:1,IngressDepth:4,RspCreditMax:4,ErrRspDepth:2,TrkEntries:16,TrkBanks:2,TrkReserved:1,TrkHostMax:8,HostQDepth:3,RdCtx:2,WrCtx:2,RdCtxHostCap:1,WrCtxHostCap:1,RdCtxRsv:1,WrCtxRsv:1,PendingDepth:1,CplDepth:4,TimeoutPrescale:16,TimeoutTicks:15,EventDepth:4,PoisonDepth:4,SpareInFlight:1,ScrubEn:1,SparingEn:1,ExtentMgrEn:0} --blackboxed-module hf_sched_queues --blackboxed-module hf_sched_issue --blackboxed-module hf_wrr_arb --blackboxed-module hf_fifo --blackboxed-module hf_ecc_enc gold/rtl/pkg/hf_pkg.sv gold/rtl/prim/hf_ffs.sv gold/rtl/prim/hf_fifo.sv gold/rtl/subch/hf_ecc_tables_pkg.sv gold/rtl/subch/hf_ecc_enc.sv gold/rtl/prim/hf_wrr_arb.sv gold/rtl/subch/hf_sched_queues.sv gold/rtl/subch/hf_sched_arb.sv gold/rtl/subch/hf_sched_check.sv gold/rtl/subch/hf_sched_ctx.sv gold/rtl/subch/hf_sched_issue.sv gold/rtl/subch/hf_sched.sv
+read_slang -DSYNTHESIS --top hf_sched -G Cfg='{NumHosts:2,NumSubch:1,IngressDepth:4,RspCreditMax:4,ErrRspDepth:2,TrkEntries:16,TrkBanks:2,TrkReserved:1,TrkHostMax:8,HostQDepth:3,RdCtx:2,WrCtx:2,RdCtxHostCap:1,WrCtxHostCap:1,RdCtxRsv:1,WrCtxRsv:1,PendingDepth:1,CplDepth:4,TimeoutPrescale:16,TimeoutTicks:15,EventDepth:4,PoisonDepth:4,SpareInFlight:1,ScrubEn:1,SparingEn:1,ExtentMgrEn:0,KeyIds:64,EncryptEn:0} --blackboxed-module hf_sched_queues --blackboxed-module hf_sched_issue --blackboxed-module hf_wrr_arb --blackboxed-module hf_fifo --blackboxed-module hf_ecc_enc gold/rtl/pkg/hf_pkg.sv gold/rtl/prim/hf_ffs.sv gold/rtl/prim/hf_fifo.sv gold/rtl/subch/hf_ecc_tables_pkg.sv gold/rtl/subch/hf_ecc_enc.sv gold/rtl/prim/hf_wrr_arb.sv gold/rtl/subch/hf_sched_queues.sv gold/rtl/subch/hf_sched_arb.sv gold/rtl/subch/hf_sched_check.sv gold/rtl/subch/hf_sched_ctx.sv gold/rtl/subch/hf_sched_issue.sv gold/rtl/subch/hf_sched.sv
 hierarchy -top hf_sched
 proc
 flatten
@@ -24,7 +24,7 @@ setattr -set init 1'b0 w:u_arb.bg_valid_q
 setattr -set init 1'b0 w:u_arb.b_bg_q
 
 [gate]
-read_slang -DSYNTHESIS --top hf_sched -G Cfg='{NumHosts:2,NumSubch:1,IngressDepth:4,RspCreditMax:4,ErrRspDepth:2,TrkEntries:16,TrkBanks:2,TrkReserved:1,TrkHostMax:8,HostQDepth:3,RdCtx:2,WrCtx:2,RdCtxHostCap:1,WrCtxHostCap:1,RdCtxRsv:1,WrCtxRsv:1,PendingDepth:1,CplDepth:4,TimeoutPrescale:16,TimeoutTicks:15,EventDepth:4,PoisonDepth:4,SpareInFlight:1,ScrubEn:1,SparingEn:1,ExtentMgrEn:0} --blackboxed-module hf_sched_queues --blackboxed-module hf_sched_issue --blackboxed-module hf_wrr_arb --blackboxed-module hf_fifo --blackboxed-module hf_ecc_enc gate/rtl/pkg/hf_pkg.sv gate/rtl/prim/hf_ffs.sv gate/rtl/prim/hf_fifo.sv gate/rtl/subch/hf_ecc_tables_pkg.sv gate/rtl/subch/hf_ecc_enc.sv gate/rtl/prim/hf_wrr_arb.sv gate/rtl/subch/hf_sched_queues.sv gate/rtl/subch/hf_sched_arb.sv gate/rtl/subch/hf_sched_check.sv gate/rtl/subch/hf_sched_ctx.sv gate/rtl/subch/hf_sched_issue.sv gate/rtl/subch/hf_sched.sv
+read_slang -DSYNTHESIS --top hf_sched -G Cfg='{NumHosts:2,NumSubch:1,IngressDepth:4,RspCreditMax:4,ErrRspDepth:2,TrkEntries:16,TrkBanks:2,TrkReserved:1,TrkHostMax:8,HostQDepth:3,RdCtx:2,WrCtx:2,RdCtxHostCap:1,WrCtxHostCap:1,RdCtxRsv:1,WrCtxRsv:1,PendingDepth:1,CplDepth:4,TimeoutPrescale:16,TimeoutTicks:15,EventDepth:4,PoisonDepth:4,SpareInFlight:1,ScrubEn:1,SparingEn:1,ExtentMgrEn:0,KeyIds:64,EncryptEn:0} --blackboxed-module hf_sched_queues --blackboxed-module hf_sched_issue --blackboxed-module hf_wrr_arb --blackboxed-module hf_fifo --blackboxed-module hf_ecc_enc gate/rtl/pkg/hf_pkg.sv gate/rtl/prim/hf_ffs.sv gate/rtl/prim/hf_fifo.sv gate/rtl/subch/hf_ecc_tables_pkg.sv gate/rtl/subch/hf_ecc_enc.sv gate/rtl/prim/hf_wrr_arb.sv gate/rtl/subch/hf_sched_queues.sv gate/rtl/subch/hf_sched_arb.sv gate/rtl/subch/hf_sched_check.sv gate/rtl/subch/hf_sched_ctx.sv gate/rtl/subch/hf_sched_issue.sv gate/rtl/subch/hf_sched.sv
 hierarchy -top hf_sched
 proc
 flatten

@@ -30,7 +30,9 @@ module tb_hf_firewall;
       SpareInFlight: 8,
       ScrubEn: 1'b0,
       SparingEn: 1'b0,
-      ExtentMgrEn: 1'b0
+      ExtentMgrEn: 1'b0,
+      KeyIds: HF_CFG_DEFAULT.KeyIds,
+      EncryptEn: 1'b0
   };
   localparam int unsigned HostId = 2;
   localparam int unsigned Requests = 12000;

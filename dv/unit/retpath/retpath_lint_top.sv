@@ -89,7 +89,9 @@ module retpath_lint_top
       SpareInFlight: 8,
       ScrubEn: 1'b0,
       SparingEn: 1'b0,
-      ExtentMgrEn: 1'b0
+      ExtentMgrEn: 1'b0,
+      KeyIds: HF_CFG_DEFAULT.KeyIds,
+      EncryptEn: 1'b0
   };
 
   logic [1:0][1:0] sw_req;

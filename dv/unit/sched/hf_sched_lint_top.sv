@@ -29,7 +29,9 @@ module hf_sched_lint_top
         SpareInFlight: 8,
         ScrubEn: 1'b0,
         SparingEn: 1'b0,
-        ExtentMgrEn: 1'b0
+        ExtentMgrEn: 1'b0,
+        KeyIds: HF_CFG_DEFAULT.KeyIds,
+        EncryptEn: 1'b0
     }
 ) (
     input logic clk_i,

@@ -29,7 +29,9 @@ module hf_tracker_small
         SpareInFlight: 8,
         ScrubEn: HF_CFG_DEFAULT.ScrubEn,
         SparingEn: HF_CFG_DEFAULT.SparingEn,
-        ExtentMgrEn: HF_CFG_DEFAULT.ExtentMgrEn
+        ExtentMgrEn: HF_CFG_DEFAULT.ExtentMgrEn,
+        KeyIds: HF_CFG_DEFAULT.KeyIds,
+        EncryptEn: 1'b0
     }
 ) (
     input logic clk_i,

@@ -30,7 +30,9 @@ module tb_tracker;
       SpareInFlight: 8,
       ScrubEn: HF_CFG_DEFAULT.ScrubEn,
       SparingEn: HF_CFG_DEFAULT.SparingEn,
-      ExtentMgrEn: HF_CFG_DEFAULT.ExtentMgrEn
+      ExtentMgrEn: HF_CFG_DEFAULT.ExtentMgrEn,
+      KeyIds: HF_CFG_DEFAULT.KeyIds,
+      EncryptEn: 1'b0
   };
   localparam string Suffix = "_small";
 `else
