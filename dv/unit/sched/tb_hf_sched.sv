@@ -774,7 +774,7 @@ module tb_hf_sched;
       descs[seq].wdata = merged;
       wbk_q.push_back(
           '{due: cycle + rnd(0, 3), seq: seq,
-          wbk: '{wctx: HF_WCTX_W'(descs[seq].wctx), poison: descs[seq].poison, data: merged}});
+          wbk: '{wctx: HF_WCTX_W'(descs[seq].wctx), poison: descs[seq].poison, key_id: '0, data: merged}});
       free_r_q.push_back('{due: cycle, id: id});
     end
   endfunction
