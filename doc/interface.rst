@@ -81,10 +81,13 @@ SpareInFlight   8       Lines the sparing engine re-encodes at a time, at
 ScrubEn         1       Build the scrubber
 SparingEn       1       Build the sparing engine
 ExtentMgrEn     1       Build the extent manager
+KeyIds          64      Key IDs of inline encryption, key ID 0 included
+EncryptEn       1       Build inline encryption, which needs the extent
+                        manager
 =============== ======= ===============================================
 
-In the minimal build ``ScrubEn``, ``SparingEn`` and ``ExtentMgrEn`` are 0,
-and every other field is as in the default build.
+In the minimal build ``ScrubEn``, ``SparingEn``, ``ExtentMgrEn`` and
+``EncryptEn`` are 0, and every other field is as in the default build.
 
 Host port
 ---------
@@ -440,10 +443,13 @@ Release (2)        owned, shared or releasing Every permission is revoked at onc
 ================== ========================== =====================================
 
 An add uses only the owner of ``EXT_OWNER`` and a share only its mask, and a
-release uses neither. A command that the extent's state does not allow, that
+release uses neither. An add and a share also set the extent's key ID from
+``EXT_CMD`` (see Inline encryption), and a release uses none. A command that the extent's state does not allow, that
 names a subchannel the build does not have or that carries the reserved
-operation 3 changes nothing. It ends with ``done`` and ``error`` set and logs
-an ``HF_EV_EXT_ERR`` event. A command committed while another command is
+operation 3 changes nothing. So does an add that names a key ID other than 0
+which is invalid or owned by another host than the new owner, and a share
+that names an invalid key ID other than 0. It ends with ``done`` and
+``error`` set and logs an ``HF_EV_EXT_ERR`` event. A command committed while another command is
 still busy, or during the partition load after ``rst_ni``, is refused. It
 sets ``error``, leaves ``busy`` and any running command alone, and logs an
 ``HF_EV_EXT_ERR`` event. Poll ``busy`` before you commit the next command.
@@ -497,7 +503,8 @@ Field       Meaning
 =========== ========================================================================
 
 Every extent event carries the extent's subchannel in ``subch`` and
-``{op, 3'b000, extent}`` in ``info[17:0]``. The hosts field names the released
+``{op, why, extent}`` in ``info[17:0]``, where ``why`` (3 bits) is 1 for an
+invalid key ID, 2 for a key ID of another owner and 0 in every other case. The hosts field names the released
 hosts for ``HF_EV_EXT_DONE`` and the holders for ``HF_EV_EXT_TIMEOUT``, and is
 zero for ``HF_EV_EXT_ERR``.
 
@@ -525,6 +532,170 @@ stalled before the check.
 Without the extent manager (the minimal build) the static partition is all
 there is. Commands are ignored, the status reads as zero and the register
 block answers the extent registers with ``PSLVERR``.
+
+Inline encryption
+-----------------
+
+In the default build every line can be stored encrypted with XTS-AES-128
+(IEEE 1619) under a key of the host that owns its extent. Encryption is set
+per extent by a key ID. Key ID 0 stores lines in plaintext, and every extent
+of the static partition has key ID 0, so the block runs unencrypted until
+software loads a key and adds an extent under it. The minimal build has no
+encryption (``EncryptEn`` is 0), stores every line in plaintext and answers
+the key registers with ``PSLVERR``.
+
+Keys and key IDs
+~~~~~~~~~~~~~~~~
+
+The block has ``KeyIds`` (64) key IDs. Every key ID other than 0 holds a data
+key K1, a tweak key K2, an owner host and a valid bit. After ``rst_ni`` every
+key ID is invalid and holds no extent. You load and erase keys with key
+commands and read the state of a key ID in ``KEY_INFO``. A key is never
+readable through APB.
+
+A key is 16 bytes. Key byte ``k`` is byte ``k`` of the AES key as FIPS 197
+writes it (byte 0 first), and it goes into bits ``8(k mod 4)+7`` to
+``8(k mod 4)`` of staging register ``KEY_K1_<k/4>`` or ``KEY_K2_<k/4>``.
+
+Every extent has a key ID, which the add or share command that gives it out
+sets from ``EXT_CMD`` bits [13:8]. An add may name key ID 0 or a valid key ID
+whose owner is the new owner. A share may name key ID 0 or any valid key ID,
+because a shared extent is read with the key its data was written with. Any
+other key ID refuses the command (see Extent commands). The key ID stays with
+the extent until its release completes.
+
+Each line of a keyed extent is one XTS data unit of four 16-byte blocks.
+Block ``j`` holds bytes ``16j`` to ``16j+15`` of the line (data bits
+``128j+127`` to ``128j``), byte ``16j`` first into the AES state. The tweak
+of a line is the 128-bit little-endian value ``s * 2^32 + line``, where ``s``
+is its subchannel and ``line`` its subchannel line address, so a line has one
+tweak whichever host or window reaches it. With
+``T0 = AES-Enc(K2, tweak)`` and ``T(j+1) = T(j) * alpha`` in GF(2\ :sup:`128`)
+as in IEEE 1619 (shift the little-endian value left by one and XOR 0x87 into
+byte 0 when bit 127 falls out), block ``j`` is stored as
+``C(j) = AES-Enc(K1, P(j) xor T(j)) xor T(j)``.
+
+Key commands
+~~~~~~~~~~~~
+
+A key command runs on the extent manager's command path, so key and extent
+commands never overlap. You write K1 and K2 to the write-only staging
+registers ``KEY_K1_0`` to ``KEY_K2_3``, the key ID and owner to
+``KEY_TARGET`` and the operation with its go bit to ``KEY_CMD``, then commit.
+The commit starts the command and clears all eight staging registers,
+whether the command is taken or refused, so a key stays in the staging
+registers only until the commit that uses it. A commit without the go bit of
+``KEY_CMD`` leaves them alone. Staging writes after the commit do not change
+a running load.
+
+============ ===================================================================
+Command      Effect
+============ ===================================================================
+Load (0)     K1 and K2 are taken from the staging registers, the owner from
+             ``KEY_TARGET``, and the key ID becomes valid. A valid key ID
+             that no extent holds may be loaded again with new keys.
+Erase (1)    The keys of the key ID are zeroed and it becomes invalid. An
+             erase of an invalid key ID is carried out and changes nothing.
+============ ===================================================================
+
+A command is refused, changes nothing and ends with ``error`` set and the
+reason in ``KEY_STATUS`` when:
+
+===================== ==== =====================================================
+Reason                Code Case
+===================== ==== =====================================================
+``HF_KEY_WHY_ZERO``   1    The command names key ID 0
+``HF_KEY_WHY_IN_USE`` 2    An extent holds the key ID (its count in
+                           ``KEY_INFO`` is not zero), releasing extents
+                           included
+``HF_KEY_WHY_BUSY``   3    Another extent or key command is running, the
+                           partition load after ``rst_ni`` has not ended, or
+                           the same commit also starts an extent command
+                           (which runs)
+``HF_KEY_WHY_OWNER``  4    A load names an owner at or above ``NumHosts``
+===================== ==== =====================================================
+
+A refusal for ``HF_KEY_WHY_BUSY`` leaves the running command and the busy
+bits alone. A command that passes these checks waits until no access of the
+key ID is in flight in any subchannel (see Requests that meet a key command),
+then writes the key ID into every subchannel's copy and ends with ``done``
+set. The wait is bounded by the reads of the key ID still behind the
+correctors. ``busy`` of both ``KEY_STATUS`` and ``EXT_STATUS`` is set while
+any key or extent command runs, two cycles after the access phase of the
+commit as for extent commands, and an extent command committed while a key
+command is busy is refused as busy.
+
+Every key command that is taken or refused raises one ``HF_EV_KEY_CMD``
+event. Its ``info`` holds the key ID in bits [5:0], the operation in bit 8 and
+the reason in bits [14:12] (0 when carried out), and ``hosts`` names the owner
+of a load that was carried out and is zero otherwise.
+
+Requests that meet a key command
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A key command changes a key ID only when no extent holds it, so no host can
+send an access that uses it while it changes. Accesses of released extents
+can still be in flight. A read that needed correction, for example, is
+decrypted only when it leaves the corrector, which can be after its release
+has completed. Each subchannel counts the keyed accesses it has issued that
+have not passed their last use of the key: a write until its data has been
+encrypted, a read until its data has been decrypted, its line has been found
+uncorrectable or poisoned, or its data has been discarded by a port reset.
+A key command changes no copy until every count of its key ID is zero, and
+an access therefore always uses the keys that were valid when it passed the
+firewall. Accesses of other key IDs run on during a key command.
+
+Memory contents
+~~~~~~~~~~~~~~~
+
+A write to an extent of key ID ``k`` other than 0 puts the ciphertext of the
+line under the keys of ``k`` on AXI: ``WDATA`` is ``C`` for the plaintext
+line ``P`` that the host wrote, or for the merged line of a partial write.
+``WUSER`` carries the check bytes of ``C`` as for any line, and error
+injection acts on the encoded ciphertext. A line of an extent with key ID 0
+is written in plaintext as before.
+
+The error correction code, the poison marking, the poison list, scrubbing,
+sparing and error injection see the stored line only, so they act on
+ciphertext exactly as on plaintext. A scrub or sparing write-back copies the
+stored ciphertext and is never decrypted.
+
+The block neither erases nor re-encrypts an extent at a release or an add.
+An extent that is released and added again under another key ID reads back,
+for every line written under a key, as that ciphertext decrypted under the
+new key ID's keys, or as the ciphertext itself under key ID 0. A line written
+under key ID 0 stays in plaintext and is read as such under key ID 0, or
+decrypted under a key. Software that moves extents between hosts must
+therefore give every host a key ID or have the new owner write every line
+before it reads any.
+
+Reads and partial writes of keyed lines
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A host read of a keyed line returns the plaintext, decrypted from the line
+as stored or as corrected. An uncorrectable line, a poisoned line and a line
+with an AXI read error are not decrypted and return ``HF_ST_OK`` with
+``poison`` and unspecified data, as for key ID 0.
+
+A partial write of a keyed line reads the line, corrects and decrypts it,
+merges the host's bytes into the plaintext and writes back the ciphertext of
+the merged line under the same key ID and tweak. If the old line is
+uncorrectable, poisoned or read with an AXI error, the host's bytes are
+merged over the line as it was received, that line is encrypted under the
+key ID and written with the poison marking, so it stays poisoned. Reads of a
+shared keyed extent use the keys of the extent's key ID, whichever key ID
+the reading host owns.
+
+Latency
+~~~~~~~
+
+An unloaded read of a clean keyed line has its response at the port at most
+24 cycles after the request is accepted, not counting the cycles from its AR
+to its R, and a corrected keyed line at most 68 cycles. Lines of key ID 0
+keep the figures of the first release (20 and 68 cycles). A write is
+encrypted between the write buffer and the encoder, which adds at most 16
+cycles from its issue to its AW and W. ``make test-top`` measures these
+figures.
 
 Ordering and outcomes
 ---------------------
@@ -851,7 +1022,6 @@ An event record is an ``hf_pkg::hf_event_t`` with the fields ``kind`` (4
 bits), ``subch`` (3), ``rank`` (2), ``dev`` (4), ``hosts`` (8) and ``info``
 (32), placed in ``EVQ_HEAD0`` and ``EVQ_HEAD1`` as the register table gives.
 Fields that a kind does not use are zero unless the table says otherwise.
-Code 14 is reserved and never raised.
 
 ===================== ==== ======= ======= =============== ============ =============
 Kind                  Code subch   rank    dev             hosts        info
@@ -878,13 +1048,15 @@ Kind                  Code subch   rank    dev             hosts        info
                                                                         extent
 ``HF_EV_POISON_FULL`` 12   0       0       15              0            256
 ``HF_EV_SPARE_STOP``  13   s       r       failed device   0            line given up
+``HF_EV_KEY_CMD``     14   0       0       0               owner of a   key ID, op
+                                                           load         and reason
 ``HF_EV_OVERFLOW``    15   0       0       0               lost events  group counts
 ===================== ==== ======= ======= =============== ============ =============
 
 .. [#] The lowest device on a tie, and 15 when no device has a count.
 .. [#] One bit per host, the host of the request for host reads and
    read-modify-writes, zero for patrol and sparing reads.
-.. [#] ``info[17:0]`` is ``{op, 3'b000, extent}`` (see Extent commands).
+.. [#] ``info[17:0]`` is ``{op, why, extent}`` (see Extent commands).
 
 Every correction record, write error, violation and unit event gives one
 event, with two exceptions. A demand scrub's record raises none, as stated
@@ -1065,11 +1237,16 @@ The other settings act on work in progress as follows:
    * - ``HOST_CTRL`` reset and drain
      - See Port reset
 
-Three active bits change without a commit:
+Four active bits change without a commit:
 
 * ``EXT_CMD`` go: a commit with go set starts the extent command with the
   committed ``EXT_TARGET``, ``EXT_OWNER`` and ``EXT_CMD`` in the next cycle,
   and clears go in both copies. Each such commit starts exactly one command.
+* ``KEY_CMD`` go: a commit with go set starts the key command with the
+  committed ``KEY_TARGET`` and ``KEY_CMD`` and the staging registers in the
+  next cycle, clears go in both copies and clears the staging registers.
+  Each such commit starts exactly one command, which is refused as busy if
+  the same commit has ``EXT_CMD`` go set.
 * ``SPARE_CTRL`` restart: a commit with restart set requests, in the next
   cycle, a restart of every rank that is stopped at that moment, and clears
   restart in both copies. Each such commit makes exactly one request.
@@ -1086,7 +1263,7 @@ The offsets are byte addresses. ``s`` is a subchannel, ``r`` a rank, ``h`` a
 host, ``w`` a window, ``d`` a device numbered ``40 s + 10 r + device`` and
 ``i`` a poison-list entry. Reset values are those of the shipped builds with
 eight hosts and eight subchannels. The minimal build leaves out the registers
-marked scrubber, sparing and extent manager.
+marked scrubber, sparing, extent manager and encryption.
 
 .. list-table::
    :header-rows: 1
@@ -1105,8 +1282,9 @@ marked scrubber, sparing and extent manager.
    * - 0x0004
      - ``BUILD``
      - RO
-     - 0x10080807 (minimal 0x10080800)
-     - [0] scrubber, [1] sparing engine, [2] extent manager, [11:8] hosts,
+     - 0x1008080F (minimal 0x10080800)
+     - [0] scrubber, [1] sparing engine, [2] extent manager, [3] inline
+       encryption, [11:8] hosts,
        [19:16] subchannels, [27:24] minor and [31:28] major version (1.0)
    * - 0x0008
      - ``COMMIT``
@@ -1208,7 +1386,8 @@ marked scrubber, sparing and extent manager.
      - ``EXT_CMD``
      - CFG, extent manager
      - 0x00000000
-     - [1:0] operation (0 add, 1 share, 2 release), [31] go
+     - [1:0] operation (0 add, 1 share, 2 release), [13:8] key ID of an add
+       or share (encryption), [31] go
    * - 0x005C
      - ``EXT_STATUS``
      - RO, extent manager
@@ -1298,6 +1477,37 @@ marked scrubber, sparing and extent manager.
      - RO, scrubber
      - 0
      - [31:0] demand records dropped because the demand queue was full
+   * - 0x0700
+     - ``KEY_TARGET``
+     - CFG, encryption
+     - 0x00000000
+     - [5:0] key ID, [10:8] owner of a load
+   * - 0x0704
+     - ``KEY_CMD``
+     - CFG, encryption
+     - 0x00000000
+     - [0] operation (0 load, 1 erase), [31] go
+   * - 0x0708
+     - ``KEY_STATUS``
+     - RO, encryption
+     - 0x00000000
+     - [0] busy, [1] done, [2] error, [6:4] reason of the last key command
+   * - 0x0710 + 4i
+     - ``KEY_K1_i``
+     - WO, encryption
+     - 0x00000000
+     - [31:0] key bytes 4i to 4i+3 of K1, byte 4i in [7:0]. Reads as zero.
+   * - 0x0720 + 4i
+     - ``KEY_K2_i``
+     - WO, encryption
+     - 0x00000000
+     - [31:0] key bytes 4i to 4i+3 of K2, byte 4i in [7:0]. Reads as zero.
+   * - 0x0800 + 4k
+     - ``KEY_INFO[k]``
+     - RO, encryption
+     - 0x00000000
+     - [0] valid, [10:8] owner, [29:16] extents holding key ID k, releasing
+       extents included
    * - 0x1000 + 0x100h + 0x10w
      - ``WIN_BASE[h][w]``
      - CFG
