@@ -6,8 +6,8 @@ TOP_RTL_F ?= $(RTL_F)
 TOP_COVER_FILES := $(shell cat dv/cover/hf_cover.f)
 TOP_TB_FILES := dv/tb/hf_tb.vlt dv/cover/hf_cover.vlt $(TOP_COVER_FILES) dv/tb/hf_tb_pkg.sv \
                 dv/tb/hf_tb_host.sv dv/tb/hf_tb_axi_mem.sv dv/tb/hf_tb_apb.sv dv/tb/hf_tb_top.sv
-TOP_C_FILES := dv/model/hf_rs.c dv/model/hf_model.c dv/model/hf_model_err.c dv/tb/hf_tb_regs.c \
-               dv/cover/hf_cover_exit.cpp
+TOP_C_FILES := dv/model/hf_rs.c dv/model/hf_aes.c dv/model/hf_model.c dv/model/hf_model_err.c \
+               dv/tb/hf_tb_regs.c dv/cover/hf_cover_exit.cpp
 TOP_LIST := dv/tests/top_tests.txt
 TOP_KNOWN := dv/tests/known_issues.txt
 TOP_RUN_JOBS ?= $(JOBS)
@@ -19,7 +19,7 @@ TOP_SRCS := $(shell cat $(TOP_RTL_F)) $(TOP_TB_FILES) $(TOP_C_FILES) dv/model/hf
             dv/model/hf_model.h dv/tb/hf_tb_tests_regs.svh dv/tb/hf_tb_tests_ext.svh \
             dv/tb/hf_tb_tests_contain.svh dv/tb/hf_tb_tests_corr.svh sw/include/hf_pmc_regs.h \
             dv/tb/cold_objs.mk
-TOP_SRCS += dv/cover/hf_cover.f dv/model/hf_model_err.h dv/tb/hf_tb_tests_err.svh \
+TOP_SRCS += dv/cover/hf_cover.f dv/model/hf_model_err.h dv/model/hf_aes.h dv/tb/hf_tb_tests_err.svh \
             dv/tb/hf_tb_tests_scrub.svh dv/tb/hf_tb_tests_random.svh dv/tb/hf_tb_tests_cover.svh \
             dv/tb/hf_tb_tests_edge.svh
 # Line, branch and cover property counts are built into both binaries, so make test writes

@@ -8,6 +8,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "hf_aes.h"
 #include "hf_model_err.h"
 #include "hf_rs.h"
 
@@ -24,6 +25,8 @@
 #define MAX_PENDING 4096
 #define SNAP_SLOTS 65536
 #define SPARE_WALK_LINES (1u << 20)
+#define KEY_ID_MASK (HF_MODEL_KEY_IDS - 1)
+#define EXT_INDEX_MASK 0x1fff
 
 #define PERM_R 1
 #define PERM_W 2
@@ -54,6 +57,26 @@ struct extent {
     uint8_t state;
     uint8_t owner;
     uint8_t share_mask;
+    uint8_t key_id;
+};
+
+/* Key ID as the key manager holds it; key ID 0 holds no key and counts no extent */
+struct key_rec {
+    uint8_t valid;
+    uint8_t owner;
+    uint8_t k1[HF_AES_KEY_BYTES];
+    uint8_t k2[HF_AES_KEY_BYTES];
+    int extents;
+};
+
+/* Last key or extent command as its status and event show it */
+struct cmd_rec {
+    int issued;
+    int op;
+    int target;
+    int why;
+    int reasons;
+    int hosts;
 };
 
 /* One value a line may hold, with the errors stored with it: a pattern injected when it was
@@ -234,6 +257,15 @@ static struct moved_read moved[MAX_MOVED];
 static int moved_count;
 static int patrol_on;
 static uint32_t patrol_next[MAX_SUBCH];
+
+/* Inline encryption; the build setting survives hf_model_init, as a reset keeps the build */
+static int encrypt_en;
+static struct key_rec keys[HF_MODEL_KEY_IDS];
+static int key_running;
+static int key_done;
+static int key_error;
+static struct cmd_rec last_key;
+static struct cmd_rec last_ext;
 
 /* Markings the model has made, and those the ports have not yet shown the design making */
 static uint8_t mark_seen[MAX_SUBCH][4];
@@ -603,6 +635,14 @@ void hf_model_init(int hosts, int subch, int corrector_present)
     memset(lost_count, 0, sizeof lost_count);
     hf_model_default_map();
 
+    /* Every key ID invalid */
+    memset(keys, 0, sizeof keys);
+    key_running = 0;
+    key_done = 0;
+    key_error = 0;
+    memset(&last_key, 0, sizeof last_key);
+    memset(&last_ext, 0, sizeof last_ext);
+
     /* Static partition */
     memset(extents, 0, sizeof extents);
     for (int s = 0; s < num_subch; s++) {
@@ -653,6 +693,38 @@ static int extent_permission(const struct extent *e, int host)
 static int permission(int host, int subch, uint32_t line)
 {
     return extent_permission(&extents[subch * SLOTS_PER_SUBCH + (line >> EXT_LINE_BITS)], host);
+}
+
+/* Key ID of the line's extent now, 0 without encryption */
+static int line_key_id(int subch, uint32_t line)
+{
+    if (!encrypt_en)
+        return 0;
+    return extents[subch * SLOTS_PER_SUBCH + (line >> EXT_LINE_BITS)].key_id;
+}
+
+/* Stored bytes of a plaintext line under a key ID; key ID 0 stores the plaintext */
+static void seal_line(int key_id, int subch, uint32_t line, const uint8_t in[HF_RS_DATA_BYTES],
+                      uint8_t out[HF_RS_DATA_BYTES])
+{
+    uint8_t copy[HF_RS_DATA_BYTES];
+    memcpy(copy, in, sizeof copy);
+    if (key_id == 0)
+        memcpy(out, copy, sizeof copy);
+    else
+        hf_xts_encrypt_line(keys[key_id].k1, keys[key_id].k2, subch, line, copy, out);
+}
+
+/* Plaintext a host reads from stored bytes; key ID 0 returns the stored bytes */
+static void open_line(int key_id, int subch, uint32_t line, const uint8_t in[HF_RS_DATA_BYTES],
+                      uint8_t out[HF_RS_DATA_BYTES])
+{
+    uint8_t copy[HF_RS_DATA_BYTES];
+    memcpy(copy, in, sizeof copy);
+    if (key_id == 0)
+        memcpy(out, copy, sizeof copy);
+    else
+        hf_xts_decrypt_line(keys[key_id].k1, keys[key_id].k2, subch, line, copy, out);
 }
 
 /* Permission the request meets; *race is set when a command running on the extent decides it */
@@ -893,6 +965,24 @@ static int classify(int subch, uint32_t line, const struct version *v,
                        NULL);
 }
 
+/* Data bytes a read of one version receives, in the placement classify uses, before any
+   correction */
+static void received_line(int subch, uint32_t line, const struct version *v,
+                          uint8_t out[HF_RS_DATA_BYTES])
+{
+    uint8_t rx[HF_RS_CODE_BYTES];
+    int mask = placements(subch, line);
+    int place_kind = (mask & PLACE_DIRECT) ? PLACE_DIRECT : mask & -mask;
+    int dev = hf_err_erased_device(subch, line);
+
+    expected_codeword(v, rx);
+    place(rx, place_kind, dev);
+    apply_injection(v, rx);
+    apply_faults(subch, line, rx);
+    unplace(rx, place_kind, dev);
+    memcpy(out, rx, HF_RS_DATA_BYTES);
+}
+
 /* Record a read of the line gives the error manager, or -1 when the versions or placements of
    the line disagree */
 int hf_model_read_record(int subch, uint32_t line, int dev_count[HF_RS_DEVICES], int *failed_only)
@@ -961,9 +1051,10 @@ static void count_class(int cls)
     stats[stat_of[cls]]++;
 }
 
-/* Outcome of a read of one version in one placement */
+/* Outcome of a host read of one version in one placement, decrypted under the key ID. A
+   poisoned or uncorrectable line is not decrypted. */
 static void read_outcome(int subch, uint32_t line, const struct version *v, int place_kind,
-                         int maybe, struct outcome *o, int *cls_out)
+                         int maybe, int key_id, struct outcome *o, int *cls_out)
 {
     uint8_t out[HF_RS_DATA_BYTES];
     memset(o, 0, sizeof *o);
@@ -973,11 +1064,11 @@ static void read_outcome(int subch, uint32_t line, const struct version *v, int 
     switch (cls) {
     case CLS_CLEAN:
     case CLS_CORRECTED:
-        memcpy(o->data, out, sizeof out);
+        open_line(key_id, subch, line, out, o->data);
         o->poison_ok = (uint8_t)maybe;
         break;
     case CLS_MISCORRECT:
-        memcpy(o->data, out, sizeof out);
+        open_line(key_id, subch, line, out, o->data);
         o->poison_ok = 1;
         break;
     default:
@@ -991,13 +1082,14 @@ static int collect_outcomes(int s, uint32_t l, const struct line_rec *rec, struc
                             int *cls, int *count)
 {
     int mask = placements(s, l);
+    int key_id = line_key_id(s, l);
     int differ = 0;
     int n = 0;
     for (int c = 0; c < rec->count; c++) {
         for (int p = PLACE_DIRECT; p <= PLACE_SPARED; p <<= 1) {
             if (!(mask & p))
                 continue;
-            read_outcome(s, l, &rec->cand[c], p, rec->maybe_poison, &out[n], &cls[n]);
+            read_outcome(s, l, &rec->cand[c], p, rec->maybe_poison, key_id, &out[n], &cls[n]);
             if (n > 0 && memcmp(&out[n], &out[0], sizeof out[0]) != 0)
                 differ = 1;
             n++;
@@ -1126,10 +1218,11 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
         return HF_MODEL_ST_MEM_ERR | kind;
     }
     pend_push(host, s, l, rec);
+    int key_id = line_key_id(s, l);
     if (opcode == HF_MODEL_OP_WR) {
         rec->full_seq = next_seq;
         rec->full_host = host;
-        memcpy(rec->cand[0].data, wdata, sizeof wdata);
+        seal_line(key_id, s, l, wdata, rec->cand[0].data);
         rec->cand[0].poison = (uint8_t)(poison != 0);
         rec->count = 1;
         rec->unknown = 0;
@@ -1154,16 +1247,26 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
         switch (cls) {
         case CLS_CLEAN:
         case CLS_CORRECTED:
+            open_line(key_id, s, l, out, out);
             for (int i = 0; i < HF_RS_DATA_BYTES; i++)
                 if ((mask >> i) & 1)
                     out[i] = wdata[i];
-            memcpy(merged[c].data, out, sizeof out);
+            seal_line(key_id, s, l, out, merged[c].data);
             merged[c].poison = (uint8_t)(poison != 0);
             break;
         case CLS_POISON:
         case CLS_UNCORR:
         case CLS_AXI_ERR:
-            memcpy(merged[c].data, rec->cand[c].data, sizeof out);
+            /* A keyed line is merged as received and encrypted, still poisoned */
+            if (key_id != 0) {
+                received_line(s, l, &rec->cand[c], out);
+                for (int i = 0; i < HF_RS_DATA_BYTES; i++)
+                    if ((mask >> i) & 1)
+                        out[i] = wdata[i];
+                seal_line(key_id, s, l, out, merged[c].data);
+            } else {
+                memcpy(merged[c].data, rec->cand[c].data, sizeof out);
+            }
             merged[c].poison = 1;
             break;
         default:
@@ -1263,6 +1366,28 @@ int hf_model_versions(int subch, long long line)
 {
     struct line_rec spare;
     const struct line_rec *rec = line_view(subch, (uint32_t)line, &spare);
+    return rec->unknown ? 0 : rec->count;
+}
+
+/* Word a write of the line's first version puts on AXI, in the first placement the line may
+   have; returns the number of versions, 0 when the line is unknown */
+int hf_model_line_word(int subch, long long line, svBitVecVal *data, svBitVecVal *user)
+{
+    struct line_rec spare;
+    uint8_t cw[HF_RS_CODE_BYTES];
+    uint8_t wdata[HF_RS_DATA_BYTES];
+    uint8_t wuser[HF_RS_CHECK_BYTES];
+    uint32_t l = (uint32_t)line;
+    const struct line_rec *rec = line_view(subch, l, &spare);
+    int mask = placements(subch, l);
+    int place_kind = (mask & PLACE_DIRECT) ? PLACE_DIRECT : mask & -mask;
+
+    expected_codeword(&rec->cand[0], cw);
+    place(cw, place_kind, hf_err_erased_device(subch, l));
+    apply_injection(&rec->cand[0], cw);
+    hf_rs_to_bus(cw, wdata, wuser);
+    memcpy(data, wdata, sizeof wdata);
+    memcpy(user, wuser, sizeof wuser);
     return rec->unknown ? 0 : rec->count;
 }
 
@@ -1369,14 +1494,26 @@ int hf_model_inject_fired(void)
     return inject.fired;
 }
 
+/* Note the outcome of an extent command for its event */
+static int ext_outcome(int op, int ext, int result, int why, int reasons)
+{
+    last_ext.issued = 1;
+    last_ext.op = op & 3;
+    last_ext.target = ext & EXT_INDEX_MASK;
+    last_ext.why = result == HF_MODEL_EXT_REFUSED ? why : HF_MODEL_EXT_WHY_STATE;
+    last_ext.reasons = result == HF_MODEL_EXT_OK ? 0 : reasons;
+    last_ext.hosts = 0;
+    return result;
+}
+
 /* Ownership changes when the command is taken; the extent stays changing until the testbench
    has seen the command finish, and a request that meets it then may see either side */
-int hf_model_ext_cmd(int op, int ext, int owner, int share)
+int hf_model_ext_cmd_key(int op, int ext, int owner, int share, int key_id)
 {
     if (ext < 0 || ext >= MAX_SUBCH * SLOTS_PER_SUBCH)
-        return HF_MODEL_EXT_REFUSED;
-    if (release_running)
-        return HF_MODEL_EXT_BUSY;
+        return ext_outcome(op, ext, HF_MODEL_EXT_REFUSED, HF_MODEL_EXT_WHY_STATE, 1);
+    if (release_running || key_running)
+        return ext_outcome(op, ext, HF_MODEL_EXT_BUSY, HF_MODEL_EXT_WHY_STATE, 1);
     struct extent *e = &extents[ext];
     int hosts = share & ((1 << num_hosts) - 1);
     int ok = ext / SLOTS_PER_SUBCH < num_subch;
@@ -1394,8 +1531,20 @@ int hf_model_ext_cmd(int op, int ext, int owner, int share)
     default:
         ok = 0;
     }
-    if (!ok)
-        return HF_MODEL_EXT_REFUSED;
+
+    /* An add names key ID 0 or a valid key ID of the new owner, a share key ID 0 or any valid
+       one. Without encryption the field is ignored. */
+    int id = encrypt_en && (op == HF_MODEL_EXT_ADD || op == HF_MODEL_EXT_SHARE)
+                 ? key_id & KEY_ID_MASK
+                 : 0;
+    int why = HF_MODEL_EXT_WHY_STATE;
+    if (id != 0 && !keys[id].valid)
+        why = HF_MODEL_EXT_WHY_KEY_INVALID;
+    else if (id != 0 && op == HF_MODEL_EXT_ADD && keys[id].owner != owner)
+        why = HF_MODEL_EXT_WHY_KEY_OWNER;
+    int reasons = (ok ? 0 : 1) | (why != HF_MODEL_EXT_WHY_STATE ? 1 << why : 0);
+    if (reasons != 0)
+        return ext_outcome(op, ext, HF_MODEL_EXT_REFUSED, why, reasons);
 
     before[ext] = *e;
     changing[ext] = 1;
@@ -1403,10 +1552,12 @@ int hf_model_ext_cmd(int op, int ext, int owner, int share)
         e->state = EXT_OWNED;
         e->owner = (uint8_t)owner;
         e->share_mask = 0;
+        e->key_id = (uint8_t)id;
     } else if (op == HF_MODEL_EXT_SHARE) {
         e->state = EXT_SHARED;
         e->owner = 0;
         e->share_mask = (uint8_t)hosts;
+        e->key_id = (uint8_t)id;
     } else {
         /* A retry revokes nothing, so it starts no new run of refused writes */
         if (e->state != EXT_RELEASING)
@@ -1414,9 +1565,17 @@ int hf_model_ext_cmd(int op, int ext, int owner, int share)
         e->state = EXT_RELEASING;
         release_running = 1;
     }
-    return HF_MODEL_EXT_OK;
+    if (op != HF_MODEL_EXT_RELEASE && id != 0)
+        keys[id].extents++;
+    return ext_outcome(op, ext, HF_MODEL_EXT_OK, HF_MODEL_EXT_WHY_STATE, 0);
 }
 
+int hf_model_ext_cmd(int op, int ext, int owner, int share)
+{
+    return hf_model_ext_cmd_key(op, ext, owner, share, 0);
+}
+
+/* A completed release frees the extent and its hold on the key ID */
 void hf_model_ext_settled(int ext, int timed_out)
 {
     if (ext < 0 || ext >= MAX_SUBCH * SLOTS_PER_SUBCH)
@@ -1426,11 +1585,160 @@ void hf_model_ext_settled(int ext, int timed_out)
     if (e->state == EXT_RELEASING) {
         release_running = 0;
         if (!timed_out) {
+            if (e->key_id != 0 && keys[e->key_id].extents > 0)
+                keys[e->key_id].extents--;
             e->state = EXT_FREE;
             e->owner = 0;
             e->share_mask = 0;
+            e->key_id = 0;
         }
     }
+}
+
+/* EVQ_HEAD1 of the HF_EV_EXT_ERR event of the last extent command, with its info in head0;
+   0 when the command was taken, since its other events come at its end */
+int hf_model_ext_event(int *head0)
+{
+    *head0 = 0;
+    if (!last_ext.issued || last_ext.reasons == 0)
+        return 0;
+    *head0 = last_ext.op << 16 | last_ext.why << 13 | last_ext.target;
+    return (int)(0x80000000u | (uint32_t)((last_ext.target >> 10) & 7) << 4 | HF_MODEL_EV_EXT_ERR);
+}
+
+/* Every reason that refuses the last extent command, bit why set for each; bit 0 for the
+   extent's state, the subchannel, the operation or busy */
+int hf_model_ext_reasons(void)
+{
+    return last_ext.reasons;
+}
+
+int hf_model_ext_key(int ext)
+{
+    return ext >= 0 && ext < MAX_SUBCH * SLOTS_PER_SUBCH ? extents[ext].key_id : -1;
+}
+
+/* Build with or without inline encryption, from a flag or from BUILD bit 3 */
+void hf_model_set_encrypt(int enable)
+{
+    encrypt_en = enable != 0;
+}
+
+void hf_model_set_build(int build)
+{
+    encrypt_en = (build >> 3) & 1;
+}
+
+int hf_model_encrypt(void)
+{
+    return encrypt_en;
+}
+
+/* Key command as the commit starts it. Busy is judged first, because it refuses the command at
+   the commit; the other reasons refuse it when it runs, and the lowest code is reported.
+   blocked tells the model what it cannot see: the partition load after reset, or an extent
+   command started by the same commit. Returns the reason, 0 when carried out, or -1 without
+   encryption. */
+int hf_model_key_cmd(int op, int key_id, int owner, const svBitVecVal *k1, const svBitVecVal *k2,
+                     int blocked)
+{
+    if (!encrypt_en)
+        return -1;
+    int id = key_id & KEY_ID_MASK;
+    op &= 1;
+    int reasons = 0;
+    if (id == 0)
+        reasons |= 1 << HF_MODEL_KEY_WHY_ZERO;
+    if (id != 0 && keys[id].extents != 0)
+        reasons |= 1 << HF_MODEL_KEY_WHY_IN_USE;
+    if (blocked || release_running || key_running)
+        reasons |= 1 << HF_MODEL_KEY_WHY_BUSY;
+    if (op == HF_MODEL_KEY_LOAD && (owner < 0 || owner >= num_hosts))
+        reasons |= 1 << HF_MODEL_KEY_WHY_OWNER;
+
+    int why = HF_MODEL_KEY_WHY_DONE;
+    if (reasons & (1 << HF_MODEL_KEY_WHY_BUSY))
+        why = HF_MODEL_KEY_WHY_BUSY;
+    else
+        for (int w = HF_MODEL_KEY_WHY_OWNER; w > HF_MODEL_KEY_WHY_DONE; w--)
+            if (reasons & (1 << w))
+                why = w;
+
+    last_key.issued = 1;
+    last_key.op = op;
+    last_key.target = id;
+    last_key.why = why;
+    last_key.reasons = reasons;
+    last_key.hosts = 0;
+
+    /* A busy refusal leaves the status of the running command alone */
+    if (why == HF_MODEL_KEY_WHY_BUSY) {
+        key_error = 1;
+        return why;
+    }
+    key_error = why != HF_MODEL_KEY_WHY_DONE;
+    key_done = key_error;
+    if (key_error)
+        return why;
+
+    struct key_rec *k = &keys[id];
+    if (op == HF_MODEL_KEY_LOAD) {
+        k->valid = 1;
+        k->owner = (uint8_t)owner;
+        memcpy(k->k1, k1, sizeof k->k1);
+        memcpy(k->k2, k2, sizeof k->k2);
+        last_key.hosts = 1 << owner;
+    } else {
+        k->valid = 0;
+        k->owner = 0;
+        memset(k->k1, 0, sizeof k->k1);
+        memset(k->k2, 0, sizeof k->k2);
+    }
+    key_running = 1;
+    return why;
+}
+
+/* The testbench has seen the taken key command end */
+void hf_model_key_settled(void)
+{
+    if (key_running) {
+        key_running = 0;
+        key_done = 1;
+    }
+}
+
+/* EVQ_HEAD1 of the HF_EV_KEY_CMD event of the last key command, with its info in head0 */
+int hf_model_key_event(int *head0)
+{
+    *head0 = 0;
+    if (!last_key.issued)
+        return 0;
+    *head0 = last_key.target | last_key.op << 8 | last_key.why << 12;
+    return (int)(0x80000000u | (uint32_t)(last_key.hosts & 0xff) << 16 | HF_MODEL_EV_KEY_CMD);
+}
+
+/* Every reason that applies to the last key command, bit why set for each */
+int hf_model_key_reasons(void)
+{
+    return last_key.reasons;
+}
+
+int hf_model_key_status(void)
+{
+    if (!encrypt_en)
+        return 0;
+    int busy = key_running || release_running;
+    int why = last_key.issued ? last_key.why : 0;
+    return busy | key_done << 1 | key_error << 2 | why << 4;
+}
+
+/* KEY_INFO[k]; key ID 0 holds no key and reads as zero */
+int hf_model_key_info(int key_id)
+{
+    if (!encrypt_en || key_id <= 0 || key_id >= HF_MODEL_KEY_IDS)
+        return 0;
+    const struct key_rec *k = &keys[key_id];
+    return k->valid | k->owner << 8 | k->extents << 16;
 }
 
 int hf_model_ext_state(int ext)

@@ -41,6 +41,22 @@
 #define HF_MODEL_EXT_REFUSED 1
 #define HF_MODEL_EXT_BUSY 2
 
+/* Inline encryption: key commands, the reasons of their end and those of refused extent
+   commands, and the event kinds the model predicts */
+#define HF_MODEL_KEY_IDS 64
+#define HF_MODEL_KEY_LOAD 0
+#define HF_MODEL_KEY_ERASE 1
+#define HF_MODEL_KEY_WHY_DONE 0
+#define HF_MODEL_KEY_WHY_ZERO 1
+#define HF_MODEL_KEY_WHY_IN_USE 2
+#define HF_MODEL_KEY_WHY_BUSY 3
+#define HF_MODEL_KEY_WHY_OWNER 4
+#define HF_MODEL_EXT_WHY_STATE 0
+#define HF_MODEL_EXT_WHY_KEY_INVALID 1
+#define HF_MODEL_EXT_WHY_KEY_OWNER 2
+#define HF_MODEL_EV_EXT_ERR 10
+#define HF_MODEL_EV_KEY_CMD 14
+
 /* Counters read with hf_model_stat */
 #define HF_STAT_READS 0
 #define HF_STAT_CLEAN 1
@@ -120,6 +136,23 @@ void hf_model_ext_settled(int ext, int timed_out);
 int hf_model_ext_state(int ext);
 int hf_model_last_undo(void);
 void hf_model_undo(int id);
+
+/* Inline encryption: build setting, key commands, key registers and extent key IDs */
+void hf_model_set_encrypt(int enable);
+void hf_model_set_build(int build);
+int hf_model_encrypt(void);
+int hf_model_ext_cmd_key(int op, int ext, int owner, int share, int key_id);
+int hf_model_ext_event(int *head0);
+int hf_model_ext_reasons(void);
+int hf_model_ext_key(int ext);
+int hf_model_key_cmd(int op, int key_id, int owner, const svBitVecVal *k1, const svBitVecVal *k2,
+                     int blocked);
+void hf_model_key_settled(void);
+int hf_model_key_event(int *head0);
+int hf_model_key_reasons(void);
+int hf_model_key_status(void);
+int hf_model_key_info(int key_id);
+int hf_model_line_word(int subch, long long line, svBitVecVal *data, svBitVecVal *user);
 
 /* Memory as seen on the subchannel ports */
 int hf_mem_read(int subch, long long line, int id, svBitVecVal *data, svBitVecVal *user);
