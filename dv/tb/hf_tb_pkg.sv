@@ -203,6 +203,40 @@ package hf_tb_pkg;
   import "DPI-C" function int hf_model_stat(input int which);
   import "DPI-C" function void hf_model_finish(input int status);
 
+  // Inline encryption in the reference model
+  import "DPI-C" function void hf_model_set_encrypt(input int enable);
+  import "DPI-C" function void hf_model_set_build(input int build);
+  import "DPI-C" function int hf_model_encrypt();
+  import "DPI-C" function int hf_model_ext_cmd_key(
+    input int op,
+    input int ext,
+    input int owner,
+    input int share,
+    input int key_id
+  );
+  import "DPI-C" function int hf_model_ext_event(output int head0);
+  import "DPI-C" function int hf_model_ext_reasons();
+  import "DPI-C" function int hf_model_ext_key(input int ext);
+  import "DPI-C" function int hf_model_key_cmd(
+    input int op,
+    input int key_id,
+    input int owner,
+    input bit [HF_AES_W-1:0] k1,
+    input bit [HF_AES_W-1:0] k2,
+    input int blocked
+  );
+  import "DPI-C" function void hf_model_key_settled();
+  import "DPI-C" function int hf_model_key_event(output int head0);
+  import "DPI-C" function int hf_model_key_reasons();
+  import "DPI-C" function int hf_model_key_status();
+  import "DPI-C" function int hf_model_key_info(input int key_id);
+  import "DPI-C" function int hf_model_line_word(
+    input int subch,
+    input longint line,
+    output bit [HF_DATA_W-1:0] data,
+    output bit [HF_CHECK_W-1:0] user
+  );
+
   // Register map from the C register header
   import "DPI-C" function int hf_regs_count();
   import "DPI-C" function int hf_regs_entry(
