@@ -11,6 +11,10 @@ AES_VECTORS := dv/tests/cases/xts_vectors.txt
 AES_SEED := 3
 AES_CC ?= gcc
 AES_CFLAGS ?= -std=c99 -O2 -Wall -Wextra
+# The reference model includes svdpi.h, which comes with Verilator
+ENC_MODEL_C := dv/model/hf_model.c dv/model/hf_model_err.c dv/model/hf_rs.c dv/model/hf_aes.c \
+               dv/unit/crypto/enc_model_test.c
+ENC_MODEL_H := dv/model/hf_model.h dv/model/hf_model_err.h dv/model/hf_rs.h dv/model/hf_aes.h
 # Design warnings are reported by make lint, so only errors stop this build. The model is built
 # without C++ optimization, because the two pipelines take minutes to compile at -O2 and about
 # 20 s at -O0, and the run at -O0 stays under 20 s.
@@ -26,9 +30,16 @@ $(AES_BUILD)/aes_model_test: dv/unit/crypto/aes_model_test.c dv/model/hf_aes.c d
 	@mkdir -p $(@D)
 	$(AES_CC) $(AES_CFLAGS) -Idv/model -o $@ dv/model/hf_aes.c dv/unit/crypto/aes_model_test.c
 
-# Check the C model against every known answer and the generated vectors
-test-aes-model: $(AES_BUILD)/aes_model_test
+$(AES_BUILD)/enc_model_test: $(ENC_MODEL_C) $(ENC_MODEL_H) dv/mk/crypto.mk
+	@mkdir -p $(@D)
+	$(AES_CC) $(AES_CFLAGS) -Idv/model \
+	  -I$$($(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd -o $@ $(ENC_MODEL_C) -lm
+
+# Check the C model against every known answer and the generated vectors, then the key and
+# keyed memory rules of the reference model
+test-aes-model: $(AES_BUILD)/aes_model_test $(AES_BUILD)/enc_model_test
 	$< $(AES_FIXTURES) $(AES_VECTORS)
+	$(AES_BUILD)/enc_model_test $(AES_FIXTURE_DIR)/ieee1619_xts_aes128.txt $(AES_VECTORS)
 
 # The file list comes from the RTL, so a missing list stops the build
 $(AES_BUILD)/Vtb: $(CRYPTO_F) $(shell cat $(CRYPTO_F) 2>/dev/null) $(AES_TB) $(AES_C) \
