@@ -214,6 +214,39 @@ gives it. ``dv/model/hf_aes_dpi.c`` exports these functions to testbenches
 (``hf_model_aes_*`` and ``hf_model_xts_*``), with byte k of a block or key in
 bits [8k+7:8k]. No top-level test uses them yet.
 
+The request model uses the same functions once encryption is switched on with
+``hf_model_set_encrypt`` or with the ``BUILD`` word (bit 3) through
+``hf_model_set_build``. The setting is kept across ``hf_model_init``, which
+clears every key ID as ``rst_ni`` does. Switched off, which is where every
+current testbench leaves it, the model ignores the key ID of extent commands
+and behaves as before. Switched on, each extent holds the key ID that its add
+or share named, and each key ID holds its keys, owner, valid bit and extent
+count. The versions of a line hold the bytes that AXI carries, so a keyed
+line holds ciphertext and every check of the stored word, the scrubber and
+sparing work on it unchanged. A write is encrypted under the extent's key ID
+when it is sent, and a read is decrypted under the key ID and keys of that
+moment, which is the rule the key command's wait gives. A partial write of a
+poisoned or uncorrectable keyed line is merged over the bytes the read
+received and encrypted.
+
+================================ =================================================================
+Entry point                      Use
+================================ =================================================================
+``hf_model_ext_cmd_key``         Extent command with the key ID of ``EXT_CMD`` [13:8]
+``hf_model_ext_event``           ``EVQ_HEAD1`` and ``EVQ_HEAD0`` of the ``HF_EV_EXT_ERR`` of a
+                                 refused extent command, with its ``why``
+``hf_model_key_cmd``             Key command with K1 and K2 as 128-bit vectors; ``blocked`` marks
+                                 the partition load or an extent command of the same commit.
+                                 Returns the reason, or -1 without encryption
+``hf_model_key_settled``         The testbench has read the end of a key command that was taken
+``hf_model_key_event``           ``EVQ_HEAD1`` and ``EVQ_HEAD0`` of the ``HF_EV_KEY_CMD`` event
+``hf_model_key_status``,         ``KEY_STATUS`` and ``KEY_INFO[k]``
+``hf_model_key_info``
+``hf_model_key_reasons``,        Every reason that applied to the last key or extent command,
+``hf_model_ext_reasons``         where the specification gives no order among them
+``hf_model_line_word``           The word a write of the line puts on AXI
+================================ =================================================================
+
 Scoreboard
 ~~~~~~~~~~
 
@@ -1306,6 +1339,16 @@ File                               Contents
 
 It also expands 2,000 random keys both ways and checks the multiplication by
 alpha and the placement of the subchannel in the tweak input.
+
+``make test-aes-model`` then runs ``dv/unit/crypto/enc_model_test.c`` on the
+request model, acting as the design on its ports. It runs every key command
+refusal, the extent key checks with their ``why``, the counts and the status
+words, then writes each IEEE vector whose data unit number is a line of a
+subchannel and each XTS line of ``xts_vectors.txt`` through a keyed extent,
+and compares the word the model puts on AXI with the known ciphertext and its
+check bytes. Directed cases cover a partial write, a corrected keyed read,
+key ID 0 reading the ciphertext, a re-add under another key ID, a share read
+under the extent's key ID, a poisoned partial write and a reloaded key ID.
 
 On the first RTL of the two pipelines ``make test-aes`` passed on seed 3 with
 40,252 blocks encrypted, 40,447 decrypted and 5,190 round trips, in 43 s with
