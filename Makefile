@@ -99,7 +99,7 @@ ci-stage-coverage: $(addprefix ci-stage-,$(CI_FIRST))
 ci-stage-%:
 	+@scripts/ci_stage.sh $* $(CI_LOG) $(MAKE) --no-print-directory $*
 
-# Lint both shipped builds and the AES pipelines with Verilator and slang
+# Lint both shipped builds, the AES pipelines and the XTS units with Verilator and slang
 lint: lint-default lint-minimal lint-crypto
 
 lint-default:
@@ -112,12 +112,16 @@ lint-minimal:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) +define+HF_BUILD_MINIMAL $(LINT_VLT) -f $(RTL_F)
 	$(SLANG) --top $(TOP) -DHF_BUILD_MINIMAL -f $(RTL_F) -Werror 2>&1 | tee $(BUILD)/lint/slang_minimal.log
 
-# The AES pipelines are not instantiated in the block yet, so they are linted as tops of their own
+# The AES pipelines and the XTS units are not instantiated in the block yet, so they are
+# linted as tops of their own
+CRYPTO_TOPS := hf_aes_enc hf_aes_dec hf_xts_tweak hf_xts_enc
+
 lint-crypto:
 	@mkdir -p $(BUILD)/lint
-	$(VERILATOR) --lint-only -Wall --top-module hf_aes_enc $(LINT_VLT) -f $(CRYPTO_F)
-	$(VERILATOR) --lint-only -Wall --top-module hf_aes_dec $(LINT_VLT) -f $(CRYPTO_F)
-	$(SLANG) --top hf_aes_enc --top hf_aes_dec -f $(CRYPTO_F) -Werror 2>&1 | tee $(BUILD)/lint/slang_crypto.log
+	for top in $(CRYPTO_TOPS); do \
+	  $(VERILATOR) --lint-only -Wall --top-module $$top $(LINT_VLT) -f $(CRYPTO_F) || exit 1; \
+	done
+	$(SLANG) $(addprefix --top ,$(CRYPTO_TOPS)) -f $(CRYPTO_F) -Werror 2>&1 | tee $(BUILD)/lint/slang_crypto.log
 
 # Elaborate in Yosys and reject latches, loops, undriven and multiply driven nets
 elab: elab-default elab-minimal elab-crypto
@@ -136,7 +140,7 @@ elab-minimal:
 
 elab-crypto:
 	@mkdir -p $(BUILD)/elab
-	@echo "elab: elaborating the AES pipelines"
+	@echo "elab: elaborating the AES pipelines and the XTS units"
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/crypto.log -c syn/elab.tcl -- crypto
 	@grep -h "^elab: " $(BUILD)/elab/crypto.log
 

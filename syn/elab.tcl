@@ -1,4 +1,4 @@
-# Elaboration check of the whole design, or of the AES pipelines
+# Elaboration check of the whole design, or of the AES pipelines and the XTS units
 
 set build [lindex $argv 0]
 set defines {-DSYNTHESIS}
@@ -13,7 +13,7 @@ if {$build eq "pnr"} {
   lappend extra_files syn/pnr/hf_pnr_pkg.sv syn/pnr/hf_pmc_pnr_top.sv
 }
 if {$build eq "crypto"} {
-  set tops {hf_aes_enc hf_aes_dec}
+  set tops {hf_aes_enc hf_aes_dec hf_xts_tweak hf_xts_enc}
   set file_list rtl/crypto/crypto.f
 }
 

@@ -28,7 +28,10 @@ SYNTH_F_hf_aes_enc_stage := $(CRYPTO_F)
 SYNTH_F_hf_aes_dec_stage := $(CRYPTO_F)
 SYNTH_F_hf_aes_enc := $(CRYPTO_F)
 SYNTH_F_hf_aes_dec := $(CRYPTO_F)
-$(foreach unit,hf_aes_enc_stage hf_aes_dec_stage hf_aes_enc hf_aes_dec,$(SYNTH_BUILD)/$(unit)/status): \
+SYNTH_F_hf_xts_tweak := $(CRYPTO_F)
+SYNTH_F_hf_xts_enc := $(CRYPTO_F)
+$(foreach unit,hf_aes_enc_stage hf_aes_dec_stage hf_aes_enc hf_aes_dec hf_xts_tweak hf_xts_enc, \
+  $(SYNTH_BUILD)/$(unit)/status): \
   $(shell cat $(CRYPTO_F)) $(CRYPTO_F)
 
 # Unpack the WC corner libraries once
