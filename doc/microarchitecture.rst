@@ -1041,3 +1041,128 @@ The worst path of every unit runs from the data or key inputs through the
 first stage, which loses 471 ps to the input delay. Without fanout buffering,
 the worst path between registers has a slack of +171 ps in ``hf_aes_enc`` and
 -25 ps in ``hf_aes_dec``.
+
+XTS write path
+--------------
+
+Each subchannel gets one ``hf_xts_tweak`` and one ``hf_xts_enc``, which
+compute the tweaks of its keyed commands and encrypt its write lines. Both
+are built from ``hf_aes_enc`` and listed in ``rtl/crypto/crypto.f``, and they
+are not yet instanced in ``hf_subch``. The AES pipelines take their inputs
+without a register and lose most of their slack on paths from the inputs, so
+both units register the command or line and then the key before the first AES
+stage. Every command and line, keyed or not, passes the same stages, so the
+outputs leave in input order at a fixed latency and never stall.
+
+Tweak engine
+~~~~~~~~~~~~
+
+The scheduler hands ``hf_xts_tweak`` at most one command a cycle at issue. A
+command of a key ID other than 0 reads K2 from the key store in that cycle.
+The tweak input ``{93'b0, subch_i, line}`` is registered with the command, the
+key one cycle later, and ``hf_aes_enc`` then forms T0 = AES-Enc(K2, tweak
+input). A command of key ID 0 reads no key and runs under a zero key, and its
+T0 is meaningless. A write leaves on ``wr_valid_o`` with its key ID and
+``meta_t``, to travel with its data to the encryptor.
+
+A keyed read writes its T0 at its ARID into the read tweak store, which has
+one copy per read port. Each copy is an ``hf_ram_1r1w`` of ``RdCtx`` words of
+128 bits (two ``fakeregfile_128x64`` macros). The ready bit of a context is
+set in the cycle after the write, when both ports already return the new T0,
+and cleared in the cycle after the context is issued again. A read of key ID
+0 writes nothing and leaves its ready bit clear. The scheduler must not issue
+a read context again while its tweak is still in the pipeline, which an
+assertion checks.
+
+============================ === ============ ================================================
+Port                         Dir Width        Meaning
+============================ === ============ ================================================
+``subch_i``                  in  3            Subchannel number, constant out of reset
+``issue_valid_i``            in  1            Command issued
+``issue_key_id_i``           in  6            Key ID of the command, 0 for plaintext
+``issue_line_i``             in  32           Subchannel line address
+``issue_read_i``             in  1            Read, its T0 goes to the tweak store
+``issue_rctx_i``             in  7            Read context (ARID) of a read
+``issue_meta_i``             in  ``meta_t``   Write tag, returned on ``wr_meta_o``
+``tweak_key_rd_valid_o``     out 1            K2 read, only for key IDs other than 0
+``tweak_key_rd_id_o``        out 6            Key ID of the read
+``tweak_key_rd_i``           in  128          K2, the cycle after the read
+``wr_valid_o``               out 1            Write tweak valid
+``wr_key_id_o``              out 6            Key ID of the write
+``wr_tweak_o``               out 128          T0 of the write
+``wr_meta_o``                out ``meta_t``   Write tag
+``tweak_rd_valid_i[p]``      in  1            Store read, port 0 for R capture and 1 for the
+                                              corrector output
+``tweak_rd_ctx_i[p]``        in  7            Context read
+``tweak_rd_o[p]``            out 128          T0 of the context, the cycle after the read
+``tweak_ready_o[c]``         out ``RdCtx``    T0 of context ``c`` is in the store
+============================ === ============ ================================================
+
+Line encryptor
+~~~~~~~~~~~~~~
+
+``hf_xts_enc`` sits between the write buffer and merge and ``hf_ecc_enc`` and
+takes one line a cycle, each with its own key ID. A keyed line reads K1 as it
+enters. In the next cycle T1 to T3 are formed from T0 by multiplication by
+alpha, and the four blocks P(j) xor T(j) are registered with the key. Four
+``hf_aes_enc`` encrypt them, and block ``j`` carries T(j) beside it as its
+``meta_t``, so C(j) is formed after the last stage and registered for the
+encoder, whose input feeds a deep parity network. A line of key ID 0, which
+includes every scrub and sparing write-back, reads no key. Its blocks travel
+in place of the tweaks and leave unchanged. The key store's retire port
+``HF_KEY_RETIRE_WRITE`` is raised with the output of every keyed line, which
+is its last use of the key.
+
+======================== === ============ ====================================================
+Port                     Dir Width        Meaning
+======================== === ============ ====================================================
+``in_valid_i``           in  1            Line valid
+``in_data_i``            in  512          Plaintext, block ``j`` in bits ``128j+127`` to
+                                          ``128j``
+``in_key_id_i``          in  6            Key ID, 0 for plaintext
+``in_tweak_i``           in  128          T0 of the line, unused for key ID 0
+``in_meta_i``            in  ``meta_t``   Line fields, returned on ``out_meta_o``
+``enc_key_rd_valid_o``   out 1            K1 read, only for key IDs other than 0
+``enc_key_rd_id_o``      out 6            Key ID of the read
+``enc_key_rd_i``         in  128          K1, the cycle after the read
+``out_valid_o``          out 1            Line valid
+``out_data_o``           out 512          Ciphertext, or the plaintext of key ID 0
+``out_meta_o``           out ``meta_t``   Line fields
+``key_retire_valid_o``   out 1            A keyed line left
+``key_retire_id_o``      out 6            Its key ID
+======================== === ============ ====================================================
+
+Latency
+~~~~~~~
+
+Both units have a fixed latency in ``hf_aes_pkg::AES_LATENCY``, 5 at present.
+``make test-xts-wr`` checks every output in exactly the cycle given here.
+
+======================================================= ========================= ======
+Path                                                    Cycles                    Now
+======================================================= ========================= ======
+``issue_valid_i`` to ``wr_valid_o`` or the store write  ``AES_LATENCY + 2``       7
+``issue_valid_i`` to ``tweak_ready_o``                  ``AES_LATENCY + 3``       8
+``in_valid_i`` to ``out_valid_o``, ``key_retire_*``     ``AES_LATENCY + 3``       8
+======================================================= ========================= ======
+
+Timing
+~~~~~~
+
+``make build/synth/hf_xts_tweak/buffered`` and ``make
+build/synth/hf_xts_enc/buffered`` give these figures at the slow corner, with
+the same period, input and output delays and fanout buffering as the AES
+pipelines.
+
+================ ======= ======================== =========
+Unit             Cells   Macros                   Slack, ps
+================ ======= ======================== =========
+``hf_xts_tweak`` 43,440  4 ``fakeregfile_128x64`` +2.6
+``hf_xts_enc``   150,179 none                     -95.4
+================ ======= ======================== =========
+
+Both worst paths run from the registered key through the first AES stage. In
+``hf_xts_enc`` one key register feeds all four pipelines, which makes its
+fanout four times that of ``hf_xts_tweak``, and the path misses the clock.
+Before buffering, the worst path of ``hf_xts_enc`` is the key ID 0 select of
+the masks, whose select fans out to 1,152 flops (-1,589 ps).

@@ -1062,6 +1062,7 @@ Target                Testbenches                          Run variable and runs
 ``make test-retpath`` ``dv/unit/retpath``                  ``RETPATH_RUNS``: rdbuf, rmw, rsp_switch
 ``make test-corr``    ``dv/unit/corrector``                ``CORR_RUNS``: main, rate_normal, rate_erasure
 ``make test-aes``     ``dv/unit/crypto``                   seed 3, after the C model's known answers
+``make test-xts-wr``  ``dv/unit/xts/tb_hf_xts_wr.sv``      seed 7
 ``make test-errmgr``  ``dv/unit/errmgr``                   ``ERRMGR_RUNS``: seeds 1, 2, 3
 ``make test-scrub``   ``dv/unit/scrub``                    ``SCRUB_RUNS``: seeds 1, 2, 3
 ``make test-sparing`` ``dv/unit/sparing``                  ``SPARING_RUNS``: default or wide, a colon and a
@@ -1319,6 +1320,60 @@ them with the XTS mode of ``cryptography`` and stops at the first result of
 the C model that differs. IEEE vector 1 has two equal keys, which that XTS
 mode refuses, so the script checks the fixtures with an XTS built on the
 ``cryptography`` AES block by block, and the other eight vectors with both.
+
+XTS write path
+~~~~~~~~~~~~~~
+
+``dv/unit/xts/tb_hf_xts_wr.sv`` connects one ``hf_xts_tweak`` and one
+``hf_xts_enc`` of ``HF_CFG_DEFAULT`` with a 16-bit tag as ``meta_t``. A key
+store in the testbench holds K1 and K2 of every key ID as given, answers a
+read in the next cycle and returns random bits in every other cycle. Every
+write tweak that leaves the tweak engine enters the encryptor in the same
+cycle with a random plaintext. In a cycle without one, the testbench may send
+a line of its own, keyed with T0 from the model or of key ID 0 like a scrub
+write-back. Every command and line draws its own key ID, 0 included.
+
+Expected values come from the C model over DPI-C: T0 of every keyed write and
+read (``hf_model_xts_tweak``) and the ciphertext of every keyed line
+(``hf_model_xts_encrypt``). In every cycle the testbench checks:
+
+- each tweak and line output in exactly its cycle (7 and 8 cycles after its
+  input), in order, with its tag, key ID, data and retire port
+- all ``RdCtx`` ready bits against its own state of the read contexts
+- the store reads of the previous cycle, two a cycle on random contexts or on
+  contexts whose tweak has just arrived, against the model's T0
+
+The known answers are IEEE Std 1619-2007 vectors 1 and 4 to 9, run at
+subchannel 0 with the data unit number as the line address, each under a key
+ID of its own. The line holds the first 64 bytes of the plaintext (vector 1
+has 32, followed by zeros), and the ciphertext bytes are compared with the
+standard's. Vectors 2 and 3 have the data unit number 0x3333333333, which
+does not fit the 32-bit line address below subchannel 0, so they are left out.
+
+========================== ====== ====== ====== ====== ====== ==============
+Phase                      Cycles Issue  Reads  Key 0  Lines  Resets
+========================== ====== ====== ====== ====== ====== ==============
+known answers              24     7      0      0      7      none
+writes every cycle         6,000  100%   0%     15%    100%   none
+mixed with resets          12,000 100%   50%    15%    100%   1 in 1,500
+sparse with resets         8,000  40%    50%    25%    40%    1 in 1,000
+reads every cycle          6,000  100%   100%   10%    100%   none
+key ID 0 only              2,000  100%   50%    100%   100%   none
+========================== ====== ====== ====== ====== ====== ==============
+
+Issue is the share of cycles with a command, Reads the share of commands that
+are reads, Key 0 the share of key ID 0, and Lines the share of free cycles in
+which the testbench sends a line of its own. One cycle in 400 starts an idle
+gap of up to 20 cycles. A reset is asserted between clock edges with traffic
+in flight and held for 1 to 4 cycles, and the subchannel and every key change
+before traffic resumes in the first cycle after the release. While ``rst_ni``
+is low no output may be valid and every ready bit must be clear, and nothing
+in flight may appear afterwards.
+
+On the first RTL of the two units ``make test-xts-wr`` passed on seed 7 with
+346,693 checks: 28,400 commands, 29,466 lines out of the encryptor (23,312
+keyed), 11,359 read tweaks stored and 25,076 store reads compared, in 98 s
+with ``JOBS=2`` including the build and 20 s for the run.
 
 Coverage
 --------

@@ -45,7 +45,7 @@ register header).
 | Patrol and demand scrubber: a patrol pointer per subchannel, an 8-line demand queue fed by corrected, uncorrectable and AXI-error host reads, write-back of corrected lines and poison marking of uncorrectable ones under the line lock | built (left out of the minimal build) |
 | Sparing engine: re-encodes a marked rank up to `SPARE_LIMIT` in the spared layout while it stays online, eight lines in flight, a watermark and a window of published lines above it (`SPARE_MARK`, `RANK_STATE[23:16]`) that give every line the layout it is stored in, up to `SPARE_RETRY` retries of a failed write-back, a stop that waits for every line in flight and keeps every published line, and a restart of stopped ranks through `SPARE_CTRL` that skips published lines | built (left out of the minimal build) |
 | Background port on every subchannel: scrub and sparing sequences as write-class sequences from reserved contexts (ARID 120 to 127, AWID 56 to 63, never used by host traffic), parked and served like partial writes so a hot line cannot starve them | built |
-| Inline encryption with key IDs | in progress and not in the block: the AES-128 encryption and decryption pipelines (`rtl/crypto`) with their unit testbench, and AES-128 and XTS-AES-128 in the reference model with the FIPS 197 and IEEE 1619 known answers |
+| Inline encryption with key IDs | in progress and not in the block: the AES-128 encryption and decryption pipelines (`rtl/crypto`) and the XTS tweak engine and line encryptor of the write path (`hf_xts_tweak`, `hf_xts_enc`), each with a unit testbench, and AES-128 and XTS-AES-128 in the reference model with the FIPS 197 and IEEE 1619 known answers |
 
 Two builds ship, selected at compile time through the configuration struct
 `hf_pkg::hf_cfg_t`. The default build has every unit. The minimal build
@@ -58,11 +58,12 @@ PSLVERR. Both builds have the same ports.
 
 ```
 make ci           # lint, elab, test, coverage, formal and mutants-ci, as run by .ci/run
-make lint         # Verilator -Wall and slang on the default and minimal builds and the AES pipelines
+make lint         # Verilator -Wall and slang on the default and minimal builds, the AES pipelines and the XTS units
 make elab         # Yosys elaboration: no latches, loops, undriven or multiply driven nets
 make test         # every unit target and make test-top, whose tests write the coverage data
 make test-ecc     # one unit target (doc/verification.rst, Unit testbenches)
 make test-aes     # AES pipelines against the reference model, and the model's known answers
+make test-xts-wr  # XTS tweak engine and line encryptor against the reference model and IEEE 1619 vectors
 make test-top     # top-level tests of both builds (doc/verification.rst, Running the tests)
 make coverage     # line, branch and cover point report of the last make test-top
 make formal       # SymbiYosys proofs at small sizes, one with make formal-NAME
