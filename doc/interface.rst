@@ -82,8 +82,8 @@ ScrubEn         1       Build the scrubber
 SparingEn       1       Build the sparing engine
 ExtentMgrEn     1       Build the extent manager
 KeyIds          64      Key IDs of inline encryption, key ID 0 included
-EncryptEn       1       Build inline encryption, which needs the extent
-                        manager
+EncryptEn       0       Build inline encryption, which needs the extent
+                        manager (not yet connected, see Inline encryption)
 =============== ======= ===============================================
 
 In the minimal build ``ScrubEn``, ``SparingEn``, ``ExtentMgrEn`` and
@@ -444,13 +444,15 @@ Release (2)        owned, shared or releasing Every permission is revoked at onc
 
 An add uses only the owner of ``EXT_OWNER`` and a share only its mask, and a
 release uses neither. An add and a share also set the extent's key ID from
-``EXT_CMD`` (see Inline encryption), and a release uses none. A command that the extent's state does not allow, that
-names a subchannel the build does not have or that carries the reserved
-operation 3 changes nothing. So does an add that names a key ID other than 0
-which is invalid or owned by another host than the new owner, and a share
-that names an invalid key ID other than 0. It ends with ``done`` and
-``error`` set and logs an ``HF_EV_EXT_ERR`` event. A command committed while another command is
-still busy, or during the partition load after ``rst_ni``, is refused. It
+``EXT_CMD`` (see Inline encryption), and a release uses none. A command
+that the extent's state does not allow, that names a subchannel the build
+does not have or that carries the reserved operation 3 changes nothing. So
+does an add that names a key ID other than 0 which is invalid or owned by
+another host than the new owner, and a share that names an invalid key ID
+other than 0. It ends with ``done`` and ``error`` set and logs an
+``HF_EV_EXT_ERR`` event. When both the state and the key ID refuse a
+command, ``why`` gives the key reason. A command committed while another
+command is still busy, or during the partition load after ``rst_ni``, is refused. It
 sets ``error``, leaves ``busy`` and any running command alone, and logs an
 ``HF_EV_EXT_ERR`` event. Poll ``busy`` before you commit the next command.
 
@@ -536,13 +538,19 @@ block answers the extent registers with ``PSLVERR``.
 Inline encryption
 -----------------
 
-In the default build every line can be stored encrypted with XTS-AES-128
+With ``EncryptEn`` set, every line can be stored encrypted with XTS-AES-128
 (IEEE 1619) under a key of the host that owns its extent. Encryption is set
 per extent by a key ID. Key ID 0 stores lines in plaintext, and every extent
 of the static partition has key ID 0, so the block runs unencrypted until
-software loads a key and adds an extent under it. The minimal build has no
-encryption (``EncryptEn`` is 0), stores every line in plaintext and answers
+software loads a key and adds an extent under it. A build without
+encryption (``EncryptEn`` is 0) stores every line in plaintext, reads
+``BUILD`` bit 3 as 0, ignores the key ID field of ``EXT_CMD`` and answers
 the key registers with ``PSLVERR``.
+
+Note that both shipped builds of this version have ``EncryptEn`` at 0. The
+cipher, tweak and key units exist and pass their unit tests, but they are not
+yet connected in the block, so this section specifies the encryption build
+that is being integrated.
 
 Keys and key IDs
 ~~~~~~~~~~~~~~~~
@@ -615,8 +623,13 @@ Reason                Code Case
 ``HF_KEY_WHY_OWNER``  4    A load names an owner at or above ``NumHosts``
 ===================== ==== =====================================================
 
-A refusal for ``HF_KEY_WHY_BUSY`` leaves the running command and the busy
-bits alone. A command that passes these checks waits until no access of the
+When several reasons apply, ``HF_KEY_WHY_BUSY`` is given first and otherwise
+the lowest code. A refusal for ``HF_KEY_WHY_BUSY`` sets ``error`` only and
+leaves ``done``, the running command and the busy bits alone. Any other
+refusal, like a command that is carried out, ends with ``done`` set, and
+``error`` set for a refusal. Extent commands leave ``KEY_STATUS`` alone.
+``KEY_INFO[0]`` always reads 0, because key ID 0 holds no key and its
+extents are not counted. An erase clears the owner in ``KEY_INFO``. A command that passes these checks waits until no access of the
 key ID is in flight in any subchannel (see Requests that meet a key command),
 then writes the key ID into every subchannel's copy and ends with ``done``
 set. The wait is bounded by the reads of the key ID still behind the
@@ -1282,7 +1295,7 @@ marked scrubber, sparing, extent manager and encryption.
    * - 0x0004
      - ``BUILD``
      - RO
-     - 0x1008080F (minimal 0x10080800)
+     - 0x10080807 (minimal 0x10080800)
      - [0] scrubber, [1] sparing engine, [2] extent manager, [3] inline
        encryption, [11:8] hosts,
        [19:16] subchannels, [27:24] minor and [31:28] major version (1.0)
