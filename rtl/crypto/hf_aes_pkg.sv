@@ -10,6 +10,7 @@ package hf_aes_pkg;
   localparam int unsigned AES_WORD_BYTES = AES_WORD_W / AES_BYTE_W;
   localparam int unsigned AES_ROUNDS = 10;
   localparam int unsigned AES_STAGES = AES_ROUNDS / 2;
+  localparam int unsigned AES_LATENCY = AES_STAGES;
 
   // Byte k of a block sits at bits [8k+7:8k], byte 0 first in FIPS 197 order
   typedef logic [AES_BLOCK_W-1:0] aes_block_t;
