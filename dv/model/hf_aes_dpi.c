@@ -100,6 +100,27 @@ void hf_model_xts_decrypt(const svBitVecVal *key1, const svBitVecVal *key2, int 
     pack(out_bytes, out, HF_XTS_LINE_BYTES);
 }
 
+/* One line from its first tweak T0 = AES-Enc(K2, tweak input), for data units longer than a line */
+void hf_model_xts_decrypt_t0(const svBitVecVal *key1, const svBitVecVal *t0, const svBitVecVal *in,
+                             svBitVecVal *out)
+{
+    uint8_t key1_bytes[HF_AES_KEY_BYTES], tweak[HF_AES_BLOCK_BYTES];
+    uint8_t in_bytes[HF_XTS_LINE_BYTES], out_bytes[HF_XTS_LINE_BYTES];
+    uint8_t block[HF_AES_BLOCK_BYTES], plain[HF_AES_BLOCK_BYTES];
+    unpack(key1, key1_bytes, HF_AES_KEY_BYTES);
+    unpack(t0, tweak, HF_AES_BLOCK_BYTES);
+    unpack(in, in_bytes, HF_XTS_LINE_BYTES);
+    for (int j = 0; j < HF_XTS_LINE_BLOCKS; j++) {
+        for (int k = 0; k < HF_AES_BLOCK_BYTES; k++)
+            block[k] = in_bytes[HF_AES_BLOCK_BYTES * j + k] ^ tweak[k];
+        hf_aes_decrypt(key1_bytes, block, plain);
+        for (int k = 0; k < HF_AES_BLOCK_BYTES; k++)
+            out_bytes[HF_AES_BLOCK_BYTES * j + k] = plain[k] ^ tweak[k];
+        hf_xts_mul_alpha(tweak);
+    }
+    pack(out_bytes, out, HF_XTS_LINE_BYTES);
+}
+
 #ifdef __cplusplus
 }
 #endif
