@@ -1,4 +1,4 @@
-# Elaboration check of the whole design, or of the AES pipelines
+# Elaboration check of the whole design, the AES pipelines or the XTS read decryptor
 
 set build [lindex $argv 0]
 set defines {-DSYNTHESIS}
@@ -15,6 +15,10 @@ if {$build eq "pnr"} {
 if {$build eq "crypto"} {
   set tops {hf_aes_enc hf_aes_dec}
   set file_list rtl/crypto/crypto.f
+}
+if {$build eq "xts_dec"} {
+  set tops hf_xts_dec
+  set file_list rtl/crypto/xts_dec.f
 }
 
 set fp [open $file_list r]
