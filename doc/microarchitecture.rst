@@ -1041,3 +1041,102 @@ The worst path of every unit runs from the data or key inputs through the
 first stage, which loses 471 ps to the input delay. Without fanout buffering,
 the worst path between registers has a slack of +171 ps in ``hf_aes_enc`` and
 -25 ps in ``hf_aes_dec``.
+
+XTS read path
+-------------
+
+``hf_xts_dec`` (``rtl/subch``) decrypts the keyed lines of one subchannel. It
+holds four ``hf_aes_dec`` for the main path, which takes every keyed line at R
+capture, and one more for the corrector path, which decrypts the corrector's
+keyed output one block a cycle. The unit is not instanced in the block yet,
+and ``rtl/crypto/xts_dec.f`` lists it with the packages and pipelines it
+needs.
+
+A line enters the main path in any cycle, under any key ID. In that cycle the
+unit reads T0 of its read context from tweak store port 0 and round key 10 of
+K1 from key store port ``HF_KEY_DEC_READ``. In the next cycle it forms T1 to T3
+by multiplying by alpha and registers the four whitened blocks with the key,
+because the first AES stage has no time left for the whitening. The blocks then
+pass the four pipelines side by side, and the tweaks travel as their meta to
+the XOR at the output. The corrector path reads tweak store port 1 and key
+store port ``HF_KEY_DEC_CORR`` at its handshake, then sends block j whitened
+with Tj in each of the next four cycles, doubling one tweak register, and
+collects the blocks into a line. It takes a new line in the cycle in which the
+last block of the previous one is sent, so it keeps up with the corrector's
+one line every 4 cycles.
+
+================================ ====== ==========================================================
+Port                             Dir    Use
+================================ ====== ==========================================================
+``in_valid_i``                   in     Keyed line at R capture, no stall
+``in_data_i``                    in     Ciphertext, block j at bits ``[128j+127:128j]``
+``in_key_id_i``                  in     Key ID, never 0
+``in_arid_i``                    in     Read context, the tweak store index
+``in_meta_i``                    in     Record of type ``meta_t``, returned with the line
+``discard_i``                    in     Nonzero remainder of the line that entered
+                                        ``DiscardStage`` cycles earlier
+``out_valid_o``                  out    Plaintext of a clean line
+``out_discard_o``                out    The line was discarded, and ``out_data_o`` is not valid
+``out_data_o``, ``out_meta_o``   out    Plaintext and record
+``corr_in_valid_i``              in     Corrected keyed line, held until taken
+``corr_in_ready_o``              out    Taken this cycle, at most once in 4 cycles
+``corr_in_data_i`` and others    in     Ciphertext, key ID, read context and record as above
+``corr_out_valid_o``             out    Plaintext of a corrected line, no stall
+``corr_out_data_o``,             out    Plaintext and record
+``corr_out_meta_o``
+``tweak_rd_valid_o[1:0]``,       out    Tweak store reads, port 0 main and port 1 corrector
+``tweak_rd_ctx_o[1:0]``
+``tweak_rd_i[1:0]``              in     T0, the cycle after the read
+``tweak_ready_i``                in     T0 of a context is in the store, for assertions only
+``dec_key_rd_valid_o``,          out    Key store reads on ``HF_KEY_DEC_READ`` and
+``dec_key_rd_id_o``                     ``HF_KEY_DEC_CORR``
+``dec_key_rd_i``                 in     Round key 10 of K1, the cycle after the read
+``key_retire_valid_o[1:0]``,     out    Key store retire events, [0] for ``HF_KEY_RETIRE_READ``
+``key_retire_id_o[1:0]``                and [1] for ``HF_KEY_RETIRE_CORR``
+================================ ====== ==========================================================
+
+======================================== ====================== =======
+Figure                                   Cycles                 Value
+======================================== ====================== =======
+Main path, entry to output               ``AES_LATENCY`` + 2    7
+Corrector path, handshake to output      ``AES_LATENCY`` + 5    10
+Corrector path, handshake to handshake   4                      4
+======================================== ====================== =======
+
+Both latencies are fixed, and each path keeps its input order. With the check
+two cycles long, a clean keyed line reaches the slot 5 cycles after a line of
+key ID 0 would, so the integrated unit must write the main path's output into
+the slot in its own cycle to stay within the keyed read figure of 24 cycles.
+
+A line is discarded when ``discard_i`` is high exactly ``DiscardStage``
+cycles (2 by default, less than the main path latency) after the line
+entered. The line still leaves the main path at its fixed latency, with
+``out_discard_o`` in place of ``out_valid_o``, and its speculative plaintext
+must be dropped. The line is then corrected, and the corrector hands its
+stored ciphertext to the corrector path under the same read context and key
+ID. ``discard_i`` must be low in every other cycle.
+
+Each keyed line retires its key ID once. Retire port 0 is raised with
+``out_valid_o`` for a clean line, and port 1 with ``corr_out_valid_o``. A
+discarded line raises neither. A line found uncorrectable or poisoned, and a
+line dropped by a port reset, never leaves this unit, so the logic that drops
+it must retire it on the same ports. Port 0 can be high in every cycle and port
+1 in one cycle of every 4.
+
+Every line must be keyed and its tweak must be ready. Assertions check that
+no line enters either path with key ID 0, a key ID at or above ``KeyIds`` or a
+clear ``tweak_ready_i`` bit, that ``discard_i`` falls only on a line, that a
+corrector line is held stable until taken, and both latencies.
+
+``make test-xts-dec`` runs the unit against the C reference model through
+DPI, with the key store and the tweak store written as behavioural models in
+the testbench. It checks every line's plaintext, record, exit flag and retire
+event, the order and both latencies, at one line a cycle with a new key ID in
+every cycle, 20 % of the lines discarded and corrupted before the check, the
+corrector path offered a line in every cycle, idle gaps, new keys between
+phases, and an asynchronous reset with lines in flight followed by traffic in
+the first cycle after it. The IEEE 1619 XTS-AES-128 vectors 1 to 9 are run on
+both paths. Vectors 1 to 3 have a 32-byte data unit, which fills blocks 0 and 1
+of one line. The 512-byte units of vectors 4 to 9 fill eight lines each, line
+k starting at T0 times alpha to the power 4k. No vector of the fixture needs
+ciphertext stealing.
