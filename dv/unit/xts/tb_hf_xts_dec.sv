@@ -521,15 +521,15 @@ module tb_hf_xts_dec;
   endfunction
 
   // Behavioural stores, data the cycle after the read, noise otherwise
-  logic [63:0] noise = 64'h2545_f491_4f6c_dd1d;
+  function automatic aes_block_t noise(int port);
+    logic [63:0] value = 64'(cycle) * 64'h9e37_79b9_7f4a_7c15 + 64'(port);
+    return {value, value ^ 64'hd1b5_4a32_d192_ed03};
+  endfunction
 
-  always @(posedge clk) begin
+  always_ff @(posedge clk) begin
     for (int p = 0; p < 2; p++) begin
-      noise = noise ^ (noise << 13);
-      noise = noise ^ (noise >> 7);
-      noise = noise ^ (noise << 17);
-      tweak_rd[p]   <= tweak_rd_valid[p] ? tweak_mem[int'(tweak_rd_ctx[p])] : {2{noise}};
-      dec_key_rd[p] <= dec_key_rd_valid[p] ? key_last[int'(dec_key_rd_id[p])] : {noise, ~noise};
+      tweak_rd[p]   <= tweak_rd_valid[p] ? tweak_mem[int'(tweak_rd_ctx[p])] : noise(p);
+      dec_key_rd[p] <= dec_key_rd_valid[p] ? key_last[int'(dec_key_rd_id[p])] : ~noise(p);
     end
   end
 
