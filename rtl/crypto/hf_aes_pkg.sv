@@ -10,7 +10,12 @@ package hf_aes_pkg;
   localparam int unsigned AES_WORD_BYTES = AES_WORD_W / AES_BYTE_W;
   localparam int unsigned AES_ROUNDS = 10;
   localparam int unsigned AES_STAGES = AES_ROUNDS / 2;
+
+  // Cycles from input to output. The pipelines alone leave it unread, because only the units
+  // that hold them need it.
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned AES_LATENCY = AES_STAGES;
+  /* verilator lint_on UNUSEDPARAM */
 
   // Byte k of a block sits at bits [8k+7:8k], byte 0 first in FIPS 197 order
   typedef logic [AES_BLOCK_W-1:0] aes_block_t;
