@@ -1103,6 +1103,11 @@ Corrector path, handshake to output      ``AES_LATENCY`` + 5    10
 Corrector path, handshake to handshake   4                      4
 ======================================== ====================== =======
 
+Synthesized alone (``make build/synth/hf_xts_dec/buffered``), the unit has
+215,441 cells and a slack of -270.7 ps at the slow corner after buffering. The
+worst path runs from the whitened key register through the first stage of
+``hf_aes_dec``, so it is the miss of that pipeline with its inputs registered.
+
 Both latencies are fixed, and each path keeps its input order. With the check
 two cycles long, a clean keyed line reaches the slot 5 cycles after a line of
 key ID 0 would, so the integrated unit must write the main path's output into
