@@ -16,6 +16,10 @@ if {$build eq "crypto"} {
   set tops {hf_aes_enc hf_aes_dec hf_xts_tweak hf_xts_enc}
   set file_list rtl/crypto/crypto.f
 }
+if {$build eq "xts_dec"} {
+  set tops hf_xts_dec
+  set file_list rtl/crypto/xts_dec.f
+}
 
 set fp [open $file_list r]
 set files [split [string trim [read $fp]] "\n"]
