@@ -10,7 +10,6 @@ package hf_aes_pkg;
   localparam int unsigned AES_WORD_BYTES = AES_WORD_W / AES_BYTE_W;
   localparam int unsigned AES_ROUNDS = 10;
   localparam int unsigned AES_STAGES = AES_ROUNDS / 2;
-  localparam int unsigned AES_LATENCY = AES_STAGES;
 
   // Cycles from input to output. The pipelines alone leave it unread, because only the units
   // that hold them need it.
