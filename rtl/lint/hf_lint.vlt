@@ -2,6 +2,7 @@
 
 // Package constants serve every unit, so each build leaves some unused
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/hf_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/crypto/hf_aes_pkg.sv"
 
 // Package functions take the whole configuration struct and use a few fields
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/hf_pkg.sv"
