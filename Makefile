@@ -11,6 +11,7 @@ JOBS ?= 4
 
 RTL_F := rtl/hf_pmc.f
 CRYPTO_F := rtl/crypto/crypto.f
+KEYS_F := rtl/crypto/keys.f
 TOP := hf_pmc_top
 LINT_VLT := rtl/lint/hf_lint.vlt
 
@@ -112,12 +113,16 @@ lint-minimal:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) +define+HF_BUILD_MINIMAL $(LINT_VLT) -f $(RTL_F)
 	$(SLANG) --top $(TOP) -DHF_BUILD_MINIMAL -f $(RTL_F) -Werror 2>&1 | tee $(BUILD)/lint/slang_minimal.log
 
-# The AES pipelines are not instantiated in the block yet, so they are linted as tops of their own
+# The AES pipelines and the key units are not instantiated in the block yet, so they are linted
+# as tops of their own
 lint-crypto:
 	@mkdir -p $(BUILD)/lint
 	$(VERILATOR) --lint-only -Wall --top-module hf_aes_enc $(LINT_VLT) -f $(CRYPTO_F)
 	$(VERILATOR) --lint-only -Wall --top-module hf_aes_dec $(LINT_VLT) -f $(CRYPTO_F)
 	$(SLANG) --top hf_aes_enc --top hf_aes_dec -f $(CRYPTO_F) -Werror 2>&1 | tee $(BUILD)/lint/slang_crypto.log
+	$(VERILATOR) --lint-only -Wall --top-module hf_key_store $(LINT_VLT) -f $(KEYS_F)
+	$(VERILATOR) --lint-only -Wall --top-module hf_key_mgr $(LINT_VLT) -f $(KEYS_F)
+	$(SLANG) --top hf_key_store --top hf_key_mgr -f $(KEYS_F) -Werror 2>&1 | tee $(BUILD)/lint/slang_keys.log
 
 # Elaborate in Yosys and reject latches, loops, undriven and multiply driven nets
 elab: elab-default elab-minimal elab-crypto
@@ -136,7 +141,7 @@ elab-minimal:
 
 elab-crypto:
 	@mkdir -p $(BUILD)/elab
-	@echo "elab: elaborating the AES pipelines"
+	@echo "elab: elaborating the AES pipelines and the key units"
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/crypto.log -c syn/elab.tcl -- crypto
 	@grep -h "^elab: " $(BUILD)/elab/crypto.log
 

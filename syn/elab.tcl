@@ -1,27 +1,31 @@
-# Elaboration check of the whole design, or of the AES pipelines
+# Elaboration check of the whole design, or of the units not yet in it
 
 set build [lindex $argv 0]
 set defines {-DSYNTHESIS}
-set tops hf_pmc_top
-set file_list rtl/hf_pmc.f
+set tops {{hf_pmc_top rtl/hf_pmc.f}}
 set extra_files {}
 if {$build eq "minimal"} {
   lappend defines -DHF_BUILD_MINIMAL
 }
 if {$build eq "pnr"} {
-  set tops hf_pmc_pnr_top
+  set tops {{hf_pmc_pnr_top rtl/hf_pmc.f}}
   lappend extra_files syn/pnr/hf_pnr_pkg.sv syn/pnr/hf_pmc_pnr_top.sv
 }
 if {$build eq "crypto"} {
-  set tops {hf_aes_enc hf_aes_dec}
-  set file_list rtl/crypto/crypto.f
+  set tops {
+    {hf_aes_enc rtl/crypto/crypto.f}
+    {hf_aes_dec rtl/crypto/crypto.f}
+    {hf_key_store rtl/crypto/keys.f}
+    {hf_key_mgr rtl/crypto/keys.f}
+  }
 }
 
-set fp [open $file_list r]
-set files [split [string trim [read $fp]] "\n"]
-close $fp
+foreach entry $tops {
+  lassign $entry top file_list
+  set fp [open $file_list r]
+  set files [split [string trim [read $fp]] "\n"]
+  close $fp
 
-foreach top $tops {
   # Read and elaborate
   yosys design -reset
   yosys read_slang {*}$defines --top $top {*}$files {*}$extra_files
