@@ -30,6 +30,9 @@ SYNTH_F_hf_aes_enc := $(CRYPTO_F)
 SYNTH_F_hf_aes_dec := $(CRYPTO_F)
 $(foreach unit,hf_aes_enc_stage hf_aes_dec_stage hf_aes_enc hf_aes_dec,$(SYNTH_BUILD)/$(unit)/status): \
   $(shell cat $(CRYPTO_F)) $(CRYPTO_F)
+SYNTH_F_hf_key_store := $(KEYS_F)
+SYNTH_F_hf_key_mgr := $(KEYS_F)
+$(foreach unit,hf_key_store hf_key_mgr,$(SYNTH_BUILD)/$(unit)/status): $(shell cat $(KEYS_F)) $(KEYS_F)
 
 # Unpack the WC corner libraries once
 $(SYNTH_BUILD)/lib/done:
