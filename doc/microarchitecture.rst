@@ -1041,3 +1041,153 @@ The worst path of every unit runs from the data or key inputs through the
 first stage, which loses 471 ps to the input delay. Without fanout buffering,
 the worst path between registers has a slack of +171 ps in ``hf_aes_enc`` and
 -25 ps in ``hf_aes_dec``.
+
+Key store and key manager
+-------------------------
+
+Inline encryption keeps one key manager (``hf_key_mgr``, ``rtl/core``) and a
+key store in every subchannel (``hf_key_store``, ``rtl/subch``). The manager
+runs the key commands and writes each result into every store at once. A
+store holds the subchannel's copy of the keys, the key ID of each of its
+1,024 extent slots and, per key ID, the count of keyed commands that it has
+issued and that have not passed their last use of the key. Both units are
+built and tested on their own and are not instanced in the block yet.
+
+Key store
+~~~~~~~~~
+
+K1, K2 and the decryption key (round key 10 of K1) each sit in RAMs of
+``KeyIds`` words of 128 bits behind ``hf_ram_1r1w``. The decryption key has
+one RAM per read port, so the two ports never wait for each other. The slot
+table packs two 6-bit key IDs into each of its 512 words, and a pool map
+write sets one half through the write mask. After ``rst_ni`` the store writes
+key ID 0 into every word, one word a cycle, and raises ``ready_o`` exactly 512
+cycles after reset ends. Every read returns its data in the cycle after its
+valid. A read in the cycle of a write to the same word returns the old
+contents.
+
+Each key ID other than 0 has a counter of ``ceil(log2(RdCtx + WrCtx + 1))``
+bits (8 in the default build). In one cycle it takes the issue and up to three
+retires, which may name the same key ID, and ``busy_o`` of a key ID is set
+while its counter is not zero. The key RAMs are not cleared at reset,
+because an invalid key ID is never named by an extent.
+
+======================== ====== =================================================
+Port                     Dir    Use
+======================== ====== =================================================
+``key_wr_valid_i``,      in     Copy write from the key manager, ``id``, ``k1``,
+``key_wr_i``                    ``k2`` and ``dec_key``
+``ext_wr_valid_i``,      in     Key ID of one extent slot from the pool map
+``ext_wr_i``
+``ext_rd_valid_i``,      in     Key ID lookup of a slot, ``ext_rd_id_o`` in the
+``ext_rd_slot_i``               next cycle
+``tweak_key_rd_*``       in/out K2 read for the tweak engine
+``enc_key_rd_*``         in/out K1 read for the encryptors
+``dec_key_rd_*``         in/out Two decryption key reads, the main decryptor
+                                (``HF_KEY_DEC_READ``) and the corrector's
+                                (``HF_KEY_DEC_CORR``)
+``issue_valid_i``,       in     Keyed command issued
+``issue_id_i``
+``retire_valid_i``,      in     Keyed commands past their last key use, ports
+``retire_id_i``                 ``HF_KEY_RETIRE_WRITE``, ``READ`` and ``CORR``
+``busy_o``               out    Per key ID, commands in flight
+``ready_o``              out    Slot table swept to key ID 0
+======================== ====== =================================================
+
+The assertions of the store check that no counter underflows or passes
+``RdCtx + WrCtx``, that a copy write names a key ID whose counter is zero and
+that is not issued in the same cycle, that no read, issue or retire names key
+ID 0, and that the slot table is neither read nor written before
+``ready_o``.
+
+Key manager
+~~~~~~~~~~~
+
+The manager has the eight staging registers, a working copy of K1 and K2, and
+valid, owner and extent count per key ID. A commit with go
+(``cmd_valid_i``) is checked in its own cycle, and the reasons are tested in
+the order of the table below, so that only the first that applies is
+reported. A key ID at or above ``KeyIds`` is refused like key ID 0, which
+can happen only in a build with fewer than 64 key IDs. Every commit clears
+the staging registers, and only a taken command copies them into the working
+copy first.
+
+============================= ==================================================
+Check                         Reason
+============================= ==================================================
+``path_busy_i`` or a key      ``HF_KEY_WHY_BUSY``. Only ``error`` and ``why``
+command running               of the status change.
+Key ID 0                      ``HF_KEY_WHY_ZERO``
+Load with owner at or above   ``HF_KEY_WHY_OWNER``
+``NumHosts``
+Extent count not zero         ``HF_KEY_WHY_IN_USE``
+============================= ==================================================
+
+A taken command derives round key 10 of K1 with ``hf_aes_pkg::key_step``, one
+step a cycle for ten cycles, and meanwhile watches ``key_busy_i`` of its key
+ID, which is the OR of every store's ``busy_o``. When both are done it
+drives one ``key_wr_valid_o`` in the next cycle (zero keys for an erase) and
+updates valid and owner. The cycle after that, it sets ``done`` and raises
+its event. A load therefore takes at least 13 cycles from the commit to
+``done``. The working copy and the round key are cleared at the end. When a
+refusal falls in that last cycle, the refusal's event goes first and the end
+waits one cycle. ``event_o`` carries ``HF_EV_KEY_CMD`` with the key ID in
+``info[5:0]``, the operation in ``info[8]``, the reason in ``info[14:12]``
+and, for a load that was carried out, the owner as a one-hot ``hosts``.
+
+======================== ====== =================================================
+Port                     Dir    Use
+======================== ====== =================================================
+``stage_wr_valid_i``,    in     APB write of a staging register, index 0 to 3 for
+``stage_wr_index_i``,           ``KEY_K1_0`` to ``KEY_K1_3``, 4 to 7 for
+``stage_wr_data_i``             ``KEY_K2_0`` to ``KEY_K2_3``
+``cmd_valid_i``,         in     Commit with ``KEY_CMD`` go, and the committed
+``cmd_i``                       ``KEY_TARGET`` and operation
+``path_busy_i``          in     Extent command running, partition load not ended,
+                                or extent go in the same commit
+``busy_o``               out    Key command running, for the command path
+``status_o``             out    ``KEY_STATUS``
+``event_valid_o``,       out    One event per command
+``event_o``
+``ext_inc_valid_i``,     in     Add or share with a key ID other than 0
+``ext_inc_id_i``
+``ext_dec_valid_i``,     in     Release of such an extent completed
+``ext_dec_id_i``
+``key_busy_i``           in     OR of every subchannel's ``busy_o``
+``key_wr_valid_o``,      out    Copy write to every key store
+``key_wr_o``
+``info_o``               out    ``KEY_INFO`` per key ID
+``key_valid_o``,         out    Valid and owner per key ID, for the add and share
+``key_owner_o``                 checks
+======================== ====== =================================================
+
+Both units meet timing at the slow corner after fanout buffering, measured
+as for the AES pipelines (``make build/synth/hf_key_store/buffered`` and
+``make build/synth/hf_key_mgr/buffered``). The store's cells do not include
+its twelve register file macros (four of 128 by 64 bits for the slot table
+and eight of 64 by 64 bits for the keys). The worst path of each unit starts
+at an input, in the counter update of the store and in the extent count
+update of the manager.
+
+================ ====== =========
+Unit             Cells  Slack, ps
+================ ====== =========
+``hf_key_store`` 6,829  +1,277
+``hf_key_mgr``   11,972 +957
+================ ====== =========
+
+Verification
+~~~~~~~~~~~~
+
+``make test-keys`` runs one testbench per unit (``dv/unit/keys``) on seed 5,
+each checked against a model written from the specification. The key store
+testbench checks the 512-cycle sweep after reset and the first lookup after
+it, every port after writes, and 20,000 cycles of random issues and retires
+with copy writes only to drained key IDs, and then repeats the sweep and
+traffic after a reset in mid-traffic. The key manager testbench takes the
+expected decryption key from the C model's key expansion through DPI and
+covers loads, reloads, erases, every refusal, a command that waits for busy
+bits which clear later, staging writes during a command, a refusal in the
+last cycle of a command, 600 random commands with extent traffic, and a reset
+while a load waits. It builds with six hosts, so that an owner can be out of
+range.
