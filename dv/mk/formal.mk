@@ -2,7 +2,7 @@
 
 SBY ?= sby
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_PROOFS := order layout tracker ownership progress tags reset
+FORMAL_PROOFS := order layout tracker ownership progress tags reset keys
 
 # Each proof with its cover run fails when it runs past this many seconds
 FORMAL_TIMEOUT ?= 900
