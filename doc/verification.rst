@@ -1062,6 +1062,7 @@ Target                Testbenches                          Run variable and runs
 ``make test-retpath`` ``dv/unit/retpath``                  ``RETPATH_RUNS``: rdbuf, rmw, rsp_switch
 ``make test-corr``    ``dv/unit/corrector``                ``CORR_RUNS``: main, rate_normal, rate_erasure
 ``make test-aes``     ``dv/unit/crypto``                   seed 3, after the C model's known answers
+``make test-keys``    ``dv/unit/keys``                     seed 5, key store and key manager
 ``make test-errmgr``  ``dv/unit/errmgr``                   ``ERRMGR_RUNS``: seeds 1, 2, 3
 ``make test-scrub``   ``dv/unit/scrub``                    ``SCRUB_RUNS``: seeds 1, 2, 3
 ``make test-sparing`` ``dv/unit/sparing``                  ``SPARING_RUNS``: default or wide, a colon and a
@@ -1590,7 +1591,8 @@ Formal proofs
 simulation misses most easily: same-line order, the layout of a line that
 sparing re-encodes, exclusive ownership of extents, tracker entries that are
 never allocated twice, the bounded wait of a queue head, one response for
-every accepted tag, and the time a port reset takes to reach done. Each proof
+every accepted tag, the time a port reset takes to reach done, and the rule
+that a key copy changes only when no access of its key ID is in flight. Each proof
 is a harness under ``dv/formal/NAME/`` with its ``NAME.sby``. The harness instantiates the units at a small ``hf_cfg_t``, drives
 their inputs from free values under the stated assumptions, follows the
 history that a property needs in its own logic, and checks the property with
@@ -1633,6 +1635,9 @@ tags      One response per accepted tag, ``hf_host_port``    2-deep ingress and 
 reset     Done within the retirement     ``hf_host_port``,   2-deep ingress, 4        abc pdr,   unbounded,  proved
           time plus 3 cycles after the   ``hf_host_contain`` tracker entries, full    cover      cover 24
           port enters reset                                  tag table                smtbmc
+keys      No key copy write while a      ``hf_key_mgr``,     2 subchannels, 4 key     abc pdr,   unbounded,  proved
+          subchannel has a command of    two                 IDs, 2 read and 2 write  cover      cover 40
+          that key ID in flight          ``hf_key_store``    contexts                 smtbmc
 ========= ============================== =================== ======================== ========== =========== ====================
 
 Each proof runs on one core. A proof whose proof and cover task together run
@@ -1658,6 +1663,7 @@ ownership 14 / 12        33 / 32                   93 / 33
 progress  2 / 0          3 / 3                     11 / 2
 tags      113 / 99       198 / 161                 486 / 172
 reset     48 / 42        108 / 100                 375 / 114
+keys      not run        10 / 10 (current tree)    not run
 ========= ============== ========================= ==========================
 
 Same-line order
@@ -1795,6 +1801,30 @@ is not empty. The pool map's sweep and load data are checked in simulation by
 ``a_one_owner`` and ``a_write_exclusive`` of ``hf_pool_map``, and the
 firewall's revoke of requests between the permission read and the check is
 covered by the Murphi pipeline model.
+
+Key-change rule
+~~~~~~~~~~~~~~~
+
+The harness connects one ``hf_key_mgr`` to two ``hf_key_store`` instances,
+and ORs their ``busy_o`` into the manager's ``key_busy_i``. The RAMs are
+replaced by ``dv/formal/keys/hf_fv_ram_1r1w.sv``, which returns a free value
+on every read, because no key or slot content reaches the property. Key
+commands, staging writes and ``path_busy_i`` are free. The environment
+follows these rules:
+
+* The extent count of a key ID changes only while ``path_busy_i`` is set, an
+  add or share names a valid key ID, and a release completes only for a key
+  ID that an extent holds.
+* A keyed command issues only for a key ID that at least one extent holds,
+  and the harness keeps its own count per subchannel and key ID, so that a
+  command retires at most once and no count passes ``RdCtx + WrCtx``.
+
+When the manager writes the copies of a key ID, the assertions check that
+every subchannel's own count, the harness count and ``busy_o`` of that key ID
+are zero, and that no subchannel issues a command of it in the same cycle.
+The cover task reaches a copy write of a key ID that had a command in flight
+while the key command ran. The same rule is ``a_key_change`` of both units
+in simulation.
 
 Bounded wait
 ~~~~~~~~~~~~
@@ -2022,7 +2052,7 @@ Stage                                      Contents
 ========================================== ================================================================================================
 ``lint-default``, ``lint-minimal``         Verilator ``-Wall`` and slang on one build
 ``elab-default``, ``elab-minimal``         Yosys elaboration checks on one build
-``lint-crypto``, ``elab-crypto``           The same checks on ``hf_aes_enc`` and ``hf_aes_dec``, which the block does not hold yet
+``lint-crypto``, ``elab-crypto``           The same checks on ``hf_aes_enc``, ``hf_aes_dec``, ``hf_key_store`` and ``hf_key_mgr``, which the block does not hold yet
 ``test-UNIT``                              One unit's testbenches, every seed
 ``test-top-default``, ``test-top-minimal`` Instrumented top-level build and every listed test of that build, each writing its coverage data
 ``coverage``                               The checks of ``make coverage`` on both builds

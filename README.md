@@ -58,11 +58,12 @@ PSLVERR. Both builds have the same ports.
 
 ```
 make ci           # lint, elab, test, coverage, formal and mutants-ci, as run by .ci/run
-make lint         # Verilator -Wall and slang on the default and minimal builds and the AES pipelines
+make lint         # Verilator -Wall and slang on the default and minimal builds, the AES pipelines and the key units
 make elab         # Yosys elaboration: no latches, loops, undriven or multiply driven nets
 make test         # every unit target and make test-top, whose tests write the coverage data
 make test-ecc     # one unit target (doc/verification.rst, Unit testbenches)
 make test-aes     # AES pipelines against the reference model, and the model's known answers
+make test-keys    # key store and key manager against models of the specification
 make test-top     # top-level tests of both builds (doc/verification.rst, Running the tests)
 make coverage     # line, branch and cover point report of the last make test-top
 make formal       # SymbiYosys proofs at small sizes, one with make formal-NAME
