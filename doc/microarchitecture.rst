@@ -1128,8 +1128,8 @@ step a cycle for ten cycles, and meanwhile watches ``key_busy_i`` of its key
 ID, which is the OR of every store's ``busy_o``. When both are done it
 drives one ``key_wr_valid_o`` in the next cycle (zero keys for an erase) and
 updates valid and owner. The cycle after that, it sets ``done`` and raises
-its event. A load therefore takes at least 13 cycles from the commit to
-``done``. The working copy and the round key are cleared at the end. When a
+its event. ``done`` is therefore set 14 cycles after the commit of a load and
+4 cycles after that of an erase, when no busy bit holds them. The working copy and the round key are cleared at the end. When a
 refusal falls in that last cycle, the refusal's event goes first and the end
 waits one cycle. ``event_o`` carries ``HF_EV_KEY_CMD`` with the key ID in
 ``info[5:0]``, the operation in ``info[8]``, the reason in ``info[14:12]``
