@@ -1074,7 +1074,7 @@ and cleared in the cycle after the context is issued again. A read of key ID
 a read context again while its tweak is still in the pipeline, which an
 assertion checks.
 
-============================ === ============ ==================================
+============================ === ============ ================================================
 Port                         Dir Width        Meaning
 ============================ === ============ ================================================
 ``subch_i``                  in  3            Subchannel number, constant out of reset
