@@ -1166,7 +1166,7 @@ Both worst paths run from the registered key through the first AES stage. In
 fanout four times that of ``hf_xts_tweak``, and the path misses the clock.
 Before buffering, the worst path of ``hf_xts_enc`` is the key ID 0 select of
 the masks, whose select fans out to 1,152 flops (-1,589 ps).
-=======
+
 XTS read path
 -------------
 
@@ -1270,7 +1270,7 @@ both paths. Vectors 1 to 3 have a 32-byte data unit, which fills blocks 0 and 1
 of one line. The 512-byte units of vectors 4 to 9 fill eight lines each, line
 k starting at T0 times alpha to the power 4k. No vector of the fixture needs
 ciphertext stealing.
-=======
+
 Key store and key manager
 -------------------------
 
