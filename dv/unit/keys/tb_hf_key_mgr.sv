@@ -108,6 +108,7 @@ module tb_hf_key_mgr;
   int loads_done = 0;
   int erases_done = 0;
   int waits_seen = 0;
+  int done_cycles = 0;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -301,6 +302,7 @@ module tb_hf_key_mgr;
       next_cycle();
       waited++;
     end
+    done_cycles = waited + 1;
     check(waited < CommandLimit, $sformatf("%s: command still busy after %0d cycles", name, waited
           ));
     model_running = 1'b0;
@@ -339,6 +341,14 @@ module tb_hf_key_mgr;
           expected_writes.size()
           ));
     check_state(name);
+  endtask
+
+  // Count the cycles from a commit to done with no busy bit set
+  task automatic timed_command(string name, hf_key_op_e op, int id, int owner, int expected);
+    commit(op, id, owner);
+    finish(name);
+    check(done_cycles == expected, $sformatf(
+          "%s: done %0d cycles after the commit, expected %0d", name, done_cycles, expected));
   endtask
 
   task automatic load_key(string name, int id, int owner, key_t k1, key_t k2);
@@ -401,14 +411,14 @@ module tb_hf_key_mgr;
     // FIPS 197 appendix A.1 key, so the first derivation is a known one too
     k1 = 128'h3c4fcf098815f7aba6d2ae2816157e2b;
     k2 = random_key();
-    load_key("load", 1, 3, k1, k2);
+    stage_keys(k1, k2);
+    timed_command("load", HF_KEY_LOAD, 1, 3, 14);
     check(model_last_key(k1) == 128'ha60c63b6c80c3fe18925eec9a8f914d0,
           "model: FIPS 197 last round key");
 
     // Reload with new keys, then erase, then erase an invalid key ID
     load_key("reload", 1, 5, random_key(), random_key());
-    commit(HF_KEY_ERASE, 1, 0);
-    finish("erase");
+    timed_command("erase", HF_KEY_ERASE, 1, 0, 4);
     commit(HF_KEY_ERASE, 2, 7);
     finish("erase of an invalid key ID");
 
