@@ -1347,9 +1347,9 @@ Check                         Reason
 ``path_busy_i`` or a key      ``HF_KEY_WHY_BUSY``. Only ``error`` and ``why``
 command running               of the status change.
 Key ID 0                      ``HF_KEY_WHY_ZERO``
+Extent count not zero         ``HF_KEY_WHY_IN_USE``
 Load with owner at or above   ``HF_KEY_WHY_OWNER``
 ``NumHosts``
-Extent count not zero         ``HF_KEY_WHY_IN_USE``
 ============================= ==================================================
 
 A taken command derives round key 10 of K1 with ``hf_aes_pkg::key_step``, one

@@ -91,10 +91,10 @@ module hf_key_mgr
       refuse_why = HF_KEY_WHY_BUSY;
     end else if (cmd_i.id == '0 || !cmd_in_range) begin
       refuse_why = HF_KEY_WHY_ZERO;
-    end else if (cmd_i.op == HF_KEY_LOAD && 32'(cmd_i.owner) >= Cfg.NumHosts) begin
-      refuse_why = HF_KEY_WHY_OWNER;
     end else if (extents_q[cmd_index] != '0) begin
       refuse_why = HF_KEY_WHY_IN_USE;
+    end else if (cmd_i.op == HF_KEY_LOAD && 32'(cmd_i.owner) >= Cfg.NumHosts) begin
+      refuse_why = HF_KEY_WHY_OWNER;
     end
   end
 

@@ -265,8 +265,8 @@ module tb_hf_key_mgr;
 
     if (path_busy || model_running) why = HF_KEY_WHY_BUSY;
     else if (id == 0) why = HF_KEY_WHY_ZERO;
-    else if (op == HF_KEY_LOAD && owner >= NumHosts) why = HF_KEY_WHY_OWNER;
     else if (model_extents[id] != 0) why = HF_KEY_WHY_IN_USE;
+    else if (op == HF_KEY_LOAD && owner >= NumHosts) why = HF_KEY_WHY_OWNER;
     else why = HF_KEY_WHY_DONE;
 
     if (why == HF_KEY_WHY_DONE) begin
