@@ -21,48 +21,57 @@ module hf_aes_enc
     output meta_t      out_meta_o
 );
 
-  logic       [AES_STAGES:0] valid;
-  aes_block_t [AES_STAGES:0] block;
-  aes_block_t [AES_STAGES:0] key;
-  meta_t                     meta  [AES_STAGES+1];
+  logic           [AES_STAGES:0] valid;
+  aes_state_t     [AES_STAGES:0] state;
+  aes_key_state_t [AES_STAGES:0] key;
+  meta_t                         meta  [AES_STAGES+1];
 
   assign valid[0] = in_valid_i;
-  assign block[0] = in_block_i;
-  assign key[0]   = in_key_i;
+  assign state[0] = '{block: in_block_i, cut: '0};
+  assign key[0]   = '{key: in_key_i, cut: '0};
   assign meta[0]  = in_meta_i;
 
   // Chain the stages
   for (genvar s = 0; s < AES_STAGES; s++) begin : g_stage
+    localparam int unsigned FirstPiece =
+        (s == 0) ? 0 : AES_FIRST_STAGE_PIECES + AES_STAGE_PIECES * (s - 1);
+
     hf_aes_enc_stage #(
         .meta_t    (meta_t),
-        .FirstRound(2 * s + 1)
+        .FirstPiece(FirstPiece),
+        .Pieces    ((s == 0) ? AES_FIRST_STAGE_PIECES : AES_STAGE_PIECES)
     ) u_stage (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .in_valid_i (valid[s]),
-        .in_block_i (block[s]),
+        .in_state_i (state[s]),
         .in_key_i   (key[s]),
         .in_meta_i  (meta[s]),
         .out_valid_o(valid[s+1]),
-        .out_block_o(block[s+1]),
+        .out_state_o(state[s+1]),
         .out_key_o  (key[s+1]),
         .out_meta_o (meta[s+1])
     );
   end
 
   assign out_valid_o = valid[AES_STAGES];
-  assign out_block_o = block[AES_STAGES];
+  assign out_block_o = state[AES_STAGES].block;
   assign out_meta_o  = meta[AES_STAGES];
 
-  // Round key 10 leaves the last stage unused, and synthesis removes its register
-  aes_block_t unused_key;
+  // The last stage passes no key and no cut, and synthesis removes their registers
+  aes_key_state_t unused_key;
+  aes_block_cut_t unused_cut;
   assign unused_key = key[AES_STAGES];
+  assign unused_cut = state[AES_STAGES].cut;
 
 `ifndef SYNTHESIS
+  // Check that the last stage ends with round 10
+  initial assert ((AES_PIECES - AES_FIRST_STAGE_PIECES) % AES_STAGE_PIECES == 0);
+
   // Check the fixed latency
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> ##AES_STAGES out_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> ##AES_LATENCY out_valid_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> $past(
-      in_valid_i, AES_STAGES
+      in_valid_i, AES_LATENCY
   ));
 
   // Check for known controls and data

@@ -9,7 +9,18 @@ package hf_aes_pkg;
   localparam int unsigned AES_BLOCK_WORDS = AES_BLOCK_W / AES_WORD_W;
   localparam int unsigned AES_WORD_BYTES = AES_WORD_W / AES_BYTE_W;
   localparam int unsigned AES_ROUNDS = 10;
-  localparam int unsigned AES_STAGES = AES_ROUNDS / 2;
+
+  // Pipeline pieces
+  // Every round is two pieces, its head up to the S-box cut and its tail. The first stage adds
+  // the cipher key and runs round 1, and each further stage runs three pieces, so a stage holds
+  // one and a half rounds.
+  localparam int unsigned AES_PIECES = 2 * AES_ROUNDS;
+  localparam int unsigned AES_FIRST_STAGE_PIECES = 2;
+  localparam int unsigned AES_STAGE_PIECES = 3;
+  localparam int unsigned AES_STAGES = 1 + (AES_PIECES - AES_FIRST_STAGE_PIECES) / AES_STAGE_PIECES;
+
+  // Cycles from a block in to its result out
+  localparam int unsigned AES_LATENCY = AES_STAGES;
 
   // Byte k of a block sits at bits [8k+7:8k], byte 0 first in FIPS 197 order
   typedef logic [AES_BLOCK_W-1:0] aes_block_t;
@@ -122,12 +133,16 @@ package hf_aes_pkg;
     return top;
   endfunction
 
-  // Shared middle part, the inversion in GF(2^8)
-  function automatic sbox_products_t sbox_middle(sbox_top_t top);
-    sbox_products_t m;
+  // Signals m37 to m40 of the middle part, where a pipeline register can cut the S-box
+  // A register at the cut holds these four and the S-box input byte. The stage after it forms
+  // the top layer again from the byte, beside m41 to m45, because only the last products need it.
+  typedef logic [40:37] sbox_cut_t;
+
+  // Shared middle part, the inversion in GF(2^8), up to the cut
+  function automatic sbox_cut_t sbox_middle_head(sbox_top_t top);
+    sbox_cut_t cut;
     logic m1, m2, m3, m4, m5, m6, m7, m8, m9, m10, m11, m12, m13, m14, m15, m16, m17, m18, m19;
     logic m20, m21, m22, m23, m24, m25, m26, m27, m28, m29, m30, m31, m32, m33, m34, m35, m36;
-    logic m37, m38, m39, m40, m41, m42, m43, m44, m45;
 
     m1 = top.t13 & top.t6;
     m2 = top.t23 & top.t8;
@@ -165,10 +180,22 @@ package hf_aes_pkg;
     m34 = m21 & m22;
     m35 = m24 & m34;
     m36 = m24 ^ m25;
-    m37 = m21 ^ m29;
-    m38 = m32 ^ m33;
-    m39 = m23 ^ m30;
-    m40 = m35 ^ m36;
+    cut[37] = m21 ^ m29;
+    cut[38] = m32 ^ m33;
+    cut[39] = m23 ^ m30;
+    cut[40] = m35 ^ m36;
+    return cut;
+  endfunction
+
+  // Rest of the middle part, from the cut to the products
+  // The products take 18 of the 22 top layer signals, and the other four go unused here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic sbox_products_t sbox_middle_tail(sbox_top_t top, sbox_cut_t cut);
+    /* verilator lint_on UNUSEDSIGNAL */
+    sbox_products_t m;
+    logic m37, m38, m39, m40, m41, m42, m43, m44, m45;
+
+    {m40, m39, m38, m37} = cut;
     m41 = m38 ^ m40;
     m42 = m37 ^ m39;
     m43 = m37 ^ m38;
@@ -243,27 +270,24 @@ package hf_aes_pkg;
   endfunction
 
   // Inverse bottom layer, the field inverse in FIPS 197 bit order
-  function automatic aes_byte_t inv_sbox_bottom(sbox_products_t m);
+  // A round key byte can be added in the same XOR layer, which costs no gate level.
+  function automatic aes_byte_t inv_sbox_bottom(sbox_products_t m, aes_byte_t key);
     aes_byte_t y;
-    y[0] = ^{m[55], m[57], m[61], m[63]};
-    y[1] = ^{m[49], m[50], m[52], m[53], m[58], m[59], m[61], m[62]};
-    y[2] = ^{m[46], m[47], m[50], m[51], m[52], m[54], m[58], m[59], m[61], m[62]};
-    y[3] = ^{m[46], m[48], m[50], m[51], m[52], m[53], m[56], m[57], m[58], m[59], m[61], m[63]};
-    y[4] = ^{m[46], m[48], m[52], m[54], m[58], m[59], m[61], m[62]};
-    y[5] = ^{m[47], m[48], m[49], m[50], m[52], m[54], m[56], m[57], m[58], m[60], m[61], m[62]};
-    y[6] = ^{m[47], m[48], m[49], m[50], m[52], m[54], m[55], m[56], m[59], m[60], m[61], m[63]};
-    y[7] = ^{m[49], m[51], m[52], m[54], m[58], m[59], m[61], m[62]};
+    y[0] = ^{m[55], m[57], m[61], m[63], key[0]};
+    y[1] = ^{m[49], m[50], m[52], m[53], m[58], m[59], m[61], m[62], key[1]};
+    y[2] = ^{m[46], m[47], m[50], m[51], m[52], m[54], m[58], m[59], m[61], m[62], key[2]};
+    y[3] = ^{
+      m[46], m[48], m[50], m[51], m[52], m[53], m[56], m[57], m[58], m[59], m[61], m[63], key[3]
+    };
+    y[4] = ^{m[46], m[48], m[52], m[54], m[58], m[59], m[61], m[62], key[4]};
+    y[5] = ^{
+      m[47], m[48], m[49], m[50], m[52], m[54], m[56], m[57], m[58], m[60], m[61], m[62], key[5]
+    };
+    y[6] = ^{
+      m[47], m[48], m[49], m[50], m[52], m[54], m[55], m[56], m[59], m[60], m[61], m[63], key[6]
+    };
+    y[7] = ^{m[49], m[51], m[52], m[54], m[58], m[59], m[61], m[62], key[7]};
     return y;
-  endfunction
-
-  // Forward S-box, FIPS 197 section 5.1.1
-  function automatic aes_byte_t sbox(aes_byte_t x);
-    return sbox_bottom(sbox_middle(sbox_top(x)));
-  endfunction
-
-  // Inverse S-box, FIPS 197 section 5.3.2
-  function automatic aes_byte_t inv_sbox(aes_byte_t x);
-    return inv_sbox_bottom(sbox_middle(inv_sbox_top(x)));
   endfunction
 
   // Block steps
@@ -271,22 +295,6 @@ package hf_aes_pkg;
   function automatic aes_byte_t block_byte(aes_block_t block, int unsigned row,
                                            int unsigned column);
     return block[AES_BYTE_W*(row+AES_WORD_BYTES*column)+:AES_BYTE_W];
-  endfunction
-
-  function automatic aes_block_t sub_bytes(aes_block_t block);
-    aes_block_t result;
-    for (int unsigned k = 0; k < AES_BLOCK_BYTES; k++) begin
-      result[AES_BYTE_W*k+:AES_BYTE_W] = sbox(block[AES_BYTE_W*k+:AES_BYTE_W]);
-    end
-    return result;
-  endfunction
-
-  function automatic aes_block_t inv_sub_bytes(aes_block_t block);
-    aes_block_t result;
-    for (int unsigned k = 0; k < AES_BLOCK_BYTES; k++) begin
-      result[AES_BYTE_W*k+:AES_BYTE_W] = inv_sbox(block[AES_BYTE_W*k+:AES_BYTE_W]);
-    end
-    return result;
   endfunction
 
   // Rotate row r left by r columns, FIPS 197 section 5.1.2
@@ -313,18 +321,6 @@ package hf_aes_pkg;
     return result;
   endfunction
 
-  // Multiply a column by {03}x^3 + {01}x^2 + {01}x + {02}, FIPS 197 section 5.1.3
-  function automatic aes_word_t mix_column(aes_word_t column);
-    aes_byte_t [AES_WORD_BYTES-1:0] a;
-    aes_byte_t [AES_WORD_BYTES-1:0] b;
-    a = column;
-    for (int unsigned r = 0; r < AES_WORD_BYTES; r++) begin
-      b[r] = xtime(a[r] ^ a[(r+1)%AES_WORD_BYTES]) ^
-          (a[(r+1)%AES_WORD_BYTES] ^ a[(r+2)%AES_WORD_BYTES] ^ a[(r+3)%AES_WORD_BYTES]);
-    end
-    return b;
-  endfunction
-
   // Multiply a byte by a constant, FIPS 197 section 4.2
   function automatic aes_byte_t gf_mul_const(aes_byte_t a, aes_byte_t constant);
     aes_byte_t product;
@@ -339,10 +335,11 @@ package hf_aes_pkg;
   endfunction
 
   typedef logic [AES_WORD_W-1:0][AES_WORD_W-1:0] aes_word_matrix_t;
+  typedef aes_byte_t [AES_WORD_BYTES-1:0] aes_mix_coefficients_t;
 
-  // Rows of InvMixColumns, row i selecting the column bits whose sum is output bit i
-  function automatic aes_word_matrix_t inv_mix_matrix();
-    localparam aes_byte_t [AES_WORD_BYTES-1:0] Coefficients = {8'h09, 8'h0d, 8'h0b, 8'h0e};
+  // Rows of a column mix, row i selecting the column bits whose sum is output bit i. Output byte
+  // r takes input byte r + d times coefficient d.
+  function automatic aes_word_matrix_t mix_matrix(aes_mix_coefficients_t coefficients);
     aes_word_matrix_t matrix;
     aes_word_t image;
     aes_byte_t input_byte;
@@ -351,16 +348,29 @@ package hf_aes_pkg;
       input_byte = aes_byte_t'(1 << (j % AES_BYTE_W));
       for (int unsigned r = 0; r < AES_WORD_BYTES; r++) begin
         image[AES_BYTE_W*r+:AES_BYTE_W] =
-            gf_mul_const(input_byte, Coefficients[(j/AES_BYTE_W+AES_WORD_BYTES-r)%AES_WORD_BYTES]);
+            gf_mul_const(input_byte, coefficients[(j/AES_BYTE_W+AES_WORD_BYTES-r)%AES_WORD_BYTES]);
       end
       for (int unsigned i = 0; i < AES_WORD_W; i++) matrix[i][j] = image[i];
     end
     return matrix;
   endfunction
 
-  localparam aes_word_matrix_t AES_INV_MIX_MATRIX = inv_mix_matrix();
+  // Column polynomials of FIPS 197 sections 5.1.3 and 5.3.3
+  localparam aes_word_matrix_t AES_MIX_MATRIX = mix_matrix({8'h01, 8'h01, 8'h03, 8'h02});
+  localparam aes_word_matrix_t AES_INV_MIX_MATRIX = mix_matrix({8'h09, 8'h0d, 8'h0b, 8'h0e});
 
-  // Multiply a column by {0b}x^3 + {0d}x^2 + {09}x + {0e}, FIPS 197 section 5.3.3
+  // MixColumns and AddRoundKey of one column
+  // Every output bit is one XOR layer of up to seven column bits and its key bit, which is one
+  // gate level less than the product through xtime followed by the key addition.
+  function automatic aes_word_t mix_column_add(aes_word_t column, aes_word_t key);
+    aes_word_t result;
+    for (int unsigned i = 0; i < AES_WORD_W; i++) begin
+      result[i] = ^{column & AES_MIX_MATRIX[i], key[i]};
+    end
+    return result;
+  endfunction
+
+  // Multiply a column by {0b}x^3 + {0d}x^2 + {09}x + {0e}
   // Every output bit is one XOR layer of up to 19 input bits. The product through xtime takes
   // about two gate levels more, which the decryption stage cannot afford.
   function automatic aes_word_t inv_mix_column(aes_word_t column);
@@ -369,10 +379,11 @@ package hf_aes_pkg;
     return result;
   endfunction
 
-  function automatic aes_block_t mix_columns(aes_block_t block);
+  function automatic aes_block_t mix_columns_add(aes_block_t block, aes_block_t key);
     aes_block_t result;
     for (int unsigned c = 0; c < AES_BLOCK_WORDS; c++) begin
-      result[AES_WORD_W*c+:AES_WORD_W] = mix_column(block[AES_WORD_W*c+:AES_WORD_W]);
+      result[AES_WORD_W*c+:AES_WORD_W] =
+          mix_column_add(block[AES_WORD_W*c+:AES_WORD_W], key[AES_WORD_W*c+:AES_WORD_W]);
     end
     return result;
   endfunction
@@ -385,27 +396,114 @@ package hf_aes_pkg;
     return result;
   endfunction
 
+  // Round pieces
+
+  typedef sbox_cut_t [AES_BLOCK_BYTES-1:0] aes_block_cut_t;
+  typedef sbox_cut_t [AES_WORD_BYTES-1:0] aes_word_cut_t;
+
+  // Data between pieces, a block after a whole round, or a shifted block and its S-box cut
+  typedef struct packed {
+    aes_block_t     block;
+    aes_block_cut_t cut;
+  } aes_state_t;
+
+  // Key between pieces, a round key and the S-box cut of the next key step
+  typedef struct packed {
+    aes_block_t    key;
+    aes_word_cut_t cut;
+  } aes_key_state_t;
+
+  // Apply ShiftRows and the S-boxes up to the cut
+  function automatic aes_state_t enc_round_head(aes_block_t block);
+    aes_state_t state;
+    state.block = shift_rows(block);
+    for (int unsigned k = 0; k < AES_BLOCK_BYTES; k++) begin
+      state.cut[k] = sbox_middle_head(sbox_top(state.block[AES_BYTE_W*k+:AES_BYTE_W]));
+    end
+    return state;
+  endfunction
+
+  // Finish SubBytes, then MixColumns unless in the final round, and AddRoundKey
+  function automatic aes_block_t enc_round_tail(aes_state_t state, aes_block_t key,
+                                                bit final_round);
+    aes_block_t substituted;
+    for (int unsigned k = 0; k < AES_BLOCK_BYTES; k++) begin
+      substituted[AES_BYTE_W*k+:AES_BYTE_W] = sbox_bottom(
+          sbox_middle_tail(sbox_top(state.block[AES_BYTE_W*k+:AES_BYTE_W]), state.cut[k]));
+    end
+    return final_round ? substituted ^ key : mix_columns_add(substituted, key);
+  endfunction
+
+  // Apply InvShiftRows and the inverse S-boxes up to the cut
+  function automatic aes_state_t dec_round_head(aes_block_t block);
+    aes_state_t state;
+    state.block = inv_shift_rows(block);
+    for (int unsigned k = 0; k < AES_BLOCK_BYTES; k++) begin
+      state.cut[k] = sbox_middle_head(inv_sbox_top(state.block[AES_BYTE_W*k+:AES_BYTE_W]));
+    end
+    return state;
+  endfunction
+
+  // Finish InvSubBytes, then AddRoundKey, and InvMixColumns unless in the final round
+  function automatic aes_block_t dec_round_tail(aes_state_t state, aes_block_t key,
+                                                bit final_round);
+    aes_block_t keyed;
+    for (int unsigned k = 0; k < AES_BLOCK_BYTES; k++) begin
+      keyed[AES_BYTE_W*k+:AES_BYTE_W] = inv_sbox_bottom(
+          sbox_middle_tail(
+              inv_sbox_top(state.block[AES_BYTE_W*k+:AES_BYTE_W]), state.cut[k]
+          ),
+          key[AES_BYTE_W*k+:AES_BYTE_W]
+      );
+    end
+    return final_round ? keyed : inv_mix_columns(keyed);
+  endfunction
+
   // Key expansion
 
-  // Form SubWord(RotWord(w)) xor Rcon of FIPS 197 section 5.2
-  function automatic aes_word_t key_word_core(aes_word_t word, aes_byte_t rcon);
+  function automatic aes_word_t key_word(aes_block_t key, int unsigned index);
+    return key[AES_WORD_W*index+:AES_WORD_W];
+  endfunction
+
+  // Word that a forward step passes through SubWord(RotWord()), FIPS 197 section 5.2
+  function automatic aes_word_t key_core_input(aes_block_t key);
+    return key_word(key, 3);
+  endfunction
+
+  // Word that a backward step passes through SubWord(RotWord())
+  function automatic aes_word_t key_back_core_input(aes_block_t key);
+    return key_word(key, 3) ^ key_word(key, 2);
+  endfunction
+
+  // Run the S-boxes of SubWord(RotWord(word)) up to the cut
+  function automatic aes_word_cut_t key_core_head(aes_word_t word);
+    aes_byte_t [AES_WORD_BYTES-1:0] a;
+    aes_word_cut_t cut;
+    a = word;
+    for (int unsigned r = 0; r < AES_WORD_BYTES; r++) begin
+      cut[r] = sbox_middle_head(sbox_top(a[(r+1)%AES_WORD_BYTES]));
+    end
+    return cut;
+  endfunction
+
+  // Finish SubWord(RotWord(word)) and add Rcon
+  function automatic aes_word_t key_core_tail(aes_word_t word, aes_word_cut_t cut, aes_byte_t rcon);
     aes_byte_t [AES_WORD_BYTES-1:0] a;
     aes_byte_t [AES_WORD_BYTES-1:0] b;
     a = word;
     for (int unsigned r = 0; r < AES_WORD_BYTES; r++) begin
-      b[r] = sbox(a[(r+1)%AES_WORD_BYTES]);
+      b[r] = sbox_bottom(sbox_middle_tail(sbox_top(a[(r+1)%AES_WORD_BYTES]), cut[r]));
     end
     b[0] ^= rcon;
     return b;
   endfunction
 
-  // Step from round key i-1 to round key i, rcon being AES_RCON[i]
-  function automatic aes_block_t key_step(aes_block_t key, aes_byte_t rcon);
+  // Step from round key i-1 to round key i, core being the finished core of round key i-1
+  // with AES_RCON[i]
+  function automatic aes_block_t key_step(aes_block_t key, aes_word_t core);
     aes_word_t [AES_BLOCK_WORDS-1:0] w;
     aes_word_t [AES_BLOCK_WORDS-1:0] next;
-    aes_word_t core;
     w = key;
-    core = key_word_core(w[3], rcon);
 
     // Fold the old words first, because the S-box output arrives last
     next[0] = w[0] ^ core;
@@ -415,15 +513,16 @@ package hf_aes_pkg;
     return next;
   endfunction
 
-  // Step back from round key i to round key i-1, rcon being AES_RCON[i]
-  function automatic aes_block_t key_step_back(aes_block_t key, aes_byte_t rcon);
+  // Step back from round key i to round key i-1, core being the finished backward core of
+  // round key i with AES_RCON[i]
+  function automatic aes_block_t key_step_back(aes_block_t key, aes_word_t core);
     aes_word_t [AES_BLOCK_WORDS-1:0] w;
     aes_word_t [AES_BLOCK_WORDS-1:0] prev;
     w = key;
     prev[3] = w[3] ^ w[2];
     prev[2] = w[2] ^ w[1];
     prev[1] = w[1] ^ w[0];
-    prev[0] = w[0] ^ key_word_core(prev[3], rcon);
+    prev[0] = w[0] ^ core;
     return prev;
   endfunction
 

@@ -5,7 +5,7 @@ module tb_hf_aes;
 
   typedef logic [31:0] meta_t;
 
-  localparam int Latency = 5;
+  localparam int Latency = AES_LATENCY;
   localparam int Slots = 8;
   localparam longint ReportBlocks = 5000;
   localparam longint CycleLimit = 400000;
