@@ -358,6 +358,7 @@ synth-kinds:
 # Lint and elaborate the reduced top, and elaborate every layout top so that
 # a wrapper that no longer matches its unit's ports is found before a run
 PNR_TOP_FILES := -f $(RTL_F) $(PNR_TOP_SOURCES)
+PNR_CRYPTO_FILES := $(filter-out $(shell cat $(RTL_F)),$(shell cat $(CRYPTO_F)))
 
 .PHONY: pnr-check
 pnr-check:
@@ -370,7 +371,7 @@ pnr-check:
 	  echo "pnr-check: elaborating $$top"; \
 	  wrapper=syn/pnr/tops/$$top.sv; \
 	  [ -f $$wrapper ] || wrapper=; \
-	  $(SLANG) --top $$top -f $(RTL_F) syn/pnr/hf_pnr_pkg.sv $$wrapper -Werror -q \
+	  $(SLANG) --top $$top -f $(RTL_F) $(PNR_CRYPTO_FILES) syn/pnr/hf_pnr_pkg.sv $$wrapper -Werror -q \
 	    > $(BUILD)/lint/slang_$$top.log 2>&1 || { cat $(BUILD)/lint/slang_$$top.log; exit 1; }; \
 	done
 	@echo "pnr-check: hf_pmc_pnr_top and $(words $(PNR_TOPS)) layout tops clean"

@@ -14,7 +14,11 @@ export DESIGN_NICKNAME = $(PNR_TOP)
 
 # Take the top's wrapper where it has one. A top that another top places as
 # a macro is its unit itself, because the macro is matched by module name.
-export VERILOG_FILES = $(addprefix $(HF_ROOT)/,$(shell cat $(HF_ROOT)/rtl/hf_pmc.f)) \
+# The AES pipelines are read from their own list for as long as the block's
+# list does not hold them.
+HF_RTL_FILES := $(shell cat $(HF_ROOT)/rtl/hf_pmc.f)
+HF_CRYPTO_FILES := $(filter-out $(HF_RTL_FILES),$(shell cat $(HF_ROOT)/rtl/crypto/crypto.f))
+export VERILOG_FILES = $(addprefix $(HF_ROOT)/,$(HF_RTL_FILES) $(HF_CRYPTO_FILES)) \
   $(HF_ROOT)/syn/pnr/hf_pnr_pkg.sv $(wildcard $(HF_ROOT)/syn/pnr/tops/$(PNR_TOP).sv)
 export SDC_FILE = $(HF_ROOT)/syn/pnr/constraint.sdc
 
