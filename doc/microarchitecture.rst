@@ -982,13 +982,12 @@ AES pipelines
 -------------
 
 ``hf_aes_enc`` and ``hf_aes_dec`` are the AES-128 primitives of inline
-encryption (``rtl/crypto``). Each is a chain of five stages
-(``hf_aes_enc_stage``, ``hf_aes_dec_stage``) of two rounds, and the
-``FirstRound`` parameter of a stage names the first of its rounds. A block and
-its key enter in every cycle in which ``in_valid_i`` is high, with no stall and
-no restriction on the key, and the result appears with ``out_valid_o`` and the
-block's ``in_meta_i`` exactly 5 cycles later. The inputs are not registered, and
-every stage registers its outputs. Only the valids are reset.
+encryption (``rtl/crypto``). A block and its key enter in every cycle in which
+``in_valid_i`` is high, with no stall and no restriction on the key, and the
+result appears with ``out_valid_o`` and the block's ``in_meta_i`` exactly
+``hf_aes_pkg::AES_LATENCY`` cycles later, which is 7. Units that hold a
+pipeline take the latency from that constant. Every stage registers its
+outputs, and only the valids are reset.
 
 =============== ========================================== ==========================================
 Port            ``hf_aes_enc``                             ``hf_aes_dec``
@@ -1002,42 +1001,85 @@ Byte k of a block or key is bits ``[8k+7:8k]``, and byte 0 is the first byte of
 the input, cipher key or round key in FIPS 197. The FIPS 197 Appendix C.1 key
 is therefore ``128'h0f0e0d0c0b0a09080706050403020100``.
 
-Each stage carries the round key beside the data. The encryption stage steps
-the key forward before each of its rounds and passes the last round key it
-formed to the next stage. The decryption stage steps it back from round key
-10, because the inverse key step needs only XORs and one S-box word, like the
-forward step. The first encryption stage also adds round key 0, the last one
-leaves MixColumns out of round 10, and the decryption stages mirror this for
-round key 10 and the last InvMixColumns. A round of either direction holds 20
-S-boxes, 16 on the data and 4 in the key step.
+Stages
+~~~~~~
+
+Each pipeline is a chain of seven stages (``hf_aes_enc_stage``,
+``hf_aes_dec_stage``). Every round is split into two pieces at a cut inside
+its S-boxes: the head applies (Inv)ShiftRows and runs the S-boxes up to the
+cut, and the tail finishes them and applies the rest of the round. Piece
+2r - 2 is the head and piece 2r - 1 the tail of round r, and the
+``FirstPiece`` and ``Pieces`` parameters of a stage name its pieces.
+
+===== ======== ========================== ==============================
+Stage Pieces   Data                       Key
+===== ======== ========================== ==============================
+0     0, 1     add the input key, round 1 key step 1, head of key step 2
+1     2 to 4   round 2, head of round 3   rest of key step 2, key step 3
+2     5 to 7   tail of round 3, round 4   key step 4, head of key step 5
+3     8 to 10  round 5, head of round 6   rest of key step 5, key step 6
+4     11 to 13 tail of round 6, round 7   key step 7, head of key step 8
+5     14 to 16 round 8, head of round 9   rest of key step 8, key step 9
+6     17 to 19 tail of round 9, round 10  key step 10
+===== ======== ========================== ==============================
+
+A stage therefore holds one and a half rounds, and the first stage, whose
+inputs arrive late by the input delay, holds one. The key runs half a round
+ahead of the data. Key step r, which forms round key r (encryption) or round
+key 10 - r (decryption), finishes beside the head of round r, so a tail
+always finds its round key complete, and the next key step starts beside
+the tail. Encryption steps the key forward from round key 0. Decryption
+steps it back from round key 10, and its S-box word is word 3 XOR word 2 of
+the later round key. A round of either direction holds 20 S-boxes, 16 on
+the data and 4 in the key step.
+
+A register after a head holds, for every byte, the shifted byte and four
+signals of the S-box middle part (m37 to m40 of the circuit below), 192
+bits for a block and 16 for the key step. The stage after it forms the
+S-box top layer again from the byte, in parallel with the rest of the
+middle part, because only the last products need it. A register after a
+tail holds the 128-bit block, and the key register holds the 128-bit round
+key. The last stage has no key output, and synthesis removes its key
+register.
+
+Round logic
+~~~~~~~~~~~
 
 The S-box is the depth-16 circuit of Boyar and Peralta ("A depth-16 circuit
 for the AES S-box"), written as equations in ``hf_aes_pkg``. Its middle part,
 the inversion in GF(2^8), and its forward bottom layer are typed in from the
 paper. The forward top layer and both inverse layers are single XOR layers,
 derived from the paper's forward layers and the affine map of FIPS 197, which
-keeps each of them at three or four gate levels. InvMixColumns is also one XOR layer per
-output bit (up to 19 inputs), which saves two gate levels against the form
-built on MixColumns. No S-box is a table, so no memory is inferred.
+keeps each of them at three or four gate levels. The middle part is written
+as two functions that meet at the cut.
+
+The round key is added inside other XOR layers, so it costs no gate level
+of its own. In encryption, MixColumns and AddRoundKey form one XOR layer
+per output bit (up to seven column bits and the key bit). In decryption the
+key byte joins the inverse bottom layer, and InvMixColumns is one XOR layer
+per output bit (up to 19 inputs), which saves two gate levels against the
+form built on MixColumns. No S-box is a table, so no memory is inferred.
 
 Timing
 ~~~~~~
 
-The figures below are from ``make synth`` at the slow corner, at the period of
-2,353 ps with 20 % of it taken by the input and output delays, after fanout
-buffering.
+The figures below are from the unit synthesis of ``make synth``, each unit
+run alone with ``make build/synth/UNIT/buffered``, at the slow corner and at
+the period of 2,353 ps with 20 % of it taken by the input and output delays,
+after fanout buffering. The stage rows are a middle stage (pieces 2 to 4) on
+its own, whose inputs are ports with the input delay.
 
-==================== ====== =========
-Unit                 Cells  Slack, ps
-==================== ====== =========
-``hf_aes_enc_stage`` 8,514  -370
-``hf_aes_dec_stage`` 10,607 -559
-``hf_aes_enc``       43,028 -433
-``hf_aes_dec``       46,268 -603
-==================== ====== =========
+==================== ====== ========= ===================================
+Unit                 Cells  Slack, ps Worst path
+==================== ====== ========= ===================================
+``hf_aes_enc_stage`` 6,184  +324      key input to key register
+``hf_aes_dec_stage`` 7,338  +122      data input to data register
+``hf_aes_enc``       45,685 +428      key input to the first key register
+``hf_aes_dec``       48,402 +233      stage 1 to stage 2 data registers
+==================== ====== ========= ===================================
 
-No unit meets timing yet, and both pipelines exceed the planned 36,000 cells.
-The worst path of every unit runs from the data or key inputs through the
-first stage, which loses 471 ps to the input delay. Without fanout buffering,
-the worst path between registers has a slack of +171 ps in ``hf_aes_enc`` and
--25 ps in ``hf_aes_dec``.
+Every unit meets the clock. Without fanout buffering the pipelines have
++454 ps (``hf_aes_enc``) and +408 ps (``hf_aes_dec``). The decryption
+stages that hold two tails (2, 4 and 6) are the longest, because the
+InvMixColumns layer is two gate levels deeper than MixColumns. Both
+pipelines exceed the planned 36,000 cells.

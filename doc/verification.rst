@@ -1263,8 +1263,8 @@ AES pipelines
 ``meta_t`` that tags every block. Every expected block comes from the C model
 over DPI-C. The decryptor takes the last round key of a cipher key, which the
 model computes. The testbench checks each output in exactly the cycle it is
-due, five cycles after its input, so a late, early, missing or extra
-``out_valid_o`` fails at once, and compares ``out_block_o`` and
+due, ``AES_LATENCY`` cycles (7) after its input, so a late, early, missing
+or extra ``out_valid_o`` fails at once, and compares ``out_block_o`` and
 ``out_meta_o`` with the model. Inputs carry random noise while
 ``in_valid_i`` is low.
 
@@ -1307,9 +1307,10 @@ File                               Contents
 It also expands 2,000 random keys both ways and checks the multiplication by
 alpha and the placement of the subchannel in the tweak input.
 
-On the first RTL of the two pipelines ``make test-aes`` passed on seed 3 with
-40,252 blocks encrypted, 40,447 decrypted and 5,190 round trips, in 43 s with
-``JOBS=2`` including the build. The C++ model is built at ``-O0``, because the
+On the present RTL of the two pipelines (seven stages) ``make test-aes``
+passed on seed 3 with 40,250 blocks encrypted, 40,443 decrypted and 5,186
+round trips, in 60 s with ``JOBS=2`` including the build, on a machine shared
+with a layout run. The C++ model is built at ``-O0``, because the
 pipelines take minutes to compile with optimization.
 ``make xts-vectors`` regenerates ``xts_vectors.txt`` outside CI. The script
 needs the Python package ``cryptography``. It first checks every fixture

@@ -153,7 +153,7 @@ PYTHON=ENV/bin/python3 ecc-vectors`).
 | Mutants: one-line RTL faults, each killed or proved equivalent, at most two waived | every row | 53 killed, 8 proved equivalent by eqy, M002 and M040 waived without a proof (`doc/mutants.rst`, Outcomes) | `make mutants-ci` |
 | CI run, `.ci/run` from a clean clone | within 100 minutes on two cores, about 30 minutes aimed at on eight | 940 s on eight cores with a warm object cache; two cores not measured on the release tree (3,903 s on an earlier tree) | `.ci/run` |
 | Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC | every top routed, no DRC, no negative slack | 27 of 30 layout tops pass with the present SDC and RTL. Missed: `hf_pnr_host_port` (four runs, +188.9 ps WC after global routing, killed by memory in detailed routing), `hf_pnr_trk_wbuf` (one run, +482.3 ps WC after global routing, killed by memory in detailed routing) and so `hf_pnr_tracker`, which places it and has not run (the tracker as one top missed in three runs, +426.9 ps WC after global routing) | `make pnr`, `make pnr-report` |
-| Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | all 26 units of the block have positive slack, the least +581 ps (response switch), the `hf_host` slice +716 ps; `hf_subch` with its corrector 269,712 cells, tracker 212,675 cells, the two-host, two-subchannel build 773,857 cells at +715 ps, all of the release RTL (see `doc/synthesis.rst`, Unit results); the AES pipelines of inline encryption, not yet in the block, miss (`hf_aes_enc` -433 ps, `hf_aes_dec` -603 ps) | `make synth` |
+| Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | all 26 units of the block have positive slack, the least +581 ps (response switch), the `hf_host` slice +716 ps; `hf_subch` with its corrector 269,712 cells, tracker 212,675 cells, the two-host, two-subchannel build 773,857 cells at +715 ps, all of the release RTL (see `doc/synthesis.rst`, Unit results); the AES pipelines of inline encryption, not yet in the block, meet it too (`hf_aes_enc` 45,685 cells at +428 ps, `hf_aes_dec` 48,402 cells at +233 ps, each run alone, see `doc/microarchitecture.rst`, AES pipelines) | `make synth`, `make build/synth/UNIT/buffered` for one unit |
 
 ## Layout
 
@@ -209,4 +209,4 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 | Window first subchannel | The block does not refuse a `WIN_CTRL` first subchannel that is not a multiple of the window's way count. It forms the subchannel with an OR, so two ways can then share a subchannel and two host lines one device line, while the reference model adds. No test covers such a window (`doc/interface.rst`, Address map and extents). |
 | Port reset behind the corrector | `prst_corrector` raises the port reset when 200 of the port's reads are outstanding, and the port discards the two beats of the reset cycles, so it holds 198. The test does not count how many of them sit at the corrector at that moment (`doc/design_review.rst`, DR-5). |
 | Murphi models | Cut to fit five minutes. Tag generations and port reset are in neither model (`doc/models.rst`). |
-| AES pipelines | `hf_aes_enc` and `hf_aes_dec` miss the clock by 433 and 603 ps after buffering, on paths from their inputs through the first stage, and have 43,028 and 46,268 cells against the planned 36,000. They are not yet in the block (`doc/microarchitecture.rst`, AES pipelines). |
+| AES pipelines | `hf_aes_enc` and `hf_aes_dec` meet the clock with a latency of 7 cycles (`hf_aes_pkg::AES_LATENCY`), so a keyed write whose tweak and data pass one pipeline each spends 14 cycles in them. They have 45,685 and 48,402 cells against the planned 36,000, and the layout flow's own synthesis maps `hf_aes_enc` to 80,433 cells. They are not yet in the block (`doc/microarchitecture.rst`, AES pipelines). |
