@@ -372,9 +372,19 @@ Layout top               Unit                                                   
 ``hf_pnr_sparing``       ``hf_sparing``                                         shared             3,226
 ``hf_pnr_regs``          ``hf_regs``                                            shared             35,731
 ``hf_pnr_bg_arb``        ``hf_bg_arb``, one per subchannel                      shared             85
+``hf_pnr_aes_enc``       ``hf_aes_enc`` with metadata as wide as a block        inline encryption  80,433
+``hf_pnr_aes_dec``       ``hf_aes_dec`` with metadata as wide as a block        inline encryption  100,661
 ======================== ====================================================== ================== ====================
 
-The estimates come from the flow's synthesis of the whole reduced build for
+The AES pipelines are not in the block yet and are laid out whole, once
+each, because the units that will hold them place them as hard macros. Their
+metadata is as wide as the XTS tweak that travels beside a block. Their
+counts are from the flow's own synthesis of the wrapper, which maps the XOR
+networks to about 1.8 (encryption) and 2.1 (decryption) times the cells of
+``make synth``, so both are far past the size at which other units are laid
+out by their submodules.
+
+The other estimates come from the flow's synthesis of the whole reduced build for
 the shared units (the error manager less its poison list in flops), from
 ``make synth`` at full size for the host slice's units, the ECC networks, the
 merge and the background arbiter, from the flow's synthesis of the wrapper
