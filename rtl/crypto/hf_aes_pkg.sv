@@ -22,12 +22,6 @@ package hf_aes_pkg;
   // Cycles from a block in to its result out
   localparam int unsigned AES_LATENCY = AES_STAGES;
 
-  // Cycles from input to output. The pipelines alone leave it unread, because only the units
-  // that hold them need it.
-  /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned AES_LATENCY = AES_STAGES;
-  /* verilator lint_on UNUSEDPARAM */
-
   // Byte k of a block sits at bits [8k+7:8k], byte 0 first in FIPS 197 order
   typedef logic [AES_BLOCK_W-1:0] aes_block_t;
   typedef logic [AES_WORD_W-1:0] aes_word_t;

@@ -7,5 +7,3 @@ lint_off -rule UNUSEDPARAM -file "*rtl/crypto/hf_aes_pkg.sv"
 // Package functions take the whole configuration struct and use a few fields
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/hf_pkg.sv"
 
-// The pipeline latency serves the units around the AES pipelines, so the pipelines linted alone leave it unused
-lint_off -rule UNUSEDPARAM -file "*rtl/crypto/hf_aes_pkg.sv" -match "*AES_LATENCY*"
