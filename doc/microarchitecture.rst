@@ -1177,15 +1177,15 @@ Port                     Dir Width        Meaning
 Latency
 ~~~~~~~
 
-Both units have a fixed latency in ``hf_aes_pkg::AES_LATENCY``, 5 at present.
+Both units have a fixed latency in ``hf_aes_pkg::AES_LATENCY``, 7 at present.
 ``make test-xts-wr`` checks every output in exactly the cycle given here.
 
 ======================================================= ========================= ======
 Path                                                    Cycles                    Now
 ======================================================= ========================= ======
-``issue_valid_i`` to ``wr_valid_o`` or the store write  ``AES_LATENCY + 2``       7
-``issue_valid_i`` to ``tweak_ready_o``                  ``AES_LATENCY + 3``       8
-``in_valid_i`` to ``out_valid_o``, ``key_retire_*``     ``AES_LATENCY + 3``       8
+``issue_valid_i`` to ``wr_valid_o`` or the store write  ``AES_LATENCY + 2``       9
+``issue_valid_i`` to ``tweak_ready_o``                  ``AES_LATENCY + 3``       10
+``in_valid_i`` to ``out_valid_o``, ``key_retire_*``     ``AES_LATENCY + 3``       10
 ======================================================= ========================= ======
 
 Timing
@@ -1194,7 +1194,8 @@ Timing
 ``make build/synth/hf_xts_tweak/buffered`` and ``make
 build/synth/hf_xts_enc/buffered`` give these figures at the slow corner, with
 the same period, input and output delays and fanout buffering as the AES
-pipelines.
+pipelines. They were measured on the earlier AES pipelines of five stages
+and have not been measured again on the seven-stage pipelines.
 
 ================ ======= ======================== =========
 Unit             Cells   Macros                   Slack, ps
@@ -1265,20 +1266,23 @@ Port                             Dir    Use
 ======================================== ====================== =======
 Figure                                   Cycles                 Value
 ======================================== ====================== =======
-Main path, entry to output               ``AES_LATENCY`` + 2    7
-Corrector path, handshake to output      ``AES_LATENCY`` + 5    10
+Main path, entry to output               ``AES_LATENCY`` + 2    9
+Corrector path, handshake to output      ``AES_LATENCY`` + 5    12
 Corrector path, handshake to handshake   4                      4
 ======================================== ====================== =======
 
 Synthesized alone (``make build/synth/hf_xts_dec/buffered``), the unit has
-215,441 cells and a slack of -270.7 ps at the slow corner after buffering. The
-worst path runs from the whitened key register through the first stage of
-``hf_aes_dec``, so it is the miss of that pipeline with its inputs registered.
+215,441 cells and a slack of -270.7 ps at the slow corner after buffering,
+measured on the earlier AES pipelines of five stages and not yet again on the
+seven-stage pipelines. The worst path ran from the whitened key register
+through the first stage of ``hf_aes_dec``, the miss of that pipeline at the
+time.
 
 Both latencies are fixed, and each path keeps its input order. With the check
-two cycles long, a clean keyed line reaches the slot 5 cycles after a line of
-key ID 0 would, so the integrated unit must write the main path's output into
-the slot in its own cycle to stay within the keyed read figure of 24 cycles.
+two cycles long, a clean keyed line reaches the slot 7 cycles after a line of
+key ID 0 would. The unloaded clean read of key ID 0 measures 19 cycles, so a
+clean keyed read would take about 26 against its figure of 24 cycles unless
+the integration saves two cycles elsewhere on the keyed path.
 
 A line is discarded when ``discard_i`` is high exactly ``DiscardStage``
 cycles (2 by default, less than the main path latency) after the line

@@ -45,7 +45,7 @@ register header).
 | Patrol and demand scrubber: a patrol pointer per subchannel, an 8-line demand queue fed by corrected, uncorrectable and AXI-error host reads, write-back of corrected lines and poison marking of uncorrectable ones under the line lock | built (left out of the minimal build) |
 | Sparing engine: re-encodes a marked rank up to `SPARE_LIMIT` in the spared layout while it stays online, eight lines in flight, a watermark and a window of published lines above it (`SPARE_MARK`, `RANK_STATE[23:16]`) that give every line the layout it is stored in, up to `SPARE_RETRY` retries of a failed write-back, a stop that waits for every line in flight and keeps every published line, and a restart of stopped ranks through `SPARE_CTRL` that skips published lines | built (left out of the minimal build) |
 | Background port on every subchannel: scrub and sparing sequences as write-class sequences from reserved contexts (ARID 120 to 127, AWID 56 to 63, never used by host traffic), parked and served like partial writes so a hot line cannot starve them | built |
-| Inline encryption with key IDs | in progress and not in the block: the AES-128 encryption and decryption pipelines (`rtl/crypto`) and the XTS tweak engine and line encryptor of the write path (`hf_xts_tweak`, `hf_xts_enc`), each with a unit testbench, and AES-128 and XTS-AES-128 in the reference model with the FIPS 197 and IEEE 1619 known answers |
+| Inline encryption with key IDs | in progress and not in the block (`EncryptEn` is 0 in both shipped builds): specified in `doc/interface.rst` (Inline encryption); built and unit-tested but not yet connected are the AES-128 pipelines (`hf_aes_enc`, `hf_aes_dec`), the XTS tweak engine and line encryptor (`hf_xts_tweak`, `hf_xts_enc`), the XTS decryptor (`hf_xts_dec`), the key store (`hf_key_store`) and the key manager (`hf_key_mgr`, with a formal proof of the key-change rule); the reference model holds keys, key commands and ciphertext memory, checked at C level only |
 
 Two builds ship, selected at compile time through the configuration struct
 `hf_pkg::hf_cfg_t`. The default build has every unit. The minimal build
@@ -64,6 +64,7 @@ make test         # every unit target and make test-top, whose tests write the c
 make test-ecc     # one unit target (doc/verification.rst, Unit testbenches)
 make test-aes     # AES pipelines against the reference model, and the model's known answers
 make test-xts-wr  # XTS tweak engine and line encryptor against the reference model and IEEE 1619 vectors
+make test-xts-dec # XTS decryptor against the reference model and IEEE 1619 vectors
 make test-keys    # key store and key manager against models of the specification
 make test-top     # top-level tests of both builds (doc/verification.rst, Running the tests)
 make coverage     # line, branch and cover point report of the last make test-top
@@ -212,3 +213,4 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 | Port reset behind the corrector | `prst_corrector` raises the port reset when 200 of the port's reads are outstanding, and the port discards the two beats of the reset cycles, so it holds 198. The test does not count how many of them sit at the corrector at that moment (`doc/design_review.rst`, DR-5). |
 | Murphi models | Cut to fit five minutes. Tag generations and port reset are in neither model (`doc/models.rst`). |
 | AES pipelines | `hf_aes_enc` and `hf_aes_dec` meet the clock with a latency of 7 cycles (`hf_aes_pkg::AES_LATENCY`), so a keyed write whose tweak and data pass one pipeline each spends 14 cycles in them. They have 45,685 and 48,402 cells against the planned 36,000, and the layout flow's own synthesis maps `hf_aes_enc` to 80,433 cells. They are not yet in the block (`doc/microarchitecture.rst`, AES pipelines). |
+| XTS units | Synthesized on the earlier five-stage AES pipelines and not since: `hf_xts_tweak` +2.6 ps, `hf_xts_enc` -95.4 ps (one key register feeds four pipelines), `hf_xts_dec` -270.7 ps. With seven-stage pipelines a clean keyed line reaches its slot 7 cycles after a key ID 0 line, about 26 cycles in all against the keyed read figure of 24, unless the integration saves two cycles (`doc/microarchitecture.rst`, XTS read path). |
