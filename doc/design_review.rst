@@ -7,7 +7,9 @@ show. A second review of the plan added five cases (R2-1 to R2-5), and a
 review of the sparing window added five more (R3-1 to R3-5). The input
 stages of the host port were reviewed from the two specifications alone,
 which added ten cases (R4-1 to R4-10). None of these ten was a fault in the
-RTL, and each was fixed in the specifications. The table keeps
+RTL, and each was fixed in the specifications. The inline encryption plan was
+reviewed the same way, which added four cases (E-1 to E-4), whose tests are
+only partly written because the encryption units are not yet connected. The table keeps
 each case with its severity, the fix that the design carries and the tests
 or runs that cover it.
 
@@ -415,6 +417,46 @@ for every layout top (see Synthesis and layout, Layout results).
      - ``test-host`` ``host_port`` random traffic with late binds,
        assertions ``a_bound_live`` and ``a_bind_fresh``. ``test-top``
        ``bind_err_race``.
+
+   * - E-1
+     - Decryption in series after the check at one round a stage puts an
+       unloaded clean keyed read near 29 cycles and a corrected keyed read
+       over 68.
+     - high
+     - Decryption starts at R capture beside the check, and the corrector's
+       output has its own decryption pipeline. The pipelines now take seven
+       stages (two of one round, five of one and a half), because two rounds
+       a stage missed the clock.
+     - Stage synthesis ran (``make synth``). The keyed latency tests are not
+       written yet, because the units are not connected. From the unit
+       latencies a clean keyed read would take about 26 cycles against 24.
+   * - E-2
+     - A keyed read waiting behind the corrector is decrypted after its
+       extent's release completes, under a key that software has meanwhile
+       erased or reloaded.
+     - high
+     - Each key store counts the keyed commands in flight per key ID, and a
+       key command changes no copy until every count of its key ID is zero.
+     - ``make formal-keys`` proves the rule on two key stores and the key
+       manager, and ``test-keys`` checks it in simulation. The top-level
+       test of a release followed by an erase and reload is not written yet.
+   * - E-3
+     - The decryptor's output and an arriving key ID 0 line want the one
+       slot write port in the same cycle.
+     - medium
+     - The decryptor's output has the write port first, then the corrector's
+       results, then an arrival queue.
+     - ``test-xts-dec`` runs the corrector path at one line every 4 cycles
+       beside the main path at one line a cycle. The slot write port order
+       and the mixed test with a dead device come with the integration and
+       are not run yet.
+   * - E-4
+     - A line written under key ID 0 is read as plaintext by the next owner
+       of its extent under key ID 0.
+     - medium
+     - The claim is corrected in ``doc/interface.rst`` (Memory contents).
+     - ``test-aes-model`` checks the model's rule for re-adds under another
+       key ID and under key ID 0. The top-level test is not written yet.
 
 One proposed fix was not taken. A reviewer suggested solving a failed
 device's eight erasures with a constant map per device in the check stage.
