@@ -1398,7 +1398,7 @@ Load with owner at or above   ``HF_KEY_WHY_OWNER``
 ``NumHosts``
 ============================= ==================================================
 
-A taken command derives round key 10 of K1 with ``hf_aes_pkg::key_step``, one
+A taken command derives round key 10 of K1 with ``hf_aes_pkg::key_expand``, one
 step a cycle for ten cycles, and meanwhile watches ``key_busy_i`` of its key
 ID, which is the OR of every store's ``busy_o``. When both are done it
 drives one ``key_wr_valid_o`` in the next cycle (zero keys for an erase) and

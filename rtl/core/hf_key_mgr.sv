@@ -153,7 +153,7 @@ module hf_key_mgr
       k2_q        <= stage_q[StageWords-1:HF_KEY_DATA_WORDS];
       round_key_q <= stage_q[HF_KEY_DATA_WORDS-1:0];
     end else if (state_q == KEY_RUN && !derived) begin
-      round_key_q <= key_step(round_key_q, AES_RCON[round_q+1'b1]);
+      round_key_q <= key_expand(round_key_q, AES_RCON[round_q+1'b1]);
     end else if (state_q == KEY_FINISH) begin
       k1_q        <= '0;
       k2_q        <= '0;

@@ -513,6 +513,13 @@ package hf_aes_pkg;
     return next;
   endfunction
 
+  // Step from round key i-1 to round key i in one piece, for units that expand a key over cycles
+  function automatic aes_block_t key_expand(aes_block_t key, aes_byte_t rcon);
+    aes_word_t word;
+    word = key_core_input(key);
+    return key_step(key, key_core_tail(word, key_core_head(word), rcon));
+  endfunction
+
   // Step back from round key i to round key i-1, core being the finished backward core of
   // round key i with AES_RCON[i]
   function automatic aes_block_t key_step_back(aes_block_t key, aes_word_t core);
