@@ -624,8 +624,10 @@ ran to global routing on two threads in 9 minutes and routed in 13 minutes on
 six threads at 9.6 GB, beside the synthesis of the gate-level netlist.
 ``hf_pnr_sched_issue``, the largest top, took 94 minutes in all on three
 threads, 57 of them in detailed routing, which peaked at 21.2 GB with only
-steps up to global routing of other tops beside it. The cells include
-the buffers that the flow adds to repair setup and hold.
+steps up to global routing of other tops beside it. ``hf_pnr_aes_enc``
+ran alone with four threads in 50 minutes, 28 of them in detailed routing,
+which peaked at 22.4 GB. The cells include the buffers that the flow adds
+to repair setup and hold.
 
 ======================== ====== ====== ======== ===== ======== ======= ======== ======= === ======== ======
 Top                      Cells  Macros Area     Util. Setup WC Hold WC Setup BC Hold BC DRC Unrouted Result
@@ -658,6 +660,7 @@ Top                      Cells  Macros Area     Util. Setup WC Hold WC Setup BC 
 ``hf_pnr_err_mgr``       35,757 2      5,488.8  30.5  +371.4   +58.3   +1172.2  +6.7    0   0        pass
 ``hf_pnr_rdbuf_slots``   48,254 12     10,102.1 22.0  +439.8   +68.2   +1016.7  +35.0   0   0        pass
 ``hf_pnr_regs``          49,419 0      6,669.4  32.5  +507.0   +75.7   +1153.7  +17.3   0   0        pass
+``hf_pnr_aes_enc``       80,475 0      10,025.8 35.5  +430.4   +57.7   +1235.4  +26.1   0   0        pass
 ======================== ====== ====== ======== ===== ======== ======= ======== ======= === ======== ======
 
 ``hf_pnr_firewall`` failed BC hold by 6.9 ps in its first run, before the
@@ -666,7 +669,8 @@ table's RAM wrapper to the write data of a ``fakeregfile_128x64`` macro. Run
 again with the margin, it passes with +3.2 ps. The line store's 7,478 cells
 of synthesis grew to 13,712 with its hold buffers.
 
-Two units missed, the tracker and the host port. The tracker missed in three
+Two units missed, the tracker and the host port, and the AES decryptor has
+no routed result. The tracker missed in three
 runs as one top, and its write buffer missed in the one run of its own top, so
 the tracker's top that places it has not run. Their best figures are these:
 
@@ -681,7 +685,19 @@ Top                  Runs Furthest step                     Best figures
                                                             global routing
 ``hf_pnr_trk_wbuf``  1    detailed routing, killed at       9,331 um^2 at 15%, WC setup +482.3 ps and
                           23.2 GB                           no hold violation after global routing
+``hf_pnr_aes_dec``   1    global routing, detailed routing  104,813 cells, 12,507 um^2 at 36%, WC
+                          not started                       setup +38.2 ps and WC hold +26.3 ps after
+                                                            global routing, no overflow
 ==================== ==== ================================= ============================================
+
+The AES decryption top has not been routed. ``hf_pnr_aes_enc`` peaked at
+22.4 GB in detailed routing with 80,475 cells, so the decryptor's 104,813
+cells would pass the machine's memory, and its run was stopped after global
+routing (``make pnr PNR_TOP=hf_pnr_aes_dec PNR_TARGET=grt``, 14 minutes on
+four threads after the flow's synthesis). Its worst path after global
+routing is the one of ``make synth``, from the data register of stage 1
+through the two InvMixColumns tails of stage 2, with +38.2 ps against the
++233 ps there.
 
 These tops failed and have no result:
 

@@ -152,7 +152,7 @@ PYTHON=ENV/bin/python3 ecc-vectors`).
 | Gate level: the synthesized two-host, two-subchannel netlist passes a top-level test and leaves reset from X with every control output known | pass | 50 of 51 gate tests pass (`throughput` at 0.766 is the known issue of the 128-entry tracker), 84,044 output checks after reset all known | `make gate-test`, `make gate-xreset` |
 | Mutants: one-line RTL faults, each killed or proved equivalent, at most two waived | every row | 53 killed, 8 proved equivalent by eqy, M002 and M040 waived without a proof (`doc/mutants.rst`, Outcomes) | `make mutants-ci` |
 | CI run, `.ci/run` from a clean clone | within 100 minutes on two cores, about 30 minutes aimed at on eight | 940 s on eight cores with a warm object cache; two cores not measured on the release tree (3,903 s on an earlier tree) | `.ci/run` |
-| Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC | every top routed, no DRC, no negative slack | 27 of 30 layout tops pass with the present SDC and RTL. Missed: `hf_pnr_host_port` (four runs, +188.9 ps WC after global routing, killed by memory in detailed routing), `hf_pnr_trk_wbuf` (one run, +482.3 ps WC after global routing, killed by memory in detailed routing) and so `hf_pnr_tracker`, which places it and has not run (the tracker as one top missed in three runs, +426.9 ps WC after global routing) | `make pnr`, `make pnr-report` |
+| Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC | every top routed, no DRC, no negative slack | 28 of 32 layout tops pass with the present SDC and RTL, among them `hf_pnr_aes_enc` (the AES encryption pipeline, 80,475 cells, +430.4 ps WC setup, +26.1 ps BC hold). Missed: `hf_pnr_host_port` (four runs, +188.9 ps WC after global routing, killed by memory in detailed routing), `hf_pnr_trk_wbuf` (one run, +482.3 ps WC after global routing, killed by memory in detailed routing) and so `hf_pnr_tracker`, which places it and has not run (the tracker as one top missed in three runs, +426.9 ps WC after global routing), and `hf_pnr_aes_dec` (104,813 cells, run to global routing only at +38.2 ps WC, because its detailed routing would need more than the machine's memory) | `make pnr`, `make pnr-report` |
 | Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | all 26 units of the block have positive slack, the least +581 ps (response switch), the `hf_host` slice +716 ps; `hf_subch` with its corrector 269,712 cells, tracker 212,675 cells, the two-host, two-subchannel build 773,857 cells at +715 ps, all of the release RTL (see `doc/synthesis.rst`, Unit results); the AES pipelines of inline encryption, not yet in the block, meet it too (`hf_aes_enc` 45,685 cells at +428 ps, `hf_aes_dec` 48,402 cells at +233 ps, each run alone, see `doc/microarchitecture.rst`, AES pipelines) | `make synth`, `make build/synth/UNIT/buffered` for one unit |
 
 ## Layout
@@ -160,8 +160,9 @@ PYTHON=ENV/bin/python3 ecc-vectors`).
 `make pnr` runs at two host ports and two subchannels. That build maps to 1,093,363 cells in the layout flow's own synthesis (measured
 before the last RAM wrapper change), about 18 times what one layout run holds
 on these machines (24 GB, whose detailed routing ran out of memory on the 94,872-cell host port). So `make pnr` lays it
-out unit by unit, from one `config.mk` and one SDC (`syn/pnr`), with the 30
-layout tops of `syn/pnr/tops.txt`. The scheduler, the corrector and the return
+out unit by unit, from one `config.mk` and one SDC (`syn/pnr`), with the 32
+layout tops of `syn/pnr/tops.txt`, two of them the AES pipelines that the
+block does not hold yet. The scheduler, the corrector and the return
 buffer are laid out by their submodules, the scheduler's queues and arbiter
 in one top and its line-order check and context tables in another. The host
 port places its tag table (`hf_host_tags`, laid out first as a top of its
