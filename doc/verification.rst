@@ -2151,7 +2151,7 @@ Stage                                      Contents
 ========================================== ================================================================================================
 ``lint-default``, ``lint-minimal``         Verilator ``-Wall`` and slang on one build
 ``elab-default``, ``elab-minimal``         Yosys elaboration checks on one build
-``lint-crypto``, ``elab-crypto``           The same checks on ``hf_aes_enc``, ``hf_aes_dec``, ``hf_key_store`` and ``hf_key_mgr``, which the block does not hold yet
+``lint-crypto``, ``elab-crypto``           The same checks on the AES pipelines, the XTS units and the key units, which the block does not hold yet
 ``test-UNIT``                              One unit's testbenches, every seed
 ``test-top-default``, ``test-top-minimal`` Instrumented top-level build and every listed test of that build, each writing its coverage data
 ``coverage``                               The checks of ``make coverage`` on both builds
