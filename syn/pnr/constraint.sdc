@@ -3,18 +3,26 @@
 set clk_name core_clock
 set clk_period 2353.0
 
-# Port budgets as fractions of the period
+# Port budgets
 # Every layout top is a unit whose ports face another unit on the same clock.
-# The input budget of 20% stands for the driving unit's clock-to-output and
-# the wire between the units, and the output budget of 20% for the wire and
-# the receiving flop's setup. A path between a port and a flop therefore keeps
-# 80% of the period, and a path straight through the unit 60%. The 5% minimum
-# stands for the earliest change of a neighbouring flop and the shortest path
-# in front of the receiving one, so hold is checked against real arrivals.
+# The maximum input budget of 20% of the period stands for the driving unit's
+# clock-to-output and the wire between the units, and the maximum output
+# budget of 20% for the wire and the receiving flop's setup. A path between a
+# port and a flop therefore keeps 80% of the period, and a path straight
+# through the unit 60%.
 set in_max [expr {0.20 * $clk_period}]
-set in_min [expr {0.05 * $clk_period}]
 set out_max [expr {0.20 * $clk_period}]
-set out_min [expr {0.05 * $clk_period}]
+
+# Check hold against the earliest arrival a neighbour can make
+# A neighbour that drives its port straight from a flop changes it one
+# clock-to-output after the edge. The shortest of the platform's flops at the
+# fast corner is 32.2 ps (DFFHQNx1, 5 ps clock slew, 0.72 fF), so inputs may
+# change 30 ps after the edge. The receiving flop's own path lies in its unit
+# and is not counted here. An output must stay until the receiving flop's
+# hold has passed, at most 17.1 ps at the fast corner for clock and data
+# slews up to 40 ps, so the minimum output delay is minus 20 ps.
+set in_min 30.0
+set out_min -20.0
 
 create_clock -name $clk_name -period $clk_period [get_ports clk_i]
 
