@@ -640,6 +640,17 @@ package hf_pkg;
     return rt;
   endfunction
 
+  // Most read and write contexts one host can hold on one subchannel
+  // A host takes a context only while it holds fewer of that kind than are
+  // free for host traffic, so it never holds more than half of them.
+  function automatic int unsigned hf_rd_ctx_host_max(hf_cfg_t cfg);
+    return (cfg.RdCtx - cfg.RdCtxRsv + 1) / 2;
+  endfunction
+
+  function automatic int unsigned hf_wr_ctx_host_max(hf_cfg_t cfg);
+    return (cfg.WrCtx - cfg.WrCtxRsv + 1) / 2;
+  endfunction
+
   // Static partition: owner of an extent slot, or none
   function automatic logic [HF_HOST_W:0] hf_default_owner(hf_cfg_t cfg,
                                                           logic [HF_EXT_SLOT_W-1:0] slot);

@@ -59,8 +59,8 @@ module hf_rdbuf_release
 
   localparam int unsigned NumHosts = Cfg.NumHosts;
   localparam int unsigned HostIdxW = (NumHosts > 1) ? $clog2(NumHosts) : 1;
-  localparam int unsigned ReadyDepth = Cfg.RdCtxHostCap;
-  localparam int unsigned CplDepth = Cfg.WrCtxHostCap;
+  localparam int unsigned ReadyDepth = hf_rd_ctx_host_max(Cfg);
+  localparam int unsigned CplDepth = hf_wr_ctx_host_max(Cfg);
   localparam int unsigned MergeDepth = Cfg.RdCtx;
   localparam int unsigned SkidDepth = 2;
   localparam int unsigned ReadyCountW = $clog2(ReadyDepth + 1);
@@ -425,7 +425,8 @@ module hf_rdbuf_release
   assign rmw_failed_only_o = skid_head.failed_only;
 
 `ifndef SYNTHESIS
-  // Queues never overflow because of the context caps
+  // A host's ready reads and completions hold its busy contexts, at most half
+  // of the host part of each table whatever its caps, so the queues never fill
   a_ready_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (ready_push & ready_full) == '0);
   a_cpl_room :

@@ -144,6 +144,10 @@ module hf_sched_ctx
   logic [Cfg.NumHosts-1:0] rd_cap_ok_q;
   logic [Cfg.NumHosts-1:0] wr_cap_ok_d;
   logic [Cfg.NumHosts-1:0] wr_cap_ok_q;
+  logic [Cfg.NumHosts-1:0] rd_share_ok_d;
+  logic [Cfg.NumHosts-1:0] rd_share_ok_q;
+  logic [Cfg.NumHosts-1:0] wr_share_ok_d;
+  logic [Cfg.NumHosts-1:0] wr_share_ok_q;
   logic rd_pool_ok_d;
   logic rd_pool_ok_q;
   logic wr_pool_ok_d;
@@ -220,10 +224,13 @@ module hf_sched_ctx
   assign rd_free_host_q = rd_free_q && !rd_free_bg;
   assign wr_free_host_q = wr_free_q && !wr_free_bg;
 
-  // Check caps and the host share of the pool for the next cycle
+  // Check caps, shares and the pool for the next cycle
   // Both outcomes of this cycle's allocation are compared ahead of it, so the
   // late decision only selects one. The pool count equals the busy count, so a
   // pool below its limit always has a free context.
+  // A host takes a context only while it holds fewer than are free. Hosts that
+  // take no responses keep their contexts busy, and this share leaves the
+  // others free contexts however many such hosts there are.
   always_comb begin
     logic [RdCntW:0] rd_total_stay;
     logic [WrCntW:0] wr_total_stay;
@@ -239,6 +246,8 @@ module hf_sched_ctx
       logic [WrCntW:0] wr_stay;
       logic [RdCntW:0] rd_cap;
       logic [WrCntW:0] wr_cap;
+      logic [RdCntW+1:0] rd_share;
+      logic [WrCntW+1:0] wr_share;
       logic own;
       own = alloc_host_i == HF_HOST_W'(host);
       rd_cap = (RdCntW + 1)'(rt_cfg_i.rd_ctx_cap);
@@ -247,24 +256,34 @@ module hf_sched_ctx
                 (RdCntW + 1)'(rd_free_host_q && (rd_free_host == HF_HOST_W'(host)));
       wr_stay = {1'b0, wr_count_q[host]} -
                 (WrCntW + 1)'(wr_free_host_q && (wr_free_host == HF_HOST_W'(host)));
+      rd_share = (RdCntW + 2)'(rd_stay) + (RdCntW + 2)'(rd_total_stay);
+      wr_share = (WrCntW + 2)'(wr_stay) + (WrCntW + 2)'(wr_total_stay);
       rd_cap_ok_d[host] = (alloc_host_rd && own) ? (rd_stay + (RdCntW + 1)'(1) < rd_cap) :
                                                    (rd_stay < rd_cap);
       wr_cap_ok_d[host] = (alloc_host_wr && own) ? (wr_stay + (WrCntW + 1)'(1) < wr_cap) :
                                                    (wr_stay < wr_cap);
+      rd_share_ok_d[host] = rd_share + (RdCntW + 2)'(alloc_host_rd) + (RdCntW + 2)'(alloc_host_rd && own)
+                            < (RdCntW + 2)'(RdLimit);
+      wr_share_ok_d[host] = wr_share + (WrCntW + 2)'(alloc_host_wr) + (WrCntW + 2)'(alloc_host_wr && own)
+                            < (WrCntW + 2)'(WrLimit);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_cap_ok_q  <= '0;
-      wr_cap_ok_q  <= '0;
-      rd_pool_ok_q <= 1'b0;
-      wr_pool_ok_q <= 1'b0;
+      rd_cap_ok_q   <= '0;
+      wr_cap_ok_q   <= '0;
+      rd_share_ok_q <= '0;
+      wr_share_ok_q <= '0;
+      rd_pool_ok_q  <= 1'b0;
+      wr_pool_ok_q  <= 1'b0;
     end else begin
-      rd_cap_ok_q  <= rd_cap_ok_d;
-      wr_cap_ok_q  <= wr_cap_ok_d;
-      rd_pool_ok_q <= rd_pool_ok_d;
-      wr_pool_ok_q <= wr_pool_ok_d;
+      rd_cap_ok_q   <= rd_cap_ok_d;
+      wr_cap_ok_q   <= wr_cap_ok_d;
+      rd_share_ok_q <= rd_share_ok_d;
+      wr_share_ok_q <= wr_share_ok_d;
+      rd_pool_ok_q  <= rd_pool_ok_d;
+      wr_pool_ok_q  <= wr_pool_ok_d;
     end
   end
 
@@ -293,10 +312,11 @@ module hf_sched_ctx
 
   assign bg_ok_o     = bg_ok_q;
 
-  assign rd_cap_ok_o = rd_cap_ok_q;
-  assign wr_cap_ok_o = wr_cap_ok_q;
-  assign rd_ok_o     = rd_cap_ok_q & {Cfg.NumHosts{rd_pool_ok_q}};
-  assign wr_ok_o     = wr_cap_ok_q & {Cfg.NumHosts{wr_pool_ok_q}};
+  // A host's own limits, which also keep it out of the pending list
+  assign rd_cap_ok_o = rd_cap_ok_q & rd_share_ok_q;
+  assign wr_cap_ok_o = wr_cap_ok_q & wr_share_ok_q;
+  assign rd_ok_o     = rd_cap_ok_o & {Cfg.NumHosts{rd_pool_ok_q}};
+  assign wr_ok_o     = wr_cap_ok_o & {Cfg.NumHosts{wr_pool_ok_q}};
 
   // Update busy flags
   always_comb begin
@@ -493,6 +513,15 @@ module hf_sched_ctx
   assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_match_q & ~rd_busy_q) == '0);
   a_wr_match_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (wr_match_q & ~wr_busy_q) == '0);
+  // No host holds more than its share
+  for (genvar host = 0; host < Cfg.NumHosts; host++) begin : gen_share_check
+    a_rd_share :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(rd_count_q[host]) <= hf_rd_ctx_host_max(Cfg));
+    a_wr_share :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(wr_count_q[host]) <= hf_wr_ctx_host_max(Cfg));
+  end
   a_rd_pool :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_total_q <= RdLimit);
   a_wr_pool :
