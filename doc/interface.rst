@@ -21,9 +21,11 @@ Signal       Dir Width Meaning
 ``rst_ni``   in  1     Block reset, asynchronous and active low
 ============ === ===== =========================================
 
+``rst_ni`` may fall at any time and must rise synchronously with ``clk_i``.
 While ``rst_ni`` is low, every output valid is low, no host credit is
-granted and every ready is low except ``axi_b_ready_o`` and
-``axi_r_ready_o``, which are don't-care. After ``rst_ni`` rises, the pool
+granted and every ready is low except ``apb_pready_o``, which stays high so
+that an access phase in reset completes with PSLVERR, and ``axi_b_ready_o``
+and ``axi_r_ready_o``, which are don't-care. After ``rst_ni`` rises, the pool
 map loads the static partition into the permission copies, which takes 512
 cycles. Only then do the host ports begin to grant request credits, so no
 port accepts a transfer while the logic behind it is in reset or still
@@ -31,9 +33,10 @@ loading.
 
 A block reset ends every transaction. Requests outstanding when ``rst_ni``
 falls are never answered, and AXI commands still outstanding are forgotten,
-so you must also reset the memory side or let it finish before ``rst_ni``
-rises. Every host must drop its credits, treat all its tags as free and give
-fresh response credits after the reset. The fatal state, port resets in
+so the memory side of every subchannel port must be in reset whenever
+``rst_ni`` is low, as AXI's single ARESETn requires. Every host must drop its
+credits, treat all its tags as free and give fresh response credits after
+the reset. The fatal state, port resets in
 progress and ``host_port_rst_done_o`` are cleared. A host port reset is not
 a reset of flops and is described with the host port.
 
@@ -188,7 +191,7 @@ The host grants response credits with ``host_rsp_credit_i``, one per pulse,
 and may hold back as many as it likes. The block holds at most
 ``RspCreditMax`` of them and spends one for each response beat. A host that
 grants no response credits receives no responses, and its requests time out
-in turn, but it slows no other host.
+in turn, but it slows no other host by more than 10% in responses per cycle.
 
 Both counts take effect one cycle late:
 
@@ -301,8 +304,9 @@ before ``t - 1`` and accepted is an old request.
    * - Cycle
      - Port
    * - ``t``
-     - Outputs are still those decided before ``t``. A request beat or
-       response credit given in ``t`` is discarded.
+     - Old requests are not answered after ``t``. A response that appears
+       in ``t`` was decided before ``t`` and answers its request. A request
+       beat or response credit given in ``t`` is discarded.
    * - ``t + 1`` until the port leaves
      - No request credit and no response. Request beats are discarded
        without protocol checks and response credits are ignored.
@@ -317,10 +321,11 @@ before ``t - 1`` and accepted is an old request.
    * - After leaving
      - One fresh request credit per cycle up to ``IngressDepth``.
 
-Old requests are never answered, neither during the reset nor after it. The
-reset wins over everything else of cycle ``t``, so this holds also for a
-request whose timeout falls due in ``t`` and for a response that would have
-been sent in ``t``. The
+Old requests are not answered after ``t``, neither during the reset nor
+after it. A response that appears in ``t`` was decided before ``t`` and
+answers its request. The reset wins over everything else of cycle ``t``, so
+this holds also for a request whose timeout falls due in ``t`` and for a
+response that would have appeared in ``t + 1``. The
 port steps the generation of every tag at ``t + 1``, so an old response can
 never match a new request that reuses the tag. When the port has left, you
 may reuse every tag at once. You must drop the request credits you held at
@@ -1040,14 +1045,16 @@ Fields that a kind does not use are zero unless the table says otherwise.
 Kind                  Code subch   rank    dev             hosts        info
 ===================== ==== ======= ======= =============== ============ =============
 ``HF_EV_CORRECTED``   0    s       line    most corrected  requester    line address
-                                   31:30   symbols [#]_    [#]_
+                                   31:30   symbols [#]_    [#hosts]_
 ``HF_EV_UNCORR``      1    s       line    15              requester    line address
-                                   31:30
+                                   31:30                   [#hosts]_
 ``HF_EV_RD_ERR``      2    s       line    15              requester    line address
-                                   31:30
+                                   31:30                   [#hosts]_
 ``HF_EV_WR_ERR``      3    s       0       0               requester    0
+                                                           [#hosts]_
 ``HF_EV_FIREWALL``    4    target  line    1 for a write,  violating    line address
                                    31:30   0 for a read    host
+                                                           [#hosts]_
 ``HF_EV_DEV_FAILED``  5    s       r       marked device   0            bucket
 ``HF_EV_DEV_REFUSED`` 6    s       r       refused device  0            bucket
 ``HF_EV_SPARE_DONE``  7    s       r       failed device   0            watermark
@@ -1067,8 +1074,9 @@ Kind                  Code subch   rank    dev             hosts        info
 ===================== ==== ======= ======= =============== ============ =============
 
 .. [#] The lowest device on a tie, and 15 when no device has a count.
-.. [#] One bit per host, the host of the request for host reads and
-   read-modify-writes, zero for patrol and sparing reads.
+.. [#hosts] One bit per host. It names the host of the request for host
+   reads, writes and read-modify-writes and the violating host of a
+   firewall event, and it is zero for patrol and sparing reads.
 .. [#] ``info[17:0]`` is ``{op, why, extent}`` (see Extent commands).
 
 Every correction record, write error, violation and unit event gives one
@@ -1400,7 +1408,7 @@ marked scrubber, sparing, extent manager and encryption.
      - CFG, extent manager
      - 0x00000000
      - [1:0] operation (0 add, 1 share, 2 release), [13:8] key ID of an add
-       or share (encryption), [31] go
+       or share (encryption, reads as zero without it), [31] go
    * - 0x005C
      - ``EXT_STATUS``
      - RO, extent manager
