@@ -34,7 +34,7 @@ register header).
 | Extent manager: add, read-only share and release through `EXT_CMD`, revoke of requests between permission read and allocation, release snapshot drained by completed memory accesses, release timeout naming the holding hosts, and a retried release of a timed-out extent that completes once its holders have drained | built (left out of the minimal build) |
 | Firewall: per-host permission copies, ownership and write checks, error response without data, violation records to the error manager | built |
 | Tracker: 1,024 entries in eight banks, 32 reserved and at most 256 per host, 64 KB write buffer in SRAM macros | built |
-| Scheduler: eight host queues, weighted round robin by QoS class, line-order check against every busy context, pending list, per-host context caps | built |
+| Scheduler: eight host queues, weighted round robin by QoS class, line-order check against every busy context, pending list, per-host context caps, and a share that keeps hosts which take no responses from taking the last free contexts | built |
 | RS(80,64) encoder and fast check, poison marking, normal, degraded and spared layouts | built |
 | Corrector in every subchannel: syndromes, four inversion-free Berlekamp-Massey units, Chien search at 20 positions a cycle with Forney beside it, erasure mode for a failed device, one line every 4 cycles, responses still in R arrival order | built |
 | Read-modify-write for byte-masked writes, merging the corrected old line | built |
@@ -203,7 +203,6 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 | Tag table assertions | Since the tag table moved into `hf_host_tags`, three of the host port's assertions are stated across the module boundary and differ from before. `a_send_pending` also holds during a port reset, so it is stronger. `a_timeout_send_pending` is checked when a timed-out response leaves the queue, not on every cycle that the response waits at its head, so it is weaker. `a_open_held` reads the busy flags of the table by hierarchical name (`u_tags.tag_busy_q`). |
 | Timing | Unit slacks are measured after buffering without placement or wires, so wire delay is left to the layout tops. |
 | Error manager input queues | A record storm beyond one device update per cycle overflows the per-source input queues (four records per subchannel), and the lost events are counted in the overflow record but their counts and poison entries are lost. An uncorrectable line is one update, so only corrected lines that touch several devices can cause such a storm from one subchannel. |
-| Write contexts with several silent hosts | Four hosts that all withhold response credits can hold 64 write contexts of a subchannel, more than the 56 that host traffic may use, and then stall writes there for every host. One silent host cannot. |
 | Bank conflicts | With every subchannel on one write buffer bank the round-robin wait reaches 7 cycles, not the single retry cycle the plan assumed. |
 | Mutants | M002 and M040 are waived without a formal proof. Several rows are killed or proved only in a narrowed setting, and the stage misses the 3,500 processor seconds aimed at (`doc/mutants.rst`, Outcomes and Run time). |
 | Formal proofs | The tag proof does not show that every busy tag is answered, and the port reset bound is proved relative to an assumed retirement time of the return path. The other proofs hold at small sizes and under stated assumptions on their inputs (`doc/verification.rst`, Formal proofs). |
