@@ -640,15 +640,35 @@ package hf_pkg;
     return rt;
   endfunction
 
-  // Most read and write contexts one host can hold on one subchannel
-  // A host takes a context only while it holds fewer of that kind than are
-  // free for host traffic, so it never holds more than half of them.
+  // Contexts every host can always take on a subchannel, a sixteenth of the
+  // host part with eight hosts
+  function automatic int unsigned hf_rd_ctx_host_keep(hf_cfg_t cfg);
+    return (cfg.RdCtx - cfg.RdCtxRsv + cfg.NumHosts) / (2 * cfg.NumHosts);
+  endfunction
+
+  function automatic int unsigned hf_wr_ctx_host_keep(hf_cfg_t cfg);
+    return (cfg.WrCtx - cfg.WrCtxRsv + cfg.NumHosts) / (2 * cfg.NumHosts);
+  endfunction
+
+  // Most contexts one host can hold on a subchannel
+  // Beyond its kept contexts a host takes one only while it holds fewer than
+  // are free, so it holds at most half of the host part, and never the
+  // contexts that the other hosts keep.
+  function automatic int unsigned hf_ctx_host_max(int unsigned host_part, int unsigned keep,
+                                                  int unsigned hosts);
+    int unsigned half;
+    int unsigned rest;
+    half = (host_part + 1) / 2;
+    rest = host_part - (hosts - 1) * keep;
+    return (half < keep) ? keep : (half < rest) ? half : rest;
+  endfunction
+
   function automatic int unsigned hf_rd_ctx_host_max(hf_cfg_t cfg);
-    return (cfg.RdCtx - cfg.RdCtxRsv + 1) / 2;
+    return hf_ctx_host_max(cfg.RdCtx - cfg.RdCtxRsv, hf_rd_ctx_host_keep(cfg), cfg.NumHosts);
   endfunction
 
   function automatic int unsigned hf_wr_ctx_host_max(hf_cfg_t cfg);
-    return (cfg.WrCtx - cfg.WrCtxRsv + 1) / 2;
+    return hf_ctx_host_max(cfg.WrCtx - cfg.WrCtxRsv, hf_wr_ctx_host_keep(cfg), cfg.NumHosts);
   endfunction
 
   // Static partition: owner of an extent slot, or none

@@ -84,6 +84,10 @@ module hf_sched_ctx
   localparam int unsigned WrBgFfsW = (WrRsv > 1) ? $clog2(WrRsv) : 1;
   localparam logic [RdCntW-1:0] RdLimit = RdCntW'(Cfg.RdCtx - Cfg.RdCtxRsv);
   localparam logic [WrCntW-1:0] WrLimit = WrCntW'(Cfg.WrCtx - Cfg.WrCtxRsv);
+  localparam int unsigned RdKeep = hf_rd_ctx_host_keep(Cfg);
+  localparam int unsigned WrKeep = hf_wr_ctx_host_keep(Cfg);
+  localparam int unsigned RdSumW = RdCntW + 2;
+  localparam int unsigned WrSumW = WrCntW + 2;
   localparam int unsigned BgRdCntW = $clog2(Cfg.RdCtxRsv + 1);
   localparam int unsigned BgWrCntW = $clog2(Cfg.WrCtxRsv + 1);
 
@@ -144,6 +148,18 @@ module hf_sched_ctx
   logic [Cfg.NumHosts-1:0] rd_cap_ok_q;
   logic [Cfg.NumHosts-1:0] wr_cap_ok_d;
   logic [Cfg.NumHosts-1:0] wr_cap_ok_q;
+  logic [RdCntW:0] rd_total_stay;
+  logic [WrCntW:0] wr_total_stay;
+  logic [Cfg.NumHosts-1:0][RdCntW:0] rd_stay;
+  logic [Cfg.NumHosts-1:0][WrCntW:0] wr_stay;
+  logic [Cfg.NumHosts-1:0] rd_low;
+  logic [Cfg.NumHosts-1:0] wr_low;
+  logic [Cfg.NumHosts-1:0][RdCntW:0] rd_kept;
+  logic [Cfg.NumHosts-1:0][WrCntW:0] wr_kept;
+  logic [RdSumW-1:0] rd_kept_sum;
+  logic [WrSumW-1:0] wr_kept_sum;
+  logic rd_alloc_low;
+  logic wr_alloc_low;
   logic [Cfg.NumHosts-1:0] rd_share_ok_d;
   logic [Cfg.NumHosts-1:0] rd_share_ok_q;
   logic [Cfg.NumHosts-1:0] wr_share_ok_d;
@@ -225,15 +241,10 @@ module hf_sched_ctx
   assign wr_free_host_q = wr_free_q && !wr_free_bg;
 
   // Check caps, shares and the pool for the next cycle
-  // Both outcomes of this cycle's allocation are compared ahead of it, so the
+  // Every outcome of this cycle's allocation is compared ahead of it, so the
   // late decision only selects one. The pool count equals the busy count, so a
   // pool below its limit always has a free context.
-  // A host takes a context only while it holds fewer than are free. Hosts that
-  // take no responses keep their contexts busy, and this share leaves the
-  // others free contexts however many such hosts there are.
   always_comb begin
-    logic [RdCntW:0] rd_total_stay;
-    logic [WrCntW:0] wr_total_stay;
     rd_total_stay = {1'b0, rd_total_q} - (RdCntW + 1)'(rd_free_host_q);
     wr_total_stay = {1'b0, wr_total_q} - (WrCntW + 1)'(wr_free_host_q);
     rd_pool_ok_d = alloc_host_rd ? (rd_total_stay + (RdCntW + 1)'(1) < {1'b0, RdLimit}) :
@@ -242,30 +253,82 @@ module hf_sched_ctx
                                    (wr_total_stay < {1'b0, WrLimit});
 
     for (int unsigned host = 0; host < Cfg.NumHosts; host++) begin
-      logic [RdCntW:0] rd_stay;
-      logic [WrCntW:0] wr_stay;
       logic [RdCntW:0] rd_cap;
       logic [WrCntW:0] wr_cap;
-      logic [RdCntW+1:0] rd_share;
-      logic [WrCntW+1:0] wr_share;
       logic own;
       own = alloc_host_i == HF_HOST_W'(host);
       rd_cap = (RdCntW + 1)'(rt_cfg_i.rd_ctx_cap);
       wr_cap = (WrCntW + 1)'(rt_cfg_i.wr_ctx_cap);
-      rd_stay = {1'b0, rd_count_q[host]} -
-                (RdCntW + 1)'(rd_free_host_q && (rd_free_host == HF_HOST_W'(host)));
-      wr_stay = {1'b0, wr_count_q[host]} -
-                (WrCntW + 1)'(wr_free_host_q && (wr_free_host == HF_HOST_W'(host)));
-      rd_share = (RdCntW + 2)'(rd_stay) + (RdCntW + 2)'(rd_total_stay);
-      wr_share = (WrCntW + 2)'(wr_stay) + (WrCntW + 2)'(wr_total_stay);
-      rd_cap_ok_d[host] = (alloc_host_rd && own) ? (rd_stay + (RdCntW + 1)'(1) < rd_cap) :
-                                                   (rd_stay < rd_cap);
-      wr_cap_ok_d[host] = (alloc_host_wr && own) ? (wr_stay + (WrCntW + 1)'(1) < wr_cap) :
-                                                   (wr_stay < wr_cap);
-      rd_share_ok_d[host] = rd_share + (RdCntW + 2)'(alloc_host_rd) + (RdCntW + 2)'(alloc_host_rd && own)
-                            < (RdCntW + 2)'(RdLimit);
-      wr_share_ok_d[host] = wr_share + (WrCntW + 2)'(alloc_host_wr) + (WrCntW + 2)'(alloc_host_wr && own)
-                            < (WrCntW + 2)'(WrLimit);
+      rd_stay[host] = {1'b0, rd_count_q[host]} -
+                      (RdCntW + 1)'(rd_free_host_q && (rd_free_host == HF_HOST_W'(host)));
+      wr_stay[host] = {1'b0, wr_count_q[host]} -
+                      (WrCntW + 1)'(wr_free_host_q && (wr_free_host == HF_HOST_W'(host)));
+      rd_cap_ok_d[host] = (alloc_host_rd && own) ? (rd_stay[host] + (RdCntW + 1)'(1) < rd_cap) :
+                                                   (rd_stay[host] < rd_cap);
+      wr_cap_ok_d[host] = (alloc_host_wr && own) ? (wr_stay[host] + (WrCntW + 1)'(1) < wr_cap) :
+                                                   (wr_stay[host] < wr_cap);
+    end
+  end
+
+  // Share the host part of each table
+  // Every host can always take its kept contexts. Beyond them it takes one
+  // only while it holds fewer than are free and a context is free besides
+  // those that the other hosts can still claim as kept. Hosts that take no
+  // responses keep their contexts busy, so however many of them there are,
+  // the others always find their kept contexts.
+  always_comb begin
+    rd_kept_sum = '0;
+    wr_kept_sum = '0;
+    for (int unsigned host = 0; host < Cfg.NumHosts; host++) begin
+      rd_low[host]  = rd_stay[host] < (RdCntW + 1)'(RdKeep);
+      wr_low[host]  = wr_stay[host] < (WrCntW + 1)'(WrKeep);
+      rd_kept[host] = rd_low[host] ? (RdCntW + 1)'(RdKeep) - rd_stay[host] : '0;
+      wr_kept[host] = wr_low[host] ? (WrCntW + 1)'(WrKeep) - wr_stay[host] : '0;
+      rd_kept_sum   = rd_kept_sum + RdSumW'(rd_kept[host]);
+      wr_kept_sum   = wr_kept_sum + WrSumW'(wr_kept[host]);
+    end
+    rd_alloc_low = alloc_host_rd && rd_low[HostIdxW'(alloc_host_i)];
+    wr_alloc_low = alloc_host_wr && wr_low[HostIdxW'(alloc_host_i)];
+
+    for (int unsigned host = 0; host < Cfg.NumHosts; host++) begin
+      logic own;
+      logic [RdSumW-1:0] rd_use;
+      logic [RdSumW-1:0] rd_room;
+      logic [WrSumW-1:0] wr_use;
+      logic [WrSumW-1:0] wr_room;
+      own = alloc_host_i == HF_HOST_W'(host);
+
+      // Read share: own count and pool, and pool and the others' kept contexts
+      rd_use  = RdSumW'(rd_stay[host]) + RdSumW'(rd_total_stay);
+      rd_room = RdSumW'(rd_total_stay) + rd_kept_sum - RdSumW'(rd_kept[host]);
+      if (alloc_host_rd && own) begin
+        rd_share_ok_d[host] = rd_stay[host] + (RdCntW + 1)'(1) < (RdCntW + 1)'(RdKeep) ||
+                              (rd_use + RdSumW'(2) < RdSumW'(RdLimit) &&
+                               rd_room + RdSumW'(1) < RdSumW'(RdLimit));
+      end else if (alloc_host_rd) begin
+        rd_share_ok_d[host] = rd_low[host] ||
+                              (rd_use + RdSumW'(1) < RdSumW'(RdLimit) &&
+                               rd_room + RdSumW'(!rd_alloc_low) < RdSumW'(RdLimit));
+      end else begin
+        rd_share_ok_d[host] = rd_low[host] ||
+                              (rd_use < RdSumW'(RdLimit) && rd_room < RdSumW'(RdLimit));
+      end
+
+      // Write share, the same rule
+      wr_use  = WrSumW'(wr_stay[host]) + WrSumW'(wr_total_stay);
+      wr_room = WrSumW'(wr_total_stay) + wr_kept_sum - WrSumW'(wr_kept[host]);
+      if (alloc_host_wr && own) begin
+        wr_share_ok_d[host] = wr_stay[host] + (WrCntW + 1)'(1) < (WrCntW + 1)'(WrKeep) ||
+                              (wr_use + WrSumW'(2) < WrSumW'(WrLimit) &&
+                               wr_room + WrSumW'(1) < WrSumW'(WrLimit));
+      end else if (alloc_host_wr) begin
+        wr_share_ok_d[host] = wr_low[host] ||
+                              (wr_use + WrSumW'(1) < WrSumW'(WrLimit) &&
+                               wr_room + WrSumW'(!wr_alloc_low) < WrSumW'(WrLimit));
+      end else begin
+        wr_share_ok_d[host] = wr_low[host] ||
+                              (wr_use < WrSumW'(WrLimit) && wr_room < WrSumW'(WrLimit));
+      end
     end
   end
 
@@ -513,6 +576,25 @@ module hf_sched_ctx
   assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_match_q & ~rd_busy_q) == '0);
   a_wr_match_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (wr_match_q & ~wr_busy_q) == '0);
+  // The free host contexts cover what every host can still claim as kept
+  logic [RdSumW-1:0] rd_kept_due;
+  logic [WrSumW-1:0] wr_kept_due;
+  always_comb begin
+    rd_kept_due = '0;
+    wr_kept_due = '0;
+    for (int unsigned host = 0; host < Cfg.NumHosts; host++) begin
+      if (32'(rd_count_q[host]) < RdKeep) rd_kept_due += RdSumW'(RdKeep - 32'(rd_count_q[host]));
+      if (32'(wr_count_q[host]) < WrKeep) wr_kept_due += WrSumW'(WrKeep - 32'(wr_count_q[host]));
+    end
+  end
+
+  a_rd_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      RdSumW'(rd_total_q) + rd_kept_due <= RdSumW'(RdLimit));
+  a_wr_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      WrSumW'(wr_total_q) + wr_kept_due <= WrSumW'(WrLimit));
+
   // No host holds more than its share
   for (genvar host = 0; host < Cfg.NumHosts; host++) begin : gen_share_check
     a_rd_share :
