@@ -10,6 +10,10 @@ module tb_hf_sched;
   localparam int WrCtx = int'(Cfg.WrCtx);
   localparam int RdLimit = int'(Cfg.RdCtx - Cfg.RdCtxRsv);
   localparam int WrLimit = int'(Cfg.WrCtx - Cfg.WrCtxRsv);
+  // A host takes a context only while it holds fewer than are free, so it never
+  // holds more than half of the host part rounded up
+  localparam int RdShareMax = (RdLimit + 1) / 2;
+  localparam int WrShareMax = (WrLimit + 1) / 2;
   localparam int Entries = int'(Cfg.TrkEntries);
   localparam int unsigned Seed = 17;
   localparam int MaxReports = 20;
@@ -20,6 +24,7 @@ module tb_hf_sched;
     ScenDr3,
     ScenDr2,
     ScenWithhold,
+    ScenCaps,
     ScenWeights,
     ScenRate8,
     ScenRate1,
@@ -223,6 +228,8 @@ module tb_hf_sched;
   int wr_total;
   int rd_total_max;
   int wr_total_max;
+  bit rd_at_limit[Hosts];
+  bit wr_at_limit[Hosts];
 
   int line_lock[logic [HF_SUB_LINE_W-1:0]];
   logic [HF_DATA_W-1:0] memory[logic [HF_SUB_LINE_W-1:0]];
@@ -344,6 +351,10 @@ module tb_hf_sched;
       live_q[host].delete();
       rd_busy[host] = 0;
       wr_busy[host] = 0;
+      rd_busy_max[host] = 0;
+      wr_busy_max[host] = 0;
+      rd_at_limit[host] = 1'b0;
+      wr_at_limit[host] = 1'b0;
     end
     free_entries.delete();
     for (int entry = 0; entry < Entries; entry++) begin
@@ -362,6 +373,8 @@ module tb_hf_sched;
     end
     rd_total = 0;
     wr_total = 0;
+    rd_total_max = 0;
+    wr_total_max = 0;
     line_lock.delete();
     land_q.delete();
     bresp_q.delete();
@@ -473,6 +486,12 @@ module tb_hf_sched;
               "read record kind");
         check(!rctx_busy[rd_issue_ctx], $sformatf("read context %0d allocated twice", rd_issue_ctx
               ));
+        check(rd_busy[desc.host] < RdLimit - rd_total, $sformatf(
+              "host %0d took a read context holding %0d with %0d free",
+              desc.host,
+              rd_busy[desc.host],
+              RdLimit - rd_total
+              ));
         check_retired_issue(desc);
         if (desc.op == HF_OP_WR_PTL) begin
           check(
@@ -511,6 +530,12 @@ module tb_hf_sched;
             $sformatf("write record fields of seq %0d", seq));
         check(!wctx_busy[wr_issue_ctx], $sformatf("write context %0d allocated twice", wr_issue_ctx
               ));
+        check(wr_busy[desc.host] < WrLimit - wr_total, $sformatf(
+              "host %0d took a write context holding %0d with %0d free",
+              desc.host,
+              wr_busy[desc.host],
+              WrLimit - wr_total
+              ));
         if (desc.op == HF_OP_WR) begin
           check_retired_issue(desc);
           check(
@@ -530,13 +555,27 @@ module tb_hf_sched;
       end
     end
 
-    // Caps and the reserve
+    // Caps, shares and the reserve
     for (int host = 0; host < Hosts; host++) begin
       if (rd_busy[host] > rd_busy_max[host]) rd_busy_max[host] = rd_busy[host];
       if (wr_busy[host] > wr_busy_max[host]) wr_busy_max[host] = wr_busy[host];
       if (rd_busy[host] > int'(rt_cfg.rd_ctx_cap) || wr_busy[host] > int'(rt_cfg.wr_ctx_cap)) begin
         fail($sformatf(
              "host %0d holds %0d read and %0d write contexts", host, rd_busy[host], wr_busy[host]));
+      end
+      if (rd_busy[host] > RdShareMax || wr_busy[host] > WrShareMax) begin
+        fail($sformatf(
+             "host %0d holds %0d read and %0d write contexts, more than its share",
+             host,
+             rd_busy[host],
+             wr_busy[host]
+             ));
+      end
+      if (rd_busy[host] >= int'(rt_cfg.rd_ctx_cap) || rd_busy[host] >= RdLimit - rd_total) begin
+        rd_at_limit[host] = 1'b1;
+      end
+      if (wr_busy[host] >= int'(rt_cfg.wr_ctx_cap) || wr_busy[host] >= WrLimit - wr_total) begin
+        wr_at_limit[host] = 1'b1;
       end
     end
     if (rd_total > rd_total_max) rd_total_max = rd_total;
@@ -972,8 +1011,6 @@ module tb_hf_sched;
       withhold[host]         = 1'b0;
       gen_budget[host]       = -1;
       issue_count[host]      = 0;
-      rd_busy_max[host]      = 0;
-      wr_busy_max[host]      = 0;
     end
     rt_cfg           = hf_default_rt_cfg(Cfg);
     pct_ar_ready     = 70;
@@ -992,8 +1029,6 @@ module tb_hf_sched;
     axi_cmds         = 0;
     measure_on       = 0;
     line_readers_max = 0;
-    rd_total_max     = 0;
-    wr_total_max     = 0;
     scen_failed      = 0;
     pct_disc_ready   = 100;
     line_set.delete();
@@ -1185,87 +1220,221 @@ module tb_hf_sched;
     return count;
   endfunction
 
-  // One pass of two hosts on shared lines, host 0 optionally taking no responses
-  task automatic withhold_pass(bit hold, output int issued, output int max_wait);
-    int host1_before;
+  // Contexts of one kind that a host can take below its cap and the free count while
+  // another host holds the given number
+  function automatic int reach_beside(int limit, int cap, int other);
+    int held;
+    held = 0;
+    while (held < cap && held < limit - held - other) held++;
+    return held;
+  endfunction
+
+  // Contexts that hosts arriving one after another take when none is ever freed
+  function automatic void fill_in_turn(int limit, int cap, int demand[$], ref int held[$]);
+    int total;
+    total = 0;
+    held.delete();
+    foreach (demand[idx]) begin
+      int count;
+      count = 0;
+      while (count < demand[idx] && count < cap && count < limit - total) begin
+        count++;
+        total++;
+      end
+      held.push_back(count);
+    end
+  endfunction
+
+  function automatic string list_text(int values[$]);
+    string text;
+    text = "";
+    foreach (values[idx]) text = {text, (idx == 0) ? "" : " ", $sformatf("%0d", values[idx])};
+    return text;
+  endfunction
+
+  // One pass of hosts on shared lines, hosts below the measured one optionally taking no
+  // responses
+  task automatic withhold_pass(string name, int measured, bit hold, output int issued,
+                               output int max_wait);
+    int measured_before;
     scen = ScenWithhold;
-    scen_name = hold ? "withhold" : "withhold-baseline";
+    scen_name = hold ? name : {name, "-baseline"};
     set_defaults();
     set_ranks();
     for (int idx = 0; idx < 6; idx++) line_set.push_back(make_line(idx % 4, 'h40 + idx));
     apply_reset(5);
-    withhold[0] = hold;
-    gen_on[0]   = 1'b1;
-    gen_on[1]   = 1'b1;
+    for (int host = 0; host < measured; host++) withhold[host] = hold;
+    for (int host = 0; host <= measured; host++) gen_on[host] = 1'b1;
     repeat (1500) @(posedge clk);
-    host1_before = live_count_done(1);
+    measured_before = live_count_done(measured);
     repeat (2500) @(posedge clk);
-    issued = live_count_done(1) - host1_before;
-    $display("sched: %s host 0 peaks at %0d read and %0d write contexts, host 1 issued %0d",
-             scen_name, rd_busy_max[0], wr_busy_max[0], issued);
+    issued = live_count_done(measured) - measured_before;
+    for (int host = 0; host < measured; host++) begin
+      $display("sched: %s host %0d peaks at %0d read and %0d write contexts", scen_name, host,
+               rd_busy_max[host], wr_busy_max[host]);
+    end
+    $display("sched: %s host %0d issued %0d, %0d read and %0d write contexts free at the end",
+             scen_name, measured, issued, RdLimit - rd_total, WrLimit - wr_total);
+
+    // Check that every withheld host was stopped by its cap or its share
     if (hold) begin
-      check(rd_busy_max[0] == int'(rt_cfg.rd_ctx_cap) || wr_busy_max[0] == int'(rt_cfg.wr_ctx_cap),
-            "withheld host never reached a cap");
+      for (int host = 0; host < measured; host++) begin
+        check(rd_at_limit[host] || wr_at_limit[host], $sformatf(
+              "withheld host %0d never reached its cap or its share", host));
+      end
+    end
+
+    // Check that one withheld host reaches a cap, which the rule allows beside one other host
+    if (hold && measured == 1) begin
+      int rd_reach;
+      int wr_reach;
+      rd_reach = reach_beside(RdLimit, int'(rt_cfg.rd_ctx_cap), int'(rt_cfg.rd_ctx_cap));
+      wr_reach = reach_beside(WrLimit, int'(rt_cfg.wr_ctx_cap), int'(rt_cfg.wr_ctx_cap));
+      check(rd_busy_max[0] == rd_reach || wr_busy_max[0] == wr_reach, $sformatf(
+            "withheld host never reached a cap (%0d read or %0d write contexts)", rd_reach, wr_reach
+            ));
     end
     drain(3000, hold);
     max_wait = 0;
     foreach (descs[seq]) begin
-      if (descs[seq].host == 1 && descs[seq].axi_done &&
+      if (descs[seq].host == measured && descs[seq].axi_done &&
           descs[seq].axi_cycle - descs[seq].push_cycle > max_wait) begin
         max_wait = descs[seq].axi_cycle - descs[seq].push_cycle;
       end
     end
-    $display("sched: %s host 1 waited at most %0d cycles from queue to AXI", scen_name, max_wait);
+    $display("sched: %s host %0d waited at most %0d cycles from queue to AXI", scen_name, measured,
+             max_wait);
     finish_scenario();
   endtask
 
-  // Host 1 must do as well as when host 0 behaves
-  task automatic run_withhold();
+  // The measured host must do as well as when the hosts below it behave
+  task automatic run_withhold(string name, int measured);
     int base_issued;
     int base_wait;
     int held_issued;
     int held_wait;
-    withhold_pass(1'b0, base_issued, base_wait);
-    withhold_pass(1'b1, held_issued, held_wait);
+    withhold_pass(name, measured, 1'b0, base_issued, base_wait);
+    withhold_pass(name, measured, 1'b1, held_issued, held_wait);
     check(held_issued * 10 >= base_issued * 8, $sformatf(
-          "host 1 issued %0d with host 0 withholding, %0d without", held_issued, base_issued));
-    check(
-        held_wait <= base_wait + base_wait / 2 + 50, $sformatf(
-        "host 1 waited up to %0d cycles with host 0 withholding, %0d without", held_wait, base_wait
-        ));
+          "host %0d issued %0d with %0d hosts withholding, %0d without",
+          measured,
+          held_issued,
+          measured,
+          base_issued
+          ));
+    check(held_wait <= base_wait + base_wait / 2 + 50, $sformatf(
+          "host %0d waited up to %0d cycles with %0d hosts withholding, %0d without",
+          measured,
+          held_wait,
+          measured,
+          base_wait
+          ));
   endtask
 
-  // Hosts that take no responses fill their caps and the host share of the pool
-  task automatic run_caps();
-    scen = ScenWithhold;
-    scen_name = "caps";
+  // Hosts that take no responses arrive one after another, reads on hosts 0 to 3 and writes
+  // on hosts 4 to 7, and each stops at its cap or at its share of the free contexts. The
+  // next host of each kind behaves and must still issue all it has.
+  task automatic run_caps(string name, int rd_cap, int wr_cap, int holders, int demand);
+    int rd_demand[$];
+    int wr_demand[$];
+    int rd_expect[$];
+    int wr_expect[$];
+    int rd_peak;
+    int wr_peak;
+    int rd_done;
+    int wr_done;
+    scen = ScenCaps;
+    scen_name = name;
     set_defaults();
     set_ranks();
+    rt_cfg.rd_ctx_cap = (HF_RCTX_W + 1)'(rd_cap);
+    rt_cfg.wr_ctx_cap = (HF_WCTX_W + 1)'(wr_cap);
     pct_ar_ready = 100;
     pct_aw_ready = 100;
-    pct_w_ready  = 100;
+    pct_w_ready = 100;
+    // Delay every free, so that the behaving hosts reach their share before any context of
+    // theirs frees
+    free_min = 150;
+    free_max = 200;
     apply_reset(5);
-    // Three hosts of each kind reach their caps, the fourth takes the rest of the pool
-    for (int host = 0; host < Hosts; host++) withhold[host] = 1'b1;
-    for (int host = 0; host < Hosts; host++) begin
-      if (host % 4 == 3) continue;
-      for (int idx = 0; idx < 40; idx++) begin
-        create(host, (host < 4) ? HF_OP_RD : HF_OP_WR, make_line(host % 4, host * 64 + idx));
+
+    // Compute each host's contexts from the rule
+    for (int stage = 0; stage <= holders; stage++) begin
+      rd_demand.push_back(demand);
+      wr_demand.push_back(demand);
+    end
+    fill_in_turn(RdLimit, rd_cap, rd_demand, rd_expect);
+    fill_in_turn(WrLimit, wr_cap, wr_demand, wr_expect);
+    rd_peak = 0;
+    wr_peak = 0;
+    foreach (rd_expect[stage]) rd_peak += rd_expect[stage];
+    foreach (wr_expect[stage]) wr_peak += wr_expect[stage];
+    $display("sched: %s with caps %0d and %0d, expected read contexts %s, write contexts %s",
+             scen_name, rd_cap, wr_cap, list_text(rd_expect), list_text(wr_expect));
+
+    // Fill the withholding hosts one stage at a time
+    for (int host = 0; host < holders; host++) begin
+      withhold[host]   = 1'b1;
+      withhold[host+4] = 1'b1;
+    end
+    for (int stage = 0; stage <= holders; stage++) begin
+      for (int idx = 0; idx < demand; idx++) begin
+        create(stage, HF_OP_RD, make_line(stage, stage * 128 + idx));
+        create(stage + 4, HF_OP_WR, make_line(stage, (stage + 4) * 128 + idx));
+      end
+      repeat (500) @(posedge clk);
+      if (stage < holders) begin
+        check(rd_busy[stage] == rd_expect[stage], $sformatf(
+              "withheld host %0d holds %0d read contexts, expected %0d",
+              stage,
+              rd_busy[stage],
+              rd_expect[stage]
+              ));
+        check(wr_busy[stage+4] == wr_expect[stage], $sformatf(
+              "withheld host %0d holds %0d write contexts, expected %0d",
+              stage + 4,
+              wr_busy[stage+4],
+              wr_expect[stage]
+              ));
       end
     end
-    repeat (300) @(posedge clk);
-    for (int idx = 0; idx < 40; idx++) begin
-      create(3, HF_OP_RD, make_line(3, 3 * 64 + idx));
-      create(7, HF_OP_WR, make_line(3, 7 * 64 + idx));
+
+    // Let the behaving hosts finish, then check them and the pool peaks
+    drain(6000, 1'b1);
+    rd_done = 0;
+    wr_done = 0;
+    foreach (descs[seq]) begin
+      if (descs[seq].host == holders && descs[seq].issued) rd_done++;
+      if (descs[seq].host == holders + 4 && descs[seq].issued) wr_done++;
     end
-    repeat (1500) @(posedge clk);
-    $display("sched: caps peak at %0d read and %0d write contexts, %0d and %0d for one host",
-             rd_total_max, wr_total_max, max_of(rd_busy_max), max_of(wr_busy_max));
-    check(rd_total_max == RdLimit, $sformatf("read contexts peaked at %0d", rd_total_max));
-    check(wr_total_max == WrLimit, $sformatf("write contexts peaked at %0d", wr_total_max));
-    check(max_of(rd_busy_max) == int'(rt_cfg.rd_ctx_cap), "no host reached its read cap");
-    check(max_of(wr_busy_max) == int'(rt_cfg.wr_ctx_cap), "no host reached its write cap");
-    drain(2000, 1'b1);
+    $display(
+        "sched: %s peaks at %0d read and %0d write contexts, behaving hosts issued %0d and %0d",
+        scen_name, rd_total_max, wr_total_max, rd_done, wr_done);
+    check(rd_done == demand && wr_done == demand, $sformatf(
+          "behaving hosts issued %0d reads and %0d writes of %0d", rd_done, wr_done, demand));
+    check(rd_busy_max[holders] == rd_expect[holders], $sformatf(
+          "behaving host %0d peaked at %0d read contexts, expected %0d",
+          holders,
+          rd_busy_max[holders],
+          rd_expect[holders]
+          ));
+    check(wr_busy_max[holders+4] == wr_expect[holders], $sformatf(
+          "behaving host %0d peaked at %0d write contexts, expected %0d",
+          holders + 4,
+          wr_busy_max[holders+4],
+          wr_expect[holders]
+          ));
+    check(rd_total_max == rd_peak, $sformatf(
+          "read contexts peaked at %0d, expected %0d", rd_total_max, rd_peak));
+    check(wr_total_max == wr_peak, $sformatf(
+          "write contexts peaked at %0d, expected %0d", wr_total_max, wr_peak));
+    for (int host = 0; host < holders; host++) begin
+      check(rd_busy[host] == rd_expect[host] && wr_busy[host+4] == wr_expect[host], $sformatf(
+            "withheld hosts %0d and %0d changed their contexts", host, host + 4));
+    end
+
+    // Release the withheld contexts before the caps return to their reset values
+    apply_reset(5);
     finish_scenario();
   endtask
 
@@ -1332,13 +1501,6 @@ module tb_hf_sched;
     drain(4000, 1'b0);
     finish_scenario();
   endtask
-
-  function automatic int max_of(int values[Hosts]);
-    int result;
-    result = 0;
-    foreach (values[idx]) if (values[idx] > result) result = values[idx];
-    return result;
-  endfunction
 
   // Grant shares by QoS class under saturation
   task automatic run_weights();
@@ -1478,8 +1640,10 @@ module tb_hf_sched;
     run_random();
     run_dr3();
     run_dr2();
-    run_withhold();
-    run_caps();
+    run_withhold("withhold", 1);
+    run_withhold("withhold4", 4);
+    run_caps("caps", int'(Cfg.RdCtxHostCap), int'(Cfg.WrCtxHostCap), 3, 40);
+    run_caps("share", RdLimit, WrLimit, 2, 70);
     parked_drops  = 0;
     pending_drops = 0;
     run_retire(2, 5);
