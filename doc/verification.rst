@@ -1174,6 +1174,81 @@ commit or a commit that misses a field fails at once. It covers:
 In the minimal build every register of a left-out unit must be refused with
 zero data and no effect on ``rt_cfg_o``.
 
+Scheduler
+~~~~~~~~~
+
+``make test-sched`` runs ``dv/unit/sched/tb_hf_sched.sv`` on one ``hf_sched``
+of the default build. The testbench plays the host queues, the write buffer,
+the merge unit, the return path that frees contexts and an AXI port with
+random ready signals and out-of-order answers. It follows every context from
+its record to its free, and in every cycle it checks:
+
+* the line order of every command against the contexts that still match its
+  line, and WDATA and WUSER of every write against its own RS encoder;
+* the contexts of each host against ``rd_ctx_cap`` and ``wr_ctx_cap``, and
+  the contexts of all hosts together against the 120 read and 56 write
+  contexts left for host traffic;
+* at every allocation, that the host held fewer contexts of that kind than
+  were free for host traffic (its share), and that no host ever holds more
+  than 60 read or 28 write contexts.
+
+The testbench counts a free in the cycle in which it drives the free, which
+is never later than the scheduler counts it, so the share check cannot fail
+an allocation that the rule allows.
+
+=========== ==================================================================================================
+Scenario    Contents
+=========== ==================================================================================================
+random      Reads, writes and partial writes of all eight hosts on 16 lines of normal, degraded, spared and
+            partly spared ranks, with a reset in mid-traffic. The queues must take a request within two cycles
+            of the end of the reset
+dr3         72 reads of four hosts on one line with AXI read latencies of 200 to 260 cycles, then writes and
+            a partial write of the line. More than 64 reads must match the line at once
+dr2         Two hosts read one line at full rate. A write and a partial write of two other hosts must reach
+            AXI within 400 cycles
+withhold    Host 0 takes no responses while host 1 is measured. Host 0 must reach its cap of 32 read or 16
+            write contexts, which the share allows beside a second host at its caps
+withhold4   Hosts 0 to 3 take no responses while host 4 is measured. Each of them must stop at its cap or its
+            share of one kind
+caps        At the reset caps, withholding hosts arrive one after another (0, 1 and 2 with reads, 4, 5 and 6
+            with writes), then hosts 3 and 7 issue 40 requests each and take their responses. Each host and
+            the pool peak must match the table below, and hosts 3 and 7 must issue every request
+share       As caps, with both caps at the host part of the table (120 and 56), two withholding hosts of each
+            kind and 70 requests a host
+retire      One host retired in abort mode and one in drain mode under traffic on a few hot lines, run twice.
+            A retiring host issues nothing after three cycles but, in drain mode, its writes, its heads are
+            removed oldest first, and over both runs a parked head and a head with a pending place are removed
+weights     All hosts saturated with two hosts in each QoS class. Each class must get its weight's share of the
+            commands within 15% and 0.01
+rate8       Eight saturating hosts on random lines, at least 0.95 commands a cycle
+rate1       One saturating host, at least 0.90 commands a cycle
+inject      Injection armed on each device number from 10 to 15, which matches no write, so
+            ``inj_fired_o`` must stay low
+=========== ==================================================================================================
+
+In withhold and withhold4 the measured host must issue at least 80% of the
+commands that it issues in a baseline run, in which every host takes its
+responses, and its longest wait from queue to AXI may exceed the baseline's by
+half plus 50 cycles. The counts of caps and share are those that the caps and
+the share allow when the hosts arrive in turn and no context is freed, with the
+behaving host last.
+
+====== ================ ====================================== ======================================
+Run    Caps             Read contexts per host (pool peak)     Write contexts per host (pool peak)
+====== ================ ====================================== ======================================
+caps   32 and 16        32, 32, 28 and 14 (106)                16, 16, 12 and 6 (50)
+share  120 and 56       60, 30 and 15 (105)                    28, 14 and 7 (49)
+====== ================ ====================================== ======================================
+
+=========================================== ============================== ==========
+Figure (``make test-sched``)                Bound                          Measured
+=========================================== ============================== ==========
+withhold, host 1 commands in 2,500 cycles   at least 86 (baseline 107)     180
+withhold, host 1 longest wait in cycles     at most 984 (baseline 623)     240
+withhold4, host 4 commands in 2,500 cycles  at least 67 (baseline 83)      168
+withhold4, host 4 longest wait in cycles    at most 1,007 (baseline 638)   482
+=========================================== ============================== ==========
+
 Subchannel
 ~~~~~~~~~~
 
