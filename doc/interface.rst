@@ -1603,13 +1603,15 @@ host may hold on one subchannel. A host at its cap issues no further command
 of that kind there until one of its contexts frees, a partial write needing
 both kinds. A cap of 0 keeps the host from issuing that kind at all, and a
 cap above the contexts left for host traffic (``RdCtx`` - ``RdCtxRsv`` and
-``WrCtx`` - ``WrCtxRsv``) acts as that number. Besides its cap, a host takes
-a context of a kind only while it holds fewer of that kind on the subchannel
-than are free for host traffic. It therefore never holds more than half of
-them, 60 read and 28 write contexts in the shipped builds, whatever its cap.
-The contexts of a host that takes no responses stay busy, and this share
-keeps such hosts, however many, from taking the last free contexts of a
-subchannel from the others.
+``WrCtx`` - ``WrCtxRsv``) acts as that number. Besides its cap, a host shares the
+contexts of a subchannel with the other hosts. It can always take 8 read and
+4 write contexts there (a sixteenth of those left for host traffic). It takes
+more only while it holds fewer of that kind than are free, and while more are
+free than the other hosts can still take to reach their 8 or 4. A host
+therefore never holds more than 60 read or 28 write contexts of a
+subchannel, whatever its cap. The contexts of a host that takes no responses
+stay busy, and these rules keep such hosts, however many, from taking the
+contexts that every other host can always take.
 
 ``CORR_LINES`` and ``UNCORR_LINES`` count the corrector's records of host,
 merge, patrol and sparing reads. Records of demand scrubs and of AXI read

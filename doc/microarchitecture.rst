@@ -344,17 +344,22 @@ table with separate find-first-set trees and allocates from the part that
 matches the issued command, so a verifier at the port can tell a background
 sequence from host traffic by its ID.
 
-A host also takes a context only while it holds fewer of that kind than the
-host part of the table has free. The check adds the host's count to the
-count of the host part and compares the sum with the size of the host part,
-for both outcomes of the cycle's allocation like the caps. Hosts that take
-no responses stop at the free count, so k of them leave about a (k + 1)th of
-the host part to the others (24 read and 11 write contexts with four such
-hosts). No host holds more than half of the host part (60 read and 28 write
-contexts), and the return buffer sizes its per-host ready lists and
-completion queues to that (``hf_rd_ctx_host_max`` and
-``hf_wr_ctx_host_max`` in ``hf_pkg``), so every cap is served. The share
-counts as a cap for the pending list.
+Every host keeps a sixteenth of the host part of each table (8 read and 4
+write contexts, ``hf_rd_ctx_host_keep`` and ``hf_wr_ctx_host_keep`` in
+``hf_pkg``) and can take them whatever the others hold. Beyond them a host
+takes a context only while it holds fewer than the host part has free and
+while more are free than the other hosts can still claim to reach their kept
+number. The free contexts therefore always cover every host's unclaimed kept
+contexts, and ``a_rd_kept`` and ``a_wr_kept`` check that. Hosts that take no
+responses stop at the free count, so when they start together k of them leave
+about a (k + 1)th of the host part to the others, and in any order they leave
+every other host its kept contexts. The check is evaluated for each outcome of
+the cycle's allocation from the counts after the pending free, like the caps,
+and the late allocation selects one. No host holds more than half of the host
+part (60 read and 28 write contexts), and the return buffer sizes its per-host
+ready lists and completion queues to that (``hf_rd_ctx_host_max`` and
+``hf_wr_ctx_host_max``), so every cap is served. The share counts as a cap for
+the pending list.
 
 The line layout is chosen at issue from ``rank_i[line[31:30]]``:
 

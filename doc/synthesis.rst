@@ -529,9 +529,9 @@ abstract.
 Setting           Value
 ================= ============================================================================================
 Clock             ``clk_i``, 2,353 ps
-Input delay       470.6 ps max, 117.65 ps min, on every input but the clock, from the clock at the unit's
+Input delay       470.6 ps max, 30 ps min, on every input but the clock, from the clock at the unit's
                   first flop
-Output delay      470.6 ps max, 117.65 ps min, on every output, from the clock at the unit's first flop
+Output delay      470.6 ps max, -20 ps min, on every output, from the clock at the unit's first flop
 Corners           WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C)
 Synthesis         slang front end, ``-noabc`` for Yosys's own ``synth``, then the flow's ABC mapping with its
                   area script, hierarchical, no full-adder map
@@ -558,9 +558,18 @@ and output budgets of ``syn/pnr/constraint.sdc`` stand for the neighbouring
 unit. The maximum of 20% of the period covers the driving flop's
 clock-to-output and the wire on the input side, and the wire and the receiving
 flop's setup on the output side, so a path between a port and a flop keeps 80%
-of the period and a path straight through a unit 60%. The minimum of 5% stands
-for the earliest change of a neighbouring flop, so hold is checked against a
-real arrival.
+of the period and a path straight through a unit 60%.
+
+The minimum budgets check hold against the earliest arrival a neighbour can
+make. A neighbour that drives its port straight from a flop changes it one
+clock-to-output after the edge, and the shortest of the platform's flops at
+the fast corner is 32.2 ps (``DFFHQNx1`` at 5 ps of clock slew and 0.72 fF),
+so inputs may change 30 ps after the edge. The receiving unit's own path in
+front of its flop is in its own netlist and is not counted again. An output
+must hold until the receiving flop's hold time has passed, at most 17.1 ps at
+the fast corner for clock and data slews up to 40 ps, so the minimum output
+delay is -20 ps. A unit-to-unit path is therefore checked twice, once in each
+unit, each time with the other unit at its fastest.
 
 The delays are measured from the clock as it arrives at one flop of the unit
 (``-reference_pin``, the first flop clock pin by name), not from the ideal

@@ -34,7 +34,7 @@ register header).
 | Extent manager: add, read-only share and release through `EXT_CMD`, revoke of requests between permission read and allocation, release snapshot drained by completed memory accesses, release timeout naming the holding hosts, and a retried release of a timed-out extent that completes once its holders have drained | built (left out of the minimal build) |
 | Firewall: per-host permission copies, ownership and write checks, error response without data, violation records to the error manager | built |
 | Tracker: 1,024 entries in eight banks, 32 reserved and at most 256 per host, 64 KB write buffer in SRAM macros | built |
-| Scheduler: eight host queues, weighted round robin by QoS class, line-order check against every busy context, pending list, per-host context caps, and a share that keeps hosts which take no responses from taking the last free contexts | built |
+| Scheduler: eight host queues, weighted round robin by QoS class, line-order check against every busy context, pending list, per-host context caps, and a share of the contexts that keeps 8 read and 4 write contexts of every subchannel for each host, so hosts that take no responses never stall the others | built |
 | RS(80,64) encoder and fast check, poison marking, normal, degraded and spared layouts | built |
 | Corrector in every subchannel: syndromes, four inversion-free Berlekamp-Massey units, Chien search at 20 positions a cycle with Forney beside it, erasure mode for a failed device, one line every 4 cycles, responses still in R arrival order | built |
 | Read-modify-write for byte-masked writes, merging the corrected old line | built |
