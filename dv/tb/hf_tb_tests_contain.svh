@@ -926,7 +926,9 @@
       latency_jitter[s] = 20;
       hf_model_set_fault(s, victim / 2, 5, FaultXor, longint'(rng_next(rng) | 64'h1));
     end
-    for (int h = 0; h < NumHosts; h++) issue_pct[h] = (h == victim) ? 100 : 50;
+    // Load the other hosts lightly, because every host holds only its share of
+    // a subchannel's contexts and 300-cycle reads keep them busy
+    for (int h = 0; h < NumHosts; h++) issue_pct[h] = (h == victim) ? 100 : 25;
     rd_pct[victim] = 100;
     set_mode_all(1'b0);
     run_cycles(PartitionLoadCycles + 500);
