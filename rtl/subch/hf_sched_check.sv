@@ -181,6 +181,8 @@ module hf_sched_check
   logic [PendSlots-1:0][HF_SUB_LINE_W-1:0] pend_line_q;
   logic [Cfg.NumHosts-1:0] host_pend_d;
   logic [Cfg.NumHosts-1:0] host_pend_q;
+  logic [Cfg.NumHosts-1:0] host_pend_rd_d;
+  logic [Cfg.NumHosts-1:0] host_pend_rd_q;
   logic [Cfg.NumHosts-1:0][PendIdxW-1:0] host_pend_idx_d;
   logic [Cfg.NumHosts-1:0][PendIdxW-1:0] host_pend_idx_q;
   logic pend_free_any;
@@ -470,8 +472,8 @@ module hf_sched_check
   end
 
   // Enter a parked write-class head in the pending list
-  // Only a head within its own caps enters, because reads held behind a head
-  // that its own host keeps from issuing would wait on that host.
+  // Only a head within its own caps and share enters, because reads held
+  // behind a head that its own host keeps from issuing would wait on that host.
   hf_ffs #(
       .W(Pending)
   ) u_pend_free_ffs (
@@ -494,10 +496,12 @@ module hf_sched_check
     pend_valid_d    = pend_valid_q;
     host_pend_d     = host_pend_q;
     host_pend_idx_d = host_pend_idx_q;
+    host_pend_rd_d  = host_pend_rd_q;
     if (pend_insert) begin
       pend_valid_d              = pend_valid_q | {1'b0, pend_free_onehot};
       host_pend_d[host_idx]     = 1'b1;
       host_pend_idx_d[host_idx] = PendIdxW'(pend_free_idx);
+      host_pend_rd_d[host_idx]  = need_rd;
     end
     if (bg_pend_insert) pend_valid_d[BgPend] = 1'b1;
     if (bg_pend_remove) pend_valid_d[BgPend] = 1'b0;
@@ -513,6 +517,18 @@ module hf_sched_check
         host_pend_d[host] = 1'b0;
       end
     end
+
+    // Free the place of a head that its host's caps or share now keep back
+    // The share turns with the other hosts' contexts, and a lower cap can be
+    // committed, so a head that entered within its limits can stop being
+    // issuable while reads of other hosts wait on its place. It enters again
+    // when it next parks within its limits.
+    for (int unsigned host = 0; host < Cfg.NumHosts; host++) begin
+      if (host_pend_q[host] && (!wr_cap_ok_i[host] || (host_pend_rd_q[host] && !rd_cap_ok_i[host]))) begin
+        pend_valid_d[host_pend_idx_q[host]] = 1'b0;
+        host_pend_d[host] = 1'b0;
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -520,10 +536,12 @@ module hf_sched_check
       pend_valid_q    <= '0;
       host_pend_q     <= '0;
       host_pend_idx_q <= '0;
+      host_pend_rd_q  <= '0;
     end else begin
       pend_valid_q    <= pend_valid_d;
       host_pend_q     <= host_pend_d;
       host_pend_idx_q <= host_pend_idx_d;
+      host_pend_rd_q  <= host_pend_rd_d;
     end
   end
 
@@ -559,6 +577,14 @@ module hf_sched_check
   assert property (@(posedge clk_i) disable iff (!rst_ni) pend_owners == (Pending + 1)'($countones(
       pend_valid_q[Pending-1:0]
   )));
+  // A pending place never stays with a host whose limits keep its head back
+  for (genvar host = 0; host < Cfg.NumHosts; host++) begin : gen_pend_limits
+    a_pend_limits :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        host_pend_q[host] && (!wr_cap_ok_i[host] || (host_pend_rd_q[host] && !rd_cap_ok_i[host]))
+        |=> !host_pend_q[host]);
+  end
+
   a_pend_owner_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pend_remove |-> pend_valid_q[host_pend_idx_q[host_idx]]);
