@@ -10,10 +10,23 @@ module tb_hf_sched;
   localparam int WrCtx = int'(Cfg.WrCtx);
   localparam int RdLimit = int'(Cfg.RdCtx - Cfg.RdCtxRsv);
   localparam int WrLimit = int'(Cfg.WrCtx - Cfg.WrCtxRsv);
-  // A host takes a context only while it holds fewer than are free, so it never
-  // holds more than half of the host part rounded up
-  localparam int RdShareMax = (RdLimit + 1) / 2;
-  localparam int WrShareMax = (WrLimit + 1) / 2;
+
+  // Most contexts of a kind that one host can hold
+  // Past its kept contexts a host needs more free than it holds, which stops it
+  // at half the host part, and it must leave the kept contexts of the others.
+  function automatic int share_bound(int limit, int keep);
+    int half;
+    int rest;
+    half = (limit + 1) / 2;
+    rest = limit - (Hosts - 1) * keep;
+    if (rest < half) half = rest;
+    return (half > keep) ? half : keep;
+  endfunction
+
+  localparam int RdKeep = (RdLimit + Hosts) / (2 * Hosts);
+  localparam int WrKeep = (WrLimit + Hosts) / (2 * Hosts);
+  localparam int RdShareMax = share_bound(RdLimit, RdKeep);
+  localparam int WrShareMax = share_bound(WrLimit, WrKeep);
   localparam int Entries = int'(Cfg.TrkEntries);
   localparam int unsigned Seed = 17;
   localparam int MaxReports = 20;
@@ -25,6 +38,8 @@ module tb_hf_sched;
     ScenDr2,
     ScenWithhold,
     ScenCaps,
+    ScenKeep,
+    ScenPending,
     ScenWeights,
     ScenRate8,
     ScenRate1,
@@ -309,6 +324,30 @@ module tb_hf_sched;
     return op != HF_OP_RD;
   endfunction
 
+  // Contexts of a kind that hosts below the kept count can still claim
+  function automatic int unclaimed(int held[Hosts], int keep, int skip);
+    int sum;
+    sum = 0;
+    for (int host = 0; host < Hosts; host++) begin
+      if (host != skip && held[host] < keep) sum += keep - held[host];
+    end
+    return sum;
+  endfunction
+
+  // Whether the share lets a host take one more context of a kind
+  // Within its cap and the host part, a host takes one while it holds fewer
+  // than its kept contexts, or while it holds fewer than are free and more are
+  // free than the other hosts can still claim as kept.
+  function automatic bit may_take(int held[Hosts], int host, int limit, int keep, int cap);
+    int total;
+    int free;
+    total = 0;
+    foreach (held[idx]) total += held[idx];
+    free = limit - total;
+    if (held[host] >= cap || free <= 0) return 1'b0;
+    return held[host] < keep || (held[host] < free && unclaimed(held, keep, host) < free);
+  endfunction
+
   // Check the reference model against a reedsolo-made codeword
   function automatic void rs_selftest();
     logic [HF_DATA_W-1:0] data;
@@ -486,11 +525,12 @@ module tb_hf_sched;
               "read record kind");
         check(!rctx_busy[rd_issue_ctx], $sformatf("read context %0d allocated twice", rd_issue_ctx
               ));
-        check(rd_busy[desc.host] < RdLimit - rd_total, $sformatf(
-              "host %0d took a read context holding %0d with %0d free",
+        check(may_take(rd_busy, desc.host, RdLimit, RdKeep, int'(rt_cfg.rd_ctx_cap)), $sformatf(
+              "host %0d took a read context holding %0d with %0d free and %0d kept for others",
               desc.host,
               rd_busy[desc.host],
-              RdLimit - rd_total
+              RdLimit - rd_total,
+              unclaimed(rd_busy, RdKeep, desc.host)
               ));
         check_retired_issue(desc);
         if (desc.op == HF_OP_WR_PTL) begin
@@ -530,11 +570,12 @@ module tb_hf_sched;
             $sformatf("write record fields of seq %0d", seq));
         check(!wctx_busy[wr_issue_ctx], $sformatf("write context %0d allocated twice", wr_issue_ctx
               ));
-        check(wr_busy[desc.host] < WrLimit - wr_total, $sformatf(
-              "host %0d took a write context holding %0d with %0d free",
+        check(may_take(wr_busy, desc.host, WrLimit, WrKeep, int'(rt_cfg.wr_ctx_cap)), $sformatf(
+              "host %0d took a write context holding %0d with %0d free and %0d kept for others",
               desc.host,
               wr_busy[desc.host],
-              WrLimit - wr_total
+              WrLimit - wr_total,
+              unclaimed(wr_busy, WrKeep, desc.host)
               ));
         if (desc.op == HF_OP_WR) begin
           check_retired_issue(desc);
@@ -571,12 +612,20 @@ module tb_hf_sched;
              wr_busy[host]
              ));
       end
-      if (rd_busy[host] >= int'(rt_cfg.rd_ctx_cap) || rd_busy[host] >= RdLimit - rd_total) begin
+      if (!may_take(rd_busy, host, RdLimit, RdKeep, int'(rt_cfg.rd_ctx_cap))) begin
         rd_at_limit[host] = 1'b1;
       end
-      if (wr_busy[host] >= int'(rt_cfg.wr_ctx_cap) || wr_busy[host] >= WrLimit - wr_total) begin
+      if (!may_take(wr_busy, host, WrLimit, WrKeep, int'(rt_cfg.wr_ctx_cap))) begin
         wr_at_limit[host] = 1'b1;
       end
+    end
+    if (RdLimit - rd_total < unclaimed(rd_busy, RdKeep, -1)) begin
+      fail($sformatf("%0d read contexts free while hosts can still claim %0d as kept",
+                     RdLimit - rd_total, unclaimed(rd_busy, RdKeep, -1)));
+    end
+    if (WrLimit - wr_total < unclaimed(wr_busy, WrKeep, -1)) begin
+      fail($sformatf("%0d write contexts free while hosts can still claim %0d as kept",
+                     WrLimit - wr_total, unclaimed(wr_busy, WrKeep, -1)));
     end
     if (rd_total > rd_total_max) rd_total_max = rd_total;
     if (wr_total > wr_total_max) wr_total_max = wr_total;
@@ -1220,28 +1269,26 @@ module tb_hf_sched;
     return count;
   endfunction
 
-  // Contexts of one kind that a host can take below its cap and the free count while
-  // another host holds the given number
-  function automatic int reach_beside(int limit, int cap, int other);
-    int held;
-    held = 0;
-    while (held < cap && held < limit - held - other) held++;
-    return held;
+  // Contexts of one kind that host 0 can take while host 1 holds the given number
+  function automatic int reach_beside(int limit, int keep, int cap, int other);
+    int held[Hosts];
+    foreach (held[idx]) held[idx] = 0;
+    held[1] = other;
+    while (may_take(held, 0, limit, keep, cap)) held[0]++;
+    return held[0];
   endfunction
 
-  // Contexts that hosts arriving one after another take when none is ever freed
-  function automatic void fill_in_turn(int limit, int cap, int demand[$], ref int held[$]);
-    int total;
-    total = 0;
-    held.delete();
-    foreach (demand[idx]) begin
-      int count;
-      count = 0;
-      while (count < demand[idx] && count < cap && count < limit - total) begin
-        count++;
-        total++;
+  // Contexts that hosts arriving in the given order take when none is ever freed
+  function automatic void fill_in_turn(int limit, int keep, int cap, int order[$], int demand,
+                                       ref int expected[$]);
+    int held[Hosts];
+    foreach (held[idx]) held[idx] = 0;
+    expected.delete();
+    foreach (order[idx]) begin
+      while (held[order[idx]] < demand && may_take(held, order[idx], limit, keep, cap)) begin
+        held[order[idx]]++;
       end
-      held.push_back(count);
+      expected.push_back(held[order[idx]]);
     end
   endfunction
 
@@ -1284,12 +1331,12 @@ module tb_hf_sched;
       end
     end
 
-    // Check that one withheld host reaches a cap, which the rule allows beside one other host
+    // Check that one withheld host reaches a cap, which the share allows beside one other host
     if (hold && measured == 1) begin
       int rd_reach;
       int wr_reach;
-      rd_reach = reach_beside(RdLimit, int'(rt_cfg.rd_ctx_cap), int'(rt_cfg.rd_ctx_cap));
-      wr_reach = reach_beside(WrLimit, int'(rt_cfg.wr_ctx_cap), int'(rt_cfg.wr_ctx_cap));
+      rd_reach = reach_beside(RdLimit, RdKeep, int'(rt_cfg.rd_ctx_cap), int'(rt_cfg.rd_ctx_cap));
+      wr_reach = reach_beside(WrLimit, WrKeep, int'(rt_cfg.wr_ctx_cap), int'(rt_cfg.wr_ctx_cap));
       check(rd_busy_max[0] == rd_reach || wr_busy_max[0] == wr_reach, $sformatf(
             "withheld host never reached a cap (%0d read or %0d write contexts)", rd_reach, wr_reach
             ));
@@ -1332,11 +1379,11 @@ module tb_hf_sched;
   endtask
 
   // Hosts that take no responses arrive one after another, reads on hosts 0 to 3 and writes
-  // on hosts 4 to 7, and each stops at its cap or at its share of the free contexts. The
-  // next host of each kind behaves and must still issue all it has.
+  // on hosts 4 to 7, and each stops at its cap or where the share refuses it. The next host
+  // of each kind behaves and must still issue all it has.
   task automatic run_caps(string name, int rd_cap, int wr_cap, int holders, int demand);
-    int rd_demand[$];
-    int wr_demand[$];
+    int rd_order[$];
+    int wr_order[$];
     int rd_expect[$];
     int wr_expect[$];
     int rd_peak;
@@ -1358,13 +1405,13 @@ module tb_hf_sched;
     free_max = 200;
     apply_reset(5);
 
-    // Compute each host's contexts from the rule
+    // Compute each host's contexts from the share
     for (int stage = 0; stage <= holders; stage++) begin
-      rd_demand.push_back(demand);
-      wr_demand.push_back(demand);
+      rd_order.push_back(stage);
+      wr_order.push_back(stage + 4);
     end
-    fill_in_turn(RdLimit, rd_cap, rd_demand, rd_expect);
-    fill_in_turn(WrLimit, wr_cap, wr_demand, wr_expect);
+    fill_in_turn(RdLimit, RdKeep, rd_cap, rd_order, demand, rd_expect);
+    fill_in_turn(WrLimit, WrKeep, wr_cap, wr_order, demand, wr_expect);
     rd_peak = 0;
     wr_peak = 0;
     foreach (rd_expect[stage]) rd_peak += rd_expect[stage];
@@ -1432,6 +1479,137 @@ module tb_hf_sched;
       check(rd_busy[host] == rd_expect[host] && wr_busy[host+4] == wr_expect[host], $sformatf(
             "withheld hosts %0d and %0d changed their contexts", host, host + 4));
     end
+
+    // Release the withheld contexts before the caps return to their reset values
+    apply_reset(5);
+    finish_scenario();
+  endtask
+
+  // Hosts 0 to 6 take no responses and arrive one after another with 40 requests of one
+  // kind each, then host 7 sends 40 and takes its responses. However the first hosts fill
+  // the table, host 7 must find its kept contexts and issue every request.
+  task automatic run_keep(string name, hf_opcode_e op, int rd_cap, int wr_cap);
+    localparam int Demand = 40;
+    bit read;
+    string kind;
+    int order[$];
+    int expected[$];
+    int peak;
+    int done;
+    int held;
+    scen = ScenKeep;
+    scen_name = name;
+    set_defaults();
+    set_ranks();
+    rt_cfg.rd_ctx_cap = (HF_RCTX_W + 1)'(rd_cap);
+    rt_cfg.wr_ctx_cap = (HF_WCTX_W + 1)'(wr_cap);
+    pct_ar_ready = 100;
+    pct_aw_ready = 100;
+    pct_w_ready = 100;
+    free_min = 150;
+    free_max = 200;
+    apply_reset(5);
+    read = op == HF_OP_RD;
+    kind = read ? "read" : "write";
+
+    // Compute each host's contexts from the share
+    for (int host = 0; host < Hosts; host++) order.push_back(host);
+    if (read) fill_in_turn(RdLimit, RdKeep, rd_cap, order, Demand, expected);
+    else fill_in_turn(WrLimit, WrKeep, wr_cap, order, Demand, expected);
+    peak = 0;
+    foreach (expected[host]) peak += expected[host];
+    $display("sched: %s with caps %0d and %0d, expected %s contexts %s", scen_name, rd_cap, wr_cap,
+             kind, list_text(expected));
+
+    // Fill the withholding hosts one at a time, then send the behaving host's requests
+    for (int host = 0; host < Hosts - 1; host++) withhold[host] = 1'b1;
+    for (int host = 0; host < Hosts; host++) begin
+      for (int idx = 0; idx < Demand; idx++) create(host, op, make_line(host % 4, host * 128 + idx));
+      repeat (500) @(posedge clk);
+      held = read ? rd_busy[host] : wr_busy[host];
+      if (host < Hosts - 1) begin
+        check(held == expected[host], $sformatf(
+              "withheld host %0d holds %0d contexts, expected %0d", host, held, expected[host]));
+      end
+    end
+
+    // Let the behaving host finish, then check it and the pool peak
+    drain(6000, 1'b1);
+    done = 0;
+    foreach (descs[seq]) if (descs[seq].host == Hosts - 1 && descs[seq].issued) done++;
+    $display("sched: %s peaks at %0d read and %0d write contexts, host %0d issued %0d of %0d",
+             scen_name, rd_total_max, wr_total_max, Hosts - 1, done, Demand);
+    check(done == Demand, $sformatf("host %0d issued %0d of %0d", Hosts - 1, done, Demand));
+    held = read ? rd_busy_max[Hosts-1] : wr_busy_max[Hosts-1];
+    check(held == expected[Hosts-1], $sformatf(
+          "host %0d peaked at %0d contexts, expected %0d", Hosts - 1, held, expected[Hosts-1]));
+    held = read ? rd_total_max : wr_total_max;
+    check(held == peak, $sformatf("contexts peaked at %0d, expected %0d", held, peak));
+
+    // Release the withheld contexts before the caps return to their reset values
+    apply_reset(5);
+    finish_scenario();
+  endtask
+
+  // Host 0 takes no responses and parks a write behind a read of host 2 on one line while
+  // the share still lets it take a write context, so the write takes a pending place. Host 1
+  // takes no responses either and then takes write contexts until the share refuses host 0.
+  // Once the read of host 2 has left the line, a read of host 3 to it must issue.
+  task automatic run_pending();
+    logic [HF_SUB_LINE_W-1:0] line;
+    int read_seq;
+    int late_seq;
+    int start;
+    scen = ScenPending;
+    scen_name = "pending";
+    set_defaults();
+    set_ranks();
+    rt_cfg.wr_ctx_cap = (HF_WCTX_W + 1)'(WrLimit);
+    pct_ar_ready = 100;
+    pct_aw_ready = 100;
+    pct_w_ready = 100;
+    land_min = 600;
+    land_max = 600;
+    line = make_line(0, 'h300);
+    apply_reset(5);
+    withhold[0] = 1'b1;
+    withhold[1] = 1'b1;
+
+    // Take host 0 past its kept contexts, then park its write on the line
+    for (int idx = 0; idx < 20; idx++) create(0, HF_OP_WR, make_line(1, 'h300 + idx));
+    repeat (300) @(posedge clk);
+    read_seq = next_seq;
+    create(2, HF_OP_RD, line);
+    repeat (50) @(posedge clk);
+    create(0, HF_OP_WR, line);
+    repeat (50) @(posedge clk);
+    $display("sched: pending host 0 holds %0d write contexts, %0d free, pending place %0d",
+             wr_busy[0], WrLimit - wr_total, u_dut.u_check.host_pend_q[0]);
+    check(u_dut.u_check.host_pend_q[0], "the parked write of host 0 took no pending place");
+
+    // Fill with host 1 until the share refuses host 0
+    for (int idx = 0; idx < 20; idx++) create(1, HF_OP_WR, make_line(2, 'h300 + idx));
+    repeat (300) @(posedge clk);
+    $display("sched: pending host 1 holds %0d write contexts, %0d free", wr_busy[1],
+             WrLimit - wr_total);
+    check(!may_take(wr_busy, 0, WrLimit, WrKeep, int'(rt_cfg.wr_ctx_cap)),
+          "the share still lets host 0 take a write context");
+
+    // Read the line from host 3 once the read of host 2 has left it
+    start = cycle;
+    while (!descs[read_seq].completed && cycle - start < 2000) @(posedge clk);
+    check(descs[read_seq].completed, "the read of host 2 never left the line");
+    late_seq = next_seq;
+    create(3, HF_OP_RD, line);
+    start = cycle;
+    while (!descs[late_seq].issued && cycle - start < 2000) @(posedge clk);
+    $display("sched: pending read of host 3 %s after %0d cycles",
+             descs[late_seq].issued ? "issued" : "still waits", cycle - start);
+    check(descs[late_seq].issued, $sformatf(
+          "read of host 3 on line %h waited %0d cycles behind the pending write of host 0",
+          line,
+          cycle - start
+          ));
 
     // Release the withheld contexts before the caps return to their reset values
     apply_reset(5);
@@ -1637,6 +1815,14 @@ module tb_hf_sched;
     @(negedge clk);
     rs_selftest();
 
+    // Compare the bounds that size the return buffer with the share
+    $display("sched: each host keeps %0d read and %0d write contexts and holds at most %0d and %0d",
+             RdKeep, WrKeep, RdShareMax, WrShareMax);
+    check(int'(hf_rd_ctx_host_keep(Cfg)) == RdKeep && int'(hf_wr_ctx_host_keep(Cfg)) == WrKeep,
+          "kept contexts in hf_pkg differ from the share");
+    check(int'(hf_rd_ctx_host_max(Cfg)) == RdShareMax && int'(hf_wr_ctx_host_max(Cfg)) == WrShareMax,
+          "per-host maximum in hf_pkg differs from the share");
+
     run_random();
     run_dr3();
     run_dr2();
@@ -1644,6 +1830,9 @@ module tb_hf_sched;
     run_withhold("withhold4", 4);
     run_caps("caps", int'(Cfg.RdCtxHostCap), int'(Cfg.WrCtxHostCap), 3, 40);
     run_caps("share", RdLimit, WrLimit, 2, 70);
+    run_keep("keep-writes", HF_OP_WR, int'(Cfg.RdCtxHostCap), int'(Cfg.WrCtxHostCap));
+    run_keep("keep-reads", HF_OP_RD, 2 ** (HF_RCTX_W + 1) - 1, 2 ** (HF_WCTX_W + 1) - 1);
+    run_pending();
     parked_drops  = 0;
     pending_drops = 0;
     run_retire(2, 5);
