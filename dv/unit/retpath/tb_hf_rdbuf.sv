@@ -19,6 +19,25 @@ module tb_hf_rdbuf;
   localparam int DiscTo = 8000;
   localparam int DiscHostA = 3;
   localparam int DiscHostB = 6;
+  localparam int FullHost = 5;
+  localparam int FillLimit = 4000;
+
+  // Most read and write contexts one host can hold on a subchannel
+  // Past its kept contexts a host needs more free than it holds, which stops it
+  // at half the host part, and it must leave the kept contexts of the others.
+  function automatic int share_bound(int limit);
+    int keep;
+    int half;
+    int rest;
+    keep = (limit + NumHosts) / (2 * NumHosts);
+    half = (limit + 1) / 2;
+    rest = limit - (NumHosts - 1) * keep;
+    if (rest < half) half = rest;
+    return (half > keep) ? half : keep;
+  endfunction
+
+  localparam int ReadyFill = share_bound(Cfg.RdCtx - Cfg.RdCtxRsv);
+  localparam int CplFill = share_bound(Cfg.WrCtx - Cfg.WrCtxRsv);
 
   typedef struct {
     hf_desc_t desc;
@@ -246,6 +265,7 @@ module tb_hf_rdbuf;
   int discs_sent;
   int discs_back;
   int disc_full_seen;
+  bit fill_on;
 
   function automatic void fail(string msg);
     failed++;
@@ -301,6 +321,15 @@ module tb_hf_rdbuf;
     return layout;
   endfunction
 
+  // Contexts a host may hold, the most of all while its queues are filled
+  function automatic int read_limit(int host);
+    return (fill_on && host == FullHost) ? ReadyFill : Cfg.RdCtxHostCap;
+  endfunction
+
+  function automatic int write_limit(int host);
+    return (fill_on && host == FullHost) ? CplFill : Cfg.WrCtxHostCap;
+  endfunction
+
   // Issue a read context like the scheduler would
   task automatic drive_rd_issue();
     int ctx;
@@ -316,7 +345,8 @@ module tb_hf_rdbuf;
     meta.host = HF_HOST_W'(rng_below(rng, NumHosts));
     // Favour the stalled host so that it reaches its context cap while corrected lines hold slots
     if (stall_host && rng_chance(rng, 30)) meta.host = HF_HOST_W'(StalledHost);
-    if (meta.kind == HF_KIND_HOST && host_reads[meta.host] >= Cfg.RdCtxHostCap) return;
+    if (fill_on && rng_chance(rng, 50)) meta.host = HF_HOST_W'(FullHost);
+    if (meta.kind == HF_KIND_HOST && host_reads[meta.host] >= read_limit(int'(meta.host))) return;
     meta.tag    = next_tag;
     meta.gen    = HF_GEN_W'(rng_below(rng, 32));
     meta.entry  = next_entry;
@@ -351,7 +381,8 @@ module tb_hf_rdbuf;
     meta.kind = pick < 75 ? HF_KIND_HOST : pick < 85 ? HF_KIND_RMW :
                 pick < 93 ? HF_KIND_SCRUB : HF_KIND_SPARE;
     meta.host = HF_HOST_W'(rng_below(rng, NumHosts));
-    if (is_host_write(meta.kind) && host_writes[meta.host] >= Cfg.WrCtxHostCap) return;
+    if (fill_on && rng_chance(rng, 50)) meta.host = HF_HOST_W'(FullHost);
+    if (is_host_write(meta.kind) && host_writes[meta.host] >= write_limit(int'(meta.host))) return;
     // The scheduler holds background sequences to the reserve
     if (!is_host_write(meta.kind) && bg_writes >= int'(Cfg.WrCtxRsv)) return;
     meta.tag   = next_tag;
@@ -583,6 +614,7 @@ module tb_hf_rdbuf;
     if (hosts.size() == 0 || !rng_chance(rng, grant_percent)) return;
     host = hosts[rng_below(rng, hosts.size())];
     if (host == StalledHost && stall_host) return;
+    if (host == FullHost && fill_on) return;
     sw_gnt_valid = 1'b1;
     sw_gnt_host  = HF_HOST_W'(host);
     avail[host]--;
@@ -935,6 +967,7 @@ module tb_hf_rdbuf;
     discs_sent     = 0;
     discs_back     = 0;
     disc_full_seen = 0;
+    fill_on        = 1'b0;
     for (int i = 0; i < 4; i++) lines_by_state[i] = 0;
     records            = 0;
     wr_errs            = 0;
@@ -997,6 +1030,26 @@ module tb_hf_rdbuf;
                  responses, merges, passed);
       end
     end
+
+    // Fill the ready list and the completion queue of one host to their depth
+    $display("tb_hf_rdbuf: host %0d takes no responses until it holds %0d reads and %0d completions",
+             FullHost, ReadyFill, CplFill);
+    fill_on = 1'b1;
+    for (int i = 0; i < FillLimit; i++) begin
+      if (exp_read[FullHost].size() == ReadyFill && exp_cpl[FullHost].size() == CplFill) break;
+      step();
+    end
+    repeat (50) step();
+    $display("tb_hf_rdbuf: host %0d waits with %0d reads and %0d completions at cycle %0d",
+             FullHost, exp_read[FullHost].size(), exp_cpl[FullHost].size(), cycle);
+    check(exp_read[FullHost].size() == ReadyFill && exp_cpl[FullHost].size() == CplFill, $sformatf(
+          "host %0d reached %0d reads and %0d completions", FullHost, exp_read[FullHost].size(),
+          exp_cpl[FullHost].size()));
+    check(int'(dut.u_release.ready_count[FullHost]) == ReadyFill &&
+          int'(dut.u_release.cpl_count[FullHost]) == CplFill, $sformatf(
+          "ready list holds %0d and completion queue %0d", dut.u_release.ready_count[FullHost],
+          dut.u_release.cpl_count[FullHost]));
+    fill_on = 1'b0;
 
     // Drain every context
     $display("tb_hf_rdbuf: draining %0d busy contexts", busy_contexts());
