@@ -1188,13 +1188,25 @@ its record to its free, and in every cycle it checks:
 * the contexts of each host against ``rd_ctx_cap`` and ``wr_ctx_cap``, and
   the contexts of all hosts together against the 120 read and 56 write
   contexts left for host traffic;
-* at every allocation, that the host held fewer contexts of that kind than
-  were free for host traffic (its share), and that no host ever holds more
-  than 60 read or 28 write contexts.
+* at every allocation, that the host share allowed the host that context;
+* that no host holds more than 60 read or 28 write contexts, and that the
+  free contexts of each kind are never fewer than those that the hosts can
+  still claim as kept.
+
+The testbench computes the share itself, per kind, with L the host part of
+the table and eight hosts. Each host keeps K = (L + 8) / 16 contexts,
+rounded down, which is 8 read and 4 write contexts. A host that holds h
+contexts claims K - h of them while h is below K. Within its cap and the host
+part, a host may take one more context if it holds fewer than K, or if it
+holds fewer than are free and more are free than the other hosts claim. No
+host can then hold more than the larger of K and the smaller of (L + 1) / 2
+and L - 7K. The testbench also checks that ``hf_pkg`` gives the same kept
+counts and the same maximum, to which the return buffer is sized.
 
 The testbench counts a free in the cycle in which it drives the free, which
-is never later than the scheduler counts it, so the share check cannot fail
-an allocation that the rule allows.
+is never later than the scheduler counts it. A free never turns an allowed
+allocation into a refused one, so the share check cannot fail an allocation
+that the rule allows.
 
 =========== ==================================================================================================
 Scenario    Contents
@@ -1208,13 +1220,21 @@ dr2         Two hosts read one line at full rate. A write and a partial write of
             AXI within 400 cycles
 withhold    Host 0 takes no responses while host 1 is measured. Host 0 must reach its cap of 32 read or 16
             write contexts, which the share allows beside a second host at its caps
-withhold4   Hosts 0 to 3 take no responses while host 4 is measured. Each of them must stop at its cap or its
-            share of one kind
+withhold4   Hosts 0 to 3 take no responses while host 4 is measured. Each of them must be stopped by its cap
+            or the share in one kind
 caps        At the reset caps, withholding hosts arrive one after another (0, 1 and 2 with reads, 4, 5 and 6
             with writes), then hosts 3 and 7 issue 40 requests each and take their responses. Each host and
             the pool peak must match the table below, and hosts 3 and 7 must issue every request
 share       As caps, with both caps at the host part of the table (120 and 56), two withholding hosts of each
             kind and 70 requests a host
+keep-writes At the reset caps, hosts 0 to 6 take no responses and get 40 writes each, one host every 500
+            cycles, then host 7 sends 40 writes and takes its responses. Each host and the pool peak must
+            match the table below, and host 7 must issue all 40
+keep-reads  As keep-writes with reads, and ``CTX_CAP`` at its largest (255 read and 127 write contexts)
+pending     Hosts 0 and 1 take no responses. Host 0 holds 20 write contexts and parks a write behind a read of
+            host 2, which takes a pending place, then host 1 takes write contexts until the share refuses
+            host 0. Once the read of host 2 has left the line, a read of host 3 to it must issue within 2,000
+            cycles
 retire      One host retired in abort mode and one in drain mode under traffic on a few hot lines, run twice.
             A retiring host issues nothing after three cycles but, in drain mode, its writes, its heads are
             removed oldest first, and over both runs a parked head and a head with a pending place are removed
@@ -1229,25 +1249,41 @@ inject      Injection armed on each device number from 10 to 15, which matches n
 In withhold and withhold4 the measured host must issue at least 80% of the
 commands that it issues in a baseline run, in which every host takes its
 responses, and its longest wait from queue to AXI may exceed the baseline's by
-half plus 50 cycles. The counts of caps and share are those that the caps and
-the share allow when the hosts arrive in turn and no context is freed, with the
-behaving host last.
+half plus 50 cycles. The counts of caps, share, keep-writes and keep-reads are
+those that the share allows when the hosts arrive in turn and no context is
+freed, with the behaving host last.
 
-====== ================ ====================================== ======================================
-Run    Caps             Read contexts per host (pool peak)     Write contexts per host (pool peak)
-====== ================ ====================================== ======================================
-caps   32 and 16        32, 32, 28 and 14 (106)                16, 16, 12 and 6 (50)
-share  120 and 56       60, 30 and 15 (105)                    28, 14 and 7 (49)
-====== ================ ====================================== ======================================
+=========== ================ ====================================== ======================================
+Run         Caps             Read contexts per host (pool peak)     Write contexts per host (pool peak)
+=========== ================ ====================================== ======================================
+caps        32 and 16        32, 32, 16 and 8 (88)                  16, 16, 4 and 4 (40)
+share       120 and 56       60, 12 and 8 (80)                      28, 4 and 4 (36)
+keep-writes 32 and 16        none                                   16, 16, 4, 4, 4, 4, 4 and 4 (56)
+keep-reads  255 and 127      40, 32, 8, 8, 8, 8, 8 and 8 (120)      none
+=========== ================ ====================================== ======================================
 
 =========================================== ============================== ==========
 Figure (``make test-sched``)                Bound                          Measured
 =========================================== ============================== ==========
 withhold, host 1 commands in 2,500 cycles   at least 86 (baseline 107)     180
 withhold, host 1 longest wait in cycles     at most 984 (baseline 623)     240
-withhold4, host 4 commands in 2,500 cycles  at least 67 (baseline 83)      168
-withhold4, host 4 longest wait in cycles    at most 1,007 (baseline 638)   482
+withhold4, host 4 commands in 2,500 cycles  at least 67 (baseline 83)      0 (fails)
+withhold4, host 4 longest wait in cycles    at most 1,007 (baseline 638)   350
+pending, host 3 read issued                 within 2,000 cycles            never (fails)
 =========================================== ============================== ==========
+
+``make test-sched`` fails in withhold4 and pending, with 290,315 checks
+passed and 3 failed. A parked write-class head enters the pending list only
+while its cap and the share allow it a context, but it keeps its place when
+other hosts later take contexts and the share refuses it. While its host
+takes no responses, the head can then never issue, and the reads of every
+host to its line wait behind it for good. In withhold4, host 1 holds such a
+place on a line that host 4 reads, so host 4 issues nothing in the measured
+2,500 cycles. Run against the previous share, without kept contexts, the
+testbench fails pending in the same way, and in keep-writes host 7 issues
+none of its 40 writes. At the block level two hosts meet on one line only as
+readers (Interface specification, Ordering and outcomes), so only reads of
+the withholding host itself wait there.
 
 Subchannel
 ~~~~~~~~~~
@@ -1868,20 +1904,27 @@ Three contexts of each kind are enough for the order proof:
 * The pairs are a host command against a context of the same host, of the
   other host or of a background sequence, for each kind of record and
   context. With three contexts of each kind, one of them reserved, both hosts
-  can hold a context of either kind at once, or one host two, beside a
-  background sequence, so every pair can occur, and the command issued in the
-  cycle before can be any of them.
-* The free search sees an empty table, one free context and a full one, and a
-  host's cap (2) equals the host share of the table, so the cap and the
-  reserve both stop a record, as they do at the built size.
+  can hold a context of either kind at once beside a background sequence, and
+  the command issued in the cycle before can be any of them.
+* The host part of two contexts gives each host one kept context of a kind
+  and lets no host take a second, so a record never meets a context of its
+  own host and kind. The comparison does not look at the host, so the same
+  pair with the other host's context stands in for it.
+* The free search sees an empty table, one free context and a full one. The
+  share holds each host to one context of a kind, below its cap of 2, and the
+  reserve stops a second background sequence.
 * The line is one bit, so a record either matches a context or does not,
   which is all that the comparison distinguishes.
 
-Three contexts leave out states that need more live contexts, such as both
-hosts at their cap at once. The logic of each context does not depend on the
-table size, so no such state adds a pair, but the counts and caps at those
-fill levels are checked only in simulation, at the built size, by
-``a_rd_alloc_ok``, ``a_wr_alloc_ok`` and ``a_bg_reserve`` of ``hf_sched_ctx``.
+Three contexts leave out states that need more live contexts, such as one
+host holding two contexts of a kind or a host at its cap. The logic of each
+context does not depend on the table size, so no such state adds a pair, but
+the counts, caps and shares at those fill levels are checked only in
+simulation, at the built size, by ``a_rd_alloc_ok``, ``a_wr_alloc_ok`` and
+``a_bg_reserve`` of ``hf_sched_ctx`` and by the scheduler testbench. With
+four contexts of each kind a host can hold two beside one of the other host
+and a background sequence, but the proof then takes 61 to 480 seconds,
+depending on small changes to the harness, against 11 seconds.
 The harness follows each context by the index that the check stage records,
 so it makes no assumption about where the reserved contexts sit.
 
