@@ -359,7 +359,11 @@ and the late allocation selects one. No host holds more than half of the host
 part (60 read and 28 write contexts), and the return buffer sizes its per-host
 ready lists and completion queues to that (``hf_rd_ctx_host_max`` and
 ``hf_wr_ctx_host_max``), so every cap is served. The share counts as a cap for
-the pending list.
+the pending list. Because the share turns with the other hosts' contexts, and
+a lower cap can be committed, a head gives up its pending place as soon as
+its host's limits keep it back, and it enters again when it next parks within
+them. Reads of other hosts to its line then no longer wait on a host that
+takes no responses.
 
 The line layout is chosen at issue from ``rank_i[line[31:30]]``:
 

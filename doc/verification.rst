@@ -1267,23 +1267,18 @@ Figure (``make test-sched``)                Bound                          Measu
 =========================================== ============================== ==========
 withhold, host 1 commands in 2,500 cycles   at least 86 (baseline 107)     180
 withhold, host 1 longest wait in cycles     at most 984 (baseline 623)     240
-withhold4, host 4 commands in 2,500 cycles  at least 67 (baseline 83)      0 (fails)
-withhold4, host 4 longest wait in cycles    at most 1,007 (baseline 638)   350
-pending, host 3 read issued                 within 2,000 cycles            never (fails)
+withhold4, host 4 commands in 2,500 cycles  at least 67 (baseline 83)      175
+withhold4, host 4 longest wait in cycles    at most 1,007 (baseline 638)   456
+pending, host 3 read issued                 within 2,000 cycles            after 4 cycles
 =========================================== ============================== ==========
 
-``make test-sched`` fails in withhold4 and pending, with 290,315 checks
-passed and 3 failed. A parked write-class head enters the pending list only
-while its cap and the share allow it a context, but it keeps its place when
-other hosts later take contexts and the share refuses it. While its host
-takes no responses, the head can then never issue, and the reads of every
-host to its line wait behind it for good. In withhold4, host 1 holds such a
-place on a line that host 4 reads, so host 4 issues nothing in the measured
-2,500 cycles. Run against the previous share, without kept contexts, the
-testbench fails pending in the same way, and in keep-writes host 7 issues
-none of its 40 writes. At the block level two hosts meet on one line only as
-readers (Interface specification, Ordering and outcomes), so only reads of
-the withholding host itself wait there.
+``make test-sched`` passes with 292,538 checks. A parked write-class head
+enters the pending list only while its cap and the share allow it a context,
+and it gives up its place as soon as other hosts' contexts or a lower cap
+turn them against it, so that reads of other hosts to its line do not wait
+on a host that takes no responses. pending fails without that release, and
+keep-writes fails without the kept contexts, where host 7 issues none of its
+40 writes.
 
 Subchannel
 ~~~~~~~~~~

@@ -196,7 +196,6 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 | Requests at a port reset | The requirement that every accepted request gets exactly one response within its timeout holds until a port reset or a protocol error. Requests still outstanding then are retired without a response, and the host learns of them from the reset, whose tag generation step keeps an old response from ever matching a new request (`doc/interface.rst`, Port reset). |
 | Demand scrub records | A demand scrub's record changes no count, bucket, line counter or event and only enters an uncorrectable or unreadable line in the poison list, so a line corrected by its host read and found uncorrectable by its demand scrub counts as corrected only, and such a record lost at a full error manager input queue loses its poison entry without an overflow count. A line corrected on the failed group alone adds to the counts on every read without an event, and the tests mark devices with a partial write because the demand scrub of the marking read can read in either layout (`doc/verification.rst`, Error manager tests). |
 | Sparing rate | The engine keeps at most `SpareInFlight` (8) lines in flight, one window bit each, so it reaches 0.181 lines a cycle in the unit testbench and 0.054 at the top level, where a line takes about 139 cycles from read to OKAY, against one line every 4 cycles. The top level would need about 38 lines in flight and as many reserved write contexts (`doc/microarchitecture.rst`, Sparing engine). |
-| Scheduler pending place | `make test-sched` fails in withhold4 and pending. A parked write keeps its pending place after the host share stops allowing its host a context, so while that host takes no responses, reads of any host to the line wait for good. At the block level two hosts meet on a line only as readers, so only the withholding host's own reads wait there (`doc/verification.rst`, Scheduler). |
 | Background slot | The scheduler of a subchannel holds one background request at a time, so a scrub parked on a hot line delays the sparing requests behind it until that line drains. A scrub of a line that sparing still holds locked ends at once without a write-back. |
 | Size | The full-size sum of the slices and shared units is 3,112,817 cells (`make synth`) against the plan's 0.8 M, 2.2 M of it in the eight subchannel slices, with one corrector at 67,387 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers and the proposed reductions, two of which are applied. |
 | Layout | Of the 30 layout tops, 27 pass sign-off with the present SDC and RTL. Three do not. `hf_pnr_host_port`, which places the tag table `hf_host_tags` as a hard macro, missed in four runs. The first three, of the RTL that acted on each table lookup in the cycle of its input, missed timing by up to 744.1 ps across the macro's pins. The RTL now registers the port's inputs ahead of the lookups, at two cycles more of read latency, and the fourth run passed clock tree synthesis (+183.9 ps WC) and global routing without overflow (+188.9 ps WC), but its detailed routing was killed by the kernel at 22.2 GB, 90% through the first pass. The tracker missed in three runs as one top, the last with +426.9 ps WC after global routing and its detailed routing killed by memory. Split around its write buffer, the write buffer's top `hf_pnr_trk_wbuf` passed global routing (+482.3 ps WC, no hold violation) and its detailed routing grew to 20.1 GB at a fifth of the first pass and was killed at 23.2 GB, so the memory grows with the write buffer's 18 RAM macros. `hf_pnr_tracker` needs that top's abstract and has not run. Each miss stands after its runs with these figures. The own logic of the split parents (about 8,200 generic cells) lies in no top, and the RAM macros have one Liberty view for both corners (`doc/synthesis.rst`, Layout results). |
