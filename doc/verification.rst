@@ -20,7 +20,8 @@ File                          Contents
 ``dv/tb/hf_tb_axi_mem.sv``    AXI memory model and protocol checker, one per subchannel port
 ``dv/tb/hf_tb_apb.sv``        APB driver and register checker
 ``dv/tb/hf_tb_tests_*.svh``   Tests of the register block, extents, containment, corrector, error manager,
-                              scrubber and sparing, cover points and the random test
+                              scrubber and sparing, cover points, silent hosts, context shares and the
+                              random test
 ``dv/tb/hf_tb_regs.c``        Register table built from ``sw/include/hf_pmc_regs.h``
 ``dv/tb/hf_tb_pkg.sv``        DPI imports, test knobs, counters, random generator, register model
 ``dv/model/hf_model.c``       Reference model and the stored memory contents
@@ -356,6 +357,21 @@ reset                ``rst_ni`` in mid-traffic, twice, with requests and an APB 
                      cycle after reset
 withhold             Host 0 withholds its response credits, and the other seven are measured against a run
                      where host 0 behaves. A loss above 10% fails
+silent_wr            Hosts 4 to 7 send full writes on every subchannel, each in about every other cycle,
+                     with a 10 to 40-cycle memory. Hosts 0 to 3 join 4,000 cycles after the partition load
+                     and never give a response credit. The active hosts' responses per cycle over cycles
+                     6,000 to 9,000 must be at least 90% of those over cycles 1,000 to 4,000, and the held
+                     responses are checked once the silent hosts give their credits
+silent_rd            The same with reads
+silent_mix           The same with two reads in three for hosts 4 to 7, while the silent hosts send full
+                     writes
+silent_three         silent_wr with hosts 0 to 2 silent and hosts 3 to 7 active
+ctx_cap_max          ``CTX_CAP`` at 0x007F00FF and every host on subchannels 0 and 1 (three reads in four,
+                     the rest full writes, a 20 to 60-cycle memory) for 12,000 cycles, a drain, and 4,000
+                     more cycles. After each round one host (host 0, then host 7) sends 90 reads and then 45
+                     full writes to each of the two subchannels behind a 400-cycle memory. Each subchannel
+                     must show exactly 60 reads and 28 writes open at once, so a lost context fails
+ctx_cap_all          The same with ``CTX_CAP`` at 0x00380078, the contexts left for host traffic
 throughput           All hosts, random 64 B traffic at 2:1 read:write, 80-cycle read latency, 20,000 cycles
                      after 3,000 of warm-up
 latency              Unloaded reads from one host, memory time removed

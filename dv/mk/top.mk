@@ -21,7 +21,7 @@ TOP_SRCS := $(shell cat $(TOP_RTL_F)) $(TOP_TB_FILES) $(TOP_C_FILES) dv/model/hf
             dv/tb/cold_objs.mk
 TOP_SRCS += dv/cover/hf_cover.f dv/model/hf_model_err.h dv/model/hf_aes.h dv/tb/hf_tb_tests_err.svh \
             dv/tb/hf_tb_tests_scrub.svh dv/tb/hf_tb_tests_random.svh dv/tb/hf_tb_tests_cover.svh \
-            dv/tb/hf_tb_tests_edge.svh
+            dv/tb/hf_tb_tests_edge.svh dv/tb/hf_tb_tests_silent.svh
 # Line, branch and cover property counts are built into both binaries, so make test writes
 # the data that make coverage reads. Per-instance counts keep each host's and each
 # subchannel's cover points apart. A test ends through exit() in the model, so the link

@@ -109,6 +109,8 @@ module hf_tb_axi_mem
     longint line = longint'(ar.addr[HF_AXI_ADDR_W-1:6]);
     ar_count[Subch]++;
     if (int'(ar.id) < int'(Cfg.RdCtx - Cfg.RdCtxRsv)) begin
+      host_rd_open[Subch]++;
+      if (host_rd_open[Subch] > host_rd_peak[Subch]) host_rd_peak[Subch] = host_rd_open[Subch];
       host_ar_cycle[Subch] = cycle;
       host_ar_line[Subch] = line;
       host_ar_id[Subch] = int'(ar.id);
@@ -135,6 +137,10 @@ module hf_tb_axi_mem
     write_t entry;
     longint line = longint'(aw.addr[HF_AXI_ADDR_W-1:6]);
     aw_count[Subch]++;
+    if (int'(aw.id) < int'(Cfg.WrCtx - Cfg.WrCtxRsv)) begin
+      host_wr_open[Subch]++;
+      if (host_wr_open[Subch] > host_wr_peak[Subch]) host_wr_peak[Subch] = host_wr_open[Subch];
+    end
     if (check_ax("AW", aw, Cfg.WrCtx)) tb_pass();
     if (wr_busy[aw.id])
       tb_error($sformatf("%s AW id %0d reused while outstanding", port_name(), aw.id));
@@ -184,6 +190,7 @@ module hf_tb_axi_mem
     longint line = rd_line[id];
     rd_busy[id] = 1'b0;
     open_cmds--;
+    if (int'(id) < int'(Cfg.RdCtx - Cfg.RdCtxRsv)) host_rd_open[Subch]--;
     if (int'(id) == host_ar_id[Subch] && line == host_ar_line[Subch]) host_r_cycle[Subch] = cycle;
     if (readers.exists(line)) begin
       readers[line] = readers[line] - 1;
@@ -195,6 +202,7 @@ module hf_tb_axi_mem
     longint line = wr_line[id];
     wr_busy[id] = 1'b0;
     open_cmds--;
+    if (int'(id) < int'(Cfg.WrCtx - Cfg.WrCtxRsv)) host_wr_open[Subch]--;
     if (writer.exists(line)) writer.delete(line);
   endfunction
 
@@ -258,6 +266,8 @@ module hf_tb_axi_mem
         rd_busy   = '{default: 1'b0};
         wr_busy   = '{default: 1'b0};
         open_cmds = 0;
+        host_rd_open[Subch] = 0;
+        host_wr_open[Subch] = 0;
       end
       ar_hold = 1'b0;
       aw_hold = 1'b0;

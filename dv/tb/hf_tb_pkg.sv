@@ -397,6 +397,11 @@ package hf_tb_pkg;
   // Memory measurements
   longint ar_count[NumSubch];
   longint aw_count[NumSubch];
+  // Host commands open on each subchannel port and the most seen at once
+  int host_rd_open[NumSubch];
+  int host_wr_open[NumSubch];
+  int host_rd_peak[NumSubch];
+  int host_wr_peak[NumSubch];
   // Last host read of each subchannel
   longint host_ar_cycle[NumSubch];
   longint host_ar_line[NumSubch];

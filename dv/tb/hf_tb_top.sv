@@ -331,6 +331,8 @@ module hf_tb_top;
       host_ar_line[s] = -1;
       host_ar_id[s] = -1;
       host_r_cycle[s] = 0;
+      host_rd_peak[s] = 0;
+      host_wr_peak[s] = 0;
     end
     apb_q.delete();
   endfunction
@@ -1193,6 +1195,7 @@ module hf_tb_top;
   `include "hf_tb_tests_scrub.svh"
   `include "hf_tb_tests_random.svh"
   `include "hf_tb_tests_cover.svh"
+  `include "hf_tb_tests_silent.svh"
 
   initial begin
     int corrector;
@@ -1306,6 +1309,16 @@ module hf_tb_top;
       "rmw_backup": test_rmw_backup();
       "spare_patrol": test_spare_patrol();
       "spare_merge": test_spare_merge();
+      "silent_wr": test_silent(4, 0, 0);
+      "silent_rd": test_silent(4, 100, 100);
+      "silent_mix": test_silent(4, 67, 0);
+      "silent_three": test_silent(3, 0, 0);
+      "ctx_cap_max": test_ctx_cap(reg_const("HF_PMC_CTX_CAP_RD_MASK") |
+                                  reg_const("HF_PMC_CTX_CAP_WR_MASK"));
+      "ctx_cap_all": test_ctx_cap((32'(Cfg.RdCtx - Cfg.RdCtxRsv) <<
+                                   reg_const("HF_PMC_CTX_CAP_RD_SHIFT")) |
+                                  (32'(Cfg.WrCtx - Cfg.WrCtxRsv) <<
+                                   reg_const("HF_PMC_CTX_CAP_WR_SHIFT")));
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
     drain();
