@@ -75,11 +75,24 @@ for every layout top (see Synthesis and layout, Layout results).
        of a subchannel, and every host stalls.
      - high
      - Per-host caps of 32 read and 16 write contexts per subchannel, and 8
-       of each kept for partial writes, scrub and sparing. A write context
-       stays busy until its completion has left the host port.
+       of each kept for scrub and sparing. A write context stays busy until
+       its completion has left the host port. The caps alone let four silent
+       hosts take every context, so every host also keeps 8 read and 4 write
+       contexts of each subchannel and takes more only while it holds fewer
+       than are free and more are free than the others can still claim. A
+       parked write of a host that these limits keep back gives up its
+       pending place. The return buffer's per-host queues are sized to the
+       most a host can then hold (60 and 28), not to the reset caps.
      - ``test-top`` ``withhold``: throughput and read latency of the seven
        other hosts measured with and without the silent host.
-       ``test-sched`` "withhold" and "caps".
+       ``test-top`` ``silent_wr``, ``silent_rd``, ``silent_mix`` and
+       ``silent_three``: three or four silent hosts beside writing, reading
+       and mixed hosts, whose rate must stay within 10%. ``ctx_cap_max`` and
+       ``ctx_cap_all``: ``CTX_CAP`` above its reset value with every response
+       checked and the share measured after each drain. ``test-sched``
+       "withhold", "withhold4", "caps", "share", "keep-writes",
+       "keep-reads" and "pending". ``test-retpath`` fills one host's ready
+       list and completion queue to 60 and 28.
    * - DR-5
      - With R held behind the corrector, each corrected line costs its
        full latency, a port reset misses its budget and one dead device
