@@ -97,7 +97,11 @@ Unit results
 ~~~~~~~~~~~~
 
 Every figure in this table is from one ``make synth`` run of the release
-RTL (31 minutes with ``SYNTH_JOBS=2``). Cells include the RAM macros, the
+RTL (31 minutes with ``SYNTH_JOBS=2``), except the rows of ``hf_rdbuf`` and
+``hf_sched``, which come from ``make build/synth/hf_rdbuf/buffered`` and
+``make build/synth/hf_sched/buffered`` on the present RTL with its context
+share and the larger ready lists and completion queues. The ``hf_subch``
+slice, the full-size sum and the layout build were not synthesized again. Cells include the RAM macros, the
 area is the Liberty area of cells and macros before placement, and slack is
 the WC setup slack after buffering. The last row is the two-host,
 two-subchannel build that the gate-level checks run, synthesized whole with
@@ -109,9 +113,9 @@ Unit                                  Cells   Macros Area (um^2) Slack (ps)
 ``hf_ecc_enc``                        18,239  0      3,195       +1,350
 ``hf_ecc_check``                      18,328  0      3,167       +1,074
 ``hf_corrector``                      67,387  9      11,704      +1,142
-``hf_rdbuf`` (with ``hf_corrector``)  146,303 23     28,195      +1,077
+``hf_rdbuf`` (with ``hf_corrector``)  156,360 23     29,787      +1,072
 ``hf_rmw``                            12,719  0      2,160       +1,241
-``hf_sched``                          111,761 0      17,165      +850
+``hf_sched``                          113,373 0      17,370      +328
 ``hf_subch`` slice                    269,712 23     47,443      +791
 ``hf_ingress_fifo``                   229     0      33          +1,533
 ``hf_host_contain``                   93      0      14          +1,254
@@ -149,7 +153,10 @@ with +679 ps. Since the port registers its request, bind, error and switch
 inputs ahead of the table's lookups, the port meets the clock with +930 ps and
 the slice with +716 ps, and the slice's worst path runs from the
 ``timeout_prescale_i`` setting through the tick compare into the tick counter.
-Of the other units the
+The scheduler's worst path is now the context share, from the
+delayed free's context number through the host lookup, the host's count and
+the sum of the kept contexts to the share flag of a host (+328 ps, was +850
+ps elsewhere before the share). Of the other units the
 tightest is the response switch (+581 ps, from ``host_open_i`` through the
 grant to ``gnt_valid_o``).
 
