@@ -480,8 +480,8 @@ prst_target_abort The containment target in abort mode (below)
 prst_target_drain The containment target in drain mode
 prst_target_low   The containment target in drain mode for the lowest-weight host, with a garbled device in
                   its rank on every subchannel
-prst_corrector    A port reset once the host has 200 reads outstanding to lines with a garbled device. The
-                  port discards the beats of ``t - 1`` and ``t``, so it holds slightly fewer at the reset
+prst_corrector    A port reset once the host has 200 reads outstanding to lines with a garbled device, with the
+                  other hosts issuing in a quarter of the cycles
 prst_timing       Three resets by the input: from a running port, while done of the last reset is still high,
                   and from the fatal state. Done and fatal must hold in the cycle after the input rises and be
                   low one cycle later, and done must come at least one cycle before the first fresh credit
@@ -518,32 +518,35 @@ In the withhold run every host issues a request whenever it holds a credit,
 and host 0 stops returning response credits after a baseline phase of 6,000
 cycles. The responses of hosts 1 to 7 are compared between the two phases.
 
-The figures below come from the logs of the latest full ``make test-top`` of
-the release RTL, default build, on the seeds of ``dv/tests/top_tests.txt``.
+The figures below come from the logs of the ``make test-top`` stage of the
+CI run of the present RTL, default build, on the seeds of
+``dv/tests/top_tests.txt``.
 
 ================= ==== ================ ============================= =====================================
 Test              Seed Host and mode    Retirement (target 2,048)     Other hosts' responses per cycle,
                                                                       without and with the reset (drop at
                                                                       most 10%)
 ================= ==== ================ ============================= =====================================
-prst_target_abort 39   host 4, abort    139 requests in 241 cycles    6.257 without, 6.481 with (3.6%
+prst_target_abort 39   host 4, abort    144 requests in 177 cycles    6.175 without, 6.232 with (0.9%
                                                                       higher)
-prst_target_drain 40   host 3, drain    147 requests in 240 cycles    5.987 without, 6.329 with (5.7%
+prst_target_drain 40   host 3, drain    133 requests in 198 cycles    6.338 without, 6.470 with (2.1%
                                                                       higher)
-prst_target_low   41   host 7, drain,   142 requests in 217 cycles    6.152 without, 6.313 with (2.6%
+prst_target_low   41   host 7, drain,   162 requests in 207 cycles    6.174 without, 6.271 with (1.6%
                        lowest weight                                  higher)
-prst_corrector    42   host 3, abort    198 reads in 356 cycles       not measured
+prst_corrector    42   host 3, abort    229 reads in 362 cycles       not measured
 ================= ==== ================ ============================= =====================================
 
-The port discarded two of the 200 reads of ``prst_corrector``, whose beats
-came in ``t - 1`` and ``t``, so it held 198 at the reset.
+The port held 229 reads of ``prst_corrector`` when the reset took effect.
+The other hosts issue in a quarter of the cycles, because every host holds
+only its share of a subchannel's contexts and 300-cycle reads keep them busy,
+so with heavier traffic of the others the port stops short of 200.
 
 =========================================== ================= ======== =========== ========================
 Figure (``withhold``, seed 15)              Target            Baseline Host 0      Host 0 at the end
                                                                        withholding
 =========================================== ================= ======== =========== ========================
-Responses per cycle of hosts 1 to 7         at most 10% lower 5.842    6.160       256 requests outstanding
-Mean read latency of hosts 1 to 7 (cycles)  none set          209.1    168.6
+Responses per cycle of hosts 1 to 7         at most 10% lower 5.803    6.077       250 requests outstanding
+Mean read latency of hosts 1 to 7 (cycles)  none set          196.0    165.7
 =========================================== ================= ======== =========== ========================
 
 Measured figures
@@ -563,10 +566,10 @@ figure on the minimal build, and latency runs on the default build only.
 ========================================= =============== ============= ======================================
 Figure                                    Test            Target        Measured
 ========================================= =============== ============= ======================================
-AXI commands per cycle per port           throughput      at least 0.85 0.898
+AXI commands per cycle per port           throughput      at least 0.85 0.891
 Unloaded read latency, cycles             latency         at most 20    19 (every read)
 Cycles added by correction, unloaded read corr_latency    at most 48    29 (every read)
-Commands per cycle per port, dead device  throughput_dead at least 0.85 0.864 (25,400 of 102,817 reads
+Commands per cycle per port, dead device  throughput_dead at least 0.85 0.868 (25,900 of 103,238 reads
                                                           (planned 85%) corrected)
 ========================================= =============== ============= ======================================
 
@@ -1790,12 +1793,12 @@ Figure                             Goal Measured
 ================================== ==== ======================================================================
 Line points of ``rtl/``, default   90%  98.3%
 Branch points of ``rtl/``, default 90%  98.0%
-Line points of ``rtl/``, minimal   90%  97.9%
+Line points of ``rtl/``, minimal   90%  98.0%
 Branch points of ``rtl/``, minimal 90%  94.7%
-Cover points, both builds          all  156 of 163, 4 known misses, 3 excluded
+Cover points, both builds          all  154 of 163, 6 known misses, 3 excluded
 ================================== ==== ======================================================================
 
-The four known misses, listed with their reasons in
+The six known misses, listed with their reasons in
 ``dv/cover/known_misses.txt``, are:
 
 * ``scrub_yields_to_spare``: no top-level test scrubs a line that sparing
@@ -1804,6 +1807,13 @@ The four known misses, listed with their reasons in
 * ``queue_full`` of ``u_bg_free`` and ``u_bg_rel`` of ``hf_rdbuf_wrec``, and of
   the error manager's event source queues (``gen_ev``): never seen full, and
   not shown unable to fill.
+* ``queue_full`` of the return buffer's per-host ready lists (``u_ready``)
+  and completion queues (``u_cpl``): they hold the most contexts a host can
+  take (60 and 28), so a host must hold all of one subchannel's with every
+  line or B returned and none sent. ``ctx_cap_max`` and ``ctx_cap_all``
+  reach 60 open reads and 28 open writes but send the responses as they
+  return, and a try with the host's response credits held back did not fill
+  the list. The return buffer unit test fills both to 60 and 28.
 
 Formal proofs
 -------------

@@ -137,26 +137,28 @@ PYTHON=ENV/bin/python3 ecc-vectors`).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Throughput, eight hosts, random 64 B lines, 2:1 read:write, 80-cycle memory read latency, 20,000 cycles after warm-up | at least 0.85 of line rate | 0.898 AXI commands per cycle per port | `make test-top` (throughput) |
-| The same with one device returning garbage in one rank of every subchannel | 0.85, as planned | 0.864, 25,400 of 102,817 reads corrected | `make test-top` (throughput_dead) |
+| Throughput, eight hosts, random 64 B lines, 2:1 read:write, 80-cycle memory read latency, 20,000 cycles after warm-up | at least 0.85 of line rate | 0.891 AXI commands per cycle per port | `make test-top` (throughput) |
+| The same with one device returning garbage in one rank of every subchannel | 0.85, as planned | 0.868, 25,900 of 103,238 reads corrected | `make test-top` (throughput_dead) |
 | Unloaded read with a zero remainder, accept to first response beat, memory time excluded | at most 20 cycles | 19 cycles | `make test-top` (latency) |
 | Cycles added to a corrected read at an unloaded port | at most 48 cycles | 29 cycles | `make test-top` (corr_latency) |
 | Corrector latency, input handshake to output valid | at most 48 cycles | 29 (normal layout) and 22 (erasure) at one line every 4 cycles, 44 with lines offered every cycle | `make test-corr` |
 | Corrector accept rate with lines offered every cycle | at least one line every 4 cycles | 0.250 lines per cycle | `make test-corr` |
 | Every single-device error pattern corrected | all | every single-symbol error at all 80 positions, 10,000 patterns of 1 to 8 symbols per device, and every failed device in erasure mode with up to 4 more errors, against the C codec | `make test-corr` |
 | Two-device miscorrections against theory, 500,000 trials each | agreement within statistics | normal layout 0 (0.0008 expected), failed device plus one garbled device 120 (117.9 expected) | `make test-corr` |
-| Responses per cycle of hosts 1 to 7 while host 0 withholds its response credits | no more than 10% below the run without host 0 | 5.84 without, 6.16 with | `make test-top` (withhold) |
-| Port reset under full traffic, request to done, abort mode / drain mode / lowest-weight host in drain mode with a garbled device | at most 2,048 cycles | 241 / 240 / 217 cycles | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
-| Other hosts' responses per cycle in the same window, with the reset against without it | at most 10% lower | 3.6%, 5.7% and 2.6% higher | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
-| Port reset while 200 of the port's reads wait behind the corrector | at most 2,048 cycles | 356 cycles for 198 reads | `make test-top` (prst_corrector) |
+| Responses per cycle of hosts 1 to 7 while host 0 withholds its response credits | no more than 10% below the run without host 0 | 5.80 without, 6.08 with | `make test-top` (withhold) |
+| Responses per cycle of the other hosts while three or four hosts take no responses (writes / reads / mixed / three silent hosts beside five writers) | no more than 10% below the run with the silent hosts idle | 2.028 to 1.979 / 2.042 to 2.011 / 1.999 to 1.994 / 2.494 to 2.518 | `make test-top` (silent_wr, silent_rd, silent_mix, silent_three) |
+| Every response delivered and no context lost with `CTX_CAP` above its reset value, and the most contexts one host holds on a subchannel | every response answered, at most the share of the interface specification (60 and 28) | every response checked, 60 read and 28 write contexts at once after each round | `make test-top` (ctx_cap_max, ctx_cap_all) |
+| Port reset under full traffic, request to done, abort mode / drain mode / lowest-weight host in drain mode with a garbled device | at most 2,048 cycles | 177 / 198 / 207 cycles | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
+| Other hosts' responses per cycle in the same window, with the reset against without it | at most 10% lower | 0.9%, 2.1% and 1.6% higher | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
+| Port reset while 200 of the port's reads wait behind the corrector | at most 2,048 cycles | 362 cycles for 229 reads | `make test-top` (prst_corrector) |
 | Sparing rate, 256 lines with 40-cycle sequences / 1,024 lines of a rank with a dead device and 80-cycle reads | one line every 4 cycles (0.25 lines a cycle) | 0.181 / 0.054 lines a cycle, limited by the 8 lines in flight (known issue) | `make test-sparing` / `make test-top` (spare_rate) |
-| Line and branch coverage of `rtl/` from the top-level tests | at least 90% each, every cover point hit | default 98.3% / 98.0%, minimal 97.9% / 94.7%; 156 of 163 cover points hit, 4 listed as known misses, 3 replaced by assertions that their queues never fill | `make coverage` |
+| Line and branch coverage of `rtl/` from the top-level tests | at least 90% each, every cover point hit | default 98.3% / 98.0%, minimal 98.0% / 94.7%; 154 of 163 cover points hit, 6 listed as known misses, 3 replaced by assertions that their queues never fill | `make coverage` |
 | Formal proofs (order, layout, tracker, ownership, progress, tags, reset) | every property proved | 7 of 7 proved; `make formal-layout` alone in about 13 s | `make formal-NAME` each, `make -j2 formal` |
 | Gate level: the synthesized two-host, two-subchannel netlist passes a top-level test and leaves reset from X with every control output known | pass | 50 of 51 gate tests pass (`throughput` at 0.766 is the known issue of the 128-entry tracker), 84,044 output checks after reset all known | `make gate-test`, `make gate-xreset` |
 | Mutants: one-line RTL faults, each killed or proved equivalent, at most two waived | every row | 53 killed, 8 proved equivalent by eqy, M002 and M040 waived without a proof (`doc/mutants.rst`, Outcomes) | `make mutants-ci` |
 | CI run, `.ci/run` from a clean clone | within 100 minutes on two cores, about 30 minutes aimed at on eight | 940 s on eight cores with a warm object cache; two cores not measured on the release tree (3,903 s on an earlier tree) | `.ci/run` |
 | Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC | every top routed, no DRC, no negative slack | 28 of 32 layout tops pass with the present SDC and RTL, among them `hf_pnr_aes_enc` (the AES encryption pipeline, 80,475 cells, +430.4 ps WC setup, +26.1 ps BC hold). Missed: `hf_pnr_host_port` (four runs, +188.9 ps WC after global routing, killed by memory in detailed routing), `hf_pnr_trk_wbuf` (one run, +482.3 ps WC after global routing, killed by memory in detailed routing) and so `hf_pnr_tracker`, which places it and has not run (the tracker as one top missed in three runs, +426.9 ps WC after global routing), and `hf_pnr_aes_dec` (104,813 cells, run to global routing only at +38.2 ps WC, because its detailed routing would need more than the machine's memory) | `make pnr`, `make pnr-report` |
-| Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | all 26 units of the block have positive slack, the least +581 ps (response switch), the `hf_host` slice +716 ps; `hf_subch` with its corrector 269,712 cells, tracker 212,675 cells, the two-host, two-subchannel build 773,857 cells at +715 ps, all of the release RTL (see `doc/synthesis.rst`, Unit results); the AES pipelines of inline encryption, not yet in the block, meet it too (`hf_aes_enc` 45,685 cells at +428 ps, `hf_aes_dec` 48,402 cells at +233 ps, each run alone, see `doc/microarchitecture.rst`, AES pipelines) | `make synth`, `make build/synth/UNIT/buffered` for one unit |
+| Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | all 26 units of the block have positive slack, the least +328 ps (the scheduler with its context share, measured again alone), the `hf_host` slice +716 ps; `hf_subch` with its corrector 269,712 cells, tracker 212,675 cells, the two-host, two-subchannel build 773,857 cells at +715 ps, all of the release RTL but the scheduler and the return buffer (see `doc/synthesis.rst`, Unit results); the AES pipelines of inline encryption, not yet in the block, meet it too (`hf_aes_enc` 45,685 cells at +428 ps, `hf_aes_dec` 48,402 cells at +233 ps, each run alone, see `doc/microarchitecture.rst`, AES pipelines) | `make synth`, `make build/synth/UNIT/buffered` for one unit |
 
 ## Layout
 
@@ -206,11 +208,11 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 | Bank conflicts | With every subchannel on one write buffer bank the round-robin wait reaches 7 cycles, not the single retry cycle the plan assumed. |
 | Mutants | M002 and M040 are waived without a formal proof. Several rows are killed or proved only in a narrowed setting, and the stage misses the 3,500 processor seconds aimed at (`doc/mutants.rst`, Outcomes and Run time). |
 | Formal proofs | The tag proof does not show that every busy tag is answered, and the port reset bound is proved relative to an assumed retirement time of the return path. The other proofs hold at small sizes and under stated assumptions on their inputs (`doc/verification.rst`, Formal proofs). |
-| Coverage | Four of the 163 cover points stay missed and are listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` reports as KNOWN. Three points of queues that cannot fill are excluded and replaced by assertions (`doc/verification.rst`, Coverage results). |
+| Coverage | Six of the 163 cover points stay missed and are listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` reports as KNOWN. Three points of queues that cannot fill are excluded and replaced by assertions (`doc/verification.rst`, Coverage results). |
 | Random test | `random_all` spaces its window commits and arms only repeating injections so that the model's predictions stay exact, and about a tenth of its reads are checked for status only (`doc/verification.rst`, Random test of every mechanism). |
 | Sparing stop test | An extent has one writer, so in `spare_stop` one host writes the window lines while a window fills, the other hosts write them in turn while the rank is stopped, and all eight read them through a share during the restart (`doc/design_review.rst`, R3-1). |
 | Window first subchannel | The block does not refuse a `WIN_CTRL` first subchannel that is not a multiple of the window's way count. It forms the subchannel with an OR, so two ways can then share a subchannel and two host lines one device line, while the reference model adds. No test covers such a window (`doc/interface.rst`, Address map and extents). |
-| Port reset behind the corrector | `prst_corrector` raises the port reset when 200 of the port's reads are outstanding, and the port discards the two beats of the reset cycles, so it holds 198. The test does not count how many of them sit at the corrector at that moment (`doc/design_review.rst`, DR-5). |
+| Port reset behind the corrector | `prst_corrector` raises the port reset once 200 of the port's reads are outstanding, and the port held 229 when the reset took effect. The other hosts issue in a quarter of the cycles, because every host holds only its share of a subchannel's contexts and the port would not otherwise reach 200 reads. The test does not count how many of them sit at the corrector at that moment (`doc/design_review.rst`, DR-5). |
 | Murphi models | Cut to fit five minutes. Tag generations and port reset are in neither model (`doc/models.rst`). |
 | AES pipelines | `hf_aes_enc` and `hf_aes_dec` meet the clock with a latency of 7 cycles (`hf_aes_pkg::AES_LATENCY`), so a keyed write whose tweak and data pass one pipeline each spends 14 cycles in them. They have 45,685 and 48,402 cells against the planned 36,000, and the layout flow's own synthesis maps `hf_aes_enc` to 80,433 cells. They are not yet in the block (`doc/microarchitecture.rst`, AES pipelines). |
 | XTS units | Synthesized on the earlier five-stage AES pipelines and not since: `hf_xts_tweak` +2.6 ps, `hf_xts_enc` -95.4 ps (one key register feeds four pipelines), `hf_xts_dec` -270.7 ps. With seven-stage pipelines a clean keyed line reaches its slot 7 cycles after a key ID 0 line, about 26 cycles in all against the keyed read figure of 24, unless the integration saves two cycles (`doc/microarchitecture.rst`, XTS read path). |
