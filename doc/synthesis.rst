@@ -324,7 +324,7 @@ Check the reduced top before a layout run::
 It runs slang, the Yosys elaboration check of ``make elab`` and Verilator
 ``-Wall`` on ``hf_pmc_pnr_top``, and slang on every layout top, so that a
 wrapper whose unit has changed its ports fails before a run. All of them
-pass on the release RTL, with its 30 layout tops.
+pass on the present RTL, with its 32 layout tops.
 
 Layout tops
 ~~~~~~~~~~~
@@ -621,74 +621,70 @@ listed as such and fails the target.
 Layout results
 ~~~~~~~~~~~~~~
 
-``make pnr-report`` printed the table below. The tops ran with the present
-SDC and ``config.mk``, two or three at a time with two cores each, on a
-machine shared with CI runs and synthesis. ``hf_pnr_ingress_fifo``,
-``hf_pnr_rmw``, ``hf_pnr_corr_lines``, ``hf_pnr_rdbuf_release`` and
-``hf_pnr_rsp_switch`` ran on an earlier tree whose RTL, package types and
-wrappers of these units are the same as today's, and the others on the present
-RTL. ``hf_pnr_sched_select`` took 20 minutes on two threads, against 2 hours
-18 minutes for its arbiter alone on a die sized for the arbiter's ports.
-``hf_host_tags`` and ``hf_pnr_sched_track`` ran to global routing on two
-threads and were then routed one at a time, with no other layout routing
-meanwhile. ``hf_host_tags``, laid out again after the timeout flag change of
-Unit results, took 28 minutes to global routing and routed in 32 minutes on
-five threads at a peak of 16.6 GB (31 minutes and 16.7 GB before the change),
-and ``hf_pnr_sched_track`` took 36 minutes to global routing and routed in 36 minutes on five threads at 19.5 GB, beside the
-steps of another top up to global routing (under 2 GB). ``hf_pnr_corr_chien``
-ran to global routing on two threads in 9 minutes and routed in 13 minutes on
-six threads at 9.6 GB, beside the synthesis of the gate-level netlist.
-``hf_pnr_sched_issue``, the largest top, took 94 minutes in all on three
-threads, 57 of them in detailed routing, which peaked at 21.2 GB with only
-steps up to global routing of other tops beside it. ``hf_pnr_aes_enc``
-ran alone with four threads in 50 minutes, 28 of them in detailed routing,
-which peaked at 22.4 GB. The cells include the buffers that the flow adds
-to repair setup and hold.
+The minimum port budgets of the SDC were lowered to the earliest arrival a
+neighbour can make (30 ps in, -20 ps out, see Layout), so every layout of the
+earlier budgets (117.65 ps for both) had its hold checked against arrivals
+too late by about 88 ps on its inputs, and none of its results stands for
+the present SDC. The tops below ran again with the present SDC,
+``config.mk`` and RTL, two at a time with two cores each, on a machine shared
+with unit test builds, a top-level test run, unit synthesis and a CI run.
+``make pnr-report`` printed the table. The cells include the buffers that
+the flow adds to repair setup and hold, and every top's hold slack at both
+corners is now set by the 20 ps margin of the hold repair or by its own
+paths.
 
 ======================== ====== ====== ======== ===== ======== ======= ======== ======= === ======== ======
 Top                      Cells  Macros Area     Util. Setup WC Hold WC Setup BC Hold BC DRC Unrouted Result
                                        (um^2)   (%)   (ps)     (ps)    (ps)     (ps)
 ======================== ====== ====== ======== ===== ======== ======= ======== ======= === ======== ======
-``hf_pnr_ingress_fifo``  20,011 10     5,216.2  32.4  +709.2   +88.0   +1315.8  +26.6   0   0        pass
-``hf_pnr_host_contain``  104    0      13.8     34.9  +1228.4  +90.7   +1326.5  +40.8   0   0        pass
-``hf_pnr_host_stamp``    28,987 0      4,040.8  30.4  +766.7   +101.8  +1317.4  +50.5   0   0        pass
-``hf_pnr_addr_decode``   9,178  0      1,045.3  33.3  +485.9   +87.5   +1255.5  +49.8   0   0        pass
-``hf_pnr_firewall``      7,941  4      2,254.9  31.4  +842.0   +70.8   +1205.9  +3.2    0   0        pass
-``hf_pnr_corr_syn``      6,361  0      917.6    36.0  +699.3   +101.5  +1338.8  +51.6   0   0        pass
-``hf_pnr_corr_bm``       8,670  0      1,123.7  34.9  +853.1   +102.3  +1363.9  +50.9   0   0        pass
-``hf_pnr_corr_omega``    7,127  0      884.0    36.1  +856.1   +100.8  +1350.8  +49.4   0   0        pass
-``hf_pnr_corr_lines``    13,712 10     4,166.0  34.3  +1038.4  +78.1   +1445.4  +12.6   0   0        pass
-``hf_pnr_rdbuf_wrec``    10,659 1      1,885.0  30.9  +529.4   +80.6   +971.8   +12.9   0   0        pass
-``hf_pnr_rdbuf_release`` 16,737 0      2,426.3  32.2  +981.2   +96.0   +1328.4  +42.6   0   0        pass
-``hf_pnr_rmw``           15,711 0      2,594.8  37.5  +924.8   +59.5   +1330.8  +27.5   0   0        pass
-``hf_pnr_rsp_switch``    8,487  0      1,154.1  34.4  +971.0   +83.6   +1287.6  +37.1   0   0        pass
-``hf_pnr_pool_map``      3,619  8      3,189.8  25.6  +906.6   +80.9   +1444.0  +35.1   0   0        pass
-``hf_pnr_scrubber``      6,389  0      906.8    14.0  +1061.7  +80.9   +1509.3  +36.1   0   0        pass
-``hf_pnr_sparing``       4,185  0      557.5    9.7   +849.4   +67.4   +1310.9  +30.2   0   0        pass
-``hf_pnr_ecc_enc``       37,827 0      4,929.2  36.1  +1020.6  +55.2   +1467.1  +25.1   0   0        pass
-``hf_pnr_ecc_check``     44,774 0      5,605.7  36.3  +350.4   +60.0   +1169.1  +27.4   0   0        pass
-``hf_pnr_bg_arb``        246    0      21.2     6.4   +1000.9  +104.5  +1232.7  +54.4   0   0        pass
-``hf_pnr_sched_select``  3,914  0      550.8    12.4  +848.8   +74.9   +1153.9  +37.1   0   0        pass
-``hf_pnr_sched_track``   53,333 0      7,695.1  30.9  +23.8    +83.0   +741.6   +37.3   0   0        pass
-``hf_host_tags``         40,793 0      5,722.4  25.3  +173.5   +93.7   +812.7   +47.0   0   0        pass
-``hf_pnr_corr_chien``    26,035 0      3,409.4  35.2  +980.0   +88.2   +1310.0  +40.1   0   0        pass
-``hf_pnr_sched_issue``   66,772 0      9,332.0  35.9  +472.7   +51.6   +995.9   +22.9   0   0        pass
-``hf_pnr_err_mgr``       35,757 2      5,488.8  30.5  +371.4   +58.3   +1172.2  +6.7    0   0        pass
-``hf_pnr_rdbuf_slots``   48,254 12     10,102.1 22.0  +439.8   +68.2   +1016.7  +35.0   0   0        pass
-``hf_pnr_regs``          49,419 0      6,669.4  32.5  +507.0   +75.7   +1153.7  +17.3   0   0        pass
-``hf_pnr_aes_enc``       80,475 0      10,025.8 35.5  +430.4   +57.7   +1235.4  +26.1   0   0        pass
+``hf_pnr_ingress_fifo``  20,191 10     5,229.6  32.4  +710.5   +18.4   +1314.8  +19.1   0   0        pass
+``hf_pnr_host_contain``  104    0      13.8     34.9  +1228.4  +22.1   +1326.5  +25.6   0   0        pass
+``hf_pnr_addr_decode``   9,198  0      1,046.8  33.4  +481.7   +44.7   +1252.3  +32.3   0   0        pass
+``hf_pnr_firewall``      8,010  4      2,260.0  31.4  +847.1   +22.0   +1210.5  +7.8    0   0        pass
+``hf_pnr_sched_select``  3,926  0      554.1    12.4  +847.9   +42.0   +1159.0  +31.4   0   0        pass
+``hf_pnr_corr_syn``      6,362  0      917.6    36.0  +710.6   +36.2   +1339.3  +29.4   0   0        pass
+``hf_pnr_corr_bm``       8,671  0      1,123.7  34.9  +857.8   +39.1   +1364.1  +30.1   0   0        pass
+``hf_pnr_corr_omega``    7,128  0      884.1    36.1  +843.2   +48.1   +1350.7  +36.0   0   0        pass
+``hf_pnr_corr_chien``    26,036 0      3,409.5  35.2  +984.0   +40.1   +1311.3  +29.5   0   0        pass
+``hf_pnr_corr_lines``    14,506 10     4,228.6  34.8  +1018.3  +20.3   +1407.7  +23.5   0   0        pass
+``hf_pnr_pool_map``      3,603  8      3,189.4  25.6  +1023.0  +19.7   +1467.2  +22.5   0   0        pass
+``hf_pnr_scrubber``      6,390  0      908.5    14.0  +998.9   +21.5   +1491.1  +22.7   0   0        pass
+``hf_pnr_sparing``       4,183  0      555.9    9.7   +854.6   +37.0   +1323.4  +27.0   0   0        pass
+``hf_pnr_bg_arb``        247    0      21.2     6.4   +1000.1  +40.3   +1232.7  +32.5   0   0        pass
 ======================== ====== ====== ======== ===== ======== ======= ======== ======= === ======== ======
 
-``hf_pnr_firewall`` failed BC hold by 6.9 ps in its first run, before the
-20 ps hold margin, on the path from the write-data register of its permission
-table's RAM wrapper to the write data of a ``fakeregfile_128x64`` macro. Run
-again with the margin, it passes with +3.2 ps. The line store's 7,478 cells
-of synthesis grew to 13,712 with its hold buffers.
+Fourteen tops pass at the present budgets. Five runs with the present SDC
+did not finish:
+
+* ``hf_pnr_host_stamp`` and ``hf_pnr_rdbuf_release`` (the latter with the
+  present ready lists and completion queues) were killed by the kernel in
+  detailed routing, at 9.9 GB and 80% of the first pass for the stamp RAM,
+  while a CI run and unit synthesis took the rest of the machine's memory.
+  Neither run reached a timing figure after routing.
+* ``hf_pnr_rsp_switch`` stopped at the pin check after pin placement, because
+  the pin placer put ``host_rsp_o[7]`` 4.992 um from ``clk_i``, inside the
+  5 um kept clear.
+* ``hf_pnr_ecc_enc`` and ``hf_pnr_rdbuf_wrec`` were stopped before their
+  routing finished, to leave the machine to the final CI run.
+
+The other 13 tops have not run with the present SDC: ``hf_host_tags``,
+``hf_pnr_host_port``, ``hf_pnr_sched_track`` and ``hf_pnr_sched_issue`` (the
+scheduler with its context share), ``hf_pnr_ecc_check``,
+``hf_pnr_rdbuf_slots``, ``hf_pnr_rmw``, ``hf_pnr_trk_wbuf``,
+``hf_pnr_tracker``, ``hf_pnr_err_mgr``, ``hf_pnr_regs``, ``hf_pnr_aes_enc``
+and ``hf_pnr_aes_dec``. Most of them need a detailed routing of 16 to 22 GB
+alone on the machine. Their figures at the earlier budgets, which had passed
+for ``hf_host_tags``, ``hf_pnr_sched_track``, ``hf_pnr_sched_issue``,
+``hf_pnr_ecc_check``, ``hf_pnr_rdbuf_slots``, ``hf_pnr_rmw``,
+``hf_pnr_err_mgr``, ``hf_pnr_regs`` and ``hf_pnr_aes_enc``, are in the
+history of this file and are not repeated here, because their hold checks
+did not use the present budgets.
 
 Two units missed, the tracker and the host port, and the AES decryptor has
 no routed result. The tracker missed in three
 runs as one top, and its write buffer missed in the one run of its own top, so
-the tracker's top that places it has not run. Their best figures are these:
+the tracker's top that places it has not run. Their best figures, all at
+the earlier minimum budgets, are these:
 
 ==================== ==== ================================= ============================================
 Top                  Runs Furthest step                     Best figures
