@@ -146,9 +146,11 @@ ifeq ($(word 4,$(PNR_TOP_ROW)),dense)
 endif
 
 # Fix the clock pin of a dense top at the middle of its bottom edge, with no
-# other pin within 5 um of it, and check the placement after the pin placer
+# other pin within 5 um of it, and check the placement after the pin placer.
+# The placer may put the clock pin up to 0.1 um off the middle, onto a track.
 ifeq ($(word 4,$(PNR_TOP_ROW)),dense)
   export PNR_CLOCK_CLEAR = 5
+  export PNR_CLOCK_SNAP = 0.1
   PNR_PIN_SCRIPTS += $(HF_ROOT)/syn/pnr/pins_clock.tcl
   export POST_IO_PLACEMENT_TCL = $(HF_ROOT)/syn/pnr/pins_clock_check.tcl
 endif

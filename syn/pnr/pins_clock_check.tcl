@@ -7,11 +7,11 @@ set hf_dbu [$hf_block getDbUnitsPerMicron]
 set hf_die [$hf_block getDieArea]
 set hf_middle [expr { ([$hf_die xMin] + [$hf_die xMax]) / 2.0 / $hf_dbu }]
 
-# Check that clk_i sits on the bottom edge within a track pitch of the middle
+# Check that clk_i sits on the bottom edge within PNR_CLOCK_SNAP um of the middle
 set hf_clock [$hf_block findBTerm clk_i]
 set hf_box [$hf_clock getBBox]
 set hf_clock_x [expr { ([$hf_box xMin] + [$hf_box xMax]) / 2.0 / $hf_dbu }]
-if { [$hf_box yMin] != [$hf_die yMin] || abs($hf_clock_x - $hf_middle) > 0.1 } {
+if { [$hf_box yMin] != [$hf_die yMin] || abs($hf_clock_x - $hf_middle) > $::env(PNR_CLOCK_SNAP) } {
   error "pins_clock_check: clk_i at ([format %.3f $hf_clock_x],\
     [expr { double([$hf_box yMin]) / $hf_dbu }]), not at the middle of the bottom edge"
 }
