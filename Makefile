@@ -52,7 +52,7 @@ CI_JOBS ?= $(shell nproc)
 CI_LOG := $(BUILD)/ci
 CI_TESTS := $(filter-out test-top,$(TEST_TARGETS)) test-top-default test-top-minimal
 CI_FIRST := test-top-default test-top-minimal
-CI_STAGES := $(CI_FIRST) $(filter-out $(CI_FIRST),$(CI_TESTS)) mutants-ci formal lint-default \
+CI_STAGES := $(CI_FIRST) formal $(filter-out $(CI_FIRST),$(CI_TESTS)) mutants-ci lint-default \
              lint-minimal lint-crypto elab-default elab-minimal elab-crypto coverage
 
 # Reuse object files across testbench and mutant builds when ccache is installed

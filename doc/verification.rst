@@ -1871,8 +1871,12 @@ keys      No key copy write while a      ``hf_key_mgr``,     2 subchannels, 4 ke
           that key ID in flight          ``hf_key_store``    contexts                 smtbmc
 ========= ============================== =================== ======================== ========== =========== ====================
 
-Each proof runs on one core. A proof whose proof and cover task together run
-past ``FORMAL_TIMEOUT`` (900 s of wall time by default) fails the target.
+Each proof runs on one core: ``scripts/formal_run.sh`` runs SymbiYosys with
+``-j 1`` and outside the make job server, in the one slot that the proof's
+make job holds. A proof whose proof and cover task together run past
+``FORMAL_TIMEOUT`` (900 s of wall time by default) fails the target, and the
+runner first prints the state, processor time and command line of every
+process still running and the last lines of the log.
 Every proof was proved and every cover statement reached in the latest CI run
 of the release tree. The table gives the seconds of proof and cover task
 together, from the SymbiYosys logs of that run, where the formal stage shared
@@ -2281,7 +2285,8 @@ runs::
 test runner, the mutant runner and the eqy proofs take a slot for each
 process they run, so a two-core machine runs two compiles or simulations at a
 time however many stages are open. The two top-level builds start first
-because they are the longest. The mutant stage starts after every unit test
+because they are the longest, and the proofs next, so that they are not left
+to the end of the run. The mutant stage starts after every unit test
 stage has passed and reuses their test binaries instead of running baselines.
 The coverage stage starts once both top-level stages have passed.
 

@@ -19,7 +19,9 @@ formal: $(addprefix formal-,$(FORMAL_PROOFS))
 	if [ $$status -eq 0 ]; then echo "formal: all $(words $(FORMAL_PROOFS)) proofs proved"; fi; \
 	exit $$status
 
-# Run the proof, then the cover task that shows its checked cases are reached.
+# Run the proof, then the cover task that shows its checked cases are reached,
+# one sby process at a time in the make slot of the proof (scripts/formal_run.sh).
+# After the limit the runner prints the processes still running and kills them.
 # Under make formal only the summary above judges the recorded verdict, so that
 # one failed proof does not stop the others. Run alone, a proof fails itself.
 formal: FORMAL_SUMMARY := 1
@@ -29,10 +31,8 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@rm -f $(FORMAL_DIR)/$*.verdict
 	@echo "formal: $* running, limit $(FORMAL_TIMEOUT) s"
 	@start=$$(date +%s); \
-	timeout $(FORMAL_TIMEOUT) bash -c \
-	  '$(SBY) -f -d $(FORMAL_DIR)/$*_prove dv/formal/$*/$*.sby prove && \
-	   $(SBY) -f -d $(FORMAL_DIR)/$*_cover dv/formal/$*/$*.sby cover' \
-	  > $(FORMAL_DIR)/$*.log 2>&1; \
+	scripts/formal_run.sh $(SBY) dv/formal/$*/$*.sby $(FORMAL_DIR) $* $(FORMAL_TIMEOUT) \
+	  $(FORMAL_DIR)/$*.log; \
 	rc=$$?; \
 	elapsed=$$(($$(date +%s) - start)); \
 	passes=$$(grep -c "DONE (PASS, rc=0)" $(FORMAL_DIR)/$*.log); \
