@@ -372,6 +372,15 @@ ctx_cap_max          ``CTX_CAP`` at 0x007F00FF and every host on subchannels 0 a
                      full writes to each of the two subchannels behind a 400-cycle memory. Each subchannel
                      must show exactly 60 reads and 28 writes open at once, so a lost context fails
 ctx_cap_all          The same with ``CTX_CAP`` at 0x00380078, the contexts left for host traffic
+ctx_held             ``CTX_CAP`` at 0x007F00FF, a 20-cycle memory and the other hosts idle. One host on one
+                     subchannel, both drawn from the seed, stops giving response credits while the block
+                     holds 32 and sends one share of reads (60), then 40 more. The 32 credits pay for 32
+                     responses, and the host must then hold exactly 60 read contexts with every line
+                     returned and none sent, which fills its ready list. In every cycle without a response
+                     for 20 cycles the host may hold no more than its share. The credits are then given and
+                     all 100 responses are checked. The same follows with full writes (28, then 40 more,
+                     which fill the completion queue), and both rounds run again to show that no context
+                     was lost
 throughput           All hosts, random 64 B traffic at 2:1 read:write, 80-cycle read latency, 20,000 cycles
                      after 3,000 of warm-up
 latency              Unloaded reads from one host, memory time removed
@@ -1795,10 +1804,10 @@ Line points of ``rtl/``, default   90%  98.3%
 Branch points of ``rtl/``, default 90%  98.0%
 Line points of ``rtl/``, minimal   90%  98.0%
 Branch points of ``rtl/``, minimal 90%  94.7%
-Cover points, both builds          all  154 of 163, 6 known misses, 3 excluded
+Cover points, both builds          all  156 of 163, 4 known misses, 3 excluded
 ================================== ==== ======================================================================
 
-The six known misses, listed with their reasons in
+The four known misses, listed with their reasons in
 ``dv/cover/known_misses.txt``, are:
 
 * ``scrub_yields_to_spare``: no top-level test scrubs a line that sparing
@@ -1807,13 +1816,15 @@ The six known misses, listed with their reasons in
 * ``queue_full`` of ``u_bg_free`` and ``u_bg_rel`` of ``hf_rdbuf_wrec``, and of
   the error manager's event source queues (``gen_ev``): never seen full, and
   not shown unable to fill.
-* ``queue_full`` of the return buffer's per-host ready lists (``u_ready``)
-  and completion queues (``u_cpl``): they hold the most contexts a host can
-  take (60 and 28), so a host must hold all of one subchannel's with every
-  line or B returned and none sent. ``ctx_cap_max`` and ``ctx_cap_all``
-  reach 60 open reads and 28 open writes but send the responses as they
-  return, and a try with the host's response credits held back did not fill
-  the list. The return buffer unit test fills both to 60 and 28.
+
+The return buffer's per-host ready lists and completion queues fill only when
+one host holds its whole share of a subchannel (60 read or 28 write contexts)
+with every line or B returned and no response sent. A host that stops giving
+response credits still has the credits the block holds, up to 32, and the
+block sends that many responses and frees their contexts. ``ctx_held``
+therefore opens one share and then as many requests again as the block held
+credits. At the reset value of ``CTX_CAP`` a host holds at most 32 read and 16
+write contexts, and neither list can fill.
 
 Formal proofs
 -------------

@@ -110,6 +110,7 @@ module hf_tb_axi_mem
     ar_count[Subch]++;
     if (int'(ar.id) < int'(Cfg.RdCtx - Cfg.RdCtxRsv)) begin
       host_rd_open[Subch]++;
+      host_ar_total[Subch]++;
       if (host_rd_open[Subch] > host_rd_peak[Subch]) host_rd_peak[Subch] = host_rd_open[Subch];
       host_ar_cycle[Subch] = cycle;
       host_ar_line[Subch] = line;
@@ -139,6 +140,7 @@ module hf_tb_axi_mem
     aw_count[Subch]++;
     if (int'(aw.id) < int'(Cfg.WrCtx - Cfg.WrCtxRsv)) begin
       host_wr_open[Subch]++;
+      host_aw_total[Subch]++;
       if (host_wr_open[Subch] > host_wr_peak[Subch]) host_wr_peak[Subch] = host_wr_open[Subch];
     end
     if (check_ax("AW", aw, Cfg.WrCtx)) tb_pass();

@@ -402,6 +402,9 @@ package hf_tb_pkg;
   int host_wr_open[NumSubch];
   int host_rd_peak[NumSubch];
   int host_wr_peak[NumSubch];
+  // Host commands accepted on each subchannel port since reset
+  longint host_ar_total[NumSubch];
+  longint host_aw_total[NumSubch];
   // Last host read of each subchannel
   longint host_ar_cycle[NumSubch];
   longint host_ar_line[NumSubch];

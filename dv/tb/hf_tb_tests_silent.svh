@@ -233,3 +233,161 @@
     ctx_traffic(CtxSecondCycles, "second round");
     ctx_probe(ctx_cap, NumHosts - 1, "after the second round");
   endtask
+
+  localparam int HeldExtra = 8;
+  localparam longint HeldQuiet = 300;
+  localparam longint HeldLimit = 4000;
+  localparam longint HeldSlack = 20;
+  localparam longint HeldCreditLimit = 400;
+
+  int held_now;
+  int held_ready;
+  int held_peak;
+  longint held_sent;
+
+  // Run until the host's commands on the subchannel and its responses have been still for a
+  // while. A context frees a few cycles before its response reaches the host port, so the
+  // contexts held are compared with the share only once no response has appeared for
+  // HeldSlack cycles. A host above its share stays above it until its next response.
+  task automatic held_settle(int host, int subch, bit write, int share, longint issued_base,
+                             longint sent_base, string label);
+    longint start = cycle;
+    longint still = 0;
+    longint last_sent_cycle = cycle;
+    longint issued;
+    longint last_issued = -1;
+    int open_cmds;
+    string kind = "read";
+    if (write) kind = "write";
+    while (still < HeldQuiet && cycle - start < HeldLimit) begin
+      run_cycles(1);
+      issued = write ? host_aw_total[subch] - issued_base : host_ar_total[subch] - issued_base;
+      open_cmds = write ? host_wr_open[subch] : host_rd_open[subch];
+      if (rsp_count[host] - sent_base != held_sent) last_sent_cycle = cycle;
+      held_sent = rsp_count[host] - sent_base;
+      held_now = int'(issued - held_sent);
+      held_ready = held_now - open_cmds;
+      if (cycle - last_sent_cycle >= HeldSlack && held_now > held_peak) held_peak = held_now;
+      still = (issued == last_issued && open_cmds == 0 && cycle - last_sent_cycle >= HeldSlack) ?
+          still + 1 : 0;
+      last_issued = issued;
+    end
+    $display("[%0d] %s %s: host %0d holds %0d %s contexts on subch %0d, %0d returned and unsent, %0d sent, most held %0d (share %0d)",
+             cycle, test_name, label, host, held_now, kind, subch, held_ready, held_sent,
+             held_peak, share);
+    if (held_peak > share) begin
+      tb_error($sformatf("%s %s: host %0d held %0d %s contexts on subch %0d, share %0d", test_name,
+                         label, host, held_peak, kind, subch, share));
+    end else begin
+      tb_pass();
+    end
+  endtask
+
+  // One host opens requests of one kind on one subchannel without giving response credits.
+  // The block still holds the credits given before the hold and sends that many responses, so
+  // a first batch of one share leaves the list short by up to those credits. A second batch
+  // refills the freed contexts, and the host then holds its whole share with every line or B
+  // returned and none sent. The credits are then given and every request is answered.
+  task automatic held_round(int host, int subch, bit write, int share, string label);
+    hf_opcode_e opcode = write ? HF_OP_WR : HF_OP_RD;
+    longint start;
+    longint issued_base;
+    longint sent_base;
+    int credits;
+    int pushed = 0;
+    int want_sent;
+    string list = "ready lines";
+    if (write) list = "completions";
+
+    // Let the block hold every response credit, then hold back the rest
+    credit_hold[host] = 1'b0;
+    credit_pct[host] = 100;
+    start = cycle;
+    while (rsp_given[host] < RspCreditMax && cycle - start < HeldCreditLimit) run_cycles(1);
+    credit_hold[host] = 1'b1;
+    run_cycles(2);
+    credits = rsp_given[host];
+    want_sent = (credits < share) ? credits : share;
+    $display("[%0d] %s %s: host %0d stops giving response credits, the block holds %0d", cycle,
+             test_name, label, host, credits);
+    if (credits != RspCreditMax) begin
+      tb_error($sformatf("%s %s: host %0d gave %0d response credits, expected %0d", test_name,
+                         label, host, credits, RspCreditMax));
+    end
+
+    // Open one share, as a hold after the credits were given would
+    issued_base = write ? host_aw_total[subch] : host_ar_total[subch];
+    sent_base = rsp_count[host];
+    held_peak = 0;
+    held_sent = 0;
+    watchdog_limit = 4 * HeldLimit;
+    for (int i = 0; i < share; i++) push(host, opcode, any_line(subch));
+    pushed += share;
+    held_settle(host, subch, write, share, issued_base, sent_base, {label, ", one share"});
+    if (held_sent != want_sent || held_ready != share - want_sent) begin
+      tb_error($sformatf("%s %s: %0d sent and %0d unsent after one share, expected %0d and %0d",
+                         test_name, label, held_sent, held_ready, want_sent, share - want_sent));
+    end else begin
+      tb_pass();
+    end
+
+    // Refill the contexts freed by the spent credits, and queue more behind the share
+    for (int i = 0; i < credits + HeldExtra; i++) push(host, opcode, any_line(subch));
+    pushed += credits + HeldExtra;
+    held_settle(host, subch, write, share, issued_base, sent_base, {label, ", refilled"});
+    $display("%s %s: host %0d filled %0d of %0d %s, %0d requests waiting", test_name, label, host,
+             held_ready, share, list, outstanding[host] - held_ready);
+    if (held_sent != credits || held_now != share || held_ready != share || rsp_given[host] != 0)
+    begin
+      tb_error($sformatf("%s %s: host %0d holds %0d with %0d unsent, %0d sent, %0d credits left, expected %0d, %0d, %0d and 0",
+                         test_name, label, host, held_now, held_ready, held_sent, rsp_given[host],
+                         share, share, credits));
+    end else begin
+      tb_pass();
+    end
+
+    // Give the credits and check that every request is answered once
+    credit_hold[host] = 1'b0;
+    credit_pct[host] = 100;
+    wait_host_idle(host);
+    watchdog_limit = WatchdogLimit;
+    $display("[%0d] %s %s: %0d of %0d requests answered after the credits", cycle, test_name,
+             label, rsp_count[host] - sent_base, pushed);
+    if (rsp_count[host] - sent_base != longint'(pushed) || outstanding[host] != 0) begin
+      tb_error($sformatf("%s %s: host %0d got %0d responses to %0d requests, %0d outstanding",
+                         test_name, label, host, rsp_count[host] - sent_base, pushed,
+                         outstanding[host]));
+    end else begin
+      tb_pass();
+    end
+  endtask
+
+  // Fill one host's ready list and completion queue on one subchannel, then again to show
+  // that no context was lost. At the reset cap the share is the cap, below the list depth.
+  task automatic test_ctx_held();
+    longint origin;
+    int host = int'(rng_below(rng, NumHosts));
+    int subch = int'(rng_below(rng, NumSubch));
+    int host_rd = int'(Cfg.RdCtx - Cfg.RdCtxRsv);
+    int host_wr = int'(Cfg.WrCtx - Cfg.WrCtxRsv);
+    logic [31:0] reset_cap = reg_table[reg_offset("CTX_CAP")].reset_value;
+    logic [31:0] rd_mask = reg_const("HF_PMC_CTX_CAP_RD_MASK");
+    logic [31:0] wr_mask = reg_const("HF_PMC_CTX_CAP_WR_MASK");
+    int share_rd = ctx_share(int'(rd_mask >> reg_const("HF_PMC_CTX_CAP_RD_SHIFT")), host_rd);
+    int share_wr = ctx_share(int'(wr_mask >> reg_const("HF_PMC_CTX_CAP_WR_SHIFT")), host_wr);
+
+    // Largest caps, the other hosts idle
+    silent_memory(20, 10);
+    wait_partition_load(origin);
+    silent_settings(1'b1, rd_mask | wr_mask);
+    $display("[%0d] %s: host %0d on subch %0d, shares %0d reads and %0d writes, %0d and %0d at the reset CTX_CAP 0x%08x",
+             cycle, test_name, host, subch, share_rd, share_wr,
+             ctx_share(int'((reset_cap & rd_mask) >> reg_const("HF_PMC_CTX_CAP_RD_SHIFT")), host_rd),
+             ctx_share(int'((reset_cap & wr_mask) >> reg_const("HF_PMC_CTX_CAP_WR_SHIFT")), host_wr),
+             reset_cap);
+
+    held_round(host, subch, 1'b0, share_rd, "reads");
+    held_round(host, subch, 1'b1, share_wr, "writes");
+    held_round(host, subch, 1'b0, share_rd, "reads again");
+    held_round(host, subch, 1'b1, share_wr, "writes again");
+  endtask

@@ -1315,6 +1315,7 @@ module hf_tb_top;
       "silent_three": test_silent(3, 0, 0);
       "ctx_cap_max": test_ctx_cap(reg_const("HF_PMC_CTX_CAP_RD_MASK") |
                                   reg_const("HF_PMC_CTX_CAP_WR_MASK"));
+      "ctx_held": test_ctx_held();
       "ctx_cap_all": test_ctx_cap((32'(Cfg.RdCtx - Cfg.RdCtxRsv) <<
                                    reg_const("HF_PMC_CTX_CAP_RD_SHIFT")) |
                                   (32'(Cfg.WrCtx - Cfg.WrCtxRsv) <<
