@@ -446,14 +446,14 @@ package hf_pkg;
   // Record of a line that needed correction, from a subchannel's corrector.
   // The subchannel is given by the port it arrives on.
   typedef struct packed {
-    hf_kind_e                                     kind;
-    logic                                         demand;
-    logic [HF_HOST_W-1:0]                         host;
-    logic [HF_SUB_LINE_W-1:0]                     line;
-    logic                                         uncorr;
-    logic                                         axi_err;
-    logic [HF_DEVICES-1:0][HF_DEV_CNT_W-1:0]      dev_count;
-    logic                                         failed_only;
+    hf_kind_e                                kind;
+    logic                                    demand;
+    logic [HF_HOST_W-1:0]                    host;
+    logic [HF_SUB_LINE_W-1:0]                line;
+    logic                                    uncorr;
+    logic                                    axi_err;
+    logic [HF_DEVICES-1:0][HF_DEV_CNT_W-1:0] dev_count;
+    logic                                    failed_only;
   } hf_corr_rec_t;
 
   // Background read issued by the scrubber or the sparing engine. A demand

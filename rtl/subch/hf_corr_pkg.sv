@@ -71,8 +71,7 @@ package hf_corr_pkg;
       poly[0] = 8'h01;
       for (int unsigned b = 0; b < CORR_GROUP_BYTES; b++) begin
         for (int k = int'(b) + 1; k > 0; k--) begin
-          poly[k] ^=
-              gf_mul(poly[k-1], gf_alpha(CORR_POSITIONS - 1 - (g * CORR_GROUP_BYTES + b)));
+          poly[k] ^= gf_mul(poly[k-1], gf_alpha(CORR_POSITIONS - 1 - (g * CORR_GROUP_BYTES + b)));
         end
       end
       locators[g] = poly;

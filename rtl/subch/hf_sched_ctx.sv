@@ -299,7 +299,7 @@ module hf_sched_ctx
       own = alloc_host_i == HF_HOST_W'(host);
 
       // Read share: own count and pool, and pool and the others' kept contexts
-      rd_use  = RdSumW'(rd_stay[host]) + RdSumW'(rd_total_stay);
+      rd_use = RdSumW'(rd_stay[host]) + RdSumW'(rd_total_stay);
       rd_room = RdSumW'(rd_total_stay) + rd_kept_sum - RdSumW'(rd_kept[host]);
       if (alloc_host_rd && own) begin
         rd_share_ok_d[host] = rd_stay[host] + (RdCntW + 1)'(1) < (RdCntW + 1)'(RdKeep) ||
@@ -596,13 +596,13 @@ module hf_sched_ctx
       WrSumW'(wr_total_q) + wr_kept_due <= WrSumW'(WrLimit));
 
   // No host holds more than its share
+  localparam int unsigned RdHostMax = hf_rd_ctx_host_max(Cfg);
+  localparam int unsigned WrHostMax = hf_wr_ctx_host_max(Cfg);
   for (genvar host = 0; host < Cfg.NumHosts; host++) begin : gen_share_check
     a_rd_share :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        32'(rd_count_q[host]) <= hf_rd_ctx_host_max(Cfg));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(rd_count_q[host]) <= RdHostMax);
     a_wr_share :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        32'(wr_count_q[host]) <= hf_wr_ctx_host_max(Cfg));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(wr_count_q[host]) <= WrHostMax);
   end
   a_rd_pool :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_total_q <= RdLimit);

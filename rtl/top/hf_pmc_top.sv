@@ -286,8 +286,8 @@ module hf_pmc_top
 
   for (genvar h = 0; h < NumHosts; h++) begin : g_host
     hf_host #(
-        .Cfg   (Cfg),
-        .req_t (req_t),
+        .Cfg  (Cfg),
+        .req_t(req_t),
         .rsp_t(rsp_t)
     ) u_host (
         .clk_i             (clk_i),
