@@ -862,7 +862,10 @@ the model sorts them by the ID ranges of the interface specification
   or an AXI read error (the model keeps the data bytes that a poisoned write
   carried). A sparing write-back also rewrites clean and poisoned lines, in
   the spared layout. Background writes carry the injected pattern when the
-  injection matches them. Any other write fails the test.
+  injection matches them. A write-back whose read reached the port before a
+  commit that changed the injection may carry the setting from before or
+  after the commit, because it may have been encoded before the commit. The
+  model keeps the last 16 settings for this. Any other write fails the test.
 * A scrub must write back exactly when its read needed a correction outside
   the failed device's group, was uncorrectable or got an AXI read error.
 * A host read or merge read of a line must reach the port before a
@@ -877,7 +880,9 @@ the model sorts them by the ID ranges of the interface specification
   record the model cannot predict (several versions, either placement, a
   fault or map change before its AR) leaves a possible demand record, and so
   does every host read already expected on a line whose contents the model
-  lets go. A read
+  lets go. A fault change makes every host read then expected on a line
+  stale. The reads of a line can reach the port in any order, so each AR of
+  the line takes one stale read until none is left. A read
   whose purpose is decided after its AR takes only a demand record that
   existed at that AR.
 * The model marks a device when it takes a host read's record, at the

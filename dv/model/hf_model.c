@@ -195,7 +195,8 @@ struct bg_read {
  * sequence from host traffic. A read of a rank whose marking the design may not have made
  * yet is decoded in both layouts (either), and its write-back or the lack of one decides
  * which record it gave. Demand records that only the normal layout gives are kept apart
- * (maybe_due).
+ * (maybe_due). Host reads expected before the latest device fault change were predicted
+ * under the old faults (stale_reads).
  */
 struct port_rec {
     int32_t host_reads;
@@ -203,6 +204,8 @@ struct port_rec {
     int32_t maybe_due;
     int32_t stray;
     int32_t fault_epoch;
+    int32_t stale_reads;
+    int32_t inject_epoch;
     uint8_t open;
     uint8_t need_write;
     uint8_t may_spare;
@@ -297,6 +300,11 @@ static int undo_count;
 static int undo_cap;
 static struct fault faults[MAX_FAULTS];
 static struct inject inject;
+
+/* Injection settings that commits replaced, by the epoch each was active in */
+#define INJECT_HISTORY 16
+static struct inject inject_history[INJECT_HISTORY];
+static int32_t inject_epoch;
 
 /* Lines of the writes a port reset let go, kept until the port reports them retired */
 struct lost_line {
@@ -437,6 +445,15 @@ static struct port_rec *port_get(int subch, uint32_t line)
 {
     int created;
     return (struct port_rec *)table_slot(&port, line_key(subch, line), &created);
+}
+
+/* Mark every read still expected on the line as stale after a device fault change */
+static void note_fault_change(struct port_rec *a)
+{
+    if (a->fault_epoch == fault_epoch)
+        return;
+    a->stale_reads = a->host_reads;
+    a->fault_epoch = fault_epoch;
 }
 
 static void follow_read(int subch, uint32_t line, int background);
@@ -632,6 +649,8 @@ void hf_model_init(int hosts, int subch, int corrector_present)
     hf_err_reset();
 
     memset(&inject, 0, sizeof inject);
+    memset(inject_history, 0, sizeof inject_history);
+    inject_epoch = 0;
     memset(lost_count, 0, sizeof lost_count);
     hf_model_default_map();
 
@@ -835,13 +854,19 @@ static int inject_take(int subch, uint32_t line)
     return 1;
 }
 
-/* Note the injection on a version that a write has just stored */
-static void inject_mark(struct version *v, int hit)
+/* Note the injection of one setting on a version that a write has just stored */
+static void inject_mark_with(struct version *v, const struct inject *setting, int hit)
 {
     v->injected = (uint8_t)hit;
     memset(v->inj, 0, sizeof v->inj);
     if (hit)
-        memcpy(v->inj + HF_RS_DEVICE_BYTES * inject.device, inject.pattern, HF_RS_DEVICE_BYTES);
+        memcpy(v->inj + HF_RS_DEVICE_BYTES * setting->device, setting->pattern,
+               HF_RS_DEVICE_BYTES);
+}
+
+static void inject_mark(struct version *v, int hit)
+{
+    inject_mark_with(v, &inject, hit);
 }
 
 static int is_zero(const uint8_t *bytes, int count)
@@ -1203,7 +1228,9 @@ int hf_model_request(int host, int opcode, long long addr, long long mask, int p
     /* Report the read of a read-modify-write */
     if (opcode == HF_MODEL_OP_WR_PTL) {
         hf_err_access(host, s, l, HF_SRC_MERGE);
-        port_get(s, l)->host_reads++;
+        struct port_rec *a = port_get(s, l);
+        note_fault_change(a);
+        a->host_reads++;
     }
 
     /* Apply a write */
@@ -1485,8 +1512,11 @@ void hf_model_set_inject(int enable, int once, int subch, int rank, int device, 
     inject.device = device;
     inject.fired = 0;
     memcpy(inject.pattern, &pattern, sizeof inject.pattern);
-    if (inject_differs(&before, &inject))
+    if (inject_differs(&before, &inject)) {
+        inject_history[inject_epoch % INJECT_HISTORY] = before;
+        inject_epoch++;
         lose_retiring_lines(&before);
+    }
 }
 
 int hf_model_inject_fired(void)
@@ -1812,6 +1842,8 @@ void hf_model_withdraw(int opcode, int subch, long long line, long long seq, int
     struct port_rec *a = port_get(subch, (uint32_t)line);
     if (opcode != HF_MODEL_OP_WR && a->host_reads > 0)
         a->host_reads--;
+    if (a->stale_reads > a->host_reads)
+        a->stale_reads = a->host_reads;
     if (opcode == HF_MODEL_OP_RD)
         return;
     struct line_rec *rec = line_get(subch, (uint32_t)line);
@@ -2346,8 +2378,8 @@ static void expect_host_read(int subch, uint32_t line)
     int failed_only;
     struct port_rec *a = port_get(subch, line);
 
+    note_fault_change(a);
     a->host_reads++;
-    a->fault_epoch = fault_epoch;
     if (!hf_err_scrub_present())
         return;
     if (hf_model_read_record(subch, line, count, &failed_only) < 0) {
@@ -2440,6 +2472,7 @@ static void read_background(int subch, uint32_t line, struct port_rec *a)
     a->host_between = 0;
     a->patrol_ok = (uint8_t)(patrol_on && line >= patrol_next[subch]);
     a->due_at_read = (uint8_t)(a->due > 0 || a->maybe_due > 0);
+    a->inject_epoch = inject_epoch;
 
     struct line_rec *rec = (struct line_rec *)line_view(subch, line, &spare);
     struct version *held = held_versions(rec, &count, &unknown);
@@ -2522,6 +2555,8 @@ void hf_model_read_moved(long long seq, int subch, long long line, int ok, int n
             struct port_rec *a = port_get(subch, (uint32_t)line);
             if (a->host_reads > 0)
                 a->host_reads--;
+            if (a->stale_reads > a->host_reads)
+                a->stale_reads = a->host_reads;
             moved_add(m, subch, (uint32_t)line);
         }
     }
@@ -2531,13 +2566,19 @@ void hf_model_read_moved(long long seq, int subch, long long line, int ok, int n
 
 /* A host read that a map commit moved to this line, or whose prediction a later device fault
    change made stale, may find the line as the AR serves it and leave a demand record that
-   the prediction did not */
+   the prediction did not. The reads of a line can reach the port in any order, so each AR
+   takes one of the stale reads until none is left. */
 static void late_fault_record(int subch, uint32_t line, struct port_rec *a, int moved_here)
 {
     struct line_rec spare;
     struct bg_read served;
-    if (!hf_err_scrub_present() || (!moved_here && a->fault_epoch == fault_epoch))
+    if (!hf_err_scrub_present())
         return;
+    if (!moved_here) {
+        if (a->stale_reads == 0)
+            return;
+        a->stale_reads--;
+    }
     const struct line_rec *rec = line_view(subch, line, &spare);
     int mask = placements(subch, line);
 
@@ -2570,6 +2611,7 @@ static void follow_read(int subch, uint32_t line, int background)
                          subch, line);
         read_background(subch, line, a);
     } else if (a->host_reads > 0) {
+        note_fault_change(a);
         a->host_reads--;
         a->host_between |= a->open;
         late_fault_record(subch, line, a, 0);
@@ -2589,7 +2631,7 @@ static void follow_read(int subch, uint32_t line, int background)
 static int background_matches(int subch, uint32_t line, const struct version *v,
                               const struct bg_read *r, int read_place, int write_place,
                               int sparing, int any_group, const uint8_t got[HF_RS_CODE_BYTES],
-                              int inject_hit, struct version *result)
+                              const struct inject *setting, struct version *result)
 {
     struct read_report report;
     uint8_t out[HF_RS_DATA_BYTES];
@@ -2632,7 +2674,7 @@ static int background_matches(int subch, uint32_t line, const struct version *v,
     default:
         return 0;
     }
-    inject_mark(&w, inject_hit);
+    inject_mark_with(&w, setting, inject_covers(setting, subch, line));
     if (!word_matches(subch, line, &w, write_place, got))
         return 0;
     keep_written_data(subch, line, &w, write_place, got);
@@ -2647,13 +2689,15 @@ static int inject_matches(int subch, uint32_t line)
            inject.device < HF_RS_DEVICES;
 }
 
-/* Match the word against every write-back the open background read allows, in the model's
-   layout first and then in the normal one. Returns the number of versions it can have come
-   from, with the layout that matched and whether it is a sparing write-back. */
-static int match_background(int subch, uint32_t line, const struct port_rec *a,
-                            const struct version *held, int count, int any_group,
-                            const uint8_t got[HF_RS_CODE_BYTES], int hit,
-                            struct version result[MAX_CAND], int *sparing, int *layout)
+/* Match the word against every write-back the open background read allows under one
+   injection setting, in the model's layout first and then in the normal one. Returns the
+   number of versions it can have come from, with the layout that matched and whether it is a
+   sparing write-back. */
+static int match_background_with(int subch, uint32_t line, const struct port_rec *a,
+                                 const struct version *held, int count, int any_group,
+                                 const uint8_t got[HF_RS_CODE_BYTES],
+                                 const struct inject *setting, struct version result[MAX_CAND],
+                                 int *sparing, int *layout)
 {
     int matched = 0;
     *sparing = 0;
@@ -2662,16 +2706,42 @@ static int match_background(int subch, uint32_t line, const struct port_rec *a,
         const struct bg_read *r = a->read_known ? &a->read[k] : NULL;
         for (int c = 0; c < count; c++) {
             if (background_matches(subch, line, &held[c], r, a->place, a->place, 0, any_group,
-                                   got, hit, &result[matched])) {
+                                   got, setting, &result[matched])) {
                 matched++;
             } else if (k == 0 && a->may_spare &&
                        background_matches(subch, line, &held[c], r, a->place, PLACE_SPARED, 1,
-                                          any_group, got, hit, &result[matched])) {
+                                          any_group, got, setting, &result[matched])) {
                 matched++;
                 *sparing = 1;
             }
         }
         *layout = k;
+    }
+    return matched;
+}
+
+/* Match the word under the injection setting active now, then under each setting that a
+   commit replaced after the background read reached the port. The write-back is encoded
+   after its read and before its AW, so it can carry any of them. Settings older than the
+   history are not tried. The return is as above, and *current tells whether the setting
+   active now matched. */
+static int match_background(int subch, uint32_t line, const struct port_rec *a,
+                            const struct version *held, int count, int any_group,
+                            const uint8_t got[HF_RS_CODE_BYTES], struct version result[MAX_CAND],
+                            int *sparing, int *layout, int *current)
+{
+    int matched = match_background_with(subch, line, a, held, count, any_group, got, &inject,
+                                        result, sparing, layout);
+    *current = matched > 0;
+    int oldest = inject_epoch - INJECT_HISTORY;
+    if (oldest < a->inject_epoch)
+        oldest = a->inject_epoch;
+    for (int epoch = inject_epoch - 1; matched == 0 && epoch >= oldest; epoch--) {
+        matched = match_background_with(subch, line, a, held, count, any_group, got,
+                                        &inject_history[epoch % INJECT_HISTORY], result, sparing,
+                                        layout);
+        if (matched)
+            trace(subch, line, "write-back encoded under the injection of epoch %d", epoch);
     }
     return matched;
 }
@@ -2758,14 +2828,15 @@ static void follow_write(int subch, uint32_t line, int background,
         a->either = 0;
         return;
     }
-    matched = match_background(subch, line, a, held, *count, 0, got, hit, result, &sparing,
-                               &layout);
+    int current = 0;
+    matched = match_background(subch, line, a, held, *count, 0, got, result, &sparing, &layout,
+                               &current);
 
     /* A write-back of a correction on the failed group alone needs the normal layout, which
        the read had the chance to use only while the marking was open */
     if (matched == 0) {
-        matched = match_background(subch, line, a, held, *count, 1, got, hit, result, &sparing,
-                                   &layout);
+        matched = match_background(subch, line, a, held, *count, 1, got, result, &sparing,
+                                   &layout, &current);
         if (matched)
             follow_error("scrub wrote back a line its read found wrong on the failed group only",
                          subch, line);
@@ -2790,7 +2861,7 @@ static void follow_write(int subch, uint32_t line, int background,
         report_read(subch, line, a, &a->read[layout]);
         a->either = 0;
     }
-    if (hit && okay)
+    if (hit && current && okay)
         (void)inject_take(subch, line);
 
     /* Store the new content, keeping only the versions the write can have come from. A line
@@ -2868,6 +2939,7 @@ void hf_model_port_reset(int subch)
             continue;
         struct port_rec *a = (struct port_rec *)(port.vals + i * port.size);
         a->host_reads = 0;
+        a->stale_reads = 0;
         a->due = 0;
         a->maybe_due = 0;
         a->stray = 0;
