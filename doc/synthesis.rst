@@ -552,6 +552,9 @@ Placement density 0.55, or the density of the top's row (0.40 for the host port 
 Clock pin         in a dense top, at the middle of the bottom edge with no other pin within 5 um
 Hold margin       20 ps, in the repairs after clock tree synthesis and global routing
 Buffer budget     the resizer may add buffers up to the top's own cell count (``syn/pnr/hold_repair.tcl``)
+Power grid        the platform's grid, or a top's own grid for a macro top and the tops that place one, with
+                  the M1-M2 rail vias at the minimum cut pitch unless ``PNR_RAIL_VIA_PITCH`` is set
+                  (``syn/pnr/pdn_rails.tcl``, not used by any listed result)
 Global routing    the platform's 25% derating of every layer, and in a top that places a macro top 10% on M6,
                   the only horizontal layer over the macro (``syn/pnr/grt_macro_tops.tcl``)
 Macro top         placed unturned in the top left corner of the top that places it, 10 um from the core
@@ -559,6 +562,26 @@ Macro top         placed unturned in the top left corner of the top that places 
                   (``syn/pnr/place_macro_tops.tcl``, ``syn/pnr/pins_macro_tops.tcl``), routed up to M5
                   and powered by a ring, M5 pins and M5 straps joined to its RAM macros
 ================= ============================================================================================
+
+Detailed routing needs about 0.3 GB per thousand cells, more on a sparse die,
+because the router works through the die in four batches of tiles about 8 um
+square and keeps the checker's copy of every shape of a finished tile until
+its batch ends, so it holds a quarter of the die at once. Most of those shapes
+are the V1 cuts between the M1 and M2 rails, which the platform's grid puts
+every 36 nm along each row. With ``PNR_RAIL_VIA_PITCH=0.216`` the cuts are
+0.216 um apart, and on two tops run with and without it the peak of detailed
+routing fell with the same routes, 0 DRC and the same setup and hold slacks:
+
+===================== ===== ============= ============= ==================
+Top                   Cells Peak, default Peak, 0.216um Worst IR drop, VDD
+===================== ===== ============= ============= ==================
+``hf_pnr_corr_syn``   6,362 2,948 MB      2,259 MB      13.7 to 15.3 mV
+``hf_pnr_sparing``    4,182 3,429 MB      2,200 MB      0.85 to 1.06 mV
+===================== ===== ============= ============= ==================
+
+Both ran on two threads, and one thread saved only about 10%. The setting
+changes the power grid of every top, so no listed result uses it yet, and the
+tops that ran out of memory have not been tried with it.
 
 Every port of a layout top faces another unit on the same clock, so the input
 and output budgets of ``syn/pnr/constraint.sdc`` stand for the neighbouring

@@ -89,14 +89,26 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(HF_RAM_LIBS) $(PNR_MACRO_BC_LIBS)
 # pins off the die edges beside it.
 PNR_PIN_SCRIPTS :=
 ifneq ($(PNR_MACRO_USERS),)
-  export PDN_TCL = $(HF_ROOT)/syn/pnr/pdn_macro_top.tcl
+  PNR_OWN_PDN = $(HF_ROOT)/syn/pnr/pdn_macro_top.tcl
+  export PDN_TCL = $(PNR_OWN_PDN)
   export MAX_ROUTING_LAYER = M5
 endif
 ifneq ($(PNR_MACRO_TOPS),)
   export PNR_MACRO_TOPS
-  export PDN_TCL = $(HF_ROOT)/syn/pnr/pdn_macro_tops.tcl
+  PNR_OWN_PDN = $(HF_ROOT)/syn/pnr/pdn_macro_tops.tcl
+  export PDN_TCL = $(PNR_OWN_PDN)
   export MACRO_PLACEMENT_TCL = $(HF_ROOT)/syn/pnr/place_macro_tops.tcl
   PNR_PIN_SCRIPTS += $(HF_ROOT)/syn/pnr/pins_macro_tops.tcl
+endif
+
+# Optionally space the grid's M1-M2 rail vias PNR_RAIL_VIA_PITCH um apart
+# (for example make pnr PNR_RAIL_VIA_PITCH=0.216). Detailed routing holds the
+# shapes of a quarter of the die at once, and at the minimum cut pitch these
+# vias are about half of them. No listed result uses this setting yet.
+ifneq ($(PNR_RAIL_VIA_PITCH),)
+  export PNR_RAIL_VIA_PITCH
+  export PNR_GRID_TCL = $(or $(PNR_OWN_PDN),$(PLATFORM_DIR)/openRoad/pdn/grid_strategy-M1-M2-M5-M6.tcl)
+  export PDN_TCL = $(HF_ROOT)/syn/pnr/pdn_rails.tcl
 endif
 
 # Units that reach a macro top through its wrapper, as unit and top pairs.
