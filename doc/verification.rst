@@ -2391,12 +2391,18 @@ two slots and wait on each other.
 CI time
 ~~~~~~~
 
-``.ci/run`` of the release tree, with the host port's input stages and the
-five host port edge tests, passed from a clean clone with an empty home
-folder on eight cores in 835 s (5,668 processor seconds), against the aim of
-about 30 minutes. 707 of its 712 compiles were found in an object cache warmed
-by runs of earlier states of the same work. No two-core run was made of this
-tree.
+``.ci/run`` of the present tree passed from a clean clone with an empty home
+folder on eight cores in 1,123 s (19 minutes, 8,270 processor seconds),
+against the aim of about 30 minutes, with 487 of its 788 compiles found in the
+object cache. No two-core run was made of this tree. An earlier tree of 7,659
+processor seconds took 3,903 s on two cores (see below), so this one should
+take about 70 minutes there, against the limit of 100.
+
+One CI run of an earlier state of this tree, with the same RTL and proofs,
+failed because the tracker proof did not end within its 900 s limit, while
+the same proof takes 2 to 16 s in every other run. The cause was not found. The proofs now run
+outside the make job server, start right after the top-level builds, and the
+runner prints the processes still running when a limit passes.
 
 The table gives wall and processor seconds per stage of that run and of two
 runs of an earlier tree, the first with the tag table in its own module,
@@ -2404,35 +2410,42 @@ before the timeout flag change of the host port and the input stages. That
 tree passed on eight cores with the object cache empty (ccache had just been
 installed) and no other heavy job on the machine, and on two cores
 (``taskset -c`` with two processors, so ``nproc`` gives two job slots) with
-the cache warm, against the limit of 100 minutes.
+the cache warm, against the limit of 100 minutes. The AES, XTS and key unit
+stages did not exist then.
 
 ====================== =============== =============== ===============
-Stage                  Release tree,   Tag table tree, Tag table tree,
-                       8 cores, warm   8 cores, cold   2 cores, warm
+Stage                  Present tree,   Tag table tree, Tag table tree,
+                       8 cores         8 cores, cold   2 cores, warm
 ====================== =============== =============== ===============
-``mutants-ci``         475 / 2,606     831 / 5,450     1,969 / 2,815
-``test-top-default``   462 / 1,159     589 / 1,424     735 / 1,058
-``test-top-minimal``   359 / 430       469 / 708       306 / 304
-``test-host``          301 / 243       378 / 431       275 / 272
-``test-sparing``       239 / 257       370 / 748       186 / 290
-``elab-default``       150 / 147       139 / 159       150 / 149
-``elab-minimal``       151 / 148       137 / 157       145 / 146
-``test-regs``          111 / 81        125 / 118       93 / 93
-``test-subch``         47 / 34         122 / 124       36 / 35
-``formal``             159 / 184       114 / 161       101 / 147
-``test-errmgr``        109 / 74        104 / 97        62 / 61
-``test-corr``          66 / 101        85 / 137        68 / 96
-``test-scrub``         16 / 13         60 / 59         16 / 16
-``test-retpath``       25 / 17         57 / 48         24 / 24
-``test-tracker``       36 / 30         52 / 51         34 / 33
-``lint-default``       42 / 37         44 / 43         35 / 35
-``lint-minimal``       40 / 36         42 / 43         35 / 35
-``test-sched``         36 / 23         39 / 43         24 / 24
-``test-prim``          13 / 9          38 / 37         10 / 10
-``test-ecc``           15 / 10         32 / 31         11 / 13
-``coverage``           21 / 20         19 / 19         19 / 19
-``test-rs``            16 / 9          9 / 9           10 / 10
-All stages             835 / 5,668     1,410 / 10,097  3,406 / 5,685
+``test-top-default``   854 / 1,718     589 / 1,424     735 / 1,058
+``mutants-ci``         801 / 3,541     831 / 5,450     1,969 / 2,815
+``test-top-minimal``   667 / 893       469 / 708       306 / 304
+``test-host``          309 / 283       378 / 431       275 / 272
+``test-sparing``       192 / 272       370 / 748       186 / 290
+``elab-default``       155 / 169       139 / 159       150 / 149
+``formal``             149 / 211       114 / 161       101 / 147
+``elab-minimal``       148 / 164       137 / 157       145 / 146
+``lint-crypto``        128 / 122       not run         not run
+``test-xts-dec``       102 / 103       not run         not run
+``test-xts-wr``        100 / 102       not run         not run
+``test-regs``          88 / 88         125 / 118       93 / 93
+``test-errmgr``        88 / 67         104 / 97        62 / 61
+``test-subch``         83 / 83         122 / 124       36 / 35
+``test-aes``           69 / 50         not run         not run
+``test-corr``          66 / 106        85 / 137        68 / 96
+``lint-default``       46 / 45         44 / 43         35 / 35
+``lint-minimal``       45 / 44         42 / 43         35 / 35
+``test-sched``         39 / 40         39 / 43         24 / 24
+``test-tracker``       36 / 35         52 / 51         34 / 33
+``elab-crypto``        34 / 38         not run         not run
+``coverage``           23 / 23         19 / 19         19 / 19
+``test-ecc``           17 / 11         32 / 31         11 / 13
+``test-keys``          16 / 9          not run         not run
+``test-scrub``         14 / 14         60 / 59         16 / 16
+``test-retpath``       14 / 20         57 / 48         24 / 24
+``test-rs``            10 / 9          9 / 9           10 / 10
+``test-prim``          10 / 10         38 / 37         10 / 10
+All stages             1,123 / 8,270   1,410 / 10,097  3,406 / 5,685
 ====================== =============== =============== ===============
 
 The mutant stage no longer sets the length of the run by itself. Row M071
