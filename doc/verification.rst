@@ -361,11 +361,18 @@ silent_wr            Hosts 4 to 7 send full writes on every subchannel, each in 
                      with a 10 to 40-cycle memory. Hosts 0 to 3 join 4,000 cycles after the partition load
                      and never give a response credit. The active hosts' responses per cycle over cycles
                      6,000 to 9,000 must be at least 90% of those over cycles 1,000 to 4,000, and the held
-                     responses are checked once the silent hosts give their credits
+                     responses are checked once the silent hosts give their credits. The contexts each host
+                     holds per subchannel are reported, counted as its commands on the port less its
+                     answered requests
 silent_rd            The same with reads
 silent_mix           The same with two reads in three for hosts 4 to 7, while the silent hosts send full
                      writes
 silent_three         silent_wr with hosts 0 to 2 silent and hosts 3 to 7 active
+silent_rd_busy       silent_rd with an 80-cycle memory for reads and writes, no jitter, and every host issuing
+                     in every cycle it holds a request credit
+silent_wr_busy       The same with full writes
+silent_three_rd_busy silent_rd_busy with hosts 0 to 2 silent and hosts 3 to 7 active
+silent_three_wr_busy silent_wr_busy with hosts 0 to 2 silent and hosts 3 to 7 active
 ctx_cap_max          ``CTX_CAP`` at 0x007F00FF and every host on subchannels 0 and 1 (three reads in four,
                      the rest full writes, a 20 to 60-cycle memory) for 12,000 cycles, a drain, and 4,000
                      more cycles. After each round one host (host 0, then host 7) sends 90 reads and then 45

@@ -111,6 +111,7 @@ module hf_tb_axi_mem
     if (int'(ar.id) < int'(Cfg.RdCtx - Cfg.RdCtxRsv)) begin
       host_rd_open[Subch]++;
       host_ar_total[Subch]++;
+      note_host_cmd(int'(Subch), line, 1'b0);
       if (host_rd_open[Subch] > host_rd_peak[Subch]) host_rd_peak[Subch] = host_rd_open[Subch];
       host_ar_cycle[Subch] = cycle;
       host_ar_line[Subch] = line;
@@ -141,6 +142,7 @@ module hf_tb_axi_mem
     if (int'(aw.id) < int'(Cfg.WrCtx - Cfg.WrCtxRsv)) begin
       host_wr_open[Subch]++;
       host_aw_total[Subch]++;
+      note_host_cmd(int'(Subch), line, 1'b1);
       if (host_wr_open[Subch] > host_wr_peak[Subch]) host_wr_peak[Subch] = host_wr_open[Subch];
     end
     if (check_ax("AW", aw, Cfg.WrCtx)) tb_pass();

@@ -347,6 +347,10 @@ module hf_tb_host
     free_tags.push_back(int'(rsp.tag));
     outstanding[Host]--;
     rsp_count[Host]++;
+    if (rsp.status == HF_ST_OK && entry.subch >= 0 && entry.subch < NumSubch) begin
+      if (entry.opcode == HF_OP_RD) host_subch_rd_rsp[Host][entry.subch]++;
+      else host_subch_wr_rsp[Host][entry.subch]++;
+    end
     age = cycle - entry.sent;
     status = entry.flags & ExpStatusMask;
     where = $sformatf(

@@ -405,6 +405,14 @@ package hf_tb_pkg;
   // Host commands accepted on each subchannel port since reset
   longint host_ar_total[NumSubch];
   longint host_aw_total[NumSubch];
+  // Host commands and answered requests of each host on each subchannel. A command is
+  // counted for the host with requests open on its extent, which the static partition makes
+  // unique.
+  longint host_subch_ar[NumHosts][NumSubch];
+  longint host_subch_aw[NumHosts][NumSubch];
+  longint host_subch_rd_rsp[NumHosts][NumSubch];
+  longint host_subch_wr_rsp[NumHosts][NumSubch];
+  longint unowned_cmds;
   // Last host read of each subchannel
   longint host_ar_cycle[NumSubch];
   longint host_ar_line[NumSubch];
@@ -719,6 +727,19 @@ package hf_tb_pkg;
     int key = host * HF_EXTENTS + ext;
     if (!ext_open.exists(key)) ext_open[key] = 0;
     ext_open[key] += delta;
+  endfunction
+
+  // Count a host command on a subchannel port for the host with requests open on its extent
+  function automatic void note_host_cmd(int subch, longint line, bit write);
+    int ext = extent_of(subch, line);
+    for (int h = 0; h < NumHosts; h++) begin
+      if (ext_open.exists(h * HF_EXTENTS + ext) && ext_open[h * HF_EXTENTS + ext] > 0) begin
+        if (write) host_subch_aw[h][subch]++;
+        else host_subch_ar[h][subch]++;
+        return;
+      end
+    end
+    unowned_cmds++;
   endfunction
 
   function automatic int total_outstanding();

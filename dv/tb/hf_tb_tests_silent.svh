@@ -6,6 +6,7 @@
   localparam longint SilentMeasureStart = 6000;
   localparam longint SilentMeasureEnd = 9000;
   localparam real SilentDropLimit = 0.10;
+  localparam int SilentBusyLatency = 80;
   localparam longint CtxTrafficCycles = 12000;
   localparam longint CtxSecondCycles = 4000;
   localparam int CtxSubch = 2;
@@ -58,26 +59,83 @@
     return sum;
   endfunction
 
+  // Mean age of the reads of the active hosts answered since the marks
+  function automatic real read_age(int first, longint lat_mark[NumHosts],
+                                   longint count_mark[NumHosts]);
+    longint sum = 0;
+    longint count = 0;
+    for (int h = first; h < NumHosts; h++) begin
+      sum += rd_lat_sum[h] - lat_mark[h];
+      count += rd_lat_count[h] - count_mark[h];
+    end
+    return (count > 0) ? real'(sum) / real'(count) : 0.0;
+  endfunction
+
+  // Run to a cycle and average the contexts each host from the first on holds on each
+  // subchannel, taken as its commands there less its requests answered from there. A context
+  // frees a few cycles before its response reaches the host, so this counts a little high.
+  task automatic run_counting(longint target, int first, output real rd_mean,
+                              output real wr_mean, output longint rd_most, output longint wr_most);
+    longint rd_sum = 0;
+    longint wr_sum = 0;
+    longint samples = 0;
+    longint held;
+    rd_most = 0;
+    wr_most = 0;
+    while (cycle < target) begin
+      run_cycles(1);
+      samples++;
+      for (int h = first; h < NumHosts; h++) begin
+        for (int s = 0; s < NumSubch; s++) begin
+          held = host_subch_ar[h][s] - host_subch_rd_rsp[h][s];
+          rd_sum += held;
+          if (held > rd_most) rd_most = held;
+          held = host_subch_aw[h][s] - host_subch_wr_rsp[h][s];
+          wr_sum += held;
+          if (held > wr_most) wr_most = held;
+        end
+      end
+    end
+    samples *= longint'((NumHosts - first) * NumSubch);
+    rd_mean = (samples > 0) ? real'(rd_sum) / real'(samples) : 0.0;
+    wr_mean = (samples > 0) ? real'(wr_sum) / real'(samples) : 0.0;
+  endtask
+
   // Hosts below the first active one never give a response credit and join the traffic
   // halfway. The active hosts' responses per cycle must stay within 10% of their rate with
   // the silent hosts idle.
-  task automatic test_silent(int silent, int read_pct, int silent_read_pct);
+  task automatic test_silent(int silent, int read_pct, int silent_read_pct, int latency = 10,
+                             int jitter = 30, int issue = 50);
     longint origin;
     longint base_start[NumHosts];
     longint base_end[NumHosts];
     longint hold_start[NumHosts];
+    longint lat_mark[NumHosts];
+    longint count_mark[NumHosts];
     longint base_count = 0;
     longint hold_count = 0;
     real base_rate;
     real hold_rate;
+    real base_age;
+    real hold_age;
+    real base_rd_ctx;
+    real base_wr_ctx;
+    real hold_rd_ctx;
+    real hold_wr_ctx;
+    longint base_rd_most;
+    longint base_wr_most;
+    longint hold_rd_most;
+    longint hold_wr_most;
+    longint silent_rd_ctx = 0;
+    longint silent_wr_ctx = 0;
     real span_base = real'(SilentBaseEnd - SilentBaseStart);
     real span_hold = real'(SilentMeasureEnd - SilentMeasureStart);
 
     // Set up every host, the silent ones idle and withholding
-    silent_memory(10, 30);
+    silent_memory(latency, jitter);
     for (int h = 0; h < NumHosts; h++) begin
       gen_en[h] = h >= silent;
-      issue_pct[h] = 50;
+      issue_pct[h] = issue;
       rd_pct[h] = (h < silent) ? silent_read_pct : read_pct;
       ptl_pct[h] = 0;
       credit_pct[h] = 100;
@@ -88,14 +146,22 @@
     silent_settings(1'b0);
     $display("[%0d] %s: hosts %0d to %0d active with %0d%% reads, the silent hosts %0d%% reads",
              cycle, test_name, silent, NumHosts - 1, read_pct, silent_read_pct);
+    $display("[%0d] %s: every host issues in %0d%% of the cycles it holds a credit, memory %0d to %0d cycles",
+             cycle, test_name, issue, latency, latency + jitter);
 
     // Measure the active hosts alone
     run_until(origin + SilentBaseStart);
-    for (int h = 0; h < NumHosts; h++) base_start[h] = rsp_count[h];
-    run_until(origin + SilentBaseEnd);
+    for (int h = 0; h < NumHosts; h++) begin
+      base_start[h] = rsp_count[h];
+      lat_mark[h] = rd_lat_sum[h];
+      count_mark[h] = rd_lat_count[h];
+    end
+    run_counting(origin + SilentBaseEnd, silent, base_rd_ctx, base_wr_ctx, base_rd_most,
+                 base_wr_most);
     for (int h = 0; h < NumHosts; h++) base_end[h] = rsp_count[h];
     for (int h = silent; h < NumHosts; h++) base_count += base_end[h] - base_start[h];
     base_rate = real'(base_count) / span_base;
+    base_age = read_age(silent, lat_mark, count_mark);
     $display("[%0d] %s: hosts %0d to %0d, %.3f responses per cycle alone", cycle, test_name,
              silent, NumHosts - 1, base_rate);
 
@@ -107,10 +173,16 @@
     $display("[%0d] %s: hosts 0 to %0d start without response credits", cycle, test_name,
              silent - 1);
     run_until(origin + SilentMeasureStart);
-    for (int h = 0; h < NumHosts; h++) hold_start[h] = rsp_count[h];
-    run_until(origin + SilentMeasureEnd);
+    for (int h = 0; h < NumHosts; h++) begin
+      hold_start[h] = rsp_count[h];
+      lat_mark[h] = rd_lat_sum[h];
+      count_mark[h] = rd_lat_count[h];
+    end
+    run_counting(origin + SilentMeasureEnd, silent, hold_rd_ctx, hold_wr_ctx, hold_rd_most,
+                 hold_wr_most);
     for (int h = silent; h < NumHosts; h++) hold_count += rsp_count[h] - hold_start[h];
     hold_rate = real'(hold_count) / span_hold;
+    hold_age = read_age(silent, lat_mark, count_mark);
 
     // Report each host and compare the rates
     for (int h = 0; h < NumHosts; h++) begin
@@ -118,6 +190,27 @@
                test_name, h, real'(base_end[h] - base_start[h]) / span_base,
                real'(rsp_count[h] - hold_start[h]) / span_hold, outstanding[h]);
     end
+    if (read_pct > 0) begin
+      $display("%s: hosts %0d to %0d, mean read age %.1f cycles alone, %.1f beside the silent hosts",
+               test_name, silent, NumHosts - 1, base_age, hold_age);
+    end
+
+    // Report the contexts held per host and subchannel
+    for (int h = 0; h < silent; h++) begin
+      for (int s = 0; s < NumSubch; s++) begin
+        silent_rd_ctx += host_subch_ar[h][s] - host_subch_rd_rsp[h][s];
+        silent_wr_ctx += host_subch_aw[h][s] - host_subch_wr_rsp[h][s];
+      end
+    end
+    $display("%s: hosts %0d to %0d hold %.1f read and %.1f write contexts per subch alone (most %0d and %0d)",
+             test_name, silent, NumHosts - 1, base_rd_ctx, base_wr_ctx, base_rd_most,
+             base_wr_most);
+    $display("%s: hosts %0d to %0d hold %.1f read and %.1f write contexts per subch beside the silent hosts (most %0d and %0d)",
+             test_name, silent, NumHosts - 1, hold_rd_ctx, hold_wr_ctx, hold_rd_most,
+             hold_wr_most);
+    $display("%s: hosts 0 to %0d hold %.1f read and %.1f write contexts per subch at the end, %0d commands of no open extent",
+             test_name, silent - 1, real'(silent_rd_ctx) / real'(silent * NumSubch),
+             real'(silent_wr_ctx) / real'(silent * NumSubch), unowned_cmds);
     $display("%s: hosts %0d to %0d, %.3f responses per cycle alone, %.3f beside %0d silent hosts (at least %.3f)",
              test_name, silent, NumHosts - 1, base_rate, hold_rate, silent,
              (1.0 - SilentDropLimit) * base_rate);

@@ -1313,6 +1313,10 @@ module hf_tb_top;
       "silent_rd": test_silent(4, 100, 100);
       "silent_mix": test_silent(4, 67, 0);
       "silent_three": test_silent(3, 0, 0);
+      "silent_rd_busy": test_silent(4, 100, 100, SilentBusyLatency, 0, 100);
+      "silent_wr_busy": test_silent(4, 0, 0, SilentBusyLatency, 0, 100);
+      "silent_three_rd_busy": test_silent(3, 100, 100, SilentBusyLatency, 0, 100);
+      "silent_three_wr_busy": test_silent(3, 0, 0, SilentBusyLatency, 0, 100);
       "ctx_cap_max": test_ctx_cap(reg_const("HF_PMC_CTX_CAP_RD_MASK") |
                                   reg_const("HF_PMC_CTX_CAP_WR_MASK"));
       "ctx_held": test_ctx_held();
