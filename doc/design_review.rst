@@ -87,7 +87,12 @@ for every layout top (see Synthesis and layout, Layout results).
        other hosts measured with and without the silent host.
        ``test-top`` ``silent_wr``, ``silent_rd``, ``silent_mix`` and
        ``silent_three``: three or four silent hosts beside writing, reading
-       and mixed hosts, whose rate must stay within 10%. ``ctx_cap_max`` and
+       and mixed hosts, whose rate must stay within 10%.
+       ``silent_rd_busy``, ``silent_wr_busy``, ``silent_three_rd_busy`` and
+       ``silent_three_wr_busy``: the same on an 80-cycle memory with every
+       host issuing on each request credit, which miss the 10% (24% to 60%
+       lower) and are listed as known issues. ``ctx_held``: one host without
+       response credits fills its ready list and completion queue. ``ctx_cap_max`` and
        ``ctx_cap_all``: ``CTX_CAP`` above its reset value with every response
        checked and the share measured after each drain. ``test-sched``
        "withhold", "withhold4", "caps", "share", "keep-writes",

@@ -147,6 +147,7 @@ PYTHON=ENV/bin/python3 ecc-vectors`).
 | Two-device miscorrections against theory, 500,000 trials each | agreement within statistics | normal layout 0 (0.0008 expected), failed device plus one garbled device 120 (117.9 expected) | `make test-corr` |
 | Responses per cycle of hosts 1 to 7 while host 0 withholds its response credits | no more than 10% below the run without host 0 | 5.80 without, 6.08 with | `make test-top` (withhold) |
 | Responses per cycle of the other hosts while three or four hosts take no responses (writes / reads / mixed / three silent hosts beside five writers) | no more than 10% below the run with the silent hosts idle | 2.028 to 1.979 / 2.042 to 2.011 / 1.999 to 1.994 / 2.494 to 2.518 | `make test-top` (silent_wr, silent_rd, silent_mix, silent_three) |
+| Responses per cycle of the other hosts while three or four hosts take no responses, with an 80-cycle memory and every host issuing on each request credit (four silent readers / writers, three silent readers / writers) | no more than 10% below the run with the silent hosts idle | 3.890 to 2.597 / 3.093 to 1.228 / 4.807 to 3.638 / 3.535 to 1.630, missed (known issue) | `make test-top` (silent_rd_busy, silent_wr_busy, silent_three_rd_busy, silent_three_wr_busy) |
 | Every response delivered and no context lost with `CTX_CAP` above its reset value, and the most contexts one host holds on a subchannel | every response answered, at most the share of the interface specification (60 and 28) | every response checked, 60 read and 28 write contexts at once after each round; one host without response credits holds exactly 60 reads and 28 writes with every line or B returned and none sent, which fills its ready list and completion queue | `make test-top` (ctx_cap_max, ctx_cap_all, ctx_held) |
 | Port reset under full traffic, request to done, abort mode / drain mode / lowest-weight host in drain mode with a garbled device | at most 2,048 cycles | 177 / 198 / 207 cycles | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
 | Other hosts' responses per cycle in the same window, with the reset against without it | at most 10% lower | 0.9%, 2.1% and 1.6% higher | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
@@ -208,6 +209,7 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 | Bank conflicts | With every subchannel on one write buffer bank the round-robin wait reaches 7 cycles, not the single retry cycle the plan assumed. |
 | Mutants | M002 and M040 are waived without a formal proof. Several rows are killed or proved only in a narrowed setting, and the stage misses the 3,500 processor seconds aimed at (`doc/mutants.rst`, Outcomes and Run time). |
 | Formal proofs | The tag proof does not show that every busy tag is answered, and the port reset bound is proved relative to an assumed retirement time of the return path. The other proofs hold at small sizes and under stated assumptions on their inputs (`doc/verification.rst`, Formal proofs). |
+| Silent hosts at full load | With an 80-cycle memory and every host issuing on each request credit, three or four hosts that take no responses cut the others' responses per cycle by 24% to 60%, against the 10% of the interface specification (Credits). Each active host is held near the 8 read or 4 write contexts per subchannel that it keeps, while it needs about 17 read and 8 write contexts to keep its rate, and each silent host holds about 20 read or 10 write contexts of a subchannel. The share limits what silent hosts take but not to the few contexts their held responses need; a limit tied to the response credits a host has given is the proposed mend. At the lighter load of the other silent tests the loss stays within 10%. |
 | Proof stall in CI | One CI run failed because the tracker proof did not end within its 900 s limit, while it takes 2 to 16 s in every other run. The cause was not found. The proofs now run outside the make job server and early in the run, and the runner prints the processes still running when a limit passes (`doc/verification.rst`, CI time). |
 | Coverage | Four of the 163 cover points stay missed and are listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` reports as KNOWN. Three points of queues that cannot fill are excluded and replaced by assertions (`doc/verification.rst`, Coverage results). |
 | Random test | `random_all` spaces its window commits and arms only repeating injections so that the model's predictions stay exact, and about a tenth of its reads are checked for status only (`doc/verification.rst`, Random test of every mechanism). |
