@@ -1604,14 +1604,17 @@ of that kind there until one of its contexts frees, a partial write needing
 both kinds. A cap of 0 keeps the host from issuing that kind at all, and a
 cap above the contexts left for host traffic (``RdCtx`` - ``RdCtxRsv`` and
 ``WrCtx`` - ``WrCtxRsv``) acts as that number. Besides its cap, a host shares the
-contexts of a subchannel with the other hosts. It can always take 8 read and
-4 write contexts there (a sixteenth of those left for host traffic). It takes
-more only while it holds fewer of that kind than are free, and while more are
-free than the other hosts can still take to reach their 8 or 4. A host
-therefore never holds more than 60 read or 28 write contexts of a
-subchannel, whatever its cap. The contexts of a host that takes no responses
-stay busy, and these rules keep such hosts, however many, from taking the
-contexts that every other host can always take.
+contexts of a subchannel with the other hosts. With L contexts of a kind left
+for host traffic and N hosts (``NumHosts``), every host can always take
+(L + N) / (2N) of them, rounded down. That is 8 read and 4 write contexts in
+the shipped builds and 30 and 14 in the two-host layout build. It takes more
+only while it holds fewer of that kind than are free of those left for host
+traffic, and while more are free than the other hosts can still take to reach
+their own number. A host alone on a subchannel therefore gets at most half of
+the contexts left for host traffic (60 read or 28 write contexts), whatever its
+cap. The contexts of a host that takes no responses stay busy, and these rules
+keep such hosts, however many, from taking the contexts that every other host
+can always take.
 
 ``CORR_LINES`` and ``UNCORR_LINES`` count the corrector's records of host,
 merge, patrol and sparing reads. Records of demand scrubs and of AXI read

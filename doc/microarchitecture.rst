@@ -336,18 +336,23 @@ host that takes no responses therefore keeps its contexts busy but never
 holds a line.
 
 A host may hold at most ``rd_ctx_cap`` read contexts and ``wr_ctx_cap`` write
-contexts of one subchannel. Host traffic, partial writes included, may use
-all but ``RdCtxRsv`` read and ``WrCtxRsv`` write contexts, which are kept for
-scrub and sparing sequences. The kept contexts are the top ones of each
+contexts of one subchannel. A cap is compared at the width of its field or of
+the count, whichever is wider, because a table of fewer than 64 read or 32
+write contexts has a count narrower than the field and a cap above the host
+part must still act as the host part. Host traffic, partial writes included,
+may use all but ``RdCtxRsv`` read and ``WrCtxRsv`` write contexts, which are
+kept for scrub and sparing sequences. The kept contexts are the top ones of each
 table. ``hf_sched_ctx`` searches the host part and the kept part of each
 table with separate find-first-set trees and allocates from the part that
 matches the issued command, so a verifier at the port can tell a background
 sequence from host traffic by its ID.
 
-Every host keeps a sixteenth of the host part of each table (8 read and 4
-write contexts, ``hf_rd_ctx_host_keep`` and ``hf_wr_ctx_host_keep`` in
-``hf_pkg``) and can take them whatever the others hold. Beyond them a host
-takes a context only while it holds fewer than the host part has free and
+Every host keeps (L + N) / (2N) contexts of each table, rounded down, where L
+is the host part and N is ``NumHosts`` (``hf_rd_ctx_host_keep`` and
+``hf_wr_ctx_host_keep`` in ``hf_pkg``). That is 8 read and 4 write contexts in
+the shipped builds and 30 and 14 in the two-host layout build. A host can take
+its kept contexts whatever the others hold. Beyond them a host takes a context
+only while it holds fewer than are free of those left for host traffic and
 while more are free than the other hosts can still claim to reach their kept
 number. The free contexts therefore always cover every host's unclaimed kept
 contexts, and ``a_rd_kept`` and ``a_wr_kept`` check that. Hosts that take no
@@ -355,10 +360,13 @@ responses stop at the free count, so when they start together k of them leave
 about a (k + 1)th of the host part to the others, and in any order they leave
 every other host its kept contexts. The check is evaluated for each outcome of
 the cycle's allocation from the counts after the pending free, like the caps,
-and the late allocation selects one. No host holds more than half of the host
-part (60 read and 28 write contexts), and the return buffer sizes its per-host
-ready lists and completion queues to that (``hf_rd_ctx_host_max`` and
-``hf_wr_ctx_host_max``), so every cap is served. The share counts as a cap for
+and the late allocation selects one. Frees are registered before they reach the
+counts, so a context released by ``*ctx_free`` in one cycle counts as free in
+the caps, the share and the pool from the second cycle after it, when it can be
+allocated again. No host holds more than half of the host part (60 read and 28
+write contexts), even alone on the subchannel and whatever its cap, and the
+return buffer sizes its per-host ready lists and completion queues to that
+(``hf_rd_ctx_host_max`` and ``hf_wr_ctx_host_max``), so every cap is served. The share counts as a cap for
 the pending list. Because the share turns with the other hosts' contexts, and
 a lower cap can be committed, a head gives up its pending place as soon as
 its host's limits keep it back, and it enters again when it next parks within

@@ -1211,7 +1211,11 @@ Scheduler
 ~~~~~~~~~
 
 ``make test-sched`` runs ``dv/unit/sched/tb_hf_sched.sv`` on one ``hf_sched``
-of the default build. The testbench plays the host queues, the write buffer,
+of the default build, and then on a small build of two hosts with 16 read and
+8 write contexts, 4 and 2 of them kept back, and reset caps of 4 and 2
+(``HF_SCHED_SMALL``). The small build's counts are narrower than the
+``CTX_CAP`` fields, so it checks that every cap value follows its rule. The
+testbench plays the host queues, the write buffer,
 the merge unit, the return path that frees contexts and an AXI port with
 random ready signals and out-of-order answers. It follows every context from
 its record to its free, and in every cycle it checks:
@@ -1219,27 +1223,31 @@ its record to its free, and in every cycle it checks:
 * the line order of every command against the contexts that still match its
   line, and WDATA and WUSER of every write against its own RS encoder;
 * the contexts of each host against ``rd_ctx_cap`` and ``wr_ctx_cap``, and
-  the contexts of all hosts together against the 120 read and 56 write
-  contexts left for host traffic;
+  the contexts of all hosts together against the contexts left for host
+  traffic (120 read and 56 write in the default build);
 * at every allocation, that the host share allowed the host that context;
-* that no host holds more than 60 read or 28 write contexts, and that the
-  free contexts of each kind are never fewer than those that the hosts can
+* that no host holds more than its maximum (60 read or 28 write contexts in
+  the default build), and that the free contexts of each kind are never fewer than those that the hosts can
   still claim as kept.
 
 The testbench computes the share itself, per kind, with L the host part of
-the table and eight hosts. Each host keeps K = (L + 8) / 16 contexts,
-rounded down, which is 8 read and 4 write contexts. A host that holds h
+the table and N hosts. Each host keeps K = (L + N) / (2N) contexts, rounded
+down, which is 8 read and 4 write contexts in the default build and 3 and 2
+in the small build. A host that holds h
 contexts claims K - h of them while h is below K. Within its cap and the host
 part, a host may take one more context if it holds fewer than K, or if it
 holds fewer than are free and more are free than the other hosts claim. No
 host can then hold more than the larger of K and the smaller of (L + 1) / 2
-and L - 7K. The testbench also checks that ``hf_pkg`` gives the same kept
+and L - (N - 1)K. The testbench also checks that ``hf_pkg`` gives the same kept
 counts and the same maximum, to which the return buffer is sized.
 
 The testbench counts a free in the cycle in which it drives the free, which
 is never later than the scheduler counts it. A free never turns an allowed
 allocation into a refused one, so the share check cannot fail an allocation
-that the rule allows.
+that the rule allows. A scenario changes a cap at a falling edge, and an
+allocation is checked against the largest cap of the last four cycles,
+because its record can follow a decision made under the cap before the
+change.
 
 =========== ==================================================================================================
 Scenario    Contents
@@ -1277,7 +1285,25 @@ rate8       Eight saturating hosts on random lines, at least 0.95 commands a cyc
 rate1       One saturating host, at least 0.90 commands a cycle
 inject      Injection armed on each device number from 10 to 15, which matches no write, so
             ``inj_fired_o`` must stay low
+wide-caps   Host 0 sends only reads and host 1 only writes, neither taking responses, with the caps one
+            above the host part, at 67 and 33, and at their largest. Each host must hold exactly what the
+            share leaves a host alone (60 and 28 contexts, 6 and 3 in the small build)
+cap-zero    Run once with the read cap and once with the write cap at 0. Host 0 must issue none of 6
+            requests of that kind, host 2 none of 2 partial writes (default build), and host 1 all 6
+            requests of the other kind within 400 cycles. Raising the cap lets everything issue
+cap-lower   Host 0 takes no responses and holds K - 1 write contexts, and its write parks behind a read of
+            host 1 and takes a pending place, which holds a second read of host 1. Lowering the write cap to
+            K - 1 must free the place within 20 cycles and let the second read issue while the first still
+            holds the line. With the cap raised again, the write must take a pending place when it next
+            parks, and a third read of host 1 must reach AXI after the write
 =========== ==================================================================================================
+
+The small build runs random, wide-caps, keep-writes, keep-reads, cap-zero and
+cap-lower. The testbench is built with ``--coverage-user`` and the scheduler
+cover points of ``dv/cover``, and each build's run must hit
+``share_refuses``, ``kept_context_taken`` and ``pending_freed_by_limits``
+(see Cover points) in its coverage data, which ``make test-sched`` counts and
+prints.
 
 In withhold and withhold4 the measured host must issue at least 80% of the
 commands that it issues in a baseline run, in which every host takes its
@@ -1305,13 +1331,16 @@ withhold4, host 4 longest wait in cycles    at most 1,007 (baseline 638)   456
 pending, host 3 read issued                 within 2,000 cycles            after 4 cycles
 =========================================== ============================== ==========
 
-``make test-sched`` passes with 292,538 checks. A parked write-class head
+``make test-sched`` passes with 296,799 checks in the default build and
+22,131 in the small build. A parked write-class head
 enters the pending list only while its cap and the share allow it a context,
 and it gives up its place as soon as other hosts' contexts or a lower cap
 turn them against it, so that reads of other hosts to its line do not wait
 on a host that takes no responses. pending fails without that release, and
 keep-writes fails without the kept contexts, where host 7 issues none of its
-40 writes.
+40 writes. wide-caps fails in the small build when a cap is cut to the width
+of the count, where caps of 67 and 33 stop the hosts at 3 read and 1 write
+context.
 
 Subchannel
 ~~~~~~~~~~
@@ -1601,8 +1630,10 @@ Cover points
 ~~~~~~~~~~~~
 
 The cover points are ``cover property`` statements in the modules of
-``dv/cover``, which ``dv/cover/hf_cover_bind.sv`` binds into the design units,
-so no RTL file carries them. The bind ports connect only to signals of the
+``dv/cover``, which ``dv/cover/hf_cover_bind.sv`` and, for the scheduler,
+``dv/cover/hf_cover_bind_sched.sv`` bind into the design units, so no RTL file
+carries them. The scheduler unit testbench builds the scheduler's cover points
+too. The bind ports connect only to signals of the
 unit they are bound into. A cover point is named by its place in the design
 with the indices of the design's own generate blocks merged, so a queue that
 fills in any subchannel counts once. The response kinds are kept apart per
@@ -1694,6 +1725,12 @@ Cover point                         Bound into          Hit when
 ``host_write_parks``                ``hf_sched_check``  A host write parks on a busy line
 ``spare_waits_for_line``            ``hf_sched_check``  A sparing request parks on a busy line
 ``scrub_yields_to_spare``           ``hf_sched_check``  A scrub ends unwritten at a line that sparing holds
+``pending_freed_by_limits``         ``hf_sched_check``  A head gives up its pending place because its host's
+                                                        cap or share now keeps it back
+``share_refuses``                   ``hf_sched_ctx``    A host's cap allows it a context that the share
+                                                        refuses
+``kept_context_taken``              ``hf_sched_ctx``    A host below its kept count takes a context while the
+                                                        share refuses another host that its cap allows
 ``layout_normal``                   ``hf_corrector``    A line is taken in the normal layout
 ``layout_degraded``                 ``hf_corrector``    A line is taken in the degraded layout
 ``layout_spared``                   ``hf_corrector``    A line is taken in the spared layout
@@ -1812,7 +1849,7 @@ Branch points of ``rtl/``, minimal 90%  94.7%
 Cover points, both builds          all  156 of 163, 4 known misses, 3 excluded
 ================================== ==== ======================================================================
 
-The four known misses, listed with their reasons in
+The known misses, listed with their reasons in
 ``dv/cover/known_misses.txt``, are:
 
 * ``scrub_yields_to_spare``: no top-level test scrubs a line that sparing
@@ -1821,6 +1858,17 @@ The four known misses, listed with their reasons in
 * ``queue_full`` of ``u_bg_free`` and ``u_bg_rel`` of ``hf_rdbuf_wrec``, and of
   the error manager's event source queues (``gen_ev``): never seen full, and
   not shown unable to fill.
+* ``pending_freed_by_limits``: no top-level test is shown to park a
+  write-class head with a pending place and then turn its host's share or cap
+  against it. The scheduler unit test hits it in pending and cap-lower.
+
+The figures above do not include ``share_refuses``, ``kept_context_taken``
+and ``pending_freed_by_limits``, because the top-level tests have not been run
+with them. ``share_refuses`` is expected in ``ctx_cap_max`` and ``ctx_held``,
+where one host stops at half the host part under the largest caps, and in the
+silent tests, where the silent hosts stop at the share below their caps.
+``kept_context_taken`` is expected in the silent tests, where the active hosts
+take contexts below their kept count while the share refuses the silent hosts.
 
 The return buffer's per-host ready lists and completion queues fill only when
 one host holds its whole share of a subchannel (60 read or 28 write contexts)

@@ -48,7 +48,7 @@ TARGET_BUILDS = {
     "test-ecc": ["ecc"],
     "test-host": ["host"],
     "test-tracker": ["tracker"],
-    "test-sched": ["sched"],
+    "test-sched": ["sched", "sched_small"],
     "test-subch": ["subch"],
     "test-retpath": ["retpath"],
     "test-errmgr": ["errmgr"],

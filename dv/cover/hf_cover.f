@@ -8,8 +8,10 @@ dv/cover/hf_cover_host_tags.sv
 dv/cover/hf_cover_pool_map.sv
 dv/cover/hf_cover_rmw.sv
 dv/cover/hf_cover_sched.sv
+dv/cover/hf_cover_sched_ctx.sv
 dv/cover/hf_cover_snap.sv
 dv/cover/hf_cover_sparing.sv
 dv/cover/hf_cover_top.sv
 dv/cover/hf_cover_tracker.sv
 dv/cover/hf_cover_bind.sv
+dv/cover/hf_cover_bind_sched.sv

@@ -112,18 +112,6 @@ bind hf_sparing hf_cover_sparing u_cover (
     .stop_done_i  (stop_done)
 );
 
-bind hf_sched_check hf_cover_sched u_cover (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .scrub_cmd_i     (bg_cmd && b_kind_i == HF_KIND_SCRUB),
-    .spare_cmd_i     (bg_cmd && b_kind_i == HF_KIND_SPARE),
-    .host_write_i    (host_cmd && write_class),
-    .park_i          (park),
-    .host_conflict_i (conflict),
-    .bg_pending_hit_i(pend_hit[BgPend]),
-    .scrub_yield_i   (bg_yield)
-);
-
 bind hf_corrector hf_cover_corrector u_cover (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),

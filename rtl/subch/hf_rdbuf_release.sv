@@ -60,11 +60,11 @@ module hf_rdbuf_release
   localparam int unsigned NumHosts = Cfg.NumHosts;
   localparam int unsigned HostIdxW = (NumHosts > 1) ? $clog2(NumHosts) : 1;
   localparam int unsigned ReadyDepth = hf_rd_ctx_host_max(Cfg);
-  localparam int unsigned CplDepth = hf_wr_ctx_host_max(Cfg);
+  localparam int unsigned CplQueueDepth = hf_wr_ctx_host_max(Cfg);
   localparam int unsigned MergeDepth = Cfg.RdCtx;
   localparam int unsigned SkidDepth = 2;
   localparam int unsigned ReadyCountW = $clog2(ReadyDepth + 1);
-  localparam int unsigned CplCountW = $clog2(CplDepth + 1);
+  localparam int unsigned CplCountW = $clog2(CplQueueDepth + 1);
   localparam int unsigned MergeCountW = $clog2(MergeDepth + 1);
   localparam int unsigned SkidCountW = $clog2(SkidDepth + 1);
   localparam int unsigned DiscDepth = 2;
@@ -187,7 +187,7 @@ module hf_rdbuf_release
 
     hf_fifo #(
         .T    (cpl_t),
-        .Depth(CplDepth)
+        .Depth(CplQueueDepth)
     ) u_cpl (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
@@ -456,7 +456,8 @@ module hf_rdbuf_release
   // Removed heads come only from retiring hosts and fit their queue
   a_disc_retiring :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   disc_valid_i |-> 32'(disc_i.host) < NumHosts && host_retire_i[HostIdxW'(disc_i.host)]);
+                   disc_valid_i
+                   |-> 32'(disc_i.host) < NumHosts && host_retire_i[HostIdxW'(disc_i.host)]);
   a_disc_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (disc_push & disc_full) == '0);
   a_disc_for_retiring :

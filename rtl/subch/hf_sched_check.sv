@@ -524,7 +524,8 @@ module hf_sched_check
     // issuable while reads of other hosts wait on its place. It enters again
     // when it next parks within its limits.
     for (int unsigned host = 0; host < Cfg.NumHosts; host++) begin
-      if (host_pend_q[host] && (!wr_cap_ok_i[host] || (host_pend_rd_q[host] && !rd_cap_ok_i[host]))) begin
+      if (host_pend_q[host] &&
+          (!wr_cap_ok_i[host] || (host_pend_rd_q[host] && !rd_cap_ok_i[host]))) begin
         pend_valid_d[host_pend_idx_q[host]] = 1'b0;
         host_pend_d[host] = 1'b0;
       end
@@ -564,7 +565,8 @@ module hf_sched_check
   a_pop_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pop_o));
   a_issue_not_parked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) host_cmd |-> !parked_q[ReqIdxW'(host_idx)]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_cmd |-> !parked_q[ReqIdxW'(host_idx)]);
   a_issue_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni) host_issue |-> !conflict && !hold);
   a_issue_kind_onehot :

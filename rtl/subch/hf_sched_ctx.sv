@@ -34,9 +34,6 @@ module hf_sched_ctx
     input logic                           rec_rd_lock_i,
     input logic                           rec_wr_i,
     input logic                           rec_bg_i,
-    // Only checked by the line-order assertion
-    /* verilator lint_off UNUSEDSIGNAL */
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic       [    HF_RCTX_W-1:0] rec_rctx_i,
     input logic       [    HF_WCTX_W-1:0] rec_wctx_i,
     input logic       [HF_SUB_LINE_W-1:0] rec_line_i,
@@ -86,8 +83,14 @@ module hf_sched_ctx
   localparam logic [WrCntW-1:0] WrLimit = WrCntW'(Cfg.WrCtx - Cfg.WrCtxRsv);
   localparam int unsigned RdKeep = hf_rd_ctx_host_keep(Cfg);
   localparam int unsigned WrKeep = hf_wr_ctx_host_keep(Cfg);
+  // Share sums add a host count, the pool count and up to 2, which takes two bits more
+  // than a count
   localparam int unsigned RdSumW = RdCntW + 2;
   localparam int unsigned WrSumW = WrCntW + 2;
+  // Compare caps in the wider of the cap field and the count, because a table of fewer
+  // than 64 read or 32 write contexts has a count narrower than its cap field
+  localparam int unsigned RdCapW = (RdCntW > HF_RCTX_W) ? RdCntW + 1 : HF_RCTX_W + 1;
+  localparam int unsigned WrCapW = (WrCntW > HF_WCTX_W) ? WrCntW + 1 : HF_WCTX_W + 1;
   localparam int unsigned BgRdCntW = $clog2(Cfg.RdCtxRsv + 1);
   localparam int unsigned BgWrCntW = $clog2(Cfg.WrCtxRsv + 1);
 
@@ -112,7 +115,8 @@ module hf_sched_ctx
   logic [Cfg.WrCtx-1:0][HF_HOST_W-1:0] wr_host_q;
   logic [Cfg.WrCtx-1:0] wr_bg_q;
 
-  // Frees are applied one cycle late to keep the host lookup off the counters
+  // Frees are applied one cycle late, so the host lookup of a freed context starts at a
+  // flop ahead of the cap and share sums
   logic rd_free_q;
   logic [HF_RCTX_W-1:0] rd_free_id_q;
   logic wr_free_q;
@@ -253,20 +257,20 @@ module hf_sched_ctx
                                    (wr_total_stay < {1'b0, WrLimit});
 
     for (int unsigned host = 0; host < Cfg.NumHosts; host++) begin
-      logic [RdCntW:0] rd_cap;
-      logic [WrCntW:0] wr_cap;
+      logic [RdCapW-1:0] rd_cap;
+      logic [WrCapW-1:0] wr_cap;
       logic own;
       own = alloc_host_i == HF_HOST_W'(host);
-      rd_cap = (RdCntW + 1)'(rt_cfg_i.rd_ctx_cap);
-      wr_cap = (WrCntW + 1)'(rt_cfg_i.wr_ctx_cap);
+      rd_cap = RdCapW'(rt_cfg_i.rd_ctx_cap);
+      wr_cap = WrCapW'(rt_cfg_i.wr_ctx_cap);
       rd_stay[host] = {1'b0, rd_count_q[host]} -
                       (RdCntW + 1)'(rd_free_host_q && (rd_free_host == HF_HOST_W'(host)));
       wr_stay[host] = {1'b0, wr_count_q[host]} -
                       (WrCntW + 1)'(wr_free_host_q && (wr_free_host == HF_HOST_W'(host)));
-      rd_cap_ok_d[host] = (alloc_host_rd && own) ? (rd_stay[host] + (RdCntW + 1)'(1) < rd_cap) :
-                                                   (rd_stay[host] < rd_cap);
-      wr_cap_ok_d[host] = (alloc_host_wr && own) ? (wr_stay[host] + (WrCntW + 1)'(1) < wr_cap) :
-                                                   (wr_stay[host] < wr_cap);
+      rd_cap_ok_d[host] = (alloc_host_rd && own) ?
+          (RdCapW'(rd_stay[host]) + RdCapW'(1) < rd_cap) : (RdCapW'(rd_stay[host]) < rd_cap);
+      wr_cap_ok_d[host] = (alloc_host_wr && own) ?
+          (WrCapW'(wr_stay[host]) + WrCapW'(1) < wr_cap) : (WrCapW'(wr_stay[host]) < wr_cap);
     end
   end
 
@@ -532,25 +536,30 @@ module hf_sched_ctx
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_host_wr |-> wr_ok_o[HostIdxW'(alloc_host_i)]);
   a_bg_alloc_ok :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_bg_i |-> bg_ok_o && alloc_rd_i && alloc_wr_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_bg_i |-> bg_ok_o && alloc_rd_i && alloc_wr_i);
   a_bg_reserve :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(bg_rd_count_q) <= Cfg.RdCtxRsv && 32'(bg_wr_count_q) <= Cfg.WrCtxRsv);
   a_wr_unmatch_two :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wctx_unmatch_valid_i && wctx_bg_unmatch_valid_i |-> wctx_unmatch_id_i != wctx_bg_unmatch_id_i);
+      wctx_unmatch_valid_i && wctx_bg_unmatch_valid_i
+      |-> wctx_unmatch_id_i != wctx_bg_unmatch_id_i);
   a_wr_held_matching :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       wctx_held_valid_i |-> wr_match_q[wctx_held_id_i] && wr_bg_q[wctx_held_id_i]);
   a_wr_bg_unmatch_matching :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wctx_bg_unmatch_valid_i |-> wr_match_q[wctx_bg_unmatch_id_i] && wr_bg_q[wctx_bg_unmatch_id_i]);
+      wctx_bg_unmatch_valid_i
+      |-> wr_match_q[wctx_bg_unmatch_id_i] && wr_bg_q[wctx_bg_unmatch_id_i]);
   a_rd_free_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rctx_free_valid_i |-> rd_busy_q[rctx_free_id_i] && !(rd_free_q && rd_free_id_q == rctx_free_id_i));
+      rctx_free_valid_i
+      |-> rd_busy_q[rctx_free_id_i] && !(rd_free_q && rd_free_id_q == rctx_free_id_i));
   a_wr_free_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wctx_free_valid_i |-> wr_busy_q[wctx_free_id_i] && !(wr_free_q && wr_free_id_q == wctx_free_id_i));
+      wctx_free_valid_i
+      |-> wr_busy_q[wctx_free_id_i] && !(wr_free_q && wr_free_id_q == wctx_free_id_i));
   a_rd_free_unmatched :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rctx_free_valid_i |-> !rd_match_q[rctx_free_id_i] ||
@@ -608,6 +617,44 @@ module hf_sched_ctx
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_total_q <= RdLimit);
   a_wr_pool :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_total_q <= WrLimit);
+
+  // Pool and reserve counts match the busy flags of their part
+  int unsigned rd_host_busy;
+  int unsigned wr_host_busy;
+  int unsigned rd_bg_busy;
+  int unsigned wr_bg_busy;
+  assign rd_host_busy = $countones(rd_busy_q[RdHostCtx-1:0]);
+  assign wr_host_busy = $countones(wr_busy_q[WrHostCtx-1:0]);
+  assign rd_bg_busy   = $countones(rd_busy_q[Cfg.RdCtx-1:RdHostCtx]);
+  assign wr_bg_busy   = $countones(wr_busy_q[Cfg.WrCtx-1:WrHostCtx]);
+
+  a_rd_total_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(rd_total_q) == rd_host_busy);
+  a_wr_total_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(wr_total_q) == wr_host_busy);
+  a_bg_rd_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(bg_rd_count_q) == rd_bg_busy);
+  a_bg_wr_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(bg_wr_count_q) == wr_bg_busy);
+
+  // A host whose next count is below its kept count and its cap may take a context then
+  logic [Cfg.NumHosts-1:0] rd_kept_open;
+  logic [Cfg.NumHosts-1:0] wr_kept_open;
+  always_comb begin
+    for (int unsigned host = 0; host < Cfg.NumHosts; host++) begin
+      rd_kept_open[host] = 32'(rd_count_d[host]) < RdKeep &&
+                           32'(rd_count_d[host]) < 32'(rt_cfg_i.rd_ctx_cap);
+      wr_kept_open[host] = 32'(wr_count_d[host]) < WrKeep &&
+                           32'(wr_count_d[host]) < 32'(rt_cfg_i.wr_ctx_cap);
+    end
+  end
+
+  for (genvar host = 0; host < Cfg.NumHosts; host++) begin : gen_kept_check
+    a_rd_kept_ok :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rd_kept_open[host] |=> rd_ok_o[host]);
+    a_wr_kept_ok :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wr_kept_open[host] |=> wr_ok_o[host]);
+  end
 
 `endif
 

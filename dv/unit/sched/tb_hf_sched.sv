@@ -4,7 +4,25 @@ module tb_hf_sched;
   import hf_pkg::*;
   import hf_sched_tb_pkg::*;
 
+`ifdef HF_SCHED_SMALL
+  // Two hosts on 16 read and 8 write contexts, whose counts are narrower than the cap fields
+  function automatic hf_cfg_t small_cfg();
+    hf_cfg_t cfg;
+    cfg              = HF_CFG_DEFAULT;
+    cfg.NumHosts     = 2;
+    cfg.RdCtx        = 16;
+    cfg.WrCtx        = 8;
+    cfg.RdCtxRsv     = 4;
+    cfg.WrCtxRsv     = 2;
+    cfg.RdCtxHostCap = 4;
+    cfg.WrCtxHostCap = 2;
+    return cfg;
+  endfunction
+
+  localparam hf_cfg_t Cfg = small_cfg();
+`else
   localparam hf_cfg_t Cfg = HF_CFG_DEFAULT;
+`endif
   localparam int Hosts = int'(Cfg.NumHosts);
   localparam int RdCtx = int'(Cfg.RdCtx);
   localparam int WrCtx = int'(Cfg.WrCtx);
@@ -44,7 +62,10 @@ module tb_hf_sched;
     ScenRate8,
     ScenRate1,
     ScenRetire,
-    ScenInject
+    ScenInject,
+    ScenWideCaps,
+    ScenCapZero,
+    ScenCapLower
   } scen_e;
 
   typedef struct {
@@ -246,6 +267,13 @@ module tb_hf_sched;
   bit rd_at_limit[Hosts];
   bit wr_at_limit[Hosts];
 
+  // Caps of the last few cycles, because a record can follow a decision made under the
+  // cap in force before a change
+  int rd_cap_seen[$];
+  int wr_cap_seen[$];
+  int rd_cap_recent;
+  int wr_cap_recent;
+
   int line_lock[logic [HF_SUB_LINE_W-1:0]];
   logic [HF_DATA_W-1:0] memory[logic [HF_SUB_LINE_W-1:0]];
 
@@ -412,6 +440,8 @@ module tb_hf_sched;
     end
     rd_total = 0;
     wr_total = 0;
+    rd_cap_seen.delete();
+    wr_cap_seen.delete();
     rd_total_max = 0;
     wr_total_max = 0;
     line_lock.delete();
@@ -525,7 +555,7 @@ module tb_hf_sched;
               "read record kind");
         check(!rctx_busy[rd_issue_ctx], $sformatf("read context %0d allocated twice", rd_issue_ctx
               ));
-        check(may_take(rd_busy, desc.host, RdLimit, RdKeep, int'(rt_cfg.rd_ctx_cap)), $sformatf(
+        check(may_take(rd_busy, desc.host, RdLimit, RdKeep, rd_cap_recent), $sformatf(
               "host %0d took a read context holding %0d with %0d free and %0d kept for others",
               desc.host,
               rd_busy[desc.host],
@@ -570,7 +600,7 @@ module tb_hf_sched;
             $sformatf("write record fields of seq %0d", seq));
         check(!wctx_busy[wr_issue_ctx], $sformatf("write context %0d allocated twice", wr_issue_ctx
               ));
-        check(may_take(wr_busy, desc.host, WrLimit, WrKeep, int'(rt_cfg.wr_ctx_cap)), $sformatf(
+        check(may_take(wr_busy, desc.host, WrLimit, WrKeep, wr_cap_recent), $sformatf(
               "host %0d took a write context holding %0d with %0d free and %0d kept for others",
               desc.host,
               wr_busy[desc.host],
@@ -986,8 +1016,25 @@ module tb_hf_sched;
     if (env_on) take_discard();
   end
 
+  // Keep the largest cap of the last four cycles
+  function automatic void track_caps();
+    rd_cap_seen.push_back(int'(rt_cfg.rd_ctx_cap));
+    wr_cap_seen.push_back(int'(rt_cfg.wr_ctx_cap));
+    while (rd_cap_seen.size() > 4) void'(rd_cap_seen.pop_front());
+    while (wr_cap_seen.size() > 4) void'(wr_cap_seen.pop_front());
+    rd_cap_recent = 0;
+    wr_cap_recent = 0;
+    foreach (rd_cap_seen[idx]) begin
+      if (rd_cap_seen[idx] > rd_cap_recent) rd_cap_recent = rd_cap_seen[idx];
+    end
+    foreach (wr_cap_seen[idx]) begin
+      if (wr_cap_seen[idx] > wr_cap_recent) wr_cap_recent = wr_cap_seen[idx];
+    end
+  endfunction
+
   function automatic void step();
     cycle++;
+    track_caps();
 
     // Injection never fires, because any armed device is past the last one, and no background
     // request exists
@@ -1166,7 +1213,7 @@ module tb_hf_sched;
     line_set.push_back(make_line(3, 'h10a));
     apply_reset(5);
     for (int host = 0; host < Hosts; host++) gen_on[host] = 1'b1;
-    $display("sched: random traffic, 8 hosts over %0d lines", line_set.size());
+    $display("sched: random traffic, %0d hosts over %0d lines", Hosts, line_set.size());
     repeat (6000) @(posedge clk);
     $display("sched: reset in mid-traffic at cycle %0d, %0d descriptors in flight", cycle,
              count_open());
@@ -1616,6 +1663,214 @@ module tb_hf_sched;
     finish_scenario();
   endtask
 
+  // Host 0 sends only reads and host 1 only writes, neither taking responses, under caps at
+  // and above the host part. Each must stop where the share stops a host alone, however
+  // large the cap. Caps of 67 and 33 are above the host part of the small build but leave
+  // only 3 and 1 in the low bits of its counts.
+  task automatic run_wide_caps();
+    int rd_caps[3];
+    int wr_caps[3];
+    int order[$];
+    int rd_expect[$];
+    int wr_expect[$];
+    rd_caps = '{RdLimit + 1, 67, 2 ** (HF_RCTX_W + 1) - 1};
+    wr_caps = '{WrLimit + 1, 33, 2 ** (HF_WCTX_W + 1) - 1};
+    foreach (rd_caps[round]) begin
+      scen = ScenWideCaps;
+      scen_name = $sformatf("wide-caps-%0d-%0d", rd_caps[round], wr_caps[round]);
+      set_defaults();
+      set_ranks();
+      rt_cfg.rd_ctx_cap = (HF_RCTX_W + 1)'(rd_caps[round]);
+      rt_cfg.wr_ctx_cap = (HF_WCTX_W + 1)'(wr_caps[round]);
+      pct_ar_ready = 100;
+      pct_aw_ready = 100;
+      pct_w_ready = 100;
+      apply_reset(5);
+      withhold[0] = 1'b1;
+      withhold[1] = 1'b1;
+
+      // Compute what the share leaves a host alone in its kind
+      order.delete();
+      order.push_back(0);
+      fill_in_turn(RdLimit, RdKeep, rd_caps[round], order, RdLimit, rd_expect);
+      order[0] = 1;
+      fill_in_turn(WrLimit, WrKeep, wr_caps[round], order, WrLimit, wr_expect);
+
+      // Offer more than the host part of each kind, then count the contexts taken
+      for (int idx = 0; idx < RdLimit; idx++) create(0, HF_OP_RD, make_line(0, 'h600 + idx));
+      for (int idx = 0; idx < WrLimit; idx++) create(1, HF_OP_WR, make_line(1, 'h600 + idx));
+      repeat (500) @(posedge clk);
+      $display("sched: %s host 0 holds %0d read contexts (share %0d), host 1 %0d write (share %0d)",
+               scen_name, rd_busy[0], rd_expect[0], wr_busy[1], wr_expect[0]);
+      check(rd_busy[0] == rd_expect[0], $sformatf(
+            "read cap %0d: host 0 holds %0d read contexts, expected %0d",
+            rd_caps[round],
+            rd_busy[0],
+            rd_expect[0]
+            ));
+      check(wr_busy[1] == wr_expect[0], $sformatf(
+            "write cap %0d: host 1 holds %0d write contexts, expected %0d",
+            wr_caps[round],
+            wr_busy[1],
+            wr_expect[0]
+            ));
+
+      // Release the withheld contexts before the caps return to their reset values
+      apply_reset(5);
+      finish_scenario();
+    end
+  endtask
+
+  // A cap of 0 for one kind keeps host 0 from issuing that kind, and in the default build
+  // host 2 from issuing partial writes, while host 1 issues every request of the other kind.
+  // Raising the cap lets the waiting requests issue.
+  task automatic run_cap_zero(bit zero_read);
+    localparam int Requests = 6;
+    hf_opcode_e stopped_op;
+    hf_opcode_e other_op;
+    int stopped;
+    int other;
+    int partial;
+    string kind;
+    scen = ScenCapZero;
+    scen_name = zero_read ? "cap-zero-reads" : "cap-zero-writes";
+    set_defaults();
+    set_ranks();
+    if (zero_read) rt_cfg.rd_ctx_cap = '0;
+    else rt_cfg.wr_ctx_cap = '0;
+    pct_ar_ready = 100;
+    pct_aw_ready = 100;
+    pct_w_ready = 100;
+    apply_reset(5);
+    stopped_op = zero_read ? HF_OP_RD : HF_OP_WR;
+    other_op   = zero_read ? HF_OP_WR : HF_OP_RD;
+    kind       = zero_read ? "read" : "write";
+
+    // Queue the stopped kind, the other kind and partial writes on lines of their own
+    for (int idx = 0; idx < Requests; idx++) begin
+      create(0, stopped_op, make_line(0, 'h700 + idx));
+      create(1, other_op, make_line(1, 'h700 + idx));
+      if (Hosts > 2 && idx < 2) create(2, HF_OP_WR_PTL, make_line(2, 'h700 + idx));
+    end
+    repeat (400) @(posedge clk);
+
+    // Count what was issued under the cap
+    stopped = 0;
+    other   = 0;
+    partial = 0;
+    foreach (descs[seq]) begin
+      if (descs[seq].issued && descs[seq].op == stopped_op) stopped++;
+      if (descs[seq].issued && descs[seq].op == other_op) other++;
+      if (descs[seq].issued && descs[seq].op == HF_OP_WR_PTL) partial++;
+    end
+    $display("sched: %s issued %0d stopped, %0d other and %0d partial, %0d %s contexts busy",
+             scen_name, stopped, other, partial, zero_read ? rd_total : wr_total, kind);
+    check(stopped == 0, $sformatf("host 0 issued %0d requests under a cap of 0", stopped));
+    check(other == Requests, $sformatf(
+          "host 1 issued %0d of %0d requests of the other kind", other, Requests));
+    check(partial == 0, $sformatf("host 2 issued %0d partial writes under a cap of 0", partial));
+    check((zero_read ? rd_total : wr_total) == 0, "a context taken under a cap of 0");
+
+    // Raise the cap at a falling edge, away from the flops that compare it
+    @(negedge clk);
+    rt_cfg.rd_ctx_cap = (HF_RCTX_W + 1)'(Cfg.RdCtxHostCap);
+    rt_cfg.wr_ctx_cap = (HF_WCTX_W + 1)'(Cfg.WrCtxHostCap);
+    drain(3000, 1'b0);
+    finish_scenario();
+  endtask
+
+  // Host 0 takes no responses and holds one write context below its kept count. Its write
+  // to a line parks behind a read of host 1 and takes a pending place, which holds a second
+  // read of host 1 to the line. The write cap is then lowered to what host 0 holds, so the
+  // place must be freed and the second read issue while the first still holds the line.
+  // With the cap raised again, the write parks on the second read within its limits and
+  // must take a pending place once more, which holds a third read until the write is done.
+  task automatic run_cap_lower();
+    logic [HF_SUB_LINE_W-1:0] line;
+    int held;
+    int first_seq;
+    int second_seq;
+    int third_seq;
+    int write_seq;
+    int start;
+    string state;
+    scen = ScenCapLower;
+    scen_name = "cap-lower";
+    set_defaults();
+    set_ranks();
+    rt_cfg.wr_ctx_cap = (HF_WCTX_W + 1)'(WrLimit);
+    pct_ar_ready = 100;
+    pct_aw_ready = 100;
+    pct_w_ready = 100;
+    land_min = 600;
+    land_max = 600;
+    line = make_line(0, 'h300);
+    held = WrKeep - 1;
+    apply_reset(5);
+    withhold[0] = 1'b1;
+
+    // Hold write contexts below the kept count, then park a write behind a read
+    for (int idx = 0; idx < held; idx++) create(0, HF_OP_WR, make_line(1, 'h300 + idx));
+    repeat (100) @(posedge clk);
+    first_seq = next_seq;
+    create(1, HF_OP_RD, line);
+    repeat (50) @(posedge clk);
+    write_seq = next_seq;
+    create(0, HF_OP_WR, line);
+    repeat (50) @(posedge clk);
+    second_seq = next_seq;
+    create(1, HF_OP_RD, line);
+    repeat (50) @(posedge clk);
+    state = descs[second_seq].issued ? "issued" : "waits";
+    $display("sched: %s host 0 holds %0d write contexts, pending place %0d, second read %s",
+             scen_name, wr_busy[0], u_dut.u_check.host_pend_q[0], state);
+    check(wr_busy[0] == held && descs[first_seq].issued, "host 0 or the first read not set up");
+    check(u_dut.u_check.host_pend_q[0], "the parked write of host 0 took no pending place");
+    check(!descs[second_seq].issued, "the second read passed the pending write");
+
+    // Lower the cap at a falling edge to what host 0 holds
+    @(negedge clk);
+    rt_cfg.wr_ctx_cap = (HF_WCTX_W + 1)'(held);
+    start = cycle;
+    while (u_dut.u_check.host_pend_q[0] && cycle - start < 20) @(posedge clk);
+    check(!u_dut.u_check.host_pend_q[0], "a lowered cap left the pending place with host 0");
+    while (!descs[second_seq].issued && cycle - start < 100) @(posedge clk);
+    state = descs[second_seq].issued ? "issued" : "still waits";
+    $display("sched: %s pending place freed, second read %s %0d cycles after the cap fell",
+             scen_name, state, cycle - start);
+    check(descs[second_seq].issued && !descs[first_seq].completed,
+          "the second read did not issue beside the first once the place was freed");
+    check(!descs[write_seq].issued, "the write issued at its cap");
+
+    // Raise the cap, then let the write park again when the first read leaves the line
+    @(negedge clk);
+    rt_cfg.wr_ctx_cap = (HF_WCTX_W + 1)'(WrLimit);
+    start = cycle;
+    while (!descs[first_seq].completed && cycle - start < 2000) @(posedge clk);
+    start = cycle;
+    while (!u_dut.u_check.host_pend_q[0] && cycle - start < 50) @(posedge clk);
+    state = u_dut.u_check.host_pend_q[0] ? "with" : "without";
+    $display("sched: %s first read left the line, write parked %s a pending place", scen_name,
+             state);
+    check(descs[first_seq].completed && !descs[second_seq].completed,
+          "the reads did not leave the line in order");
+    check(u_dut.u_check.host_pend_q[0], "the write took no pending place within its limits");
+
+    // A third read waits for the write, then the line drains
+    third_seq = next_seq;
+    create(1, HF_OP_RD, line);
+    repeat (50) @(posedge clk);
+    check(!descs[third_seq].issued, "the third read passed the pending write");
+    drain(4000, 1'b0);
+    check(descs[write_seq].axi_done && descs[third_seq].axi_done &&
+          descs[third_seq].axi_cycle > descs[write_seq].axi_cycle,
+          "the third read reached AXI before the write");
+
+    // Release the withheld contexts before the caps return to their reset values
+    apply_reset(5);
+    finish_scenario();
+  endtask
+
   // Retire one host in abort mode and one in drain mode under random traffic
   // on a few hot lines, so that parked heads and pending places are removed
   task automatic run_retire(int abort_host, int drain_host);
@@ -1815,6 +2070,9 @@ module tb_hf_sched;
     @(negedge clk);
     rs_selftest();
 
+    $display("sched: %0d hosts on %0d read and %0d write contexts, %0d and %0d kept back",
+             Hosts, RdCtx, WrCtx, Cfg.RdCtxRsv, Cfg.WrCtxRsv);
+
     // Compare the bounds that size the return buffer with the share
     $display("sched: each host keeps %0d read and %0d write contexts and holds at most %0d and %0d",
              RdKeep, WrKeep, RdShareMax, WrShareMax);
@@ -1824,6 +2082,14 @@ module tb_hf_sched;
           "per-host maximum in hf_pkg differs from the share");
 
     run_random();
+`ifdef HF_SCHED_SMALL
+    run_wide_caps();
+    run_keep("keep-writes", HF_OP_WR, int'(Cfg.RdCtxHostCap), int'(Cfg.WrCtxHostCap));
+    run_keep("keep-reads", HF_OP_RD, 2 ** (HF_RCTX_W + 1) - 1, 2 ** (HF_WCTX_W + 1) - 1);
+    run_cap_zero(1'b1);
+    run_cap_zero(1'b0);
+    run_cap_lower();
+`else
     run_dr3();
     run_dr2();
     run_withhold("withhold", 1);
@@ -1833,6 +2099,10 @@ module tb_hf_sched;
     run_keep("keep-writes", HF_OP_WR, int'(Cfg.RdCtxHostCap), int'(Cfg.WrCtxHostCap));
     run_keep("keep-reads", HF_OP_RD, 2 ** (HF_RCTX_W + 1) - 1, 2 ** (HF_WCTX_W + 1) - 1);
     run_pending();
+    run_wide_caps();
+    run_cap_zero(1'b1);
+    run_cap_zero(1'b0);
+    run_cap_lower();
     parked_drops  = 0;
     pending_drops = 0;
     run_retire(2, 5);
@@ -1844,6 +2114,7 @@ module tb_hf_sched;
     run_rate(8, 0.95);
     run_rate(1, 0.90);
     run_inject();
+`endif
 
     $display("sched: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sched: failures");
