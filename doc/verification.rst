@@ -1853,7 +1853,7 @@ Line points of ``rtl/``, default   90%  98.3%
 Branch points of ``rtl/``, default 90%  98.0%
 Line points of ``rtl/``, minimal   90%  98.0%
 Branch points of ``rtl/``, minimal 90%  94.7%
-Cover points, both builds          all  156 of 163, 4 known misses, 3 excluded
+Cover points, both builds          all  159 of 166, 4 known misses, 3 excluded
 ================================== ==== ======================================================================
 
 The known misses, listed with their reasons in
@@ -1865,17 +1865,10 @@ The known misses, listed with their reasons in
 * ``queue_full`` of ``u_bg_free`` and ``u_bg_rel`` of ``hf_rdbuf_wrec``, and of
   the error manager's event source queues (``gen_ev``): never seen full, and
   not shown unable to fill.
-* ``pending_freed_by_limits``: no top-level test is shown to park a
-  write-class head with a pending place and then turn its host's share or cap
-  against it. The scheduler unit test hits it in pending and cap-lower.
-
-The figures above do not include ``share_refuses``, ``kept_context_taken``
-and ``pending_freed_by_limits``, because the top-level tests have not been run
-with them. ``share_refuses`` is expected in ``ctx_cap_max`` and ``ctx_held``,
-where one host stops at half the host part under the largest caps, and in the
-silent tests, where the silent hosts stop at the share below their caps.
-``kept_context_taken`` is expected in the silent tests, where the active hosts
-take contexts below their kept count while the share refuses the silent hosts.
+The three cover points of the context share are hit at the top level too.
+Over the top-level tests of both builds in the CI run, ``share_refuses`` was
+hit 952,138 times, ``kept_context_taken`` 134,645 and
+``pending_freed_by_limits`` 26.
 
 The return buffer's per-host ready lists and completion queues fill only when
 one host holds its whole share of a subchannel (60 read or 28 write contexts)
