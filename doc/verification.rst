@@ -2440,14 +2440,14 @@ CI time
 ~~~~~~~
 
 ``.ci/run`` of the present tree passed from a clean clone with an empty home
-folder on eight cores in 1,123 s (19 minutes, 8,270 processor seconds),
-against the aim of about 30 minutes, with 487 of its 788 compiles found in the
+folder on eight cores in 1,047 s (17 minutes, 7,745 processor seconds),
+against the aim of about 30 minutes, with 477 of its 829 compiles found in the
 object cache. No two-core run was made of this tree. An earlier tree of 7,659
 processor seconds took 3,903 s on two cores (see below), so this one should
-take about 70 minutes there, against the limit of 100.
+take about 66 minutes there, against the limit of 100.
 
-One CI run of an earlier state of this tree, with the same RTL and proofs,
-failed because the tracker proof did not end within its 900 s limit, while
+One CI run of an earlier state of this tree, with the same proofs and nearly
+the same RTL, failed because the tracker proof did not end within its 900 s limit, while
 the same proof takes 2 to 16 s in every other run. The cause was not found. The proofs now run
 outside the make job server, start right after the top-level builds, and the
 runner prints the processes still running when a limit passes.
@@ -2465,35 +2465,35 @@ stages did not exist then.
 Stage                  Present tree,   Tag table tree, Tag table tree,
                        8 cores         8 cores, cold   2 cores, warm
 ====================== =============== =============== ===============
-``test-top-default``   854 / 1,718     589 / 1,424     735 / 1,058
-``mutants-ci``         801 / 3,541     831 / 5,450     1,969 / 2,815
-``test-top-minimal``   667 / 893       469 / 708       306 / 304
-``test-host``          309 / 283       378 / 431       275 / 272
-``test-sparing``       192 / 272       370 / 748       186 / 290
-``elab-default``       155 / 169       139 / 159       150 / 149
-``formal``             149 / 211       114 / 161       101 / 147
-``elab-minimal``       148 / 164       137 / 157       145 / 146
-``lint-crypto``        128 / 122       not run         not run
-``test-xts-dec``       102 / 103       not run         not run
-``test-xts-wr``        100 / 102       not run         not run
-``test-regs``          88 / 88         125 / 118       93 / 93
-``test-errmgr``        88 / 67         104 / 97        62 / 61
-``test-subch``         83 / 83         122 / 124       36 / 35
-``test-aes``           69 / 50         not run         not run
-``test-corr``          66 / 106        85 / 137        68 / 96
-``lint-default``       46 / 45         44 / 43         35 / 35
-``lint-minimal``       45 / 44         42 / 43         35 / 35
-``test-sched``         39 / 40         39 / 43         24 / 24
-``test-tracker``       36 / 35         52 / 51         34 / 33
-``elab-crypto``        34 / 38         not run         not run
+``mutants-ci``         764 / 3,429     831 / 5,450     1,969 / 2,815
+``test-top-default``   740 / 1,590     589 / 1,424     735 / 1,058
+``test-top-minimal``   634 / 818       469 / 708       306 / 304
+``test-host``          242 / 238       378 / 431       275 / 272
+``formal``             153 / 203       114 / 161       101 / 147
+``test-sparing``       142 / 196       370 / 748       186 / 290
+``elab-default``       134 / 148       139 / 159       150 / 149
+``elab-minimal``       128 / 142       137 / 157       145 / 146
+``lint-crypto``        117 / 104       not run         not run
+``test-xts-wr``        89 / 89         not run         not run
+``test-xts-dec``       86 / 87         not run         not run
+``test-subch``         80 / 97         122 / 124       36 / 35
+``test-regs``          77 / 75         125 / 118       93 / 93
+``test-errmgr``        72 / 64         104 / 97        62 / 61
+``test-aes``           63 / 54         not run         not run
+``test-sched``         54 / 78         39 / 43         24 / 24
+``test-corr``          53 / 103        85 / 137        68 / 96
+``lint-default``       39 / 38         44 / 43         35 / 35
+``lint-minimal``       37 / 37         42 / 43         35 / 35
+``test-tracker``       29 / 29         52 / 51         34 / 33
+``elab-crypto``        29 / 32         not run         not run
 ``coverage``           23 / 23         19 / 19         19 / 19
-``test-ecc``           17 / 11         32 / 31         11 / 13
-``test-keys``          16 / 9          not run         not run
-``test-scrub``         14 / 14         60 / 59         16 / 16
-``test-retpath``       14 / 20         57 / 48         24 / 24
-``test-rs``            10 / 9          9 / 9           10 / 10
-``test-prim``          10 / 10         38 / 37         10 / 10
-All stages             1,123 / 8,270   1,410 / 10,097  3,406 / 5,685
+``test-retpath``       16 / 21         57 / 48         24 / 24
+``test-keys``          14 / 9          not run         not run
+``test-prim``          13 / 9          38 / 37         10 / 10
+``test-ecc``           12 / 12         32 / 31         11 / 13
+``test-scrub``         11 / 11         60 / 59         16 / 16
+``test-rs``            9 / 9           9 / 9           10 / 10
+All stages             1,047 / 7,745   1,410 / 10,097  3,406 / 5,685
 ====================== =============== =============== ===============
 
 The mutant stage no longer sets the length of the run by itself. Row M071

@@ -108,7 +108,7 @@ load.
 | `make model` | about 2.5 minutes with four threads, 126 s of it checking `hf_pipeline`, and 288 s with one thread (`doc/models.rst`, Results); each model is stopped at 5 minutes |
 | `make test-ecc` | about 30 s |
 | `make ecc-vectors` | about 30 s |
-| `make ci` | 1,123 s (19 minutes, 8,270 processor s) on eight cores with a warm object cache on the present tree, not yet timed on two cores; 1,410 s on eight cores with an empty cache and 3,903 s (65 minutes) on two cores with a warm cache on earlier trees (`doc/verification.rst`, CI time) |
+| `make ci` | 1,047 s (17 minutes, 7,745 processor s) on eight cores with a warm object cache on the present tree, not yet timed on two cores; 1,410 s on eight cores with an empty cache and 3,903 s (65 minutes) on two cores with a warm cache on earlier trees (`doc/verification.rst`, CI time) |
 | `make test-top` | 589 s and 469 s for the default and minimal builds as stages of the cold eight-core CI run, 36 processor minutes with their builds |
 | `make mutants` | not timed on this release, and its CI stage `mutants-ci`, which skips the baselines, took 831 s on eight cores with an empty object cache |
 | `make synth` | 31 minutes with `SYNTH_JOBS=2` on the release RTL, the two-host, two-subchannel build the longest unit; each unit is stopped after 45 minutes (`SYNTH_TIMEOUT`) |
@@ -157,7 +157,7 @@ PYTHON=ENV/bin/python3 ecc-vectors`).
 | Formal proofs (order, layout, tracker, ownership, progress, tags, reset) | every property proved | 7 of 7 proved; `make formal-layout` alone in about 13 s | `make formal-NAME` each, `make -j2 formal` |
 | Gate level: the synthesized two-host, two-subchannel netlist passes a top-level test and leaves reset from X with every control output known | pass | 50 of 51 gate tests pass (`throughput` at 0.766 is the known issue of the 128-entry tracker), 84,044 output checks after reset all known | `make gate-test`, `make gate-xreset` |
 | Mutants: one-line RTL faults, each killed or proved equivalent, at most two waived | every row | 53 killed, 8 proved equivalent by eqy, M002 and M040 waived without a proof (`doc/mutants.rst`, Outcomes) | `make mutants-ci` |
-| CI run, `.ci/run` from a clean clone | within 100 minutes on two cores, about 30 minutes aimed at on eight | 1,123 s on eight cores with a warm object cache (8,270 processor s); two cores not measured on this tree (3,903 s on an earlier tree of 7,659 processor s) | `.ci/run` |
+| CI run, `.ci/run` from a clean clone | within 100 minutes on two cores, about 30 minutes aimed at on eight | 1,047 s on eight cores with a warm object cache (7,745 processor s); two cores not measured on this tree (3,903 s on an earlier tree of 7,659 processor s) | `.ci/run` |
 | Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC, minimum port delays at the earliest arrival of a neighbour | every top routed, no DRC, no negative slack | 14 of 32 layout tops pass with the present SDC and RTL, the largest `hf_pnr_corr_chien` (26,036 cells, +984.0 ps WC setup, +29.5 ps BC hold); 5 runs did not finish and 13 tops have not run with the present SDC (known issue Layout) | `make pnr`, `make pnr-report` |
 | Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | all 26 units of the block have positive slack, the least +328 ps (the scheduler with its context share, measured again alone), the `hf_host` slice +716 ps; `hf_subch` with its corrector 269,712 cells, tracker 212,675 cells, the two-host, two-subchannel build 773,857 cells at +715 ps, all of the release RTL but the scheduler and the return buffer (see `doc/synthesis.rst`, Unit results); the AES pipelines of inline encryption, not yet in the block, meet it too (`hf_aes_enc` 45,685 cells at +428 ps, `hf_aes_dec` 48,402 cells at +233 ps, each run alone, see `doc/microarchitecture.rst`, AES pipelines) | `make synth`, `make build/synth/UNIT/buffered` for one unit |
 
