@@ -2447,10 +2447,11 @@ processor seconds took 3,903 s on two cores (see below), so this one should
 take about 66 minutes there, against the limit of 100.
 
 One CI run of an earlier state of this tree, with the same proofs and nearly
-the same RTL, failed because the tracker proof did not end within its 900 s limit, while
-the same proof takes 2 to 16 s in every other run. The cause was not found. The proofs now run
-outside the make job server, start right after the top-level builds, and the
-runner prints the processes still running when a limit passes.
+the same RTL, failed because the tracker proof did not end within its 900 s
+limit, while the same proof takes 2 to 16 s in every other run. The cause was
+not found. The proofs now run outside the make job server, start right after
+the top-level builds, and the runner prints the processes still running when a
+limit passes.
 
 The table gives wall and processor seconds per stage of that run and of two
 runs of an earlier tree, the first with the tag table in its own module,
