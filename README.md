@@ -154,7 +154,7 @@ PYTHON=ENV/bin/python3 ecc-vectors`).
 | Port reset while 200 of the port's reads wait behind the corrector | at most 2,048 cycles | 362 cycles for 229 reads | `make test-top` (prst_corrector) |
 | Sparing rate, 256 lines with 40-cycle sequences / 1,024 lines of a rank with a dead device and 80-cycle reads | one line every 4 cycles (0.25 lines a cycle) | 0.181 / 0.054 lines a cycle, limited by the 8 lines in flight (known issue) | `make test-sparing` / `make test-top` (spare_rate) |
 | Line and branch coverage of `rtl/` from the top-level tests | at least 90% each, every cover point hit | default 98.3% / 98.0%, minimal 98.0% / 94.7%; 159 of 166 cover points hit, 4 listed as known misses, 3 replaced by assertions that their queues never fill | `make coverage` |
-| Formal proofs (order, layout, tracker, ownership, progress, tags, reset) | every property proved | 7 of 7 proved; `make formal-layout` alone in about 13 s | `make formal-NAME` each, `make -j2 formal` |
+| Formal proofs (order, layout, tracker, ownership, progress, tags, reset, keys) | every property proved | 8 of 8 proved in the CI run; `make formal-layout` alone in about 13 s | `make formal-NAME` each, `make -j2 formal` |
 | Gate level: the synthesized two-host, two-subchannel netlist passes a top-level test and leaves reset from X with every control output known | pass | 50 of 51 gate tests pass (`throughput` at 0.766 is the known issue of the 128-entry tracker), 84,044 output checks after reset all known | `make gate-test`, `make gate-xreset` |
 | Mutants: one-line RTL faults, each killed or proved equivalent, at most two waived | every row | 53 killed, 8 proved equivalent by eqy, M002 and M040 waived without a proof (`doc/mutants.rst`, Outcomes) | `make mutants-ci` |
 | CI run, `.ci/run` from a clean clone | within 100 minutes on two cores, about 30 minutes aimed at on eight | 1,047 s on eight cores with a warm object cache (7,745 processor s); two cores not measured on this tree (3,903 s on an earlier tree of 7,659 processor s) | `.ci/run` |
