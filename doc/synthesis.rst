@@ -493,12 +493,13 @@ cells, so at 30% its 158 um core takes them on M4 and M5 alone.
 The clock pin of a dense top is fixed at the middle of its bottom edge, and
 the pin placer puts no other pin within 5 um of it on either side
 (``syn/pnr/pins_clock.tcl``). Among the configuration pins, the clock route
-of ``hf_pnr_err_mgr`` broke M4 spacing to the pins beside it. After pin
-placement ``syn/pnr/pins_clock_check.tcl`` stops the run if the clock pin
-lies elsewhere or another pin lies within the 5 um. The results of
-``hf_pnr_sched_select``, ``hf_pnr_rsp_switch``, ``hf_pnr_scrubber`` and
-``hf_pnr_sparing`` predate this
-rule, and their pin placer put the clock pin where their nets drew it.
+of ``hf_pnr_err_mgr`` broke M4 spacing to the pins beside it. The pin placer
+may move the clock pin up to 0.1 um off the middle onto a track
+(``PNR_CLOCK_SNAP``), so the stretch kept clear is 0.1 um wider on each side.
+After pin placement ``syn/pnr/pins_clock_check.tcl`` stops the run if the
+clock pin lies elsewhere or another pin lies within the 5 um. Every dense
+top in Layout results passed this check, its nearest pin 5.004 to 5.136 um
+from ``clk_i``.
 
 Running the layout
 ~~~~~~~~~~~~~~~~~~
@@ -554,7 +555,8 @@ Hold margin       20 ps, in the repairs after clock tree synthesis and global ro
 Buffer budget     the resizer may add buffers up to the top's own cell count (``syn/pnr/hold_repair.tcl``)
 Power grid        the platform's grid, or a top's own grid for a macro top and the tops that place one, with
                   the M1-M2 rail vias at the minimum cut pitch unless ``PNR_RAIL_VIA_PITCH`` is set
-                  (``syn/pnr/pdn_rails.tcl``, not used by any listed result)
+                  (``syn/pnr/pdn_rails.tcl``, set to 0.216 um for ``hf_pnr_rdbuf_slots`` alone, which has
+                  no result yet)
 Global routing    the platform's 25% derating of every layer, and in a top that places a macro top 10% on M6,
                   the only horizontal layer over the macro (``syn/pnr/grt_macro_tops.tcl``)
 Macro top         placed unturned in the top left corner of the top that places it, 10 um from the core
@@ -579,9 +581,9 @@ Top                   Cells Peak, default Peak, 0.216um Worst IR drop, VDD
 ``hf_pnr_sparing``    4,182 3,429 MB      2,200 MB      0.85 to 1.06 mV
 ===================== ===== ============= ============= ==================
 
-Both ran on two threads, and one thread saved only about 10%. The setting
-changes the power grid of every top, so no listed result uses it yet, and the
-tops that ran out of memory have not been tried with it.
+Both ran on two threads, and one thread saved only about 10%. Only
+``hf_pnr_rdbuf_slots``, whose routing ran out of memory without it, is set to
+use it, and the tops that miss for memory have not been tried with it.
 
 Every port of a layout top faces another unit on the same clock, so the input
 and output budgets of ``syn/pnr/constraint.sdc`` stand for the neighbouring
@@ -644,70 +646,102 @@ listed as such and fails the target.
 Layout results
 ~~~~~~~~~~~~~~
 
-The minimum port budgets of the SDC were lowered to the earliest arrival a
-neighbour can make (30 ps in, -20 ps out, see Layout), so every layout of the
-earlier budgets (117.65 ps for both) had its hold checked against arrivals
-too late by about 88 ps on its inputs, and none of its results stands for
-the present SDC. The tops below ran again with the present SDC,
-``config.mk`` and RTL, two at a time with two cores each, on a machine shared
-with unit test builds, a top-level test run, unit synthesis and a CI run.
-``make pnr-report`` printed the table. The cells include the buffers that
-the flow adds to repair setup and hold, and every top's hold slack at both
-corners is now set by the 20 ps margin of the hold repair or by its own
-paths.
+Every top in the table below ran with the present SDC (30 ps minimum input
+and -20 ps minimum output delay, see Layout), ``config.mk`` and RTL.
+``make pnr-report`` printed it. The cells include the buffers that the flow
+adds to repair setup and hold. Every listed top passes setup and hold at both
+corners with no DRC violation and no unrouted net. Hold is repaired to a
+20 ps margin, and routing leaves a few tops below it (the least +5.9 ps at BC,
+``hf_pnr_err_mgr``).
 
-======================== ====== ====== ======== ===== ======== ======= ======== ======= === ======== ======
-Top                      Cells  Macros Area     Util. Setup WC Hold WC Setup BC Hold BC DRC Unrouted Result
-                                       (um^2)   (%)   (ps)     (ps)    (ps)     (ps)
-======================== ====== ====== ======== ===== ======== ======= ======== ======= === ======== ======
-``hf_pnr_ingress_fifo``  20,191 10     5,229.6  32.4  +710.5   +18.4   +1314.8  +19.1   0   0        pass
-``hf_pnr_host_contain``  104    0      13.8     34.9  +1228.4  +22.1   +1326.5  +25.6   0   0        pass
-``hf_pnr_addr_decode``   9,198  0      1,046.8  33.4  +481.7   +44.7   +1252.3  +32.3   0   0        pass
-``hf_pnr_firewall``      8,010  4      2,260.0  31.4  +847.1   +22.0   +1210.5  +7.8    0   0        pass
-``hf_pnr_sched_select``  3,926  0      554.1    12.4  +847.9   +42.0   +1159.0  +31.4   0   0        pass
-``hf_pnr_corr_syn``      6,362  0      917.6    36.0  +710.6   +36.2   +1339.3  +29.4   0   0        pass
-``hf_pnr_corr_bm``       8,671  0      1,123.7  34.9  +857.8   +39.1   +1364.1  +30.1   0   0        pass
-``hf_pnr_corr_omega``    7,128  0      884.1    36.1  +843.2   +48.1   +1350.7  +36.0   0   0        pass
-``hf_pnr_corr_chien``    26,036 0      3,409.5  35.2  +984.0   +40.1   +1311.3  +29.5   0   0        pass
-``hf_pnr_corr_lines``    14,506 10     4,228.6  34.8  +1018.3  +20.3   +1407.7  +23.5   0   0        pass
-``hf_pnr_pool_map``      3,603  8      3,189.4  25.6  +1023.0  +19.7   +1467.2  +22.5   0   0        pass
-``hf_pnr_scrubber``      6,390  0      908.5    14.0  +998.9   +21.5   +1491.1  +22.7   0   0        pass
-``hf_pnr_sparing``       4,183  0      555.9    9.7   +854.6   +37.0   +1323.4  +27.0   0   0        pass
-``hf_pnr_bg_arb``        247    0      21.2     6.4   +1000.1  +40.3   +1232.7  +32.5   0   0        pass
-======================== ====== ====== ======== ===== ======== ======= ======== ======= === ======== ======
+======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
+Top                      Cells  Macros Area    Util. Setup WC Hold WC Setup BC Hold BC DRC Unrouted Result
+                                       (um^2)  (%)   (ps)     (ps)    (ps)     (ps)
+======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
+``hf_host_tags``         40,793 0      5,722.4 25.3  +173.5   +34.7   +812.7   +39.4   0   0        pass
+``hf_pnr_ingress_fifo``  20,191 10     5,229.6 32.4  +710.5   +18.4   +1314.8  +19.1   0   0        pass
+``hf_pnr_host_contain``  104    0      13.8    34.9  +1228.4  +22.1   +1326.5  +25.6   0   0        pass
+``hf_pnr_host_stamp``    28,987 0      4,040.8 30.4  +766.7   +101.8  +1317.4  +49.0   0   0        pass
+``hf_pnr_addr_decode``   9,198  0      1,046.8 33.4  +481.7   +44.7   +1252.3  +32.3   0   0        pass
+``hf_pnr_firewall``      8,010  4      2,260.0 31.4  +847.1   +22.0   +1210.5  +7.8    0   0        pass
+``hf_pnr_sched_select``  3,926  0      554.1   12.4  +847.9   +42.0   +1159.0  +31.4   0   0        pass
+``hf_pnr_sched_track``   54,768 0      7,843.9 30.9  +121.6   +33.0   +773.2   +29.3   0   0        pass
+``hf_pnr_sched_issue``   66,985 0      9,365.9 35.9  +558.5   +36.4   +1142.4  +23.2   0   0        pass
+``hf_pnr_ecc_enc``       38,411 0      4,971.8 36.5  +1022.3  +21.3   +1470.9  +25.4   0   0        pass
+``hf_pnr_ecc_check``     45,091 0      5,620.3 36.5  +360.6   +35.4   +1171.2  +23.5   0   0        pass
+``hf_pnr_corr_syn``      6,362  0      917.6   36.0  +710.6   +36.2   +1339.3  +29.4   0   0        pass
+``hf_pnr_corr_bm``       8,671  0      1,123.7 34.9  +857.8   +39.1   +1364.1  +30.1   0   0        pass
+``hf_pnr_corr_omega``    7,128  0      884.1   36.1  +843.2   +48.1   +1350.7  +36.0   0   0        pass
+``hf_pnr_corr_chien``    26,036 0      3,409.5 35.2  +984.0   +40.1   +1311.3  +29.5   0   0        pass
+``hf_pnr_corr_lines``    14,506 10     4,228.6 34.8  +1018.3  +20.3   +1407.7  +23.5   0   0        pass
+``hf_pnr_rdbuf_wrec``    10,699 1      1,887.9 30.9  +535.1   +25.2   +978.8   +12.7   0   0        pass
+``hf_pnr_rdbuf_release`` 19,951 0      2,871.1 32.1  +824.7   +36.5   +1321.1  +29.3   0   0        pass
+``hf_pnr_rmw``           15,850 0      2,619.1 37.6  +966.9   +42.1   +1298.2  +25.3   0   0        pass
+``hf_pnr_rsp_switch``    8,492  0      1,156.6 34.5  +972.4   +42.9   +1290.1  +33.3   0   0        pass
+``hf_pnr_pool_map``      3,603  8      3,189.4 25.6  +1023.0  +19.7   +1467.2  +22.5   0   0        pass
+``hf_pnr_err_mgr``       35,749 2      5,490.5 30.6  +448.4   +29.5   +1217.5  +5.9    0   0        pass
+``hf_pnr_scrubber``      6,390  0      908.5   14.0  +998.9   +21.5   +1491.1  +22.7   0   0        pass
+``hf_pnr_sparing``       4,183  0      555.9   9.7   +854.6   +37.0   +1323.4  +27.0   0   0        pass
+``hf_pnr_regs``          49,585 0      6,680.7 32.6  +583.5   +20.4   +1096.4  +26.2   0   0        pass
+``hf_pnr_bg_arb``        247    0      21.2    6.4   +1000.1  +40.3   +1232.7  +32.5   0   0        pass
+======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
 
-Fourteen tops pass at the present budgets. Five runs with the present SDC
-did not finish:
+Since their runs, ``hf_sched_ctx`` and ``hf_rdbuf_release`` have changed in
+names, comments, assertions and line breaks, and in the width at which
+``hf_sched_ctx`` compares a cap, which is the same in this build (Yosys
+statistics of the unit are unchanged). The results stand for the present
+RTL.
 
-* ``hf_pnr_host_stamp`` and ``hf_pnr_rdbuf_release`` (the latter with the
-  present ready lists and completion queues) were killed by the kernel in
-  detailed routing, at 9.9 GB and 80% of the first pass for the stamp RAM,
-  while a CI run and unit synthesis took the rest of the machine's memory.
-  Neither run reached a timing figure after routing.
-* ``hf_pnr_rsp_switch`` stopped at the pin check after pin placement, because
-  the pin placer put ``host_rsp_o[7]`` 4.992 um from ``clk_i``, inside the
-  5 um kept clear.
-* ``hf_pnr_ecc_enc`` and ``hf_pnr_rdbuf_wrec`` were stopped before their
-  routing finished, to leave the machine to the final CI run.
+The worst WC path of ``hf_pnr_sched_track`` is the recovery check of
+``rst_ni`` at the context tables' flops (+121.6 ps). Its worst path between
+flops is the context share, from the registered free of a write context to
+the write share flags, at +401.8 ps. ``hf_pnr_rsp_switch`` passes the clock
+pin check with its nearest pin 5.088 um from ``clk_i``, because the stretch
+kept clear now allows for the 0.1 um by which the pin placer may move the
+clock pin onto a track.
 
-The other 13 tops have not run with the present SDC: ``hf_host_tags``,
-``hf_pnr_host_port``, ``hf_pnr_sched_track`` and ``hf_pnr_sched_issue`` (the
-scheduler with its context share), ``hf_pnr_ecc_check``,
-``hf_pnr_rdbuf_slots``, ``hf_pnr_rmw``, ``hf_pnr_trk_wbuf``,
-``hf_pnr_tracker``, ``hf_pnr_err_mgr``, ``hf_pnr_regs``, ``hf_pnr_aes_enc``
-and ``hf_pnr_aes_dec``. Most of them need a detailed routing of 16 to 22 GB
-alone on the machine. Their figures at the earlier budgets, which had passed
-for ``hf_host_tags``, ``hf_pnr_sched_track``, ``hf_pnr_sched_issue``,
-``hf_pnr_ecc_check``, ``hf_pnr_rdbuf_slots``, ``hf_pnr_rmw``,
-``hf_pnr_err_mgr``, ``hf_pnr_regs`` and ``hf_pnr_aes_enc``, are in the
-history of this file and are not repeated here, because their hold checks
-did not use the present budgets.
+The tops ran up to global routing two or three at a time on two threads
+each. ``hf_pnr_host_stamp`` and the four smallest routed tops had their
+detailed routing side by side, and the others one at a time. Detailed routing of a
+large top needs most of the machine's 24 GB (see Layout for why):
 
-Two units missed, the tracker and the host port, and the AES decryptor has
-no routed result. The tracker missed in three
-runs as one top, and its write buffer missed in the one run of its own top, so
-the tracker's top that places it has not run. Their best figures, all at
-the earlier minimum budgets, are these:
+======================== ======= ======= ===========
+Top                      Threads Minutes Peak memory
+======================== ======= ======= ===========
+``hf_pnr_host_stamp``    4       30      10.5 GB
+``hf_pnr_rsp_switch``    2       17      3.4 GB
+``hf_pnr_rdbuf_wrec``    2       29      4.5 GB
+``hf_pnr_rmw``           2       37      6.2 GB
+``hf_pnr_rdbuf_release`` 2       45      7.6 GB
+``hf_pnr_sched_track``   5       48      19.8 GB
+``hf_pnr_ecc_enc``       3       31      12.5 GB
+``hf_pnr_ecc_check``     6       31      15.6 GB
+``hf_host_tags``         6       27      17.2 GB
+``hf_pnr_err_mgr``       6       16      13.2 GB
+``hf_pnr_regs``          6       25      19.2 GB
+``hf_pnr_sched_issue``   6       33      23.0 GB
+======================== ======= ======= ===========
+
+``hf_pnr_rdbuf_slots`` has no result at the present budgets. With a 2 um
+macro halo its global routing ended with 861 overflows in the channels
+between the slot store's RAM macros and the left edge, which carry most of
+its input pins and their hold buffers, so its row in ``syn/pnr/tops.txt``
+now spaces the macros by 10 um. Global routing then passed, but detailed
+routing ran out of the machine's memory at 24.3 GB and 90% of its first
+pass. Its run with the rail vias 0.216 um apart (``PNR_RAIL_VIA_PITCH``, set
+for it in ``config.mk``) had reached the second pass of detailed routing at
+15.7 GB and had not finished when this table was taken.
+
+``hf_pnr_aes_enc`` passed at the earlier budgets and has not run to the end
+at the present ones. Its run reached detailed routing and was stopped to
+leave the machine to ``hf_pnr_rdbuf_slots``. The AES pipelines are not yet in
+the block.
+
+Four tops have no result at the present budgets. Each missed at the earlier
+minimum budgets (117.65 ps in and out), in the runs listed below, and none
+has run again, because each needs more memory in detailed routing than the
+machine has. Their figures are those of the earlier budgets, whose hold
+checks do not stand for the present SDC.
 
 ==================== ==== ================================= ============================================
 Top                  Runs Furthest step                     Best figures
@@ -725,134 +759,30 @@ Top                  Runs Furthest step                     Best figures
                                                             global routing, no overflow
 ==================== ==== ================================= ============================================
 
-The AES decryption top has not been routed. ``hf_pnr_aes_enc`` peaked at
-22.4 GB in detailed routing with 80,475 cells, so the decryptor's 104,813
-cells would pass the machine's memory, and its run was stopped after global
-routing (``make pnr PNR_TOP=hf_pnr_aes_dec PNR_TARGET=grt``, 14 minutes on
-four threads after the flow's synthesis). Its worst path after global
-routing is the one of ``make synth``, from the data register of stage 1
-through the two InvMixColumns tails of stage 2, with +38.2 ps against the
-+233 ps there.
+* ``hf_pnr_host_port`` places the tag table as a hard macro (the abstract of
+  ``hf_host_tags`` above) and the ingress queue's ten RAM macros with a 10 um
+  halo at a placement density of 0.40. Its fourth run, of the RTL that
+  registers the port's inputs ahead of the table's lookups, mapped the port
+  to 56,534 cells around the macros on a 335 um die and passed clock tree
+  synthesis (+183.9 ps WC, 2,079 hold buffers) and global routing. Detailed
+  routing grew to 21.2 GB at 90% of its first pass on four threads, and the
+  kernel killed it at 22.2 GB. Its first three runs, of the RTL that acted on
+  each lookup in the cycle of its input, missed setup by up to 744.1 ps WC
+  through the table's lookups.
+* ``hf_pnr_tracker`` as one top passed clock tree synthesis and global
+  routing in its third run (18 write buffer macros at a 10 um halo, 20%
+  utilization, density 0.40), and its detailed routing was killed at 18.2 GB
+  and, resumed, at 14.2 GB with other builds on the machine. It was then
+  split: ``hf_pnr_trk_wbuf`` holds the write buffer and its macros, and
+  ``hf_pnr_tracker`` places it as a macro. The write buffer's detailed
+  routing was killed at 23.2 GB at 20% of its first pass, so the tracker's
+  top, which needs its abstract, has not run.
+* ``hf_pnr_aes_dec`` was stopped after global routing, because the 80,475
+  cells of ``hf_pnr_aes_enc`` had peaked at 22.4 GB in detailed routing and
+  the decryptor has 104,813. The AES pipelines are not yet in the block.
 
-These tops failed and have no result:
-
-* ``hf_pnr_host_port`` with the tag table as a hard macro missed in four
-  runs. Its fourth run is the only one of the present RTL, in which the port
-  registers its request, bind, error and switch inputs ahead of the table's
-  lookups (see the input stages in the microarchitecture), with the ten RAM
-  macros of the ingress queue spaced by a 10 um halo at a placement density
-  of 0.40 and the table's abstract from a run of ``hf_host_tags`` on the same
-  RTL (the figures in the table above). The flow mapped the port to 56,534
-  cells around the macros, 34,168 um^2 at 31% of a 335 um die. Clock tree
-  synthesis passed with 2,079 hold buffers and a worst WC setup slack of
-  +183.9 ps, and global routing passed without overflow at +188.9 ps. The
-  registered lookups therefore cured the timing. Detailed routing grew to
-  21.2 GB at 90% of its first pass on four threads (11.9 GB at 10%, 18.3 GB
-  at 40%) and the kernel killed it at 22.2 GB, with only a host port unit
-  test build beside it. The miss stands with the global routing figures as
-  its best.
-
-  The first three runs, of the RTL that acted on each lookup in the cycle of
-  its input, missed timing. The worst path after clock tree synthesis
-  (-744.1 ps WC) ran from ``sw_rsp_i`` into the table's switch response
-  lookup (``sw_tag_i`` to ``sw_ok_o``, 1,336 ps in the macro's slow timing
-  model), back to the port's timeout push and into the table again. OpenSTA
-  on the third run's placement put all 4,698 failing endpoints behind four
-  lookup outputs of the table:
-
-  ================ ========= ========= ============================================
-  Table output     Endpoints Worst     Decision in the port
-  ================ ========= ========= ============================================
-  ``req_busy_o``   4,134     -310.0 ps acceptance of a request, which writes the
-                                       tag stamps and the ingress queue
-  ``sw_ok_o``      569       -720.5 ps delivery of a switch response, the response
-                                       register and credits, and the timeout push
-  ``bind_ok_o``    29        -311.0 ps binding of a tracker entry
-  ``err_ok_o``     1         -55.0 ps  queueing of an error response
-  ================ ========= ========= ============================================
-
-  The first run also ended global routing congested over the macro (107
-  cells over capacity, mostly on M6), the second, resumed with M6 derated by
-  10%, kept 133 cells of overflow, and the third, with the macro in the top
-  left corner, failed clock tree synthesis with DPL-0036 for lack of room for
-  hold buffers beside the ingress queue's RAM macros, which the halo of the
-  fourth run cured. The host port with its tag table inline (94,872 cells,
-  15,175 um^2 at 30%) had run out of memory in detailed routing twice before,
-  at 24.3 GB a fifth of the way through the first pass.
-* ``hf_pnr_tracker`` missed in three runs. The first two stopped in clock
-  tree synthesis, with RSZ-0060 before the buffer budget was raised and then
-  with DPL-0036, because detailed placement found no room for hold buffers
-  beside the pins of a write buffer macro. The third run spaced its 18 macros
-  by a 10 um halo with a 2 um placement blockage, at 20% utilization (a core
-  of 43,234 um^2) and a placement density of 0.40. Clock tree synthesis then
-  passed with 3,271 hold buffers, and after global routing the top had
-  9,621 um^2 of cells at 22%, a worst WC setup slack of +426.9 ps and no hold
-  violation. Its detailed routing grew steadily by about 6.5 GB a tenth of the
-  first pass (8.0 GB at 10% and 14.6 GB at 20% on four threads, 7.6 GB at 10%
-  on two), and the kernel killed it at 18.2 GB and, resumed after global
-  routing, at 14.2 GB, both times with other builds holding the rest of the
-  24 GB. At that rate the pass needs far more than the machine has, so the
-  miss stands with the global routing figures as its best.
-
-  The tracker was then split into two tops, its write buffer
-  (``hf_pnr_trk_wbuf``) and the rest around it as a macro
-  (``hf_pnr_tracker``). The write buffer's one run, at 12% utilization with
-  its 18 macros at a 10 um halo and a placement density of 0.40, passed
-  clock tree synthesis (+542.3 ps WC) and global routing (9,331 um^2 at 15%,
-  +482.3 ps WC, no hold violation). Its detailed routing on four threads
-  grew to 11.3 GB at 10% and 20.1 GB at 20% of the first pass, and the
-  kernel killed it at 23.2 GB, while only placement steps of two other tops
-  and two unit syntheses ran beside it. The memory therefore grows with the
-  write buffer's macros, not with the tracker's other logic, as it did in
-  the third run of the whole tracker. Without the write buffer's abstract
-  ``hf_pnr_tracker`` stops at once, so it has not run. The miss stands with
-  these figures.
-
-``hf_pnr_err_mgr`` passes in its second run. Its first run met timing but
-kept two M4 spacing violations between the route of ``clk_i`` and the
-configuration pins beside it, where the pin placer had put the clock pin. In
-the second run the clock pin is fixed at the middle of the bottom edge with
-no other pin within 5 um (see Layout tops), and detailed routing, 35
-minutes on four threads at a peak of 12.7 GB beside a CI run, left no violation.
-
-``hf_pnr_ecc_enc`` and ``hf_pnr_ecc_check`` had been killed for lack of memory
-in detailed routing in their first runs. Their second runs, on four threads
-each and one at a time, passed and are in the table above; detailed routing
-peaked at about 12 GB. ``hf_pnr_corr_chien`` was killed by the kernel for lack
-of memory in detailed routing at 8.8 GB in its first run, while other builds
-shared the machine, and its second run was stopped in detailed routing before
-it finished. Its third run, with no other layout routing meanwhile, passed,
-after a first start of it had been stopped before global routing to leave the
-memory to another top.
-
-``hf_pnr_rdbuf_slots`` ended global routing congested (GRT-0116) at 30%
-utilization in its first run. Its second run, at the 20% of
-``syn/pnr/tops.txt``, passed global routing without overflow, and its third,
-run whole on the present RTL, passes. Its detailed routing took 22 minutes on
-six threads at a peak of 21.0 GB with no other layout routing meanwhile. A
-first attempt at that route was discarded because a second route of the same
-top had been started in the same folder beside it.
-``hf_pnr_regs`` passes in its run of the present RTL, which took 10 minutes
-to clock tree synthesis and 25 minutes from there, detailed routing 22
-minutes on six threads at a peak of 19.1 GB, with no other layout routing
-meanwhile. Its clock pin was placed by the pin rule of dense tops.
-
-``hf_pnr_sched_track`` has the least setup margin of the passing tops
-(+23.8 ps WC). Its worst path runs from ``b_desc_i`` through the check's write
-allocation into the write counters of the context tables, which the separate
-tops cut at their ports. ``hf_host_tags`` writes its abstract after finish,
-for the host port to place. It was laid out again on the RTL with the host
-port's input stages, which leave the table unchanged, and gave the same
-figures in 90 minutes on four threads, detailed routing peaking at about
-16 GB.
-
-The scheduler's queues, arbiter, line-order check and context tables had a
-top each before. The check and the context tables then needed dies sized for
-the context lines on their ports (6,950 and 10,428 port bits, at 4% and 11%),
-and the check ran out of memory in detailed routing twice on its 53,429 um^2
-core, while the arbiter (4,135 port bits, 2%) took 2 hours 18 minutes to
-route. Paired, their tops have 4,054 and 4,207 port bits. Of the four, only
-the queues had passed with the present RTL (3,351 cells).
+Spaced rail vias (see Layout) lowered the peak of detailed routing by 23% and
+36% on two small tops, and none of these four has been tried with them.
 
 Gate-level checks
 -----------------

@@ -104,7 +104,11 @@ endif
 # Optionally space the grid's M1-M2 rail vias PNR_RAIL_VIA_PITCH um apart
 # (for example make pnr PNR_RAIL_VIA_PITCH=0.216). Detailed routing holds the
 # shapes of a quarter of the die at once, and at the minimum cut pitch these
-# vias are about half of them. No listed result uses this setting yet.
+# vias are about half of them. The return buffer's slot store, on a 217 um
+# die, ran out of the machine's 24 GB in detailed routing without it.
+ifeq ($(PNR_TOP),hf_pnr_rdbuf_slots)
+  PNR_RAIL_VIA_PITCH ?= 0.216
+endif
 ifneq ($(PNR_RAIL_VIA_PITCH),)
   export PNR_RAIL_VIA_PITCH
   export PNR_GRID_TCL = $(or $(PNR_OWN_PDN),$(PLATFORM_DIR)/openRoad/pdn/grid_strategy-M1-M2-M5-M6.tcl)
