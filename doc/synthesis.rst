@@ -555,8 +555,7 @@ Hold margin       20 ps, in the repairs after clock tree synthesis and global ro
 Buffer budget     the resizer may add buffers up to the top's own cell count (``syn/pnr/hold_repair.tcl``)
 Power grid        the platform's grid, or a top's own grid for a macro top and the tops that place one, with
                   the M1-M2 rail vias at the minimum cut pitch unless ``PNR_RAIL_VIA_PITCH`` is set
-                  (``syn/pnr/pdn_rails.tcl``, set to 0.216 um for ``hf_pnr_rdbuf_slots`` alone, which has
-                  no result yet)
+                  (``syn/pnr/pdn_rails.tcl``, set to 0.216 um for ``hf_pnr_rdbuf_slots`` alone)
 Global routing    the platform's 25% derating of every layer, and in a top that places a macro top 10% on M6,
                   the only horizontal layer over the macro (``syn/pnr/grt_macro_tops.tcl``)
 Macro top         placed unturned in the top left corner of the top that places it, 10 um from the core
@@ -582,8 +581,9 @@ Top                   Cells Peak, default Peak, 0.216um Worst IR drop, VDD
 ===================== ===== ============= ============= ==================
 
 Both ran on two threads, and one thread saved only about 10%. Only
-``hf_pnr_rdbuf_slots``, whose routing ran out of memory without it, is set to
-use it, and the tops that miss for memory have not been tried with it.
+``hf_pnr_rdbuf_slots``, whose routing ran out of memory at 24.3 GB without
+it, uses it among the listed results (16.3 GB with it), and the tops that
+miss for memory have not been tried with it.
 
 Every port of a layout top faces another unit on the same clock, so the input
 and output budgets of ``syn/pnr/constraint.sdc`` stand for the neighbouring
@@ -654,37 +654,38 @@ corners with no DRC violation and no unrouted net. Hold is repaired to a
 20 ps margin, and routing leaves a few tops below it (the least +5.9 ps at BC,
 ``hf_pnr_err_mgr``).
 
-======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
-Top                      Cells  Macros Area    Util. Setup WC Hold WC Setup BC Hold BC DRC Unrouted Result
-                                       (um^2)  (%)   (ps)     (ps)    (ps)     (ps)
-======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
-``hf_host_tags``         40,793 0      5,722.4 25.3  +173.5   +34.7   +812.7   +39.4   0   0        pass
-``hf_pnr_ingress_fifo``  20,191 10     5,229.6 32.4  +710.5   +18.4   +1314.8  +19.1   0   0        pass
-``hf_pnr_host_contain``  104    0      13.8    34.9  +1228.4  +22.1   +1326.5  +25.6   0   0        pass
-``hf_pnr_host_stamp``    28,987 0      4,040.8 30.4  +766.7   +101.8  +1317.4  +49.0   0   0        pass
-``hf_pnr_addr_decode``   9,198  0      1,046.8 33.4  +481.7   +44.7   +1252.3  +32.3   0   0        pass
-``hf_pnr_firewall``      8,010  4      2,260.0 31.4  +847.1   +22.0   +1210.5  +7.8    0   0        pass
-``hf_pnr_sched_select``  3,926  0      554.1   12.4  +847.9   +42.0   +1159.0  +31.4   0   0        pass
-``hf_pnr_sched_track``   54,768 0      7,843.9 30.9  +121.6   +33.0   +773.2   +29.3   0   0        pass
-``hf_pnr_sched_issue``   66,985 0      9,365.9 35.9  +558.5   +36.4   +1142.4  +23.2   0   0        pass
-``hf_pnr_ecc_enc``       38,411 0      4,971.8 36.5  +1022.3  +21.3   +1470.9  +25.4   0   0        pass
-``hf_pnr_ecc_check``     45,091 0      5,620.3 36.5  +360.6   +35.4   +1171.2  +23.5   0   0        pass
-``hf_pnr_corr_syn``      6,362  0      917.6   36.0  +710.6   +36.2   +1339.3  +29.4   0   0        pass
-``hf_pnr_corr_bm``       8,671  0      1,123.7 34.9  +857.8   +39.1   +1364.1  +30.1   0   0        pass
-``hf_pnr_corr_omega``    7,128  0      884.1   36.1  +843.2   +48.1   +1350.7  +36.0   0   0        pass
-``hf_pnr_corr_chien``    26,036 0      3,409.5 35.2  +984.0   +40.1   +1311.3  +29.5   0   0        pass
-``hf_pnr_corr_lines``    14,506 10     4,228.6 34.8  +1018.3  +20.3   +1407.7  +23.5   0   0        pass
-``hf_pnr_rdbuf_wrec``    10,699 1      1,887.9 30.9  +535.1   +25.2   +978.8   +12.7   0   0        pass
-``hf_pnr_rdbuf_release`` 19,951 0      2,871.1 32.1  +824.7   +36.5   +1321.1  +29.3   0   0        pass
-``hf_pnr_rmw``           15,850 0      2,619.1 37.6  +966.9   +42.1   +1298.2  +25.3   0   0        pass
-``hf_pnr_rsp_switch``    8,492  0      1,156.6 34.5  +972.4   +42.9   +1290.1  +33.3   0   0        pass
-``hf_pnr_pool_map``      3,603  8      3,189.4 25.6  +1023.0  +19.7   +1467.2  +22.5   0   0        pass
-``hf_pnr_err_mgr``       35,749 2      5,490.5 30.6  +448.4   +29.5   +1217.5  +5.9    0   0        pass
-``hf_pnr_scrubber``      6,390  0      908.5   14.0  +998.9   +21.5   +1491.1  +22.7   0   0        pass
-``hf_pnr_sparing``       4,183  0      555.9   9.7   +854.6   +37.0   +1323.4  +27.0   0   0        pass
-``hf_pnr_regs``          49,585 0      6,680.7 32.6  +583.5   +20.4   +1096.4  +26.2   0   0        pass
-``hf_pnr_bg_arb``        247    0      21.2    6.4   +1000.1  +40.3   +1232.7  +32.5   0   0        pass
-======================== ====== ====== ======= ===== ======== ======= ======== ======= === ======== ======
+======================== ====== ====== ======== ===== ======== ======= ======== ======= === ======== ======
+Top                      Cells  Macros Area     Util. Setup WC Hold WC Setup BC Hold BC DRC Unrouted Result
+                                       (um^2)   (%)   (ps)     (ps)    (ps)     (ps)
+======================== ====== ====== ======== ===== ======== ======= ======== ======= === ======== ======
+``hf_host_tags``         40,793 0      5,722.4  25.3  +173.5   +34.7   +812.7   +39.4   0   0        pass
+``hf_pnr_ingress_fifo``  20,191 10     5,229.6  32.4  +710.5   +18.4   +1314.8  +19.1   0   0        pass
+``hf_pnr_host_contain``  104    0      13.8     34.9  +1228.4  +22.1   +1326.5  +25.6   0   0        pass
+``hf_pnr_host_stamp``    28,987 0      4,040.8  30.4  +766.7   +101.8  +1317.4  +49.0   0   0        pass
+``hf_pnr_addr_decode``   9,198  0      1,046.8  33.4  +481.7   +44.7   +1252.3  +32.3   0   0        pass
+``hf_pnr_firewall``      8,010  4      2,260.0  31.4  +847.1   +22.0   +1210.5  +7.8    0   0        pass
+``hf_pnr_sched_select``  3,926  0      554.1    12.4  +847.9   +42.0   +1159.0  +31.4   0   0        pass
+``hf_pnr_sched_track``   54,768 0      7,843.9  30.9  +121.6   +33.0   +773.2   +29.3   0   0        pass
+``hf_pnr_sched_issue``   66,985 0      9,365.9  35.9  +558.5   +36.4   +1142.4  +23.2   0   0        pass
+``hf_pnr_ecc_enc``       38,411 0      4,971.8  36.5  +1022.3  +21.3   +1470.9  +25.4   0   0        pass
+``hf_pnr_ecc_check``     45,091 0      5,620.3  36.5  +360.6   +35.4   +1171.2  +23.5   0   0        pass
+``hf_pnr_corr_syn``      6,362  0      917.6    36.0  +710.6   +36.2   +1339.3  +29.4   0   0        pass
+``hf_pnr_corr_bm``       8,671  0      1,123.7  34.9  +857.8   +39.1   +1364.1  +30.1   0   0        pass
+``hf_pnr_corr_omega``    7,128  0      884.1    36.1  +843.2   +48.1   +1350.7  +36.0   0   0        pass
+``hf_pnr_corr_chien``    26,036 0      3,409.5  35.2  +984.0   +40.1   +1311.3  +29.5   0   0        pass
+``hf_pnr_corr_lines``    14,506 10     4,228.6  34.8  +1018.3  +20.3   +1407.7  +23.5   0   0        pass
+``hf_pnr_rdbuf_slots``   48,581 12     10,136.8 21.9  +424.2   +38.2   +949.8   +22.9   0   0        pass
+``hf_pnr_rdbuf_wrec``    10,699 1      1,887.9  30.9  +535.1   +25.2   +978.8   +12.7   0   0        pass
+``hf_pnr_rdbuf_release`` 19,951 0      2,871.1  32.1  +824.7   +36.5   +1321.1  +29.3   0   0        pass
+``hf_pnr_rmw``           15,850 0      2,619.1  37.6  +966.9   +42.1   +1298.2  +25.3   0   0        pass
+``hf_pnr_rsp_switch``    8,492  0      1,156.6  34.5  +972.4   +42.9   +1290.1  +33.3   0   0        pass
+``hf_pnr_pool_map``      3,603  8      3,189.4  25.6  +1023.0  +19.7   +1467.2  +22.5   0   0        pass
+``hf_pnr_err_mgr``       35,749 2      5,490.5  30.6  +448.4   +29.5   +1217.5  +5.9    0   0        pass
+``hf_pnr_scrubber``      6,390  0      908.5    14.0  +998.9   +21.5   +1491.1  +22.7   0   0        pass
+``hf_pnr_sparing``       4,183  0      555.9    9.7   +854.6   +37.0   +1323.4  +27.0   0   0        pass
+``hf_pnr_regs``          49,585 0      6,680.7  32.6  +583.5   +20.4   +1096.4  +26.2   0   0        pass
+``hf_pnr_bg_arb``        247    0      21.2     6.4   +1000.1  +40.3   +1232.7  +32.5   0   0        pass
+======================== ====== ====== ======== ===== ======== ======= ======== ======= === ======== ======
 
 Since their runs, ``hf_sched_ctx`` and ``hf_rdbuf_release`` have changed in
 names, comments, assertions and line breaks, and in the width at which
@@ -698,7 +699,13 @@ flops is the context share, from the registered free of a write context to
 the write share flags, at +401.8 ps. ``hf_pnr_rsp_switch`` passes the clock
 pin check with its nearest pin 5.088 um from ``clk_i``, because the stretch
 kept clear now allows for the 0.1 um by which the pin placer may move the
-clock pin onto a track.
+clock pin onto a track. ``hf_pnr_rdbuf_slots`` places the slot store's RAM
+macros with a 10 um halo (``syn/pnr/tops.txt``). With the 2 um halo its
+global routing ended with 861 overflows in the channels between the macros
+and the left edge, which carry most of its input pins and their hold buffers.
+Its detailed routing then ran out of the machine's memory at 24.3 GB and 90%
+of the first pass, so it is the one top laid out with its rail vias 0.216 um
+apart (``PNR_RAIL_VIA_PITCH``, set for it in ``config.mk``).
 
 The tops ran up to global routing two or three at a time on two threads
 each. ``hf_pnr_host_stamp`` and the four smallest routed tops had their
@@ -720,17 +727,8 @@ Top                      Threads Minutes Peak memory
 ``hf_pnr_err_mgr``       6       16      13.2 GB
 ``hf_pnr_regs``          6       25      19.2 GB
 ``hf_pnr_sched_issue``   6       33      23.0 GB
+``hf_pnr_rdbuf_slots``   7       30      16.8 GB
 ======================== ======= ======= ===========
-
-``hf_pnr_rdbuf_slots`` has no result at the present budgets. With a 2 um
-macro halo its global routing ended with 861 overflows in the channels
-between the slot store's RAM macros and the left edge, which carry most of
-its input pins and their hold buffers, so its row in ``syn/pnr/tops.txt``
-now spaces the macros by 10 um. Global routing then passed, but detailed
-routing ran out of the machine's memory at 24.3 GB and 90% of its first
-pass. Its run with the rail vias 0.216 um apart (``PNR_RAIL_VIA_PITCH``, set
-for it in ``config.mk``) had reached the second pass of detailed routing at
-15.7 GB and had not finished when this table was taken.
 
 ``hf_pnr_aes_enc`` passed at the earlier budgets and has not run to the end
 at the present ones. Its run reached detailed routing and was stopped to

@@ -158,7 +158,7 @@ PYTHON=ENV/bin/python3 ecc-vectors`).
 | Gate level: the synthesized two-host, two-subchannel netlist passes a top-level test and leaves reset from X with every control output known | pass | 50 of 51 gate tests pass (`throughput` at 0.766 is the known issue of the 128-entry tracker), 84,044 output checks after reset all known | `make gate-test`, `make gate-xreset` |
 | Mutants: one-line RTL faults, each killed or proved equivalent, at most two waived | every row | 53 killed, 8 proved equivalent by eqy, M002 and M040 waived without a proof (`doc/mutants.rst`, Outcomes) | `make mutants-ci` |
 | CI run, `.ci/run` from a clean clone | within 100 minutes on two cores, about 30 minutes aimed at on eight | 1,047 s on eight cores with a warm object cache (7,745 processor s); two cores not measured on this tree (3,903 s on an earlier tree of 7,659 processor s) | `.ci/run` |
-| Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC, minimum port delays at the earliest arrival of a neighbour | every top routed, no DRC, no negative slack | 26 of 32 layout tops pass with the present SDC and RTL, the largest `hf_pnr_sched_issue` (66,985 cells, +558.5 ps WC setup, +23.2 ps BC hold); the host port, the tracker and the AES decryptor miss for lack of memory in detailed routing (known issue Layout) | `make pnr`, `make pnr-report` |
+| Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC, minimum port delays at the earliest arrival of a neighbour | every top routed, no DRC, no negative slack | 27 of 32 layout tops pass with the present SDC and RTL, the largest `hf_pnr_sched_issue` (66,985 cells, +558.5 ps WC setup, +23.2 ps BC hold); the host port, the tracker and the AES decryptor miss for lack of memory in detailed routing, and the AES encryptor has not finished a run (known issue Layout) | `make pnr`, `make pnr-report` |
 | Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | all 26 units of the block have positive slack, the least +328 ps (the scheduler with its context share, measured again alone), the `hf_host` slice +716 ps; `hf_subch` with its corrector 269,712 cells, tracker 212,675 cells, the two-host, two-subchannel build 773,857 cells at +715 ps, all of the release RTL but the scheduler and the return buffer (see `doc/synthesis.rst`, Unit results); the AES pipelines of inline encryption, not yet in the block, meet it too (`hf_aes_enc` 45,685 cells at +428 ps, `hf_aes_dec` 48,402 cells at +233 ps, each run alone, see `doc/microarchitecture.rst`, AES pipelines) | `make synth`, `make build/synth/UNIT/buffered` for one unit |
 
 ## Layout
@@ -201,7 +201,7 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 | Sparing rate | The engine keeps at most `SpareInFlight` (8) lines in flight, one window bit each, so it reaches 0.181 lines a cycle in the unit testbench and 0.054 at the top level, where a line takes about 139 cycles from read to OKAY, against one line every 4 cycles. The top level would need about 38 lines in flight and as many reserved write contexts (`doc/microarchitecture.rst`, Sparing engine). |
 | Background slot | The scheduler of a subchannel holds one background request at a time, so a scrub parked on a hot line delays the sparing requests behind it until that line drains. A scrub of a line that sparing still holds locked ends at once without a write-back. |
 | Size | The full-size sum of the slices and shared units is 3,112,817 cells (`make synth`) against the plan's 0.8 M, 2.2 M of it in the eight subchannel slices, with one corrector at 67,387 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers and the proposed reductions, two of which are applied. |
-| Layout | Of the 32 layout tops, 26 pass at the present budgets (30 ps minimum input delay, -20 ps minimum output delay) with no negative setup or hold slack at WC and BC and no DRC. `hf_pnr_host_port` (four runs), `hf_pnr_tracker` (three runs as one top) with its write buffer `hf_pnr_trk_wbuf` (one run) and `hf_pnr_aes_dec` (global routing only) missed at the earlier budgets because their detailed routing needs more than the machine's 24 GB, and have not run again; spaced rail vias, which lower that memory, have not been tried on them. `hf_pnr_aes_enc` (not yet in the block) has not finished a run at the present budgets. `hf_pnr_rdbuf_slots` ran out of memory in detailed routing with the platform's grid, and its run with spaced rail vias had not finished. The own logic of the split parents (about 8,200 generic cells) lies in no top, and the RAM macros have one Liberty view for both corners (`doc/synthesis.rst`, Layout results). |
+| Layout | Of the 32 layout tops, 27 pass at the present budgets (30 ps minimum input delay, -20 ps minimum output delay) with no negative setup or hold slack at WC and BC and no DRC. `hf_pnr_host_port` (four runs), `hf_pnr_tracker` (three runs as one top) with its write buffer `hf_pnr_trk_wbuf` (one run) and `hf_pnr_aes_dec` (global routing only) missed at the earlier budgets because their detailed routing needs more than the machine's 24 GB, and have not run again; spaced rail vias, which lower that memory, have not been tried on them. `hf_pnr_aes_enc` (not yet in the block) has not finished a run at the present budgets. The own logic of the split parents (about 8,200 generic cells) lies in no top, and the RAM macros have one Liberty view for both corners (`doc/synthesis.rst`, Layout results). |
 | Gate-level checks | On the netlist of the release RTL (773,857 cells, `make synth`), `make gate-xreset` passes and `make gate-test` passes but for its known failure. Yosys first proves the written form of each of the 41 cell kinds (39 combinational, one flop without and one with clear and preset) equal to the kind's cell model, with the clock edge, clear and preset compared, and five planted faults each failed that proof when it was set up. Of the 51 tests marked `gate`, 50 pass and `throughput` fails at 0.766 with the build's 128-entry tracker, its known issue (`doc/synthesis.rst`, Gate-level checks). |
 | Tag table assertions | Since the tag table moved into `hf_host_tags`, three of the host port's assertions are stated across the module boundary and differ from before. `a_send_pending` also holds during a port reset, so it is stronger. `a_timeout_send_pending` is checked when a timed-out response leaves the queue, not on every cycle that the response waits at its head, so it is weaker. `a_open_held` reads the busy flags of the table by hierarchical name (`u_tags.tag_busy_q`). |
 | Timing | Unit slacks are measured after buffering without placement or wires, so wire delay is left to the layout tops. |
