@@ -369,11 +369,13 @@ contents.
 Old reads and writes still reach the error manager while the port retires.
 An old write answered with an AXI error raises ``HF_EV_WR_ERR`` naming the
 host, although no response is sent. An old read whose line needs correction
-and is not yet in the corrector when the port starts to retire skips the
-corrector and gives no correction record, so it changes no count, raises no
-event, enters no poison-list entry and leaves no demand scrub. An old read
-already in the corrector, and one answered with an AXI error, give their
-record as usual. The same holds while the port is in the fatal state.
+and whose R beat arrives from ``t`` on (in the fatal state, from the cycle in
+which ``host_fatal_o`` rises) skips the corrector, one whose R beat arrived in
+the 32 cycles before may skip it, and a read that skips it gives no
+correction record, so it changes no count, raises no event, enters no
+poison-list entry and leaves no demand scrub. An old read whose R beat
+arrived earlier, and one answered with an AXI error, give their record as
+usual. The same holds while the port is in the fatal state.
 
 The targets under full traffic are that a port reset retires all
 old transactions within 2,048 cycles of ``t``, and that the other ports lose
