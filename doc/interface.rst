@@ -193,6 +193,21 @@ and may hold back as many as it likes. The block holds at most
 grants no response credits receives no responses, and its requests time out
 in turn, but it slows no other host by more than 10% in responses per cycle.
 
+The block keeps work that waits for a host's response credits from holding
+what the other hosts need. A host is *open* while the block holds a response
+credit of it that no response has been chosen to spend yet and no error or
+timeout response of the host waits for a credit, and also while its port
+retires (see Port reset). Otherwise it is *closed*. A closed host takes no
+tracker entry beyond its ``TrkReserved`` and, on each subchannel, no read or
+write context beyond the ones every host can always take (see Register port,
+``CTX_CAP``). Its further requests wait in its ingress queue and its
+subchannel queues, so its request credits come back only as they move on.
+The flag of cycle ``c`` governs the tracker in cycle ``c + 1`` and the
+schedulers in cycle ``c + 2``, and a credit given in cycle ``c`` to a closed
+host with no error or timeout response waiting opens it from cycle ``c + 1``.
+A host that gives credits as fast as it takes responses stays open, so the
+rule holds back only a host whose responses wait.
+
 Both counts take effect one cycle late:
 
 * A request credit pulsed in cycle ``c`` can be spent by a request beat from
@@ -1610,13 +1625,14 @@ contexts of a subchannel with the other hosts. With L contexts of a kind left
 for host traffic and N hosts (``NumHosts``), every host can always take
 (L + N) / (2N) of them, rounded down. That is 8 read and 4 write contexts in
 the shipped builds and 30 and 14 in the two-host layout build. It takes more
-only while it holds fewer of that kind than are free of those left for host
-traffic, and while more are free than the other hosts can still take to reach
-their own number. A host alone on a subchannel therefore gets at most half of
-the contexts left for host traffic (60 read or 28 write contexts), whatever its
-cap. The contexts of a host that takes no responses stay busy, and these rules
-keep such hosts, however many, from taking the contexts that every other host
-can always take.
+only while it is open (see Host port, Credits), while it holds fewer than
+half of those left for host traffic, rounded up (60 read or 28 write
+contexts in the shipped builds), and while more are free than the other
+hosts can still take to reach their own number. No host therefore holds more
+than that half, whatever its cap. The contexts of a host that takes no
+responses stay busy until its responses leave, and because such a host is
+closed it holds no more than the contexts it can always take, however many
+such hosts there are.
 
 ``CORR_LINES`` and ``UNCORR_LINES`` count the corrector's records of host,
 merge, patrol and sparing reads. Records of demand scrubs and of AXI read

@@ -243,6 +243,17 @@ does, and other hosts draw on the shared remainder. An entry is released by
 the host port when its response leaves, or when a stale response is
 discarded.
 
+The firewall of each host, which takes the offers, counts the host's entries
+itself (takes in, releases from the host port out). Below ``TrkReserved`` it
+may always take an offer. Beyond them it takes one only while the host port
+was open in the cycle before (``sw_open_o``, see Subchannel scheduler), so a
+host that gives no response credits holds at most its reserved entries while
+its requests wait in its own ingress queue, and the shared remainder stays
+with the hosts that take their responses. ``a_closed_reserved`` checks this.
+A request of a closed host can wait in the second firewall stage until its
+tag times out. It is still taken afterwards, as a request that timed out
+after the stale check, and it keeps its place among the host's requests.
+
 Each subchannel reads the write buffer through one port with two sources,
 the scheduler (source 0) and the merge unit (source 1). The grant is
 combinational in the request cycle, source 1 wins within a subchannel, and
@@ -352,21 +363,34 @@ is the host part and N is ``NumHosts`` (``hf_rd_ctx_host_keep`` and
 ``hf_wr_ctx_host_keep`` in ``hf_pkg``). That is 8 read and 4 write contexts in
 the shipped builds and 30 and 14 in the two-host layout build. A host can take
 its kept contexts whatever the others hold. Beyond them a host takes a context
-only while it holds fewer than are free of those left for host traffic and
-while more are free than the other hosts can still claim to reach their kept
-number. The free contexts therefore always cover every host's unclaimed kept
-contexts, and ``a_rd_kept`` and ``a_wr_kept`` check that. Hosts that take no
-responses stop at the free count, so when they start together k of them leave
-about a (k + 1)th of the host part to the others, and in any order they leave
-every other host its kept contexts. The check is evaluated for each outcome of
-the cycle's allocation from the counts after the pending free, like the caps,
-and the late allocation selects one. Frees are registered before they reach the
-counts, so a context released by ``*ctx_free`` in one cycle counts as free in
-the caps, the share and the pool from the second cycle after it, when it can be
-allocated again. No host holds more than half of the host part (60 read and 28
-write contexts), even alone on the subchannel and whatever its cap, and the
-return buffer sizes its per-host ready lists and completion queues to that
-(``hf_rd_ctx_host_max`` and ``hf_wr_ctx_host_max``), so every cap is served. The share counts as a cap for
+only while it is open, while it holds fewer than its most
+(``hf_rd_ctx_host_max`` and ``hf_wr_ctx_host_max``: half of the host part,
+rounded up, but no more than the host part less the other hosts' kept
+contexts and no fewer than its own, so 60 read and 28 write contexts in the
+shipped builds), and while more are free than the other hosts can still claim
+to reach their kept number. The free contexts therefore always cover every
+host's unclaimed kept contexts, and ``a_rd_kept`` and ``a_wr_kept`` check
+that.
+
+The open flag is the host port's ``sw_open_o``: the port holds a response
+credit that no switch match has taken and no error or timeout response waits,
+or the port retires. ``hf_subch`` passes the flags of all hosts
+(``host_open_i``) to ``hf_sched_ctx``, which registers them, so the flag of
+cycle ``c`` acts on the share flags computed in ``c + 1`` and on the
+allocations of ``c + 2``. A host that gives no response credits is closed, so
+its finished work, which keeps its contexts busy until its responses leave,
+holds no more than its kept contexts, however many such hosts there are, and
+``a_rd_closed`` and ``a_wr_closed`` check that the share refuses it beyond
+them. The other hosts keep the rest of the host part. The firewall holds such
+a host to its reserved tracker entries in the same way (see Tracker).
+
+The check is evaluated for each outcome of the cycle's allocation from the
+counts after the pending free, like the caps, and the late allocation selects
+one. Frees are registered before they reach the counts, so a context released
+by ``*ctx_free`` in one cycle counts as free in the caps, the share and the
+pool from the second cycle after it, when it can be allocated again. The
+return buffer sizes its per-host ready lists and completion queues to the
+most a host can hold, so every cap is served. The share counts as a cap for
 the pending list. Because the share turns with the other hosts' contexts, and
 a lower cap can be committed, a head gives up its pending place as soon as
 its host's limits keep it back, and it enters again when it next parks within

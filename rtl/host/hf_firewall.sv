@@ -36,7 +36,10 @@ module hf_firewall
     input  logic [HF_GEN_W-1:0] chk_gen_i,
     input  logic                chk_busy_i,
 
-    // Tracker allocation
+    // Tracker allocation, entry releases and the port's open flag, which
+    // lets the host take entries beyond its reserved ones
+    input  logic                  trk_free_i,
+    input  logic                  rsp_open_i,
     input  logic                  trk_offer_valid_i,
     input  logic [HF_ENTRY_W-1:0] trk_offer_entry_i,
     output logic                  trk_take_o,
@@ -66,6 +69,7 @@ module hf_firewall
 );
 
   localparam int unsigned SlotW = $clog2(HF_PERM_PER_WORD);
+  localparam int unsigned EntryCntW = $clog2(Cfg.TrkHostMax + 1);
 
   // Read, write and revoke decode
   logic [HF_EXT_W-1:0] in_ext;
@@ -111,6 +115,11 @@ module hf_firewall
   logic s2_q_ready;
   logic s2_alloc;
   logic s2_done;
+
+  // Tracker entries held by the host, and whether it may take one more
+  logic [EntryCntW-1:0] entries_d;
+  logic [EntryCntW-1:0] entries_q;
+  logic take_ok_q;
 
   // Issue the permission read as the request enters stage 1
   assign in_ext = {in_i.subch, in_i.line[HF_SUB_LINE_W-1:HF_EXT_LINE_W]};
@@ -224,11 +233,27 @@ module hf_firewall
   assign s2_error = s2_valid_q && !s2_stale && (s2_q.dec_err || !s2_allowed);
   assign s2_status = s2_q.dec_err ? HF_ST_DECODE_ERR : HF_ST_PERM_ERR;
 
+  // Count the host's tracker entries. Below its reserved entries a host may
+  // always take one. Beyond them it takes one only while its port is open to
+  // the response switch, so a host that gives no response credits holds no
+  // more than its reserved entries with work that waits for them.
+  assign entries_d = entries_q + EntryCntW'(s2_alloc) - EntryCntW'(trk_free_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entries_q <= '0;
+      take_ok_q <= 1'b0;
+    end else begin
+      entries_q <= entries_d;
+      take_ok_q <= 32'(entries_d) < Cfg.TrkReserved || rsp_open_i;
+    end
+  end
+
   // Allocate only when the entry and the queue slot are both there
   assign q_ready_all = HF_MAX_SUBCH'(q_ready_i);
   assign s2_q_ready = q_ready_all[s2_q.subch];
   assign s2_alloc = s2_valid_q && !s2_stale && !s2_q.dec_err && s2_allowed &&
-                    trk_offer_valid_i && s2_q_ready;
+                    trk_offer_valid_i && take_ok_q && s2_q_ready;
   assign s2_done = s2_valid_q && (s2_stale || (s2_error && err_ready_i) || s2_alloc);
 
   assign busy_o = s1_valid_q || s2_valid_q;
@@ -300,9 +325,28 @@ module hf_firewall
   a_viol_is_error :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       viol_valid_o |-> err_valid_o && err_o.status == HF_ST_PERM_ERR);
+  a_entry_floor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) trk_free_i && !s2_alloc |-> entries_q != '0);
+  a_entry_max :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(entries_q) <= Cfg.TrkHostMax);
+  // A host that was not open takes no entry beyond its reserved ones
+  a_closed_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(entries_q) >= Cfg.TrkReserved && !$past(
+      rsp_open_i
+  ) |-> !trk_take_o);
   a_ctrl_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {in_valid_i, flush_i, perm_wr_valid_i, revoke_valid_i, trk_offer_valid_i, err_ready_i}
+      {
+        in_valid_i,
+        flush_i,
+        perm_wr_valid_i,
+        revoke_valid_i,
+        trk_offer_valid_i,
+        err_ready_i,
+        trk_free_i,
+        rsp_open_i
+      }
   ));
 `endif
 

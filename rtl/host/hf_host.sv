@@ -178,6 +178,8 @@ module hf_host
       .chk_tag_o        (chk_tag),
       .chk_gen_i        (chk_gen),
       .chk_busy_i       (chk_busy),
+      .trk_free_i       (trk_free_valid_o),
+      .rsp_open_i       (sw_open_o),
       .trk_offer_valid_i(trk_offer_valid_i),
       .trk_offer_entry_i(trk_offer_entry_i),
       .trk_take_o       (trk_take_o),

@@ -652,8 +652,8 @@ package hf_pkg;
 
   // Most contexts one host can hold on a subchannel
   // Beyond its kept contexts a host takes one only while it holds fewer than
-  // the host part has free, so it holds at most half of the host part, and
-  // never the contexts that the other hosts keep.
+  // half of the host part, rounded up, and never the contexts that the other
+  // hosts keep.
   function automatic int unsigned hf_ctx_host_max(int unsigned host_part, int unsigned keep,
                                                   int unsigned hosts);
     int unsigned half;

@@ -23,6 +23,7 @@ module hf_sched
     // Retiring hosts and their removed heads
     input  logic     [Cfg.NumHosts-1:0] host_retire_i,
     input  logic     [Cfg.NumHosts-1:0] host_drain_i,
+    input  logic     [Cfg.NumHosts-1:0] host_open_i,
     output logic                        disc_valid_o,
     output hf_desc_t                    disc_o,
     input  logic     [Cfg.NumHosts-1:0] disc_ready_i,
@@ -279,6 +280,7 @@ module hf_sched
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .rt_cfg_i               (rt_cfg_i),
+      .host_open_i            (host_open_i),
       .alloc_rd_i             (alloc_rd),
       .alloc_wr_i             (alloc_wr),
       .alloc_bg_i             (alloc_bg),

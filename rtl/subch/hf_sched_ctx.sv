@@ -16,6 +16,9 @@ module hf_sched_ctx
     input hf_rt_cfg_t rt_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Hosts open to the response switch, registered here
+    input logic [Cfg.NumHosts-1:0] host_open_i,
+
     // Allocation by the check stage
     input  logic                    alloc_rd_i,
     input  logic                    alloc_wr_i,
@@ -83,8 +86,12 @@ module hf_sched_ctx
   localparam logic [WrCntW-1:0] WrLimit = WrCntW'(Cfg.WrCtx - Cfg.WrCtxRsv);
   localparam int unsigned RdKeep = hf_rd_ctx_host_keep(Cfg);
   localparam int unsigned WrKeep = hf_wr_ctx_host_keep(Cfg);
-  // Share sums add a host count, the pool count and up to 2, which takes two bits more
-  // than a count
+  // Most contexts one host holds, half of the host part, which the return
+  // buffer's per-host queues are sized to
+  localparam int unsigned RdHostMax = hf_rd_ctx_host_max(Cfg);
+  localparam int unsigned WrHostMax = hf_wr_ctx_host_max(Cfg);
+  // Share sums add the pool count, the kept counts of the other hosts and 1, which takes
+  // two bits more than a count
   localparam int unsigned RdSumW = RdCntW + 2;
   localparam int unsigned WrSumW = WrCntW + 2;
   // Compare caps in the wider of the cap field and the count, because a table of fewer
@@ -158,12 +165,15 @@ module hf_sched_ctx
   logic [Cfg.NumHosts-1:0][WrCntW:0] wr_stay;
   logic [Cfg.NumHosts-1:0] rd_low;
   logic [Cfg.NumHosts-1:0] wr_low;
+  logic [Cfg.NumHosts-1:0] rd_below_max;
+  logic [Cfg.NumHosts-1:0] wr_below_max;
   logic [Cfg.NumHosts-1:0][RdCntW:0] rd_kept;
   logic [Cfg.NumHosts-1:0][WrCntW:0] wr_kept;
   logic [RdSumW-1:0] rd_kept_sum;
   logic [WrSumW-1:0] wr_kept_sum;
   logic rd_alloc_low;
   logic wr_alloc_low;
+  logic [Cfg.NumHosts-1:0] host_open_q;
   logic [Cfg.NumHosts-1:0] rd_share_ok_d;
   logic [Cfg.NumHosts-1:0] rd_share_ok_q;
   logic [Cfg.NumHosts-1:0] wr_share_ok_d;
@@ -276,62 +286,66 @@ module hf_sched_ctx
 
   // Share the host part of each table
   // Every host can always take its kept contexts. Beyond them it takes one
-  // only while it holds fewer than are free and a context is free besides
-  // those that the other hosts can still claim as kept. Hosts that take no
-  // responses keep their contexts busy, so however many of them there are,
-  // the others always find their kept contexts.
+  // only while it is open to the response switch, holds fewer than half of
+  // the host part and a context is free besides those that the other hosts
+  // can still claim as kept. A host that gives no response credits is closed,
+  // so the finished work that waits for its credits holds no more than its
+  // kept contexts, and however many such hosts there are, the others find
+  // their kept contexts and the rest of the host part.
   always_comb begin
     rd_kept_sum = '0;
     wr_kept_sum = '0;
     for (int unsigned host = 0; host < Cfg.NumHosts; host++) begin
-      rd_low[host]  = rd_stay[host] < (RdCntW + 1)'(RdKeep);
-      wr_low[host]  = wr_stay[host] < (WrCntW + 1)'(WrKeep);
+      rd_low[host] = rd_stay[host] < (RdCntW + 1)'(RdKeep);
+      wr_low[host] = wr_stay[host] < (WrCntW + 1)'(WrKeep);
+      rd_below_max[host] = rd_stay[host] < (RdCntW + 1)'(RdHostMax);
+      wr_below_max[host] = wr_stay[host] < (WrCntW + 1)'(WrHostMax);
       rd_kept[host] = rd_low[host] ? (RdCntW + 1)'(RdKeep) - rd_stay[host] : '0;
       wr_kept[host] = wr_low[host] ? (WrCntW + 1)'(WrKeep) - wr_stay[host] : '0;
-      rd_kept_sum   = rd_kept_sum + RdSumW'(rd_kept[host]);
-      wr_kept_sum   = wr_kept_sum + WrSumW'(wr_kept[host]);
+      rd_kept_sum = rd_kept_sum + RdSumW'(rd_kept[host]);
+      wr_kept_sum = wr_kept_sum + WrSumW'(wr_kept[host]);
     end
     rd_alloc_low = alloc_host_rd && rd_low[HostIdxW'(alloc_host_i)];
     wr_alloc_low = alloc_host_wr && wr_low[HostIdxW'(alloc_host_i)];
 
     for (int unsigned host = 0; host < Cfg.NumHosts; host++) begin
       logic own;
-      logic [RdSumW-1:0] rd_use;
       logic [RdSumW-1:0] rd_room;
-      logic [WrSumW-1:0] wr_use;
       logic [WrSumW-1:0] wr_room;
       own = alloc_host_i == HF_HOST_W'(host);
 
-      // Read share: own count and pool, and pool and the others' kept contexts
-      rd_use = RdSumW'(rd_stay[host]) + RdSumW'(rd_total_stay);
+      // Read share: the open flag, the own count, and the pool with the others' kept contexts
       rd_room = RdSumW'(rd_total_stay) + rd_kept_sum - RdSumW'(rd_kept[host]);
       if (alloc_host_rd && own) begin
         rd_share_ok_d[host] = rd_stay[host] + (RdCntW + 1)'(1) < (RdCntW + 1)'(RdKeep) ||
-                              (rd_use + RdSumW'(2) < RdSumW'(RdLimit) &&
+                              (host_open_q[host] &&
+                               rd_stay[host] + (RdCntW + 1)'(1) < (RdCntW + 1)'(RdHostMax) &&
                                rd_room + RdSumW'(1) < RdSumW'(RdLimit));
       end else if (alloc_host_rd) begin
         rd_share_ok_d[host] = rd_low[host] ||
-                              (rd_use + RdSumW'(1) < RdSumW'(RdLimit) &&
+                              (host_open_q[host] && rd_below_max[host] &&
                                rd_room + RdSumW'(!rd_alloc_low) < RdSumW'(RdLimit));
       end else begin
         rd_share_ok_d[host] = rd_low[host] ||
-                              (rd_use < RdSumW'(RdLimit) && rd_room < RdSumW'(RdLimit));
+                              (host_open_q[host] && rd_below_max[host] &&
+                               rd_room < RdSumW'(RdLimit));
       end
 
       // Write share, the same rule
-      wr_use  = WrSumW'(wr_stay[host]) + WrSumW'(wr_total_stay);
       wr_room = WrSumW'(wr_total_stay) + wr_kept_sum - WrSumW'(wr_kept[host]);
       if (alloc_host_wr && own) begin
         wr_share_ok_d[host] = wr_stay[host] + (WrCntW + 1)'(1) < (WrCntW + 1)'(WrKeep) ||
-                              (wr_use + WrSumW'(2) < WrSumW'(WrLimit) &&
+                              (host_open_q[host] &&
+                               wr_stay[host] + (WrCntW + 1)'(1) < (WrCntW + 1)'(WrHostMax) &&
                                wr_room + WrSumW'(1) < WrSumW'(WrLimit));
       end else if (alloc_host_wr) begin
         wr_share_ok_d[host] = wr_low[host] ||
-                              (wr_use + WrSumW'(1) < WrSumW'(WrLimit) &&
+                              (host_open_q[host] && wr_below_max[host] &&
                                wr_room + WrSumW'(!wr_alloc_low) < WrSumW'(WrLimit));
       end else begin
         wr_share_ok_d[host] = wr_low[host] ||
-                              (wr_use < WrSumW'(WrLimit) && wr_room < WrSumW'(WrLimit));
+                              (host_open_q[host] && wr_below_max[host] &&
+                               wr_room < WrSumW'(WrLimit));
       end
     end
   end
@@ -340,6 +354,7 @@ module hf_sched_ctx
     if (!rst_ni) begin
       rd_cap_ok_q   <= '0;
       wr_cap_ok_q   <= '0;
+      host_open_q   <= '0;
       rd_share_ok_q <= '0;
       wr_share_ok_q <= '0;
       rd_pool_ok_q  <= 1'b0;
@@ -347,6 +362,7 @@ module hf_sched_ctx
     end else begin
       rd_cap_ok_q   <= rd_cap_ok_d;
       wr_cap_ok_q   <= wr_cap_ok_d;
+      host_open_q   <= host_open_i;
       rd_share_ok_q <= rd_share_ok_d;
       wr_share_ok_q <= wr_share_ok_d;
       rd_pool_ok_q  <= rd_pool_ok_d;
@@ -605,8 +621,6 @@ module hf_sched_ctx
       WrSumW'(wr_total_q) + wr_kept_due <= WrSumW'(WrLimit));
 
   // No host holds more than its share
-  localparam int unsigned RdHostMax = hf_rd_ctx_host_max(Cfg);
-  localparam int unsigned WrHostMax = hf_wr_ctx_host_max(Cfg);
   for (genvar host = 0; host < Cfg.NumHosts; host++) begin : gen_share_check
     a_rd_share :
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(rd_count_q[host]) <= RdHostMax);
@@ -654,6 +668,16 @@ module hf_sched_ctx
     assert property (@(posedge clk_i) disable iff (!rst_ni) rd_kept_open[host] |=> rd_ok_o[host]);
     a_wr_kept_ok :
     assert property (@(posedge clk_i) disable iff (!rst_ni) wr_kept_open[host] |=> wr_ok_o[host]);
+  end
+
+  // A closed host takes no context beyond its kept ones
+  for (genvar host = 0; host < Cfg.NumHosts; host++) begin : gen_closed_check
+    a_rd_closed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !host_open_q[host] && 32'(rd_count_d[host]) >= RdKeep |=> !rd_cap_ok_o[host]);
+    a_wr_closed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !host_open_q[host] && 32'(wr_count_d[host]) >= WrKeep |=> !wr_cap_ok_o[host]);
   end
 
 `endif

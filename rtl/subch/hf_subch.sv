@@ -21,6 +21,9 @@ module hf_subch
     input logic [Cfg.NumHosts-1:0] host_retire_i,
     input logic [Cfg.NumHosts-1:0] host_drain_i,
 
+    // Hosts open to the response switch, for the context share
+    input logic [Cfg.NumHosts-1:0] host_open_i,
+
     // Write buffer port
     output logic [          1:0]                 wb_rd_req_o,
     output logic [          1:0][HF_ENTRY_W-1:0] wb_rd_entry_o,
@@ -144,6 +147,7 @@ module hf_subch
       .q_ready_o              (q_ready_o),
       .host_retire_i          (host_retire_i),
       .host_drain_i           (host_drain_i),
+      .host_open_i            (host_open_i),
       .disc_valid_o           (disc_valid),
       .disc_o                 (disc),
       .disc_ready_i           (disc_ready),

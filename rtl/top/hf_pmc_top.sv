@@ -373,6 +373,7 @@ module hf_pmc_top
         .q_ready_o        (subch_q_ready[s]),
         .host_retire_i    (host_retire),
         .host_drain_i     (host_drain),
+        .host_open_i      (sw_open),
         .wb_rd_req_o      (wb_rd_req[s]),
         .wb_rd_entry_o    (wb_rd_entry[s]),
         .wb_rd_gnt_i      (wb_rd_gnt[s]),

@@ -32,7 +32,10 @@ module hf_fv_order
     input logic [1:0] wr_bg_unmatch_id_i,
     input logic       wr_held_pick_i,
     input logic [1:0] wr_held_id_i,
-    input logic       bg_drop_room_i
+    input logic       bg_drop_room_i,
+
+    // Hosts open to the response switch, free
+    input logic [1:0] host_open_i
 );
 
   localparam hf_cfg_t CfgOrder = '{
@@ -287,6 +290,7 @@ module hf_fv_order
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .rt_cfg_i               (rt_cfg),
+      .host_open_i            (host_open_i),
       .alloc_rd_i             (alloc_rd),
       .alloc_wr_i             (alloc_wr),
       .alloc_bg_i             (alloc_bg),

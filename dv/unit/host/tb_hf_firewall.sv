@@ -38,6 +38,11 @@ module tb_hf_firewall;
   localparam int unsigned Requests = 12000;
   localparam int unsigned CycleLimit = 200000;
   localparam int unsigned HotExtents = 24;
+  localparam int Reserved = int'(Cfg.TrkReserved);
+  localparam int HostMax = int'(Cfg.TrkHostMax);
+  localparam int FillCycles = 2000;
+  localparam int unsigned GateSubch = 3;
+  localparam int unsigned GateSlot = HostId * 128 + 64;
 
   typedef struct {
     hf_pipe_t req;
@@ -92,6 +97,8 @@ module tb_hf_firewall;
   logic [HF_TAG_W-1:0] chk_tag;
   logic [HF_GEN_W-1:0] chk_gen;
   logic chk_busy;
+  logic trk_free;
+  logic rsp_open;
   logic offer_valid;
   logic [HF_ENTRY_W-1:0] offer_entry;
   logic take;
@@ -128,6 +135,24 @@ module tb_hf_firewall;
   int map_writes;
   int small_writes;
   logic [63:0] rng;
+
+  // Tracker entries the host holds, by the testbench's own count
+  int held;
+  int held_max;
+  bit open_prev;
+  int open_takes;
+  int closed_takes;
+  int reserve_waits;
+  int open_cycles;
+  int frees;
+
+  // Directed gate state
+  bit gate_feed;
+  bit gate_primed;
+  int gate_after;
+  int gate_peak;
+  int gate_takes;
+  int gate_last_take;
 
   sent_t inflight[$];
   logic [HF_GEN_W-1:0] tag_gen[HF_TAGS];
@@ -211,6 +236,8 @@ module tb_hf_firewall;
       .chk_tag_o        (chk_tag),
       .chk_gen_i        (chk_gen),
       .chk_busy_i       (chk_busy),
+      .trk_free_i       (trk_free),
+      .rsp_open_i       (rsp_open),
       .trk_offer_valid_i(offer_valid),
       .trk_offer_entry_i(offer_entry),
       .trk_take_o       (take),
@@ -313,6 +340,38 @@ module tb_hf_firewall;
                          "small");
         small_writes++;
       end
+    end
+  end
+
+  // Count the host's entries from the takes seen and the frees given, and
+  // check every take just before its edge. The open flag of one cycle
+  // governs the takes of the next, so a take that leaves the host above its
+  // reserved entries needs the flag of the cycle before.
+  always begin
+    // Sample once the stimulus of the cycle has settled
+    @(negedge clk);
+    #4;
+    if (!rst_n) begin
+      held = 0;
+      open_prev = 1'b0;
+    end else begin
+      check(!trk_free || held > 0, "testbench freed an entry the host does not hold");
+      if (take) begin
+        check(held + 1 - int'(trk_free) <= Reserved || open_prev, $sformatf(
+              "closed host took an entry to hold %0d of %0d reserved",
+              held + 1 - int'(trk_free),
+              Reserved
+              ));
+        check(held < HostMax, $sformatf("take with %0d entries held", held));
+        if (held + 1 - int'(trk_free) > Reserved) open_takes++;
+        if (!open_prev) closed_takes++;
+      end
+      if (!open_prev && held >= Reserved && offer_valid) reserve_waits++;
+      if (rsp_open) open_cycles++;
+      if (trk_free) frees++;
+      held = held + int'(take) - int'(trk_free);
+      if (held > held_max) held_max = held;
+      open_prev = rsp_open;
     end
   end
 
@@ -432,6 +491,7 @@ module tb_hf_firewall;
     rst_n = 1'b0;
     in_valid = 1'b0;
     in_fired = 1'b0;
+    trk_free = 1'b0;
     inflight.delete();
     for (int t = 0; t < HF_TAGS; t++) begin
       tag_busy[t] = 1'b0;
@@ -479,7 +539,8 @@ module tb_hf_firewall;
       in_valid = 1'b1;
       inflight.push_back('{req: in_req, stale: stale});
     end
-    offer_valid = next_rand() % 5 != 0;
+    // Offer as the tracker does, never to a host at its maximum
+    offer_valid = next_rand() % 5 != 0 && held < HostMax;
     offer_entry = HF_ENTRY_W'(next_rand());
     for (int s = 0; s < Cfg.NumSubch; s++) q_ready[s] = next_rand() % 4 != 0;
     err_ready = next_rand() % 3 != 0;
@@ -490,6 +551,11 @@ module tb_hf_firewall;
         start_revoke(hot[next_rand()%HotExtents]);
       end
     end
+
+    // Open and close the host in runs, and free slowly and fast in turns so
+    // the count crosses the reserve both ways
+    if (next_rand() % 16 == 0) rsp_open = !rsp_open;
+    trk_free = held > 0 && next_rand() % ((cycle / FillCycles) % 2 == 0 ? 32 : 3) == 0;
   endtask
 
   // Observe the edge about to happen
@@ -653,7 +719,7 @@ module tb_hf_firewall;
   // without allocation, error or violation.
   task automatic directed_flush();
     bit stale;
-    int held;
+    int held_requests;
     $display("firewall: directed flush at cycle %0d", cycle);
     offer_valid = 1'b1;
     err_ready = 1'b0;
@@ -676,7 +742,7 @@ module tb_hf_firewall;
       cycle++;
     end
     check(busy && u_dut.s1_valid_q && u_dut.s2_valid_q, "flush requests not held in both stages");
-    held = inflight.size();
+    held_requests = inflight.size();
     flush = 1'b1;
     q_ready = '1;
     err_ready = 1'b1;
@@ -687,13 +753,203 @@ module tb_hf_firewall;
       cycle++;
     end
     check(!busy, "firewall still busy after the flush");
-    check(held == 2, $sformatf("%0d requests held for the flush", held));
+    check(held_requests == 2, $sformatf("%0d requests held for the flush", held_requests));
     while (inflight.size() != 0) begin
       tag_used[inflight[0].req.tag] = 1'b0;
       tag_busy[inflight[0].req.tag] = 1'b0;
       void'(inflight.pop_front());
     end
     flush = 1'b0;
+  endtask
+
+  // Draw an allowed, live request to one of the host's own read-write
+  // extents that no other case touches
+  function automatic hf_pipe_t gate_request();
+    hf_pipe_t req;
+    bit stale;
+    forever begin
+      req = draw_request(stale);
+      if (!stale) break;
+      tag_used[req.tag] = 1'b0;
+      tag_busy[req.tag] = 1'b0;
+    end
+    req.dec_err = 1'b0;
+    req.subch = HF_SUBCH_W'(GateSubch);
+    req.line[31:22] = 10'(GateSlot + next_rand() % 8);
+    return req;
+  endfunction
+
+  // One cycle of the gate cases. While primed, stage 2 holds an allowed
+  // request with a queue slot in every cycle, so the take follows from the
+  // count and the flag alone: below the reserve or open in the cycle before
+  // it must happen, and it must not if it would leave the host closed above
+  // the reserve. At the reserve with a free in the same cycle either is
+  // allowed.
+  task automatic gate_cycle(bit open, bit free, bit offer);
+    int must;
+    @(negedge clk);
+    cycle++;
+    tb_wr_valid  = 1'b0;
+    revoke_valid = 1'b0;
+    if (in_fired) begin
+      in_valid = 1'b0;
+      in_fired = 1'b0;
+    end
+    if (!in_valid && gate_feed) begin
+      in_req   = gate_request();
+      in_valid = 1'b1;
+      inflight.push_back('{req: in_req, stale: 1'b0});
+    end
+    rsp_open = open;
+    trk_free = free;
+    offer_valid = offer;
+    offer_entry = HF_ENTRY_W'(next_rand());
+    observe();
+    if (!gate_primed) must = -1;
+    else if (!offer) must = 0;
+    else if (held < Reserved || open_prev) must = 1;
+    else if (held + 1 - int'(free) > Reserved) must = 0;
+    else must = -1;
+    if (must >= 0) begin
+      check(take == must[0], $sformatf(
+            "gate: take %0d, want %0d, %0d held, open %0d cycle before, free %0d",
+            take,
+            must,
+            held,
+            open_prev,
+            free
+            ));
+    end
+    if (take) begin
+      gate_takes++;
+      gate_last_take = cycle;
+      if (gate_feed) gate_primed = 1'b1;
+    end
+    gate_after = held + int'(take) - int'(free);
+    if (gate_after > gate_peak) gate_peak = gate_after;
+  endtask
+
+  // Start a gate case: count its takes and its peak afresh
+  task automatic gate_case(input string name);
+    $display("firewall: gate case %s at cycle %0d, %0d entries held", name, cycle, gate_after);
+    gate_takes = 0;
+    gate_last_take = -1;
+    gate_peak = gate_after;
+  endtask
+
+  // Tracker gate. Traffic that could take an offer in every cycle meets a
+  // host that is closed, opened for one cycle, opened for a run, given
+  // entries back while closed, kept closed below its reserve and toggled
+  // every cycle.
+  task automatic directed_gate();
+    int first;
+    int last_open;
+    bit capped;
+    $display("firewall: directed tracker gate at cycle %0d", cycle);
+    q_ready = '1;
+    err_ready = 1'b1;
+    in_valid = 1'b0;
+    in_fired = 1'b0;
+    gate_after = held;
+
+    // Return the entries of the earlier cases with no offer
+    gate_case("return");
+    while (gate_after > 0) gate_cycle(1'b0, 1'b1, 1'b0);
+    repeat (2) gate_cycle(1'b0, 1'b0, 1'b0);
+    check(gate_after == 0 && inflight.size() == 0, $sformatf(
+          "gate: %0d entries and %0d requests left before the cases", gate_after, inflight.size()));
+
+    // Closed from the start: takes stop at exactly the reserve
+    gate_case("closed_fill");
+    gate_feed = 1'b1;
+    repeat (Reserved + 16) gate_cycle(1'b0, 1'b0, 1'b1);
+    check(gate_primed, "gate: traffic never took an offer");
+    check(gate_after == Reserved && gate_peak == Reserved && gate_takes == Reserved, $sformatf(
+          "closed_fill: %0d takes, %0d held, peak %0d, want exactly %0d",
+          gate_takes,
+          gate_after,
+          gate_peak,
+          Reserved
+          ));
+
+    // Open for one cycle: one take, in the next cycle
+    gate_case("open_one_cycle");
+    gate_cycle(1'b1, 1'b0, 1'b1);
+    first = cycle;
+    repeat (8) gate_cycle(1'b0, 1'b0, 1'b1);
+    check(gate_takes == 1 && gate_last_take == first + 1 && gate_after == Reserved + 1, $sformatf(
+          "open_one_cycle: %0d takes, last at +%0d, %0d held",
+          gate_takes,
+          gate_last_take - first,
+          gate_after
+          ));
+
+    // Open for a run of 20 cycles: 20 takes, the last one cycle after it
+    gate_case("open_run");
+    repeat (20) gate_cycle(1'b1, 1'b0, 1'b1);
+    last_open = cycle;
+    repeat (8) gate_cycle(1'b0, 1'b0, 1'b1);
+    check(gate_takes == 20 && gate_last_take == last_open + 1 && gate_after == Reserved + 21,
+          $sformatf(
+          "open_run: %0d takes, last at +%0d after the run, %0d held",
+          gate_takes,
+          gate_last_take - last_open,
+          gate_after
+          ));
+
+    // Free while closed: takes again once below the reserve, never above it
+    gate_case("free_closed");
+    capped = 1'b0;
+    repeat (26) begin
+      gate_cycle(1'b0, 1'b1, 1'b1);
+      check(!capped || gate_after <= Reserved, $sformatf(
+            "free_closed: %0d held after reaching the reserve", gate_after));
+      if (gate_after <= Reserved) capped = 1'b1;
+    end
+    repeat (8) begin
+      gate_cycle(1'b0, 1'b0, 1'b1);
+      check(gate_after <= Reserved, $sformatf("free_closed: %0d held after the frees", gate_after));
+    end
+    check(capped && gate_after == Reserved && gate_takes == 5, $sformatf(
+          "free_closed: %0d takes, %0d held, want 5 and %0d", gate_takes, gate_after, Reserved));
+
+    // Kept closed below the reserve: takes in every cycle up to it
+    gate_case("closed_below_reserve");
+    repeat (20) gate_cycle(1'b0, 1'b1, 1'b0);
+    check(gate_after == Reserved - 20 && gate_takes == 0, $sformatf(
+          "closed_below_reserve: %0d held and %0d takes with no offer", gate_after, gate_takes));
+    first = cycle;
+    repeat (28) gate_cycle(1'b0, 1'b0, 1'b1);
+    check(gate_takes == 20 && gate_last_take == first + 20 && gate_after == Reserved, $sformatf(
+          "closed_below_reserve: %0d takes, last at +%0d, %0d held",
+          gate_takes,
+          gate_last_take - first,
+          gate_after
+          ));
+
+    // Toggle the flag every cycle: a take after each open cycle only
+    gate_case("toggle");
+    repeat (10) begin
+      gate_cycle(1'b1, 1'b0, 1'b1);
+      gate_cycle(1'b0, 1'b0, 1'b1);
+      check(take, "toggle: no take after an open cycle");
+    end
+    repeat (4) gate_cycle(1'b0, 1'b0, 1'b1);
+    check(gate_takes == 10 && gate_after == Reserved + 10 && gate_peak == Reserved + 10, $sformatf(
+          "toggle: %0d takes, %0d held", gate_takes, gate_after));
+
+    // Stop the traffic, let the held requests in, and return every entry
+    gate_case("drain");
+    gate_feed   = 1'b0;
+    gate_primed = 1'b0;
+    repeat (8) gate_cycle(1'b1, 1'b0, 1'b1);
+    check(in_valid == 1'b0 || in_fired, "gate: last request not accepted");
+    in_valid = 1'b0;
+    in_fired = 1'b0;
+    check(inflight.size() == 0, $sformatf("gate: %0d requests left over", inflight.size()));
+    while (gate_after > 0) gate_cycle(1'b1, 1'b1, 1'b0);
+    offer_valid = 1'b0;
+    trk_free = 1'b0;
   endtask
 
   initial begin
@@ -725,6 +981,18 @@ module tb_hf_firewall;
     q_ready = '0;
     err_ready = 1'b0;
     flush = 1'b0;
+    trk_free = 1'b0;
+    rsp_open = 1'b0;
+    held = 0;
+    held_max = 0;
+    open_prev = 1'b0;
+    open_takes = 0;
+    closed_takes = 0;
+    reserve_waits = 0;
+    open_cycles = 0;
+    frees = 0;
+    gate_feed = 1'b0;
+    gate_primed = 1'b0;
     for (int t = 0; t < HF_TAGS; t++) tag_gen[t] = HF_GEN_W'(next_rand());
     for (int i = 0; i < HotExtents; i++) begin
       hot[i] = HF_EXT_W'((next_rand() % 8) * 1024 + (i % 2 == 0 ? HostId : next_rand() % 8) * 128 +
@@ -734,6 +1002,11 @@ module tb_hf_firewall;
     reset_and_load();
     directed_revoke();
     directed_flush();
+    directed_gate();
+    held_max = 0;
+    open_takes = 0;
+    closed_takes = 0;
+    reserve_waits = 0;
 
     // Random traffic with a reset in the middle
     reset_at = Requests / 2;
@@ -767,6 +1040,12 @@ module tb_hf_firewall;
     check(allocs > 1000 && decode_errs > 100 && perm_errs > 1000 && stale_drops > 100,
           "outcome mix too thin");
     check(queue_stalls > 100 && offer_stalls > 100 && revoke_hits > 3, "stall mix too thin");
+    $display("firewall: %0d takes above the reserve, %0d takes while closed, peak %0d entries",
+             open_takes, closed_takes, held_max);
+    $display("firewall: %0d cycles closed at the reserve with an offer, %0d open cycles, %0d frees",
+             reserve_waits, open_cycles, frees);
+    check(open_takes > 200 && closed_takes > 200 && reserve_waits > 500 && held_max > 2 * Reserved,
+          "tracker gate mix too thin");
     $display("firewall: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "firewall failed");
     $finish;

@@ -30,8 +30,8 @@ module tb_hf_sched;
   localparam int WrLimit = int'(Cfg.WrCtx - Cfg.WrCtxRsv);
 
   // Most contexts of a kind that one host can hold
-  // Past its kept contexts a host needs more free than it holds, which stops it
-  // at half the host part, and it must leave the kept contexts of the others.
+  // Past its kept contexts a host takes one only while it holds fewer than half
+  // the host part, rounded up, and it must leave the kept contexts of the others.
   function automatic int share_bound(int limit, int keep);
     int half;
     int rest;
@@ -49,6 +49,8 @@ module tb_hf_sched;
   localparam int unsigned Seed = 17;
   localparam int MaxReports = 20;
   localparam int WatchdogCycles = 400000;
+  // Cycles from an open flag to the context records that it governs
+  localparam int OpenLag = 3;
 
   typedef enum int {
     ScenRandom,
@@ -65,7 +67,8 @@ module tb_hf_sched;
     ScenInject,
     ScenWideCaps,
     ScenCapZero,
-    ScenCapLower
+    ScenCapLower,
+    ScenClosed
   } scen_e;
 
   typedef struct {
@@ -126,6 +129,7 @@ module tb_hf_sched;
   logic [Hosts-1:0] q_ready;
   logic [Hosts-1:0] host_retire;
   logic [Hosts-1:0] host_drain;
+  logic [Hosts-1:0] host_open;
   logic disc_valid;
   hf_desc_t disc;
   logic [Hosts-1:0] disc_ready;
@@ -180,6 +184,7 @@ module tb_hf_sched;
       .q_ready_o              (q_ready),
       .host_retire_i          (host_retire),
       .host_drain_i           (host_drain),
+      .host_open_i            (host_open),
       .disc_valid_o           (disc_valid),
       .disc_o                 (disc),
       .disc_ready_i           (disc_ready),
@@ -274,6 +279,14 @@ module tb_hf_sched;
   int rd_cap_recent;
   int wr_cap_recent;
 
+  // Open flags of the last OpenLag + 1 cycles, the newest last
+  // The scheduler registers the flag of cycle c and decides on it in cycle
+  // c + 2, and a context record follows its decision by a cycle, so a record
+  // in cycle c + 3 may go beyond the kept contexts only if its host was open
+  // in cycle c, the oldest flag of the window. The flag register resets
+  // closed, so the window starts closed after each reset.
+  logic [Hosts-1:0] open_seen[$];
+
   int line_lock[logic [HF_SUB_LINE_W-1:0]];
   logic [HF_DATA_W-1:0] memory[logic [HF_SUB_LINE_W-1:0]];
 
@@ -294,6 +307,8 @@ module tb_hf_sched;
   // Scenario knobs
   bit gen_on[Hosts];
   bit withhold[Hosts];
+  bit open_plan[Hosts];
+  bit open_churn;
   int gen_budget[Hosts];
   int pct_ar_ready;
   int pct_aw_ready;
@@ -315,6 +330,7 @@ module tb_hf_sched;
   int axi_cmds;
   int measure_on;
   int line_readers_max;
+  int closed_full_cycles;
   logic [HF_SUB_LINE_W-1:0] watch_line;
 
   // Retiring hosts and the heads they drop
@@ -364,16 +380,24 @@ module tb_hf_sched;
 
   // Whether the share lets a host take one more context of a kind
   // Within its cap and the host part, a host takes one while it holds fewer
-  // than its kept contexts, or while it holds fewer than are free and more are
-  // free than the other hosts can still claim as kept.
-  function automatic bit may_take(int held[Hosts], int host, int limit, int keep, int cap);
+  // than its kept contexts, or while it is open, holds fewer than the most one
+  // host may hold and more are free than the other hosts can still claim as
+  // kept.
+  function automatic bit may_take(int held[Hosts], int host, int limit, int keep, int cap,
+                                  bit open);
     int total;
     int free;
     total = 0;
     foreach (held[idx]) total += held[idx];
     free = limit - total;
     if (held[host] >= cap || free <= 0) return 1'b0;
-    return held[host] < keep || (held[host] < free && unclaimed(held, keep, host) < free);
+    if (held[host] < keep) return 1'b1;
+    return open && held[host] < share_bound(limit, keep) && unclaimed(held, keep, host) < free;
+  endfunction
+
+  // Open flag that governs a host's context records of this cycle
+  function automatic bit open_governs(int host);
+    return open_seen[0][host];
   endfunction
 
   // Check the reference model against a reedsolo-made codeword
@@ -442,6 +466,8 @@ module tb_hf_sched;
     wr_total = 0;
     rd_cap_seen.delete();
     wr_cap_seen.delete();
+    open_seen.delete();
+    repeat (OpenLag) open_seen.push_back('0);
     rd_total_max = 0;
     wr_total_max = 0;
     line_lock.delete();
@@ -542,6 +568,7 @@ module tb_hf_sched;
         fail($sformatf("read record for unknown entry %0d", rd_issue_meta.entry));
       end else begin
         desc_t desc;
+        bit open;
         desc = descs[seq];
         check(!desc.issued && desc.op != HF_OP_WR, $sformatf("read record for seq %0d", seq));
         check(
@@ -555,9 +582,11 @@ module tb_hf_sched;
               "read record kind");
         check(!rctx_busy[rd_issue_ctx], $sformatf("read context %0d allocated twice", rd_issue_ctx
               ));
-        check(may_take(rd_busy, desc.host, RdLimit, RdKeep, rd_cap_recent), $sformatf(
-              "host %0d took a read context holding %0d with %0d free and %0d kept for others",
+        open = open_governs(desc.host);
+        check(may_take(rd_busy, desc.host, RdLimit, RdKeep, rd_cap_recent, open), $sformatf(
+              "host %0d (open %0d) took a read context holding %0d, %0d free, %0d kept for others",
               desc.host,
+              open,
               rd_busy[desc.host],
               RdLimit - rd_total,
               unclaimed(rd_busy, RdKeep, desc.host)
@@ -590,6 +619,7 @@ module tb_hf_sched;
         fail($sformatf("write record for unknown entry %0d", wr_issue_meta.entry));
       end else begin
         desc_t desc;
+        bit open;
         desc = descs[seq];
         check(desc.op != HF_OP_RD && (desc.op == HF_OP_WR_PTL ? rd_issue_valid : !desc.issued),
               $sformatf("write record for seq %0d", seq));
@@ -600,9 +630,11 @@ module tb_hf_sched;
             $sformatf("write record fields of seq %0d", seq));
         check(!wctx_busy[wr_issue_ctx], $sformatf("write context %0d allocated twice", wr_issue_ctx
               ));
-        check(may_take(wr_busy, desc.host, WrLimit, WrKeep, wr_cap_recent), $sformatf(
-              "host %0d took a write context holding %0d with %0d free and %0d kept for others",
+        open = open_governs(desc.host);
+        check(may_take(wr_busy, desc.host, WrLimit, WrKeep, wr_cap_recent, open), $sformatf(
+              "host %0d (open %0d) took a write context holding %0d, %0d free, %0d kept for others",
               desc.host,
+              open,
               wr_busy[desc.host],
               WrLimit - wr_total,
               unclaimed(wr_busy, WrKeep, desc.host)
@@ -642,10 +674,10 @@ module tb_hf_sched;
              wr_busy[host]
              ));
       end
-      if (!may_take(rd_busy, host, RdLimit, RdKeep, int'(rt_cfg.rd_ctx_cap))) begin
+      if (!may_take(rd_busy, host, RdLimit, RdKeep, int'(rt_cfg.rd_ctx_cap), host_open[host])) begin
         rd_at_limit[host] = 1'b1;
       end
-      if (!may_take(wr_busy, host, WrLimit, WrKeep, int'(rt_cfg.wr_ctx_cap))) begin
+      if (!may_take(wr_busy, host, WrLimit, WrKeep, int'(rt_cfg.wr_ctx_cap), host_open[host])) begin
         wr_at_limit[host] = 1'b1;
       end
     end
@@ -1032,9 +1064,48 @@ module tb_hf_sched;
     end
   endfunction
 
+  // Close and open hosts at random, leaving a retiring port open as its block does
+  function automatic void churn_open();
+    for (int host = 0; host < Hosts; host++) begin
+      if (retire_plan[host]) open_plan[host] = 1'b1;
+      else if (chance(2)) open_plan[host] = !open_plan[host];
+    end
+  endfunction
+
+  // Drive the open flags and keep the window that the records are checked against
+  function automatic void track_open();
+    for (int host = 0; host < Hosts; host++) host_open[host] = open_plan[host];
+    open_seen.push_back(host_open);
+    while (open_seen.size() > OpenLag + 1) void'(open_seen.pop_front());
+  endfunction
+
+  // Count cycles in which a closed host at its kept contexts has a command of that kind queued
+  function automatic void count_closed_full();
+    for (int host = 0; host < Hosts; host++) begin
+      bit rd_wait;
+      bit wr_wait;
+      if (open_governs(host)) continue;
+      rd_wait = 1'b0;
+      wr_wait = 1'b0;
+      foreach (live_q[host][idx]) begin
+        if (!descs[live_q[host][idx]].issued) begin
+          if (descs[live_q[host][idx]].op != HF_OP_WR) rd_wait = 1'b1;
+          if (descs[live_q[host][idx]].op != HF_OP_RD) wr_wait = 1'b1;
+        end
+      end
+      if ((rd_wait && rd_busy[host] >= RdKeep) || (wr_wait && wr_busy[host] >= WrKeep)) begin
+        closed_full_cycles++;
+        return;
+      end
+    end
+  endfunction
+
   function automatic void step();
     cycle++;
     track_caps();
+    if (open_churn) churn_open();
+    track_open();
+    count_closed_full();
 
     // Injection never fires, because any armed device is past the last one, and no background
     // request exists
@@ -1089,6 +1160,7 @@ module tb_hf_sched;
     rst_n = 1'b0;
     host_retire = '0;
     host_drain = '0;
+    host_open = '1;
     drive_idle();
     clear_model();
     reset_left = cycles;
@@ -1105,6 +1177,7 @@ module tb_hf_sched;
       late_issue[host]       = 0;
       gen_on[host]           = 1'b0;
       withhold[host]         = 1'b0;
+      open_plan[host]        = 1'b1;
       gen_budget[host]       = -1;
       issue_count[host]      = 0;
     end
@@ -1125,6 +1198,8 @@ module tb_hf_sched;
     axi_cmds         = 0;
     measure_on       = 0;
     line_readers_max = 0;
+    closed_full_cycles = 0;
+    open_churn       = 1'b0;
     scen_failed      = 0;
     pct_disc_ready   = 100;
     line_set.delete();
@@ -1211,6 +1286,7 @@ module tb_hf_sched;
     line_set.push_back(make_line(3, 'h103));
     line_set.push_back(make_line(3, 'h105));
     line_set.push_back(make_line(3, 'h10a));
+    open_churn = 1'b1;
     apply_reset(5);
     for (int host = 0; host < Hosts; host++) gen_on[host] = 1'b1;
     $display("sched: random traffic, %0d hosts over %0d lines", Hosts, line_set.size());
@@ -1229,9 +1305,19 @@ module tb_hf_sched;
     end
     $display("sched: first push %0d cycles after reset ended", first_push - reset_end);
     check(first_push - reset_end <= 2, "queues not ready right after reset");
+    check_churn();
     drain(3000, 1'b0);
     finish_scenario();
   endtask
+
+  // Check that random closing held hosts at their kept contexts, then open every host
+  function automatic void check_churn();
+    $display("sched: %s closed hosts waited at their kept contexts in %0d cycles", scen_name,
+             closed_full_cycles);
+    check(closed_full_cycles > 0, "no closed host ever waited at its kept contexts");
+    open_churn = 1'b0;
+    for (int host = 0; host < Hosts; host++) open_plan[host] = 1'b1;
+  endfunction
 
   // More than 64 reads on one line, then writes
   task automatic run_dr3();
@@ -1321,22 +1407,35 @@ module tb_hf_sched;
     int held[Hosts];
     foreach (held[idx]) held[idx] = 0;
     held[1] = other;
-    while (may_take(held, 0, limit, keep, cap)) held[0]++;
+    while (may_take(held, 0, limit, keep, cap, 1'b1)) held[0]++;
     return held[0];
   endfunction
 
-  // Contexts that hosts arriving in the given order take when none is ever freed
-  function automatic void fill_in_turn(int limit, int keep, int cap, int order[$], int demand,
-                                       ref int expected[$]);
-    int held[Hosts];
-    foreach (held[idx]) held[idx] = 0;
+  // Contexts that hosts arriving in the given order take from what the others hold, when
+  // none is ever freed
+  function automatic void fill_from(ref int held[Hosts], input bit open[Hosts], int limit,
+                                    int keep, int cap, int order[$], int demand,
+                                    ref int expected[$]);
     expected.delete();
     foreach (order[idx]) begin
-      while (held[order[idx]] < demand && may_take(held, order[idx], limit, keep, cap)) begin
+      while (held[order[idx]] < demand &&
+             may_take(held, order[idx], limit, keep, cap, open[order[idx]])) begin
         held[order[idx]]++;
       end
       expected.push_back(held[order[idx]]);
     end
+  endfunction
+
+  // The same from an empty table with every host open
+  function automatic void fill_in_turn(int limit, int keep, int cap, int order[$], int demand,
+                                       ref int expected[$]);
+    int held[Hosts];
+    bit open[Hosts];
+    foreach (held[idx]) begin
+      held[idx] = 0;
+      open[idx] = 1'b1;
+    end
+    fill_from(held, open, limit, keep, cap, order, demand, expected);
   endfunction
 
   function automatic string list_text(int values[$]);
@@ -1639,7 +1738,7 @@ module tb_hf_sched;
     repeat (300) @(posedge clk);
     $display("sched: pending host 1 holds %0d write contexts, %0d free", wr_busy[1],
              WrLimit - wr_total);
-    check(!may_take(wr_busy, 0, WrLimit, WrKeep, int'(rt_cfg.wr_ctx_cap)),
+    check(!may_take(wr_busy, 0, WrLimit, WrKeep, int'(rt_cfg.wr_ctx_cap), 1'b1),
           "the share still lets host 0 take a write context");
 
     // Read the line from host 3 once the read of host 2 has left it
@@ -1871,6 +1970,156 @@ module tb_hf_sched;
     finish_scenario();
   endtask
 
+  function automatic int count_issued(int host);
+    int count;
+    count = 0;
+    foreach (descs[seq]) if (descs[seq].host == host && descs[seq].issued) count++;
+    return count;
+  endfunction
+
+  // The first half of the hosts are closed and take no responses, and each sends more
+  // requests of one kind than the share lets one host hold. Each must stop at exactly its
+  // kept contexts. The open hosts then arrive one after another, their contexts freed only
+  // after the last has arrived, and each must reach what the share leaves it. Once the open
+  // hosts are done, the closed hosts open one after another, and each must take what the
+  // share then gives it, which for the first is more than its kept contexts.
+  task automatic run_closed(hf_opcode_e op);
+    localparam int Stage = 400;
+    bit read;
+    string kind;
+    int limit;
+    int keep;
+    int demand;
+    int closed_hosts;
+    int held[Hosts];
+    bit open[Hosts];
+    int order[$];
+    int expected[$];
+    int busy;
+    int start;
+    bit done;
+    scen = ScenClosed;
+    read = op == HF_OP_RD;
+    kind = read ? "read" : "write";
+    scen_name = read ? "closed-reads" : "closed-writes";
+    set_defaults();
+    set_ranks();
+    limit = read ? RdLimit : WrLimit;
+    keep = read ? RdKeep : WrKeep;
+    demand = (read ? RdShareMax : WrShareMax) + 2;
+    closed_hosts = Hosts / 2;
+
+    // Caps of the whole host part, so that only the share stops a host
+    rt_cfg.rd_ctx_cap = (HF_RCTX_W + 1)'(RdLimit);
+    rt_cfg.wr_ctx_cap = (HF_WCTX_W + 1)'(WrLimit);
+    pct_ar_ready = 100;
+    pct_aw_ready = 100;
+    pct_w_ready = 100;
+    // Free the open hosts' contexts only after the last open host has arrived
+    free_min = (Hosts / 2 + 2) * Stage;
+    free_max = free_min;
+    for (int host = 0; host < closed_hosts; host++) begin
+      open_plan[host] = 1'b0;
+      withhold[host]  = 1'b1;
+    end
+    apply_reset(5);
+
+    // Fill the closed hosts together
+    foreach (held[host]) begin
+      held[host] = 0;
+      open[host] = open_plan[host];
+    end
+    for (int host = 0; host < closed_hosts; host++) order.push_back(host);
+    fill_from(held, open, limit, keep, limit, order, demand, expected);
+    $display("sched: %s closed hosts 0 to %0d send %0d each, expected %s contexts %s", scen_name,
+             closed_hosts - 1, demand, kind, list_text(expected));
+    for (int host = 0; host < closed_hosts; host++) begin
+      for (int idx = 0; idx < demand; idx++) create(host, op, make_line(host % 4, host * 128 + idx));
+    end
+    repeat (Stage) @(posedge clk);
+    foreach (order[idx]) begin
+      busy = read ? rd_busy[order[idx]] : wr_busy[order[idx]];
+      check(busy == expected[idx] && busy == keep, $sformatf(
+            "closed host %0d holds %0d %s contexts, expected its kept %0d",
+            order[idx],
+            busy,
+            kind,
+            keep
+            ));
+    end
+
+    // Fill the open hosts one after another
+    order.delete();
+    for (int host = closed_hosts; host < Hosts; host++) order.push_back(host);
+    fill_from(held, open, limit, keep, limit, order, demand, expected);
+    $display("sched: %s open hosts %0d to %0d send %0d each, expected %s contexts %s", scen_name,
+             closed_hosts, Hosts - 1, demand, kind, list_text(expected));
+    foreach (order[idx]) begin
+      for (int seq = 0; seq < demand; seq++) begin
+        create(order[idx], op, make_line(order[idx] % 4, order[idx] * 128 + seq));
+      end
+      repeat (Stage) @(posedge clk);
+      busy = read ? rd_busy[order[idx]] : wr_busy[order[idx]];
+      check(busy == expected[idx], $sformatf(
+            "open host %0d holds %0d %s contexts, expected %0d",
+            order[idx],
+            busy,
+            kind,
+            expected[idx]
+            ));
+    end
+    for (int host = 0; host < closed_hosts; host++) begin
+      busy = read ? rd_busy[host] : wr_busy[host];
+      check(busy == keep, $sformatf(
+            "closed host %0d holds %0d %s contexts beside the open hosts, expected %0d",
+            host,
+            busy,
+            kind,
+            keep
+            ));
+    end
+
+    // Free the open hosts' contexts now and let them finish
+    foreach (free_r_q[idx]) free_r_q[idx].due = cycle;
+    foreach (free_w_q[idx]) free_w_q[idx].due = cycle;
+    free_min = 0;
+    free_max = 30;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      done = 1'b1;
+      for (int host = closed_hosts; host < Hosts; host++) begin
+        if (rd_busy[host] != 0 || wr_busy[host] != 0 || count_issued(host) != demand) done = 1'b0;
+      end
+    end while (!done && cycle - start < 6000);
+    $display("sched: %s open hosts finished after %0d cycles", scen_name, cycle - start);
+    check(done, "the open hosts did not finish their requests");
+    for (int host = closed_hosts; host < Hosts; host++) held[host] = 0;
+
+    // Open the closed hosts one after another
+    for (int host = 0; host < closed_hosts; host++) begin
+      open[host] = 1'b1;
+      order.delete();
+      order.push_back(host);
+      fill_from(held, open, limit, keep, limit, order, demand, expected);
+      open_plan[host] = 1'b1;
+      repeat (Stage) @(posedge clk);
+      busy = read ? rd_busy[host] : wr_busy[host];
+      $display("sched: %s host %0d opened and holds %0d %s contexts, expected %0d", scen_name,
+               host, busy, kind, expected[0]);
+      check(busy == expected[0], $sformatf(
+            "opened host %0d holds %0d %s contexts, expected %0d", host, busy, kind, expected[0]));
+      if (host == 0) begin
+        check(busy > keep, $sformatf(
+              "host 0 took no more than its kept %0d %s contexts once open", keep, kind));
+      end
+    end
+
+    // Release the withheld contexts before the caps return to their reset values
+    apply_reset(5);
+    finish_scenario();
+  endtask
+
   // Retire one host in abort mode and one in drain mode under random traffic
   // on a few hot lines, so that parked heads and pending places are removed
   task automatic run_retire(int abort_host, int drain_host);
@@ -1888,6 +2137,7 @@ module tb_hf_sched;
     land_max = 90;
     for (int idx = 0; idx < 3; idx++) line_set.push_back(make_line(0, idx));
     for (int idx = 0; idx < 3; idx++) line_set.push_back(make_line(1, 40 + idx));
+    open_churn = 1'b1;
     apply_reset(5);
     for (int host = 0; host < Hosts; host++) gen_on[host] = 1'b1;
     repeat (3000) @(posedge clk);
@@ -1931,6 +2181,7 @@ module tb_hf_sched;
     gen_on[abort_host] = 1'b1;
     gen_on[drain_host] = 1'b1;
     repeat (1500) @(posedge clk);
+    check_churn();
     drain(4000, 1'b0);
     finish_scenario();
   endtask
@@ -2064,6 +2315,7 @@ module tb_hf_sched;
     rank = '0;
     host_retire = '0;
     host_drain = '0;
+    host_open = '1;
     disc_ready = '1;
     drive_idle();
     clear_model();
@@ -2089,6 +2341,8 @@ module tb_hf_sched;
     run_cap_zero(1'b1);
     run_cap_zero(1'b0);
     run_cap_lower();
+    run_closed(HF_OP_RD);
+    run_closed(HF_OP_WR);
 `else
     run_dr3();
     run_dr2();
@@ -2103,6 +2357,8 @@ module tb_hf_sched;
     run_cap_zero(1'b1);
     run_cap_zero(1'b0);
     run_cap_lower();
+    run_closed(HF_OP_RD);
+    run_closed(HF_OP_WR);
     parked_drops  = 0;
     pending_drops = 0;
     run_retire(2, 5);

@@ -147,6 +147,7 @@ module tb_hf_subch;
       .q_ready_o        (q_ready),
       .host_retire_i    ('0),
       .host_drain_i     ('0),
+      .host_open_i      ('1),
       .wb_rd_req_o      (wb_rd_req),
       .wb_rd_entry_o    (wb_rd_entry),
       .wb_rd_gnt_i      (wb_rd_gnt),

@@ -13,6 +13,9 @@ module hf_pnr_sched_track
     input hf_rt_cfg_t                    rt_cfg_i,
     input hf_rank_state_t [HF_RANKS-1:0] rank_i,
 
+    // Hosts open to the response switch
+    input logic [Cfg.NumHosts-1:0] host_open_i,
+
     // Check stage registers
     input logic                     b_valid_i,
     input logic                     b_wbk_i,
@@ -178,6 +181,7 @@ module hf_pnr_sched_track
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .rt_cfg_i               (rt_cfg_i),
+      .host_open_i            (host_open_i),
       .alloc_rd_i             (alloc_rd),
       .alloc_wr_i             (alloc_wr),
       .alloc_bg_i             (alloc_bg),
