@@ -2,7 +2,7 @@ Mutation testing
 ================
 
 The mutant flow measures whether the unit tests notice a broken design. It
-plants 63 one-line faults in the RTL, one at a time, and runs each against the
+plants 67 one-line faults in the RTL, one at a time, and runs each against the
 test and seed of its unit that its row names. A fault whose test fails is
 killed. A fault that passes its own run and then the unit's whole test target
 has survived, and the gap it shows must be closed by a new test or by a proof
@@ -12,9 +12,10 @@ The faults are kept in one table, ``dv/mutants/mutants.tsv``. Each row holds
 the exact line of RTL, the line with its fault, the make target that must
 catch it and the run of that target that kills it. The lines are drawn by
 ``scripts/mutants.py draw`` and the table is committed before any run, so the
-choice of lines never depends on the results. A fault is applied to a copy of
-the tree in the build folder, never to the work tree and never as an option of
-the design.
+choice of lines never depends on the results. Four rows (M073 to M076) are
+test bugs planted by hand (see Hand-written rows below). A fault is applied to
+a copy of the tree in the build folder, never to the work tree and never as an
+option of the design.
 
 Units
 -----
@@ -177,13 +178,15 @@ columns id (``M`` and a three-digit number, never reused), unit, kind
 line, with its indentation), new (the line with the fault), target and run. A
 tab or a backslash inside a line of RTL is written as ``\t`` or ``\\``.
 
-The table is changed only in three ways. A draw appends rows, and the ids
-continue from the highest one in the table. A row is removed when it does not
-build or its line is gone. When code moves, a row is given the file and line
-where its old text now sits. Its old and new text are never edited, so a
-survivor is answered by a new test or a proof and never by choosing another
-fault. The run column is not part of the fault and can be set at any time to a
-run that kills the row.
+The table is changed only in four ways. A draw appends rows, and the ids
+continue from the highest one in the table. A row written by hand, to check
+that the unit tests notice a fault in a mechanism that no draw reached, is
+appended in the same way and listed under Hand-written rows. A row is removed
+when it does not build or its line is gone. When code moves, a row is given
+the file and line where its old text now sits. Its old and new text are never
+edited, so a survivor is answered by a new test or a proof and never by
+choosing another fault. The run column is not part of the fault and can be set
+at any time to a run that kills the row.
 
 Drawing lines
 -------------
@@ -342,6 +345,48 @@ proof. The reduced and unusual scopes are these:
 
 The joined M030 configuration reports FAIL for a gate whose merge loop takes
 the byte where the mask is clear, so that proof is not vacuous either.
+
+Hand-written rows
+-----------------
+
+M073 to M076 were not drawn. They are deliberate test bugs in the gate that keeps a closed host
+(one that gives no response credits) to its kept contexts and its reserved
+tracker entries, as the interface specification describes under Credits. They
+do not count towards the drawn faults, and their kind follows the rule of the
+draw.
+
+==== ==================== ================================================ =======================
+Id   File                 Fault                                            Target and run
+==== ==================== ================================================ =======================
+M073 ``hf_sched_ctx.sv``  The read share of a host that allocates in this  ``test-sched``, all
+                          cycle no longer looks at the open flag
+M074 ``hf_sched_ctx.sv``  The write share of a host in a cycle without a   ``test-sched``, all
+                          host write allocation no longer looks at the
+                          open flag
+M075 ``hf_firewall.sv``   The take flag is always set, so a closed host    ``test-host``,
+                          takes tracker entries beyond its reserved ones   firewall
+M076 ``hf_firewall.sv``   A closed host takes one entry more than its      ``test-host``,
+                          reserved ones (``<`` becomes ``<=``)             firewall
+==== ==================== ================================================ =======================
+
+The old text of M073 and of M074 occurs twice in ``hf_sched_ctx.sv``, in two
+branches of the share, so a run finds it only on its recorded line. When those
+lines move, give the rows their new line numbers before the next run, or they
+are reported as line-gone. M075 sets the flag instead of dropping
+``take_ok_q`` from ``s2_alloc``, because the dropped term leaves ``take_ok_q``
+unused, which ``-Wall`` rejects as a no-build. Both forms take entries beyond
+the reserved ones for a closed host, and the set flag differs from the dropped
+term only in the first cycle after reset.
+
+The assertions ``a_rd_closed`` and ``a_wr_closed`` of ``hf_sched_ctx`` and
+``a_closed_reserved`` of ``hf_firewall`` fail under these faults once a closed
+host at its kept contexts or its reserved entries is let take one more. A
+unit test therefore kills them only if it closes a host and keeps requests of
+that host coming until it reaches that count. All four are killed. M073 and
+M074 fail ``a_rd_closed`` and ``a_wr_closed`` in the closed-host cases of
+``make test-sched``. M075 and M076 fail the take gate check of the firewall
+testbench in its ``closed_fill`` case, at the 33rd entry of a closed host
+with 32 reserved, and ``a_closed_reserved``.
 
 Outcomes
 --------

@@ -2,6 +2,7 @@ dv/cover/hf_cover_contain.sv
 dv/cover/hf_cover_corrector.sv
 dv/cover/hf_cover_evq.sv
 dv/cover/hf_cover_ext_mgr.sv
+dv/cover/hf_cover_firewall.sv
 dv/cover/hf_cover_fifo.sv
 dv/cover/hf_cover_host_port.sv
 dv/cover/hf_cover_host_tags.sv

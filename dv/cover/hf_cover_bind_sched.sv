@@ -29,6 +29,7 @@ bind hf_sched_ctx hf_cover_sched_ctx #(
     .wr_cap_ok_i  (wr_cap_ok_q),
     .rd_share_ok_i(rd_share_ok_q),
     .wr_share_ok_i(wr_share_ok_q),
+    .host_open_i  (host_open_q),
     .alloc_rd_i   (alloc_host_rd),
     .alloc_wr_i   (alloc_host_wr),
     .alloc_host_i (alloc_host_i),

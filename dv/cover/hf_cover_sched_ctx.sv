@@ -13,6 +13,7 @@ module hf_cover_sched_ctx
     input logic [Cfg.NumHosts-1:0]             wr_cap_ok_i,
     input logic [Cfg.NumHosts-1:0]             rd_share_ok_i,
     input logic [Cfg.NumHosts-1:0]             wr_share_ok_i,
+    input logic [Cfg.NumHosts-1:0]             host_open_i,
     input logic                                alloc_rd_i,
     input logic                                alloc_wr_i,
     input logic [   HF_HOST_W-1:0]             alloc_host_i,
@@ -27,6 +28,8 @@ module hf_cover_sched_ctx
   logic wr_refused;
   logic rd_kept_alloc;
   logic wr_kept_alloc;
+  logic rd_closed_refused;
+  logic wr_closed_refused;
 
   // Hosts that their cap allows and the share refuses
   assign rd_refused = (rd_cap_ok_i & ~rd_share_ok_i) != '0;
@@ -44,10 +47,28 @@ module hf_cover_sched_ctx
     end
   end
 
+  // Closed hosts at or beyond their kept count that the share holds back
+  always_comb begin
+    rd_closed_refused = 1'b0;
+    wr_closed_refused = 1'b0;
+    for (int unsigned host = 0; host < Cfg.NumHosts; host++) begin
+      if (!host_open_i[host] && rd_cap_ok_i[host] && !rd_share_ok_i[host] &&
+          32'(rd_count_i[host]) >= RdKeep) begin
+        rd_closed_refused = 1'b1;
+      end
+      if (!host_open_i[host] && wr_cap_ok_i[host] && !wr_share_ok_i[host] &&
+          32'(wr_count_i[host]) >= WrKeep) begin
+        wr_closed_refused = 1'b1;
+      end
+    end
+  end
+
   share_refuses :
   cover property (@(posedge clk_i) disable iff (!rst_ni) rd_refused || wr_refused);
   kept_context_taken :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       (rd_kept_alloc && rd_refused) || (wr_kept_alloc && wr_refused));
+  closed_refused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rd_closed_refused || wr_closed_refused);
 
 endmodule
