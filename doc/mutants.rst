@@ -349,11 +349,11 @@ the byte where the mask is clear, so that proof is not vacuous either.
 Hand-written rows
 -----------------
 
-M073 to M076 were not drawn. They are deliberate test bugs in the gate that keeps a closed host
-(one that gives no response credits) to its kept contexts and its reserved
-tracker entries, as the interface specification describes under Credits. They
-do not count towards the drawn faults, and their kind follows the rule of the
-draw.
+M073 to M076 were not drawn. They are deliberate test bugs in the gate that
+keeps a closed host (one that gives no response credits) to its kept contexts
+and its reserved tracker entries, as the interface specification describes
+under Credits. They do not count towards the drawn faults, and their kind
+follows the rule of the draw.
 
 ==== ==================== ================================================ =======================
 Id   File                 Fault                                            Target and run

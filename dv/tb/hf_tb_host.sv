@@ -391,6 +391,30 @@ module hf_tb_host
         end
       end
       if (entry.opcode != HF_OP_RD && status == int'(HF_ST_OK)) begin
+        // A timed-out write may never have been stored, so the host's reads of the line that
+        // were predicted after it and are still out may find the line without it, unless a
+        // full write of the host still out lies between them and decides the line
+        for (int t = 0; t < NumTags; t++) begin
+          bit decided = 1'b0;
+          if (!busy[t] || expect_q[t].opcode != HF_OP_RD || expect_q[t].seq < entry.seq ||
+              expect_q[t].subch != entry.subch || expect_q[t].line != entry.line) begin
+            continue;
+          end
+          for (int f = 0; f < NumTags; f++) begin
+            if (busy[f] && expect_q[f].opcode == HF_OP_WR && !expect_q[f].alt_valid &&
+                (expect_q[f].flags & ExpStatusMask) == int'(HF_ST_OK) &&
+                expect_q[f].subch == entry.subch && expect_q[f].line == entry.line &&
+                expect_q[f].seq > entry.seq && expect_q[f].seq < expect_q[t].seq) begin
+              decided = 1'b1;
+            end
+          end
+          if (!decided) begin
+            expect_q[t].flags = (expect_q[t].flags & ~ExpVersions) | ExpUnknown;
+            if (expect_q[t].alt_valid) begin
+              expect_q[t].alt_flags = (expect_q[t].alt_flags & ~ExpVersions) | ExpUnknown;
+            end
+          end
+        end
         if (entry.alt_valid) hf_model_line_lost(entry.subch, entry.line);
         else hf_model_write_timeout(int'(Host), entry.subch, entry.line, entry.seq);
       end

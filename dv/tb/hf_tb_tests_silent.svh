@@ -13,6 +13,32 @@
   localparam int ProbeLatency = 400;
   localparam int ProbeReads = 90;
   localparam int ProbeWrites = 45;
+  localparam longint SilentLateSpan = 1000;
+  localparam longint SilentTricklePeriod = 300;
+
+  // How the hosts below the first active one give response credits
+  typedef enum int {
+    SilentNever,
+    SilentFirstOnly,
+    SilentLate,
+    SilentTrickle
+  } silent_credit_e;
+
+  int silent_trickle_hosts = 0;
+  longint silent_trickle_period = SilentTricklePeriod;
+  longint silent_trickle_next = 0;
+
+  // Release the trickling hosts' credit hold for one cycle in each period
+  function automatic void silent_tick();
+    bit release_now;
+    if (silent_trickle_hosts == 0) return;
+    release_now = cycle >= silent_trickle_next;
+    if (release_now) silent_trickle_next += silent_trickle_period;
+    for (int h = 0; h < silent_trickle_hosts; h++) begin
+      credit_hold[h] = !release_now;
+      credit_pct[h]  = 100;
+    end
+  endfunction
 
   // Wait for the first request credits and return that cycle
   task automatic wait_partition_load(output longint origin);
@@ -28,7 +54,10 @@
   endtask
 
   task automatic run_until(longint target);
-    if (cycle < target) run_cycles(target - cycle);
+    while (cycle < target) begin
+      run_cycles(1);
+      silent_tick();
+    end
   endtask
 
   // Turn marking, leaking and sparing off and set the context caps, in one commit
@@ -84,6 +113,7 @@
     wr_most = 0;
     while (cycle < target) begin
       run_cycles(1);
+      silent_tick();
       samples++;
       for (int h = first; h < NumHosts; h++) begin
         for (int s = 0; s < NumSubch; s++) begin
@@ -103,9 +133,11 @@
 
   // Hosts below the first active one never give a response credit and join the traffic
   // halfway. The active hosts' responses per cycle must stay within 10% of their rate with
-  // the silent hosts idle.
+  // the silent hosts idle. The silent hosts can be kept to one subchannel, send partial
+  // writes, or give credits as the credit mode says.
   task automatic test_silent(int silent, int read_pct, int silent_read_pct, int latency = 10,
-                             int jitter = 30, int issue = 50);
+                             int jitter = 30, int issue = 50, bit one_subch = 1'b0,
+                             int silent_ptl = 0, silent_credit_e credit_mode = SilentNever);
     longint origin;
     longint base_start[NumHosts];
     longint base_end[NumHosts];
@@ -130,6 +162,20 @@
     longint silent_wr_ctx = 0;
     real span_base = real'(SilentBaseEnd - SilentBaseStart);
     real span_hold = real'(SilentMeasureEnd - SilentMeasureStart);
+    logic [NumSubch-1:0] silent_mask = '1;
+    string credit_text = "never give a response credit";
+
+    // Pick the silent hosts' subchannels
+    if (one_subch) silent_mask = NumSubch'(1) << rng_below(rng, NumSubch);
+    case (credit_mode)
+      SilentFirstOnly: credit_text = $sformatf("give %0d response credits while idle, then none",
+                                               RspCreditMax);
+      SilentLate: credit_text = $sformatf("give every response credit for %0d cycles, then none",
+                                          SilentLateSpan);
+      SilentTrickle: credit_text = $sformatf("give one response credit every %0d cycles",
+                                             silent_trickle_period);
+      default: ;
+    endcase
 
     // Set up every host, the silent ones idle and withholding
     silent_memory(latency, jitter);
@@ -137,15 +183,18 @@
       gen_en[h] = h >= silent;
       issue_pct[h] = issue;
       rd_pct[h] = (h < silent) ? silent_read_pct : read_pct;
-      ptl_pct[h] = 0;
+      ptl_pct[h] = (h < silent) ? silent_ptl : 0;
       credit_pct[h] = 100;
-      credit_hold[h] = h < silent;
+      credit_hold[h] = (h < silent) && credit_mode != SilentFirstOnly && credit_mode != SilentLate;
       timeout_ok[h] = h < silent;
+      if (h < silent) subch_mask[h] = silent_mask;
     end
     wait_partition_load(origin);
     silent_settings(1'b0);
     $display("[%0d] %s: hosts %0d to %0d active with %0d%% reads, the silent hosts %0d%% reads",
              cycle, test_name, silent, NumHosts - 1, read_pct, silent_read_pct);
+    $display("[%0d] %s: the silent hosts send %0d%% of their writes partial on subch mask 0x%0h and %s",
+             cycle, test_name, silent_ptl, silent_mask, credit_text);
     $display("[%0d] %s: every host issues in %0d%% of the cycles it holds a credit, memory %0d to %0d cycles",
              cycle, test_name, issue, latency, latency + jitter);
 
@@ -168,10 +217,23 @@
     // Start the silent hosts. The watchdog is stretched over the window, so a stalled block
     // is measured too.
     run_until(origin + SilentStart);
-    for (int h = 0; h < silent; h++) gen_en[h] = 1'b1;
+    for (int h = 0; h < silent; h++) begin
+      gen_en[h] = 1'b1;
+      if (credit_mode == SilentFirstOnly) credit_hold[h] = 1'b1;
+    end
+    if (credit_mode == SilentTrickle) begin
+      silent_trickle_hosts = silent;
+      silent_trickle_next  = cycle + silent_trickle_period;
+    end
     watchdog_limit = 2 * (SilentMeasureEnd - SilentStart);
-    $display("[%0d] %s: hosts 0 to %0d start without response credits", cycle, test_name,
-             silent - 1);
+    $display("[%0d] %s: hosts 0 to %0d start, holding %0d response credits each", cycle, test_name,
+             silent - 1, rsp_given[0]);
+    if (credit_mode == SilentLate) begin
+      run_until(origin + SilentStart + SilentLateSpan);
+      for (int h = 0; h < silent; h++) credit_hold[h] = 1'b1;
+      $display("[%0d] %s: hosts 0 to %0d stop giving response credits, %0d outstanding on host 0",
+               cycle, test_name, silent - 1, outstanding[0]);
+    end
     run_until(origin + SilentMeasureStart);
     for (int h = 0; h < NumHosts; h++) begin
       hold_start[h] = rsp_count[h];
@@ -226,7 +288,19 @@
       if (outstanding[h] == 0) tb_error($sformatf("%s: silent host %0d sent nothing", test_name, h));
     end
 
+    // Check that the silent hosts reached memory on their own subchannels alone
+    for (int h = 0; h < silent; h++) begin
+      for (int s = 0; s < NumSubch; s++) begin
+        if (!silent_mask[s] && host_subch_ar[h][s] + host_subch_aw[h][s] != 0) begin
+          tb_error($sformatf("%s: silent host %0d sent %0d commands to subch %0d, outside mask 0x%0h",
+                             test_name, h, host_subch_ar[h][s] + host_subch_aw[h][s], s,
+                             silent_mask));
+        end
+      end
+    end
+
     // Give the silent hosts their credits and check every held response
+    silent_trickle_hosts = 0;
     watchdog_limit = WatchdogLimit;
     $display("[%0d] %s: every host returns its response credits", cycle, test_name);
     drain();
@@ -327,70 +401,115 @@
     ctx_probe(ctx_cap, NumHosts - 1, "after the second round");
   endtask
 
-  localparam int HeldExtra = 8;
-  localparam longint HeldQuiet = 300;
+  localparam int HeldExtra = 2;
+  localparam int HeldLate = 8;
+  localparam int HeldSingles = 4;
+  localparam int HeldLatency = 800;
+  localparam int HeldSpendLatency = 20;
+  localparam longint HeldQuiet = 100;
   localparam longint HeldLimit = 4000;
   localparam longint HeldSlack = 20;
+  localparam longint HeldLag = 40;
   localparam longint HeldCreditLimit = 400;
 
+  // The held subchannel (0) and the one whose reads spend the credits (1), and the round's
+  // counts on them: commands of the round's kind on the first and of both kinds on the
+  // second, and the requests answered from each
+  int held_subch[2];
+  longint held_cmd_base[2];
+  longint held_rsp_base[2];
+  longint held_sent_base;
+  longint held_cmds[2];
+  longint held_answered[2];
+  longint held_sent;
   int held_now;
   int held_ready;
   int held_peak;
-  longint held_sent;
+  longint held_last_cmd;
+  longint held_last_rsp;
 
-  // Run until the host's commands on the subchannel and its responses have been still for a
-  // while. A context frees a few cycles before its response reaches the host port, so the
-  // contexts held are compared with the share only once no response has appeared for
-  // HeldSlack cycles. A host above its share stays above it until its next response.
-  task automatic held_settle(int host, int subch, bit write, int share, longint issued_base,
-                             longint sent_base, string label);
+  // Run until the host's commands and responses have been still for HeldQuiet cycles, and with
+  // returned set, also every line or B of the held subchannel back for as long, so the last of
+  // them has reached the return buffer's lists. A context frees a few cycles before its
+  // response reaches the host port, so the contexts held are compared with the share only
+  // once no response has appeared for HeldSlack cycles.
+  task automatic held_settle(int host, bit write, int share, bit returned, string label);
     longint start = cycle;
     longint still = 0;
-    longint last_sent_cycle = cycle;
-    longint issued;
-    longint last_issued = -1;
+    longint seen_cmds[2];
+    longint seen_sent;
     int open_cmds;
+    bit first = 1'b1;
     string kind = "read";
     if (write) kind = "write";
-    while (still < HeldQuiet && cycle - start < HeldLimit) begin
-      run_cycles(1);
-      issued = write ? host_aw_total[subch] - issued_base : host_ar_total[subch] - issued_base;
-      open_cmds = write ? host_wr_open[subch] : host_rd_open[subch];
-      if (rsp_count[host] - sent_base != held_sent) last_sent_cycle = cycle;
-      held_sent = rsp_count[host] - sent_base;
-      held_now = int'(issued - held_sent);
+    forever begin
+      // Count the round so far
+      held_cmds[0] = (write ? host_aw_total[held_subch[0]] : host_ar_total[held_subch[0]]) -
+          held_cmd_base[0];
+      held_cmds[1] = host_ar_total[held_subch[1]] + host_aw_total[held_subch[1]] -
+          held_cmd_base[1];
+      held_answered[0] = (write ? host_subch_wr_rsp[host][held_subch[0]] :
+                                  host_subch_rd_rsp[host][held_subch[0]]) - held_rsp_base[0];
+      held_answered[1] = host_subch_rd_rsp[host][held_subch[1]] +
+          host_subch_wr_rsp[host][held_subch[1]] - held_rsp_base[1];
+      held_sent = rsp_count[host] - held_sent_base;
+      open_cmds = write ? host_wr_open[held_subch[0]] : host_rd_open[held_subch[0]];
+      held_now = int'(held_cmds[0] - held_answered[0]);
       held_ready = held_now - open_cmds;
-      if (cycle - last_sent_cycle >= HeldSlack && held_now > held_peak) held_peak = held_now;
-      still = (issued == last_issued && open_cmds == 0 && cycle - last_sent_cycle >= HeldSlack) ?
-          still + 1 : 0;
-      last_issued = issued;
+
+      // Note changes and the most held
+      if (!first && (held_cmds[0] != seen_cmds[0] || held_cmds[1] != seen_cmds[1])) begin
+        held_last_cmd = cycle;
+      end
+      if (!first && held_sent != seen_sent) held_last_rsp = cycle;
+      still = (!first && held_cmds[0] == seen_cmds[0] && held_cmds[1] == seen_cmds[1] &&
+               held_sent == seen_sent && (!returned || open_cmds == 0)) ? still + 1 : 0;
+      if (cycle - held_last_rsp >= HeldSlack && held_now > held_peak) held_peak = held_now;
+      seen_cmds = held_cmds;
+      seen_sent = held_sent;
+      first = 1'b0;
+      if (still >= HeldQuiet || cycle - start >= HeldLimit) break;
+      run_cycles(1);
     end
-    $display("[%0d] %s %s: host %0d holds %0d %s contexts on subch %0d, %0d returned and unsent, %0d sent, most held %0d (share %0d)",
-             cycle, test_name, label, host, held_now, kind, subch, held_ready, held_sent,
-             held_peak, share);
+
+    $display("[%0d] %s %s: host %0d holds %0d %s contexts on subch %0d, %0d returned and unsent, most held %0d (share %0d), %0d commands on subch %0d, %0d sent, %0d credits held",
+             cycle, test_name, label, host, held_now, kind, held_subch[0], held_ready, held_peak,
+             share, held_cmds[1], held_subch[1], held_sent, rsp_given[host]);
+    if (still < HeldQuiet) begin
+      tb_error($sformatf("%s %s: host %0d not still after %0d cycles, %0d commands open on subch %0d",
+                         test_name, label, host, HeldLimit, open_cmds, held_subch[0]));
+    end
     if (held_peak > share) begin
       tb_error($sformatf("%s %s: host %0d held %0d %s contexts on subch %0d, share %0d", test_name,
-                         label, host, held_peak, kind, subch, share));
+                         label, host, held_peak, kind, held_subch[0], share));
     end else begin
       tb_pass();
     end
   endtask
 
-  // One host opens requests of one kind on one subchannel without giving response credits.
-  // The block still holds the credits given before the hold and sends that many responses, so
-  // a first batch of one share leaves the list short by up to those credits. A second batch
-  // refills the freed contexts, and the host then holds its whole share with every line or B
-  // returned and none sent. The credits are then given and every request is answered.
-  task automatic held_round(int host, int subch, bit write, int share, string label);
+  // One host fills its share of one kind on the held subchannel, whose memory is slow enough
+  // that no line or B returns before the host closes. The block holds all its response
+  // credits meanwhile, so the host is open. Reads of the other subchannel, on a fast memory,
+  // then spend every credit and close the host. Once the share has returned it must be whole,
+  // with none of it sent, and requests queued behind the closed host may take only the tracker
+  // entries left of its reserved ones. Single credits then open the host briefly, and the rest
+  // are given at the end with every request answered once.
+  task automatic held_round(int host, bit write, int share, string label);
     hf_opcode_e opcode = write ? HF_OP_WR : HF_OP_RD;
     longint start;
-    longint issued_base;
-    longint sent_base;
+    longint sent_before;
+    longint cmds_before[2];
+    longint answered_before[2];
     int credits;
     int pushed = 0;
-    int want_sent;
+    int admit;
     string list = "ready lines";
     if (write) list = "completions";
+
+    // Make the held subchannel slow and the other one fast
+    silent_memory(HeldSpendLatency, 0);
+    rd_latency[held_subch[0]] = HeldLatency;
+    wr_latency[held_subch[0]] = HeldLatency;
 
     // Let the block hold every response credit, then hold back the rest
     credit_hold[host] = 1'b0;
@@ -400,7 +519,6 @@
     credit_hold[host] = 1'b1;
     run_cycles(2);
     credits = rsp_given[host];
-    want_sent = (credits < share) ? credits : share;
     $display("[%0d] %s %s: host %0d stops giving response credits, the block holds %0d", cycle,
              test_name, label, host, credits);
     if (credits != RspCreditMax) begin
@@ -408,35 +526,95 @@
                          label, host, credits, RspCreditMax));
     end
 
-    // Open one share, as a hold after the credits were given would
-    issued_base = write ? host_aw_total[subch] : host_ar_total[subch];
-    sent_base = rsp_count[host];
+    // Take the round's bases
+    held_cmd_base[0] = write ? host_aw_total[held_subch[0]] : host_ar_total[held_subch[0]];
+    held_cmd_base[1] = host_ar_total[held_subch[1]] + host_aw_total[held_subch[1]];
+    held_rsp_base[0] = write ? host_subch_wr_rsp[host][held_subch[0]] :
+                               host_subch_rd_rsp[host][held_subch[0]];
+    held_rsp_base[1] = host_subch_rd_rsp[host][held_subch[1]] +
+        host_subch_wr_rsp[host][held_subch[1]];
+    held_sent_base = rsp_count[host];
     held_peak = 0;
-    held_sent = 0;
+    held_last_cmd = cycle;
+    held_last_rsp = cycle;
     watchdog_limit = 4 * HeldLimit;
-    for (int i = 0; i < share; i++) push(host, opcode, any_line(subch));
-    pushed += share;
-    held_settle(host, subch, write, share, issued_base, sent_base, {label, ", one share"});
-    if (held_sent != want_sent || held_ready != share - want_sent) begin
-      tb_error($sformatf("%s %s: %0d sent and %0d unsent after one share, expected %0d and %0d",
-                         test_name, label, held_sent, held_ready, want_sent, share - want_sent));
+
+    // Open one share and a few more while the host is open
+    for (int i = 0; i < share + HeldExtra; i++) push(host, opcode, any_line(held_subch[0]));
+    pushed += share + HeldExtra;
+    held_settle(host, write, share, 1'b0, {label, ", one share"});
+    if (held_cmds[0] != share || held_ready != 0 || held_sent != 0 || rsp_given[host] != credits)
+    begin
+      tb_error($sformatf("%s %s: %0d commands on subch %0d, %0d returned, %0d sent, %0d credits held, expected %0d, 0, 0 and %0d",
+                         test_name, label, held_cmds[0], held_subch[0], held_ready, held_sent,
+                         rsp_given[host], share, credits));
     end else begin
       tb_pass();
     end
 
-    // Refill the contexts freed by the spent credits, and queue more behind the share
-    for (int i = 0; i < credits + HeldExtra; i++) push(host, opcode, any_line(subch));
-    pushed += credits + HeldExtra;
-    held_settle(host, subch, write, share, issued_base, sent_base, {label, ", refilled"});
-    $display("%s %s: host %0d filled %0d of %0d %s, %0d requests waiting", test_name, label, host,
-             held_ready, share, list, outstanding[host] - held_ready);
-    if (held_sent != credits || held_now != share || held_ready != share || rsp_given[host] != 0)
-    begin
-      tb_error($sformatf("%s %s: host %0d holds %0d with %0d unsent, %0d sent, %0d credits left, expected %0d, %0d, %0d and 0",
-                         test_name, label, host, held_now, held_ready, held_sent, rsp_given[host],
-                         share, share, credits));
+    // Spend the credits on reads of the fast subchannel, which closes the host. None of the
+    // share may have returned yet, or the test itself is wrong.
+    for (int i = 0; i < credits; i++) push(host, HF_OP_RD, any_line(held_subch[1]));
+    pushed += credits;
+    held_settle(host, write, share, 1'b0, {label, ", credits spent"});
+    if (held_cmds[1] != credits || held_answered[1] != credits || held_sent != credits ||
+        rsp_given[host] != 0 || held_cmds[0] != share || held_ready != 0) begin
+      tb_error($sformatf("%s %s: %0d reads on subch %0d, %0d answered, %0d sent, %0d credits held, %0d commands on subch %0d with %0d returned, expected %0d, %0d, %0d, 0, %0d and 0",
+                         test_name, label, held_cmds[1], held_subch[1], held_answered[1],
+                         held_sent, rsp_given[host], held_cmds[0], held_subch[0], held_ready,
+                         credits, credits, credits, share));
     end else begin
       tb_pass();
+    end
+
+    // Queue more requests behind the closed host on the fast subchannel. They may take only the
+    // tracker entries left of the reserved ones, and the host keeps a context for each there.
+    admit = int'(Cfg.TrkReserved) - (share + HeldExtra);
+    if (admit < 0) admit = 0;
+    if (admit > HeldLate) admit = HeldLate;
+    for (int i = 0; i < HeldLate; i++) push(host, opcode, any_line(held_subch[1]));
+    pushed += HeldLate;
+
+    // Wait for every line or B of the share
+    held_settle(host, write, share, 1'b1, {label, ", returned"});
+    $display("[%0d] %s %s: host %0d filled %0d of %0d %s on subch %0d, %0d of %0d queued requests taken on subch %0d",
+             cycle, test_name, label, host, held_ready, share, list, held_subch[0],
+             held_cmds[1] - credits, HeldLate, held_subch[1]);
+    if (held_cmds[0] != share || held_now != share || held_ready != share ||
+        held_sent != credits || rsp_given[host] != 0 || held_cmds[1] != credits + admit) begin
+      tb_error($sformatf("%s %s: host %0d holds %0d with %0d returned after %0d commands, %0d sent, %0d credits held, %0d of the queued requests taken, expected %0d, %0d, %0d, %0d, 0 and %0d",
+                         test_name, label, host, held_now, held_ready, held_cmds[0], held_sent,
+                         rsp_given[host], held_cmds[1] - credits, share, share, share, credits,
+                         admit));
+    end else begin
+      tb_pass();
+    end
+
+    // Give single credits. Each opens the host until a response takes it, and nothing may
+    // start later than HeldLag cycles after that response.
+    for (int i = 0; i < HeldSingles; i++) begin
+      sent_before = held_sent;
+      cmds_before = held_cmds;
+      answered_before = held_answered;
+      @(negedge clk);
+      credit_hold[host] = 1'b0;
+      @(negedge clk);
+      credit_hold[host] = 1'b1;
+      held_settle(host, write, share, 1'b0, $sformatf("%s, credit %0d", label, i + 1));
+      $display("[%0d] %s %s, credit %0d: answered %0d on subch %0d and %0d on subch %0d, then %0d and %0d new commands there, the last %0d cycles after the response",
+               cycle, test_name, label, i + 1, held_answered[0] - answered_before[0],
+               held_subch[0], held_answered[1] - answered_before[1], held_subch[1],
+               held_cmds[0] - cmds_before[0], held_cmds[1] - cmds_before[1],
+               held_last_cmd - held_last_rsp);
+      if (held_sent != sent_before + 1 || rsp_given[host] != 0 ||
+          ((held_cmds[0] != cmds_before[0] || held_cmds[1] != cmds_before[1]) &&
+           held_last_cmd > held_last_rsp + HeldLag)) begin
+        tb_error($sformatf("%s %s, credit %0d: %0d sent, %0d credits held, last command %0d cycles after the response, expected %0d, 0 and at most %0d",
+                           test_name, label, i + 1, held_sent, rsp_given[host],
+                           held_last_cmd - held_last_rsp, sent_before + 1, HeldLag));
+      end else begin
+        tb_pass();
+      end
     end
 
     // Give the credits and check that every request is answered once
@@ -445,10 +623,10 @@
     wait_host_idle(host);
     watchdog_limit = WatchdogLimit;
     $display("[%0d] %s %s: %0d of %0d requests answered after the credits", cycle, test_name,
-             label, rsp_count[host] - sent_base, pushed);
-    if (rsp_count[host] - sent_base != longint'(pushed) || outstanding[host] != 0) begin
+             label, rsp_count[host] - held_sent_base, pushed);
+    if (rsp_count[host] - held_sent_base != longint'(pushed) || outstanding[host] != 0) begin
       tb_error($sformatf("%s %s: host %0d got %0d responses to %0d requests, %0d outstanding",
-                         test_name, label, host, rsp_count[host] - sent_base, pushed,
+                         test_name, label, host, rsp_count[host] - held_sent_base, pushed,
                          outstanding[host]));
     end else begin
       tb_pass();
@@ -457,6 +635,7 @@
 
   // Fill one host's ready list and completion queue on one subchannel, then again to show
   // that no context was lost. At the reset cap the share is the cap, below the list depth.
+  // The credits are spent on the next subchannel.
   task automatic test_ctx_held();
     longint origin;
     int host = int'(rng_below(rng, NumHosts));
@@ -470,17 +649,44 @@
     int share_wr = ctx_share(int'(wr_mask >> reg_const("HF_PMC_CTX_CAP_WR_SHIFT")), host_wr);
 
     // Largest caps, the other hosts idle
-    silent_memory(20, 10);
+    held_subch[0] = subch;
+    held_subch[1] = (subch + 1) % NumSubch;
+    silent_memory(HeldSpendLatency, 0);
     wait_partition_load(origin);
     silent_settings(1'b1, rd_mask | wr_mask);
-    $display("[%0d] %s: host %0d on subch %0d, shares %0d reads and %0d writes, %0d and %0d at the reset CTX_CAP 0x%08x",
-             cycle, test_name, host, subch, share_rd, share_wr,
+    $display("[%0d] %s: host %0d held on subch %0d with a %0d-cycle memory, credits spent on subch %0d",
+             cycle, test_name, host, held_subch[0], HeldLatency, held_subch[1]);
+    $display("[%0d] %s: shares %0d reads and %0d writes, %0d and %0d at the reset CTX_CAP 0x%08x",
+             cycle, test_name, share_rd, share_wr,
              ctx_share(int'((reset_cap & rd_mask) >> reg_const("HF_PMC_CTX_CAP_RD_SHIFT")), host_rd),
              ctx_share(int'((reset_cap & wr_mask) >> reg_const("HF_PMC_CTX_CAP_WR_SHIFT")), host_wr),
              reset_cap);
 
-    held_round(host, subch, 1'b0, share_rd, "reads");
-    held_round(host, subch, 1'b1, share_wr, "writes");
-    held_round(host, subch, 1'b0, share_rd, "reads again");
-    held_round(host, subch, 1'b1, share_wr, "writes again");
+    held_round(host, 1'b0, share_rd, "reads");
+    held_round(host, 1'b1, share_wr, "writes");
+    held_round(host, 1'b0, share_rd, "reads again");
+    held_round(host, 1'b1, share_wr, "writes again");
+  endtask
+
+  // Silent hosts that give some response credits, set by plusargs: +silent_mode=first, late or
+  // trickle, +silent_hosts, +silent_read (percent, both kinds of host) and +silent_period
+  task automatic test_silent_probe();
+    string mode = "first";
+    int hosts = 4;
+    int read_pct = 100;
+    silent_credit_e credit_mode;
+    void'($value$plusargs("silent_mode=%s", mode));
+    void'($value$plusargs("silent_hosts=%d", hosts));
+    void'($value$plusargs("silent_read=%d", read_pct));
+    void'($value$plusargs("silent_period=%d", silent_trickle_period));
+    case (mode)
+      "first": credit_mode = SilentFirstOnly;
+      "late": credit_mode = SilentLate;
+      "trickle": credit_mode = SilentTrickle;
+      default: begin
+        tb_error($sformatf("%s: unknown silent mode %s", test_name, mode));
+        return;
+      end
+    endcase
+    test_silent(hosts, read_pct, read_pct, SilentBusyLatency, 0, 100, 1'b0, 0, credit_mode);
   endtask
