@@ -76,13 +76,17 @@ for every layout top (see Synthesis and layout, Layout results).
      - high
      - Per-host caps of 32 read and 16 write contexts per subchannel, and 8
        of each kept for scrub and sparing. A write context stays busy until
-       its completion has left the host port. The caps alone let four silent
-       hosts take every context, so every host also keeps 8 read and 4 write
-       contexts of each subchannel and takes more only while it holds fewer
-       than are free and more are free than the others can still claim. A
-       parked write of a host that these limits keep back gives up its
-       pending place. The return buffer's per-host queues are sized to the
-       most a host can then hold (60 and 28), not to the reset caps.
+       its completion has left the host port, and a read context until its
+       line has. Every host keeps 8 read and 4 write contexts of each
+       subchannel and takes more only while it is open (the block holds a
+       response credit of it that no response has taken, or its port
+       retires), holds fewer than 60 read or 28 write contexts and more are
+       free than the others can still claim. A closed host also takes no
+       tracker entry beyond its 32 reserved ones, so finished work that waits
+       for a host's credits holds only what that host keeps. A parked write
+       of a host that these limits keep back gives up its pending place. The
+       return buffer's per-host queues are sized to the most a host can hold
+       (60 and 28), not to the reset caps.
      - ``test-top`` ``withhold``: throughput and read latency of the seven
        other hosts measured with and without the silent host.
        ``test-top`` ``silent_wr``, ``silent_rd``, ``silent_mix`` and
@@ -90,14 +94,22 @@ for every layout top (see Synthesis and layout, Layout results).
        and mixed hosts, whose rate must stay within 10%.
        ``silent_rd_busy``, ``silent_wr_busy``, ``silent_three_rd_busy`` and
        ``silent_three_wr_busy``: the same on an 80-cycle memory with every
-       host issuing on each request credit, which miss the 10% (24% to 60%
-       lower) and are listed as known issues. ``ctx_held``: one host without
-       response credits fills its ready list and completion queue. ``ctx_cap_max`` and
-       ``ctx_cap_all``: ``CTX_CAP`` above its reset value with every response
-       checked and the share measured after each drain. ``test-sched``
-       "withhold", "withhold4", "caps", "share", "keep-writes",
-       "keep-reads" and "pending". ``test-retpath`` fills one host's ready
-       list and completion queue to 60 and 28.
+       host issuing on each request credit, and ``silent_one_rd_busy``,
+       ``silent_one_wr_busy``, ``silent_mix_busy``, ``silent_ptl_rd_busy``,
+       ``silent_ptl_wr_busy``, ``silent_seven_rd_busy`` and
+       ``silent_seven_wr_busy`` in other shapes of that load.
+       ``silent_first_wr_busy``, ``silent_first_four_wr_busy`` and
+       ``silent_late_four_wr_busy``: hosts that stop giving credits after
+       taking contexts as open hosts, whose write contexts stay busy (the
+       last two fail, known issue). ``ctx_held``: one host that stops giving
+       response credits fills its ready list and completion queue and then
+       takes nothing more. ``ctx_cap_max`` and ``ctx_cap_all``: ``CTX_CAP``
+       above its reset value with every response checked and the share
+       measured after each drain. ``test-sched`` "withhold", "withhold4",
+       "caps", "share", "keep-writes", "keep-reads", "pending",
+       "closed-reads" and "closed-writes", and the firewall run of
+       ``test-host`` for the reserved-entry gate. ``test-retpath`` fills one
+       host's ready list and completion queue to 60 and 28.
    * - DR-5
      - With R held behind the corrector, each corrected line costs its
        full latency, a port reset misses its budget and one dead device

@@ -668,6 +668,12 @@
     held_round(host, 1'b1, share_wr, "writes again");
   endtask
 
+  // Silent writers beside full-rate writers on the busy memory, with the silent hosts' credits
+  // given as the mode says
+  task automatic test_silent_writers(int silent, silent_credit_e credit_mode);
+    test_silent(silent, 0, 0, SilentBusyLatency, 0, 100, 1'b0, 0, credit_mode);
+  endtask
+
   // Silent hosts that give some response credits, set by plusargs: +silent_mode=first, late or
   // trickle, +silent_hosts, +silent_read (percent, both kinds of host) and +silent_period
   task automatic test_silent_probe();

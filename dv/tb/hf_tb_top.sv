@@ -1324,12 +1324,9 @@ module hf_tb_top;
       "silent_ptl_wr_busy": test_silent(4, 0, 0, SilentBusyLatency, 0, 100, 1'b0, 100);
       "silent_seven_rd_busy": test_silent(7, 100, 100, SilentBusyLatency, 0, 100);
       "silent_seven_wr_busy": test_silent(7, 0, 0, SilentBusyLatency, 0, 100);
-      "silent_first_wr_busy":
-      test_silent(1, 0, 0, SilentBusyLatency, 0, 100, 1'b0, 0, SilentFirstOnly);
-      "silent_first_four_wr_busy":
-      test_silent(4, 0, 0, SilentBusyLatency, 0, 100, 1'b0, 0, SilentFirstOnly);
-      "silent_late_four_wr_busy":
-      test_silent(4, 0, 0, SilentBusyLatency, 0, 100, 1'b0, 0, SilentLate);
+      "silent_first_wr_busy": test_silent_writers(1, SilentFirstOnly);
+      "silent_first_four_wr_busy": test_silent_writers(4, SilentFirstOnly);
+      "silent_late_four_wr_busy": test_silent_writers(4, SilentLate);
       "silent_probe": test_silent_probe();
       "ctx_cap_max": test_ctx_cap(reg_const("HF_PMC_CTX_CAP_RD_MASK") |
                                   reg_const("HF_PMC_CTX_CAP_WR_MASK"));
