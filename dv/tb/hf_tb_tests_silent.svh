@@ -306,16 +306,19 @@
     drain();
   endtask
 
-  // Contexts of one kind that a host alone on a subchannel can hold under a cap. It can always
-  // take a sixteenth of the host contexts, rounded up, and more only while it holds fewer than
-  // are free and more are free than the other hosts can still take to reach their sixteenth.
+  // Contexts of one kind that an open host alone on a subchannel can hold under a cap. With L
+  // host contexts and N hosts it can always take K = (L + N) / (2N), and more only while it
+  // holds fewer than its most, the larger of K and the smaller of (L + 1) / 2 and L - (N - 1)K,
+  // and more are free than the other hosts can still take to reach their K.
   function automatic int ctx_share(int cap, int host_ctx);
-    int kept = (host_ctx + 15) / 16;
+    int kept = (host_ctx + NumHosts) / (2 * NumHosts);
     int others = (NumHosts - 1) * kept;
+    int half = (host_ctx + 1) / 2;
+    int most = (half < host_ctx - others) ? half : host_ctx - others;
     int limit = (cap < host_ctx) ? cap : host_ctx;
     int held = 0;
-    while (held < limit &&
-           (held < kept || (held < host_ctx - held && host_ctx - held > others))) begin
+    if (most < kept) most = kept;
+    while (held < limit && (held < kept || (held < most && host_ctx - held > others))) begin
       held++;
     end
     return held;
