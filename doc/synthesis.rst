@@ -101,7 +101,12 @@ RTL (31 minutes with ``SYNTH_JOBS=2``), except the rows of ``hf_rdbuf`` and
 ``hf_sched``, which come from ``make build/synth/hf_rdbuf/buffered`` and
 ``make build/synth/hf_sched/buffered`` on the present RTL with its context
 share and the larger ready lists and completion queues. The ``hf_subch``
-slice, the full-size sum and the layout build were not synthesized again. Cells include the RAM macros, the
+slice, the full-size sum and the layout build were not synthesized again.
+The open gate of the context share (``hf_sched_ctx``) and of the firewall's
+tracker takes (``hf_firewall``) came after every row of this table, so the
+rows of ``hf_sched``, ``hf_host`` and the sums that hold them are of the RTL
+before it. The two changed units were timed in their layout tops only
+(``hf_pnr_sched_track`` and ``hf_pnr_firewall``, see Layout results). Cells include the RAM macros, the
 area is the Liberty area of cells and macros before placement, and slack is
 the WC setup slack after buffering. The last row is the two-host,
 two-subchannel build that the gate-level checks run, synthesized whole with
@@ -663,7 +668,7 @@ Top                      Cells  Macros Area     Util. Setup WC Hold WC Setup BC 
 ``hf_pnr_host_contain``  104    0      13.8     34.9  +1228.4  +22.1   +1326.5  +25.6   0   0        pass
 ``hf_pnr_host_stamp``    28,987 0      4,040.8  30.4  +766.7   +101.8  +1317.4  +49.0   0   0        pass
 ``hf_pnr_addr_decode``   9,198  0      1,046.8  33.4  +481.7   +44.7   +1252.3  +32.3   0   0        pass
-``hf_pnr_firewall``      8,010  4      2,260.0  31.4  +847.1   +22.0   +1210.5  +7.8    0   0        pass
+``hf_pnr_firewall``      7,476  4      2,183.9  31.7  +843.4   +27.7   +1221.7  +21.0   0   0        pass
 ``hf_pnr_sched_select``  3,926  0      554.1    12.4  +847.9   +42.0   +1159.0  +31.4   0   0        pass
 ``hf_pnr_sched_track``   54,768 0      7,843.9  30.9  +121.6   +33.0   +773.2   +29.3   0   0        pass
 ``hf_pnr_sched_issue``   66,985 0      9,365.9  35.9  +558.5   +36.4   +1142.4  +23.2   0   0        pass

@@ -307,150 +307,184 @@ binary exits with a nonzero status on any failure.
 Tests
 ~~~~~
 
-==================== =========================================================================================
-Test                 Stimulus and checks
-==================== =========================================================================================
-rd_basic             Reads of unwritten lines on every subchannel and at both ends of the window
-wr_full              Full writes and reads back, repeated writes to one line
-wr_partial           Byte-masked writes with single-byte, alternating, half and random masks, on written and
-                     unwritten lines
-poison               Poisoned full and partial writes, partial writes to a poisoned line, full writes that
-                     clear poison
-decode_miss          Every opcode beyond the window and at its last line, ``HF_ST_DECODE_ERR`` with zero data
-perm_err             A second window of every host committed onto the next host's extents, reads, full and
-                     partial writes there give ``HF_ST_PERM_ERR``
-perm_pool            Foreign reads, full writes and partial writes through a second window over host 7's pool
-                     extents, ``HF_ST_PERM_ERR`` with no data and memory unchanged
-ext_release_inflight Host 7 writes one extent with full and partial writes, the extent is released with writes
-                     in flight and added to host 1, which reads back exactly the writes that landed
-ext_stall_dr8        Release while host 7's writes wait in the check stage behind a stopped subchannel, then
-                     add to host 0
-ext_withhold_dr9     Release beside a host that withholds responses, then the release of that host's extent
-                     times out naming it, with commands refused while it runs, and a retry while the host is
-                     still silent times out again
-ext_reassign_r21     Handoff from a host that withholds responses, the new owner's accesses must finish within
-                     2,000 cycles
-ext_share            Read-only share read by two hosts, writes of a third host and of the sharers refused,
-                     share released under reads
-ext_events           Status and events of a release and of refused commands
-ext_timeout_closed   Release held by a 3,000-cycle memory times out, the extent stays closed to adds and
-                     hosts, a retry times out again, and a retry after memory answered frees it for an add
-ext_release_retry    Release of host 2's extent times out while host 2 takes no responses, and so does a
-                     retry. After a port reset of host 2 a retried release completes, host 4 gets the extent,
-                     reads host 2's data and writes and reads its own, and host 2 is refused
-ext_random           Twelve random handoffs of pool extents under random traffic from every host
-axi_rresp            Lines that answer reads with SLVERR, read poisoned also after full and partial writes
-axi_bresp            Lines that answer writes with SLVERR, ``HF_ST_MEM_ERR`` for full and partial writes
-same_line            Per host, write then read, read then write, two writes, partial write then read and 70
-                     reads followed by a write, under random backpressure and reordering
-ptl_poisoned         Partial writes to a poisoned line and to a line with two failed devices, which must read
-                     poisoned even after the devices recover
-dev_fault            Faults from one symbol to a whole device on data and check devices, one device returning
-                     garbage on every line of every rank of subchannel 7, and two failed devices. Every
-                     single-device fault must return corrected data and the two devices poison, and the record
-                     counts (demand scrubs included) and the scrub counters must match the model. The bucket
-                     threshold is 0xFFFF, because the scrubs lag the parallel reads and the moment of marking
-                     would decide which reads still start a scrub
-random               All hosts with mixed traffic, backpressure on every channel, a device fault, AXI error
-                     lines, decode misses, random response credits and APB accesses
-reset                ``rst_ni`` in mid-traffic, twice, with requests and an APB access waiting for the first
-                     cycle after reset
-withhold             Host 0 withholds its response credits, and the other seven are measured against a run
-                     where host 0 behaves. A loss above 10% fails
-silent_wr            Hosts 4 to 7 send full writes on every subchannel, each in about every other cycle,
-                     with a 10 to 40-cycle memory. Hosts 0 to 3 join 4,000 cycles after the partition load
-                     and never give a response credit. The active hosts' responses per cycle over cycles
-                     6,000 to 9,000 must be at least 90% of those over cycles 1,000 to 4,000, and the held
-                     responses are checked once the silent hosts give their credits. The contexts each host
-                     holds per subchannel are reported, counted as its commands on the port less its
-                     answered requests
-silent_rd            The same with reads
-silent_mix           The same with two reads in three for hosts 4 to 7, while the silent hosts send full
-                     writes
-silent_three         silent_wr with hosts 0 to 2 silent and hosts 3 to 7 active
-silent_rd_busy       silent_rd with an 80-cycle memory for reads and writes, no jitter, and every host issuing
-                     in every cycle it holds a request credit
-silent_wr_busy       The same with full writes
-silent_three_rd_busy silent_rd_busy with hosts 0 to 2 silent and hosts 3 to 7 active
-silent_three_wr_busy silent_wr_busy with hosts 0 to 2 silent and hosts 3 to 7 active
-ctx_cap_max          ``CTX_CAP`` at 0x007F00FF and every host on subchannels 0 and 1 (three reads in four,
-                     the rest full writes, a 20 to 60-cycle memory) for 12,000 cycles, a drain, and 4,000
-                     more cycles. After each round one host (host 0, then host 7) sends 90 reads and then 45
-                     full writes to each of the two subchannels behind a 400-cycle memory. Each subchannel
-                     must show exactly 60 reads and 28 writes open at once, so a lost context fails
-ctx_cap_all          The same with ``CTX_CAP`` at 0x00380078, the contexts left for host traffic
-ctx_held             ``CTX_CAP`` at 0x007F00FF, a 20-cycle memory and the other hosts idle. One host on one
-                     subchannel, both drawn from the seed, stops giving response credits while the block
-                     holds 32 and sends one share of reads (60), then 40 more. The 32 credits pay for 32
-                     responses, and the host must then hold exactly 60 read contexts with every line
-                     returned and none sent, which fills its ready list. In every cycle without a response
-                     for 20 cycles the host may hold no more than its share. The credits are then given and
-                     all 100 responses are checked. The same follows with full writes (28, then 40 more,
-                     which fill the completion queue), and both rounds run again to show that no context
-                     was lost
-throughput           All hosts, random 64 B traffic at 2:1 read:write, 80-cycle read latency, 20,000 cycles
-                     after 3,000 of warm-up
-latency              Unloaded reads from one host, memory time removed
-proto_tag            A request with a tag in use
-proto_opcode         A request with an illegal opcode
-proto_mask           ``HF_OP_WR`` without a full mask or ``HF_OP_WR_PTL`` with a zero mask
-proto_credit         A request without a credit, while the host's reads back up behind a stalled subchannel
-proto_rsp_credit     One response credit above ``RspCreditMax``
-apb                  Random APB reads and writes under traffic, half of them to mapped registers, each checked
-                     by the register model
-reg_map              Every register of the header read right after reset, before any request, where every
-                     status register must hold the reset value of the register table, then read again under
-                     light traffic, written with random data, read back, restored and committed, with writes
-                     to read-only registers and unmapped and misaligned addresses
-reg_commit           A second decoder map (half of each window at 256 B, half in a second window) committed
-                     under full random traffic, and the default map committed back
-reg_reset            ``rst_ni`` asserted in the setup phase and in the access phase of an APB write under
-                     traffic, with APB accesses queued for the first cycle after the release
-inject               Injection into a data device and a check device on every matching write, full and
-                     partial, with unmatched writes beside them, a memory fault that makes injected lines
-                     uncorrectable (the data-device lines are stored again after their first reads), and a
-                     once-injection with ``INJ_STATUS``. The line counters must match the model's records,
-                     which leave out demand scrubs, with no demand record dropped
-inject_poison        Injection into device 3 on full and partial writes, read back corrected, stored again the
-                     same way (the demand scrubs rewrote the lines clean), then read over a memory fault on
-                     device 8 of the same rank. Every first read must be corrected and every second read
-                     uncorrectable and poisoned
-timeout              Checked random traffic of hosts 1 to 7, then every host withholds its response credits
-                     past the timeout (40 requests of host 0 and 8 of each other host). Every held request
-                     must end with ``HF_ST_TIMEOUT``, and the tags are reused at once. The stall watchdog is
-                     stretched over the hold
-fw_timeout_early     A violation, then reads of one host behind a subchannel whose AR port is held until a read
-                     stays in the ingress queue, then a violation behind it at a timeout prescale and tick
-                     limit of 1. That violation must time out while its request credit is still out, and the
-                     event queue must hold the violations before and after the stall and nothing for it
-fw_timeout_late      Eight violations of one host at a tick limit of 64 while the host holds its response
-                     credits, each sent 20 cycles after the request credit of the one before came back. The
-                     port keeps the first error responses, and at least one violation must time out after it
-                     left the ingress queue. The first one that times out met an empty path, so the firewall
-                     checked it before its timeout and its event is required. The event queue is compared in
-                     order
-wr_timeout_order     A full write held at a stalled AW port times out, and its timeout response is released
-                     only after a second full write of the host to the same line was accepted. The model must
-                     still know the line, and reads and a partial write after the port is released must see
-                     the second write
-corr_latency         Forty unloaded reads from host 0 over every subchannel, first clean and then with one
-                     device of the line's rank garbled (each device in turn). The cycles added by correction,
-                     memory time excluded, must be at most 48
-throughput_dead      The throughput test with one device garbled in rank 0 of every subchannel, so that a
-                     quarter of all reads need correction
-random_all           Every mechanism of the build at once under random traffic (see Random test of every
-                     mechanism)
-timeout_race         Timeout prescale 16 and 6 ticks. One host's reads, writes and partial writes on half of
-                     the subchannels, whose read latency steps from 20 to 370 cycles with a jitter of 60, so
-                     responses arrive on both sides of the timeout. Every request must end with one response,
-                     its data as the model predicts or ``HF_ST_TIMEOUT``, and at least two steps must see
-                     both. The other hosts run on the other subchannels with fast memory and must never
-                     time out
-bind_err_race        Six extents of host 7 released and added back to host 7 while its reads, writes and
-                     partial writes to them run on a slow subchannel at the timeout of timeout_race. Every
-                     response must be the model's data, a refusal the release allows or ``HF_ST_TIMEOUT``,
-                     with both refusals and timeouts seen (default build)
-==================== =========================================================================================
+========================= =========================================================================================
+Test                      Stimulus and checks
+========================= =========================================================================================
+rd_basic                  Reads of unwritten lines on every subchannel and at both ends of the window
+wr_full                   Full writes and reads back, repeated writes to one line
+wr_partial                Byte-masked writes with single-byte, alternating, half and random masks, on written and
+                          unwritten lines
+poison                    Poisoned full and partial writes, partial writes to a poisoned line, full writes that
+                          clear poison
+decode_miss               Every opcode beyond the window and at its last line, ``HF_ST_DECODE_ERR`` with zero data
+perm_err                  A second window of every host committed onto the next host's extents, reads, full and
+                          partial writes there give ``HF_ST_PERM_ERR``
+perm_pool                 Foreign reads, full writes and partial writes through a second window over host 7's pool
+                          extents, ``HF_ST_PERM_ERR`` with no data and memory unchanged
+ext_release_inflight      Host 7 writes one extent with full and partial writes, the extent is released with writes
+                          in flight and added to host 1, which reads back exactly the writes that landed
+ext_stall_dr8             Release while host 7's writes wait in the check stage behind a stopped subchannel, then
+                          add to host 0
+ext_withhold_dr9          Release beside a host that withholds responses, then the release of that host's extent
+                          times out naming it, with commands refused while it runs, and a retry while the host is
+                          still silent times out again
+ext_reassign_r21          Handoff from a host that withholds responses, the new owner's accesses must finish within
+                          2,000 cycles
+ext_share                 Read-only share read by two hosts, writes of a third host and of the sharers refused,
+                          share released under reads
+ext_events                Status and events of a release and of refused commands
+ext_timeout_closed        Release held by a 3,000-cycle memory times out, the extent stays closed to adds and
+                          hosts, a retry times out again, and a retry after memory answered frees it for an add
+ext_release_retry         Release of host 2's extent times out while host 2 takes no responses, and so does a
+                          retry. After a port reset of host 2 a retried release completes, host 4 gets the extent,
+                          reads host 2's data and writes and reads its own, and host 2 is refused
+ext_random                Twelve random handoffs of pool extents under random traffic from every host
+axi_rresp                 Lines that answer reads with SLVERR, read poisoned also after full and partial writes
+axi_bresp                 Lines that answer writes with SLVERR, ``HF_ST_MEM_ERR`` for full and partial writes
+same_line                 Per host, write then read, read then write, two writes, partial write then read and 70
+                          reads followed by a write, under random backpressure and reordering
+ptl_poisoned              Partial writes to a poisoned line and to a line with two failed devices, which must read
+                          poisoned even after the devices recover
+dev_fault                 Faults from one symbol to a whole device on data and check devices, one device returning
+                          garbage on every line of every rank of subchannel 7, and two failed devices. Every
+                          single-device fault must return corrected data and the two devices poison, and the record
+                          counts (demand scrubs included) and the scrub counters must match the model. The bucket
+                          threshold is 0xFFFF, because the scrubs lag the parallel reads and the moment of marking
+                          would decide which reads still start a scrub
+random                    All hosts with mixed traffic, backpressure on every channel, a device fault, AXI error
+                          lines, decode misses, random response credits and APB accesses
+reset                     ``rst_ni`` in mid-traffic, twice, with requests and an APB access waiting for the first
+                          cycle after reset
+withhold                  Host 0 withholds its response credits, and the other seven are measured against a run
+                          where host 0 behaves. A loss above 10% fails
+silent_wr                 Hosts 4 to 7 send full writes on every subchannel, each in about every other cycle,
+                          with a 10 to 40-cycle memory. Hosts 0 to 3 join 4,000 cycles after the partition load
+                          and never give a response credit. The active hosts' responses per cycle over cycles
+                          6,000 to 9,000 must be at least 90% of those over cycles 1,000 to 4,000, and the held
+                          responses are checked once the silent hosts give their credits. The contexts each host
+                          holds per subchannel are reported, counted as its commands on the port less its
+                          answered requests
+silent_rd                 The same with reads
+silent_mix                The same with two reads in three for hosts 4 to 7, while the silent hosts send full
+                          writes
+silent_three              silent_wr with hosts 0 to 2 silent and hosts 3 to 7 active
+silent_rd_busy            silent_rd with an 80-cycle memory for reads and writes, no jitter, and every host issuing
+                          in every cycle it holds a request credit
+silent_wr_busy            The same with full writes
+silent_three_rd_busy      silent_rd_busy with hosts 0 to 2 silent and hosts 3 to 7 active
+silent_three_wr_busy      silent_wr_busy with hosts 0 to 2 silent and hosts 3 to 7 active
+silent_one_rd_busy        silent_rd_busy with the four silent hosts' reads all on one subchannel drawn from the
+                          seed. A silent host's command on any other subchannel fails the test
+silent_one_wr_busy        The same with full writes
+silent_mix_busy           silent_rd_busy with two reads in three and full writes for silent and active hosts alike
+silent_ptl_rd_busy        silent_rd_busy with the silent hosts sending only partial writes
+silent_ptl_wr_busy        silent_wr_busy with the silent hosts sending only partial writes
+silent_seven_rd_busy      silent_rd_busy with hosts 0 to 6 silent and host 7 active. One host alone runs at its
+                          port's limit of one response a cycle
+silent_seven_wr_busy      The same with full writes
+silent_first_wr_busy      silent_wr_busy with host 0 silent, hosts 1 to 7 active, and the silent host giving
+                          response credits until the block holds 32 before it starts, then none. Fails (known
+                          issue)
+silent_first_four_wr_busy The same with hosts 0 to 3 silent. Fails (known issue)
+silent_late_four_wr_busy  silent_wr_busy with hosts 0 to 3 taking their responses for 1,000 cycles after they
+                          start and then giving no response credit. Fails (known issue)
+ctx_cap_max               ``CTX_CAP`` at 0x007F00FF and every host on subchannels 0 and 1 (three reads in four,
+                          the rest full writes, a 20 to 60-cycle memory) for 12,000 cycles, a drain, and 4,000
+                          more cycles. After each round one host (host 0, then host 7) sends 90 reads and then 45
+                          full writes to each of the two subchannels behind a 400-cycle memory. Each subchannel
+                          must show exactly 60 reads and 28 writes open at once, so a lost context fails
+ctx_cap_all               The same with ``CTX_CAP`` at 0x00380078, the contexts left for host traffic
+ctx_held                  ``CTX_CAP`` at 0x007F00FF and the other hosts idle. One host and one subchannel are
+                          drawn from the seed. That subchannel's memory answers in 800 cycles and the next one's
+                          in 20. While the block holds 32 of the host's response credits, the host sends one
+                          share of reads (60) and 2 more, and exactly 60 must be issued with none answered. 32
+                          reads of the next subchannel then spend the credits and close the host, and 8 more
+                          reads queue behind them. Once every line is back, the host must hold 60 read contexts
+                          with every line returned and none sent, which fills its ready list, and having more
+                          than its 32 reserved tracker entries it must have taken none of the 8. Four single
+                          credits must each give one response and start no command later than 40 cycles after
+                          it. The credits are then given and all 102 responses are checked. No more than the
+                          share may be held in any cycle 20 or more cycles after a response. The same follows
+                          with full writes (28 and 2 more, which fill the completion queue, and with 30 entries
+                          exactly 2 of the 8 queued writes must be taken), and both rounds run again to show
+                          that no context was lost
+throughput                All hosts, random 64 B traffic at 2:1 read:write, 80-cycle read latency, 20,000 cycles
+                          after 3,000 of warm-up
+latency                   Unloaded reads from one host, memory time removed
+proto_tag                 A request with a tag in use
+proto_opcode              A request with an illegal opcode
+proto_mask                ``HF_OP_WR`` without a full mask or ``HF_OP_WR_PTL`` with a zero mask
+proto_credit              A request without a credit, while the host's reads back up behind a stalled subchannel
+proto_rsp_credit          One response credit above ``RspCreditMax``
+apb                       Random APB reads and writes under traffic, half of them to mapped registers, each checked
+                          by the register model
+reg_map                   Every register of the header read right after reset, before any request, where every
+                          status register must hold the reset value of the register table, then read again under
+                          light traffic, written with random data, read back, restored and committed, with writes
+                          to read-only registers and unmapped and misaligned addresses
+reg_commit                A second decoder map (half of each window at 256 B, half in a second window) committed
+                          under full random traffic, and the default map committed back
+reg_reset                 ``rst_ni`` asserted in the setup phase and in the access phase of an APB write under
+                          traffic, with APB accesses queued for the first cycle after the release
+inject                    Injection into a data device and a check device on every matching write, full and
+                          partial, with unmatched writes beside them, a memory fault that makes injected lines
+                          uncorrectable (the data-device lines are stored again after their first reads), and a
+                          once-injection with ``INJ_STATUS``. The line counters must match the model's records,
+                          which leave out demand scrubs, with no demand record dropped
+inject_poison             Injection into device 3 on full and partial writes, read back corrected, stored again the
+                          same way (the demand scrubs rewrote the lines clean), then read over a memory fault on
+                          device 8 of the same rank. Every first read must be corrected and every second read
+                          uncorrectable and poisoned
+timeout                   Checked random traffic of hosts 1 to 7, then every host withholds its response credits
+                          past the timeout (40 requests of host 0 and 8 of each other host). Every held request
+                          must end with ``HF_ST_TIMEOUT``, and the tags are reused at once. The stall watchdog is
+                          stretched over the hold
+fw_timeout_early          A violation, then reads of one host behind a subchannel whose AR port is held until a read
+                          stays in the ingress queue, then a violation behind it at a timeout prescale and tick
+                          limit of 1. That violation must time out while its request credit is still out, and the
+                          event queue must hold the violations before and after the stall and nothing for it
+fw_timeout_late           Eight violations of one host at a tick limit of 64 while the host holds its response
+                          credits, each sent 20 cycles after the request credit of the one before came back. The
+                          port keeps the first error responses, and at least one violation must time out after it
+                          left the ingress queue. The first one that times out met an empty path, so the firewall
+                          checked it before its timeout and its event is required. The event queue is compared in
+                          order
+wr_timeout_order          A full write held at a stalled AW port times out, and its timeout response is released
+                          only after a second full write of the host to the same line was accepted. The model must
+                          still know the line, and reads and a partial write after the port is released must see
+                          the second write
+corr_latency              Forty unloaded reads from host 0 over every subchannel, first clean and then with one
+                          device of the line's rank garbled (each device in turn). The cycles added by correction,
+                          memory time excluded, must be at most 48
+throughput_dead           The throughput test with one device garbled in rank 0 of every subchannel, so that a
+                          quarter of all reads need correction
+random_all                Every mechanism of the build at once under random traffic (see Random test of every
+                          mechanism)
+timeout_race              Timeout prescale 16 and 6 ticks. One host's reads, writes and partial writes on half of
+                          the subchannels, whose read latency steps from 20 to 370 cycles with a jitter of 60, so
+                          responses arrive on both sides of the timeout. Every request must end with one response,
+                          its data as the model predicts or ``HF_ST_TIMEOUT``, and at least two steps must see
+                          both. The other hosts run on the other subchannels with fast memory and must never
+                          time out
+bind_err_race             Six extents of host 7 released and added back to host 7 while its reads, writes and
+                          partial writes to them run on a slow subchannel at the timeout of timeout_race. Every
+                          response must be the model's data, a refusal the release allows or ``HF_ST_TIMEOUT``,
+                          with both refusals and timeouts seen (default build)
+========================= =========================================================================================
+
+``silent_probe`` is not in the test list. It runs the silent tests' traffic
+with ``+silent_mode=first`` (the silent hosts give response credits until the
+block holds 32, then none), ``late`` (they take their responses for 1,000
+cycles, then give none) or ``trickle`` (one credit every
+``+silent_period`` cycles), ``+silent_hosts=N`` and ``+silent_read=P``
+(percent of reads of every host), and reports the active hosts' loss. With
+seed 130, after the open gate, reads and two-to-one mixes lost at most 3.6%
+and a trickle at most 5.7% with one or four such hosts, while writers lost
+15.7% and 38.2% beside one and four hosts of the first mode and 16.7% and
+40.4% beside the late mode: a host that stops giving credits after it has
+taken contexts as an open host keeps them (see the known issue in the
+README). ``silent_first_wr_busy``, ``silent_first_four_wr_busy`` and
+``silent_late_four_wr_busy`` are such cases in the list.
 
 Containment tests
 ~~~~~~~~~~~~~~~~~
@@ -1242,11 +1276,13 @@ the table and N hosts. Each host keeps K = (L + N) / (2N) contexts, rounded
 down, which is 8 read and 4 write contexts in the default build and 3 and 2
 in the small build. A host that holds h
 contexts claims K - h of them while h is below K. Within its cap and the host
-part, a host may take one more context if it holds fewer than K, or if it
-holds fewer than are free and more are free than the other hosts claim. No
-host can then hold more than the larger of K and the smaller of (L + 1) / 2
-and L - (N - 1)K. The testbench also checks that ``hf_pkg`` gives the same kept
-counts and the same maximum, to which the return buffer is sized.
+part, a host may take one more context if it holds fewer than K, or if it is
+open, holds fewer than its maximum M and more are free than the other hosts
+claim, where M is the larger of K and the smaller of (L + 1) / 2 and L - (N -
+1)K. The testbench drives the open flag of every host and checks each
+allocation against the flag of three cycles before its record, the cycle
+whose flag decides it. The testbench also checks that ``hf_pkg`` gives the
+same kept counts and the same maximum, to which the return buffer is sized.
 
 The testbench counts a free in the cycle in which it drives the free, which
 is never later than the scheduler counts it. A free never turns an allowed
@@ -1256,59 +1292,68 @@ allocation is checked against the largest cap of the last four cycles,
 because its record can follow a decision made under the cap before the
 change.
 
-=========== ==================================================================================================
-Scenario    Contents
-=========== ==================================================================================================
-random      Reads, writes and partial writes of all eight hosts on 16 lines of normal, degraded, spared and
-            partly spared ranks, with a reset in mid-traffic. The queues must take a request within two cycles
-            of the end of the reset
-dr3         72 reads of four hosts on one line with AXI read latencies of 200 to 260 cycles, then writes and
-            a partial write of the line. More than 64 reads must match the line at once
-dr2         Two hosts read one line at full rate. A write and a partial write of two other hosts must reach
-            AXI within 400 cycles
-withhold    Host 0 takes no responses while host 1 is measured. Host 0 must reach its cap of 32 read or 16
-            write contexts, which the share allows beside a second host at its caps
-withhold4   Hosts 0 to 3 take no responses while host 4 is measured. Each of them must be stopped by its cap
-            or the share in one kind
-caps        At the reset caps, withholding hosts arrive one after another (0, 1 and 2 with reads, 4, 5 and 6
-            with writes), then hosts 3 and 7 issue 40 requests each and take their responses. Each host and
-            the pool peak must match the table below, and hosts 3 and 7 must issue every request
-share       As caps, with both caps at the host part of the table (120 and 56), two withholding hosts of each
-            kind and 70 requests a host
-keep-writes At the reset caps, hosts 0 to 6 take no responses and get 40 writes each, one host every 500
-            cycles, then host 7 sends 40 writes and takes its responses. Each host and the pool peak must
-            match the table below, and host 7 must issue all 40
-keep-reads  As keep-writes with reads, and ``CTX_CAP`` at its largest (255 read and 127 write contexts)
-pending     Hosts 0 and 1 take no responses. Host 0 holds 20 write contexts and parks a write behind a read of
-            host 2, which takes a pending place, then host 1 takes write contexts until the share refuses
-            host 0. Once the read of host 2 has left the line, a read of host 3 to it must issue within 2,000
-            cycles
-retire      One host retired in abort mode and one in drain mode under traffic on a few hot lines, run twice.
-            A retiring host issues nothing after three cycles but, in drain mode, its writes, its heads are
-            removed oldest first, and over both runs a parked head and a head with a pending place are removed
-weights     All hosts saturated with two hosts in each QoS class. Each class must get its weight's share of the
-            commands within 15% and 0.01
-rate8       Eight saturating hosts on random lines, at least 0.95 commands a cycle
-rate1       One saturating host, at least 0.90 commands a cycle
-inject      Injection armed on each device number from 10 to 15, which matches no write, so
-            ``inj_fired_o`` must stay low
-wide-caps   Host 0 sends only reads and host 1 only writes, neither taking responses, with the caps one
-            above the host part, at 67 and 33, and at their largest. Each host must hold exactly what the
-            share leaves a host alone (60 and 28 contexts, 6 and 3 in the small build)
-cap-zero    Run once with the read cap and once with the write cap at 0. Host 0 must issue none of 6
-            requests of that kind, host 2 none of 2 partial writes (default build), and host 1 all 6
-            requests of the other kind within 400 cycles. Raising the cap lets everything issue
-cap-lower   Host 0 takes no responses and holds K - 1 write contexts, and its write parks behind a read of
-            host 1 and takes a pending place, which holds a second read of host 1. Lowering the write cap to
-            K - 1 must free the place within 20 cycles and let the second read issue while the first still
-            holds the line. With the cap raised again, the write must take a pending place when it next
-            parks, and a third read of host 1 must reach AXI after the write
-=========== ==================================================================================================
+============= ==================================================================================================
+Scenario      Contents
+============= ==================================================================================================
+random        Reads, writes and partial writes of all eight hosts on 16 lines of normal, degraded, spared and
+              partly spared ranks, with a reset in mid-traffic. The queues must take a request within two cycles
+              of the end of the reset
+dr3           72 reads of four hosts on one line with AXI read latencies of 200 to 260 cycles, then writes and
+              a partial write of the line. More than 64 reads must match the line at once
+dr2           Two hosts read one line at full rate. A write and a partial write of two other hosts must reach
+              AXI within 400 cycles
+withhold      Host 0 takes no responses while host 1 is measured. Host 0 must reach its cap of 32 read or 16
+              write contexts, which the share allows beside a second host at its caps
+withhold4     Hosts 0 to 3 take no responses while host 4 is measured. Each of them must be stopped by its cap
+              or the share in one kind
+caps          At the reset caps, withholding hosts arrive one after another (0, 1 and 2 with reads, 4, 5 and 6
+              with writes), then hosts 3 and 7 issue 40 requests each and take their responses. Each host and
+              the pool peak must match the table below, and hosts 3 and 7 must issue every request
+share         As caps, with both caps at the host part of the table (120 and 56), two withholding hosts of each
+              kind and 70 requests a host
+keep-writes   At the reset caps, hosts 0 to 6 take no responses and get 40 writes each, one host every 500
+              cycles, then host 7 sends 40 writes and takes its responses. Each host and the pool peak must
+              match the table below, and host 7 must issue all 40
+keep-reads    As keep-writes with reads, and ``CTX_CAP`` at its largest (255 read and 127 write contexts)
+pending       Hosts 0 and 1 take no responses. Host 0 holds 20 write contexts and parks a write behind a read of
+              host 2, which takes a pending place, then host 1 takes write contexts until the share refuses
+              host 0. Once the read of host 2 has left the line, a read of host 3 to it must issue within 2,000
+              cycles
+retire        One host retired in abort mode and one in drain mode under traffic on a few hot lines, run twice.
+              A retiring host issues nothing after three cycles but, in drain mode, its writes, its heads are
+              removed oldest first, and over both runs a parked head and a head with a pending place are removed
+weights       All hosts saturated with two hosts in each QoS class. Each class must get its weight's share of the
+              commands within 15% and 0.01
+rate8         Eight saturating hosts on random lines, at least 0.95 commands a cycle
+rate1         One saturating host, at least 0.90 commands a cycle
+inject        Injection armed on each device number from 10 to 15, which matches no write, so
+              ``inj_fired_o`` must stay low
+wide-caps     Host 0 sends only reads and host 1 only writes, neither taking responses, with the caps one
+              above the host part, at 67 and 33, and at their largest. Each host must hold exactly what the
+              share leaves a host alone (60 and 28 contexts, 6 and 3 in the small build)
+cap-zero      Run once with the read cap and once with the write cap at 0. Host 0 must issue none of 6
+              requests of that kind, host 2 none of 2 partial writes (default build), and host 1 all 6
+              requests of the other kind within 400 cycles. Raising the cap lets everything issue
+cap-lower     Host 0 takes no responses and holds K - 1 write contexts, and its write parks behind a read of
+              host 1 and takes a pending place, which holds a second read of host 1. Lowering the write cap to
+              K - 1 must free the place within 20 cycles and let the second read issue while the first still
+              holds the line. With the cap raised again, the write must take a pending place when it next
+              parks, and a third read of host 1 must reach AXI after the write
+closed-reads  Caps at the host part. Hosts 0 to 3 are closed, take no responses and send M + 2 reads
+              each, and must hold exactly K, also after hosts 4 to 7 arrive open one after another, each of
+              which must hold what the model gives it (60, 12, 8 and 8). Once hosts 4 to 7 have finished, the
+              closed hosts open one at a time and must reach the model's count, the first more than K (60)
+closed-writes The same with full writes (K = 4, open hosts 28, 4, 4 and 4, the first reopened host 28)
+============= ==================================================================================================
 
-The small build runs random, wide-caps, keep-writes, keep-reads, cap-zero and
-cap-lower. The testbench is built with ``--coverage-user`` and the scheduler
+In random (both builds) and retire (default build) every host is closed and
+opened at random, a retiring host always open, and each run must show a
+closed host waiting at its kept contexts. The small build runs random,
+wide-caps, keep-writes, keep-reads, cap-zero, cap-lower, closed-reads and
+closed-writes. The testbench is built with ``--coverage-user`` and the scheduler
 cover points of ``dv/cover``, and each build's run must hit
-``share_refuses``, ``kept_context_taken`` and ``pending_freed_by_limits``
+``share_refuses``, ``kept_context_taken``, ``pending_freed_by_limits`` and
+``closed_refused``
 (see Cover points) in its coverage data, which ``make test-sched`` counts and
 prints.
 
@@ -1331,15 +1376,15 @@ keep-reads  255 and 127      40, 32, 8, 8, 8, 8, 8 and 8 (120)      none
 =========================================== ============================== ==========
 Figure (``make test-sched``)                Bound                          Measured
 =========================================== ============================== ==========
-withhold, host 1 commands in 2,500 cycles   at least 86 (baseline 107)     180
-withhold, host 1 longest wait in cycles     at most 984 (baseline 623)     240
-withhold4, host 4 commands in 2,500 cycles  at least 67 (baseline 83)      175
-withhold4, host 4 longest wait in cycles    at most 1,007 (baseline 638)   456
+withhold, host 1 commands in 2,500 cycles   at least 84 (baseline 105)     181
+withhold, host 1 longest wait in cycles     at most 720 (baseline 447)     250
+withhold4, host 4 commands in 2,500 cycles  at least 51 (baseline 64)      164
+withhold4, host 4 longest wait in cycles    at most 927 (baseline 585)     453
 pending, host 3 read issued                 within 2,000 cycles            after 4 cycles
 =========================================== ============================== ==========
 
-``make test-sched`` passes with 296,799 checks in the default build and
-22,131 in the small build. A parked write-class head
+``make test-sched`` passes with 300,962 checks in the default build and
+22,061 in the small build. A parked write-class head
 enters the pending list only while its cap and the share allow it a context,
 and it gives up its place as soon as other hosts' contexts or a lower cap
 turn them against it, so that reads of other hosts to its line do not wait
@@ -1690,6 +1735,8 @@ Cover point                         Bound into          Hit when
 ``drain_from_fatal``                ``hf_host_contain`` Drain mode entered from the fatal state
 ``reset_with_200_entries``          ``hf_host_contain`` A port reset entered while the port holds at least 200
                                                         tracker entries
+``closed_at_reserved``              ``hf_firewall``     A closed host at or above its reserved tracker entries
+                                                        has a request that an offered entry would take
 ``host_at_max``                     ``hf_tracker``      A host holds 256 entries
 ``shared_pool_closed``              ``hf_tracker``      The shared part of the pool is closed
 ``no_offer``                        ``hf_tracker``      No host has an entry on offer
@@ -1738,6 +1785,8 @@ Cover point                         Bound into          Hit when
                                                         refuses
 ``kept_context_taken``              ``hf_sched_ctx``    A host below its kept count takes a context while the
                                                         share refuses another host that its cap allows
+``closed_refused``                  ``hf_sched_ctx``    A closed host at or above its kept count is refused
+                                                        by the share while its cap allows it a context
 ``layout_normal``                   ``hf_corrector``    A line is taken in the normal layout
 ``layout_degraded``                 ``hf_corrector``    A line is taken in the degraded layout
 ``layout_spared``                   ``hf_corrector``    A line is taken in the spared layout
@@ -1775,6 +1824,13 @@ A port reset with 200 reads behind the corrector       ``reset_with_200_entries`
 ``reset_with_200_entries`` counts tracker entries of the port, not reads at
 the corrector, because the bind ports see only the unit they are bound into.
 The test ``prst_corrector`` places the reads behind the corrector.
+
+The two points of the open gate are hit by the top-level tests of silent
+hosts (for example ``silent_rd_busy`` and ``silent_wr_busy``), whose silent
+hosts close once the block has spent their response credits. In the
+scheduler unit testbench the closed-host scenario reaches the context share
+point as well. The host unit tests build no cover points, so the firewall
+point is counted at the top level only.
 
 Queues that cannot fill
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1865,6 +1921,7 @@ The known misses, listed with their reasons in
 * ``queue_full`` of ``u_bg_free`` and ``u_bg_rel`` of ``hf_rdbuf_wrec``, and of
   the error manager's event source queues (``gen_ev``): never seen full, and
   not shown unable to fill.
+
 The three cover points of the context share are hit at the top level too.
 Over the top-level tests of both builds in the CI run, ``share_refuses`` was
 hit 952,138 times, ``kept_context_taken`` 134,645 and
@@ -1872,12 +1929,13 @@ hit 952,138 times, ``kept_context_taken`` 134,645 and
 
 The return buffer's per-host ready lists and completion queues fill only when
 one host holds its whole share of a subchannel (60 read or 28 write contexts)
-with every line or B returned and no response sent. A host that stops giving
-response credits still has the credits the block holds, up to 32, and the
-block sends that many responses and frees their contexts. ``ctx_held``
-therefore opens one share and then as many requests again as the block held
-credits. At the reset value of ``CTX_CAP`` a host holds at most 32 read and 16
-write contexts, and neither list can fill.
+with every line or B returned and no response sent. A host takes more than its
+kept contexts only while it is open, that is while the block holds a credit of
+it that no response has taken, so the share must be issued before any of it
+returns and the credits must then be spent elsewhere. ``ctx_held`` holds the
+share behind an 800-cycle memory and spends the host's 32 credits on reads of
+a faster subchannel. At the reset value of ``CTX_CAP`` a host holds at most 32
+read and 16 write contexts, and neither list can fill.
 
 Formal proofs
 -------------
@@ -2009,8 +2067,12 @@ Three contexts leave out states that need more live contexts, such as one
 host holding two contexts of a kind or a host at its cap. The logic of each
 context does not depend on the table size, so no such state adds a pair, but
 the counts, caps and shares at those fill levels are checked only in
-simulation, at the built size, by ``a_rd_alloc_ok``, ``a_wr_alloc_ok`` and
-``a_bg_reserve`` of ``hf_sched_ctx`` and by the scheduler testbench. With
+simulation, at the built size, by ``a_rd_alloc_ok``, ``a_wr_alloc_ok``,
+``a_rd_closed``, ``a_wr_closed`` and ``a_bg_reserve`` of ``hf_sched_ctx`` and
+by the scheduler testbench. The open flag of each host is free in every
+cycle. With one kept context of each kind no host may take a second, open or
+not, so the flag changes nothing in the proof, and the gate it drives is
+checked in simulation by ``a_rd_closed`` and ``a_wr_closed``. With
 four contexts of each kind a host can hold two beside one of the other host
 and a background sequence, but the proof then takes 61 to 480 seconds,
 depending on small changes to the harness, against 11 seconds.
@@ -2570,6 +2632,12 @@ its background reads open. A sparing or scrub write-back answered with an
 error is taken to leave the line as stored before.
 
 Some outcomes of the interface specification are checked only in part. A
+read of a host that follows a write of the same host to the same line is
+predicted when it is sent, with the write stored. If the write then times out,
+it may never be stored, so the read is checked for its status only, unless a
+full write of the host that is still outstanding lies between the two. Such
+writes time out before they reach the firewall mostly at a closed host, whose
+requests wait in its ingress queue (``timeout_race``). A
 violation that times out after its request credit came back may or may not
 have been checked by the firewall before the timeout, and the model cannot
 tell, so its event is optional. Only in ``fw_timeout_late`` is one such

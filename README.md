@@ -34,7 +34,7 @@ register header).
 | Extent manager: add, read-only share and release through `EXT_CMD`, revoke of requests between permission read and allocation, release snapshot drained by completed memory accesses, release timeout naming the holding hosts, and a retried release of a timed-out extent that completes once its holders have drained | built (left out of the minimal build) |
 | Firewall: per-host permission copies, ownership and write checks, error response without data, violation records to the error manager | built |
 | Tracker: 1,024 entries in eight banks, 32 reserved and at most 256 per host, 64 KB write buffer in SRAM macros | built |
-| Scheduler: eight host queues, weighted round robin by QoS class, line-order check against every busy context, pending list, per-host context caps, and a share of the contexts that keeps 8 read and 4 write contexts of every subchannel for each host, so hosts that take no responses never stall the others | built |
+| Scheduler: eight host queues, weighted round robin by QoS class, line-order check against every busy context, pending list, per-host context caps, and a share of the contexts that keeps 8 read and 4 write contexts of every subchannel for each host and gives a host more only while the block holds a response credit of it, as the firewall does with tracker entries beyond the 32 reserved, so hosts that take no responses never stall the others | built |
 | RS(80,64) encoder and fast check, poison marking, normal, degraded and spared layouts | built |
 | Corrector in every subchannel: syndromes, four inversion-free Berlekamp-Massey units, Chien search at 20 positions a cycle with Forney beside it, erasure mode for a failed device, one line every 4 cycles, responses still in R arrival order | built |
 | Read-modify-write for byte-masked writes, merging the corrected old line | built |
@@ -137,20 +137,22 @@ PYTHON=ENV/bin/python3 ecc-vectors`).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Throughput, eight hosts, random 64 B lines, 2:1 read:write, 80-cycle memory read latency, 20,000 cycles after warm-up | at least 0.85 of line rate | 0.891 AXI commands per cycle per port | `make test-top` (throughput) |
-| The same with one device returning garbage in one rank of every subchannel | 0.85, as planned | 0.868, 25,900 of 103,238 reads corrected | `make test-top` (throughput_dead) |
+| Throughput, eight hosts, random 64 B lines, 2:1 read:write, 80-cycle memory read latency, 20,000 cycles after warm-up | at least 0.85 of line rate | 0.900 AXI commands per cycle per port | `make test-top` (throughput) |
+| The same with one device returning garbage in one rank of every subchannel | 0.85, as planned | 0.870, 25,819 of 103,475 reads corrected | `make test-top` (throughput_dead) |
 | Unloaded read with a zero remainder, accept to first response beat, memory time excluded | at most 20 cycles | 19 cycles | `make test-top` (latency) |
 | Cycles added to a corrected read at an unloaded port | at most 48 cycles | 29 cycles | `make test-top` (corr_latency) |
 | Corrector latency, input handshake to output valid | at most 48 cycles | 29 (normal layout) and 22 (erasure) at one line every 4 cycles, 44 with lines offered every cycle | `make test-corr` |
 | Corrector accept rate with lines offered every cycle | at least one line every 4 cycles | 0.250 lines per cycle | `make test-corr` |
 | Every single-device error pattern corrected | all | every single-symbol error at all 80 positions, 10,000 patterns of 1 to 8 symbols per device, and every failed device in erasure mode with up to 4 more errors, against the C codec | `make test-corr` |
 | Two-device miscorrections against theory, 500,000 trials each | agreement within statistics | normal layout 0 (0.0008 expected), failed device plus one garbled device 120 (117.9 expected) | `make test-corr` |
-| Responses per cycle of hosts 1 to 7 while host 0 withholds its response credits | no more than 10% below the run without host 0 | 5.80 without, 6.08 with | `make test-top` (withhold) |
-| Responses per cycle of the other hosts while three or four hosts take no responses (writes / reads / mixed / three silent hosts beside five writers) | no more than 10% below the run with the silent hosts idle | 2.028 to 1.979 / 2.042 to 2.011 / 1.999 to 1.994 / 2.494 to 2.518 | `make test-top` (silent_wr, silent_rd, silent_mix, silent_three) |
-| Responses per cycle of the other hosts while three or four hosts take no responses, with an 80-cycle memory and every host issuing on each request credit (four silent readers / writers, three silent readers / writers) | no more than 10% below the run with the silent hosts idle | 3.890 to 2.597 / 3.093 to 1.228 / 4.807 to 3.638 / 3.535 to 1.630, missed (known issue) | `make test-top` (silent_rd_busy, silent_wr_busy, silent_three_rd_busy, silent_three_wr_busy) |
-| Every response delivered and no context lost with `CTX_CAP` above its reset value, and the most contexts one host holds on a subchannel | every response answered, at most the share of the interface specification (60 and 28) | every response checked, 60 read and 28 write contexts at once after each round; one host without response credits holds exactly 60 reads and 28 writes with every line or B returned and none sent, which fills its ready list and completion queue | `make test-top` (ctx_cap_max, ctx_cap_all, ctx_held) |
-| Port reset under full traffic, request to done, abort mode / drain mode / lowest-weight host in drain mode with a garbled device | at most 2,048 cycles | 177 / 198 / 207 cycles | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
-| Other hosts' responses per cycle in the same window, with the reset against without it | at most 10% lower | 0.9%, 2.1% and 1.6% higher | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
+| Responses per cycle of hosts 1 to 7 while host 0 withholds its response credits | no more than 10% below the run without host 0 | 5.88 without, 6.20 with | `make test-top` (withhold) |
+| Responses per cycle of the other hosts while three or four hosts take no responses (writes / reads / mixed / three silent hosts beside five writers) | no more than 10% below the run with the silent hosts idle | 2.028 to 2.000 / 2.042 to 1.994 / 1.999 to 1.985 / 2.494 to 2.500 | `make test-top` (silent_wr, silent_rd, silent_mix, silent_three) |
+| Responses per cycle of the other hosts while three or four hosts take no responses, with an 80-cycle memory and every host issuing on each request credit (four silent readers / writers, three silent readers / writers) | no more than 10% below the run with the silent hosts idle | 3.890 to 3.848 / 3.093 to 3.083 / 4.789 to 4.739 / 3.458 to 3.538 | `make test-top` (silent_rd_busy, silent_wr_busy, silent_three_rd_busy, silent_three_wr_busy) |
+| The same load with the silent hosts on one subchannel (readers / writers), mixed traffic, silent partial writes beside readers / writers, and seven silent hosts beside one reader / writer | no more than 10% below the run with the silent hosts idle | 3.875 to 3.772 / 3.101 to 3.099, 3.893 to 3.853, 3.856 to 3.846 / 2.986 to 3.148, 1.000 to 1.000 / 0.994 to 0.982 | `make test-top` (silent_one_rd_busy, silent_one_wr_busy, silent_mix_busy, silent_ptl_rd_busy, silent_ptl_wr_busy, silent_seven_rd_busy, silent_seven_wr_busy) |
+| The same load with writers beside hosts that stop giving credits after the block holds 32 of them (one host / four hosts) or after 1,000 cycles of taking their responses (four hosts) | no more than 10% below the run with those hosts idle | 4.149 to 3.739 (9.9% lower) / 3.135 to 1.699 (45.8%) / 3.119 to 1.994 (36.1%), the last two missed (known issue) | `make test-top` (silent_first_wr_busy, silent_first_four_wr_busy, silent_late_four_wr_busy) |
+| Every response delivered and no context lost with `CTX_CAP` above its reset value, and the most contexts one host holds on a subchannel | every response answered, at most the share of the interface specification (60 and 28) | every response checked, 60 read and 28 write contexts at once after each round; one host that issues its whole share while the block holds its credits and then spends them elsewhere holds exactly 60 reads and 28 writes with every line or B returned and none sent, which fills its ready list and completion queue, and takes no more | `make test-top` (ctx_cap_max, ctx_cap_all, ctx_held) |
+| Port reset under full traffic, request to done, abort mode / drain mode / lowest-weight host in drain mode with a garbled device | at most 2,048 cycles | 208 / 170 / 179 cycles | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
+| Other hosts' responses per cycle in the same window, with the reset against without it | at most 10% lower | 2.7%, 0.8% and 1.0% higher | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
 | Port reset while 200 of the port's reads wait behind the corrector | at most 2,048 cycles | 362 cycles for 229 reads | `make test-top` (prst_corrector) |
 | Sparing rate, 256 lines with 40-cycle sequences / 1,024 lines of a rank with a dead device and 80-cycle reads | one line every 4 cycles (0.25 lines a cycle) | 0.181 / 0.054 lines a cycle, limited by the 8 lines in flight (known issue) | `make test-sparing` / `make test-top` (spare_rate) |
 | Line and branch coverage of `rtl/` from the top-level tests | at least 90% each, every cover point hit | default 98.3% / 98.0%, minimal 98.0% / 94.7%; 159 of 166 cover points hit, 4 listed as known misses, 3 replaced by assertions that their queues never fill | `make coverage` |
@@ -159,7 +161,7 @@ PYTHON=ENV/bin/python3 ecc-vectors`).
 | Mutants: one-line RTL faults, each killed or proved equivalent, at most two waived | every row | 53 killed, 8 proved equivalent by eqy, M002 and M040 waived without a proof (`doc/mutants.rst`, Outcomes) | `make mutants-ci` |
 | CI run, `.ci/run` from a clean clone | within 100 minutes on two cores, about 30 minutes aimed at on eight | 1,047 s on eight cores with a warm object cache (7,745 processor s); two cores not measured on this tree (3,903 s on an earlier tree of 7,659 processor s) | `.ci/run` |
 | Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC, minimum port delays at the earliest arrival of a neighbour | every top routed, no DRC, no negative slack | 27 of 32 layout tops pass with the present SDC and RTL, the largest `hf_pnr_sched_issue` (66,985 cells, +558.5 ps WC setup, +23.2 ps BC hold); the host port, the tracker and the AES decryptor miss for lack of memory in detailed routing, and the AES encryptor has not finished a run (known issue Layout) | `make pnr`, `make pnr-report` |
-| Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | all 26 units of the block have positive slack, the least +328 ps (the scheduler with its context share, measured again alone), the `hf_host` slice +716 ps; `hf_subch` with its corrector 269,712 cells, tracker 212,675 cells, the two-host, two-subchannel build 773,857 cells at +715 ps, all of the release RTL but the scheduler and the return buffer (see `doc/synthesis.rst`, Unit results); the AES pipelines of inline encryption, not yet in the block, meet it too (`hf_aes_enc` 45,685 cells at +428 ps, `hf_aes_dec` 48,402 cells at +233 ps, each run alone, see `doc/microarchitecture.rst`, AES pipelines) | `make synth`, `make build/synth/UNIT/buffered` for one unit |
+| Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | all 26 units of the block have positive slack, the least +328 ps (the scheduler with its context share, measured again alone), the `hf_host` slice +716 ps, both measured before the open gate of the context share and the firewall, whose layout tops pass with it (see Layout); `hf_subch` with its corrector 269,712 cells, tracker 212,675 cells, the two-host, two-subchannel build 773,857 cells at +715 ps, all of the release RTL but the scheduler and the return buffer (see `doc/synthesis.rst`, Unit results); the AES pipelines of inline encryption, not yet in the block, meet it too (`hf_aes_enc` 45,685 cells at +428 ps, `hf_aes_dec` 48,402 cells at +233 ps, each run alone, see `doc/microarchitecture.rst`, AES pipelines) | `make synth`, `make build/synth/UNIT/buffered` for one unit |
 
 ## Layout
 
@@ -209,7 +211,7 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 | Bank conflicts | With every subchannel on one write buffer bank the round-robin wait reaches 7 cycles, not the single retry cycle the plan assumed. |
 | Mutants | M002 and M040 are waived without a formal proof. Several rows are killed or proved only in a narrowed setting, and the stage misses the 3,500 processor seconds aimed at (`doc/mutants.rst`, Outcomes and Run time). |
 | Formal proofs | The tag proof does not show that every busy tag is answered, and the port reset bound is proved relative to an assumed retirement time of the return path. The other proofs hold at small sizes and under stated assumptions on their inputs (`doc/verification.rst`, Formal proofs). |
-| Silent hosts at full load | With an 80-cycle memory and every host issuing on each request credit, three or four hosts that take no responses cut the others' responses per cycle by 24% to 60%, against the 10% of the interface specification (Credits). Each active host is held near the 8 read or 4 write contexts per subchannel that it keeps, while it needs about 17 read and 8 write contexts to keep its rate, and each silent host holds about 20 read or 10 write contexts of a subchannel. The share limits what silent hosts take but not to the few contexts their held responses need; a limit tied to the response credits a host has given is the proposed mend. At the lighter load of the other silent tests the loss stays within 10%. |
+| Hosts that stop giving credits | A host is held to its kept contexts and reserved tracker entries only from the moment the block holds none of its response credits. A host that stops giving credits keeps what it took while it still had some, and its finished writes hold those write contexts until their completions leave. At an 80-cycle memory with every host issuing on each request credit, four such hosts cut four writers by 36% to 46% (`silent_first_four_wr_busy`, `silent_late_four_wr_busy`) and one such host cuts seven writers by 9.9% on the listed seed and 15.7% on another (`silent_probe`); readers and mixed traffic lose at most 3.6% (`doc/verification.rst`, Tests). Freeing a write context at its B and keeping the completion in the host's own completion queue is the proposed mend, not attempted. |
 | Proof stall in CI | One CI run failed because the tracker proof did not end within its 900 s limit, while it takes 2 to 16 s in every other run. The cause was not found. The proofs now run outside the make job server and early in the run, and the runner prints the processes still running when a limit passes (`doc/verification.rst`, CI time). |
 | Coverage | Four of the 166 cover points stay missed and are listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` reports as KNOWN. Three points of queues that cannot fill are excluded and replaced by assertions (`doc/verification.rst`, Coverage results). |
 | Random test | `random_all` spaces its window commits and arms only repeating injections so that the model's predictions stay exact, and about a tenth of its reads are checked for status only (`doc/verification.rst`, Random test of every mechanism). |
