@@ -670,7 +670,7 @@ Top                      Cells  Macros Area     Util. Setup WC Hold WC Setup BC 
 ``hf_pnr_addr_decode``   9,198  0      1,046.8  33.4  +481.7   +44.7   +1252.3  +32.3   0   0        pass
 ``hf_pnr_firewall``      7,476  4      2,183.9  31.7  +843.4   +27.7   +1221.7  +21.0   0   0        pass
 ``hf_pnr_sched_select``  3,926  0      554.1    12.4  +847.9   +42.0   +1159.0  +31.4   0   0        pass
-``hf_pnr_sched_track``   54,768 0      7,843.9  30.9  +121.6   +33.0   +773.2   +29.3   0   0        pass
+``hf_pnr_sched_track``   54,547 0      7,807.6  30.8  +67.0    +24.5   +739.5   +28.1   0   0        pass
 ``hf_pnr_sched_issue``   66,985 0      9,365.9  35.9  +558.5   +36.4   +1142.4  +23.2   0   0        pass
 ``hf_pnr_ecc_enc``       38,411 0      4,971.8  36.5  +1022.3  +21.3   +1470.9  +25.4   0   0        pass
 ``hf_pnr_ecc_check``     45,091 0      5,620.3  36.5  +360.6   +35.4   +1171.2  +23.5   0   0        pass
@@ -692,16 +692,19 @@ Top                      Cells  Macros Area     Util. Setup WC Hold WC Setup BC 
 ``hf_pnr_bg_arb``        247    0      21.2     6.4   +1000.1  +40.3   +1232.7  +32.5   0   0        pass
 ======================== ====== ====== ======== ===== ======== ======= ======== ======= === ======== ======
 
-Since their runs, ``hf_sched_ctx`` and ``hf_rdbuf_release`` have changed in
-names, comments, assertions and line breaks, and in the width at which
-``hf_sched_ctx`` compares a cap, which is the same in this build (Yosys
-statistics of the unit are unchanged). The results stand for the present
-RTL.
+``hf_pnr_sched_track`` and ``hf_pnr_firewall`` ran again with the open gate
+of the context share and of the firewall's tracker takes, on a copy of the
+tree whose ``hf_sched_ctx`` and ``hf_firewall`` differ from the present ones
+only in line breaks and alignment. ``make pnr-report`` in that copy, which
+held only these two runs, printed their rows. Since its run,
+``hf_rdbuf_release`` has changed in names, comments, assertions and line
+breaks. The results stand for the present RTL.
 
-The worst WC path of ``hf_pnr_sched_track`` is the recovery check of
-``rst_ni`` at the context tables' flops (+121.6 ps). Its worst path between
-flops is the context share, from the registered free of a write context to
-the write share flags, at +401.8 ps. ``hf_pnr_rsp_switch`` passes the clock
+The worst WC path of ``hf_pnr_sched_track`` (+67.0 ps) runs from the check
+stage's descriptor input (``b_desc_i``, with its 20% input budget) through
+the allocation decision to the read pool count. Its worst path between flops
+is the context share, from the registered free of a read context to the read
+share flags, at +389.2 ps. ``hf_pnr_rsp_switch`` passes the clock
 pin check with its nearest pin 5.088 um from ``clk_i``, because the stretch
 kept clear now allows for the 0.1 um by which the pin placer may move the
 clock pin onto a track. ``hf_pnr_rdbuf_slots`` places the slot store's RAM
@@ -714,7 +717,9 @@ apart (``PNR_RAIL_VIA_PITCH``, set for it in ``config.mk``).
 
 The tops ran up to global routing two or three at a time on two threads
 each. ``hf_pnr_host_stamp`` and the four smallest routed tops had their
-detailed routing side by side, and the others one at a time. Detailed routing of a
+detailed routing side by side, and the others one at a time. The second runs
+of ``hf_pnr_firewall`` (two threads) and ``hf_pnr_sched_track`` (six) ran
+beside top-level builds and tests. Detailed routing of a
 large top needs most of the machine's 24 GB (see Layout for why):
 
 ======================== ======= ======= ===========
@@ -725,7 +730,7 @@ Top                      Threads Minutes Peak memory
 ``hf_pnr_rdbuf_wrec``    2       29      4.5 GB
 ``hf_pnr_rmw``           2       37      6.2 GB
 ``hf_pnr_rdbuf_release`` 2       45      7.6 GB
-``hf_pnr_sched_track``   5       48      19.8 GB
+``hf_pnr_sched_track``   6       70      20.5 GB
 ``hf_pnr_ecc_enc``       3       31      12.5 GB
 ``hf_pnr_ecc_check``     6       31      15.6 GB
 ``hf_host_tags``         6       27      17.2 GB
