@@ -1909,7 +1909,7 @@ Line points of ``rtl/``, default   90%  98.3%
 Branch points of ``rtl/``, default 90%  98.0%
 Line points of ``rtl/``, minimal   90%  98.0%
 Branch points of ``rtl/``, minimal 90%  94.7%
-Cover points, both builds          all  159 of 166, 4 known misses, 3 excluded
+Cover points, both builds          all  159 of 168, 6 known misses, 3 excluded
 ================================== ==== ======================================================================
 
 The known misses, listed with their reasons in
@@ -1921,11 +1921,18 @@ The known misses, listed with their reasons in
 * ``queue_full`` of ``u_bg_free`` and ``u_bg_rel`` of ``hf_rdbuf_wrec``, and of
   the error manager's event source queues (``gen_ev``): never seen full, and
   not shown unable to fill.
+* ``host_at_max`` of the tracker and ``tag_table_full`` of the host port's tag
+  table: a host reaches 256 entries or 256 busy tags only while it is open,
+  with about 256 requests out and none answered. Silent hosts reached both
+  before a closed host was held to its 32 reserved entries. A test that sends
+  256 requests behind a slow memory while the block holds the host's credits
+  would hit them, and none does yet.
 
-The three cover points of the context share are hit at the top level too.
-Over the top-level tests of both builds in the CI run, ``share_refuses`` was
-hit 952,138 times, ``kept_context_taken`` 134,645 and
-``pending_freed_by_limits`` 26.
+The four cover points of the context share and the firewall's
+``closed_at_reserved`` are hit at the top level too. Over the top-level tests
+of both builds in the CI run, ``share_refuses`` was hit 2,384,580 times,
+``kept_context_taken`` 179,536, ``pending_freed_by_limits`` 6,472,
+``closed_refused`` 1,936,542 and ``closed_at_reserved`` 1,138,447.
 
 The return buffer's per-host ready lists and completion queues fill only when
 one host holds its whole share of a subchannel (60 read or 28 write contexts)

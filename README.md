@@ -155,7 +155,7 @@ PYTHON=ENV/bin/python3 ecc-vectors`).
 | Other hosts' responses per cycle in the same window, with the reset against without it | at most 10% lower | 2.7%, 0.8% and 1.0% higher | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
 | Port reset while 200 of the port's reads wait behind the corrector | at most 2,048 cycles | 362 cycles for 229 reads | `make test-top` (prst_corrector) |
 | Sparing rate, 256 lines with 40-cycle sequences / 1,024 lines of a rank with a dead device and 80-cycle reads | one line every 4 cycles (0.25 lines a cycle) | 0.181 / 0.054 lines a cycle, limited by the 8 lines in flight (known issue) | `make test-sparing` / `make test-top` (spare_rate) |
-| Line and branch coverage of `rtl/` from the top-level tests | at least 90% each, every cover point hit | default 98.3% / 98.0%, minimal 98.0% / 94.7%; 159 of 166 cover points hit, 4 listed as known misses, 3 replaced by assertions that their queues never fill | `make coverage` |
+| Line and branch coverage of `rtl/` from the top-level tests | at least 90% each, every cover point hit | default 98.3% / 98.0%, minimal 98.0% / 94.7%; 159 of 168 cover points hit, 6 listed as known misses, 3 replaced by assertions that their queues never fill | `make coverage` |
 | Formal proofs (order, layout, tracker, ownership, progress, tags, reset, keys) | every property proved | 8 of 8 proved in the CI run; `make formal-layout` alone in about 13 s | `make formal-NAME` each, `make -j2 formal` |
 | Gate level: the synthesized two-host, two-subchannel netlist passes a top-level test and leaves reset from X with every control output known | pass | 50 of 51 gate tests pass (`throughput` at 0.766 is the known issue of the 128-entry tracker), 84,044 output checks after reset all known | `make gate-test`, `make gate-xreset` |
 | Mutants: one-line RTL faults, each killed or proved equivalent, at most two waived | every row | 53 killed, 8 proved equivalent by eqy, M002 and M040 waived without a proof (`doc/mutants.rst`, Outcomes) | `make mutants-ci` |
@@ -213,7 +213,7 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 | Formal proofs | The tag proof does not show that every busy tag is answered, and the port reset bound is proved relative to an assumed retirement time of the return path. The other proofs hold at small sizes and under stated assumptions on their inputs (`doc/verification.rst`, Formal proofs). |
 | Hosts that stop giving credits | A host is held to its kept contexts and reserved tracker entries only from the moment the block holds none of its response credits. A host that stops giving credits keeps what it took while it still had some, and its finished writes hold those write contexts until their completions leave. At an 80-cycle memory with every host issuing on each request credit, four such hosts cut four writers by 36% to 46% (`silent_first_four_wr_busy`, `silent_late_four_wr_busy`) and one such host cuts seven writers by 9.9% on the listed seed and 15.7% on another (`silent_probe`); readers and mixed traffic lose at most 3.6% (`doc/verification.rst`, Tests). Freeing a write context at its B and keeping the completion in the host's own completion queue is the proposed mend, not attempted. |
 | Proof stall in CI | One CI run failed because the tracker proof did not end within its 900 s limit, while it takes 2 to 16 s in every other run. The cause was not found. The proofs now run outside the make job server and early in the run, and the runner prints the processes still running when a limit passes (`doc/verification.rst`, CI time). |
-| Coverage | Four of the 166 cover points stay missed and are listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` reports as KNOWN. Three points of queues that cannot fill are excluded and replaced by assertions (`doc/verification.rst`, Coverage results). |
+| Coverage | Six of the 168 cover points stay missed and are listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` reports as KNOWN. Two of them, a host at 256 tracker entries and a full tag table, were reached only by silent hosts before a closed host was held to its reserved entries, and no test yet holds 256 requests of an open host. Three points of queues that cannot fill are excluded and replaced by assertions (`doc/verification.rst`, Coverage results). |
 | Random test | `random_all` spaces its window commits and arms only repeating injections so that the model's predictions stay exact, and about a tenth of its reads are checked for status only (`doc/verification.rst`, Random test of every mechanism). |
 | Sparing stop test | An extent has one writer, so in `spare_stop` one host writes the window lines while a window fills, the other hosts write them in turn while the rank is stopped, and all eight read them through a share during the restart (`doc/design_review.rst`, R3-1). |
 | Window first subchannel | The block does not refuse a `WIN_CTRL` first subchannel that is not a multiple of the window's way count. It forms the subchannel with an OR, so two ways can then share a subchannel and two host lines one device line, while the reference model adds. No test covers such a window (`doc/interface.rst`, Address map and extents). |
