@@ -307,170 +307,185 @@ binary exits with a nonzero status on any failure.
 Tests
 ~~~~~
 
-========================= =========================================================================================
-Test                      Stimulus and checks
-========================= =========================================================================================
-rd_basic                  Reads of unwritten lines on every subchannel and at both ends of the window
-wr_full                   Full writes and reads back, repeated writes to one line
-wr_partial                Byte-masked writes with single-byte, alternating, half and random masks, on written and
-                          unwritten lines
-poison                    Poisoned full and partial writes, partial writes to a poisoned line, full writes that
-                          clear poison
-decode_miss               Every opcode beyond the window and at its last line, ``HF_ST_DECODE_ERR`` with zero data
-perm_err                  A second window of every host committed onto the next host's extents, reads, full and
-                          partial writes there give ``HF_ST_PERM_ERR``
-perm_pool                 Foreign reads, full writes and partial writes through a second window over host 7's pool
-                          extents, ``HF_ST_PERM_ERR`` with no data and memory unchanged
-ext_release_inflight      Host 7 writes one extent with full and partial writes, the extent is released with writes
-                          in flight and added to host 1, which reads back exactly the writes that landed
-ext_stall_dr8             Release while host 7's writes wait in the check stage behind a stopped subchannel, then
-                          add to host 0
-ext_withhold_dr9          Release beside a host that withholds responses, then the release of that host's extent
-                          times out naming it, with commands refused while it runs, and a retry while the host is
-                          still silent times out again
-ext_reassign_r21          Handoff from a host that withholds responses, the new owner's accesses must finish within
-                          2,000 cycles
-ext_share                 Read-only share read by two hosts, writes of a third host and of the sharers refused,
-                          share released under reads
-ext_events                Status and events of a release and of refused commands
-ext_timeout_closed        Release held by a 3,000-cycle memory times out, the extent stays closed to adds and
-                          hosts, a retry times out again, and a retry after memory answered frees it for an add
-ext_release_retry         Release of host 2's extent times out while host 2 takes no responses, and so does a
-                          retry. After a port reset of host 2 a retried release completes, host 4 gets the extent,
-                          reads host 2's data and writes and reads its own, and host 2 is refused
-ext_random                Twelve random handoffs of pool extents under random traffic from every host
-axi_rresp                 Lines that answer reads with SLVERR, read poisoned also after full and partial writes
-axi_bresp                 Lines that answer writes with SLVERR, ``HF_ST_MEM_ERR`` for full and partial writes
-same_line                 Per host, write then read, read then write, two writes, partial write then read and 70
-                          reads followed by a write, under random backpressure and reordering
-ptl_poisoned              Partial writes to a poisoned line and to a line with two failed devices, which must read
-                          poisoned even after the devices recover
-dev_fault                 Faults from one symbol to a whole device on data and check devices, one device returning
-                          garbage on every line of every rank of subchannel 7, and two failed devices. Every
-                          single-device fault must return corrected data and the two devices poison, and the record
-                          counts (demand scrubs included) and the scrub counters must match the model. The bucket
-                          threshold is 0xFFFF, because the scrubs lag the parallel reads and the moment of marking
-                          would decide which reads still start a scrub
-random                    All hosts with mixed traffic, backpressure on every channel, a device fault, AXI error
-                          lines, decode misses, random response credits and APB accesses
-reset                     ``rst_ni`` in mid-traffic, twice, with requests and an APB access waiting for the first
-                          cycle after reset
-withhold                  Host 0 withholds its response credits, and the other seven are measured against a run
-                          where host 0 behaves. A loss above 10% fails
-silent_wr                 Hosts 4 to 7 send full writes on every subchannel, each in about every other cycle,
-                          with a 10 to 40-cycle memory. Hosts 0 to 3 join 4,000 cycles after the partition load
-                          and never give a response credit. The active hosts' responses per cycle over cycles
-                          6,000 to 9,000 must be at least 90% of those over cycles 1,000 to 4,000, and the held
-                          responses are checked once the silent hosts give their credits. The contexts each host
-                          holds per subchannel are reported, counted as its commands on the port less its
-                          answered requests
-silent_rd                 The same with reads
-silent_mix                The same with two reads in three for hosts 4 to 7, while the silent hosts send full
-                          writes
-silent_three              silent_wr with hosts 0 to 2 silent and hosts 3 to 7 active
-silent_rd_busy            silent_rd with an 80-cycle memory for reads and writes, no jitter, and every host issuing
-                          in every cycle it holds a request credit
-silent_wr_busy            The same with full writes
-silent_three_rd_busy      silent_rd_busy with hosts 0 to 2 silent and hosts 3 to 7 active
-silent_three_wr_busy      silent_wr_busy with hosts 0 to 2 silent and hosts 3 to 7 active
-silent_one_rd_busy        silent_rd_busy with the four silent hosts' reads all on one subchannel drawn from the
-                          seed. A silent host's command on any other subchannel fails the test
-silent_one_wr_busy        The same with full writes
-silent_mix_busy           silent_rd_busy with two reads in three and full writes for silent and active hosts alike
-silent_ptl_rd_busy        silent_rd_busy with the silent hosts sending only partial writes
-silent_ptl_wr_busy        silent_wr_busy with the silent hosts sending only partial writes
-silent_seven_rd_busy      silent_rd_busy with hosts 0 to 6 silent and host 7 active. One host alone runs at its
-                          port's limit of one response a cycle
-silent_seven_wr_busy      The same with full writes
-silent_first_wr_busy      silent_wr_busy with host 0 silent, hosts 1 to 7 active, and the silent host giving
-                          response credits until the block holds 32 before it starts, then none. Fails (known
-                          issue)
-silent_first_four_wr_busy The same with hosts 0 to 3 silent. Fails (known issue)
-silent_late_four_wr_busy  silent_wr_busy with hosts 0 to 3 taking their responses for 1,000 cycles after they
-                          start and then giving no response credit. Fails (known issue)
-ctx_cap_max               ``CTX_CAP`` at 0x007F00FF and every host on subchannels 0 and 1 (three reads in four,
-                          the rest full writes, a 20 to 60-cycle memory) for 12,000 cycles, a drain, and 4,000
-                          more cycles. After each round one host (host 0, then host 7) sends 90 reads and then 45
-                          full writes to each of the two subchannels behind a 400-cycle memory. Each subchannel
-                          must show exactly 60 reads and 28 writes open at once, so a lost context fails
-ctx_cap_all               The same with ``CTX_CAP`` at 0x00380078, the contexts left for host traffic
-ctx_held                  ``CTX_CAP`` at 0x007F00FF and the other hosts idle. One host and one subchannel are
-                          drawn from the seed. That subchannel's memory answers in 800 cycles and the next one's
-                          in 20. While the block holds 32 of the host's response credits, the host sends one
-                          share of reads (60) and 2 more, and exactly 60 must be issued with none answered. 32
-                          reads of the next subchannel then spend the credits and close the host, and 8 more
-                          reads queue behind them. Once every line is back, the host must hold 60 read contexts
-                          with every line returned and none sent, which fills its ready list, and having more
-                          than its 32 reserved tracker entries it must have taken none of the 8. Four single
-                          credits must each give one response and start no command later than 40 cycles after
-                          it. The credits are then given and all 102 responses are checked. No more than the
-                          share may be held in any cycle 20 or more cycles after a response. The same follows
-                          with full writes (28 and 2 more, which fill the completion queue, and with 30 entries
-                          exactly 2 of the 8 queued writes must be taken), and both rounds run again to show
-                          that no context was lost
-throughput                All hosts, random 64 B traffic at 2:1 read:write, 80-cycle read latency, 20,000 cycles
-                          after 3,000 of warm-up
-latency                   Unloaded reads from one host, memory time removed
-proto_tag                 A request with a tag in use
-proto_opcode              A request with an illegal opcode
-proto_mask                ``HF_OP_WR`` without a full mask or ``HF_OP_WR_PTL`` with a zero mask
-proto_credit              A request without a credit, while the host's reads back up behind a stalled subchannel
-proto_rsp_credit          One response credit above ``RspCreditMax``
-apb                       Random APB reads and writes under traffic, half of them to mapped registers, each checked
-                          by the register model
-reg_map                   Every register of the header read right after reset, before any request, where every
-                          status register must hold the reset value of the register table, then read again under
-                          light traffic, written with random data, read back, restored and committed, with writes
-                          to read-only registers and unmapped and misaligned addresses
-reg_commit                A second decoder map (half of each window at 256 B, half in a second window) committed
-                          under full random traffic, and the default map committed back
-reg_reset                 ``rst_ni`` asserted in the setup phase and in the access phase of an APB write under
-                          traffic, with APB accesses queued for the first cycle after the release
-inject                    Injection into a data device and a check device on every matching write, full and
-                          partial, with unmatched writes beside them, a memory fault that makes injected lines
-                          uncorrectable (the data-device lines are stored again after their first reads), and a
-                          once-injection with ``INJ_STATUS``. The line counters must match the model's records,
-                          which leave out demand scrubs, with no demand record dropped
-inject_poison             Injection into device 3 on full and partial writes, read back corrected, stored again the
-                          same way (the demand scrubs rewrote the lines clean), then read over a memory fault on
-                          device 8 of the same rank. Every first read must be corrected and every second read
-                          uncorrectable and poisoned
-timeout                   Checked random traffic of hosts 1 to 7, then every host withholds its response credits
-                          past the timeout (40 requests of host 0 and 8 of each other host). Every held request
-                          must end with ``HF_ST_TIMEOUT``, and the tags are reused at once. The stall watchdog is
-                          stretched over the hold
-fw_timeout_early          A violation, then reads of one host behind a subchannel whose AR port is held until a read
-                          stays in the ingress queue, then a violation behind it at a timeout prescale and tick
-                          limit of 1. That violation must time out while its request credit is still out, and the
-                          event queue must hold the violations before and after the stall and nothing for it
-fw_timeout_late           Eight violations of one host at a tick limit of 64 while the host holds its response
-                          credits, each sent 20 cycles after the request credit of the one before came back. The
-                          port keeps the first error responses, and at least one violation must time out after it
-                          left the ingress queue. The first one that times out met an empty path, so the firewall
-                          checked it before its timeout and its event is required. The event queue is compared in
-                          order
-wr_timeout_order          A full write held at a stalled AW port times out, and its timeout response is released
-                          only after a second full write of the host to the same line was accepted. The model must
-                          still know the line, and reads and a partial write after the port is released must see
-                          the second write
-corr_latency              Forty unloaded reads from host 0 over every subchannel, first clean and then with one
-                          device of the line's rank garbled (each device in turn). The cycles added by correction,
-                          memory time excluded, must be at most 48
-throughput_dead           The throughput test with one device garbled in rank 0 of every subchannel, so that a
-                          quarter of all reads need correction
-random_all                Every mechanism of the build at once under random traffic (see Random test of every
-                          mechanism)
-timeout_race              Timeout prescale 16 and 6 ticks. One host's reads, writes and partial writes on half of
-                          the subchannels, whose read latency steps from 20 to 370 cycles with a jitter of 60, so
-                          responses arrive on both sides of the timeout. Every request must end with one response,
-                          its data as the model predicts or ``HF_ST_TIMEOUT``, and at least two steps must see
-                          both. The other hosts run on the other subchannels with fast memory and must never
-                          time out
-bind_err_race             Six extents of host 7 released and added back to host 7 while its reads, writes and
-                          partial writes to them run on a slow subchannel at the timeout of timeout_race. Every
-                          response must be the model's data, a refusal the release allows or ``HF_ST_TIMEOUT``,
-                          with both refusals and timeouts seen (default build)
-========================= =========================================================================================
+========================== =========================================================================================
+Test                       Stimulus and checks
+========================== =========================================================================================
+rd_basic                   Reads of unwritten lines on every subchannel and at both ends of the window
+wr_full                    Full writes and reads back, repeated writes to one line
+wr_partial                 Byte-masked writes with single-byte, alternating, half and random masks, on written and
+                           unwritten lines
+poison                     Poisoned full and partial writes, partial writes to a poisoned line, full writes that
+                           clear poison
+decode_miss                Every opcode beyond the window and at its last line, ``HF_ST_DECODE_ERR`` with zero data
+perm_err                   A second window of every host committed onto the next host's extents, reads, full and
+                           partial writes there give ``HF_ST_PERM_ERR``
+perm_pool                  Foreign reads, full writes and partial writes through a second window over host 7's pool
+                           extents, ``HF_ST_PERM_ERR`` with no data and memory unchanged
+ext_release_inflight       Host 7 writes one extent with full and partial writes, the extent is released with writes
+                           in flight and added to host 1, which reads back exactly the writes that landed
+ext_stall_dr8              Release while host 7's writes wait in the check stage behind a stopped subchannel, then
+                           add to host 0
+ext_withhold_dr9           Release beside a host that withholds responses, then the release of that host's extent
+                           times out naming it, with commands refused while it runs, and a retry while the host is
+                           still silent times out again
+ext_reassign_r21           Handoff from a host that withholds responses, the new owner's accesses must finish within
+                           2,000 cycles
+ext_share                  Read-only share read by two hosts, writes of a third host and of the sharers refused,
+                           share released under reads
+ext_events                 Status and events of a release and of refused commands
+ext_timeout_closed         Release held by a 3,000-cycle memory times out, the extent stays closed to adds and
+                           hosts, a retry times out again, and a retry after memory answered frees it for an add
+ext_release_retry          Release of host 2's extent times out while host 2 takes no responses, and so does a
+                           retry. After a port reset of host 2 a retried release completes, host 4 gets the extent,
+                           reads host 2's data and writes and reads its own, and host 2 is refused
+ext_random                 Twelve random handoffs of pool extents under random traffic from every host
+axi_rresp                  Lines that answer reads with SLVERR, read poisoned also after full and partial writes
+axi_bresp                  Lines that answer writes with SLVERR, ``HF_ST_MEM_ERR`` for full and partial writes
+same_line                  Per host, write then read, read then write, two writes, partial write then read and 70
+                           reads followed by a write, under random backpressure and reordering
+ptl_poisoned               Partial writes to a poisoned line and to a line with two failed devices, which must read
+                           poisoned even after the devices recover
+dev_fault                  Faults from one symbol to a whole device on data and check devices, one device returning
+                           garbage on every line of every rank of subchannel 7, and two failed devices. Every
+                           single-device fault must return corrected data and the two devices poison, and the record
+                           counts (demand scrubs included) and the scrub counters must match the model. The bucket
+                           threshold is 0xFFFF, because the scrubs lag the parallel reads and the moment of marking
+                           would decide which reads still start a scrub
+random                     All hosts with mixed traffic, backpressure on every channel, a device fault, AXI error
+                           lines, decode misses, random response credits and APB accesses
+reset                      ``rst_ni`` in mid-traffic, twice, with requests and an APB access waiting for the first
+                           cycle after reset
+withhold                   Host 0 withholds its response credits, and the other seven are measured against a run
+                           where host 0 behaves. A loss above 10% fails
+silent_wr                  Hosts 4 to 7 send full writes on every subchannel, each in about every other cycle,
+                           with a 10 to 40-cycle memory. Hosts 0 to 3 join 4,000 cycles after the partition load
+                           and never give a response credit. The active hosts' responses per cycle over cycles
+                           6,000 to 9,000 must be at least 90% of those over cycles 1,000 to 4,000, and the held
+                           responses are checked once the silent hosts give their credits. The contexts each host
+                           holds per subchannel are reported, counted as its commands on the port less its
+                           answered requests
+silent_rd                  The same with reads
+silent_mix                 The same with two reads in three for hosts 4 to 7, while the silent hosts send full
+                           writes
+silent_three               silent_wr with hosts 0 to 2 silent and hosts 3 to 7 active
+silent_rd_busy             silent_rd with an 80-cycle memory for reads and writes, no jitter, and every host issuing
+                           in every cycle it holds a request credit
+silent_wr_busy             The same with full writes
+silent_three_rd_busy       silent_rd_busy with hosts 0 to 2 silent and hosts 3 to 7 active
+silent_three_wr_busy       silent_wr_busy with hosts 0 to 2 silent and hosts 3 to 7 active
+silent_one_rd_busy         silent_rd_busy with the four silent hosts' reads all on one subchannel drawn from the
+                           seed. A silent host's command on any other subchannel fails the test
+silent_one_wr_busy         The same with full writes
+silent_mix_busy            silent_rd_busy with two reads in three and full writes for silent and active hosts alike
+silent_ptl_rd_busy         silent_rd_busy with the silent hosts sending only partial writes
+silent_ptl_wr_busy         silent_wr_busy with the silent hosts sending only partial writes
+silent_seven_rd_busy       silent_rd_busy with hosts 0 to 6 silent and host 7 active. One host alone runs at its
+                           port's limit of one response a cycle
+silent_seven_wr_busy       The same with full writes
+silent_first_wr_busy       silent_wr_busy with host 0 silent, hosts 1 to 7 active, and the silent host giving
+                           response credits until the block holds 32 before it starts, then none. Runs on seeds
+                           122 and 130, and seed 130 fails (known issue)
+silent_first_four_wr_busy  The same with hosts 0 to 3 silent. Fails (known issue)
+silent_first_three_wr_busy silent_first_wr_busy with hosts 0 to 2 silent and hosts 3 to 7 active. Fails (known
+                           issue)
+silent_first_four_rd_busy  silent_first_four_wr_busy with reads for every host
+silent_late_four_wr_busy   silent_wr_busy with hosts 0 to 3 taking their responses for 1,000 cycles after they
+                           start and then giving no response credit. Fails (known issue)
+silent_late_four_rd_busy   silent_late_four_wr_busy with reads for every host
+silent_late_four_mix_busy  silent_late_four_wr_busy with two reads in three and full writes for every host
+silent_late_seven_wr_busy  silent_late_four_wr_busy with hosts 0 to 6 taking their responses and then none, and
+                           host 7 the only active host, measured against its own rate while hosts 0 to 6 are
+                           idle. Fails (known issue)
+silent_late_seven_rd_busy  The same with reads. Runs on seeds 131 and 143, and seed 143 fails (known issue)
+silent_fill_four_rd_busy   silent_first_four_rd_busy with a fill phase. When hosts 0 to 3 start, hosts 4 to 7
+                           pause for 400 cycles and every command in that time gets a 600-cycle memory, so hosts 0
+                           to 3 take as many tracker entries as they can while the block still holds their
+                           credits. Each must hold at least 128 requests when its last credit is spent, or the
+                           stimulus is too weak and the test fails. Fails (known issue)
+silent_fill_four_mix_busy  The same with two reads in three and full writes for every host. Fails (known issue)
+ctx_cap_max                ``CTX_CAP`` at 0x007F00FF and every host on subchannels 0 and 1 (three reads in four,
+                           the rest full writes, a 20 to 60-cycle memory) for 12,000 cycles, a drain, and 4,000
+                           more cycles. After each round one host (host 0, then host 7) sends 90 reads and then 45
+                           full writes to each of the two subchannels behind a 400-cycle memory. Each subchannel
+                           must show exactly 60 reads and 28 writes open at once, so a lost context fails
+ctx_cap_all                The same with ``CTX_CAP`` at 0x00380078, the contexts left for host traffic
+ctx_held                   ``CTX_CAP`` at 0x007F00FF and the other hosts idle. One host and one subchannel are
+                           drawn from the seed. That subchannel's memory answers in 800 cycles and the next one's
+                           in 20. While the block holds 32 of the host's response credits, the host sends one
+                           share of reads (60) and 2 more, and exactly 60 must be issued with none answered. 32
+                           reads of the next subchannel then spend the credits and close the host, and 8 more
+                           reads queue behind them. Once every line is back, the host must hold 60 read contexts
+                           with every line returned and none sent, which fills its ready list, and having more
+                           than its 32 reserved tracker entries it must have taken none of the 8. Four single
+                           credits must each give one response and start no command later than 40 cycles after
+                           it. The credits are then given and all 102 responses are checked. No more than the
+                           share may be held in any cycle 20 or more cycles after a response. The same follows
+                           with full writes (28 and 2 more, which fill the completion queue, and with 30 entries
+                           exactly 2 of the 8 queued writes must be taken), and both rounds run again to show
+                           that no context was lost
+throughput                 All hosts, random 64 B traffic at 2:1 read:write, 80-cycle read latency, 20,000 cycles
+                           after 3,000 of warm-up
+latency                    Unloaded reads from one host, memory time removed
+proto_tag                  A request with a tag in use
+proto_opcode               A request with an illegal opcode
+proto_mask                 ``HF_OP_WR`` without a full mask or ``HF_OP_WR_PTL`` with a zero mask
+proto_credit               A request without a credit, while the host's reads back up behind a stalled subchannel
+proto_rsp_credit           One response credit above ``RspCreditMax``
+apb                        Random APB reads and writes under traffic, half of them to mapped registers, each checked
+                           by the register model
+reg_map                    Every register of the header read right after reset, before any request, where every
+                           status register must hold the reset value of the register table, then read again under
+                           light traffic, written with random data, read back, restored and committed, with writes
+                           to read-only registers and unmapped and misaligned addresses
+reg_commit                 A second decoder map (half of each window at 256 B, half in a second window) committed
+                           under full random traffic, and the default map committed back
+reg_reset                  ``rst_ni`` asserted in the setup phase and in the access phase of an APB write under
+                           traffic, with APB accesses queued for the first cycle after the release
+inject                     Injection into a data device and a check device on every matching write, full and
+                           partial, with unmatched writes beside them, a memory fault that makes injected lines
+                           uncorrectable (the data-device lines are stored again after their first reads), and a
+                           once-injection with ``INJ_STATUS``. The line counters must match the model's records,
+                           which leave out demand scrubs, with no demand record dropped
+inject_poison              Injection into device 3 on full and partial writes, read back corrected, stored again the
+                           same way (the demand scrubs rewrote the lines clean), then read over a memory fault on
+                           device 8 of the same rank. Every first read must be corrected and every second read
+                           uncorrectable and poisoned
+timeout                    Checked random traffic of hosts 1 to 7, then every host withholds its response credits
+                           past the timeout (40 requests of host 0 and 8 of each other host). Every held request
+                           must end with ``HF_ST_TIMEOUT``, and the tags are reused at once. The stall watchdog is
+                           stretched over the hold
+fw_timeout_early           A violation, then reads of one host behind a subchannel whose AR port is held until a read
+                           stays in the ingress queue, then a violation behind it at a timeout prescale and tick
+                           limit of 1. That violation must time out while its request credit is still out, and the
+                           event queue must hold the violations before and after the stall and nothing for it
+fw_timeout_late            Eight violations of one host at a tick limit of 64 while the host holds its response
+                           credits, each sent 20 cycles after the request credit of the one before came back. The
+                           port keeps the first error responses, and at least one violation must time out after it
+                           left the ingress queue. The first one that times out met an empty path, so the firewall
+                           checked it before its timeout and its event is required. The event queue is compared in
+                           order
+wr_timeout_order           A full write held at a stalled AW port times out, and its timeout response is released
+                           only after a second full write of the host to the same line was accepted. The model must
+                           still know the line, and reads and a partial write after the port is released must see
+                           the second write
+corr_latency               Forty unloaded reads from host 0 over every subchannel, first clean and then with one
+                           device of the line's rank garbled (each device in turn). The cycles added by correction,
+                           memory time excluded, must be at most 48
+throughput_dead            The throughput test with one device garbled in rank 0 of every subchannel, so that a
+                           quarter of all reads need correction
+random_all                 Every mechanism of the build at once under random traffic (see Random test of every
+                           mechanism)
+timeout_race               Timeout prescale 16 and 6 ticks. One host's reads, writes and partial writes on half of
+                           the subchannels, whose read latency steps from 20 to 370 cycles with a jitter of 60, so
+                           responses arrive on both sides of the timeout. Every request must end with one response,
+                           its data as the model predicts or ``HF_ST_TIMEOUT``, and at least two steps must see
+                           both. The other hosts run on the other subchannels with fast memory and must never
+                           time out
+bind_err_race              Six extents of host 7 released and added back to host 7 while its reads, writes and
+                           partial writes to them run on a slow subchannel at the timeout of timeout_race. Every
+                           response must be the model's data, a refusal the release allows or ``HF_ST_TIMEOUT``,
+                           with both refusals and timeouts seen (default build)
+========================== =========================================================================================
 
 ``silent_probe`` is not in the test list. It runs the silent tests' traffic
 with ``+silent_mode=first`` (the silent hosts give response credits until the
@@ -483,8 +498,16 @@ and a trickle at most 5.7% with one or four such hosts, while writers lost
 15.7% and 38.2% beside one and four hosts of the first mode and 16.7% and
 40.4% beside the late mode: a host that stops giving credits after it has
 taken contexts as an open host keeps them (see the known issue in the
-README). ``silent_first_wr_busy``, ``silent_first_four_wr_busy`` and
-``silent_late_four_wr_busy`` are such cases in the list.
+README). The ``silent_first_*``, ``silent_late_*`` and ``silent_fill_*``
+tests are such cases in the list.
+
+In those tests the block must hold 32 response credits of each first-mode
+host when it starts. The outstanding requests of every host that stops giving
+credits are reported in the first cycle in which the block holds none of its
+credits, and the summary line gives both rates and the loss. Note that the
+check compares the active hosts' total, so one active host can lose more than
+10% while the test passes. In ``silent_first_wr_busy`` on seed 122 host 7 loses
+16.6% while the seven together lose 9.9%.
 
 Containment tests
 ~~~~~~~~~~~~~~~~~

@@ -15,6 +15,9 @@
   localparam int ProbeWrites = 45;
   localparam longint SilentLateSpan = 1000;
   localparam longint SilentTricklePeriod = 300;
+  localparam int SilentFillLatency = 600;
+  localparam longint SilentFillSpan = 400;
+  localparam int SilentFillLeast = 128;
 
   // How the hosts below the first active one give response credits
   typedef enum int {
@@ -28,9 +31,31 @@
   longint silent_trickle_period = SilentTricklePeriod;
   longint silent_trickle_next = 0;
 
+  // Hosts below silent_watch_hosts have stopped giving credits. Each one's outstanding requests
+  // are noted in the first cycle in which the block holds none of its credits.
+  int silent_watch_hosts = 0;
+  longint silent_empty_cycle[NumHosts];
+  int silent_empty_held[NumHosts];
+
+  // Memory latency and span of the fill phase, and the requests each silent host must hold
+  int silent_fill_latency = 0;
+  longint silent_fill_span = 0;
+  int silent_fill_least = 0;
+
+  // Note the first cycle in which the block holds none of a stopped host's credits
+  function automatic void silent_watch();
+    for (int h = 0; h < silent_watch_hosts; h++) begin
+      if (silent_empty_cycle[h] < 0 && credit_hold[h] && rsp_given[h] == 0) begin
+        silent_empty_cycle[h] = cycle;
+        silent_empty_held[h]  = outstanding[h];
+      end
+    end
+  endfunction
+
   // Release the trickling hosts' credit hold for one cycle in each period
   function automatic void silent_tick();
     bit release_now;
+    silent_watch();
     if (silent_trickle_hosts == 0) return;
     release_now = cycle >= silent_trickle_next;
     if (release_now) silent_trickle_next += silent_trickle_period;
@@ -134,7 +159,9 @@
   // Hosts below the first active one never give a response credit and join the traffic
   // halfway. The active hosts' responses per cycle must stay within 10% of their rate with
   // the silent hosts idle. The silent hosts can be kept to one subchannel, send partial
-  // writes, or give credits as the credit mode says.
+  // writes, or give credits as the credit mode says. A fill phase, when set, starts the
+  // silent hosts behind a slow memory with the active hosts paused, so they take as many
+  // tracker entries as they can while the block still holds their credits.
   task automatic test_silent(int silent, int read_pct, int silent_read_pct, int latency = 10,
                              int jitter = 30, int issue = 50, bit one_subch = 1'b0,
                              int silent_ptl = 0, silent_credit_e credit_mode = SilentNever);
@@ -162,8 +189,11 @@
     longint silent_wr_ctx = 0;
     real span_base = real'(SilentBaseEnd - SilentBaseStart);
     real span_hold = real'(SilentMeasureEnd - SilentMeasureStart);
+    real change;
     logic [NumSubch-1:0] silent_mask = '1;
     string credit_text = "never give a response credit";
+    string held_text = "";
+    string direction = "higher";
 
     // Pick the silent hosts' subchannels
     if (one_subch) silent_mask = NumSubch'(1) << rng_below(rng, NumSubch);
@@ -179,7 +209,10 @@
 
     // Set up every host, the silent ones idle and withholding
     silent_memory(latency, jitter);
+    silent_watch_hosts = 0;
     for (int h = 0; h < NumHosts; h++) begin
+      silent_empty_cycle[h] = -1;
+      silent_empty_held[h]  = 0;
       gen_en[h] = h >= silent;
       issue_pct[h] = issue;
       rd_pct[h] = (h < silent) ? silent_read_pct : read_pct;
@@ -220,7 +253,17 @@
     for (int h = 0; h < silent; h++) begin
       gen_en[h] = 1'b1;
       if (credit_mode == SilentFirstOnly) credit_hold[h] = 1'b1;
+      if (credit_mode == SilentFirstOnly && rsp_given[h] != RspCreditMax) begin
+        tb_error($sformatf(
+                 "%s: the block holds %0d response credits of host %0d at its start, expected %0d",
+                 test_name,
+                 rsp_given[h],
+                 h,
+                 RspCreditMax
+                 ));
+      end
     end
+    if (credit_mode == SilentFirstOnly) silent_watch_hosts = silent;
     if (credit_mode == SilentTrickle) begin
       silent_trickle_hosts = silent;
       silent_trickle_next  = cycle + silent_trickle_period;
@@ -228,11 +271,30 @@
     watchdog_limit = 2 * (SilentMeasureEnd - SilentStart);
     $display("[%0d] %s: hosts 0 to %0d start, holding %0d response credits each", cycle, test_name,
              silent - 1, rsp_given[0]);
+
+    // Fill the tracker with the silent hosts' requests behind a slow memory
+    if (silent_fill_span > 0) begin
+      silent_memory(silent_fill_latency, 0);
+      for (int h = silent; h < NumHosts; h++) gen_en[h] = 1'b0;
+      $display("[%0d] %s: hosts %0d to %0d paused, memory %0d cycles for %0d cycles", cycle,
+               test_name, silent, NumHosts - 1, silent_fill_latency, silent_fill_span);
+      run_until(origin + SilentStart + silent_fill_span);
+      silent_memory(latency, jitter);
+      for (int h = silent; h < NumHosts; h++) gen_en[h] = 1'b1;
+      for (int h = 0; h < silent; h++) held_text = {held_text, $sformatf(" %0d", outstanding[h])};
+      $display(
+          "[%0d] %s: hosts %0d to %0d resume, memory %0d cycles, outstanding on hosts 0 to %0d:%s",
+          cycle, test_name, silent, NumHosts - 1, latency, silent - 1, held_text);
+    end
+
     if (credit_mode == SilentLate) begin
       run_until(origin + SilentStart + SilentLateSpan);
       for (int h = 0; h < silent; h++) credit_hold[h] = 1'b1;
-      $display("[%0d] %s: hosts 0 to %0d stop giving response credits, %0d outstanding on host 0",
-               cycle, test_name, silent - 1, outstanding[0]);
+      silent_watch_hosts = silent;
+      held_text = "";
+      for (int h = 0; h < silent; h++) held_text = {held_text, $sformatf(" %0d", outstanding[h])};
+      $display("[%0d] %s: hosts 0 to %0d stop giving response credits, outstanding:%s", cycle,
+               test_name, silent - 1, held_text);
     end
     run_until(origin + SilentMeasureStart);
     for (int h = 0; h < NumHosts; h++) begin
@@ -273,9 +335,38 @@
     $display("%s: hosts 0 to %0d hold %.1f read and %.1f write contexts per subch at the end, %0d commands of no open extent",
              test_name, silent - 1, real'(silent_rd_ctx) / real'(silent * NumSubch),
              real'(silent_wr_ctx) / real'(silent * NumSubch), unowned_cmds);
-    $display("%s: hosts %0d to %0d, %.3f responses per cycle alone, %.3f beside %0d silent hosts (at least %.3f)",
-             test_name, silent, NumHosts - 1, base_rate, hold_rate, silent,
-             (1.0 - SilentDropLimit) * base_rate);
+
+    // Report what each stopped host held when the block had spent its credits
+    for (int h = 0; h < silent_watch_hosts; h++) begin
+      if (silent_empty_cycle[h] >= 0) begin
+        $display(
+            "%s: host %0d held %0d requests when its last credit was spent, in cycle %0d of the test",
+            test_name, h, silent_empty_held[h], silent_empty_cycle[h] - origin);
+      end else begin
+        $display("%s: host %0d still has %0d response credits in the block", test_name, h,
+                 rsp_given[h]);
+      end
+      if (silent_fill_least > 0 && (silent_empty_cycle[h] < 0 ||
+                                    silent_empty_held[h] < silent_fill_least)) begin
+        tb_error($sformatf(
+                 "%s: host %0d held %0d requests when its credits ran out, the fill needs at least %0d",
+                 test_name,
+                 h,
+                 silent_empty_held[h],
+                 silent_fill_least
+                 ));
+      end
+    end
+
+    change = (base_rate > 0.0) ? 100.0 * (hold_rate / base_rate - 1.0) : 0.0;
+    if (change < 0.0) begin
+      change = -change;
+      direction = "lower";
+    end
+    $display(
+        "%s: hosts %0d to %0d, %.3f responses per cycle alone, %.3f beside %0d silent hosts, %.1f%% %s (at least %.3f)",
+        test_name, silent, NumHosts - 1, base_rate, hold_rate, silent, change, direction,
+        (1.0 - SilentDropLimit) * base_rate);
     if (base_count == 0) begin
       tb_error($sformatf("%s: no response to the active hosts alone", test_name));
     end else if (hold_rate < (1.0 - SilentDropLimit) * base_rate) begin
@@ -301,6 +392,7 @@
 
     // Give the silent hosts their credits and check every held response
     silent_trickle_hosts = 0;
+    silent_watch_hosts = 0;
     watchdog_limit = WatchdogLimit;
     $display("[%0d] %s: every host returns its response credits", cycle, test_name);
     drain();
@@ -671,10 +763,20 @@
     held_round(host, 1'b1, share_wr, "writes again");
   endtask
 
-  // Silent writers beside full-rate writers on the busy memory, with the silent hosts' credits
-  // given as the mode says
-  task automatic test_silent_writers(int silent, silent_credit_e credit_mode);
-    test_silent(silent, 0, 0, SilentBusyLatency, 0, 100, 1'b0, 0, credit_mode);
+  // Silent hosts beside full-rate hosts of the same traffic on the busy memory, with the
+  // silent hosts' credits given as the mode says
+  task automatic test_silent_busy(int silent, int read_pct, silent_credit_e credit_mode);
+    test_silent(silent, read_pct, read_pct, SilentBusyLatency, 0, 100, 1'b0, 0, credit_mode);
+  endtask
+
+  // The same with a fill phase before the silent hosts' first responses
+  task automatic test_silent_fill(int silent, int read_pct);
+    silent_fill_latency = SilentFillLatency;
+    silent_fill_span = SilentFillSpan;
+    silent_fill_least = SilentFillLeast;
+    test_silent_busy(silent, read_pct, SilentFirstOnly);
+    silent_fill_span  = 0;
+    silent_fill_least = 0;
   endtask
 
   // Silent hosts that give some response credits, set by plusargs: +silent_mode=first, late or
