@@ -34,5 +34,6 @@ bind hf_sched_ctx hf_cover_sched_ctx #(
     .alloc_wr_i   (alloc_host_wr),
     .alloc_host_i (alloc_host_i),
     .rd_count_i   (rd_count_q),
-    .wr_count_i   (wr_count_q)
+    .wr_count_i   (wr_count_q),
+    .wr_owed_i    (wr_owed_q)
 );

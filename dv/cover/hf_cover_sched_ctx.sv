@@ -18,11 +18,13 @@ module hf_cover_sched_ctx
     input logic                                alloc_wr_i,
     input logic [   HF_HOST_W-1:0]             alloc_host_i,
     input logic [Cfg.NumHosts-1:0][RdCntW-1:0] rd_count_i,
-    input logic [Cfg.NumHosts-1:0][WrCntW-1:0] wr_count_i
+    input logic [Cfg.NumHosts-1:0][WrCntW-1:0] wr_count_i,
+    input logic [Cfg.NumHosts-1:0][WrCntW-1:0] wr_owed_i
 );
 
   localparam int unsigned RdKeep = hf_rd_ctx_host_keep(Cfg);
   localparam int unsigned WrKeep = hf_wr_ctx_host_keep(Cfg);
+  localparam int unsigned WrHostMax = hf_wr_ctx_host_max(Cfg);
 
   logic rd_refused;
   logic wr_refused;
@@ -30,8 +32,9 @@ module hf_cover_sched_ctx
   logic wr_kept_alloc;
   logic rd_closed_refused;
   logic wr_closed_refused;
+  logic owed_full;
 
-  // Hosts that their cap allows and the share refuses
+  // Hosts whose own limits allow a context that the share refuses
   assign rd_refused = (rd_cap_ok_i & ~rd_share_ok_i) != '0;
   assign wr_refused = (wr_cap_ok_i & ~wr_share_ok_i) != '0;
 
@@ -63,6 +66,14 @@ module hf_cover_sched_ctx
     end
   end
 
+  // Hosts owed the most writes while fewer than their kept contexts are busy
+  always_comb begin
+    owed_full = 1'b0;
+    for (int unsigned host = 0; host < Cfg.NumHosts; host++) begin
+      if (32'(wr_owed_i[host]) == WrHostMax && 32'(wr_count_i[host]) < WrKeep) owed_full = 1'b1;
+    end
+  end
+
   share_refuses :
   cover property (@(posedge clk_i) disable iff (!rst_ni) rd_refused || wr_refused);
   kept_context_taken :
@@ -70,5 +81,7 @@ module hf_cover_sched_ctx
       (rd_kept_alloc && rd_refused) || (wr_kept_alloc && wr_refused));
   closed_refused :
   cover property (@(posedge clk_i) disable iff (!rst_ni) rd_closed_refused || wr_closed_refused);
+  owed_full_kept_free :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) owed_full);
 
 endmodule

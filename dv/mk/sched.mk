@@ -18,7 +18,8 @@ SCHED_RUN_FLAGS := +verilator+seed+3 +verilator+rand+reset+2
 # about in the design and the testbench, so only errors stop it
 SCHED_SMALL_VFLAGS := $(SCHED_VFLAGS) -Wno-fatal +define+HF_SCHED_SMALL
 # Cover points of the context share that each run must reach
-SCHED_COVER_POINTS := share_refuses kept_context_taken pending_freed_by_limits closed_refused
+SCHED_COVER_POINTS := share_refuses kept_context_taken pending_freed_by_limits closed_refused \
+                      owed_full_kept_free
 
 $(SCHED_BUILD)/Vtb_hf_sched: $(SCHED_SRCS) $(SCHED_TB) $(SCHED_COVER) $(SCHED_F) \
                              dv/unit/sched/hf_sched_lint.vlt

@@ -42,16 +42,22 @@ module hf_rdbuf
     output logic [HF_WCTX_W-1:0] wctx_held_id_o,
     output logic                 wctx_free_valid_o,
     output logic [HF_WCTX_W-1:0] wctx_free_id_o,
+    output logic                 cpl_sent_valid_o,
+    output logic [HF_HOST_W-1:0] cpl_sent_host_o,
 
     // Memory access complete, to the tracker
     output logic [1:0]                 done_valid_o,
     output logic [1:0][HF_ENTRY_W-1:0] done_entry_o,
+    output logic [1:0][ HF_HOST_W-1:0] done_host_o,
 
-    // Heads removed from the queues of retiring hosts
+    // Heads removed from the queues of retiring hosts, and their entries
     input  logic                        disc_valid_i,
     input  hf_desc_t                    disc_i,
     output logic     [Cfg.NumHosts-1:0] disc_ready_o,
     input  logic     [Cfg.NumHosts-1:0] host_retire_i,
+    output logic                        drop_valid_o,
+    output logic     [  HF_ENTRY_W-1:0] drop_entry_o,
+    output logic     [   HF_HOST_W-1:0] drop_host_o,
 
     // Response switch
     output logic        [Cfg.NumHosts-1:0] sw_req_o,
@@ -108,9 +114,6 @@ module hf_rdbuf
   logic cpl_valid;
   logic [HF_HOST_W-1:0] cpl_host;
   cpl_t cpl_data;
-  logic cpl_free_valid;
-  logic [HF_WCTX_W-1:0] cpl_free_wctx;
-  hf_wr_meta_t cpl_rec;
 
   // Slot read port
   logic slot_re;
@@ -202,6 +205,7 @@ module hf_rdbuf
   assign rctx_unmatch_id_o = chk_meta.slot;
   assign done_valid_o[0] = chk_valid && chk_meta.meta.kind == HF_KIND_HOST;
   assign done_entry_o[0] = chk_meta.meta.entry;
+  assign done_host_o[0] = chk_meta.meta.host;
 
   // Track writes from issue to B
   hf_rdbuf_wrec #(
@@ -226,12 +230,10 @@ module hf_rdbuf
       .wctx_free_id_o         (wctx_free_id_o),
       .done_valid_o           (done_valid_o[1]),
       .done_entry_o           (done_entry_o[1]),
+      .done_host_o            (done_host_o[1]),
       .cpl_valid_o            (cpl_valid),
       .cpl_host_o             (cpl_host),
       .cpl_o                  (cpl_data),
-      .cpl_free_valid_i       (cpl_free_valid),
-      .cpl_free_wctx_i        (cpl_free_wctx),
-      .cpl_rec_o              (cpl_rec),
       .skip_valid_i           (skip_valid_i),
       .skip_i                 (skip_i),
       .skip_ready_o           (skip_ready_o),
@@ -254,13 +256,15 @@ module hf_rdbuf
       .cpl_valid_i       (cpl_valid),
       .cpl_host_i        (cpl_host),
       .cpl_i             (cpl_data),
-      .cpl_free_valid_o  (cpl_free_valid),
-      .cpl_free_wctx_o   (cpl_free_wctx),
-      .cpl_rec_i         (cpl_rec),
+      .cpl_sent_valid_o  (cpl_sent_valid_o),
+      .cpl_sent_host_o   (cpl_sent_host_o),
       .disc_valid_i      (disc_valid_i),
       .disc_i            (disc_i),
       .disc_ready_o      (disc_ready_o),
       .host_retire_i     (host_retire_i),
+      .drop_valid_o      (drop_valid_o),
+      .drop_entry_o      (drop_entry_o),
+      .drop_host_o       (drop_host_o),
       .slot_re_o         (slot_re),
       .slot_raddr_o      (slot_raddr),
       .slot_rdata_i      (slot_rdata),

@@ -55,9 +55,12 @@ package hf_rdbuf_pkg;
     logic [HF_RCTX_W-1:0] slot;
   } order_t;
 
+  // Host completion, queued with all that its response needs
   typedef struct packed {
-    logic [HF_WCTX_W-1:0] wctx;
-    logic                 mem_err;
+    logic [HF_TAG_W-1:0]   tag;
+    logic [HF_GEN_W-1:0]   gen;
+    logic [HF_ENTRY_W-1:0] entry;
+    logic                  mem_err;
   } cpl_t;
 
 endpackage

@@ -16,25 +16,26 @@ module hf_rdbuf_release
     input logic   release_valid_i,
     input order_t release_i,
 
-    // Host completions, and the record of the one leaving
-    input  logic                        cpl_valid_i,
-    input  logic        [HF_HOST_W-1:0] cpl_host_i,
-    input  cpl_t                        cpl_i,
-    output logic                        cpl_free_valid_o,
-    output logic        [HF_WCTX_W-1:0] cpl_free_wctx_o,
-    // Kind and host of the record are known from the grant
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  hf_wr_meta_t                 cpl_rec_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    // Host completions, and each one that leaves for its host
+    input  logic                 cpl_valid_i,
+    input  logic [HF_HOST_W-1:0] cpl_host_i,
+    input  cpl_t                 cpl_i,
+    output logic                 cpl_sent_valid_o,
+    output logic [HF_HOST_W-1:0] cpl_sent_host_o,
 
     // Heads removed from the queues of retiring hosts
     input  logic                        disc_valid_i,
-    // Only the entry, tag and kind of a removed head are kept
+    // Only the host, entry, tag and kind of a removed head are kept
     /* verilator lint_off UNUSEDSIGNAL */
     input  hf_desc_t                    disc_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic     [Cfg.NumHosts-1:0] disc_ready_o,
     input  logic     [Cfg.NumHosts-1:0] host_retire_i,
+
+    // Entries of removed heads, freed at once
+    output logic                  drop_valid_o,
+    output logic [HF_ENTRY_W-1:0] drop_entry_o,
+    output logic [ HF_HOST_W-1:0] drop_host_o,
 
     // Slot read port
     output logic                        slot_re_o,
@@ -161,6 +162,11 @@ module hf_rdbuf_release
   logic [HF_ENTRY_W-1:0] s2_entry_q;
   logic s2_mem_err_q;
 
+  // Removed heads reported to the tracker
+  logic drop_valid_q;
+  logic [HF_ENTRY_W-1:0] drop_entry_q;
+  logic [HF_HOST_W-1:0] drop_host_q;
+
   // Send each released slot to its host or to the merge queue
   assign merge_push = release_valid_i && release_i.merge;
 
@@ -229,7 +235,7 @@ module hf_rdbuf_release
                           (!disc_empty[h] && !disc_pop[h]);
   end
 
-  // Keep the entry of a removed head, which goes to its port to be freed
+  // Keep the entry of a removed head, which goes to its port as a response
   always_comb begin
     disc_push_data       = '0;
     disc_push_data.write = disc_i.opcode != HF_OP_RD;
@@ -237,6 +243,23 @@ module hf_rdbuf_release
     disc_push_data.gen   = disc_i.gen;
     disc_push_data.entry = disc_i.entry;
   end
+
+  // Free the entry of a removed head now, since it never reaches memory
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) drop_valid_q <= 1'b0;
+    else drop_valid_q <= disc_valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (disc_valid_i) begin
+      drop_entry_q <= disc_i.entry;
+      drop_host_q  <= disc_i.host;
+    end
+  end
+
+  assign drop_valid_o = drop_valid_q;
+  assign drop_entry_o = drop_entry_q;
+  assign drop_host_o  = drop_host_q;
 
   // Grant stage
 
@@ -336,9 +359,9 @@ module hf_rdbuf_release
       .count_o    (merge_count)
   );
 
-  // Free the write context as its completion goes out
-  assign cpl_free_valid_o = s1_valid_q && s1_cpl_q;
-  assign cpl_free_wctx_o  = s1_cpl_data_q.wctx;
+  // Report each completion as it goes out, for the scheduler's count of the host
+  assign cpl_sent_valid_o = s1_valid_q && s1_cpl_q;
+  assign cpl_sent_host_o  = s1_host_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -360,16 +383,16 @@ module hf_rdbuf_release
       s2_disc_q       <= s1_disc_q;
       s2_disc_write_q <= s1_disc_data_q.write;
       s2_host_q       <= s1_host_q;
-      s2_tag_q        <= s1_disc_q ? s1_disc_data_q.tag : cpl_rec_i.tag;
-      s2_gen_q        <= s1_disc_q ? s1_disc_data_q.gen : cpl_rec_i.gen;
-      s2_entry_q      <= s1_disc_q ? s1_disc_data_q.entry : cpl_rec_i.entry;
+      s2_tag_q        <= s1_disc_q ? s1_disc_data_q.tag : s1_cpl_data_q.tag;
+      s2_gen_q        <= s1_disc_q ? s1_disc_data_q.gen : s1_cpl_data_q.gen;
+      s2_entry_q      <= s1_disc_q ? s1_disc_data_q.entry : s1_cpl_data_q.entry;
       s2_mem_err_q    <= s1_cpl_data_q.mem_err;
     end
   end
 
   // Response stage
 
-  // Form the response from the slot word or the write record
+  // Form the response from the slot word, the completion or the removed head
   always_comb begin
     sw_rsp_o = '0;
     sw_rsp_o.host = s2_host_q;
@@ -425,8 +448,9 @@ module hf_rdbuf_release
   assign rmw_failed_only_o = skid_head.failed_only;
 
 `ifndef SYNTHESIS
-  // A host's ready reads and completions hold its busy contexts, at most half
-  // of the host part of each table whatever its caps, so the queues never fill
+  // Ready reads hold busy read contexts of their host, and queued completions
+  // are among the writes that the scheduler counts as owed to the host, both
+  // held to the queue depth, so the queues never fill
   a_ready_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (ready_push & ready_full) == '0);
   a_cpl_room :
@@ -460,6 +484,12 @@ module hf_rdbuf_release
                    |-> 32'(disc_i.host) < NumHosts && host_retire_i[HostIdxW'(disc_i.host)]);
   a_disc_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (disc_push & disc_full) == '0);
+  a_drop_host :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   drop_valid_o |-> 32'(drop_host_o) < NumHosts);
+  a_cpl_sent_host :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   cpl_sent_valid_o |-> 32'(cpl_sent_host_o) < NumHosts);
   a_disc_for_retiring :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (~disc_empty & ~host_retire_i) == '0);
   a_rsp_latency :

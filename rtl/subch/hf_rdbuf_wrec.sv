@@ -36,14 +36,12 @@ module hf_rdbuf_wrec
     // Memory access complete, to the tracker
     output logic                  done_valid_o,
     output logic [HF_ENTRY_W-1:0] done_entry_o,
+    output logic [ HF_HOST_W-1:0] done_host_o,
 
-    // Host completions, and the record of the one leaving
-    output logic                        cpl_valid_o,
-    output logic        [HF_HOST_W-1:0] cpl_host_o,
-    output cpl_t                        cpl_o,
-    input  logic                        cpl_free_valid_i,
-    input  logic        [HF_WCTX_W-1:0] cpl_free_wctx_i,
-    output hf_wr_meta_t                 cpl_rec_o,
+    // Host completions
+    output logic                 cpl_valid_o,
+    output logic [HF_HOST_W-1:0] cpl_host_o,
+    output cpl_t                 cpl_o,
 
     // Background sequences: skipped write-backs, lock releases and completions
     input  logic                        skip_valid_i,
@@ -70,11 +68,7 @@ module hf_rdbuf_wrec
   logic [HF_WCTX_W-1:0] b_wctx_q;
   logic b_err_q;
   logic [RecW-1:0] b_word;
-  hf_wr_meta_t wr_rec_q[NumWctx];
-  // Tag and generation of a write are read when its completion leaves
-  /* verilator lint_off UNUSEDSIGNAL */
   hf_wr_meta_t b_rec;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic b_to_host;
   logic b_bg;
   logic [HF_SUB_LINE_W-1:0] b_line;
@@ -106,12 +100,6 @@ module hf_rdbuf_wrec
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign b_ready_o = 1'b1;
-
-  // Store write records at issue. The completion copy stays in flops because
-  // the release stage gives its context only in the cycle of use.
-  always_ff @(posedge clk_i) begin
-    if (wr_issue_valid_i) wr_rec_q[wr_issue_ctx_i] <= wr_issue_meta_i;
-  end
 
   // Keep record and line of every write context for the B path
   hf_ram_1r1w #(
@@ -151,7 +139,9 @@ module hf_rdbuf_wrec
   assign b_bg = !b_to_host;
   assign cpl_valid_o = b_valid_q && b_to_host;
   assign cpl_host_o = b_rec.host;
-  assign cpl_o.wctx = b_wctx_q;
+  assign cpl_o.tag = b_rec.tag;
+  assign cpl_o.gen = b_rec.gen;
+  assign cpl_o.entry = b_rec.entry;
   assign cpl_o.mem_err = b_err_q;
   assign bg_free_push = b_valid_q && b_rec.kind == HF_KIND_SCRUB;
 
@@ -163,6 +153,7 @@ module hf_rdbuf_wrec
   assign wr_err_valid_o = b_valid_q && b_to_host && b_err_q;
   assign wr_err_host_o = b_rec.host;
   assign done_entry_o = b_rec.entry;
+  assign done_host_o = b_rec.host;
 
   hf_fifo #(
       .T    (logic [HF_WCTX_W-1:0]),
@@ -235,25 +226,30 @@ module hf_rdbuf_wrec
   assign bg_done_valid_o = bg_done_valid_q;
   assign bg_done_o = bg_done_q;
 
-  // Free the write context as its completion goes out, background contexts in idle cycles
-  assign cpl_rec_o = wr_rec_q[cpl_free_wctx_i];
-  assign bg_free_pop = !cpl_free_valid_i && !bg_free_empty;
-  assign bg_rel_pop = !cpl_free_valid_i && bg_free_empty && !bg_rel_empty;
-  assign wctx_free_valid_o = cpl_free_valid_i || !bg_free_empty || !bg_rel_empty;
-  assign wctx_free_id_o = cpl_free_valid_i ? cpl_free_wctx_i :
-                          !bg_free_empty ? bg_free_head : bg_rel_head;
+  // Free a host write context at its B, background contexts in idle cycles
+  // The completion carries its own record, so a host that takes no responses
+  // holds no write context once its writes have landed.
+  assign bg_free_pop = !cpl_valid_o && !bg_free_empty;
+  assign bg_rel_pop = !cpl_valid_o && bg_free_empty && !bg_rel_empty;
+  assign wctx_free_valid_o = cpl_valid_o || !bg_free_empty || !bg_rel_empty;
+  assign wctx_free_id_o = cpl_valid_o ? b_wctx_q : !bg_free_empty ? bg_free_head : bg_rel_head;
 
 `ifndef SYNTHESIS
   // Context lifetimes, kept for the assertions only
   logic [NumWctx-1:0] wctx_busy_q;
   logic [NumWctx-1:0] wctx_done_q;
+  logic [NumWctx-1:0] wctx_host_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wctx_busy_q <= '0;
       wctx_done_q <= '0;
+      wctx_host_q <= '0;
     end else begin
-      if (wr_issue_valid_i) wctx_busy_q[wr_issue_ctx_i] <= 1'b1;
+      if (wr_issue_valid_i) begin
+        wctx_busy_q[wr_issue_ctx_i] <= 1'b1;
+        wctx_host_q[wr_issue_ctx_i] <= wr_issue_meta_i.kind inside {HF_KIND_HOST, HF_KIND_RMW};
+      end
       if (b_valid_q) wctx_done_q[b_wctx_q] <= 1'b1;
       if (skip_take) wctx_done_q[skip_i.wctx] <= 1'b1;
       if (wctx_free_valid_o) begin
@@ -323,7 +319,14 @@ module hf_rdbuf_wrec
   a_wctx_free_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    wctx_free_valid_o |-> wctx_busy_q[wctx_free_id_o] &&
-                                         wctx_done_q[wctx_free_id_o]);
+                                         (wctx_done_q[wctx_free_id_o] ||
+                                          (b_valid_q && b_wctx_q == wctx_free_id_o)));
+  a_host_free_at_b :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   b_valid_q && b_to_host |-> wctx_free_valid_o && wctx_free_id_o == b_wctx_q);
+  a_idle_free_bg :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wctx_free_valid_o && !(b_valid_q && b_to_host) |-> !wctx_host_q[wctx_free_id_o]);
 
   // Queues never overflow because of the context caps
   a_bg_free_room :

@@ -72,6 +72,8 @@ module hf_sched
     input logic [HF_WCTX_W-1:0] wctx_held_id_i,
     input logic                 wctx_free_valid_i,
     input logic [HF_WCTX_W-1:0] wctx_free_id_i,
+    input logic                 cpl_sent_valid_i,
+    input logic [HF_HOST_W-1:0] cpl_sent_host_i,
 
     // AXI commands and write data
     output logic       ar_valid_o,
@@ -313,6 +315,8 @@ module hf_sched
       .wctx_held_id_i         (wctx_held_id_i),
       .wctx_free_valid_i      (wctx_free_valid_i),
       .wctx_free_id_i         (wctx_free_id_i),
+      .cpl_sent_valid_i       (cpl_sent_valid_i),
+      .cpl_sent_host_i        (cpl_sent_host_i),
       .rd_line_o              (rd_line),
       .rd_match_o             (rd_match),
       .rd_lock_o              (rd_lock),

@@ -57,6 +57,10 @@ module hf_sched_ctx
     input logic                 wctx_free_valid_i,
     input logic [HF_WCTX_W-1:0] wctx_free_id_i,
 
+    // Write completions that left for their hosts
+    input logic                 cpl_sent_valid_i,
+    input logic [HF_HOST_W-1:0] cpl_sent_host_i,
+
     // Line tables for the check stage
     output logic [Cfg.RdCtx-1:0][HF_SUB_LINE_W-1:0] rd_line_o,
     output logic [Cfg.RdCtx-1:0]                    rd_match_o,
@@ -86,8 +90,8 @@ module hf_sched_ctx
   localparam logic [WrCntW-1:0] WrLimit = WrCntW'(Cfg.WrCtx - Cfg.WrCtxRsv);
   localparam int unsigned RdKeep = hf_rd_ctx_host_keep(Cfg);
   localparam int unsigned WrKeep = hf_wr_ctx_host_keep(Cfg);
-  // Most contexts one host holds, half of the host part, which the return
-  // buffer's per-host queues are sized to
+  // Most read contexts one host holds and most write completions it is owed,
+  // which the return buffer's per-host queues are sized to
   localparam int unsigned RdHostMax = hf_rd_ctx_host_max(Cfg);
   localparam int unsigned WrHostMax = hf_wr_ctx_host_max(Cfg);
   // Share sums add the pool count, the kept counts of the other hosts and 1, which takes
@@ -137,6 +141,15 @@ module hf_sched_ctx
   logic alloc_host_rd;
   logic alloc_host_wr;
 
+  // Write completions sent, applied one cycle late like the frees. A host
+  // write is owed to its host from its allocation until its completion has
+  // left, which outlasts its context, freed at B.
+  logic cpl_sent_q;
+  logic [HF_HOST_W-1:0] cpl_sent_host_q;
+  logic [Cfg.NumHosts-1:0][WrCntW-1:0] wr_owed_d;
+  logic [Cfg.NumHosts-1:0][WrCntW-1:0] wr_owed_q;
+  logic [Cfg.NumHosts-1:0][WrCntW:0] wr_owed_stay;
+
   // Background sequences, counted apart from the hosts and held to the reserve
   logic [BgRdCntW-1:0] bg_rd_count_d;
   logic [BgRdCntW-1:0] bg_rd_count_q;
@@ -166,7 +179,6 @@ module hf_sched_ctx
   logic [Cfg.NumHosts-1:0] rd_low;
   logic [Cfg.NumHosts-1:0] wr_low;
   logic [Cfg.NumHosts-1:0] rd_below_max;
-  logic [Cfg.NumHosts-1:0] wr_below_max;
   logic [Cfg.NumHosts-1:0][RdCntW:0] rd_kept;
   logic [Cfg.NumHosts-1:0][WrCntW:0] wr_kept;
   logic [RdSumW-1:0] rd_kept_sum;
@@ -257,7 +269,9 @@ module hf_sched_ctx
   // Check caps, shares and the pool for the next cycle
   // Every outcome of this cycle's allocation is compared ahead of it, so the
   // late decision only selects one. The pool count equals the busy count, so a
-  // pool below its limit always has a free context.
+  // pool below its limit always has a free context. The write cap flag also
+  // needs the host to be owed fewer writes than its completion queue holds, so
+  // a host whose completions wait stops only itself.
   always_comb begin
     rd_total_stay = {1'b0, rd_total_q} - (RdCntW + 1)'(rd_free_host_q);
     wr_total_stay = {1'b0, wr_total_q} - (WrCntW + 1)'(wr_free_host_q);
@@ -277,21 +291,27 @@ module hf_sched_ctx
                       (RdCntW + 1)'(rd_free_host_q && (rd_free_host == HF_HOST_W'(host)));
       wr_stay[host] = {1'b0, wr_count_q[host]} -
                       (WrCntW + 1)'(wr_free_host_q && (wr_free_host == HF_HOST_W'(host)));
+      wr_owed_stay[host] = {1'b0, wr_owed_q[host]} -
+                           (WrCntW + 1)'(cpl_sent_q && (cpl_sent_host_q == HF_HOST_W'(host)));
       rd_cap_ok_d[host] = (alloc_host_rd && own) ?
           (RdCapW'(rd_stay[host]) + RdCapW'(1) < rd_cap) : (RdCapW'(rd_stay[host]) < rd_cap);
       wr_cap_ok_d[host] = (alloc_host_wr && own) ?
-          (WrCapW'(wr_stay[host]) + WrCapW'(1) < wr_cap) : (WrCapW'(wr_stay[host]) < wr_cap);
+          (WrCapW'(wr_stay[host]) + WrCapW'(1) < wr_cap &&
+           wr_owed_stay[host] + (WrCntW + 1)'(1) < (WrCntW + 1)'(WrHostMax)) :
+          (WrCapW'(wr_stay[host]) < wr_cap && wr_owed_stay[host] < (WrCntW + 1)'(WrHostMax));
     end
   end
 
   // Share the host part of each table
   // Every host can always take its kept contexts. Beyond them it takes one
-  // only while it is open to the response switch, holds fewer than half of
-  // the host part and a context is free besides those that the other hosts
-  // can still claim as kept. A host that gives no response credits is closed,
-  // so the finished work that waits for its credits holds no more than its
-  // kept contexts, and however many such hosts there are, the others find
-  // their kept contexts and the rest of the host part.
+  // only while it is open to the response switch and a context is free
+  // besides those that the other hosts can still claim as kept. A read also
+  // needs its host to hold fewer than half of the host part. A host that gives
+  // no response credits is closed, so the finished reads that wait for its
+  // credits hold no more than its kept read contexts, and however many such
+  // hosts there are, the others find their kept contexts and the rest of the
+  // host part. Finished writes hold no context, and the completions owed to a
+  // host take the place of the half in the write cap flag.
   always_comb begin
     rd_kept_sum = '0;
     wr_kept_sum = '0;
@@ -299,7 +319,6 @@ module hf_sched_ctx
       rd_low[host] = rd_stay[host] < (RdCntW + 1)'(RdKeep);
       wr_low[host] = wr_stay[host] < (WrCntW + 1)'(WrKeep);
       rd_below_max[host] = rd_stay[host] < (RdCntW + 1)'(RdHostMax);
-      wr_below_max[host] = wr_stay[host] < (WrCntW + 1)'(WrHostMax);
       rd_kept[host] = rd_low[host] ? (RdCntW + 1)'(RdKeep) - rd_stay[host] : '0;
       wr_kept[host] = wr_low[host] ? (WrCntW + 1)'(WrKeep) - wr_stay[host] : '0;
       rd_kept_sum = rd_kept_sum + RdSumW'(rd_kept[host]);
@@ -335,17 +354,13 @@ module hf_sched_ctx
       wr_room = WrSumW'(wr_total_stay) + wr_kept_sum - WrSumW'(wr_kept[host]);
       if (alloc_host_wr && own) begin
         wr_share_ok_d[host] = wr_stay[host] + (WrCntW + 1)'(1) < (WrCntW + 1)'(WrKeep) ||
-                              (host_open_q[host] &&
-                               wr_stay[host] + (WrCntW + 1)'(1) < (WrCntW + 1)'(WrHostMax) &&
-                               wr_room + WrSumW'(1) < WrSumW'(WrLimit));
+                              (host_open_q[host] && wr_room + WrSumW'(1) < WrSumW'(WrLimit));
       end else if (alloc_host_wr) begin
         wr_share_ok_d[host] = wr_low[host] ||
-                              (host_open_q[host] && wr_below_max[host] &&
+                              (host_open_q[host] &&
                                wr_room + WrSumW'(!wr_alloc_low) < WrSumW'(WrLimit));
       end else begin
-        wr_share_ok_d[host] = wr_low[host] ||
-                              (host_open_q[host] && wr_below_max[host] &&
-                               wr_room < WrSumW'(WrLimit));
+        wr_share_ok_d[host] = wr_low[host] || (host_open_q[host] && wr_room < WrSumW'(WrLimit));
       end
     end
   end
@@ -446,16 +461,21 @@ module hf_sched_ctx
       logic rd_dec;
       logic wr_inc;
       logic wr_dec;
+      logic owed_dec;
       rd_inc = alloc_host_rd && (alloc_host_i == HF_HOST_W'(host));
       rd_dec = rd_free_host_q && (rd_free_host == HF_HOST_W'(host));
       wr_inc = alloc_host_wr && (alloc_host_i == HF_HOST_W'(host));
       wr_dec = wr_free_host_q && (wr_free_host == HF_HOST_W'(host));
+      owed_dec = cpl_sent_q && (cpl_sent_host_q == HF_HOST_W'(host));
       rd_count_d[host] = rd_count_q[host];
       wr_count_d[host] = wr_count_q[host];
+      wr_owed_d[host] = wr_owed_q[host];
       if (rd_inc && !rd_dec) rd_count_d[host] = rd_count_q[host] + RdCntW'(1);
       else if (!rd_inc && rd_dec) rd_count_d[host] = rd_count_q[host] - RdCntW'(1);
       if (wr_inc && !wr_dec) wr_count_d[host] = wr_count_q[host] + WrCntW'(1);
       else if (!wr_inc && wr_dec) wr_count_d[host] = wr_count_q[host] - WrCntW'(1);
+      if (wr_inc && !owed_dec) wr_owed_d[host] = wr_owed_q[host] + WrCntW'(1);
+      else if (!wr_inc && owed_dec) wr_owed_d[host] = wr_owed_q[host] - WrCntW'(1);
     end
   end
 
@@ -488,6 +508,18 @@ module hf_sched_ctx
       wr_count_q   <= wr_count_d;
       rd_total_q   <= rd_total_d;
       wr_total_q   <= wr_total_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_sent_q      <= 1'b0;
+      cpl_sent_host_q <= '0;
+      wr_owed_q       <= '0;
+    end else begin
+      cpl_sent_q      <= cpl_sent_valid_i;
+      cpl_sent_host_q <= cpl_sent_host_i;
+      wr_owed_q       <= wr_owed_d;
     end
   end
 
@@ -620,13 +652,23 @@ module hf_sched_ctx
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       WrSumW'(wr_total_q) + wr_kept_due <= WrSumW'(WrLimit));
 
-  // No host holds more than its share
+  // No host holds more than its share, and its busy write contexts are owed
   for (genvar host = 0; host < Cfg.NumHosts; host++) begin : gen_share_check
     a_rd_share :
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(rd_count_q[host]) <= RdHostMax);
     a_wr_share :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(wr_count_q[host]) <= WrHostMax);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(wr_owed_q[host]) <= WrHostMax);
+    a_wr_owed_busy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wr_count_q[host] <= wr_owed_q[host]);
   end
+
+  // A completion waits only for a write whose context is freed, so one leaves
+  // only for a host that is owed more writes than it has busy
+  a_cpl_sent_freed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cpl_sent_q |-> 32'(cpl_sent_host_q) < Cfg.NumHosts &&
+                     wr_owed_q[HostIdxW'(cpl_sent_host_q)] > wr_count_q[HostIdxW'(cpl_sent_host_q)]);
+
   a_rd_pool :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_total_q <= RdLimit);
   a_wr_pool :
@@ -651,7 +693,8 @@ module hf_sched_ctx
   a_bg_wr_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(bg_wr_count_q) == wr_bg_busy);
 
-  // A host whose next count is below its kept count and its cap may take a context then
+  // A host whose next count is below its kept count and its cap, and which is
+  // owed fewer than the most writes, may take a context then
   logic [Cfg.NumHosts-1:0] rd_kept_open;
   logic [Cfg.NumHosts-1:0] wr_kept_open;
   always_comb begin
@@ -659,7 +702,8 @@ module hf_sched_ctx
       rd_kept_open[host] = 32'(rd_count_d[host]) < RdKeep &&
                            32'(rd_count_d[host]) < 32'(rt_cfg_i.rd_ctx_cap);
       wr_kept_open[host] = 32'(wr_count_d[host]) < WrKeep &&
-                           32'(wr_count_d[host]) < 32'(rt_cfg_i.wr_ctx_cap);
+                           32'(wr_count_d[host]) < 32'(rt_cfg_i.wr_ctx_cap) &&
+                           32'(wr_owed_d[host]) < WrHostMax;
     end
   end
 
@@ -678,6 +722,13 @@ module hf_sched_ctx
     a_wr_closed :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !host_open_q[host] && 32'(wr_count_d[host]) >= WrKeep |=> !wr_cap_ok_o[host]);
+  end
+
+  // A host owed the most writes takes no write context, kept ones included
+  for (genvar host = 0; host < Cfg.NumHosts; host++) begin : gen_owed_check
+    a_wr_owed_full :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(wr_owed_d[host]) >= WrHostMax |=> !wr_cap_ok_o[host]);
   end
 
 `endif

@@ -36,6 +36,12 @@ module hf_subch
     // Memory access complete
     output logic [1:0]                 done_valid_o,
     output logic [1:0][HF_ENTRY_W-1:0] done_entry_o,
+    output logic [1:0][ HF_HOST_W-1:0] done_host_o,
+
+    // Entries of heads removed unissued from retiring hosts' queues
+    output logic                  drop_valid_o,
+    output logic [HF_ENTRY_W-1:0] drop_entry_o,
+    output logic [ HF_HOST_W-1:0] drop_host_o,
 
     // Response switch
     output logic        [Cfg.NumHosts-1:0] sw_req_o,
@@ -112,6 +118,8 @@ module hf_subch
   logic [HF_SUB_LINE_W-1:0] drop_line_q;
   logic wctx_free_valid;
   logic [HF_WCTX_W-1:0] wctx_free_id;
+  logic cpl_sent_valid;
+  logic [HF_HOST_W-1:0] cpl_sent_host;
 
   logic rmw_valid;
   hf_rmw_item_t rmw_item;
@@ -184,6 +192,8 @@ module hf_subch
       .wctx_held_id_i         (wctx_held_id),
       .wctx_free_valid_i      (wctx_free_valid),
       .wctx_free_id_i         (wctx_free_id),
+      .cpl_sent_valid_i       (cpl_sent_valid),
+      .cpl_sent_host_i        (cpl_sent_host),
       .ar_valid_o             (axi_ar_valid_o),
       .ar_o                   (axi_ar_o),
       .ar_ready_i             (axi_ar_ready_i),
@@ -227,12 +237,18 @@ module hf_subch
       .wctx_held_id_o         (wctx_held_id),
       .wctx_free_valid_o      (wctx_free_valid),
       .wctx_free_id_o         (wctx_free_id),
+      .cpl_sent_valid_o       (cpl_sent_valid),
+      .cpl_sent_host_o        (cpl_sent_host),
       .done_valid_o           (done_valid_o),
       .done_entry_o           (done_entry_o),
+      .done_host_o            (done_host_o),
       .disc_valid_i           (disc_valid),
       .disc_i                 (disc),
       .disc_ready_o           (disc_ready),
       .host_retire_i          (host_retire_i),
+      .drop_valid_o           (drop_valid_o),
+      .drop_entry_o           (drop_entry_o),
+      .drop_host_o            (drop_host_o),
       .sw_req_o               (sw_req_o),
       .sw_gnt_valid_i         (sw_gnt_valid_i),
       .sw_gnt_host_i          (sw_gnt_host_i),
@@ -398,6 +414,71 @@ module hf_subch
   a_bg_unlock_spare :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bg_unlock_valid_i |-> mon_held_q[bg_unlock_wctx_i]);
+
+  // Tracker entries from their queue push to their end: the done mark of a
+  // host read at its check, of a write or merge at its B, or the drop of a
+  // removed head. The read of a merge keeps its entry for the write data.
+  localparam int unsigned NumEntries = 1 << HF_ENTRY_W;
+  logic [NumEntries-1:0] mon_entry_q;
+  logic [HF_HOST_W-1:0] mon_entry_host_q[NumEntries];
+  logic mon_push_clash;
+
+  always_comb begin
+    mon_push_clash = 1'b0;
+    for (int unsigned first = 0; first < Cfg.NumHosts; first++) begin
+      for (int unsigned second = first + 1; second < Cfg.NumHosts; second++) begin
+        if (q_push_i[first] && q_push_i[second] &&
+            q_desc_i[first].entry == q_desc_i[second].entry) begin
+          mon_push_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mon_entry_q <= '0;
+    end else begin
+      if (done_valid_o[0]) mon_entry_q[done_entry_o[0]] <= 1'b0;
+      if (done_valid_o[1]) mon_entry_q[done_entry_o[1]] <= 1'b0;
+      if (drop_valid_o) mon_entry_q[drop_entry_o] <= 1'b0;
+      for (int unsigned host = 0; host < Cfg.NumHosts; host++) begin
+        if (q_push_i[host]) mon_entry_q[q_desc_i[host].entry] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned host = 0; host < Cfg.NumHosts; host++) begin
+      if (q_push_i[host]) mon_entry_host_q[q_desc_i[host].entry] <= q_desc_i[host].host;
+    end
+  end
+
+  for (genvar host = 0; host < Cfg.NumHosts; host++) begin : gen_entry_push_check
+    a_entry_push_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        q_push_i[host] |-> !mon_entry_q[q_desc_i[host].entry]);
+  end
+
+  a_entry_push_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !mon_push_clash);
+  a_entry_done_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_valid_o[0] |-> mon_entry_q[done_entry_o[0]] &&
+                          mon_entry_host_q[done_entry_o[0]] == done_host_o[0]);
+  a_entry_done_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_valid_o[1] |-> mon_entry_q[done_entry_o[1]] &&
+                          mon_entry_host_q[done_entry_o[1]] == done_host_o[1]);
+  a_entry_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drop_valid_o |-> mon_entry_q[drop_entry_o] &&
+                       mon_entry_host_q[drop_entry_o] == drop_host_o);
+  a_entry_end_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(done_valid_o[0] && done_valid_o[1] && done_entry_o[0] == done_entry_o[1]) &&
+      !(done_valid_o[0] && drop_valid_o && done_entry_o[0] == drop_entry_o) &&
+      !(done_valid_o[1] && drop_valid_o && done_entry_o[1] == drop_entry_o));
 `endif
 
 endmodule

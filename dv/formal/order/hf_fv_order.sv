@@ -32,6 +32,8 @@ module hf_fv_order
     input logic [1:0] wr_bg_unmatch_id_i,
     input logic       wr_held_pick_i,
     input logic [1:0] wr_held_id_i,
+    input logic       cpl_sent_pick_i,
+    input logic       cpl_sent_host_i,
     input logic       bg_drop_room_i,
 
     // Hosts open to the response switch, free
@@ -131,6 +133,7 @@ module hf_fv_order
   logic rctx_free_valid;
   logic wctx_unmatch_valid;
   logic wctx_free_valid;
+  logic cpl_sent_valid;
 
   // Reference state of every context
   ctx_state_e [RdCtx-1:0] rd_state_q;
@@ -139,6 +142,10 @@ module hf_fv_order
   ctx_state_e [WrCtx-1:0] wr_state_q;
   logic [WrCtx-1:0] wr_line_q;
   logic [WrCtx-1:0] wr_bg_q;
+  logic [WrCtx-1:0] wr_host_q;
+
+  // Completions of freed host writes that have not left, per host
+  logic [1:0][1:0] cpl_wait_q;
 
   // Background request held by the arbiter until it issues or is dropped
   logic bg_wait_q;
@@ -323,6 +330,8 @@ module hf_fv_order
       .wctx_held_id_i         (HF_WCTX_W'(wr_held_id_i)),
       .wctx_free_valid_i      (wctx_free_valid),
       .wctx_free_id_i         (HF_WCTX_W'(wr_free_id_i)),
+      .cpl_sent_valid_i       (cpl_sent_valid),
+      .cpl_sent_host_i        (HF_HOST_W'(cpl_sent_host_i)),
       .rd_line_o              (rd_line),
       .rd_match_o             (rd_match),
       .rd_lock_o              (rd_lock),
@@ -355,6 +364,24 @@ module hf_fv_order
   assign wctx_free_valid = wr_free_pick_i && 32'(wr_free_id_i) < WrCtx &&
                            wr_state_q[wr_free_id_i] == CtxUnmatched;
 
+  // Send a completion only once its host write is freed, one cycle after at the earliest
+  assign cpl_sent_valid = cpl_sent_pick_i && cpl_wait_q[cpl_sent_host_i] != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_wait_q <= '0;
+    end else begin
+      for (int unsigned host = 0; host < 2; host++) begin
+        logic add;
+        logic take;
+        add  = wctx_free_valid && !wr_bg_q[wr_free_id_i] && wr_host_q[wr_free_id_i] == 1'(host);
+        take = cpl_sent_valid && cpl_sent_host_i == 1'(host);
+        if (add && !take) cpl_wait_q[host] <= cpl_wait_q[host] + 2'd1;
+        else if (!add && take) cpl_wait_q[host] <= cpl_wait_q[host] - 2'd1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_state_q <= {RdCtx{CtxIdle}};
@@ -378,6 +405,7 @@ module hf_fv_order
     if (rec_wr) begin
       wr_line_q[c_wctx[WrIdxW-1:0]] <= c_desc.line[0];
       wr_bg_q[c_wctx[WrIdxW-1:0]]   <= c_bg;
+      wr_host_q[c_wctx[WrIdxW-1:0]] <= c_host[0];
     end
   end
 
@@ -444,6 +472,7 @@ module hf_fv_order
       c_bg_dropped : cover (bg_drop);
       c_read_after_write : cover (rd_after_write);
       c_write_after_read : cover (wr_after_read);
+      c_cpl_sent : cover (cpl_sent_valid);
     end
   end
 

@@ -123,8 +123,14 @@ module tb_hf_rdbuf;
   logic [HF_WCTX_W-1:0] wctx_unmatch_id;
   logic wctx_free_valid;
   logic [HF_WCTX_W-1:0] wctx_free_id;
+  logic cpl_sent_valid;
+  logic [HF_HOST_W-1:0] cpl_sent_host;
   logic [1:0] done_valid;
   logic [1:0][HF_ENTRY_W-1:0] done_entry;
+  logic [1:0][HF_HOST_W-1:0] done_host;
+  logic drop_valid;
+  logic [HF_ENTRY_W-1:0] drop_entry;
+  logic [HF_HOST_W-1:0] drop_host;
   logic [NumHosts-1:0] sw_req;
   logic disc_valid;
   hf_desc_t disc;
@@ -196,12 +202,18 @@ module tb_hf_rdbuf;
       .wctx_held_id_o         (wctx_held_id),
       .wctx_free_valid_o      (wctx_free_valid),
       .wctx_free_id_o         (wctx_free_id),
+      .cpl_sent_valid_o       (cpl_sent_valid),
+      .cpl_sent_host_o        (cpl_sent_host),
       .done_valid_o           (done_valid),
       .done_entry_o           (done_entry),
+      .done_host_o            (done_host),
       .disc_valid_i           (disc_valid),
       .disc_i                 (disc),
       .disc_ready_o           (disc_ready),
       .host_retire_i          (host_retire),
+      .drop_valid_o           (drop_valid),
+      .drop_entry_o           (drop_entry),
+      .drop_host_o            (drop_host),
       .sw_req_o               (sw_req),
       .sw_gnt_valid_i         (sw_gnt_valid),
       .sw_gnt_host_i          (sw_gnt_host),
@@ -229,7 +241,9 @@ module tb_hf_rdbuf;
   rctx_t rctx[NumSlots];
   wctx_t wctx[NumWctx];
   int host_reads[NumHosts];
+  // Busy write contexts and writes whose completion has not left, per host
   int host_writes[NumHosts];
+  int host_owed[NumHosts];
   int avail[NumHosts];
   expect_t exp_read[NumHosts][$];
   expect_t exp_cpl[NumHosts][$];
@@ -241,7 +255,15 @@ module tb_hf_rdbuf;
   int passed;
   int failed;
   int last_rfree;
-  int last_wfree;
+  // Host write whose B is seen in this cycle, which must free its context now
+  int b_host_ctx;
+  // Host of the completion reported sent in the previous cycle, or -1
+  int cpl_sent_prev;
+  int cpl_sent_count;
+  // Removed heads whose entries are due on the drop port
+  event_t exp_drop[$];
+  hf_desc_t drop_desc[$];
+  int drops_seen;
   int responses;
   int merges;
   int lines_by_state[4];
@@ -286,6 +308,7 @@ module tb_hf_rdbuf;
     for (int h = 0; h < NumHosts; h++) begin
       host_reads[h]  = 0;
       host_writes[h] = 0;
+      host_owed[h]   = 0;
       avail[h]       = 0;
       exp_read[h].delete();
       exp_cpl[h].delete();
@@ -306,8 +329,11 @@ module tb_hf_rdbuf;
       disc_granted[h] = 0;
     end
     last_rfree = -1;
-    last_wfree = -1;
-    r_held     = 1'b0;
+    b_host_ctx = -1;
+    cpl_sent_prev = -1;
+    exp_drop.delete();
+    drop_desc.delete();
+    r_held = 1'b0;
   endfunction
 
   function automatic hf_layout_t pick_layout();
@@ -321,7 +347,8 @@ module tb_hf_rdbuf;
     return layout;
   endfunction
 
-  // Contexts a host may hold, the most of all while its queues are filled
+  // Contexts a host may hold and writes it may be owed, the most of all while
+  // its queues are filled
   function automatic int read_limit(int host);
     return (fill_on && host == FullHost) ? ReadyFill : Cfg.RdCtxHostCap;
   endfunction
@@ -382,7 +409,8 @@ module tb_hf_rdbuf;
                 pick < 93 ? HF_KIND_SCRUB : HF_KIND_SPARE;
     meta.host = HF_HOST_W'(rng_below(rng, NumHosts));
     if (fill_on && rng_chance(rng, 50)) meta.host = HF_HOST_W'(FullHost);
-    if (is_host_write(meta.kind) && host_writes[meta.host] >= write_limit(int'(meta.host))) return;
+    // The scheduler holds a host to the writes it is owed, which bounds its completion queue
+    if (is_host_write(meta.kind) && host_owed[meta.host] >= write_limit(int'(meta.host))) return;
     // The scheduler holds background sequences to the reserve
     if (!is_host_write(meta.kind) && bg_writes >= int'(Cfg.WrCtxRsv)) return;
     meta.tag   = next_tag;
@@ -396,8 +424,12 @@ module tb_hf_rdbuf;
     wctx[ctx].line_addr   = HF_SUB_LINE_W'(rng_next(rng));
     wctx[ctx].skip_plan   = meta.kind == HF_KIND_SCRUB && rng_chance(rng, 40);
     wctx[ctx].locked      = 1'b0;
-    if (is_host_write(meta.kind)) host_writes[meta.host]++;
-    else bg_writes++;
+    if (is_host_write(meta.kind)) begin
+      host_writes[meta.host]++;
+      host_owed[meta.host]++;
+    end else begin
+      bg_writes++;
+    end
     wr_issue_line  = wctx[ctx].line_addr;
     wr_issue_valid = 1'b1;
     wr_issue_ctx   = HF_WCTX_W'(ctx);
@@ -595,6 +627,8 @@ module tb_hf_rdbuf;
     next_entry++;
     disc_valid = 1'b1;
     exp_disc[host].push_back('{desc: disc, push_cycle: cycle});
+    exp_drop.push_back('{ctx: -1, due: cycle + 1});
+    drop_desc.push_back(disc);
     avail[host]++;
     discs_sent++;
   endtask
@@ -649,13 +683,17 @@ module tb_hf_rdbuf;
               "rctx_unmatch id %0d, expected %0d", rctx_unmatch_id, ctx));
         rctx[ctx].st = CtxUnmatched;
         check(done_valid[0] == (rctx[ctx].meta.kind == HF_KIND_HOST), "done[0] valid");
-        if (done_valid[0]) check(done_entry[0] == rctx[ctx].meta.entry, "done[0] entry");
+        if (done_valid[0]) begin
+          check(done_entry[0] == rctx[ctx].meta.entry && done_host[0] == rctx[ctx].meta.host,
+                "done[0] entry or host");
+        end
       end
     end else begin
       check(!done_valid[0], "done[0] without unmatch");
     end
 
     // Unmatch and done of writes
+    b_host_ctx = -1;
     if (exp_wunmatch.size() > 0 && exp_wunmatch[0].due < cycle) begin
       fail($sformatf("wctx_unmatch for %0d missing", exp_wunmatch[0].ctx));
       void'(exp_wunmatch.pop_front());
@@ -673,7 +711,11 @@ module tb_hf_rdbuf;
         wctx[ctx].st = CtxUnmatched;
         check(wctx[ctx].meta.kind != HF_KIND_SPARE, "sparing line unlocked at its B");
         check(done_valid[1] == is_host_write(wctx[ctx].meta.kind), "done[1] valid");
-        if (done_valid[1]) check(done_entry[1] == wctx[ctx].meta.entry, "done[1] entry");
+        if (done_valid[1]) begin
+          check(done_entry[1] == wctx[ctx].meta.entry && done_host[1] == wctx[ctx].meta.host,
+                "done[1] entry or host");
+        end
+        if (is_host_write(wctx[ctx].meta.kind)) b_host_ctx = ctx;
       end
     end else begin
       check(!done_valid[1], "done[1] without unmatch");
@@ -738,6 +780,26 @@ module tb_hf_rdbuf;
       end
     end
 
+    // Entries of removed heads, one cycle after they enter
+    if (exp_drop.size() > 0 && exp_drop[0].due < cycle) begin
+      fail($sformatf("drop of entry %0d missing", drop_desc[0].entry));
+      void'(exp_drop.pop_front());
+      void'(drop_desc.pop_front());
+    end
+    if (exp_drop.size() > 0 && exp_drop[0].due == cycle) begin
+      hf_desc_t item;
+      void'(exp_drop.pop_front());
+      item = drop_desc.pop_front();
+      check(drop_valid && drop_entry == item.entry && drop_host == item.host, $sformatf(
+            "removed head of entry %0d not dropped", item.entry));
+      drops_seen++;
+    end else begin
+      check(!drop_valid, "drop with no removed head");
+    end
+
+    // A completion is reported sent in the cycle before its response
+    if (cpl_sent_valid) cpl_sent_count++;
+
     // Responses two cycles after their grant
     grant_now = gnt_hist[1];
     check(sw_rsp_valid == (grant_now >= 0), "response exactly two cycles after grant");
@@ -790,7 +852,9 @@ module tb_hf_rdbuf;
           int ctx;
           item = exp_cpl[host].pop_front();
           ctx  = item.ctx;
-          check(last_wfree == ctx, $sformatf("write %0d not freed with its completion", ctx));
+          check(cpl_sent_prev == host, $sformatf(
+                "completion of write %0d to host %0d not reported sent", ctx, host));
+          host_owed[host]--;
           check(
               sw_rsp.tag == item.wr_meta.tag && sw_rsp.gen == item.wr_meta.gen &&
                 sw_rsp.entry == item.wr_meta.entry,
@@ -801,6 +865,11 @@ module tb_hf_rdbuf;
         end
       end
     end
+
+    if (!(sw_rsp_valid && grant_now >= 0 && !disc_hist[1] && sw_rsp.kind == HF_RSP_CPL)) begin
+      check(cpl_sent_prev < 0, "completion reported sent without its response");
+    end
+    cpl_sent_prev = cpl_sent_valid ? int'(cpl_sent_host) : -1;
 
     // Frees
     last_rfree = -1;
@@ -823,7 +892,11 @@ module tb_hf_rdbuf;
       end
       last_rfree = ctx;
     end
-    last_wfree = -1;
+    // A host write frees its context at its B, ahead of any background free
+    if (b_host_ctx >= 0) begin
+      check(wctx_free_valid && int'(wctx_free_id) == b_host_ctx, $sformatf(
+            "write %0d not freed at its B", b_host_ctx));
+    end
     if (wctx_free_valid) begin
       int ctx;
       ctx = int'(wctx_free_id);
@@ -832,8 +905,7 @@ module tb_hf_rdbuf;
       if (!is_host_write(wctx[ctx].meta.kind)) bg_writes--;
       if (is_host_write(wctx[ctx].meta.kind)) begin
         host_writes[wctx[ctx].meta.host]--;
-        check(gnt_hist[0] == int'(wctx[ctx].meta.host), "completion freed without a grant");
-        last_wfree = ctx;
+        check(ctx == b_host_ctx, $sformatf("write %0d freed after its B", ctx));
       end
     end
 
@@ -967,6 +1039,8 @@ module tb_hf_rdbuf;
     discs_sent     = 0;
     discs_back     = 0;
     disc_full_seen = 0;
+    drops_seen     = 0;
+    cpl_sent_count = 0;
     fill_on        = 1'b0;
     for (int i = 0; i < 4; i++) lines_by_state[i] = 0;
     records            = 0;
@@ -1032,8 +1106,9 @@ module tb_hf_rdbuf;
     end
 
     // Fill the ready list and the completion queue of one host to their depth
-    $display("tb_hf_rdbuf: host %0d takes no responses until it holds %0d reads and %0d completions",
-             FullHost, ReadyFill, CplFill);
+    $display(
+        "tb_hf_rdbuf: host %0d takes no responses until it holds %0d reads and %0d completions",
+        FullHost, ReadyFill, CplFill);
     fill_on = 1'b1;
     for (int i = 0; i < FillLimit; i++) begin
       if (exp_read[FullHost].size() == ReadyFill && exp_cpl[FullHost].size() == CplFill) break;
@@ -1043,12 +1118,19 @@ module tb_hf_rdbuf;
     $display("tb_hf_rdbuf: host %0d waits with %0d reads and %0d completions at cycle %0d",
              FullHost, exp_read[FullHost].size(), exp_cpl[FullHost].size(), cycle);
     check(exp_read[FullHost].size() == ReadyFill && exp_cpl[FullHost].size() == CplFill, $sformatf(
-          "host %0d reached %0d reads and %0d completions", FullHost, exp_read[FullHost].size(),
-          exp_cpl[FullHost].size()));
-    check(int'(dut.u_release.ready_count[FullHost]) == ReadyFill &&
-          int'(dut.u_release.cpl_count[FullHost]) == CplFill, $sformatf(
-          "ready list holds %0d and completion queue %0d", dut.u_release.ready_count[FullHost],
-          dut.u_release.cpl_count[FullHost]));
+          "host %0d reached %0d reads and %0d completions",
+          FullHost,
+          exp_read[FullHost].size(),
+          exp_cpl[FullHost].size()
+          ));
+    check(
+        int'(dut.u_release.ready_count[FullHost]) == ReadyFill &&
+          int'(dut.u_release.cpl_count[FullHost]) == CplFill,
+        $sformatf(
+        "ready list holds %0d and completion queue %0d",
+        dut.u_release.ready_count[FullHost],
+        dut.u_release.cpl_count[FullHost]
+        ));
     fill_on = 1'b0;
 
     // Drain every context
@@ -1060,6 +1142,12 @@ module tb_hf_rdbuf;
     for (int h = 0; h < NumHosts; h++) begin
       check(exp_read[h].size() == 0 && exp_cpl[h].size() == 0 && avail[h] == 0, $sformatf(
             "host %0d still has responses queued", h));
+      check(host_writes[h] == 0 && host_owed[h] == 0, $sformatf(
+            "host %0d still holds %0d write contexts and is owed %0d completions",
+            h,
+            host_writes[h],
+            host_owed[h]
+            ));
     end
     check(exp_merge.size() == 0, "merge items left");
     for (int h = 0; h < NumHosts; h++) check(exp_disc[h].size() == 0, "removed heads left");
@@ -1067,6 +1155,9 @@ module tb_hf_rdbuf;
              discs_back, disc_full_seen);
     check(discs_sent > 300 && discs_back == discs_sent && disc_full_seen > 10,
           "removed heads too few or lost");
+    check(drops_seen == discs_sent && exp_drop.size() == 0, $sformatf(
+          "%0d of %0d removed heads dropped", drops_seen, discs_sent));
+    $display("tb_hf_rdbuf: %0d completions reported sent", cpl_sent_count);
     check(
         lines_by_state[HF_LINE_CLEAN] > 100 && lines_by_state[HF_LINE_POISON] > 50 &&
           lines_by_state[HF_LINE_CORRECTED] > 100 && lines_by_state[HF_LINE_UNCORR] > 100,

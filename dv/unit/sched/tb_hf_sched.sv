@@ -51,6 +51,8 @@ module tb_hf_sched;
   localparam int WatchdogCycles = 400000;
   // Cycles from an open flag to the context records that it governs
   localparam int OpenLag = 3;
+  // Due cycle of a B response held back until its host is released
+  localparam int HoldDue = 32'h3fff_ffff;
 
   typedef enum int {
     ScenRandom,
@@ -68,7 +70,8 @@ module tb_hf_sched;
     ScenWideCaps,
     ScenCapZero,
     ScenCapLower,
-    ScenClosed
+    ScenClosed,
+    ScenOwed
   } scen_e;
 
   typedef struct {
@@ -91,6 +94,7 @@ module tb_hf_sched;
     bit                       wbk_sent;
     bit                       wbk_aw;
     bit                       completed;
+    bit                       b_parked;
     int                       push_cycle;
     int                       axi_cycle;
   } desc_t;
@@ -159,6 +163,8 @@ module tb_hf_sched;
   logic [HF_WCTX_W-1:0] wctx_unmatch_id;
   logic wctx_free_valid;
   logic [HF_WCTX_W-1:0] wctx_free_id;
+  logic cpl_sent_valid;
+  logic [HF_HOST_W-1:0] cpl_sent_host;
   logic ar_valid;
   hf_axi_ax_t ar;
   logic ar_ready;
@@ -221,6 +227,8 @@ module tb_hf_sched;
       .wctx_held_id_i         ('0),
       .wctx_free_valid_i      (wctx_free_valid),
       .wctx_free_id_i         (wctx_free_id),
+      .cpl_sent_valid_i       (cpl_sent_valid),
+      .cpl_sent_host_i        (cpl_sent_host),
       .ar_valid_o             (ar_valid),
       .ar_o                   (ar),
       .ar_ready_i             (ar_ready),
@@ -265,6 +273,11 @@ module tb_hf_sched;
   int wr_busy[Hosts];
   int rd_busy_max[Hosts];
   int wr_busy_max[Hosts];
+  // Host writes from their record until their completion has left, and the
+  // send times of the completions that wait, in queue order
+  int wr_owed[Hosts];
+  int wr_owed_max[Hosts];
+  int cpl_wait[Hosts][$];
   int rd_total;
   int wr_total;
   int rd_total_max;
@@ -296,7 +309,6 @@ module tb_hf_sched;
   event_t unmatch_r_q[$];
   event_t free_r_q[$];
   event_t unmatch_w_q[$];
-  event_t free_w_q[$];
   fetch_t fetch_q[$];
   wbk_item_t wbk_q[$];
   bit wbk_active;
@@ -306,7 +318,10 @@ module tb_hf_sched;
 
   // Scenario knobs
   bit gen_on[Hosts];
+  // A withheld host takes no responses, so its read contexts and completions
+  // stay, and a host with held B responses keeps its write contexts busy
   bit withhold[Hosts];
+  bit b_hold[Hosts];
   bit open_plan[Hosts];
   bit open_churn;
   int gen_budget[Hosts];
@@ -320,7 +335,10 @@ module tb_hf_sched;
   int free_min;
   int free_max;
   int merge_max;
+  int bresp_min;
   int bresp_max;
+  int cpl_min;
+  int cpl_max;
   logic [HF_SUB_LINE_W-1:0] line_set[$];
   int pct_rd;
   int pct_wr;
@@ -379,20 +397,29 @@ module tb_hf_sched;
   endfunction
 
   // Whether the share lets a host take one more context of a kind
-  // Within its cap and the host part, a host takes one while it holds fewer
-  // than its kept contexts, or while it is open, holds fewer than the most one
-  // host may hold and more are free than the other hosts can still claim as
-  // kept.
-  function automatic bit may_take(int held[Hosts], int host, int limit, int keep, int cap,
-                                  bit open);
+  // Within its cap and the host part, and while it owes fewer than the most,
+  // a host takes one while it holds fewer than its kept contexts, or while it
+  // is open and more are free than the other hosts can still claim as kept.
+  // A read is owed while it holds its context, a write until its completion
+  // has left, which outlasts its context.
+  function automatic bit may_take(int held[Hosts], int owed[Hosts], int host, int limit, int keep,
+                                  int most, int cap, bit open);
     int total;
     int free;
     total = 0;
     foreach (held[idx]) total += held[idx];
     free = limit - total;
-    if (held[host] >= cap || free <= 0) return 1'b0;
+    if (held[host] >= cap || free <= 0 || owed[host] >= most) return 1'b0;
     if (held[host] < keep) return 1'b1;
-    return open && held[host] < share_bound(limit, keep) && unclaimed(held, keep, host) < free;
+    return open && unclaimed(held, keep, host) < free;
+  endfunction
+
+  function automatic bit may_read(int host, int cap, bit open);
+    return may_take(rd_busy, rd_busy, host, RdLimit, RdKeep, RdShareMax, cap, open);
+  endfunction
+
+  function automatic bit may_write(int host, int cap, bit open);
+    return may_take(wr_busy, wr_owed, host, WrLimit, WrKeep, WrShareMax, cap, open);
   endfunction
 
   // Open flag that governs a host's context records of this cycle
@@ -444,6 +471,9 @@ module tb_hf_sched;
       wr_busy[host] = 0;
       rd_busy_max[host] = 0;
       wr_busy_max[host] = 0;
+      wr_owed[host] = 0;
+      wr_owed_max[host] = 0;
+      cpl_wait[host].delete();
       rd_at_limit[host] = 1'b0;
       wr_at_limit[host] = 1'b0;
     end
@@ -477,7 +507,6 @@ module tb_hf_sched;
     unmatch_r_q.delete();
     free_r_q.delete();
     unmatch_w_q.delete();
-    free_w_q.delete();
     fetch_q.delete();
     wbk_q.delete();
     wbk_active = 1'b0;
@@ -501,6 +530,8 @@ module tb_hf_sched;
     wctx_unmatch_id    = '0;
     wctx_free_valid    = 1'b0;
     wctx_free_id       = '0;
+    cpl_sent_valid     = 1'b0;
+    cpl_sent_host      = '0;
     ar_ready           = 1'b0;
     aw_ready           = 1'b0;
     w_ready            = 1'b0;
@@ -518,6 +549,7 @@ module tb_hf_sched;
     desc.wbk_sent = 1'b0;
     desc.wbk_aw = 1'b0;
     desc.completed = 1'b0;
+    desc.b_parked = 1'b0;
     desc.push_cycle = -1;
     desc.axi_cycle = 0;
     desc.host = host;
@@ -583,13 +615,15 @@ module tb_hf_sched;
         check(!rctx_busy[rd_issue_ctx], $sformatf("read context %0d allocated twice", rd_issue_ctx
               ));
         open = open_governs(desc.host);
-        check(may_take(rd_busy, desc.host, RdLimit, RdKeep, rd_cap_recent, open), $sformatf(
+        check(may_read(desc.host, rd_cap_recent, open), $sformatf(
               "host %0d (open %0d) took a read context holding %0d, %0d free, %0d kept for others",
               desc.host,
               open,
               rd_busy[desc.host],
               RdLimit - rd_total,
-              unclaimed(rd_busy, RdKeep, desc.host)
+              unclaimed(
+                  rd_busy, RdKeep, desc.host
+              )
               ));
         check_retired_issue(desc);
         if (desc.op == HF_OP_WR_PTL) begin
@@ -631,13 +665,16 @@ module tb_hf_sched;
         check(!wctx_busy[wr_issue_ctx], $sformatf("write context %0d allocated twice", wr_issue_ctx
               ));
         open = open_governs(desc.host);
-        check(may_take(wr_busy, desc.host, WrLimit, WrKeep, wr_cap_recent, open), $sformatf(
-              "host %0d (open %0d) took a write context holding %0d, %0d free, %0d kept for others",
+        check(may_write(desc.host, wr_cap_recent, open), $sformatf(
+              "host %0d (open %0d) took a write context holding %0d and owed %0d, %0d free, %0d kept for others",
               desc.host,
               open,
               wr_busy[desc.host],
+              wr_owed[desc.host],
               WrLimit - wr_total,
-              unclaimed(wr_busy, WrKeep, desc.host)
+              unclaimed(
+                  wr_busy, WrKeep, desc.host
+              )
               ));
         if (desc.op == HF_OP_WR) begin
           check_retired_issue(desc);
@@ -652,6 +689,7 @@ module tb_hf_sched;
         wctx_match[wr_issue_ctx] = 1'b1;
         wctx_seq[wr_issue_ctx]   = seq;
         wr_busy[desc.host]++;
+        wr_owed[desc.host]++;
         wr_total++;
         desc.wctx  = int'(wr_issue_ctx);
         descs[seq] = desc;
@@ -662,32 +700,39 @@ module tb_hf_sched;
     for (int host = 0; host < Hosts; host++) begin
       if (rd_busy[host] > rd_busy_max[host]) rd_busy_max[host] = rd_busy[host];
       if (wr_busy[host] > wr_busy_max[host]) wr_busy_max[host] = wr_busy[host];
+      if (wr_owed[host] > wr_owed_max[host]) wr_owed_max[host] = wr_owed[host];
       if (rd_busy[host] > int'(rt_cfg.rd_ctx_cap) || wr_busy[host] > int'(rt_cfg.wr_ctx_cap)) begin
         fail($sformatf(
              "host %0d holds %0d read and %0d write contexts", host, rd_busy[host], wr_busy[host]));
       end
-      if (rd_busy[host] > RdShareMax || wr_busy[host] > WrShareMax) begin
+      if (rd_busy[host] > RdShareMax || wr_owed[host] > WrShareMax) begin
         fail($sformatf(
-             "host %0d holds %0d read and %0d write contexts, more than its share",
+             "host %0d holds %0d read contexts and is owed %0d writes, more than its share",
              host,
              rd_busy[host],
-             wr_busy[host]
+             wr_owed[host]
              ));
       end
-      if (!may_take(rd_busy, host, RdLimit, RdKeep, int'(rt_cfg.rd_ctx_cap), host_open[host])) begin
-        rd_at_limit[host] = 1'b1;
-      end
-      if (!may_take(wr_busy, host, WrLimit, WrKeep, int'(rt_cfg.wr_ctx_cap), host_open[host])) begin
-        wr_at_limit[host] = 1'b1;
-      end
+      if (!may_read(host, int'(rt_cfg.rd_ctx_cap), host_open[host])) rd_at_limit[host] = 1'b1;
+      if (!may_write(host, int'(rt_cfg.wr_ctx_cap), host_open[host])) wr_at_limit[host] = 1'b1;
     end
     if (RdLimit - rd_total < unclaimed(rd_busy, RdKeep, -1)) begin
-      fail($sformatf("%0d read contexts free while hosts can still claim %0d as kept",
-                     RdLimit - rd_total, unclaimed(rd_busy, RdKeep, -1)));
+      fail($sformatf(
+           "%0d read contexts free while hosts can still claim %0d as kept",
+           RdLimit - rd_total,
+           unclaimed(
+               rd_busy, RdKeep, -1
+           )
+           ));
     end
     if (WrLimit - wr_total < unclaimed(wr_busy, WrKeep, -1)) begin
-      fail($sformatf("%0d write contexts free while hosts can still claim %0d as kept",
-                     WrLimit - wr_total, unclaimed(wr_busy, WrKeep, -1)));
+      fail($sformatf(
+           "%0d write contexts free while hosts can still claim %0d as kept",
+           WrLimit - wr_total,
+           unclaimed(
+               wr_busy, WrKeep, -1
+           )
+           ));
     end
     if (rd_total > rd_total_max) rd_total_max = rd_total;
     if (wr_total > wr_total_max) wr_total_max = wr_total;
@@ -877,7 +922,25 @@ module tb_hf_sched;
       check(beat.user == expected_user(descs[seq].wdata, descs[seq].poison, descs[seq].layout),
             $sformatf(
             "WUSER of seq %0d (layout %p poison %0d)", seq, descs[seq].layout, descs[seq].poison));
-      bresp_q.push_back('{due: cycle + rnd(1, bresp_max), id: ctx});
+      if (b_hold[descs[seq].host]) begin
+        descs[seq].b_parked = 1'b1;
+        bresp_q.push_back('{due: HoldDue, id: ctx});
+      end else begin
+        bresp_q.push_back('{due: cycle + rnd(bresp_min, bresp_max), id: ctx});
+      end
+    end
+  endfunction
+
+  // Let the held B responses of a host arrive
+  function automatic void release_b(int host);
+    b_hold[host] = 1'b0;
+    foreach (bresp_q[idx]) begin
+      int seq;
+      seq = wctx_seq[bresp_q[idx].id];
+      if (bresp_q[idx].due == HoldDue && descs[seq].host == host) begin
+        bresp_q[idx].due    = cycle + rnd(bresp_min, bresp_max);
+        descs[seq].b_parked = 1'b0;
+      end
     end
   endfunction
 
@@ -922,9 +985,14 @@ module tb_hf_sched;
         merged[8*idx+:8] = descs[seq].mask[idx] ? descs[seq].data[8*idx+:8] : old_line[8*idx+:8];
       end
       descs[seq].wdata = merged;
-      wbk_q.push_back(
-          '{due: cycle + rnd(0, 3), seq: seq,
-          wbk: '{wctx: HF_WCTX_W'(descs[seq].wctx), poison: descs[seq].poison, key_id: '0, data: merged}});
+      wbk_q.push_back('{due: cycle + rnd(0, 3), seq: seq,
+                      wbk: '{
+                          wctx: HF_WCTX_W'(descs[seq].wctx),
+                          poison: descs[seq].poison,
+                          key_id: '0,
+                          data: merged
+                      }
+                      });
       free_r_q.push_back('{due: cycle, id: id});
     end
   endfunction
@@ -932,10 +1000,12 @@ module tb_hf_sched;
   // Drive at most one pulse on each retirement port
   function automatic void retire();
     int id;
+    int sendable[$];
     rctx_unmatch_valid = 1'b0;
     rctx_free_valid    = 1'b0;
     wctx_unmatch_valid = 1'b0;
     wctx_free_valid    = 1'b0;
+    cpl_sent_valid     = 1'b0;
 
     if (take_due(unmatch_r_q, id)) begin
       int seq;
@@ -961,24 +1031,38 @@ module tb_hf_sched;
       rd_total--;
     end
 
+    // Free a write context at its B, as the return buffer does, and queue its completion no
+    // earlier than the buffer's grant and slot read stages can send it
     if (take_due(unmatch_w_q, id)) begin
       int seq;
+      int host;
       seq                  = wctx_seq[id];
+      host                 = descs[seq].host;
       wctx_unmatch_valid   = 1'b1;
       wctx_unmatch_id      = HF_WCTX_W'(id);
       wctx_match[id]       = 1'b0;
+      wctx_free_valid      = 1'b1;
+      wctx_free_id         = HF_WCTX_W'(id);
+      wctx_busy[id]        = 1'b0;
       descs[seq].completed = 1'b1;
-      if (!withhold[descs[seq].host]) begin
-        free_w_q.push_back('{due: cycle + rnd(free_min, free_max), id: id});
-      end
+      wr_busy[host]--;
+      wr_total--;
+      cpl_wait[host].push_back(cycle + 2 + rnd(cpl_min, cpl_max));
     end
 
-    if (take_due(free_w_q, id)) begin
-      wctx_free_valid = 1'b1;
-      wctx_free_id    = HF_WCTX_W'(id);
-      wctx_busy[id]   = 1'b0;
-      wr_busy[descs[wctx_seq[id]].host]--;
-      wr_total--;
+    // Send one due completion of a host that takes responses
+    for (int host = 0; host < Hosts; host++) begin
+      if (!withhold[host] && cpl_wait[host].size() != 0 && cpl_wait[host][0] <= cycle) begin
+        sendable.push_back(host);
+      end
+    end
+    if (sendable.size() != 0) begin
+      int host;
+      host = sendable[rnd(0, sendable.size()-1)];
+      void'(cpl_wait[host].pop_front());
+      cpl_sent_valid = 1'b1;
+      cpl_sent_host  = HF_HOST_W'(host);
+      wr_owed[host]--;
     end
   endfunction
 
@@ -1177,31 +1261,35 @@ module tb_hf_sched;
       late_issue[host]       = 0;
       gen_on[host]           = 1'b0;
       withhold[host]         = 1'b0;
+      b_hold[host]           = 1'b0;
       open_plan[host]        = 1'b1;
       gen_budget[host]       = -1;
       issue_count[host]      = 0;
     end
-    rt_cfg           = hf_default_rt_cfg(Cfg);
-    pct_ar_ready     = 70;
-    pct_aw_ready     = 70;
-    pct_w_ready      = 70;
-    pct_gnt          = 80;
-    land_min         = 5;
-    land_max         = 60;
-    unmatch_max      = 4;
-    free_min         = 0;
-    free_max         = 30;
-    merge_max        = 10;
-    bresp_max        = 20;
-    pct_rd           = 50;
-    pct_wr           = 30;
-    axi_cmds         = 0;
-    measure_on       = 0;
-    line_readers_max = 0;
+    rt_cfg             = hf_default_rt_cfg(Cfg);
+    pct_ar_ready       = 70;
+    pct_aw_ready       = 70;
+    pct_w_ready        = 70;
+    pct_gnt            = 80;
+    land_min           = 5;
+    land_max           = 60;
+    unmatch_max        = 4;
+    free_min           = 0;
+    free_max           = 30;
+    merge_max          = 10;
+    bresp_min          = 1;
+    bresp_max          = 20;
+    cpl_min            = 0;
+    cpl_max            = 30;
+    pct_rd             = 50;
+    pct_wr             = 30;
+    axi_cmds           = 0;
+    measure_on         = 0;
+    line_readers_max   = 0;
     closed_full_cycles = 0;
-    open_churn       = 1'b0;
-    scen_failed      = 0;
-    pct_disc_ready   = 100;
+    open_churn         = 1'b0;
+    scen_failed        = 0;
+    pct_disc_ready     = 100;
     line_set.delete();
   endfunction
 
@@ -1234,6 +1322,7 @@ module tb_hf_sched;
       busy = 1'b0;
       foreach (descs[seq]) begin
         if (withhold[descs[seq].host] && !descs[seq].issued) continue;
+        if (descs[seq].b_parked) continue;
         if (!descs[seq].completed) busy = 1'b1;
       end
       for (int host = 0; host < Hosts; host++) begin
@@ -1245,8 +1334,8 @@ module tb_hf_sched;
       shown = 0;
       fail($sformatf("traffic did not drain within %0d cycles", limit));
       foreach (descs[seq]) begin
-        if (!descs[seq].completed && shown < 5 && !(withhold[descs[seq].host] &&
-                                                  !descs[seq].issued)) begin
+        if (!descs[seq].completed && shown < 5 && !descs[seq].b_parked &&
+            !(withhold[descs[seq].host] && !descs[seq].issued)) begin
           $display("sched:   stuck seq %0d host %0d op %0d line %h issued %0d axi %0d", seq,
                    descs[seq].host, descs[seq].op, descs[seq].line, descs[seq].issued,
                    descs[seq].axi_done);
@@ -1403,39 +1492,43 @@ module tb_hf_sched;
   endfunction
 
   // Contexts of one kind that host 0 can take while host 1 holds the given number
-  function automatic int reach_beside(int limit, int keep, int cap, int other);
+  function automatic int reach_beside(int limit, int keep, int most, int cap, int other);
     int held[Hosts];
     foreach (held[idx]) held[idx] = 0;
     held[1] = other;
-    while (may_take(held, 0, limit, keep, cap, 1'b1)) held[0]++;
+    while (may_take(held, held, 0, limit, keep, most, cap, 1'b1)) held[0]++;
     return held[0];
   endfunction
 
-  // Contexts that hosts arriving in the given order take from what the others hold, when
-  // none is ever freed
-  function automatic void fill_from(ref int held[Hosts], input bit open[Hosts], int limit,
-                                    int keep, int cap, int order[$], int demand,
-                                    ref int expected[$]);
+  // Contexts that hosts arriving in the given order take from what the others hold and owe,
+  // when none is ever freed
+  function automatic void fill_from(ref int held[Hosts], ref int owed[Hosts], input bit open[Hosts],
+                                    int limit, int keep, int most, int cap, int order[$],
+                                    int demand, ref int expected[$]);
     expected.delete();
     foreach (order[idx]) begin
-      while (held[order[idx]] < demand &&
-             may_take(held, order[idx], limit, keep, cap, open[order[idx]])) begin
+      while (held[order[idx]] < demand && may_take(
+          held, owed, order[idx], limit, keep, most, cap, open[order[idx]]
+      )) begin
         held[order[idx]]++;
+        owed[order[idx]]++;
       end
       expected.push_back(held[order[idx]]);
     end
   endfunction
 
   // The same from an empty table with every host open
-  function automatic void fill_in_turn(int limit, int keep, int cap, int order[$], int demand,
-                                       ref int expected[$]);
+  function automatic void fill_in_turn(int limit, int keep, int most, int cap, int order[$],
+                                       int demand, ref int expected[$]);
     int held[Hosts];
+    int owed[Hosts];
     bit open[Hosts];
     foreach (held[idx]) begin
       held[idx] = 0;
+      owed[idx] = 0;
       open[idx] = 1'b1;
     end
-    fill_from(held, open, limit, keep, cap, order, demand, expected);
+    fill_from(held, owed, open, limit, keep, most, cap, order, demand, expected);
   endfunction
 
   function automatic string list_text(int values[$]);
@@ -1469,23 +1562,31 @@ module tb_hf_sched;
     $display("sched: %s host %0d issued %0d, %0d read and %0d write contexts free at the end",
              scen_name, measured, issued, RdLimit - rd_total, WrLimit - wr_total);
 
-    // Check that every withheld host was stopped by its cap or its share
+    // Check that every withheld host was stopped by its cap, its share or its owed writes
     if (hold) begin
       for (int host = 0; host < measured; host++) begin
         check(rd_at_limit[host] || wr_at_limit[host], $sformatf(
-              "withheld host %0d never reached its cap or its share", host));
+              "withheld host %0d never reached its cap, its share or its owed writes", host));
       end
     end
 
-    // Check that one withheld host reaches a cap, which the share allows beside one other host
+    // Check that one withheld host reaches a cap or the most writes it may be owed, which the
+    // share allows beside one other host
     if (hold && measured == 1) begin
       int rd_reach;
       int wr_reach;
-      rd_reach = reach_beside(RdLimit, RdKeep, int'(rt_cfg.rd_ctx_cap), int'(rt_cfg.rd_ctx_cap));
-      wr_reach = reach_beside(WrLimit, WrKeep, int'(rt_cfg.wr_ctx_cap), int'(rt_cfg.wr_ctx_cap));
-      check(rd_busy_max[0] == rd_reach || wr_busy_max[0] == wr_reach, $sformatf(
-            "withheld host never reached a cap (%0d read or %0d write contexts)", rd_reach, wr_reach
-            ));
+      rd_reach = reach_beside(RdLimit, RdKeep, RdShareMax, int'(rt_cfg.rd_ctx_cap),
+                              int'(rt_cfg.rd_ctx_cap));
+      wr_reach = reach_beside(WrLimit, WrKeep, WrShareMax, int'(rt_cfg.wr_ctx_cap),
+                              int'(rt_cfg.wr_ctx_cap));
+      check(
+          rd_busy_max[0] == rd_reach || wr_busy_max[0] == wr_reach || wr_owed_max[0] == WrShareMax,
+          $sformatf(
+          "withheld host never reached a cap (%0d read or %0d write contexts) or %0d owed writes",
+          rd_reach,
+          wr_reach,
+          WrShareMax
+          ));
     end
     drain(3000, hold);
     max_wait = 0;
@@ -1525,11 +1626,11 @@ module tb_hf_sched;
   endtask
 
   // Hosts that take no responses arrive one after another, reads on hosts 0 to 3 and writes
-  // on hosts 4 to 7, and each stops at its cap or where the share refuses it. The next host
-  // of each kind behaves and must still issue all it has.
+  // on hosts 4 to 7 whose B responses are held back, and each stops at its cap or where the
+  // share refuses it. The next host of each kind behaves and must still issue all it has.
   task automatic run_caps(string name, int rd_cap, int wr_cap, int holders, int demand);
-    int rd_order[$];
-    int wr_order[$];
+    int rd_order [$];
+    int wr_order [$];
     int rd_expect[$];
     int wr_expect[$];
     int rd_peak;
@@ -1545,10 +1646,12 @@ module tb_hf_sched;
     pct_ar_ready = 100;
     pct_aw_ready = 100;
     pct_w_ready = 100;
-    // Delay every free, so that the behaving hosts reach their share before any context of
-    // theirs frees
+    // Delay every free and B response, so that the behaving hosts reach their share before
+    // any context of theirs frees
     free_min = 150;
     free_max = 200;
+    bresp_min = 150;
+    bresp_max = 200;
     apply_reset(5);
 
     // Compute each host's contexts from the share
@@ -1556,8 +1659,8 @@ module tb_hf_sched;
       rd_order.push_back(stage);
       wr_order.push_back(stage + 4);
     end
-    fill_in_turn(RdLimit, RdKeep, rd_cap, rd_order, demand, rd_expect);
-    fill_in_turn(WrLimit, WrKeep, wr_cap, wr_order, demand, wr_expect);
+    fill_in_turn(RdLimit, RdKeep, RdShareMax, rd_cap, rd_order, demand, rd_expect);
+    fill_in_turn(WrLimit, WrKeep, WrShareMax, wr_cap, wr_order, demand, wr_expect);
     rd_peak = 0;
     wr_peak = 0;
     foreach (rd_expect[stage]) rd_peak += rd_expect[stage];
@@ -1565,10 +1668,12 @@ module tb_hf_sched;
     $display("sched: %s with caps %0d and %0d, expected read contexts %s, write contexts %s",
              scen_name, rd_cap, wr_cap, list_text(rd_expect), list_text(wr_expect));
 
-    // Fill the withholding hosts one stage at a time
+    // Fill the withholding hosts one stage at a time, holding back the B responses of the
+    // writing ones, because a write context is freed at its B
     for (int host = 0; host < holders; host++) begin
       withhold[host]   = 1'b1;
       withhold[host+4] = 1'b1;
+      b_hold[host+4]   = 1'b1;
     end
     for (int stage = 0; stage <= holders; stage++) begin
       for (int idx = 0; idx < demand; idx++) begin
@@ -1631,8 +1736,8 @@ module tb_hf_sched;
     finish_scenario();
   endtask
 
-  // Hosts 0 to 6 take no responses and arrive one after another with 40 requests of one
-  // kind each, then host 7 sends 40 and takes its responses. However the first hosts fill
+  // Hosts 0 to 6 take no responses, have their B responses held back and arrive one after
+  // another with 40 requests of one kind each, then host 7 sends 40 and takes its responses. However the first hosts fill
   // the table, host 7 must find its kept contexts and issue every request.
   task automatic run_keep(string name, hf_opcode_e op, int rd_cap, int wr_cap);
     localparam int Demand = 40;
@@ -1654,23 +1759,30 @@ module tb_hf_sched;
     pct_w_ready = 100;
     free_min = 150;
     free_max = 200;
+    bresp_min = 150;
+    bresp_max = 200;
     apply_reset(5);
     read = op == HF_OP_RD;
     kind = read ? "read" : "write";
 
     // Compute each host's contexts from the share
     for (int host = 0; host < Hosts; host++) order.push_back(host);
-    if (read) fill_in_turn(RdLimit, RdKeep, rd_cap, order, Demand, expected);
-    else fill_in_turn(WrLimit, WrKeep, wr_cap, order, Demand, expected);
+    if (read) fill_in_turn(RdLimit, RdKeep, RdShareMax, rd_cap, order, Demand, expected);
+    else fill_in_turn(WrLimit, WrKeep, WrShareMax, wr_cap, order, Demand, expected);
     peak = 0;
     foreach (expected[host]) peak += expected[host];
     $display("sched: %s with caps %0d and %0d, expected %s contexts %s", scen_name, rd_cap, wr_cap,
              kind, list_text(expected));
 
-    // Fill the withholding hosts one at a time, then send the behaving host's requests
-    for (int host = 0; host < Hosts - 1; host++) withhold[host] = 1'b1;
+    // Fill the withholding hosts one at a time, then send the behaving host's requests. The
+    // B responses of the withholding hosts are held back, or their write contexts would free.
+    for (int host = 0; host < Hosts - 1; host++) begin
+      withhold[host] = 1'b1;
+      b_hold[host]   = !read;
+    end
     for (int host = 0; host < Hosts; host++) begin
-      for (int idx = 0; idx < Demand; idx++) create(host, op, make_line(host % 4, host * 128 + idx));
+      for (int idx = 0; idx < Demand; idx++)
+      create(host, op, make_line(host % 4, host * 128 + idx));
       repeat (500) @(posedge clk);
       held = read ? rd_busy[host] : wr_busy[host];
       if (host < Hosts - 1) begin
@@ -1700,7 +1812,8 @@ module tb_hf_sched;
   // Host 0 takes no responses and parks a write behind a read of host 2 on one line while
   // the share still lets it take a write context, so the write takes a pending place. Host 1
   // takes no responses either and then takes write contexts until the share refuses host 0.
-  // Once the read of host 2 has left the line, a read of host 3 to it must issue.
+  // The B responses of both are held back, so their write contexts stay busy. Once the read
+  // of host 2 has left the line, a read of host 3 to it must issue.
   task automatic run_pending();
     logic [HF_SUB_LINE_W-1:0] line;
     int read_seq;
@@ -1720,6 +1833,8 @@ module tb_hf_sched;
     apply_reset(5);
     withhold[0] = 1'b1;
     withhold[1] = 1'b1;
+    b_hold[0]   = 1'b1;
+    b_hold[1]   = 1'b1;
 
     // Take host 0 past its kept contexts, then park its write on the line
     for (int idx = 0; idx < 20; idx++) create(0, HF_OP_WR, make_line(1, 'h300 + idx));
@@ -1738,7 +1853,7 @@ module tb_hf_sched;
     repeat (300) @(posedge clk);
     $display("sched: pending host 1 holds %0d write contexts, %0d free", wr_busy[1],
              WrLimit - wr_total);
-    check(!may_take(wr_busy, 0, WrLimit, WrKeep, int'(rt_cfg.wr_ctx_cap), 1'b1),
+    check(!may_write(0, int'(rt_cfg.wr_ctx_cap), 1'b1),
           "the share still lets host 0 take a write context");
 
     // Read the line from host 3 once the read of host 2 has left it
@@ -1762,8 +1877,8 @@ module tb_hf_sched;
     finish_scenario();
   endtask
 
-  // Host 0 sends only reads and host 1 only writes, neither taking responses, under caps at
-  // and above the host part. Each must stop where the share stops a host alone, however
+  // Host 0 sends only reads and host 1 only writes, neither taking responses and host 1's B
+  // responses held back, under caps at and above the host part. Each must stop where the share stops a host alone, however
   // large the cap. Caps of 67 and 33 are above the host part of the small build but leave
   // only 3 and 1 in the low bits of its counts.
   task automatic run_wide_caps();
@@ -1787,13 +1902,14 @@ module tb_hf_sched;
       apply_reset(5);
       withhold[0] = 1'b1;
       withhold[1] = 1'b1;
+      b_hold[1]   = 1'b1;
 
       // Compute what the share leaves a host alone in its kind
       order.delete();
       order.push_back(0);
-      fill_in_turn(RdLimit, RdKeep, rd_caps[round], order, RdLimit, rd_expect);
+      fill_in_turn(RdLimit, RdKeep, RdShareMax, rd_caps[round], order, RdLimit, rd_expect);
       order[0] = 1;
-      fill_in_turn(WrLimit, WrKeep, wr_caps[round], order, WrLimit, wr_expect);
+      fill_in_turn(WrLimit, WrKeep, WrShareMax, wr_caps[round], order, WrLimit, wr_expect);
 
       // Offer more than the host part of each kind, then count the contexts taken
       for (int idx = 0; idx < RdLimit; idx++) create(0, HF_OP_RD, make_line(0, 'h600 + idx));
@@ -1839,7 +1955,7 @@ module tb_hf_sched;
     else rt_cfg.wr_ctx_cap = '0;
     pct_ar_ready = 100;
     pct_aw_ready = 100;
-    pct_w_ready = 100;
+    pct_w_ready  = 100;
     apply_reset(5);
     stopped_op = zero_read ? HF_OP_RD : HF_OP_WR;
     other_op   = zero_read ? HF_OP_WR : HF_OP_RD;
@@ -1878,12 +1994,13 @@ module tb_hf_sched;
     finish_scenario();
   endtask
 
-  // Host 0 takes no responses and holds one write context below its kept count. Its write
-  // to a line parks behind a read of host 1 and takes a pending place, which holds a second
-  // read of host 1 to the line. The write cap is then lowered to what host 0 holds, so the
-  // place must be freed and the second read issue while the first still holds the line.
-  // With the cap raised again, the write parks on the second read within its limits and
-  // must take a pending place once more, which holds a third read until the write is done.
+  // Host 0 takes no responses and holds one write context below its kept count, with its B
+  // response held back. Its write to a line parks behind a read of host 1 and takes a
+  // pending place, which holds a second read of host 1 to the line. The write cap is then
+  // lowered to what host 0 holds, so the place must be freed and the second read issue while
+  // the first still holds the line. With the cap raised again, the write parks on the second
+  // read within its limits and must take a pending place once more, which holds a third
+  // read until the write is done.
   task automatic run_cap_lower();
     logic [HF_SUB_LINE_W-1:0] line;
     int held;
@@ -1907,10 +2024,13 @@ module tb_hf_sched;
     held = WrKeep - 1;
     apply_reset(5);
     withhold[0] = 1'b1;
+    b_hold[0]   = 1'b1;
 
-    // Hold write contexts below the kept count, then park a write behind a read
+    // Hold write contexts below the kept count, then park a write behind a read. Only the
+    // first writes keep their B responses back, so the parked write can finish.
     for (int idx = 0; idx < held; idx++) create(0, HF_OP_WR, make_line(1, 'h300 + idx));
     repeat (100) @(posedge clk);
+    b_hold[0] = 1'b0;
     first_seq = next_seq;
     create(1, HF_OP_RD, line);
     repeat (50) @(posedge clk);
@@ -1961,9 +2081,10 @@ module tb_hf_sched;
     repeat (50) @(posedge clk);
     check(!descs[third_seq].issued, "the third read passed the pending write");
     drain(4000, 1'b0);
-    check(descs[write_seq].axi_done && descs[third_seq].axi_done &&
+    check(
+        descs[write_seq].axi_done && descs[third_seq].axi_done &&
           descs[third_seq].axi_cycle > descs[write_seq].axi_cycle,
-          "the third read reached AXI before the write");
+        "the third read reached AXI before the write");
 
     // Release the withheld contexts before the caps return to their reset values
     apply_reset(5);
@@ -1979,8 +2100,9 @@ module tb_hf_sched;
 
   // The first half of the hosts are closed and take no responses, and each sends more
   // requests of one kind than the share lets one host hold. Each must stop at exactly its
-  // kept contexts. The open hosts then arrive one after another, their contexts freed only
-  // after the last has arrived, and each must reach what the share leaves it. Once the open
+  // kept contexts, which for writes stay busy because their B responses are held back. The
+  // open hosts then arrive one after another, their contexts freed only after the last has
+  // arrived, and each must reach what the share leaves it. Once the open
   // hosts are done, the closed hosts open one after another, and each must take what the
   // share then gives it, which for the first is more than its kept contexts.
   task automatic run_closed(hf_opcode_e op);
@@ -1992,10 +2114,12 @@ module tb_hf_sched;
     int demand;
     int closed_hosts;
     int held[Hosts];
+    int owed[Hosts];
     bit open[Hosts];
     int order[$];
     int expected[$];
     int busy;
+    int most;
     int start;
     bit done;
     scen = ScenClosed;
@@ -2018,23 +2142,27 @@ module tb_hf_sched;
     // Free the open hosts' contexts only after the last open host has arrived
     free_min = (Hosts / 2 + 2) * Stage;
     free_max = free_min;
+    most = read ? RdShareMax : WrShareMax;
     for (int host = 0; host < closed_hosts; host++) begin
       open_plan[host] = 1'b0;
       withhold[host]  = 1'b1;
     end
+    for (int host = 0; host < Hosts; host++) b_hold[host] = !read;
     apply_reset(5);
 
     // Fill the closed hosts together
     foreach (held[host]) begin
       held[host] = 0;
+      owed[host] = 0;
       open[host] = open_plan[host];
     end
     for (int host = 0; host < closed_hosts; host++) order.push_back(host);
-    fill_from(held, open, limit, keep, limit, order, demand, expected);
+    fill_from(held, owed, open, limit, keep, most, limit, order, demand, expected);
     $display("sched: %s closed hosts 0 to %0d send %0d each, expected %s contexts %s", scen_name,
              closed_hosts - 1, demand, kind, list_text(expected));
     for (int host = 0; host < closed_hosts; host++) begin
-      for (int idx = 0; idx < demand; idx++) create(host, op, make_line(host % 4, host * 128 + idx));
+      for (int idx = 0; idx < demand; idx++)
+      create(host, op, make_line(host % 4, host * 128 + idx));
     end
     repeat (Stage) @(posedge clk);
     foreach (order[idx]) begin
@@ -2051,7 +2179,7 @@ module tb_hf_sched;
     // Fill the open hosts one after another
     order.delete();
     for (int host = closed_hosts; host < Hosts; host++) order.push_back(host);
-    fill_from(held, open, limit, keep, limit, order, demand, expected);
+    fill_from(held, owed, open, limit, keep, most, limit, order, demand, expected);
     $display("sched: %s open hosts %0d to %0d send %0d each, expected %s contexts %s", scen_name,
              closed_hosts, Hosts - 1, demand, kind, list_text(expected));
     foreach (order[idx]) begin
@@ -2060,13 +2188,10 @@ module tb_hf_sched;
       end
       repeat (Stage) @(posedge clk);
       busy = read ? rd_busy[order[idx]] : wr_busy[order[idx]];
-      check(busy == expected[idx], $sformatf(
-            "open host %0d holds %0d %s contexts, expected %0d",
-            order[idx],
-            busy,
-            kind,
-            expected[idx]
-            ));
+      check(
+          busy == expected[idx], $sformatf(
+          "open host %0d holds %0d %s contexts, expected %0d", order[idx], busy, kind, expected[idx]
+          ));
     end
     for (int host = 0; host < closed_hosts; host++) begin
       busy = read ? rd_busy[host] : wr_busy[host];
@@ -2081,7 +2206,7 @@ module tb_hf_sched;
 
     // Free the open hosts' contexts now and let them finish
     foreach (free_r_q[idx]) free_r_q[idx].due = cycle;
-    foreach (free_w_q[idx]) free_w_q[idx].due = cycle;
+    for (int host = closed_hosts; host < Hosts; host++) release_b(host);
     free_min = 0;
     free_max = 30;
     start = cycle;
@@ -2094,14 +2219,17 @@ module tb_hf_sched;
     end while (!done && cycle - start < 6000);
     $display("sched: %s open hosts finished after %0d cycles", scen_name, cycle - start);
     check(done, "the open hosts did not finish their requests");
-    for (int host = closed_hosts; host < Hosts; host++) held[host] = 0;
+    for (int host = closed_hosts; host < Hosts; host++) begin
+      held[host] = 0;
+      owed[host] = 0;
+    end
 
     // Open the closed hosts one after another
     for (int host = 0; host < closed_hosts; host++) begin
       open[host] = 1'b1;
       order.delete();
       order.push_back(host);
-      fill_from(held, open, limit, keep, limit, order, demand, expected);
+      fill_from(held, owed, open, limit, keep, most, limit, order, demand, expected);
       open_plan[host] = 1'b1;
       repeat (Stage) @(posedge clk);
       busy = read ? rd_busy[host] : wr_busy[host];
@@ -2120,6 +2248,113 @@ module tb_hf_sched;
     finish_scenario();
   endtask
 
+  // Host 0 takes no responses, so its completions wait, while its B responses arrive as
+  // usual. It must issue exactly the most writes a host may be owed, closed on no more than
+  // its kept contexts at a time, and then hold no write context. The other hosts then arrive
+  // one after another with their B responses held back and must find every write context
+  // of the host part that the share does not keep for host 0. Once host 0 takes its
+  // responses again, it must issue the rest of its writes.
+  task automatic run_owed(bit open0);
+    localparam int Stage = 600;
+    int demand;
+    int held[Hosts];
+    int owed[Hosts];
+    bit open[Hosts];
+    int order[$];
+    int expected[$];
+    int expected_others;
+    int others;
+    int issued;
+    int start;
+    scen = ScenOwed;
+    scen_name = open0 ? "owed-open" : "owed-closed";
+    set_defaults();
+    set_ranks();
+    rt_cfg.rd_ctx_cap = (HF_RCTX_W + 1)'(RdLimit);
+    rt_cfg.wr_ctx_cap = (HF_WCTX_W + 1)'(WrLimit);
+    pct_ar_ready = 100;
+    pct_aw_ready = 100;
+    pct_w_ready = 100;
+    open_plan[0] = open0;
+    withhold[0] = 1'b1;
+    apply_reset(5);
+
+    // Send host 0 more writes than it may be owed
+    demand = WrShareMax + 4;
+    for (int idx = 0; idx < demand; idx++) create(0, HF_OP_WR, make_line(1, 'h800 + idx));
+    repeat (Stage) @(posedge clk);
+    issued = count_issued(0);
+    $display(
+        "sched: %s host 0 issued %0d of %0d writes, is owed %0d, peaked at %0d write contexts and holds %0d",
+        scen_name, issued, demand, wr_owed[0], wr_busy_max[0], wr_busy[0]);
+    check(issued == WrShareMax && wr_owed[0] == WrShareMax, $sformatf(
+          "host 0 issued %0d writes and is owed %0d, expected %0d", issued, wr_owed[0], WrShareMax
+          ));
+    check(wr_busy[0] == 0, $sformatf(
+          "host 0 holds %0d write contexts after its B responses", wr_busy[0]));
+    if (!open0) begin
+      check(wr_busy_max[0] > 0 && wr_busy_max[0] <= WrKeep, $sformatf(
+            "closed host 0 peaked at %0d write contexts, kept %0d", wr_busy_max[0], WrKeep));
+    end
+    check(int'(u_dut.u_ctx.wr_owed_q[0]) == WrShareMax && int'(u_dut.u_ctx.wr_count_q[0]) == 0,
+          $sformatf(
+          "scheduler counts host 0 owed %0d and busy %0d",
+          u_dut.u_ctx.wr_owed_q[0],
+          u_dut.u_ctx.wr_count_q[0]
+          ));
+
+    // Fill the other hosts one after another
+    foreach (held[host]) begin
+      held[host] = 0;
+      owed[host] = 0;
+      open[host] = open_plan[host];
+    end
+    owed[0] = WrShareMax;
+    for (int host = 1; host < Hosts; host++) order.push_back(host);
+    fill_from(held, owed, open, WrLimit, WrKeep, WrShareMax, WrLimit, order, WrLimit, expected);
+    expected_others = 0;
+    foreach (expected[idx]) expected_others += expected[idx];
+    $display("sched: %s hosts 1 to %0d send %0d writes each, expected write contexts %s",
+             scen_name, Hosts - 1, WrLimit, list_text(expected));
+    foreach (order[idx]) begin
+      b_hold[order[idx]] = 1'b1;
+      for (int seq = 0; seq < WrLimit; seq++) begin
+        create(order[idx], HF_OP_WR, make_line(order[idx] % 4, order[idx] * 128 + seq));
+      end
+      repeat (Stage) @(posedge clk);
+      check(wr_busy[order[idx]] == expected[idx], $sformatf(
+            "host %0d holds %0d write contexts, expected %0d",
+            order[idx],
+            wr_busy[order[idx]],
+            expected[idx]
+            ));
+    end
+    others = wr_total - wr_busy[0];
+    $display("sched: %s hosts 1 to %0d hold %0d write contexts of %0d, %0d left",
+             scen_name, Hosts - 1, others, WrLimit, WrLimit - others);
+    check(others == expected_others, $sformatf(
+          "the other hosts hold %0d write contexts, expected %0d", others, expected_others));
+    if ((Hosts - 1) * WrShareMax >= WrLimit - WrKeep) begin
+      check(others == WrLimit - WrKeep, $sformatf(
+            "the other hosts hold %0d write contexts, not all %0d left beside host 0's kept ones",
+            others,
+            WrLimit - WrKeep
+            ));
+    end
+
+    // Let host 0 take its responses, then release the others
+    withhold[0] = 1'b0;
+    start = cycle;
+    while (count_issued(0) < demand && cycle - start < 2000) @(posedge clk);
+    $display("sched: %s host 0 issued its last writes %0d cycles after its responses resumed",
+             scen_name, cycle - start);
+    check(count_issued(0) == demand, $sformatf(
+          "host 0 issued %0d of %0d writes once its completions left", count_issued(0), demand));
+    for (int host = 1; host < Hosts; host++) release_b(host);
+    drain(4000, 1'b0);
+    finish_scenario();
+  endtask
+
   // Retire one host in abort mode and one in drain mode under random traffic
   // on a few hot lines, so that parked heads and pending places are removed
   task automatic run_retire(int abort_host, int drain_host);
@@ -2135,6 +2370,9 @@ module tb_hf_sched;
     pct_wr = 35;
     land_min = 20;
     land_max = 90;
+    // Keep write contexts busy about as long as reads, so that closed hosts reach their kept
+    // contexts of both kinds
+    bresp_max = 60;
     for (int idx = 0; idx < 3; idx++) line_set.push_back(make_line(0, idx));
     for (int idx = 0; idx < 3; idx++) line_set.push_back(make_line(1, 40 + idx));
     open_churn = 1'b1;
@@ -2292,8 +2530,8 @@ module tb_hf_sched;
       drain(2000, 1'b0);
       inj_hit = 1'b0;
       $display("sched: device %0d armed on rank %0d over %0d writes", dev, dev % 4, inj_writes);
-      check(inj_writes >= 8, $sformatf("only %0d writes while device %0d was armed", inj_writes,
-            dev));
+      check(inj_writes >= 8, $sformatf("only %0d writes while device %0d was armed", inj_writes, dev
+            ));
     end
     finish_scenario();
   endtask
@@ -2322,16 +2560,16 @@ module tb_hf_sched;
     @(negedge clk);
     rs_selftest();
 
-    $display("sched: %0d hosts on %0d read and %0d write contexts, %0d and %0d kept back",
-             Hosts, RdCtx, WrCtx, Cfg.RdCtxRsv, Cfg.WrCtxRsv);
+    $display("sched: %0d hosts on %0d read and %0d write contexts, %0d and %0d kept back", Hosts,
+             RdCtx, WrCtx, Cfg.RdCtxRsv, Cfg.WrCtxRsv);
 
     // Compare the bounds that size the return buffer with the share
     $display("sched: each host keeps %0d read and %0d write contexts and holds at most %0d and %0d",
              RdKeep, WrKeep, RdShareMax, WrShareMax);
     check(int'(hf_rd_ctx_host_keep(Cfg)) == RdKeep && int'(hf_wr_ctx_host_keep(Cfg)) == WrKeep,
           "kept contexts in hf_pkg differ from the share");
-    check(int'(hf_rd_ctx_host_max(Cfg)) == RdShareMax && int'(hf_wr_ctx_host_max(Cfg)) == WrShareMax,
-          "per-host maximum in hf_pkg differs from the share");
+    check(int'(hf_rd_ctx_host_max(Cfg)) == RdShareMax && int'(hf_wr_ctx_host_max(Cfg
+          )) == WrShareMax, "per-host maximum in hf_pkg differs from the share");
 
     run_random();
 `ifdef HF_SCHED_SMALL
@@ -2343,6 +2581,8 @@ module tb_hf_sched;
     run_cap_lower();
     run_closed(HF_OP_RD);
     run_closed(HF_OP_WR);
+    run_owed(1'b0);
+    run_owed(1'b1);
 `else
     run_dr3();
     run_dr2();
@@ -2359,6 +2599,8 @@ module tb_hf_sched;
     run_cap_lower();
     run_closed(HF_OP_RD);
     run_closed(HF_OP_WR);
+    run_owed(1'b0);
+    run_owed(1'b1);
     parked_drops  = 0;
     pending_drops = 0;
     run_retire(2, 5);

@@ -44,6 +44,10 @@ module tb_hf_subch;
     lval_t                want;
     bit                   racy;
     int                   create_cycle;
+    // Done marks and drops seen for the request, and whether its host retired it
+    int                   ends;
+    bit                   dropped;
+    bit                   retiring;
   } req_t;
 
   // A stored line as written, and what it reads as
@@ -100,8 +104,13 @@ module tb_hf_subch;
   logic wb_rd_src;
   data_t wb_rd_data;
   logic [HF_MASK_W-1:0] wb_rd_mask;
+  logic [Hosts-1:0] host_retire;
   logic [1:0] done_valid;
   logic [1:0][HF_ENTRY_W-1:0] done_entry;
+  logic [1:0][HF_HOST_W-1:0] done_host;
+  logic drop_valid;
+  logic [HF_ENTRY_W-1:0] drop_entry;
+  logic [HF_HOST_W-1:0] drop_host;
   logic [Hosts-1:0] sw_req;
   logic sw_gnt_valid;
   logic [HF_HOST_W-1:0] sw_gnt_host;
@@ -145,7 +154,7 @@ module tb_hf_subch;
       .q_push_i         (q_push),
       .q_desc_i         (q_desc),
       .q_ready_o        (q_ready),
-      .host_retire_i    ('0),
+      .host_retire_i    (host_retire),
       .host_drain_i     ('0),
       .host_open_i      ('1),
       .wb_rd_req_o      (wb_rd_req),
@@ -157,6 +166,10 @@ module tb_hf_subch;
       .wb_rd_mask_i     (wb_rd_mask),
       .done_valid_o     (done_valid),
       .done_entry_o     (done_entry),
+      .done_host_o      (done_host),
+      .drop_valid_o     (drop_valid),
+      .drop_entry_o     (drop_entry),
+      .drop_host_o      (drop_host),
       .sw_req_o         (sw_req),
       .sw_gnt_valid_i   (sw_gnt_valid),
       .sw_gnt_host_i    (sw_gnt_host),
@@ -287,6 +300,11 @@ module tb_hf_subch;
   int storm_readers;
   line_t storm_line;
 
+  // Hosts the switch never grants, and the done marks and drops seen per host
+  bit no_grant[Hosts];
+  int done_marks[Hosts];
+  int drop_marks[Hosts];
+
   function automatic int rnd(int lo, int hi);
     if (hi <= lo) return lo;
     return lo + int'($urandom % unsigned'(hi - lo + 1));
@@ -387,6 +405,9 @@ module tb_hf_subch;
     req.mask = (op == HF_OP_WR_PTL) ? {$urandom, $urandom} : '1;
     req.racy = racy;
     req.create_cycle = cycle;
+    req.ends = 0;
+    req.dropped = 1'b0;
+    req.retiring = 1'b0;
     old = lmodel.exists(line) ? lmodel[line] : '{data: '0, poison: 1'b0};
     req.want = old;
     if (op == HF_OP_WR) begin
@@ -416,6 +437,38 @@ module tb_hf_subch;
     return got.poison || got.data == want.data;
   endfunction
 
+  // Count the end of one request: a done mark of the kind its opcode needs, or a drop
+  function automatic void take_end(int entry, int host, string what, bit read, bit drop);
+    int id;
+    id = entry_id[entry];
+    if (id < 0 || !reqs.exists(id)) begin
+      fail($sformatf("%s for entry %0d with no request", what, entry));
+      return;
+    end
+    check(reqs[id].host == host, $sformatf(
+          "%s of request %0d names host %0d, not %0d", what, id, host, reqs[id].host));
+    if (!drop) begin
+      check((reqs[id].op == HF_OP_RD) == read, $sformatf(
+            "%s for request %0d of opcode %0d", what, id, reqs[id].op));
+    end
+    reqs[id].ends++;
+    if (drop) begin
+      reqs[id].dropped = 1'b1;
+      drop_marks[host]++;
+    end else begin
+      done_marks[host]++;
+    end
+  endfunction
+
+  function automatic void take_ends();
+    if (done_valid[0])
+      take_end(int'(done_entry[0]), int'(done_host[0]), "read done mark", 1'b1, 1'b0);
+    if (done_valid[1]) begin
+      take_end(int'(done_entry[1]), int'(done_host[1]), "write done mark", 1'b0, 1'b0);
+    end
+    if (drop_valid) take_end(int'(drop_entry), int'(drop_host), "drop", 1'b0, 1'b1);
+  endfunction
+
   function automatic void take_response();
     int id;
     req_t req;
@@ -429,10 +482,18 @@ module tb_hf_subch;
     req = reqs[id];
     check(int'(sw_rsp.host) == req.host && sw_rsp.tag == req.tag && sw_rsp.status == HF_ST_OK,
           $sformatf("response fields of request %0d", id));
+    check(req.ends == 1, $sformatf(
+          "request %0d of host %0d answered after %0d done marks and drops", id, req.host, req.ends
+          ));
     if (req.op == HF_OP_RD) begin
       check(sw_rsp.kind == HF_RSP_DATA, "read answered with a completion");
       got = '{data: sw_rsp.data, poison: sw_rsp.poison};
-      if (req.racy) begin
+      // A retiring host's read may skip the corrector or never be issued, and its port drops
+      // the response
+      if (req.retiring) begin
+        check(!req.dropped || (sw_rsp.data == '0 && !sw_rsp.poison),
+              "removed read answered with data");
+      end else if (req.racy) begin
         bit found;
         found = 1'b0;
         foreach (history[req.line][idx]) if (same_value(got, history[req.line][idx])) found = 1'b1;
@@ -629,7 +690,8 @@ module tb_hf_subch;
     int hosts[$];
     sw_gnt_valid = 1'b0;
     sw_gnt_host  = '0;
-    for (int host = 0; host < Hosts; host++) if (sw_req[host]) hosts.push_back(host);
+    for (int host = 0; host < Hosts; host++)
+    if (sw_req[host] && !no_grant[host]) hosts.push_back(host);
     if (hosts.size() == 0 || !chance(pct_sw)) return;
     sw_gnt_valid = 1'b1;
     sw_gnt_host  = HF_HOST_W'(hosts[rnd(0, hosts.size()-1)]);
@@ -671,9 +733,9 @@ module tb_hf_subch;
     bg_valid = bg_active;
     bg = '0;
     if (bg_active) begin
-      bg.kind = bgs[bg_cur].kind;
+      bg.kind   = bgs[bg_cur].kind;
       bg.demand = bgs[bg_cur].demand;
-      bg.line = bgs[bg_cur].line;
+      bg.line   = bgs[bg_cur].line;
     end
     bg_unlock_valid = 1'b0;
     bg_unlock_wctx  = '0;
@@ -759,8 +821,8 @@ module tb_hf_subch;
       bg_open--;
       // A scrub dropped at a sparing lock took no context and reports context 0
       if (bg_done.written) begin
-        check(int'(bg_done.wctx) >= WrCtx - int'(Cfg.WrCtxRsv),
-              $sformatf("background write-back in host write context %0d", bg_done.wctx));
+        check(int'(bg_done.wctx) >= WrCtx - int'(Cfg.WrCtxRsv), $sformatf(
+              "background write-back in host write context %0d", bg_done.wctx));
       end
       if (bgs[pick].expect_written >= 0) begin
         check(bg_done.written == 1'(bgs[pick].expect_written), $sformatf(
@@ -855,6 +917,7 @@ module tb_hf_subch;
     check(!inj_fired, "injection fired without a hit");
     check(b_ready, "B not ready");
     observe_axi();
+    take_ends();
     take_response();
     take_bg();
     if (wr_err_valid) fail("write error report without an error response to a host write");
@@ -920,11 +983,17 @@ module tb_hf_subch;
     spare_held_cycles = 0;
     open_reqs = 0;
     storm_readers = 0;
+    for (int host = 0; host < Hosts; host++) begin
+      no_grant[host]   = 1'b0;
+      done_marks[host] = 0;
+      drop_marks[host] = 0;
+    end
   endfunction
 
   function automatic void drive_idle();
     q_push = '0;
     q_desc = '0;
+    host_retire = '0;
     wb_rd_gnt = '0;
     wb_rd_valid = 1'b0;
     wb_rd_src = 1'b0;
@@ -994,6 +1063,13 @@ module tb_hf_subch;
           bg_open
           ));
     repeat (20) @(posedge clk);
+    check(u_dut.mon_entry_q == '0, $sformatf(
+          "%s left %0d tracker entries in flight with no done mark or drop",
+          scen_name,
+          $countones(
+              u_dut.mon_entry_q
+          )
+          ));
   endtask
 
   task automatic finish_scenario();
@@ -1368,6 +1444,140 @@ module tb_hf_subch;
     storm_one(HF_KIND_SPARE, make_line(3, 'h301), 6);
   endtask
 
+  function automatic int open_of(int first, int last);
+    int count;
+    count = 0;
+    foreach (reqs[id]) if (reqs[id].host >= first && reqs[id].host <= last) count++;
+    return count;
+  endfunction
+
+  // Hosts 1 to 7 each write 40 lines of their own, and the cycles until every completion
+  // is back are counted
+  task automatic others_write(output int cycles);
+    int start;
+    for (int host = 1; host < Hosts; host++) begin
+      for (int idx = 0; idx < 40; idx++)
+      void'(create(host, HF_OP_WR, make_line(2, host * 64 + idx)));
+    end
+    start = cycle;
+    while (open_of(1, Hosts - 1) != 0 && cycle - start < 6000) @(posedge clk);
+    cycles = cycle - start;
+    check(open_of(1, Hosts - 1) == 0, "the writes of hosts 1 to 7 did not finish");
+  endtask
+
+  // Host 0 sends more writes than it may be owed and the switch grants it nothing. Its
+  // contexts are freed at their B, so it must issue exactly the most it may be owed, hold
+  // them all as completions and no write context, and leave the other hosts' writes within
+  // a tenth of their time alone. Once granted again, it must finish.
+  task automatic run_no_grant();
+    localparam int Demand = 40;
+    int owed_most;
+    int base_cycles;
+    int stalled_cycles;
+    int start;
+    owed_most = int'(hf_wr_ctx_host_max(Cfg));
+    start_scenario("no_grant_baseline");
+    rank = '0;
+    wait_running();
+    others_write(base_cycles);
+    drain(2000);
+    finish_scenario();
+
+    start_scenario("no_grant");
+    rank = '0;
+    wait_running();
+    no_grant[0] = 1'b1;
+    for (int idx = 0; idx < Demand; idx++) void'(create(0, HF_OP_WR, make_line(1, 'h500 + idx)));
+    start = cycle;
+    while (done_marks[0] < owed_most && cycle - start < 2000) @(posedge clk);
+    repeat (200) @(posedge clk);
+    $display("subch: %s host 0 wrote %0d lines, %0d completions wait, %0d write contexts busy",
+             scen_name, done_marks[0], u_dut.u_rdbuf.u_release.cpl_count[0],
+             u_dut.u_sched.u_ctx.wr_count_q[0]);
+    check(done_marks[0] == owed_most, $sformatf(
+          "host 0 wrote %0d lines with no grants, expected %0d", done_marks[0], owed_most));
+    check(int'(u_dut.u_rdbuf.u_release.cpl_count[0]) == owed_most, $sformatf(
+          "completion queue of host 0 holds %0d, expected %0d",
+          u_dut.u_rdbuf.u_release.cpl_count[0],
+          owed_most
+          ));
+    check(
+        u_dut.u_sched.u_ctx.wr_count_q[0] == '0 &&
+          int'(u_dut.u_sched.u_ctx.wr_owed_q[0]) == owed_most,
+        "scheduler counts of host 0");
+
+    // The other hosts write beside the stalled host
+    others_write(stalled_cycles);
+    $display("subch: %s hosts 1 to 7 wrote 280 lines in %0d cycles, %0d alone", scen_name,
+             stalled_cycles, base_cycles);
+    check(done_marks[0] == owed_most, "host 0 wrote more lines with no grants");
+    check(stalled_cycles * 10 <= base_cycles * 11, $sformatf(
+          "hosts 1 to 7 took %0d cycles beside the stalled host, %0d alone",
+          stalled_cycles,
+          base_cycles
+          ));
+
+    // Grant host 0 again
+    no_grant[0] = 1'b0;
+    drain(6000);
+    check(done_marks[0] == Demand, $sformatf("host 0 wrote %0d of %0d lines", done_marks[0], Demand
+          ));
+    finish_scenario();
+  endtask
+
+  // Host 0 queues reads, writes and partial writes on one line, so they wait in its queue
+  // behind each other, and then retires in abort mode while hosts 1 to 3 run. Every request
+  // that reached the subchannel must end in exactly one done mark or one drop before its
+  // response, the queued ones in drops.
+  task automatic run_retire();
+    int start;
+    line_t line;
+    start_scenario("retire");
+    rank = '0;
+    wait_running();
+    line = make_line(1, 'h540);
+    for (int idx = 0; idx < 24; idx++) begin
+      void'(create(0, idx % 3 == 0 ? HF_OP_WR : idx % 3 == 1 ? HF_OP_WR_PTL : HF_OP_RD, line));
+    end
+    for (int round = 0; round < 20; round++) begin
+      for (int host = 1; host < 4; host++) begin
+        int pick;
+        pick = rnd(0, 9);
+        void'(create(
+            host,
+            pick < 4 ? HF_OP_RD : pick < 8 ? HF_OP_WR : HF_OP_WR_PTL,
+            make_line(
+                3, host * 8 + rnd(0, 3))
+        ));
+      end
+    end
+    repeat (40) @(posedge clk);
+
+    // Retire host 0, dropping the requests its port had not passed on
+    host_retire[0] = 1'b1;
+    foreach (pend_q[0][idx]) begin
+      int id;
+      id = pend_q[0][idx];
+      entry_id[reqs[id].entry] = -1;
+      free_entries.push_back(reqs[id].entry);
+      reqs.delete(id);
+      open_reqs--;
+    end
+    pend_q[0].delete();
+    foreach (reqs[id]) if (reqs[id].host == 0) reqs[id].retiring = 1'b1;
+    $display("subch: %s host 0 retires with %0d requests in the subchannel", scen_name, open_of(
+             0, 0));
+    start = cycle;
+    while (open_of(0, 0) != 0 && cycle - start < 3000) @(posedge clk);
+    host_retire[0] = 1'b0;
+    $display("subch: %s host 0 ended %0d requests in done marks and %0d in drops", scen_name,
+             done_marks[0], drop_marks[0]);
+    check(open_of(0, 0) == 0, "host 0 requests left after its retirement");
+    check(drop_marks[0] > 0 && done_marks[0] > 0, "retirement removed nothing or issued nothing");
+    drain(4000);
+    finish_scenario();
+  endtask
+
   initial begin
     void'($urandom(Seed));
     rs_init();
@@ -1390,6 +1600,8 @@ module tb_hf_subch;
     run_race();
     run_reset();
     run_storm();
+    run_no_grant();
+    run_retire();
 
     $display("subch: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "subch: failures");

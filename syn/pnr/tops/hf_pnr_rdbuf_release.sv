@@ -14,19 +14,23 @@ module hf_pnr_rdbuf_release
     input logic   release_valid_i,
     input order_t release_i,
 
-    // Host completions, and the record of the one leaving
-    input  logic                        cpl_valid_i,
-    input  logic        [HF_HOST_W-1:0] cpl_host_i,
-    input  cpl_t                        cpl_i,
-    output logic                        cpl_free_valid_o,
-    output logic        [HF_WCTX_W-1:0] cpl_free_wctx_o,
-    input  hf_wr_meta_t                 cpl_rec_i,
+    // Host completions, and each one that leaves for its host
+    input  logic                 cpl_valid_i,
+    input  logic [HF_HOST_W-1:0] cpl_host_i,
+    input  cpl_t                 cpl_i,
+    output logic                 cpl_sent_valid_o,
+    output logic [HF_HOST_W-1:0] cpl_sent_host_o,
 
     // Heads removed from the queues of retiring hosts
     input  logic                        disc_valid_i,
     input  hf_desc_t                    disc_i,
     output logic     [Cfg.NumHosts-1:0] disc_ready_o,
     input  logic     [Cfg.NumHosts-1:0] host_retire_i,
+
+    // Entries of removed heads, freed at once
+    output logic                  drop_valid_o,
+    output logic [HF_ENTRY_W-1:0] drop_entry_o,
+    output logic [ HF_HOST_W-1:0] drop_host_o,
 
     // Slot read port
     output logic                        slot_re_o,
@@ -59,13 +63,15 @@ module hf_pnr_rdbuf_release
       .cpl_valid_i       (cpl_valid_i),
       .cpl_host_i        (cpl_host_i),
       .cpl_i             (cpl_i),
-      .cpl_free_valid_o  (cpl_free_valid_o),
-      .cpl_free_wctx_o   (cpl_free_wctx_o),
-      .cpl_rec_i         (cpl_rec_i),
+      .cpl_sent_valid_o  (cpl_sent_valid_o),
+      .cpl_sent_host_o   (cpl_sent_host_o),
       .disc_valid_i      (disc_valid_i),
       .disc_i            (disc_i),
       .disc_ready_o      (disc_ready_o),
       .host_retire_i     (host_retire_i),
+      .drop_valid_o      (drop_valid_o),
+      .drop_entry_o      (drop_entry_o),
+      .drop_host_o       (drop_host_o),
       .slot_re_o         (slot_re_o),
       .slot_raddr_o      (slot_raddr_o),
       .slot_rdata_i      (slot_rdata_i),

@@ -34,14 +34,12 @@ module hf_pnr_rdbuf_wrec
     // Memory access complete, to the tracker
     output logic                  done_valid_o,
     output logic [HF_ENTRY_W-1:0] done_entry_o,
+    output logic [ HF_HOST_W-1:0] done_host_o,
 
-    // Host completions, and the record of the one leaving
-    output logic                        cpl_valid_o,
-    output logic        [HF_HOST_W-1:0] cpl_host_o,
-    output cpl_t                        cpl_o,
-    input  logic                        cpl_free_valid_i,
-    input  logic        [HF_WCTX_W-1:0] cpl_free_wctx_i,
-    output hf_wr_meta_t                 cpl_rec_o,
+    // Host completions
+    output logic                 cpl_valid_o,
+    output logic [HF_HOST_W-1:0] cpl_host_o,
+    output cpl_t                 cpl_o,
 
     // Background sequences: skipped write-backs, lock releases and completions
     input  logic                        skip_valid_i,
@@ -79,12 +77,10 @@ module hf_pnr_rdbuf_wrec
       .wctx_free_id_o         (wctx_free_id_o),
       .done_valid_o           (done_valid_o),
       .done_entry_o           (done_entry_o),
+      .done_host_o            (done_host_o),
       .cpl_valid_o            (cpl_valid_o),
       .cpl_host_o             (cpl_host_o),
       .cpl_o                  (cpl_o),
-      .cpl_free_valid_i       (cpl_free_valid_i),
-      .cpl_free_wctx_i        (cpl_free_wctx_i),
-      .cpl_rec_o              (cpl_rec_o),
       .skip_valid_i           (skip_valid_i),
       .skip_i                 (skip_i),
       .skip_ready_o           (skip_ready_o),

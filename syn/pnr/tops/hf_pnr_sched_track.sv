@@ -76,6 +76,8 @@ module hf_pnr_sched_track
     input logic [HF_WCTX_W-1:0] wctx_held_id_i,
     input logic                 wctx_free_valid_i,
     input logic [HF_WCTX_W-1:0] wctx_free_id_i,
+    input logic                 cpl_sent_valid_i,
+    input logic [HF_HOST_W-1:0] cpl_sent_host_i,
 
     // Write-back lookup
     input  logic       [    HF_WCTX_W-1:0] wbk_wctx_i,
@@ -214,6 +216,8 @@ module hf_pnr_sched_track
       .wctx_held_id_i         (wctx_held_id_i),
       .wctx_free_valid_i      (wctx_free_valid_i),
       .wctx_free_id_i         (wctx_free_id_i),
+      .cpl_sent_valid_i       (cpl_sent_valid_i),
+      .cpl_sent_host_i        (cpl_sent_host_i),
       .rd_line_o              (rd_line),
       .rd_match_o             (rd_match),
       .rd_lock_o              (rd_lock),
