@@ -32,18 +32,18 @@ bind hf_host_tags hf_cover_host_tags u_cover (
 
 bind hf_firewall hf_cover_firewall #(
     .Cfg   (Cfg),
-    .CountW(EntryCntW)
+    .CountW(WaitCntW)
 ) u_cover (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .take_want_i  (s2_valid_q && !s2_stale && !s2_q.dec_err && s2_allowed && s2_q_ready),
     .offer_valid_i(trk_offer_valid_i),
     .take_ok_i    (take_ok_q),
-    .entries_i    (entries_q)
+    .waiting_i    (waiting_q)
 );
 
 bind hf_host_contain hf_cover_contain #(
-    .CountW(EntryCntW)
+    .CountW(WaitCntW)
 ) u_cover (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -57,7 +57,7 @@ bind hf_host_contain hf_cover_contain #(
     .drain_q_i   (drain_q),
     .done_q_i    (done_q),
     .request_i   (request),
-    .entries_i   (entries_q)
+    .waiting_i   (waiting_q)
 );
 
 bind hf_tracker hf_cover_tracker #(

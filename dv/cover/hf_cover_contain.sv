@@ -15,15 +15,15 @@ module hf_cover_contain #(
     input logic              drain_q_i,
     input logic              done_q_i,
     input logic              request_i,
-    input logic [CountW-1:0] entries_i
+    input logic [CountW-1:0] waiting_i
 );
 
   localparam int unsigned CorrectorReads = 200;
 
   logic normal_idle;
   logic normal_busy;
-  assign normal_idle = !fatal_q_i && !active_q_i && entries_i == '0;
-  assign normal_busy = !fatal_q_i && !active_q_i && entries_i != '0;
+  assign normal_idle = !fatal_q_i && !active_q_i && waiting_i == '0;
+  assign normal_busy = !fatal_q_i && !active_q_i && waiting_i != '0;
 
   // States
   state_fatal :
@@ -64,6 +64,6 @@ module hf_cover_contain #(
   // Reset with many reads outstanding
   reset_with_200_entries :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      enter_i && 32'(entries_i) >= CorrectorReads);
+      enter_i && 32'(waiting_i) >= CorrectorReads);
 
 endmodule

@@ -11,11 +11,11 @@ module hf_cover_firewall
     input logic              take_want_i,
     input logic              offer_valid_i,
     input logic              take_ok_i,
-    input logic [CountW-1:0] entries_i
+    input logic [CountW-1:0] waiting_i
 );
 
   closed_at_reserved :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      take_want_i && offer_valid_i && !take_ok_i && 32'(entries_i) >= Cfg.TrkReserved);
+      take_want_i && offer_valid_i && !take_ok_i && 32'(waiting_i) >= Cfg.TrkReserved);
 
 endmodule

@@ -15,10 +15,6 @@ module hf_tracker
     input  logic [Cfg.NumHosts-1:0][ HF_DATA_W-1:0] take_data_i,
     input  logic [Cfg.NumHosts-1:0][ HF_MASK_W-1:0] take_mask_i,
 
-    // Entry release, one per host each cycle
-    input logic [Cfg.NumHosts-1:0]                 free_valid_i,
-    input logic [Cfg.NumHosts-1:0][HF_ENTRY_W-1:0] free_entry_i,
-
     // Write buffer reads, source 0 scheduler and source 1 merge
     input  logic [Cfg.NumSubch-1:0][          1:0]                 rd_req_i,
     input  logic [Cfg.NumSubch-1:0][          1:0][HF_ENTRY_W-1:0] rd_entry_i,
@@ -28,9 +24,15 @@ module hf_tracker
     output logic [Cfg.NumSubch-1:0][HF_DATA_W-1:0]                 rd_data_o,
     output logic [Cfg.NumSubch-1:0][HF_MASK_W-1:0]                 rd_mask_o,
 
-    // Memory access complete, for the release snapshot
+    // Memory access complete, which frees the entry and marks the release snapshot
     input logic [Cfg.NumSubch-1:0][1:0]                 done_valid_i,
     input logic [Cfg.NumSubch-1:0][1:0][HF_ENTRY_W-1:0] done_entry_i,
+    input logic [Cfg.NumSubch-1:0][1:0][ HF_HOST_W-1:0] done_host_i,
+
+    // Descriptors removed unissued from the queue of a retiring host
+    input logic [Cfg.NumSubch-1:0]                 drop_valid_i,
+    input logic [Cfg.NumSubch-1:0][HF_ENTRY_W-1:0] drop_entry_i,
+    input logic [Cfg.NumSubch-1:0][ HF_HOST_W-1:0] drop_host_i,
 
     // Release snapshot
     input  logic                    snap_start_i,
@@ -40,6 +42,7 @@ module hf_tracker
 );
 
   localparam int unsigned NumHosts = Cfg.NumHosts;
+  localparam int unsigned NumSubch = Cfg.NumSubch;
   localparam int unsigned Entries = Cfg.TrkEntries;
   localparam int unsigned Banks = Cfg.TrkBanks;
   localparam int unsigned BankDepth = Cfg.TrkEntries / Cfg.TrkBanks;
@@ -50,12 +53,16 @@ module hf_tracker
   localparam int unsigned ProjW = CountW + 1;
   localparam int unsigned PoolW = $clog2(Entries + 1);
   localparam int unsigned SumW = HostW + 1;
+  localparam int unsigned Releases = 3 * NumSubch;
+  localparam int unsigned ReleaseW = $clog2(Releases + 1);
+  localparam int unsigned LevelW = ((CountW > ReleaseW) ? CountW : ReleaseW) + 1;
 
   // The shared count lags the takes by one cycle to keep take_i out of its
   // adder, and offers are decided one cycle ahead. Up to NumHosts entries
   // can be taken in each of the lagging, current and offered cycles, so the
   // shared pool is open only while 3*NumHosts entries are left in it. The
-  // reservations of the other hosts then always stay intact.
+  // reservations of the other hosts then always stay intact. Frees reach the
+  // count two cycles late, which only keeps it high.
   localparam int unsigned Reserved = Cfg.TrkReserved;
   localparam int unsigned HostMax = Cfg.TrkHostMax;
   localparam int unsigned SharedTotal = Entries - NumHosts * Reserved;
@@ -96,17 +103,28 @@ module hf_tracker
   logic [HostW-1:0][Entries-1:0] owner_q;
   logic [HostW-1:0][Banks-1:0][BankDepth-1:0] owner_set;
 
+  // Releases from the subchannels, two done marks and one drop each
+  logic [Releases-1:0] release_valid;
+  logic [Releases-1:0][HF_ENTRY_W-1:0] release_entry;
+  logic [Releases-1:0][HF_HOST_W-1:0] release_host;
+  logic [Releases-1:0] release_valid_q;
+  logic [Releases-1:0][HF_ENTRY_W-1:0] release_entry_q;
+  logic [Releases-1:0][HF_HOST_W-1:0] release_host_q;
+  logic [NumHosts-1:0][ReleaseW-1:0] host_frees;
+
   // Accounting
   logic [NumHosts-1:0][CountW-1:0] used_d;
   logic [NumHosts-1:0][CountW-1:0] used_q;
+  logic [NumHosts-1:0][CountW-1:0] above;
   logic [NumHosts-1:0][ProjW-1:0] projected;
   logic [NumHosts-1:0] eligible;
+  logic [NumHosts-1:0] level_above;
   logic [NumHosts-1:0] shared_up_d;
   logic [NumHosts-1:0] shared_up_q;
-  logic [NumHosts-1:0] shared_down_d;
-  logic [NumHosts-1:0] shared_down_q;
+  logic [NumHosts-1:0][CountW-1:0] shared_down_d;
+  logic [NumHosts-1:0][CountW-1:0] shared_down_q;
   logic [SumW-1:0] shared_up_count;
-  logic [SumW-1:0] shared_down_count;
+  logic [PoolW-1:0] shared_down_count;
   logic [PoolW-1:0] shared_d;
   logic [PoolW-1:0] shared_q;
   logic shared_open;
@@ -133,7 +151,7 @@ module hf_tracker
     end
   end
 
-  // Decode takes and frees
+  // Decode takes
   always_comb begin
     bank_take = '0;
     taken     = '0;
@@ -143,11 +161,53 @@ module hf_tracker
     end
   end
 
+  // Gather the done marks and drops of every subchannel
+  always_comb begin
+    for (int unsigned s = 0; s < NumSubch; s++) begin
+      for (int unsigned k = 0; k < 2; k++) begin
+        release_valid[3*s+k] = done_valid_i[s][k];
+        release_entry[3*s+k] = done_entry_i[s][k];
+        release_host[3*s+k]  = done_host_i[s][k];
+      end
+      release_valid[3*s+2] = drop_valid_i[s];
+      release_entry[3*s+2] = drop_entry_i[s];
+      release_host[3*s+2]  = drop_host_i[s];
+    end
+  end
+
+  // Register the releases before they free anything. An entry is free one
+  // cycle after its done mark or drop, which keeps the wires from the
+  // subchannels off the paths of the pool and its counts.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q <= '0;
+    end else begin
+      release_valid_q <= release_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    release_entry_q <= release_entry;
+    release_host_q  <= release_host;
+  end
+
+  // Decode frees
   always_comb begin
     freed = '0;
+    for (int unsigned k = 0; k < Releases; k++) begin
+      if (release_valid_q[k]) begin
+        freed[release_entry_q[k][IndexW+:BankW]][release_entry_q[k][IndexW-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  // Count the frees of each host
+  always_comb begin
     for (int unsigned h = 0; h < NumHosts; h++) begin
-      if (free_valid_i[h]) begin
-        freed[free_entry_i[h][IndexW+:BankW]][free_entry_i[h][IndexW-1:0]] = 1'b1;
+      host_frees[h] = '0;
+      for (int unsigned k = 0; k < Releases; k++) begin
+        host_frees[h] = host_frees[h] +
+                        ReleaseW'(release_valid_q[k] && release_host_q[k] == HF_HOST_W'(h));
       end
     end
   end
@@ -203,12 +263,18 @@ module hf_tracker
     end
   end
 
-  // Count entries per host and mark changes above reservation
+  // Count entries per host and the changes above reservation. The frees
+  // leave the shared part first, down to the reservation, and a take adds to
+  // it when the host stays at or above the reservation after its frees.
+  // Both are formed from flops, so take_i only selects.
   always_comb begin
     for (int unsigned h = 0; h < NumHosts; h++) begin
-      used_d[h] = used_q[h] + CountW'(take_i[h]) - CountW'(free_valid_i[h]);
-      shared_up_d[h] = take_i[h] && !free_valid_i[h] && used_q[h] >= CountW'(Reserved);
-      shared_down_d[h] = free_valid_i[h] && !take_i[h] && used_q[h] > CountW'(Reserved);
+      used_d[h] = used_q[h] + CountW'(take_i[h]) - CountW'(host_frees[h]);
+      above[h] = (used_q[h] > CountW'(Reserved)) ? used_q[h] - CountW'(Reserved) : '0;
+      shared_down_d[h] = (LevelW'(host_frees[h]) < LevelW'(above[h])) ?
+                         CountW'(host_frees[h]) : above[h];
+      level_above[h] = LevelW'(used_q[h]) >= LevelW'(host_frees[h]) + LevelW'(Reserved);
+      shared_up_d[h] = take_i[h] && level_above[h];
     end
   end
 
@@ -218,11 +284,11 @@ module hf_tracker
     shared_down_count = '0;
     for (int unsigned h = 0; h < NumHosts; h++) begin
       shared_up_count   = shared_up_count + SumW'(shared_up_q[h]);
-      shared_down_count = shared_down_count + SumW'(shared_down_q[h]);
+      shared_down_count = shared_down_count + PoolW'(shared_down_q[h]);
     end
   end
 
-  assign shared_d = shared_q + PoolW'(shared_up_count) - PoolW'(shared_down_count);
+  assign shared_d = shared_q + PoolW'(shared_up_count) - shared_down_count;
 
   // Steer take data to the bank of each taking host
   always_comb begin
@@ -345,11 +411,8 @@ module hf_tracker
   a_reservations :
   assert property (@(posedge clk_i) disable iff (!rst_ni) charged_total <= Entries);
   a_shared_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(shared_q) + $countones(
-      shared_up_q
-  ) - $countones(
-      shared_down_q
-  ) == above_total);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(shared_q) + int'(shared_up_count) - int'(shared_down_count) == above_total);
   a_held_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) held_total == used_total);
   a_offer_unique :
@@ -371,21 +434,6 @@ module hf_tracker
     a_offer_marked :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      offer_valid_q[h] |-> offered_q[offer_bank_q[h]][offer_index_q[h]]);
-    a_free_range :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     free_valid_i[h] |-> {1'b0, free_entry_i[h]} < (HF_ENTRY_W + 1)'(Entries));
-    a_free_busy :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     free_valid_i[h] |->
-                     !free_q[free_entry_i[h][IndexW+:BankW]][free_entry_i[h][IndexW-1:0]]);
-    logic [HostW-1:0] free_owner;
-    for (genvar k = 0; k < HostW; k++) begin : gen_owner_bit
-      assign free_owner[k] = owner_q[k][free_entry_i[h][BankW+IndexW-1:0]];
-    end
-
-    a_free_owner :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     free_valid_i[h] |-> free_owner == HostW'(h));
     for (genvar g = h + 1; g < NumHosts; g++) begin : gen_pair
       a_no_double_offer :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -395,9 +443,39 @@ module hf_tracker
     a_used_max :
     assert property (@(posedge clk_i) disable iff (!rst_ni) used_q[h] <= CountW'(HostMax));
     a_used_floor :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     free_valid_i[h] && !take_i[h] |-> used_q[h] != '0);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(host_frees[h]) <= 32'(used_q[h]));
   end
+
+  a_shared_floor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(shared_down_count) <= 32'(shared_q) + 32'(shared_up_count));
+
+  // Every release names a busy entry of its own host, and no entry twice
+  for (genvar k = 0; k < Releases; k++) begin : gen_release_sva
+    logic [HostW-1:0] release_owner;
+    for (genvar j = 0; j < HostW; j++) begin : gen_owner_bit
+      assign release_owner[j] = owner_q[j][release_entry_q[k][BankW+IndexW-1:0]];
+    end
+
+    a_release_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        release_valid_q[k] |-> {1'b0, release_entry_q[k]} < (HF_ENTRY_W + 1)'(Entries) &&
+        32'(release_host_q[k]) < NumHosts);
+    a_release_busy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        release_valid_q[k] |->
+        !free_q[release_entry_q[k][IndexW+:BankW]][release_entry_q[k][IndexW-1:0]]);
+    a_release_owner :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        release_valid_q[k] |-> 32'(release_owner) == 32'(release_host_q[k]));
+  end
+
+  a_release_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+      freed
+  ) == $countones(
+      release_valid_q
+  ));
 
   for (genvar b = 0; b < Banks; b++) begin : gen_bank_sva
     a_one_offer :

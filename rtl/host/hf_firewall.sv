@@ -36,9 +36,9 @@ module hf_firewall
     input  logic [HF_GEN_W-1:0] chk_gen_i,
     input  logic                chk_busy_i,
 
-    // Tracker allocation, entry releases and the port's open flag, which
-    // lets the host take entries beyond its reserved ones
-    input  logic                  trk_free_i,
+    // Tracker allocation, responses back at the port and the port's open
+    // flag, which lets the host take entries beyond its reserved ones
+    input  logic                  rsp_back_i,
     input  logic                  rsp_open_i,
     input  logic                  trk_offer_valid_i,
     input  logic [HF_ENTRY_W-1:0] trk_offer_entry_i,
@@ -69,7 +69,7 @@ module hf_firewall
 );
 
   localparam int unsigned SlotW = $clog2(HF_PERM_PER_WORD);
-  localparam int unsigned EntryCntW = $clog2(Cfg.TrkHostMax + 1);
+  localparam int unsigned WaitCntW = $clog2(Cfg.TrkHostMax + 1);
 
   // Read, write and revoke decode
   logic [HF_EXT_W-1:0] in_ext;
@@ -116,9 +116,10 @@ module hf_firewall
   logic s2_alloc;
   logic s2_done;
 
-  // Tracker entries held by the host, and whether it may take one more
-  logic [EntryCntW-1:0] entries_d;
-  logic [EntryCntW-1:0] entries_q;
+  // Requests of the host whose response has not come back, and whether it
+  // may take one more entry
+  logic [WaitCntW-1:0] waiting_d;
+  logic [WaitCntW-1:0] waiting_q;
   logic take_ok_q;
 
   // Issue the permission read as the request enters stage 1
@@ -233,19 +234,22 @@ module hf_firewall
   assign s2_error = s2_valid_q && !s2_stale && (s2_q.dec_err || !s2_allowed);
   assign s2_status = s2_q.dec_err ? HF_ST_DECODE_ERR : HF_ST_PERM_ERR;
 
-  // Count the host's tracker entries. Below its reserved entries a host may
-  // always take one. Beyond them it takes one only while its port is open to
-  // the response switch, so a host that gives no response credits holds no
-  // more than its reserved entries with work that waits for them.
-  assign entries_d = entries_q + EntryCntW'(s2_alloc) - EntryCntW'(trk_free_i);
+  // Count the host's requests that wait for their response. Below
+  // TrkReserved of them a host may always take an entry. Beyond that it takes
+  // one only while its port is open to the response switch, so a host that
+  // gives no response credits has at most TrkReserved requests waiting for
+  // them. Entries are freed before their responses come back, so the count is
+  // held to TrkHostMax here as well.
+  assign waiting_d = waiting_q + WaitCntW'(s2_alloc) - WaitCntW'(rsp_back_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entries_q <= '0;
+      waiting_q <= '0;
       take_ok_q <= 1'b0;
     end else begin
-      entries_q <= entries_d;
-      take_ok_q <= 32'(entries_d) < Cfg.TrkReserved || rsp_open_i;
+      waiting_q <= waiting_d;
+      take_ok_q <= (32'(waiting_d) < Cfg.TrkReserved || rsp_open_i) &&
+                   32'(waiting_d) < Cfg.TrkHostMax;
     end
   end
 
@@ -325,14 +329,14 @@ module hf_firewall
   a_viol_is_error :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       viol_valid_o |-> err_valid_o && err_o.status == HF_ST_PERM_ERR);
-  a_entry_floor :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) trk_free_i && !s2_alloc |-> entries_q != '0);
-  a_entry_max :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(entries_q) <= Cfg.TrkHostMax);
+  a_wait_floor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_back_i && !s2_alloc |-> waiting_q != '0);
+  a_wait_max :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(waiting_q) <= Cfg.TrkHostMax);
   // A host that was not open takes no entry beyond its reserved ones
   a_closed_reserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(entries_q) >= Cfg.TrkReserved && !$past(
+      32'(waiting_q) >= Cfg.TrkReserved && !$past(
       rsp_open_i
   ) |-> !trk_take_o);
   a_ctrl_known :
@@ -344,7 +348,7 @@ module hf_firewall
         revoke_valid_i,
         trk_offer_valid_i,
         err_ready_i,
-        trk_free_i,
+        rsp_back_i,
         rsp_open_i
       }
   ));

@@ -51,8 +51,6 @@ module hf_host
     output logic                  trk_take_o,
     output logic [ HF_DATA_W-1:0] trk_take_data_o,
     output logic [ HF_MASK_W-1:0] trk_take_mask_o,
-    output logic                  trk_free_valid_o,
-    output logic [HF_ENTRY_W-1:0] trk_free_entry_o,
 
     // Subchannel queues
     input  logic     [Cfg.NumSubch-1:0] q_ready_i,
@@ -94,6 +92,7 @@ module hf_host
   logic retire;
   logic fw_busy;
   logic pipe_idle;
+  logic rsp_back;
 
   assign pipe_idle = !dec_valid && !fw_busy;
   assign retire_o  = retire;
@@ -140,8 +139,7 @@ module hf_host
       .sw_match_i        (sw_match_i),
       .sw_rsp_valid_i    (sw_rsp_valid_i),
       .sw_rsp_i          (sw_rsp_i),
-      .trk_free_valid_o  (trk_free_valid_o),
-      .trk_free_entry_o  (trk_free_entry_o)
+      .rsp_back_o        (rsp_back)
   );
 
   hf_addr_decode #(
@@ -178,7 +176,7 @@ module hf_host
       .chk_tag_o        (chk_tag),
       .chk_gen_i        (chk_gen),
       .chk_busy_i       (chk_busy),
-      .trk_free_i       (trk_free_valid_o),
+      .rsp_back_i       (rsp_back),
       .rsp_open_i       (sw_open_o),
       .trk_offer_valid_i(trk_offer_valid_i),
       .trk_offer_entry_i(trk_offer_entry_i),

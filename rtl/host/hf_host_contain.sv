@@ -19,7 +19,7 @@ module hf_host_contain
     // Port events
     input logic proto_err_i,
     input logic take_i,
-    input logic free_i,
+    input logic rsp_back_i,
     input logic idle_i,
 
     // State
@@ -34,27 +34,27 @@ module hf_host_contain
     output logic done_o
 );
 
-  localparam int unsigned EntryCntW = $clog2(Cfg.TrkEntries + 1);
+  localparam int unsigned WaitCntW = $clog2(Cfg.TrkEntries + 1);
 
-  logic                 port_rst_q;
-  logic                 request;
-  logic                 enter;
-  logic                 leave;
-  logic                 retired;
-  logic                 fatal_d;
-  logic                 fatal_q;
-  logic                 active_d;
-  logic                 active_q;
-  logic                 drain_q;
-  logic                 done_q;
-  logic [EntryCntW-1:0] entries_q;
+  logic                port_rst_q;
+  logic                request;
+  logic                enter;
+  logic                leave;
+  logic                retired;
+  logic                fatal_d;
+  logic                fatal_q;
+  logic                active_d;
+  logic                active_q;
+  logic                drain_q;
+  logic                done_q;
+  logic [WaitCntW-1:0] waiting_q;
 
-  // Count the entries that the port holds in the tracker
+  // Count the requests whose switch response has not come back
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entries_q <= '0;
+      waiting_q <= '0;
     end else begin
-      entries_q <= entries_q + EntryCntW'(take_i) - EntryCntW'(free_i);
+      waiting_q <= waiting_q + WaitCntW'(take_i) - WaitCntW'(rsp_back_i);
     end
   end
 
@@ -70,7 +70,7 @@ module hf_host_contain
   // Latch either request, and leave once both are low and done has been shown for a cycle
   assign request = port_rst_q || port_rst_req_i;
   assign enter = request && !active_q;
-  assign retired = entries_q == '0 && idle_i;
+  assign retired = waiting_q == '0 && idle_i;
   assign leave = active_q && !request && retired && done_q;
   assign active_d = enter || (active_q && !leave);
 
@@ -108,21 +108,21 @@ module hf_host_contain
   assign done_o     = done_q;
 
 `ifndef SYNTHESIS
-  a_entry_floor :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) free_i && !take_i |-> entries_q != '0);
-  a_entry_max :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(entries_q) <= Cfg.TrkEntries);
+  a_wait_floor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_back_i && !take_i |-> waiting_q != '0);
+  a_wait_max :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(waiting_q) <= Cfg.TrkEntries);
   a_done_retired :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
       done_q
   ) |-> $past(
-      entries_q == '0 && idle_i
+      waiting_q == '0 && idle_i
   ));
   a_leave_retired :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
       active_q
   ) |-> $past(
-      entries_q == '0 && idle_i && !request && done_q
+      waiting_q == '0 && idle_i && !request && done_q
   ));
   a_input_registered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

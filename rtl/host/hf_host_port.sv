@@ -67,9 +67,8 @@ module hf_host_port
     input  hf_int_rsp_t sw_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Tracker entry release
-    output logic                  trk_free_valid_o,
-    output logic [HF_ENTRY_W-1:0] trk_free_entry_o
+    // Switch response back at the port, delivered or dropped
+    output logic rsp_back_o
 );
 
   localparam int unsigned IngressCntW = $clog2(Cfg.IngressDepth + 1);
@@ -222,8 +221,7 @@ module hf_host_port
   logic                           rsp_valid_d;
   rsp_t                           rsp_q;
   rsp_t                           rsp_d;
-  logic                           trk_free_valid_q;
-  logic        [  HF_ENTRY_W-1:0] trk_free_entry_q;
+  logic                           rsp_back_q;
 
   // Run the containment state
   hf_host_contain #(
@@ -236,7 +234,7 @@ module hf_host_port
       .port_rst_drain_i(port_rst_drain_i),
       .proto_err_i     (proto_err),
       .take_i          (bind_valid_i),
-      .free_i          (trk_free_valid_q),
+      .rsp_back_i      (rsp_back_q),
       .idle_i          (port_idle),
       .request_o       (rst_request),
       .enter_o         (rst_enter),
@@ -402,7 +400,7 @@ module hf_host_port
       .timeout_write_o     (timeout_write)
   );
 
-  // Stage the bind. Entries are counted at the input, because the pipeline
+  // Stage the bind. Requests are counted at the input, because the pipeline
   // shows idle from the cycle after the bind.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -647,11 +645,11 @@ module hf_host_port
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rsp_valid_q      <= 1'b0;
-      trk_free_valid_q <= 1'b0;
+      rsp_valid_q <= 1'b0;
+      rsp_back_q  <= 1'b0;
     end else begin
-      rsp_valid_q      <= rsp_valid_d;
-      trk_free_valid_q <= sw_rsp_valid_i;
+      rsp_valid_q <= rsp_valid_d;
+      rsp_back_q  <= sw_rsp_valid_i;
     end
   end
 
@@ -661,15 +659,11 @@ module hf_host_port
     if (sw_valid_q || local_send) begin
       rsp_q <= rsp_d;
     end
-    if (sw_rsp_valid_i) begin
-      trk_free_entry_q <= sw_rsp_i.entry;
-    end
   end
 
   assign rsp_valid_o = rsp_valid_q;
   assign rsp_o = rsp_q;
-  assign trk_free_valid_o = trk_free_valid_q;
-  assign trk_free_entry_o = trk_free_entry_q;
+  assign rsp_back_o = rsp_back_q;
 
 `ifndef SYNTHESIS
   // Credits in flight always add up to the ingress depth
@@ -797,12 +791,11 @@ module hf_host_port
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       err_push |-> !(timeout_push && sweep_tag_q == err_q.tag));
 
-  // Entries are freed exactly for switch responses
-  a_free_follows :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sw_rsp_valid_i |=> trk_free_valid_o && trk_free_entry_o == $past(
-      sw_rsp_i.entry
-  ));
+  // Count exactly the switch responses back at the port
+  a_back_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sw_rsp_valid_i |=> rsp_back_o);
+  a_back_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !sw_rsp_valid_i |=> !rsp_back_o);
 
   // Port reset starts from empty local queues. The table checks that it
   // frees every tag, and no request is accepted until the reset ends.
@@ -866,7 +859,7 @@ module hf_host_port
   logic                settled;
   logic [SettledW-1:0] settled_cycles_q;
 
-  assign settled = rst_active_q && 32'(u_contain.entries_q) == 32'(trk_free_valid_q) &&
+  assign settled = rst_active_q && 32'(u_contain.waiting_q) == 32'(rsp_back_q) &&
                    commit_q == '0 && !bind_valid_i && !sw_match_i && !sw_rsp_valid_i &&
                    pipe_idle_i && pipe_ready_i;
 

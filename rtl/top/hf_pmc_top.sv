@@ -230,8 +230,6 @@ module hf_pmc_top
   logic [NumHosts-1:0] trk_take;
   logic [NumHosts-1:0][HF_DATA_W-1:0] trk_take_data;
   logic [NumHosts-1:0][HF_MASK_W-1:0] trk_take_mask;
-  logic [NumHosts-1:0] trk_free_valid;
-  logic [NumHosts-1:0][HF_ENTRY_W-1:0] trk_free_entry;
   logic [NumSubch-1:0][1:0] wb_rd_req;
   logic [NumSubch-1:0][1:0][HF_ENTRY_W-1:0] wb_rd_entry;
   logic [NumSubch-1:0][1:0] wb_rd_gnt;
@@ -241,6 +239,10 @@ module hf_pmc_top
   logic [NumSubch-1:0][HF_MASK_W-1:0] wb_rd_mask;
   logic [NumSubch-1:0][1:0] done_valid;
   logic [NumSubch-1:0][1:0][HF_ENTRY_W-1:0] done_entry;
+  logic [NumSubch-1:0][1:0][HF_HOST_W-1:0] done_host;
+  logic [NumSubch-1:0] drop_valid;
+  logic [NumSubch-1:0][HF_ENTRY_W-1:0] drop_entry;
+  logic [NumSubch-1:0][HF_HOST_W-1:0] drop_host;
 
   hf_tracker #(
       .Cfg(Cfg)
@@ -252,8 +254,6 @@ module hf_pmc_top
       .take_i        (trk_take),
       .take_data_i   (trk_take_data),
       .take_mask_i   (trk_take_mask),
-      .free_valid_i  (trk_free_valid),
-      .free_entry_i  (trk_free_entry),
       .rd_req_i      (wb_rd_req),
       .rd_entry_i    (wb_rd_entry),
       .rd_gnt_o      (wb_rd_gnt),
@@ -263,6 +263,10 @@ module hf_pmc_top
       .rd_mask_o     (wb_rd_mask),
       .done_valid_i  (done_valid),
       .done_entry_i  (done_entry),
+      .done_host_i   (done_host),
+      .drop_valid_i  (drop_valid),
+      .drop_entry_i  (drop_entry),
+      .drop_host_i   (drop_host),
       .snap_start_i  (snap_start),
       .snap_hosts_i  (snap_hosts),
       .snap_empty_o  (snap_empty),
@@ -322,8 +326,6 @@ module hf_pmc_top
         .trk_take_o        (trk_take[h]),
         .trk_take_data_o   (trk_take_data[h]),
         .trk_take_mask_o   (trk_take_mask[h]),
-        .trk_free_valid_o  (trk_free_valid[h]),
-        .trk_free_entry_o  (trk_free_entry[h]),
         .q_ready_i         (host_q_ready[h]),
         .q_push_o          (q_push[h]),
         .q_subch_o         (q_subch[h]),
@@ -383,6 +385,10 @@ module hf_pmc_top
         .wb_rd_mask_i     (wb_rd_mask[s]),
         .done_valid_o     (done_valid[s]),
         .done_entry_o     (done_entry[s]),
+        .done_host_o      (done_host[s]),
+        .drop_valid_o     (drop_valid[s]),
+        .drop_entry_o     (drop_entry[s]),
+        .drop_host_o      (drop_host[s]),
         .sw_req_o         (sw_req[s]),
         .sw_gnt_valid_i   (sw_gnt_valid[s]),
         .sw_gnt_host_i    (sw_gnt_host[s]),

@@ -70,13 +70,13 @@ module hf_fv_reset
 
   // Cycles from the retirement by the environment to done
   localparam int unsigned DoneLag = Cfg.IngressDepth + 1;
-  localparam int unsigned HeldW = $clog2(Cfg.TrkEntries + 1);
+  localparam int unsigned WaitW = $clog2(Cfg.TrkEntries + 1);
   localparam int unsigned ElapsedW = RetireW + 2;
 
   logic done;
   logic sw_open;
   logic [RetireW-1:0] retire_q;
-  logic [HeldW-1:0] held_q;
+  logic [WaitW-1:0] waiting_q;
   logic [ElapsedW-1:0] elapsed_q;
   logic window_q;
   logic window;
@@ -135,16 +135,15 @@ module hf_fv_reset
       .sw_match_i        (sw_match_i),
       .sw_rsp_valid_i    (sw_rsp_valid_i),
       .sw_rsp_i          (sw_rsp_i),
-      .trk_free_valid_o  (),
-      .trk_free_entry_o  ()
+      .rsp_back_o        ()
   );
 
-  // Count the entries bound to the port and not yet answered by the switch
+  // Count the requests bound at the port and not yet answered by the switch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q <= '0;
+      waiting_q <= '0;
     end else begin
-      held_q <= held_q + HeldW'(bind_valid_i) - HeldW'(sw_rsp_valid_i);
+      waiting_q <= waiting_q + WaitW'(bind_valid_i) - WaitW'(sw_rsp_valid_i);
     end
   end
 
@@ -168,12 +167,12 @@ module hf_fv_reset
   assign elapsed = u_port.rst_enter ? '0 : elapsed_q;
 
   // Nothing of the port is left outside and nothing new arrives
-  assign retired_outside = held_q == '0 && u_port.commit_q == '0 && !bind_valid_i &&
+  assign retired_outside = waiting_q == '0 && u_port.commit_q == '0 && !bind_valid_i &&
                            !sw_match_i && !sw_rsp_valid_i && pipe_idle_i && pipe_ready_i;
 
   // Count the settled cycles as the unit assertion does
   assign settled = u_port.rst_active_q &&
-                   32'(u_port.u_contain.entries_q) == 32'(u_port.trk_free_valid_q) &&
+                   32'(u_port.u_contain.waiting_q) == 32'(u_port.rsp_back_q) &&
                    u_port.commit_q == '0 && !bind_valid_i && !sw_match_i && !sw_rsp_valid_i &&
                    pipe_idle_i && pipe_ready_i;
 
@@ -192,8 +191,8 @@ module hf_fv_reset
     if (rst_ni) begin
       assume (!sw_match_i || sw_open);
       assume (!sw_rsp_valid_i ||
-              (32'(u_port.commit_q) > 32'(u_port.sw_valid_q) && held_q != '0));
-      assume (!bind_valid_i || held_q != HeldW'(Cfg.TrkEntries));
+              (32'(u_port.commit_q) > 32'(u_port.sw_valid_q) && waiting_q != '0));
+      assume (!bind_valid_i || waiting_q != WaitW'(Cfg.TrkEntries));
       if (window && elapsed >= ElapsedW'(retire_q)) assume (retired_outside);
     end
   end
@@ -201,7 +200,7 @@ module hf_fv_reset
   // Hold the invariant that makes the proof inductive
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      h_entries : assert (u_port.u_contain.entries_q == held_q + HeldW'(u_port.trk_free_valid_q));
+      h_waiting : assert (u_port.u_contain.waiting_q == waiting_q + WaitW'(u_port.rsp_back_q));
     end
   end
 
@@ -222,7 +221,7 @@ module hf_fv_reset
       cover (window && u_port.rst_active_q && !done && retire_q != '0 &&
              32'(elapsed) == 32'(retire_q) + DoneLag - 1);
       c_settled_last : cover (32'(settled_q) == DoneLag - 1 && !done);
-      c_held_at_enter : cover (u_port.rst_enter && held_q == HeldW'(2));
+      c_waiting_at_enter : cover (u_port.rst_enter && waiting_q == WaitW'(2));
     end
   end
 

@@ -149,8 +149,7 @@ module hf_fv_tags
       .sw_match_i        (sw_match_i),
       .sw_rsp_valid_i    (sw_rsp_valid_i),
       .sw_rsp_i          (sw_rsp_i),
-      .trk_free_valid_o  (),
-      .trk_free_entry_o  ()
+      .rsp_back_o        ()
   );
 
   assign accept_watch = u_port.acc_fire && u_port.req_q.tag == watch_q;

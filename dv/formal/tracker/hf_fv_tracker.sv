@@ -8,10 +8,10 @@ module hf_fv_tracker
 
     // Free choices of the environment
     input logic [1:0] take_any_i,
-    input logic [1:0] free_any_i,
-    input logic [1:0][2:0] free_entry_i,
     input logic [1:0] done_any_i,
     input logic [1:0][2:0] done_entry_i,
+    input logic drop_any_i,
+    input logic [2:0] drop_entry_i,
     input logic snap_start_i,
     input logic [1:0] snap_hosts_i,
     input logic [2:0] watch_entry_i
@@ -53,17 +53,22 @@ module hf_fv_tracker
   logic [Hosts-1:0] offer_valid;
   logic [Hosts-1:0][HF_ENTRY_W-1:0] offer_entry;
   logic [Hosts-1:0] take;
-  logic [Hosts-1:0] free_valid;
-  logic [Hosts-1:0][HF_ENTRY_W-1:0] free_entry;
   logic [0:0][1:0] done_valid;
   logic [0:0][1:0][HF_ENTRY_W-1:0] done_entry;
+  logic [0:0][1:0][HF_HOST_W-1:0] done_host;
+  logic [0:0] drop_valid;
+  logic [0:0][HF_ENTRY_W-1:0] drop_entry;
+  logic [0:0][HF_HOST_W-1:0] drop_host;
   logic snap_empty;
   logic [Hosts-1:0] snap_holders;
 
-  // Reference state of every entry
+  // Reference state of every entry. An entry named by a done mark or a drop
+  // is released, and it is free again one cycle later.
   logic [Entries-1:0] live_q;
   logic [Entries-1:0] owner_q;
   logic [Entries-1:0] done_q;
+  logic [Entries-1:0] released_q;
+  logic [Entries-1:0] pending_q;
   logic watch_q;
   logic [2:0] watch_entry_q;
 
@@ -72,21 +77,26 @@ module hf_fv_tracker
   always_ff @(posedge clk_i) started_q <= 1'b1;
   always_comb assume (rst_ni == started_q);
 
-  // Take offers, free and complete live entries of the right host
+  // Take offers, and release live entries that no release has named yet
   always_comb begin
     for (int unsigned host = 0; host < Hosts; host++) begin
       take[host] = take_any_i[host] && offer_valid[host];
-      free_valid[host] = free_any_i[host] && live_q[free_entry_i[host]] &&
-                         owner_q[free_entry_i[host]] == host[0];
-      free_entry[host] = HF_ENTRY_W'(free_entry_i[host]);
-      done_valid[0][host] = done_any_i[host] && live_q[done_entry_i[host]];
-      done_entry[0][host] = HF_ENTRY_W'(done_entry_i[host]);
     end
+    for (int unsigned k = 0; k < 2; k++) begin
+      done_valid[0][k] = done_any_i[k] && live_q[done_entry_i[k]] && !released_q[done_entry_i[k]];
+      done_entry[0][k] = HF_ENTRY_W'(done_entry_i[k]);
+      done_host[0][k]  = HF_HOST_W'(owner_q[done_entry_i[k]]);
+    end
+    drop_valid[0] = drop_any_i && live_q[drop_entry_i] && !released_q[drop_entry_i];
+    drop_entry[0] = HF_ENTRY_W'(drop_entry_i);
+    drop_host[0]  = HF_HOST_W'(owner_q[drop_entry_i]);
   end
 
-  // A host never frees an entry twice, so two frees name two entries
+  // A subchannel releases an entry once, so the three ports name three entries
   always_comb begin
-    if (free_valid[0] && free_valid[1]) assume (free_entry_i[0] != free_entry_i[1]);
+    if (done_valid[0][0] && done_valid[0][1]) assume (done_entry_i[0] != done_entry_i[1]);
+    if (done_valid[0][0] && drop_valid[0]) assume (done_entry_i[0] != drop_entry_i);
+    if (done_valid[0][1] && drop_valid[0]) assume (done_entry_i[1] != drop_entry_i);
   end
 
   // Watch one entry, chosen once
@@ -104,8 +114,6 @@ module hf_fv_tracker
       .take_i        (take),
       .take_data_i   ('0),
       .take_mask_i   ('0),
-      .free_valid_i  (free_valid),
-      .free_entry_i  (free_entry),
       .rd_req_i      ('0),
       .rd_entry_i    ('0),
       .rd_gnt_o      (),
@@ -115,30 +123,39 @@ module hf_fv_tracker
       .rd_mask_o     (),
       .done_valid_i  (done_valid),
       .done_entry_i  (done_entry),
+      .done_host_i   (done_host),
+      .drop_valid_i  (drop_valid),
+      .drop_entry_i  (drop_entry),
+      .drop_host_i   (drop_host),
       .snap_start_i  (snap_start_i),
       .snap_hosts_i  (snap_hosts_i),
       .snap_empty_o  (snap_empty),
       .snap_holders_o(snap_holders)
   );
 
-  // Follow takes, frees and completions
+  // Follow takes, releases, frees and completions
   logic [Entries-1:0] taken_now;
-  logic [Entries-1:0] freed_now;
+  logic [Entries-1:0] released_now;
   logic [Entries-1:0] done_now;
   logic watch_live;
   logic watch_member;
   always_comb begin
     taken_now = '0;
-    freed_now = '0;
-    done_now  = '0;
+    released_now = '0;
+    done_now = '0;
     for (int unsigned host = 0; host < Hosts; host++) begin
       if (take[host]) taken_now[offer_entry[host][2:0]] = 1'b1;
-      if (free_valid[host]) freed_now[free_entry_i[host]] = 1'b1;
-      if (done_valid[0][host]) done_now[done_entry_i[host]] = 1'b1;
     end
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (done_valid[0][k]) begin
+        done_now[done_entry_i[k]] = 1'b1;
+        released_now[done_entry_i[k]] = 1'b1;
+      end
+    end
+    if (drop_valid[0]) released_now[drop_entry_i] = 1'b1;
     watch_live = live_q[watch_entry_q] || taken_now[watch_entry_q];
     watch_member = watch_live && !(done_q[watch_entry_q] && !taken_now[watch_entry_q]) &&
-                   snap_hosts_i[owner_q[watch_entry_q]];
+                   !pending_q[watch_entry_q] && snap_hosts_i[owner_q[watch_entry_q]];
     for (int unsigned host = 0; host < Hosts; host++) begin
       if (take[host] && offer_entry[host][2:0] == watch_entry_q) begin
         watch_member = snap_hosts_i[host];
@@ -148,22 +165,26 @@ module hf_fv_tracker
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      live_q  <= '0;
-      owner_q <= '0;
-      done_q  <= '0;
-      watch_q <= 1'b0;
+      live_q     <= '0;
+      owner_q    <= '0;
+      done_q     <= '0;
+      released_q <= '0;
+      pending_q  <= '0;
+      watch_q    <= 1'b0;
     end else begin
-      live_q <= (live_q & ~freed_now) | taken_now;
-      done_q <= (done_q | done_now) & ~freed_now & ~taken_now;
+      live_q     <= (live_q & ~pending_q) | taken_now;
+      done_q     <= (done_q | done_now) & ~pending_q & ~taken_now;
+      released_q <= (released_q | released_now) & ~pending_q;
+      pending_q  <= released_now;
       for (int unsigned host = 0; host < Hosts; host++) begin
         if (take[host]) owner_q[offer_entry[host][2:0]] <= host[0];
       end
       if (snap_start_i) watch_q <= watch_member;
-      if (done_now[watch_entry_q] || freed_now[watch_entry_q]) watch_q <= 1'b0;
+      if (done_now[watch_entry_q] || pending_q[watch_entry_q]) watch_q <= 1'b0;
     end
   end
 
-  // Check allocation and the snapshot
+  // Check allocation, the free entries and the snapshot
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       if (take[0]) begin
@@ -177,6 +198,7 @@ module hf_fv_tracker
       if (take[0] && take[1]) begin
         a_take_distinct : assert (offer_entry[0] != offer_entry[1]);
       end
+      a_free_match : assert (u_tracker.free_q == ~live_q);
       a_snap_holds : assert (!watch_q || !snap_empty);
     end
   end
@@ -185,7 +207,8 @@ module hf_fv_tracker
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       c_two_takes : cover (take[0] && take[1]);
-      c_take_and_free : cover (take[0] && free_valid[0]);
+      c_take_and_free : cover (take[0] && pending_q != '0);
+      c_three_frees : cover ($countones(pending_q & ~owner_q) == 3);
       c_watch_held : cover (watch_q && done_valid[0][0]);
     end
   end

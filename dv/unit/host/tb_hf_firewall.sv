@@ -97,7 +97,7 @@ module tb_hf_firewall;
   logic [HF_TAG_W-1:0] chk_tag;
   logic [HF_GEN_W-1:0] chk_gen;
   logic chk_busy;
-  logic trk_free;
+  logic rsp_back;
   logic rsp_open;
   logic offer_valid;
   logic [HF_ENTRY_W-1:0] offer_entry;
@@ -136,15 +136,16 @@ module tb_hf_firewall;
   int small_writes;
   logic [63:0] rng;
 
-  // Tracker entries the host holds, by the testbench's own count
-  int held;
-  int held_max;
+  // Requests of the host whose response has not come back, by the
+  // testbench's own count
+  int waiting;
+  int waiting_max;
   bit open_prev;
   int open_takes;
   int closed_takes;
   int reserve_waits;
   int open_cycles;
-  int frees;
+  int backs;
 
   // Directed gate state
   bit gate_feed;
@@ -236,7 +237,7 @@ module tb_hf_firewall;
       .chk_tag_o        (chk_tag),
       .chk_gen_i        (chk_gen),
       .chk_busy_i       (chk_busy),
-      .trk_free_i       (trk_free),
+      .rsp_back_i       (rsp_back),
       .rsp_open_i       (rsp_open),
       .trk_offer_valid_i(offer_valid),
       .trk_offer_entry_i(offer_entry),
@@ -343,7 +344,8 @@ module tb_hf_firewall;
     end
   end
 
-  // Count the host's entries from the takes seen and the frees given, and
+  // Count the host's waiting requests from the takes seen and the responses
+  // given back, and
   // check every take just before its edge. The open flag of one cycle
   // governs the takes of the next, so a take that leaves the host above its
   // reserved entries needs the flag of the cycle before.
@@ -352,25 +354,25 @@ module tb_hf_firewall;
     @(negedge clk);
     #4;
     if (!rst_n) begin
-      held = 0;
+      waiting   = 0;
       open_prev = 1'b0;
     end else begin
-      check(!trk_free || held > 0, "testbench freed an entry the host does not hold");
+      check(!rsp_back || waiting > 0, "testbench gave back a response the host does not wait for");
       if (take) begin
-        check(held + 1 - int'(trk_free) <= Reserved || open_prev, $sformatf(
+        check(waiting + 1 - int'(rsp_back) <= Reserved || open_prev, $sformatf(
               "closed host took an entry to hold %0d of %0d reserved",
-              held + 1 - int'(trk_free),
+              waiting + 1 - int'(rsp_back),
               Reserved
               ));
-        check(held < HostMax, $sformatf("take with %0d entries held", held));
-        if (held + 1 - int'(trk_free) > Reserved) open_takes++;
+        check(waiting < HostMax, $sformatf("take with %0d requests waiting", waiting));
+        if (waiting + 1 - int'(rsp_back) > Reserved) open_takes++;
         if (!open_prev) closed_takes++;
       end
-      if (!open_prev && held >= Reserved && offer_valid) reserve_waits++;
+      if (!open_prev && waiting >= Reserved && offer_valid) reserve_waits++;
       if (rsp_open) open_cycles++;
-      if (trk_free) frees++;
-      held = held + int'(take) - int'(trk_free);
-      if (held > held_max) held_max = held;
+      if (rsp_back) backs++;
+      waiting = waiting + int'(take) - int'(rsp_back);
+      if (waiting > waiting_max) waiting_max = waiting;
       open_prev = rsp_open;
     end
   end
@@ -491,7 +493,7 @@ module tb_hf_firewall;
     rst_n = 1'b0;
     in_valid = 1'b0;
     in_fired = 1'b0;
-    trk_free = 1'b0;
+    rsp_back = 1'b0;
     inflight.delete();
     for (int t = 0; t < HF_TAGS; t++) begin
       tag_busy[t] = 1'b0;
@@ -540,7 +542,7 @@ module tb_hf_firewall;
       inflight.push_back('{req: in_req, stale: stale});
     end
     // Offer as the tracker does, never to a host at its maximum
-    offer_valid = next_rand() % 5 != 0 && held < HostMax;
+    offer_valid = next_rand() % 5 != 0;
     offer_entry = HF_ENTRY_W'(next_rand());
     for (int s = 0; s < Cfg.NumSubch; s++) q_ready[s] = next_rand() % 4 != 0;
     err_ready = next_rand() % 3 != 0;
@@ -552,10 +554,10 @@ module tb_hf_firewall;
       end
     end
 
-    // Open and close the host in runs, and free slowly and fast in turns so
-    // the count crosses the reserve both ways
+    // Open and close the host in runs, and give responses back slowly and
+    // fast in turns so the count crosses the reserve both ways
     if (next_rand() % 16 == 0) rsp_open = !rsp_open;
-    trk_free = held > 0 && next_rand() % ((cycle / FillCycles) % 2 == 0 ? 32 : 3) == 0;
+    rsp_back = waiting > 0 && next_rand() % ((cycle / FillCycles) % 2 == 0 ? 32 : 3) == 0;
   endtask
 
   // Observe the edge about to happen
@@ -783,9 +785,9 @@ module tb_hf_firewall;
   // request with a queue slot in every cycle, so the take follows from the
   // count and the flag alone: below the reserve or open in the cycle before
   // it must happen, and it must not if it would leave the host closed above
-  // the reserve. At the reserve with a free in the same cycle either is
-  // allowed.
-  task automatic gate_cycle(bit open, bit free, bit offer);
+  // the reserve. At the reserve with a response back in the same cycle
+  // either is allowed. At TrkHostMax waiting it must not, open or not.
+  task automatic gate_cycle(bit open, bit back, bit offer);
     int must;
     @(negedge clk);
     cycle++;
@@ -801,23 +803,24 @@ module tb_hf_firewall;
       inflight.push_back('{req: in_req, stale: 1'b0});
     end
     rsp_open = open;
-    trk_free = free;
+    rsp_back = back;
     offer_valid = offer;
     offer_entry = HF_ENTRY_W'(next_rand());
     observe();
     if (!gate_primed) must = -1;
     else if (!offer) must = 0;
-    else if (held < Reserved || open_prev) must = 1;
-    else if (held + 1 - int'(free) > Reserved) must = 0;
+    else if (waiting >= HostMax) must = 0;
+    else if (waiting < Reserved || open_prev) must = 1;
+    else if (waiting + 1 - int'(back) > Reserved) must = 0;
     else must = -1;
     if (must >= 0) begin
       check(take == must[0], $sformatf(
-            "gate: take %0d, want %0d, %0d held, open %0d cycle before, free %0d",
+            "gate: take %0d, want %0d, %0d waiting, open %0d cycle before, back %0d",
             take,
             must,
-            held,
+            waiting,
             open_prev,
-            free
+            back
             ));
     end
     if (take) begin
@@ -825,13 +828,13 @@ module tb_hf_firewall;
       gate_last_take = cycle;
       if (gate_feed) gate_primed = 1'b1;
     end
-    gate_after = held + int'(take) - int'(free);
+    gate_after = waiting + int'(take) - int'(back);
     if (gate_after > gate_peak) gate_peak = gate_after;
   endtask
 
   // Start a gate case: count its takes and its peak afresh
   task automatic gate_case(input string name);
-    $display("firewall: gate case %s at cycle %0d, %0d entries held", name, cycle, gate_after);
+    $display("firewall: gate case %s at cycle %0d, %0d requests waiting", name, cycle, gate_after);
     gate_takes = 0;
     gate_last_take = -1;
     gate_peak = gate_after;
@@ -839,8 +842,8 @@ module tb_hf_firewall;
 
   // Tracker gate. Traffic that could take an offer in every cycle meets a
   // host that is closed, opened for one cycle, opened for a run, given
-  // entries back while closed, kept closed below its reserve and toggled
-  // every cycle.
+  // responses back while closed, kept closed below its reserve, toggled
+  // every cycle and kept open up to TrkHostMax waiting.
   task automatic directed_gate();
     int first;
     int last_open;
@@ -850,14 +853,14 @@ module tb_hf_firewall;
     err_ready = 1'b1;
     in_valid = 1'b0;
     in_fired = 1'b0;
-    gate_after = held;
+    gate_after = waiting;
 
-    // Return the entries of the earlier cases with no offer
+    // Give back the responses of the earlier cases with no offer
     gate_case("return");
     while (gate_after > 0) gate_cycle(1'b0, 1'b1, 1'b0);
     repeat (2) gate_cycle(1'b0, 1'b0, 1'b0);
     check(gate_after == 0 && inflight.size() == 0, $sformatf(
-          "gate: %0d entries and %0d requests left before the cases", gate_after, inflight.size()));
+          "gate: %0d waiting and %0d requests left before the cases", gate_after, inflight.size()));
 
     // Closed from the start: takes stop at exactly the reserve
     gate_case("closed_fill");
@@ -865,7 +868,7 @@ module tb_hf_firewall;
     repeat (Reserved + 16) gate_cycle(1'b0, 1'b0, 1'b1);
     check(gate_primed, "gate: traffic never took an offer");
     check(gate_after == Reserved && gate_peak == Reserved && gate_takes == Reserved, $sformatf(
-          "closed_fill: %0d takes, %0d held, peak %0d, want exactly %0d",
+          "closed_fill: %0d takes, %0d waiting, peak %0d, want exactly %0d",
           gate_takes,
           gate_after,
           gate_peak,
@@ -878,7 +881,7 @@ module tb_hf_firewall;
     first = cycle;
     repeat (8) gate_cycle(1'b0, 1'b0, 1'b1);
     check(gate_takes == 1 && gate_last_take == first + 1 && gate_after == Reserved + 1, $sformatf(
-          "open_one_cycle: %0d takes, last at +%0d, %0d held",
+          "open_one_cycle: %0d takes, last at +%0d, %0d waiting",
           gate_takes,
           gate_last_take - first,
           gate_after
@@ -891,37 +894,39 @@ module tb_hf_firewall;
     repeat (8) gate_cycle(1'b0, 1'b0, 1'b1);
     check(gate_takes == 20 && gate_last_take == last_open + 1 && gate_after == Reserved + 21,
           $sformatf(
-          "open_run: %0d takes, last at +%0d after the run, %0d held",
+          "open_run: %0d takes, last at +%0d after the run, %0d waiting",
           gate_takes,
           gate_last_take - last_open,
           gate_after
           ));
 
-    // Free while closed: takes again once below the reserve, never above it
+    // Responses back while closed: takes again once below the reserve,
+    // never above it
     gate_case("free_closed");
     capped = 1'b0;
     repeat (26) begin
       gate_cycle(1'b0, 1'b1, 1'b1);
       check(!capped || gate_after <= Reserved, $sformatf(
-            "free_closed: %0d held after reaching the reserve", gate_after));
+            "free_closed: %0d waiting after reaching the reserve", gate_after));
       if (gate_after <= Reserved) capped = 1'b1;
     end
     repeat (8) begin
       gate_cycle(1'b0, 1'b0, 1'b1);
-      check(gate_after <= Reserved, $sformatf("free_closed: %0d held after the frees", gate_after));
+      check(gate_after <= Reserved, $sformatf(
+            "free_closed: %0d waiting after the responses", gate_after));
     end
     check(capped && gate_after == Reserved && gate_takes == 5, $sformatf(
-          "free_closed: %0d takes, %0d held, want 5 and %0d", gate_takes, gate_after, Reserved));
+          "free_closed: %0d takes, %0d waiting, want 5 and %0d", gate_takes, gate_after, Reserved));
 
     // Kept closed below the reserve: takes in every cycle up to it
     gate_case("closed_below_reserve");
     repeat (20) gate_cycle(1'b0, 1'b1, 1'b0);
     check(gate_after == Reserved - 20 && gate_takes == 0, $sformatf(
-          "closed_below_reserve: %0d held and %0d takes with no offer", gate_after, gate_takes));
+          "closed_below_reserve: %0d waiting and %0d takes with no offer", gate_after, gate_takes));
     first = cycle;
     repeat (28) gate_cycle(1'b0, 1'b0, 1'b1);
     check(gate_takes == 20 && gate_last_take == first + 20 && gate_after == Reserved, $sformatf(
-          "closed_below_reserve: %0d takes, last at +%0d, %0d held",
+          "closed_below_reserve: %0d takes, last at +%0d, %0d waiting",
           gate_takes,
           gate_last_take - first,
           gate_after
@@ -936,20 +941,37 @@ module tb_hf_firewall;
     end
     repeat (4) gate_cycle(1'b0, 1'b0, 1'b1);
     check(gate_takes == 10 && gate_after == Reserved + 10 && gate_peak == Reserved + 10, $sformatf(
-          "toggle: %0d takes, %0d held", gate_takes, gate_after));
+          "toggle: %0d takes, %0d waiting", gate_takes, gate_after));
 
-    // Stop the traffic, let the held requests in, and return every entry
+    // Open for good with no response back: takes stop at exactly TrkHostMax
+    // waiting, and each response back then lets one more in
+    gate_case("host_max");
+    repeat (HostMax) gate_cycle(1'b1, 1'b0, 1'b1);
+    check(gate_after == HostMax && gate_peak == HostMax, $sformatf(
+          "host_max: %0d waiting, peak %0d, want %0d", gate_after, gate_peak, HostMax));
+    repeat (8) gate_cycle(1'b1, 1'b0, 1'b1);
+    check(gate_after == HostMax, $sformatf("host_max: %0d waiting while open", gate_after));
+    gate_case("host_max_back");
+    repeat (3) begin
+      gate_cycle(1'b1, 1'b1, 1'b1);
+      repeat (4) gate_cycle(1'b1, 1'b0, 1'b1);
+    end
+    check(gate_takes == 3 && gate_after == HostMax, $sformatf(
+          "host_max_back: %0d takes, %0d waiting", gate_takes, gate_after));
+
+    // Stop the traffic, give responses back so that the held requests get
+    // in, and give every response back
     gate_case("drain");
     gate_feed   = 1'b0;
     gate_primed = 1'b0;
-    repeat (8) gate_cycle(1'b1, 1'b0, 1'b1);
+    repeat (8) gate_cycle(1'b1, 1'b1, 1'b1);
     check(in_valid == 1'b0 || in_fired, "gate: last request not accepted");
     in_valid = 1'b0;
     in_fired = 1'b0;
     check(inflight.size() == 0, $sformatf("gate: %0d requests left over", inflight.size()));
     while (gate_after > 0) gate_cycle(1'b1, 1'b1, 1'b0);
     offer_valid = 1'b0;
-    trk_free = 1'b0;
+    rsp_back = 1'b0;
   endtask
 
   initial begin
@@ -981,16 +1003,16 @@ module tb_hf_firewall;
     q_ready = '0;
     err_ready = 1'b0;
     flush = 1'b0;
-    trk_free = 1'b0;
+    rsp_back = 1'b0;
     rsp_open = 1'b0;
-    held = 0;
-    held_max = 0;
+    waiting = 0;
+    waiting_max = 0;
     open_prev = 1'b0;
     open_takes = 0;
     closed_takes = 0;
     reserve_waits = 0;
     open_cycles = 0;
-    frees = 0;
+    backs = 0;
     gate_feed = 1'b0;
     gate_primed = 1'b0;
     for (int t = 0; t < HF_TAGS; t++) tag_gen[t] = HF_GEN_W'(next_rand());
@@ -1003,7 +1025,7 @@ module tb_hf_firewall;
     directed_revoke();
     directed_flush();
     directed_gate();
-    held_max = 0;
+    waiting_max = 0;
     open_takes = 0;
     closed_takes = 0;
     reserve_waits = 0;
@@ -1040,12 +1062,13 @@ module tb_hf_firewall;
     check(allocs > 1000 && decode_errs > 100 && perm_errs > 1000 && stale_drops > 100,
           "outcome mix too thin");
     check(queue_stalls > 100 && offer_stalls > 100 && revoke_hits > 3, "stall mix too thin");
-    $display("firewall: %0d takes above the reserve, %0d takes while closed, peak %0d entries",
-             open_takes, closed_takes, held_max);
-    $display("firewall: %0d cycles closed at the reserve with an offer, %0d open cycles, %0d frees",
-             reserve_waits, open_cycles, frees);
-    check(open_takes > 200 && closed_takes > 200 && reserve_waits > 500 && held_max > 2 * Reserved,
-          "tracker gate mix too thin");
+    $display("firewall: %0d takes above the reserve, %0d takes while closed, peak %0d waiting",
+             open_takes, closed_takes, waiting_max);
+    $display("firewall: %0d cycles closed at the reserve with an offer, %0d open cycles, %0d back",
+             reserve_waits, open_cycles, backs);
+    check(
+        open_takes > 200 && closed_takes > 200 && reserve_waits > 500 && waiting_max > 2 * Reserved,
+        "tracker gate mix too thin");
     $display("firewall: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "firewall failed");
     $finish;

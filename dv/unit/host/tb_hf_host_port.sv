@@ -80,7 +80,7 @@ module tb_hf_host_port;
   typedef struct {
     int                    due;
     logic [HF_ENTRY_W-1:0] entry;
-  } free_t;
+  } back_t;
 
   logic clk;
   logic rst_n;
@@ -120,8 +120,7 @@ module tb_hf_host_port;
   logic sw_match;
   logic sw_rsp_valid;
   hf_int_rsp_t sw_rsp;
-  logic free_valid;
-  logic [HF_ENTRY_W-1:0] free_entry;
+  logic rsp_back;
 
   int passed;
   int failed;
@@ -137,7 +136,7 @@ module tb_hf_host_port;
   action_t err_pending[$];
   sw_item_t sw_ready[$];
   sw_item_t sw_flight[$];
-  free_t frees[$];
+  back_t backs[$];
   logic [HF_ENTRY_W-1:0] free_pool[$];
   int host_credits;
   int port_credits;
@@ -167,7 +166,7 @@ module tb_hf_host_port;
   bit fatal_probed[HF_TAGS];
   int n_fatal_timeouts;
   bit trickle;
-  int n_fatal_frees;
+  int n_fatal_backs;
 
   // Port reset plan and model
   bit port_rst_seen;
@@ -243,8 +242,7 @@ module tb_hf_host_port;
       .sw_match_i        (sw_match),
       .sw_rsp_valid_i    (sw_rsp_valid),
       .sw_rsp_i          (sw_rsp),
-      .trk_free_valid_o  (free_valid),
-      .trk_free_entry_o  (free_entry)
+      .rsp_back_o        (rsp_back)
   );
 
   // Run a free clock
@@ -297,7 +295,7 @@ module tb_hf_host_port;
     err_pending.delete();
     sw_ready.delete();
     sw_flight.delete();
-    frees.delete();
+    backs.delete();
     free_pool.delete();
     for (int e = 0; e < 1024; e++) free_pool.push_back(HF_ENTRY_W'(e));
     for (int t = 0; t < HF_TAGS; t++) begin
@@ -344,10 +342,10 @@ module tb_hf_host_port;
     n_resets++;
   endtask
 
-  // Everything the port took from the tracker is back and nothing is queued
+  // Every response of the port's requests is back and nothing is queued
   function automatic bit model_retired();
     return free_pool.size() == 1024 && sw_ready.size() == 0 && sw_flight.size() == 0 &&
-           frees.size() == 0 && accepted.size() == 0 && actions.size() == 0 &&
+           backs.size() == 0 && accepted.size() == 0 && actions.size() == 0 &&
            err_pending.size() == 0 && !err_valid;
   endfunction
 
@@ -367,7 +365,7 @@ module tb_hf_host_port;
         if (cycle - rst_cycle > worst_retire) worst_retire = cycle - rst_cycle;
       end
       if (retired_cycle >= 0 && !done_model) begin
-        check(cycle - retired_cycle < 8, "done late after the last entry came back");
+        check(cycle - retired_cycle < 8, "done late after the last response came back");
       end
       if (!rst_active) begin
         check(done_model, "port left reset before done");
@@ -479,13 +477,13 @@ module tb_hf_host_port;
       end
     end
     if (due_sw_valid && !rsp_valid) n_discards++;
-    if (frees.size() != 0 && frees[0].due == cycle) begin
-      check(free_valid && free_entry == frees[0].entry, "tracker entry not freed");
-      free_pool.push_back(frees[0].entry);
-      if (expect_fatal) n_fatal_frees++;
-      void'(frees.pop_front());
+    if (backs.size() != 0 && backs[0].due == cycle) begin
+      check(rsp_back, "switch response not counted back");
+      free_pool.push_back(backs[0].entry);
+      if (expect_fatal) n_fatal_backs++;
+      void'(backs.pop_front());
     end else begin
-      check(!free_valid, "tracker entry freed without a response");
+      check(!rsp_back, "response counted back without a switch response");
     end
     if (in_reset) begin
       // Checked by observe_reset
@@ -711,7 +709,7 @@ module tb_hf_host_port;
       last_sw_valid = 1'b1;
       last_sw_inst = item.inst;
       last_sw_rsp = item.rsp;
-      frees.push_back('{due: cycle + 1, entry: item.rsp.entry});
+      backs.push_back('{due: cycle + 1, entry: item.rsp.entry});
     end
 
     if (rst_seen && !in_reset) start_reset_model();
@@ -833,7 +831,7 @@ module tb_hf_host_port;
     probe_deadline();
   endtask
 
-  // Run until every request is answered and every entry is back
+  // Run until every request is answered and every response is back
   task automatic drain(int limit);
     int start;
     start = cycle;
@@ -842,13 +840,14 @@ module tb_hf_host_port;
     pipe_hold = 1'b0;
     trickle = 1'b0;
     while ((accepted.size() != 0 || actions.size() != 0 || err_pending.size() != 0 ||
-            sw_ready.size() != 0 || sw_flight.size() != 0 || frees.size() != 0 ||
+            sw_ready.size() != 0 || sw_flight.size() != 0 || backs.size() != 0 ||
             last_sw_valid || due_sw_valid || err_valid || count_outstanding() != 0) &&
            cycle - start < limit) begin
       step();
     end
     check(count_outstanding() == 0, $sformatf("%0d requests never answered", count_outstanding()));
-    check(free_pool.size() == 1024, $sformatf("%0d entries never freed", 1024 - free_pool.size()));
+    check(free_pool.size() == 1024, $sformatf(
+          "%0d responses never came back", 1024 - free_pool.size()));
   endtask
 
   function automatic int count_outstanding();
@@ -1106,7 +1105,7 @@ module tb_hf_host_port;
 
       // Find the visit that times the tag out
       accept = insts[id].accept_cycle - release_cycle;
-      visit = accept + 2;
+      visit  = accept + 2;
       while ((visit - 1) % HF_TAGS != tag ||
              visit / int'(prescale) - accept / int'(prescale) < int'(ticks)) begin
         visit++;
@@ -1117,7 +1116,11 @@ module tb_hf_host_port;
             "tag %0d: answered with status %0d instead of a timeout", tag, insts[id].rsp_status));
       check(cycle - release_cycle == visit + 3, $sformatf(
             "tag %0d accepted in cycle %0d: timeout response in cycle %0d, expected %0d",
-            tag, accept, cycle - release_cycle, visit + 3));
+            tag,
+            accept,
+            cycle - release_cycle,
+            visit + 3
+            ));
     end
     pipe_hold = 1'b0;
     drain(4000);
@@ -1338,7 +1341,7 @@ module tb_hf_host_port;
     int errors;
     int timeouts;
     int first;
-    int frees_seen;
+    int backs_seen;
     $display("host_port: switch response %0d cycles before its timeout visit at cycle %0d", lead,
              cycle);
     prescale = 16'd1;
@@ -1362,12 +1365,12 @@ module tb_hf_host_port;
       hz_cycle();
     end
     hz_switch(int'(tag), gen, 77);
-    frees_seen = 0;
+    backs_seen = 0;
     hz_settle();
     hz_cycle();
-    if (free_valid && free_entry == HF_ENTRY_W'(77)) frees_seen++;
+    if (rsp_back) backs_seen++;
     hz_collect(int'(tag), 12, ok, errors, timeouts, first);
-    check(frees_seen == 1, "entry not freed in the cycle after the response");
+    check(backs_seen == 1, "response not counted back in the cycle after it arrived");
     if (lead >= 2) begin
       check(
           ok == 1 && timeouts == 0 && errors == 0 && first == release_cycle + visit - lead + 2,
@@ -1677,7 +1680,7 @@ module tb_hf_host_port;
     fatal_cycle  = fatal_from - 1;
     for (int t = 0; t < HF_TAGS; t++) fatal_probed[t] = 1'b0;
 
-    // Keep the backend going, responses are dropped and entries still freed
+    // Keep the backend going, responses are dropped and still counted back
     pipe_hold = 1'b0;
     withhold  = 1'b0;
     sending   = 1'b1;
@@ -1788,7 +1791,7 @@ module tb_hf_host_port;
     force_bind_delay = -1;
     force_fresh_delay = -1;
     force_stale_delay = -1;
-    n_fatal_frees = 0;
+    n_fatal_backs = 0;
     n_fatal_timeouts = 0;
     n_resets = 0;
     n_junk = 0;
@@ -1870,7 +1873,7 @@ module tb_hf_host_port;
       directed_port_reset("out of the fatal state", kind % 2 == 1, 1'b0, 5, 0, 1'b0);
     end
 
-    check(n_fatal_frees > 0, "no entry freed in the fatal state");
+    check(n_fatal_backs > 0, "no response came back in the fatal state");
     check(n_resets == 11, $sformatf("%0d port resets run", n_resets));
 
     // Hazards of the stages at the port inputs

@@ -48,6 +48,8 @@ module tb_tracker;
   localparam int R = Cfg.TrkReserved;
   localparam int M = Cfg.TrkHostMax;
   localparam int SharedTotal = E - H * R;
+  localparam int SharedLimit = SharedTotal >= 3 * H ? SharedTotal - 3 * H : -1;
+  localparam int Ports = 3 * S;
   localparam int WatchdogCycles = 400000;
 
   // DUT signals
@@ -58,8 +60,6 @@ module tb_tracker;
   logic [H-1:0] take;
   logic [H-1:0][HF_DATA_W-1:0] take_data;
   logic [H-1:0][HF_MASK_W-1:0] take_mask;
-  logic [H-1:0] free_valid;
-  logic [H-1:0][HF_ENTRY_W-1:0] free_entry;
   logic [S-1:0][1:0] rd_req;
   logic [S-1:0][1:0][HF_ENTRY_W-1:0] rd_entry;
   logic [S-1:0][1:0] rd_gnt;
@@ -69,6 +69,10 @@ module tb_tracker;
   logic [S-1:0][HF_MASK_W-1:0] rd_mask;
   logic [S-1:0][1:0] done_valid;
   logic [S-1:0][1:0][HF_ENTRY_W-1:0] done_entry;
+  logic [S-1:0][1:0][HF_HOST_W-1:0] done_host;
+  logic [S-1:0] drop_valid;
+  logic [S-1:0][HF_ENTRY_W-1:0] drop_entry;
+  logic [S-1:0][HF_HOST_W-1:0] drop_host;
   logic snap_start;
   logic [H-1:0] snap_hosts;
   logic snap_empty;
@@ -83,8 +87,6 @@ module tb_tracker;
       .take_i       (take),
       .take_data_i  (take_data),
       .take_mask_i  (take_mask),
-      .free_valid_i (free_valid),
-      .free_entry_i (free_entry),
       .rd_req_i     (rd_req),
       .rd_entry_i   (rd_entry),
       .rd_gnt_o     (rd_gnt),
@@ -94,6 +96,10 @@ module tb_tracker;
       .rd_mask_o    (rd_mask),
       .done_valid_i (done_valid),
       .done_entry_i (done_entry),
+      .done_host_i  (done_host),
+      .drop_valid_i (drop_valid),
+      .drop_entry_i (drop_entry),
+      .drop_host_i  (drop_host),
       .snap_start_i (snap_start),
       .snap_hosts_i (snap_hosts),
       .snap_empty_o (snap_empty)
@@ -120,6 +126,7 @@ module tb_tracker;
   bit busy[E];
   int owner[E];
   bit done[E];
+  bit released[E];
   bit snap[E];
   int snap_count;
   int pending_reads[E];
@@ -128,12 +135,15 @@ module tb_tracker;
   logic [HF_MASK_W-1:0] mask_mem[E];
   int used[H];
   int owned[H][$];
+  int pend_free[$];
   int bank_free[B];
   int cyc;
 
-  // State one cycle back, for the offer bound
+  // State one and two cycles back, for the offers and the shared count
   int prev_used[H];
+  int prev2_used[H];
   int prev_bank_free[B];
+  bit [H-1:0] prev_offer_valid;
   int offer_wait[H];
   int max_offer_wait;
   int peak_used[H];
@@ -145,7 +155,13 @@ module tb_tracker;
   int free_pct[H];
   int host_target[H];
   int read_pct;
-  int done_pct;
+  int drop_pct;
+  int oldest_pct;
+  int burst_host;
+  int burst_cycles;
+  int burst_frees;
+  int max_frees;
+  int max_host_frees;
   int snap_pct;
   bit reset_read;
   bit tb_active;
@@ -198,10 +214,35 @@ module tb_tracker;
     return sum;
   endfunction
 
+  function automatic int shared_one_back();
+    int sum = 0;
+    for (int h = 0; h < H; h++) if (prev_used[h] > R) sum += prev_used[h] - R;
+    return sum;
+  endfunction
+
+  function automatic int shared_two_back();
+    int sum = 0;
+    for (int h = 0; h < H; h++) if (prev2_used[h] > R) sum += prev2_used[h] - R;
+    return sum;
+  endfunction
+
+  // Offer rule of the cycle before: the count with the offer shown then, the
+  // shared count as it stood then, and a free entry of the next bank that was
+  // not on offer to another host
+  function automatic bit offer_expected(int h);
+    int bank = (h + cyc) % B;
+    int other = (h + 1) % B;
+    int projected = prev_used[h] + int'(prev_offer_valid[h]);
+    int avail = prev_bank_free[bank] - ((other < H && prev_offer_valid[other]) ? 1 : 0);
+    bit open = SharedLimit >= 0 && shared_two_back() <= SharedLimit;
+    return projected < M && (projected < R || open) && avail > 0;
+  endfunction
+
   function automatic void model_reset();
     for (int e = 0; e < E; e++) begin
       busy[e] = 0;
       done[e] = 0;
+      released[e] = 0;
       snap[e] = 0;
       pending_reads[e] = 0;
       data_known[e] = 0;
@@ -211,6 +252,7 @@ module tb_tracker;
       used[h] = 0;
       owned[h].delete();
       prev_used[h]  = 0;
+      prev2_used[h] = 0;
       offer_wait[h] = 0;
     end
     for (int b = 0; b < B; b++) begin
@@ -223,7 +265,9 @@ module tb_tracker;
       req_active[s][1] = 0;
       req_wait[s] = 0;
     end
+    prev_offer_valid = '0;
     fresh.delete();
+    pend_free.delete();
     cyc = 0;
   endfunction
 
@@ -231,12 +275,14 @@ module tb_tracker;
     take       <= '0;
     take_data  <= '0;
     take_mask  <= '0;
-    free_valid <= '0;
-    free_entry <= '0;
     rd_req     <= '0;
     rd_entry   <= '0;
     done_valid <= '0;
     done_entry <= '0;
+    done_host  <= '0;
+    drop_valid <= '0;
+    drop_entry <= '0;
+    drop_host  <= '0;
     snap_start <= 1'b0;
     snap_hosts <= '0;
   endtask
@@ -258,6 +304,16 @@ module tb_tracker;
           check(!(offer_valid[g] && int'(offer_entry[g]) == entry), $sformatf(
                 "entry %0d offered to hosts %0d and %0d", entry, g, h));
         end
+      end
+      if (cyc >= 1) begin
+        bit want = offer_expected(h);
+        check(offer_valid[h] == want, $sformatf(
+              "host %0d offer %0b, expected %0b with %0d entries",
+              h,
+              offer_valid[h],
+              want,
+              prev_used[h]
+              ));
       end
       if (entitled && shared_used() >= SharedTotal - 3 * H) entitled_closed++;
       if (entitled && !offer_valid[h]) begin
@@ -295,6 +351,20 @@ module tb_tracker;
 
     check(snap_empty == (snap_count == 0), $sformatf(
           "snap_empty %0b with %0d members", snap_empty, snap_count));
+
+    // Compare the counts and the pool with the model. The shared count
+    // follows the host counts one cycle late.
+    for (int h = 0; h < H; h++) begin
+      check(int'(u_dut.used_q[h]) == used[h], $sformatf(
+            "host %0d count %0d, model %0d", h, u_dut.used_q[h], used[h]));
+    end
+    check(int'(u_dut.shared_q) == shared_one_back(), $sformatf(
+          "shared count %0d, model %0d", u_dut.shared_q, shared_one_back()));
+    for (int b = 0; b < B; b++) begin
+      check($countones(u_dut.free_q[b]) == bank_free[b], $sformatf(
+            "bank %0d has %0d free entries, model %0d", b, $countones(u_dut.free_q[b]), bank_free[b]
+            ));
+    end
   endfunction
 
   function automatic int pick_owned(int h);
@@ -311,15 +381,18 @@ module tb_tracker;
     return -1;
   endfunction
 
-  // Prefer the oldest entries that are not done yet
-  function automatic int pick_done();
-    int h = $urandom_range(H - 1, 0);
-    if ($urandom_range(1, 0) == 0) begin
-      for (int i = 0; i < owned[h].size(); i++) begin
-        if (!done[owned[h][i]]) return owned[h][i];
-      end
+  // Pick a busy entry of the host that no release names yet and no read waits
+  // for, the oldest such entry at oldest_pct
+  function automatic int pick_release(int h);
+    int count = owned[h].size();
+    int first;
+    if (count == 0) return -1;
+    first = int'($urandom_range(99, 0)) < oldest_pct ? 0 : $urandom_range(count - 1, 0);
+    for (int i = 0; i < count; i++) begin
+      int entry = owned[h][(first+i)%count];
+      if (!released[entry] && pending_reads[entry] == 0) return entry;
     end
-    return pick_busy();
+    return -1;
   endfunction
 
   // Per-cycle stimulus of this cycle, kept between the drive and the update
@@ -327,17 +400,13 @@ module tb_tracker;
   int took_entry[H];
   logic [HF_DATA_W-1:0] took_data[H];
   logic [HF_MASK_W-1:0] took_mask[H];
-  bit [H-1:0] freed;
-  int freed_entry[H];
-  int freed_slot[H];
-  int marks[$];
+  int release_entry[S][3];
   bit start;
   bit [H-1:0] start_hosts;
 
   // Check the outputs and drive the inputs of one cycle
   task automatic drive_cycle();
     check_outputs();
-    marks.delete();
 
     // Take offers
     for (int h = 0; h < H; h++) begin
@@ -348,17 +417,38 @@ module tb_tracker;
       took_mask[h] = {$urandom, $urandom};
     end
 
-    // Free owned entries
-    for (int h = 0; h < H; h++) begin
-      freed[h] = 0;
-      freed_entry[h] = 0;
-      if (owned[h].size() > 0 && int'($urandom_range(99, 0)) < free_pct[h]) begin
-        int slot = $urandom_range(owned[h].size() - 1, 0);
-        if (pending_reads[owned[h][slot]] == 0) begin
-          freed[h] = 1;
-          freed_slot[h] = slot;
-          freed_entry[h] = owned[h][slot];
+    // Release entries through the two done marks and the drop of every
+    // subchannel. A host's free rate is spread over all ports, so several
+    // frees of one host can meet in a cycle. A burst gives every port to
+    // one host.
+    begin
+      int frees_now = 0;
+      int host_frees[H];
+      for (int h = 0; h < H; h++) host_frees[h] = 0;
+      for (int s = 0; s < S; s++) begin
+        for (int port = 0; port < 3; port++) begin
+          int h = burst_cycles > 0 ? burst_host : int'($urandom_range(H - 1, 0));
+          int weight = port == 2 ? drop_pct : 100;
+          int draw = int'($urandom_range(300 * S * 100 - 1, 0));
+          release_entry[s][port] = -1;
+          if (burst_cycles > 0 || draw < free_pct[h] * H * weight) begin
+            int entry = pick_release(h);
+            if (entry >= 0) begin
+              release_entry[s][port] = entry;
+              released[entry] = 1;
+              frees_now++;
+              host_frees[h]++;
+            end
+          end
         end
+      end
+      if (frees_now > max_frees) max_frees = frees_now;
+      for (int h = 0; h < H; h++) begin
+        if (host_frees[h] > max_host_frees) max_host_frees = host_frees[h];
+      end
+      if (burst_cycles > 0) begin
+        burst_frees = frees_now;
+        burst_cycles--;
       end
     end
 
@@ -383,7 +473,7 @@ module tb_tracker;
           end else begin
             entry = pick_busy();
           end
-          for (int h = 0; h < H; h++) if (freed[h] && freed_entry[h] == entry) entry = -1;
+          if (entry >= 0 && released[entry]) entry = -1;
           if (entry >= 0) begin
             req_active[s][src]  = 1;
             req_entry_q[s][src] = entry;
@@ -393,25 +483,15 @@ module tb_tracker;
       end
     end
 
-    // Mark memory accesses done
-    for (int s = 0; s < S; s++) begin
-      for (int k = 0; k < 2; k++) begin
-        if (int'($urandom_range(99, 0)) < done_pct) marks.push_back(pick_done());
-        else marks.push_back(-1);
-      end
-    end
-
     start = int'($urandom_range(999, 0)) < snap_pct;
     start_hosts = H'($urandom);
     if (start && start_hosts == '0) start_hosts[0] = 1'b1;
 
     // Drive the cycle
     for (int h = 0; h < H; h++) begin
-      take[h]       <= took[h];
-      take_data[h]  <= took_data[h];
-      take_mask[h]  <= took_mask[h];
-      free_valid[h] <= freed[h];
-      free_entry[h] <= HF_ENTRY_W'(freed_entry[h]);
+      take[h]      <= took[h];
+      take_data[h] <= took_data[h];
+      take_mask[h] <= took_mask[h];
     end
     for (int s = 0; s < S; s++) begin
       for (int src = 0; src < 2; src++) begin
@@ -419,9 +499,14 @@ module tb_tracker;
         rd_entry[s][src] <= HF_ENTRY_W'(req_active[s][src] ? req_entry_q[s][src] : 0);
       end
       for (int k = 0; k < 2; k++) begin
-        done_valid[s][k] <= marks[s*2+k] >= 0;
-        done_entry[s][k] <= HF_ENTRY_W'(marks[s*2+k] >= 0 ? marks[s*2+k] : 0);
+        int entry = release_entry[s][k];
+        done_valid[s][k] <= entry >= 0;
+        done_entry[s][k] <= HF_ENTRY_W'(entry >= 0 ? entry : 0);
+        done_host[s][k]  <= HF_HOST_W'(entry >= 0 ? owner[entry] : 0);
       end
+      drop_valid[s] <= release_entry[s][2] >= 0;
+      drop_entry[s] <= HF_ENTRY_W'(release_entry[s][2] >= 0 ? release_entry[s][2] : 0);
+      drop_host[s]  <= HF_HOST_W'(release_entry[s][2] >= 0 ? owner[release_entry[s][2]] : 0);
     end
     snap_start <= start;
     snap_hosts <= start_hosts;
@@ -473,8 +558,12 @@ module tb_tracker;
     end
 
     // Update the model with the edge that ends this cycle
-    for (int h = 0; h < H; h++) prev_used[h] = used[h];
+    for (int h = 0; h < H; h++) begin
+      prev2_used[h] = prev_used[h];
+      prev_used[h]  = used[h];
+    end
     for (int b = 0; b < B; b++) prev_bank_free[b] = bank_free[b];
+    prev_offer_valid = offer_valid;
 
     if (start) begin
       snap_count = 0;
@@ -483,29 +572,43 @@ module tb_tracker;
         snap_count += int'(snap[e]);
       end
     end
-    for (int i = 0; i < marks.size(); i++) begin
-      if (marks[i] >= 0) begin
-        done[marks[i]] = 1;
-        if (snap[marks[i]]) begin
-          snap[marks[i]] = 0;
-          snap_count--;
-          if (start) snap_races++;
+    // Done marks leave the snapshot at once
+    for (int s = 0; s < S; s++) begin
+      for (int k = 0; k < 2; k++) begin
+        int entry = release_entry[s][k];
+        if (entry >= 0) begin
+          done[entry] = 1;
+          if (snap[entry]) begin
+            snap[entry] = 0;
+            snap_count--;
+            if (start) snap_races++;
+          end
         end
       end
     end
-    for (int h = 0; h < H; h++) begin
-      if (freed[h]) begin
-        int entry = freed_entry[h];
-        busy[entry] = 0;
-        done[entry] = 0;
-        if (snap[entry]) begin
-          snap[entry] = 0;
-          snap_count--;
-          if (start) snap_races++;
-        end
-        used[h]--;
-        bank_free[entry/D]++;
-        owned[h].delete(freed_slot[h]);
+
+    // Free the entries released in the cycle before
+    foreach (pend_free[i]) begin
+      int entry = pend_free[i];
+      int h = owner[entry];
+      int index[$] = owned[h].find_first_index(x) with (x == entry);
+      busy[entry] = 0;
+      done[entry] = 0;
+      released[entry] = 0;
+      if (snap[entry]) begin
+        snap[entry] = 0;
+        snap_count--;
+        if (start) snap_races++;
+      end
+      used[h]--;
+      bank_free[entry/D]++;
+      check(index.size() == 1, $sformatf("entry %0d not held by host %0d", entry, h));
+      if (index.size() == 1) owned[h].delete(index[0]);
+    end
+    pend_free.delete();
+    for (int s = 0; s < S; s++) begin
+      for (int port = 0; port < 3; port++) begin
+        if (release_entry[s][port] >= 0) pend_free.push_back(release_entry[s][port]);
       end
     end
     for (int h = 0; h < H; h++) begin
@@ -592,9 +695,9 @@ module tb_tracker;
     end
   endfunction
 
-  function automatic void set_traffic(int read_p, int done_p, int snap_p);
+  function automatic void set_traffic(int read_p, int drop_p, int snap_p);
     read_pct = read_p;
-    done_pct = done_p;
+    drop_pct = drop_p;
     snap_pct = snap_p;
   endfunction
 
@@ -612,7 +715,7 @@ module tb_tracker;
 
   // Random takes and frees with greedy, reserved and light hosts
   task automatic test_alloc();
-    set_traffic(0, 0, 0);
+    set_traffic(0, 100, 0);
     set_hosts(30, 30, R);
     take_pct[0] = 100;
     free_pct[0] = 0;
@@ -677,13 +780,16 @@ module tb_tracker;
     report_pool();
     $display("%s:   longest offer wait %0d cycles, %0d entitled host cycles near a full pool",
              test_name, max_offer_wait, entitled_closed);
+    $display("%s:   at most %0d frees in a cycle, %0d of one host", test_name, max_frees,
+             max_host_frees);
     if (H >= 4) check(entitled_closed > 100, "reservation never exercised with a full pool");
+    check(max_host_frees >= 3, $sformatf("%0d frees of one host at most", max_host_frees));
   endtask
 
   // Write then read the buffer from every subchannel and source
   task automatic test_wbuf();
     set_hosts(60, 8, M + 1);
-    set_traffic(40, 0, 0);
+    set_traffic(40, 50, 0);
     run(6000, "takes, frees and reads");
     check(grants_total > 1000, $sformatf("only %0d reads granted", grants_total));
     $display("%s:   %0d reads returned, longest grant wait %0d cycles", test_name, grants_total,
@@ -744,15 +850,18 @@ module tb_tracker;
     $display("%s:   longest grant wait %0d cycles", test_name, max_req_wait);
   endtask
 
-  // Release snapshot with random done marks
+  // Release snapshot with random done marks and drops
   task automatic test_snap();
     set_hosts(50, 5, 60);
-    set_traffic(0, 10, 0);
+    set_traffic(0, 30, 0);
     run(400, "fill");
-    set_traffic(0, 25, 3);
-    run(12000, "snapshots with done marks and frees");
+    set_hosts(100, 100, 60);
+    set_traffic(0, 60, 3);
+    oldest_pct = 100;
+    run(12000, "snapshots with done marks and drops");
+    oldest_pct = 50;
     set_hosts(50, 30, 60);
-    set_traffic(0, 40, 20);
+    set_traffic(0, 100, 20);
     run(6000, "busy snapshots");
     $display("%s:   %0d snapshots, %0d drained, %0d same-cycle updates", test_name, snap_starts,
              snap_drains, snap_races);
@@ -766,7 +875,7 @@ module tb_tracker;
     reset_read = 1;
     for (int round = 0; round < 6; round++) begin
       set_hosts(70, 10, M + 1);
-      set_traffic(40, 5, 10);
+      set_traffic(40, 50, 10);
       run(rand_range(300, 1500), $sformatf("traffic before reset %0d", round));
       apply_reset(rand_range(1, 4));
       set_hosts(100, 0, M + 1);
@@ -775,8 +884,66 @@ module tb_tracker;
       check(grants_total > 0, "no grant after reset");
     end
     set_hosts(70, 10, M + 1);
-    set_traffic(40, 5, 10);
+    set_traffic(40, 50, 10);
     run(2000, "traffic after the last reset");
+  endtask
+
+  // Free one entry of one host on every release port in a single cycle
+  task automatic burst_once(int h, string label);
+    burst_host   = h;
+    burst_cycles = 1;
+    burst_frees  = 0;
+    run(3, label);
+    check(burst_frees == Ports, $sformatf("%s: %0d of %0d ports freed", label, burst_frees, Ports));
+  endtask
+
+  // Every release port of the block frees entries of one host in one cycle
+  task automatic test_burst();
+    int held_before;
+
+    // From the limit, where the host gets no offer
+    set_traffic(0, 100, 0);
+    set_hosts(0, 0, 0);
+    take_pct[0] = 100;
+    host_target[0] = M + 1;
+    run(4 * M, "host 0 climbs to its limit");
+    check(used[0] == M, $sformatf("host 0 holds %0d entries", used[0]));
+    take_pct[0] = 0;
+    run(4, "host 0 waits at its limit");
+    check(offer_valid[0] == 1'b0, "offer to a host at its limit");
+    held_before = used[0];
+    burst_once(0, "burst at the limit");
+    check(used[0] == held_before - Ports, $sformatf("host 0 holds %0d after the burst", used[0]));
+    check(int'(u_dut.used_q[0]) == held_before - Ports, $sformatf(
+          "tracker count %0d after the burst", u_dut.used_q[0]));
+    take_pct[0] = 100;
+    run(2 * Ports + 4 * B, "host 0 takes the freed entries again");
+    check(used[0] == M, $sformatf("host 0 back at %0d entries", used[0]));
+
+    // Across the reservation while the host takes in the same cycles
+    set_hosts(0, 100, 0);
+    run(4 * M, "release everything");
+    check(used[0] == 0, $sformatf("host 0 still holds %0d", used[0]));
+    set_hosts(0, 0, 0);
+    take_pct[0] = 100;
+    host_target[0] = R + 2;
+    run(4 * (R + 2), "host 0 just above its reservation");
+    host_target[0] = M + 1;
+    held_before = used[0];
+    burst_once(0, "burst across the reservation");
+    $display("%s:   host 0 went from %0d to %0d entries around the burst", test_name, held_before,
+             used[0]);
+    check(used[0] < R, $sformatf("host 0 still above its reservation at %0d", used[0]));
+
+    // Every host greedy, then one host gives back a burst
+    set_hosts(100, 0, M + 1);
+    run(2 * M, "every host greedy");
+    report_pool();
+    burst_once(H - 1, "burst with a full pool");
+    run(4 * B, "the pool is taken again");
+    report_pool();
+    $display("%s:   at most %0d frees in a cycle, %0d of one host", test_name, max_frees,
+             max_host_frees);
   endtask
 
   initial begin
@@ -800,6 +967,12 @@ module tb_tracker;
     snap_drains = 0;
     snap_races = 0;
     model_snap_was_full = 0;
+    oldest_pct = 50;
+    burst_host = -1;
+    burst_cycles = 0;
+    burst_frees = 0;
+    max_frees = 0;
+    max_host_frees = 0;
     set_hosts(0, 0, 0);
     set_traffic(0, 0, 0);
 
@@ -816,6 +989,7 @@ module tb_tracker;
       "trk_bank", "trk_bank_small": test_bank();
       "trk_snap", "trk_snap_small": test_snap();
       "trk_reset", "trk_reset_small": test_reset();
+      "trk_burst", "trk_burst_small": test_burst();
       default: check(0, $sformatf("unknown test %s", test_name));
     endcase
 

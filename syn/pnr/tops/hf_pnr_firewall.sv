@@ -32,7 +32,7 @@ module hf_pnr_firewall
     input  logic                chk_busy_i,
 
     // Tracker allocation
-    input  logic                  trk_free_i,
+    input  logic                  rsp_back_i,
     input  logic                  rsp_open_i,
     input  logic                  trk_offer_valid_i,
     input  logic [HF_ENTRY_W-1:0] trk_offer_entry_i,
@@ -83,7 +83,7 @@ module hf_pnr_firewall
       .chk_tag_o        (chk_tag_o),
       .chk_gen_i        (chk_gen_i),
       .chk_busy_i       (chk_busy_i),
-      .trk_free_i       (trk_free_i),
+      .rsp_back_i       (rsp_back_i),
       .rsp_open_i       (rsp_open_i),
       .trk_offer_valid_i(trk_offer_valid_i),
       .trk_offer_entry_i(trk_offer_entry_i),

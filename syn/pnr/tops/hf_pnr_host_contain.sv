@@ -17,7 +17,7 @@ module hf_pnr_host_contain
     // Port events
     input logic proto_err_i,
     input logic take_i,
-    input logic free_i,
+    input logic rsp_back_i,
     input logic idle_i,
 
     // State
@@ -42,7 +42,7 @@ module hf_pnr_host_contain
       .port_rst_drain_i(port_rst_drain_i),
       .proto_err_i     (proto_err_i),
       .take_i          (take_i),
-      .free_i          (free_i),
+      .rsp_back_i      (rsp_back_i),
       .idle_i          (idle_i),
       .request_o       (request_o),
       .enter_o         (enter_o),

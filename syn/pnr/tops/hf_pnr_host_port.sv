@@ -62,9 +62,8 @@ module hf_pnr_host_port
     input  logic        sw_rsp_valid_i,
     input  hf_int_rsp_t sw_rsp_i,
 
-    // Tracker entry release
-    output logic                  trk_free_valid_o,
-    output logic [HF_ENTRY_W-1:0] trk_free_entry_o
+    // Switch response back at the port, delivered or dropped
+    output logic rsp_back_o
 );
 
   hf_host_port #(
@@ -109,8 +108,7 @@ module hf_pnr_host_port
       .sw_match_i        (sw_match_i),
       .sw_rsp_valid_i    (sw_rsp_valid_i),
       .sw_rsp_i          (sw_rsp_i),
-      .trk_free_valid_o  (trk_free_valid_o),
-      .trk_free_entry_o  (trk_free_entry_o)
+      .rsp_back_o        (rsp_back_o)
   );
 
 endmodule

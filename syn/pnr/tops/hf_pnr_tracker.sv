@@ -16,10 +16,6 @@ module hf_pnr_tracker
     input  logic [Cfg.NumHosts-1:0][ HF_DATA_W-1:0] take_data_i,
     input  logic [Cfg.NumHosts-1:0][ HF_MASK_W-1:0] take_mask_i,
 
-    // Entry release, one per host each cycle
-    input logic [Cfg.NumHosts-1:0]                 free_valid_i,
-    input logic [Cfg.NumHosts-1:0][HF_ENTRY_W-1:0] free_entry_i,
-
     // Write buffer reads, source 0 scheduler and source 1 merge
     input  logic [Cfg.NumSubch-1:0][          1:0]                 rd_req_i,
     input  logic [Cfg.NumSubch-1:0][          1:0][HF_ENTRY_W-1:0] rd_entry_i,
@@ -29,9 +25,15 @@ module hf_pnr_tracker
     output logic [Cfg.NumSubch-1:0][HF_DATA_W-1:0]                 rd_data_o,
     output logic [Cfg.NumSubch-1:0][HF_MASK_W-1:0]                 rd_mask_o,
 
-    // Memory access complete, for the release snapshot
+    // Memory access complete, which frees the entry and marks the release snapshot
     input logic [Cfg.NumSubch-1:0][1:0]                 done_valid_i,
     input logic [Cfg.NumSubch-1:0][1:0][HF_ENTRY_W-1:0] done_entry_i,
+    input logic [Cfg.NumSubch-1:0][1:0][ HF_HOST_W-1:0] done_host_i,
+
+    // Descriptors removed unissued from the queue of a retiring host
+    input logic [Cfg.NumSubch-1:0]                 drop_valid_i,
+    input logic [Cfg.NumSubch-1:0][HF_ENTRY_W-1:0] drop_entry_i,
+    input logic [Cfg.NumSubch-1:0][ HF_HOST_W-1:0] drop_host_i,
 
     // Release snapshot
     input  logic                    snap_start_i,
@@ -50,8 +52,6 @@ module hf_pnr_tracker
       .take_i        (take_i),
       .take_data_i   (take_data_i),
       .take_mask_i   (take_mask_i),
-      .free_valid_i  (free_valid_i),
-      .free_entry_i  (free_entry_i),
       .rd_req_i      (rd_req_i),
       .rd_entry_i    (rd_entry_i),
       .rd_gnt_o      (rd_gnt_o),
@@ -61,6 +61,10 @@ module hf_pnr_tracker
       .rd_mask_o     (rd_mask_o),
       .done_valid_i  (done_valid_i),
       .done_entry_i  (done_entry_i),
+      .done_host_i   (done_host_i),
+      .drop_valid_i  (drop_valid_i),
+      .drop_entry_i  (drop_entry_i),
+      .drop_host_i   (drop_host_i),
       .snap_start_i  (snap_start_i),
       .snap_hosts_i  (snap_hosts_i),
       .snap_empty_o  (snap_empty_o),
