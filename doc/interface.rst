@@ -194,12 +194,23 @@ grants no response credits receives no responses, and its requests time out
 in turn, but it slows no other host by more than 10% in responses per cycle.
 
 The block keeps work that waits for a host's response credits from holding
-what the other hosts need. A host is *open* while the block holds a response
-credit of it that no response has been chosen to spend yet and no error or
-timeout response of the host waits for a credit, and also while its port
-retires (see Port reset). Otherwise it is *closed*. A closed host takes no
-tracker entry beyond its ``TrkReserved`` and, on each subchannel, no read or
-write context beyond the ones every host can always take (see Register port,
+what the other hosts need. A request frees its tracker entry when its memory
+access is complete (its read data has arrived, or the B of its write or of its
+partial write's write-back), and a write frees its write context at that B.
+A finished write then waits for a credit in its host's own completion queue of
+the subchannel, which holds ``hf_wr_ctx_host_max`` completions (28 in the
+shipped builds). A host has at most that many writes of one subchannel issued
+and not yet answered, so a host whose completions wait stops issuing writes
+there without holding a write context. A finished read waits in its read
+context, which holds its data.
+
+A host is *open* while the block holds a response credit of it that no
+response has been chosen to spend yet and no error or timeout response of the
+host waits for a credit, and also while its port retires (see Port reset).
+Otherwise it is *closed*. A closed host takes a tracker entry only while fewer
+than ``TrkReserved`` of its requests that took one still have a response to
+come back to its port, and on each subchannel no read or write
+context beyond the ones every host can always take (see Register port,
 ``CTX_CAP``). Its further requests wait in its ingress queue and its
 subchannel queues, so its request credits come back only as they move on.
 The flag of cycle ``c`` governs the tracker in cycle ``c + 1`` and the
@@ -207,6 +218,11 @@ schedulers in cycle ``c + 2``, and a credit given in cycle ``c`` to a closed
 host with no error or timeout response waiting opens it from cycle ``c + 1``.
 A host that gives credits as fast as it takes responses stays open, so the
 rule holds back only a host whose responses wait.
+
+The reads that a host has in flight when it closes keep their read contexts
+until it takes their responses or its port is reset. The present design
+therefore misses the 10% figure when hosts that hold many read contexts of a
+subchannel stop giving credits together (README, Known issues).
 
 Both counts take effect one cycle late:
 
@@ -1625,13 +1641,16 @@ contexts of a subchannel with the other hosts. With L contexts of a kind left
 for host traffic and N hosts (``NumHosts``), every host can always take
 (L + N) / (2N) of them, rounded down. That is 8 read and 4 write contexts in
 the shipped builds and 30 and 14 in the two-host layout build. It takes more
-only while it is open (see Host port, Credits), while it holds fewer than
-half of those left for host traffic, rounded up (60 read or 28 write
-contexts in the shipped builds), and while more are free than the other
-hosts can still take to reach their own number. No host therefore holds more
-than that half, whatever its cap. The contexts of a host that takes no
-responses stay busy until its responses leave, and because such a host is
-closed it holds no more than the contexts it can always take, however many
+only while it is open (see Host port, Credits) and while more are free than
+the other hosts can still take to reach their own number. A read context stays
+busy until its response leaves, and a host takes one beyond its own number
+only while it holds fewer than half of those left for host traffic, rounded
+up (60 in the shipped builds). A write context stays busy until the write's
+B, and a host takes one, within its own number or beyond, only while it has
+fewer than half of the write contexts left for host traffic, rounded up (28
+in the shipped builds), writes on the subchannel that are issued and not yet
+answered. No host therefore holds more than that half of either kind, whatever
+its cap. A closed host takes no context beyond its own number, however many
 such hosts there are.
 
 ``CORR_LINES`` and ``UNCORR_LINES`` count the corrector's records of host,

@@ -92,7 +92,7 @@ Request beat       Valid (low in a quiet cycle), the fields   Check opcode, mask
 Bind               Valid, tag, generation and entry           Bind the entry if the tag is busy, not
                                                               pending and of the same generation.
 Error response     One entry with ``err_ready_o``             Push into the local queue or drop.
-Switch response    Valid and the response                     Deliver or drop. The entry is freed.
+Switch response    Valid and the response                     Deliver or drop.
 ================== ========================================== ==========================================
 
 The credit check of a beat is made when it arrives. A beat in cycle ``c``
@@ -140,10 +140,10 @@ the same cycle. The timeout wins, so the timeout push does not depend on the
 switch lookup. A delivered response appears at ``rsp_valid_o`` two cycles
 after it reaches the port. The match stays counted in ``commit_q`` until the
 response leaves the stage, so its credit is never offered to another match,
-and local responses wait while a switch response is staged. The tracker
-entry is freed in the cycle after the response arrives, as for an unstaged
-port, so the containment count and the release timing do not change. The
-response carries its own payload and needs nothing more from the entry.
+and local responses wait while a switch response is staged. The
+containment count takes the response in the cycle after it arrives, as for
+an unstaged port. The response carries its own payload, and its tracker entry
+was freed when its memory access completed.
 
 No update of an earlier cycle can leave a staged input with a stale answer,
 because its lookup is made after the update. The updates of one cycle meet
@@ -158,8 +158,8 @@ as follows:
   that is not pending.
 * A timeout of the tag drops an error or a switch response of that cycle.
   It also wins over a bind of the tag in that cycle, so the tag stays
-  unbound and pending, the entry's switch response is dropped and only the
-  entry is freed.
+  unbound and pending, the entry's switch response is dropped when it comes
+  back.
 * A clear wins over every other update of its cycle, because it is the last
   assignment of the table's update. Its cycle ``t`` is quiet, which drops
   every staged input, and the sweep and the local send stop on the same
@@ -197,8 +197,8 @@ the target queue is ready, which stalls only this host. An error response
 waits until the host port accepts it.
 
 The host port applies a bind only when the tag is still busy with the same
-generation. A bind that arrives after a timeout is ignored, and the entry is
-freed when its late response is discarded.
+generation. A bind that arrives after a timeout is ignored, and the late
+response is discarded when it comes back.
 
 A pool-map revoke clears the permission held by any request of the revoked
 extent in either firewall stage, and the permission copy forwards a write to
@@ -239,17 +239,30 @@ TrkBanks``, so no two hosts write one bank of the write buffer in the same
 cycle. A host may take its offer in the cycle it is shown. The offer already
 respects the reservation rules: a host below ``TrkReserved`` entries always
 gets an offer when its bank has a free entry, a host at ``TrkHostMax`` never
-does, and other hosts draw on the shared remainder. An entry is released by
-the host port when its response leaves, or when a stale response is
-discarded.
+does, and other hosts draw on the shared remainder.
 
-The firewall of each host, which takes the offers, counts the host's entries
-itself (takes in, releases from the host port out). Below ``TrkReserved`` it
-may always take an offer. Beyond them it takes one only while the host port
+An entry is freed when its memory access is complete, on the done mark of its
+subchannel (read data of a host read checked in the return buffer, or the B
+of a full write or of a partial write's write-back), or when its descriptor is
+removed unissued from the queue of a retiring host. The read of a partial
+write marks nothing, because the merge still reads the entry's data. Each
+subchannel gives two done marks and one removal a cycle, each with its entry
+and host. The tracker registers them, so an entry is offered again from the
+second cycle after its done mark, and every host's count takes up to three
+frees per subchannel in one cycle. Finished work that waits for its host's
+response credits therefore holds no entry. The response still carries the
+entry number, which the tag table compares with the tag's binding, and
+``hf_subch`` checks in simulation that every entry it receives ends exactly
+once.
+
+The firewall of each host, which takes the offers, counts the host's
+requests that took an entry and whose response has not yet come back to the
+port (takes in, ``rsp_back_o`` of the host port out). Below ``TrkReserved``
+it may always take an offer. Beyond them it takes one only while the host port
 was open in the cycle before (``sw_open_o``, see Subchannel scheduler), so a
-host that gives no response credits holds at most its reserved entries while
-its requests wait in its own ingress queue, and the shared remainder stays
-with the hosts that take their responses. ``a_closed_reserved`` checks this.
+host that gives no response credits has at most its reserved number of
+requests in the block while the others wait in its own ingress queue.
+``a_closed_reserved`` checks this.
 A request of a closed host can wait in the second firewall stage until its
 tag times out. It is still taken afterwards, as a request that timed out
 after the stale check, and it keeps its place among the host's requests.
@@ -339,12 +352,21 @@ write context holds the line from then until the B of the write-back. Merged
 write-backs from ``hf_rmw`` have priority over host queues.
 
 Context lifetime follows two flags. The busy flag holds the context from
-issue until ``*ctx_free`` (the response or completion has left the host
-port, or the merge unit has taken the old line). The match flag takes part
-in the line-order check from issue until ``*ctx_unmatch``: for a plain read
-when its data is written into its slot, for a write when its B arrives. A
-host that takes no responses therefore keeps its contexts busy but never
-holds a line.
+issue until ``*ctx_free``: for a read until its response has been read from
+its slot or the merge unit has taken the old line, for a host write or a
+merge write-back until its B, and for a sparing write-back until the engine
+unlocks its line. The match flag takes part in the line-order check from issue
+until ``*ctx_unmatch``: for a plain read when its data is written into its
+slot, for a write when its B arrives. A host that takes no responses therefore
+keeps only its read contexts busy and never holds a line.
+
+Host writes are freed at B, and tracker entries when the memory access is
+complete, although the Hoarfrost-PMC architecture (Return path and responses)
+frees both when the response leaves the host port. With that rule a host that
+stopped giving response credits after taking contexts and entries as an open
+host kept them for good, and four such hosts slowed the other hosts' writes by
+up to 46%. The completion carries its tag, generation and entry instead, and
+waits in its host's completion queue.
 
 A host may hold at most ``rd_ctx_cap`` read contexts and ``wr_ctx_cap`` write
 contexts of one subchannel. A cap is compared at the width of its field or of
@@ -363,14 +385,19 @@ is the host part and N is ``NumHosts`` (``hf_rd_ctx_host_keep`` and
 ``hf_wr_ctx_host_keep`` in ``hf_pkg``). That is 8 read and 4 write contexts in
 the shipped builds and 30 and 14 in the two-host layout build. A host can take
 its kept contexts whatever the others hold. Beyond them a host takes a context
-only while it is open, while it holds fewer than its most
-(``hf_rd_ctx_host_max`` and ``hf_wr_ctx_host_max``: half of the host part,
-rounded up, but no more than the host part less the other hosts' kept
-contexts and no fewer than its own, so 60 read and 28 write contexts in the
-shipped builds), and while more are free than the other hosts can still claim
-to reach their kept number. The free contexts therefore always cover every
-host's unclaimed kept contexts, and ``a_rd_kept`` and ``a_wr_kept`` check
-that.
+only while it is open and while more are free than the other hosts can still
+claim to reach their kept number. The free contexts therefore always cover
+every host's unclaimed kept contexts, and ``a_rd_kept`` and ``a_wr_kept`` check
+that. Each host also has a most (``hf_rd_ctx_host_max`` and
+``hf_wr_ctx_host_max``: half of the host part, rounded up, but no more than the
+host part less the other hosts' kept contexts and no fewer than its own, so 60
+read and 28 write contexts in the shipped builds). Beyond its kept contexts a
+host takes a read context only while it holds fewer than its read most. Every
+write allocation of a host, kept ones included, needs the host to be owed
+fewer writes than its write most (``wr_owed_q``, counted from allocation
+until the completion has left the completion queue), because the owed count
+bounds the host's completion queue. A host whose completions wait therefore
+stops its own writes and holds no write context.
 
 The open flag is the host port's ``sw_open_o``: the port holds a response
 credit that no switch match has taken and no error or timeout response waits,
@@ -378,19 +405,21 @@ or the port retires. ``hf_subch`` passes the flags of all hosts
 (``host_open_i``) to ``hf_sched_ctx``, which registers them, so the flag of
 cycle ``c`` acts on the share flags computed in ``c + 1`` and on the
 allocations of ``c + 2``. A host that gives no response credits is closed, so
-its finished work, which keeps its contexts busy until its responses leave,
-holds no more than its kept contexts, however many such hosts there are, and
-``a_rd_closed`` and ``a_wr_closed`` check that the share refuses it beyond
-them. The other hosts keep the rest of the host part. The firewall holds such
-a host to its reserved tracker entries in the same way (see Tracker).
+it takes no context beyond its kept ones, however many such hosts there are,
+and ``a_rd_closed`` and ``a_wr_closed`` check that the share refuses it beyond
+them. Its finished reads keep their read contexts until their responses leave,
+and the reads it had in flight when it closed therefore stay with it. The
+firewall holds such a host to its reserved number of requests in the block in
+the same way (see Tracker).
 
 The check is evaluated for each outcome of the cycle's allocation from the
 counts after the pending free, like the caps, and the late allocation selects
 one. Frees are registered before they reach the counts, so a context released
 by ``*ctx_free`` in one cycle counts as free in the caps, the share and the
-pool from the second cycle after it, when it can be allocated again. The
-return buffer sizes its per-host ready lists and completion queues to the
-most a host can hold, so every cap is served. The share counts as a cap for
+pool from the second cycle after it, when it can be allocated again. A
+completion that leaves is registered the same way before it lowers the owed
+count. The return buffer sizes its per-host ready lists to the read most and
+its completion queues to the write most, so they never fill. The share counts as a cap for
 the pending list. Because the share turns with the other hosts' contexts, and
 a lower cap can be committed, a head gives up its pending place as soon as
 its host's limits keep it back, and it enters again when it next parks within
@@ -550,7 +579,10 @@ OKAY.
 or a completion that the buffer can serve in the next grant. A grant in cycle
 ``c`` gives ``sw_rsp_valid_o`` in cycle ``c + 2``. The buffer frees the read
 context when it reads the slot for the response or hands it to the merge
-unit, and frees the write context when the completion is sent.
+unit. It frees a host's write context in the cycle after its B is taken, and the
+completion, with tag, generation, entry and the error flag from the write
+record, joins the host's completion queue. ``cpl_sent_valid_o`` tells the
+scheduler when a completion leaves.
 
 ``hf_rmw`` merges the old line with the write buffer entry byte by byte under
 the entry's mask. The merged line is poisoned when the old line was poisoned

@@ -384,25 +384,24 @@ silent_seven_rd_busy       silent_rd_busy with hosts 0 to 6 silent and host 7 ac
 silent_seven_wr_busy       The same with full writes
 silent_first_wr_busy       silent_wr_busy with host 0 silent, hosts 1 to 7 active, and the silent host giving
                            response credits until the block holds 32 before it starts, then none. Runs on seeds
-                           122 and 130, and seed 130 fails (known issue)
-silent_first_four_wr_busy  The same with hosts 0 to 3 silent. Fails (known issue)
-silent_first_three_wr_busy silent_first_wr_busy with hosts 0 to 2 silent and hosts 3 to 7 active. Fails (known
-                           issue)
+                           122 and 130
+silent_first_four_wr_busy  The same with hosts 0 to 3 silent
+silent_first_three_wr_busy silent_first_wr_busy with hosts 0 to 2 silent and hosts 3 to 7 active
 silent_first_four_rd_busy  silent_first_four_wr_busy with reads for every host
 silent_late_four_wr_busy   silent_wr_busy with hosts 0 to 3 taking their responses for 1,000 cycles after they
-                           start and then giving no response credit. Fails (known issue)
+                           start and then giving no response credit
 silent_late_four_rd_busy   silent_late_four_wr_busy with reads for every host
 silent_late_four_mix_busy  silent_late_four_wr_busy with two reads in three and full writes for every host
 silent_late_seven_wr_busy  silent_late_four_wr_busy with hosts 0 to 6 taking their responses and then none, and
                            host 7 the only active host, measured against its own rate while hosts 0 to 6 are
-                           idle. Fails (known issue)
-silent_late_seven_rd_busy  The same with reads. Runs on seeds 131 and 143, and seed 143 fails (known issue)
+                           idle
+silent_late_seven_rd_busy  The same with reads. Runs on seeds 131 and 143
 silent_fill_four_rd_busy   silent_first_four_rd_busy with a fill phase. When hosts 0 to 3 start, hosts 4 to 7
                            pause for 400 cycles and every command in that time gets a 600-cycle memory, so hosts 0
                            to 3 take as many tracker entries as they can while the block still holds their
                            credits. Each must hold at least 128 requests when its last credit is spent, or the
                            stimulus is too weak and the test fails. Fails (known issue)
-silent_fill_four_mix_busy  The same with two reads in three and full writes for every host. Fails (known issue)
+silent_fill_four_mix_busy  The same with two reads in three and full writes for every host
 ctx_cap_max                ``CTX_CAP`` at 0x007F00FF and every host on subchannels 0 and 1 (three reads in four,
                            the rest full writes, a 20 to 60-cycle memory) for 12,000 cycles, a drain, and 4,000
                            more cycles. After each round one host (host 0, then host 7) sends 90 reads and then 45

@@ -269,10 +269,11 @@
     apb_write_wait(RegReleaseTimeout, 32'd3000);
     apb_write_wait(RegCommit, 32'h1);
 
-    // Host 2 fills its contexts on subchannel 3 and takes no responses
+    // Host 2 fills its read contexts on subchannel 3 and takes no responses.
+    // Its writes would land, so only reads keep accesses of it waiting.
     timeout_ok[2]  = 1'b1;
     credit_hold[2] = 1'b1;
-    for (int i = 0; i < 120; i++) push(2, i % 2 == 0 ? HF_OP_RD : HF_OP_WR, pool_addr(3, 5, i));
+    for (int i = 0; i < 120; i++) push(2, HF_OP_RD, pool_addr(3, 5, i));
     gen_en[7]  = 1'b1;
     hot_pct[7] = 100;
     for (int i = 0; i < 8; i++) hot_lines[7].push_back(pool_addr(1, 0, i));
