@@ -80,10 +80,13 @@ for every layout top (see Synthesis and layout, Layout results).
        line has. Every host keeps 8 read and 4 write contexts of each
        subchannel and takes more only while it is open (the block holds a
        response credit of it that no response has taken, or its port
-       retires), holds fewer than 60 read or 28 write contexts and more are
-       free than the others can still claim. A closed host also takes no
-       tracker entry beyond its 32 reserved ones, so finished work that waits
-       for a host's credits holds only what that host keeps. A parked write
+       retires) and more are free than the others can still claim, and it
+       holds at most 60 read contexts and is owed at most 28 writes of a
+       subchannel. A write context is freed at B and a tracker entry when
+       the memory access completes, so finished writes that wait for a
+       host's credits hold only that host's completion queue. A closed host
+       also has at most 32 requests in the block. Reads keep their contexts
+       until their responses leave (known issue, ``silent_fill_four_rd_busy``). A parked write
        of a host that these limits keep back gives up its pending place. The
        return buffer's per-host queues are sized to the most a host can hold
        (60 and 28), not to the reset caps.
@@ -98,16 +101,21 @@ for every layout top (see Synthesis and layout, Layout results).
        ``silent_one_wr_busy``, ``silent_mix_busy``, ``silent_ptl_rd_busy``,
        ``silent_ptl_wr_busy``, ``silent_seven_rd_busy`` and
        ``silent_seven_wr_busy`` in other shapes of that load.
-       ``silent_first_wr_busy``, ``silent_first_four_wr_busy`` and
-       ``silent_late_four_wr_busy``: hosts that stop giving credits after
-       taking contexts as open hosts, whose write contexts stay busy (the
-       last two fail, known issue). ``ctx_held``: one host that stops giving
+       ``silent_first_wr_busy`` (two seeds), ``silent_first_three_wr_busy``,
+       ``silent_first_four_wr_busy``, ``silent_first_four_rd_busy``,
+       ``silent_late_four_wr_busy``, ``silent_late_four_rd_busy``,
+       ``silent_late_four_mix_busy``, ``silent_late_seven_wr_busy``,
+       ``silent_late_seven_rd_busy`` (two seeds), ``silent_fill_four_rd_busy``
+       and ``silent_fill_four_mix_busy``: hosts that stop giving credits
+       after taking contexts and entries as open hosts (the read fill case
+       fails, known issue). ``ctx_held``: one host that stops giving
        response credits fills its ready list and completion queue and then
        takes nothing more. ``ctx_cap_max`` and ``ctx_cap_all``: ``CTX_CAP``
        above its reset value with every response checked and the share
        measured after each drain. ``test-sched`` "withhold", "withhold4",
        "caps", "share", "keep-writes", "keep-reads", "pending",
-       "closed-reads" and "closed-writes", and the firewall run of
+       "closed-reads", "closed-writes", "owed-closed" and "owed-open",
+       ``test-subch`` no_grant, and the firewall run of
        ``test-host`` for the reserved-entry gate. ``test-retpath`` fills one
        host's ready list and completion queue to 60 and 28.
    * - DR-5

@@ -12,7 +12,7 @@ The faults are kept in one table, ``dv/mutants/mutants.tsv``. Each row holds
 the exact line of RTL, the line with its fault, the make target that must
 catch it and the run of that target that kills it. The lines are drawn by
 ``scripts/mutants.py draw`` and the table is committed before any run, so the
-choice of lines never depends on the results. Four rows (M073 to M076) are
+choice of lines never depends on the results. Seven rows (M073 and M077 to M082) are
 test bugs planted by hand (see Hand-written rows below). A fault is applied to
 a copy of the tree in the build folder, never to the work tree and never as an
 option of the design.
@@ -349,44 +349,41 @@ the byte where the mask is clear, so that proof is not vacuous either.
 Hand-written rows
 -----------------
 
-M073 to M076 were not drawn. They are deliberate test bugs in the gate that
-keeps a closed host (one that gives no response credits) to its kept contexts
-and its reserved tracker entries, as the interface specification describes
-under Credits. They do not count towards the drawn faults, and their kind
-follows the rule of the draw.
+M073 and M077 to M082 were not drawn. They are deliberate test bugs in the
+rules that keep work which waits for a host's response credits from holding
+what the other hosts need, as the interface specification describes under
+Credits. They do not count towards the drawn faults, and their kind follows
+the rule of the draw. M074 to M076, the first rows of the gate, left the table
+as line-gone when the write share and the firewall's count were rewritten.
 
-==== ==================== ================================================ =======================
-Id   File                 Fault                                            Target and run
-==== ==================== ================================================ =======================
-M073 ``hf_sched_ctx.sv``  The read share of a host that allocates in this  ``test-sched``, all
-                          cycle no longer looks at the open flag
-M074 ``hf_sched_ctx.sv``  The write share of a host in a cycle without a   ``test-sched``, all
-                          host write allocation no longer looks at the
-                          open flag
-M075 ``hf_firewall.sv``   The take flag is always set, so a closed host    ``test-host``,
-                          takes tracker entries beyond its reserved ones   firewall
-M076 ``hf_firewall.sv``   A closed host takes one entry more than its      ``test-host``,
-                          reserved ones (``<`` becomes ``<=``)             firewall
-==== ==================== ================================================ =======================
+==== ====================== ============================================== =======================
+Id   File                   Fault                                          Target and run
+==== ====================== ============================================== =======================
+M073 ``hf_sched_ctx.sv``    The read share of a host that allocates in     ``test-sched``, all
+                            this cycle no longer looks at the open flag
+M077 ``hf_firewall.sv``     The take flag is always set, so a closed host  ``test-host``,
+                            takes entries beyond its reserved number       firewall
+M078 ``hf_firewall.sv``     A closed host takes one entry more than its    ``test-host``,
+                            reserved number (``<`` becomes ``<=``)         firewall
+M079 ``hf_sched_ctx.sv``    The write share of a host in a cycle without   ``test-sched``, all
+                            a host write allocation no longer looks at
+                            the open flag
+M080 ``hf_sched_ctx.sv``    The write cap flag no longer looks at the      ``test-sched``, all
+                            writes the host is owed, so its completion
+                            queue can overflow
+M081 ``hf_tracker.sv``      A descriptor removed from a retiring host's    ``test-tracker``, all
+                            queue no longer frees its entry
+M082 ``hf_rdbuf_wrec.sv``   A background write context is popped from its  ``test-retpath``, all
+                            free queue in a cycle in which a host B takes
+                            the free port, so it is never freed
+==== ====================== ============================================== =======================
 
-The old text of M073 and of M074 occurs twice in ``hf_sched_ctx.sv``, in two
-branches of the share, so a run finds it only on its recorded line. When those
-lines move, give the rows their new line numbers before the next run, or they
-are reported as line-gone. M075 sets the flag instead of dropping
-``take_ok_q`` from ``s2_alloc``, because the dropped term leaves ``take_ok_q``
-unused, which ``-Wall`` rejects as a no-build. Both forms take entries beyond
-the reserved ones for a closed host, and the set flag differs from the dropped
-term only in the first cycle after reset.
-
-The assertions ``a_rd_closed`` and ``a_wr_closed`` of ``hf_sched_ctx`` and
-``a_closed_reserved`` of ``hf_firewall`` fail under these faults once a closed
-host at its kept contexts or its reserved entries is let take one more. A
-unit test therefore kills them only if it closes a host and keeps requests of
-that host coming until it reaches that count. All four are killed. M073 and
-M074 fail ``a_rd_closed`` and ``a_wr_closed`` in the closed-host cases of
-``make test-sched``. M075 and M076 fail the take gate check of the firewall
-testbench in its ``closed_fill`` case, at the 33rd entry of a closed host
-with 32 reserved, and ``a_closed_reserved``.
+The old text of M073 occurs twice in ``hf_sched_ctx.sv``, in two branches of
+the share, so a run finds it only on its recorded line. When that line moves,
+give the row its new line number before the next run, or it is reported as
+line-gone. M077 sets the flag instead of dropping ``take_ok_q`` from
+``s2_alloc``, because the dropped term leaves ``take_ok_q`` unused, which
+``-Wall`` rejects as a no-build.
 
 Outcomes
 --------

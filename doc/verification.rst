@@ -492,21 +492,19 @@ block holds 32, then none), ``late`` (they take their responses for 1,000
 cycles, then give none) or ``trickle`` (one credit every
 ``+silent_period`` cycles), ``+silent_hosts=N`` and ``+silent_read=P``
 (percent of reads of every host), and reports the active hosts' loss. With
-seed 130, after the open gate, reads and two-to-one mixes lost at most 3.6%
-and a trickle at most 5.7% with one or four such hosts, while writers lost
-15.7% and 38.2% beside one and four hosts of the first mode and 16.7% and
-40.4% beside the late mode: a host that stops giving credits after it has
-taken contexts as an open host keeps them (see the known issue in the
-README). The ``silent_first_*``, ``silent_late_*`` and ``silent_fill_*``
-tests are such cases in the list.
+seed 130, writers, readers and two-to-one mixes lost at most 4.0% beside one
+or four hosts of the first or the late mode, and at most 1.7% beside one host
+that gives a credit every 8 cycles. Four hosts that give a credit every 16
+cycles cost writers 5.2% and readers 12.9%, and every 4 cycles 59.1% and
+34.1% (see the known issues in the README). The ``silent_first_*``,
+``silent_late_*`` and ``silent_fill_*`` tests are such cases in the list.
 
 In those tests the block must hold 32 response credits of each first-mode
 host when it starts. The outstanding requests of every host that stops giving
 credits are reported in the first cycle in which the block holds none of its
 credits, and the summary line gives both rates and the loss. Note that the
 check compares the active hosts' total, so one active host can lose more than
-10% while the test passes. In ``silent_first_wr_busy`` on seed 122 host 7 loses
-16.6% while the seven together lose 9.9%.
+10% while the test passes.
 
 Containment tests
 ~~~~~~~~~~~~~~~~~
@@ -1184,7 +1182,8 @@ Target                Testbenches                          Run variable and runs
 ``make test-rs``      ``dv/unit/rs/rs_test.c``             the C codec against the three vector files
 ``make test-host``    ``dv/unit/host``                     ``HOST_RUNS``: addr_decode, host_port (with seeds),
                                                            firewall, pool_map
-``make test-tracker`` ``dv/unit/tracker``                  ``TRACKER_RUNS``: alloc, wbuf, bank, snap, reset
+``make test-tracker`` ``dv/unit/tracker``                  ``TRACKER_RUNS``: alloc, wbuf, bank, snap, reset,
+                                                           burst
                                                            (``make test-tracker-small`` at a small size)
 ``make test-sched``   ``dv/unit/sched/tb_hf_sched.sv``     all
 ``make test-subch``   ``dv/unit/sched/tb_hf_subch.sv``     all
@@ -1366,7 +1365,15 @@ closed-reads  Caps at the host part. Hosts 0 to 3 are closed, take no responses 
               which must hold what the model gives it (60, 12, 8 and 8). Once hosts 4 to 7 have finished, the
               closed hosts open one at a time and must reach the model's count, the first more than K (60)
 closed-writes The same with full writes (K = 4, open hosts 28, 4, 4 and 4, the first reopened host 28)
+owed-closed   Host 0 is closed, takes no completions and sends full writes. It must issue exactly 28 (the
+              completions it can be owed) and then hold no write context, while hosts 1 to 7 take 52 of the 56
+              host write contexts
+owed-open     The same with host 0 open. It fails if a write context stays busy until its completion leaves
 ============= ==================================================================================================
+
+Write contexts are freed at B, so the cases above that keep a host's write
+contexts busy hold back that host's B responses. Taking no completions alone
+only fills the host's completion queue.
 
 In random (both builds) and retire (default build) every host is closed and
 opened at random, a retiring host always open, and each run must show a
@@ -1451,6 +1458,12 @@ reset       A reset with host and background requests in flight and new requests
 storm       Six hosts keep their queues full of reads of one line while a scrub, then a sparing request of it,
             arrive. No read may reach AXI after the request had 16 cycles to park, and the request must issue
             within 32 cycles of the return of the last earlier read and finish within 350 cycles
+no_grant    Host 0 gets no switch grant while it writes. It must write exactly 28 lines with 28 completions
+            waiting and no write context busy, and hosts 1 to 7 must write 280 lines within 10% of their time
+            without host 0 (after a baseline run). Granted again, host 0 must finish
+retire      Host 0 queues reads, writes and partial writes of one line and retires in abort mode while hosts 1
+            to 3 run. Every request that reached the subchannel must end in exactly one done mark or one drop
+            before its response, the queued ones in drops
 =========== ==================================================================================================
 
 ================================================= ============ ===============================================
@@ -1755,8 +1768,8 @@ Cover point                         Bound into          Hit when
 ``drain_from_idle``                 ``hf_host_contain`` Drain mode entered with no entry held
 ``drain_from_busy``                 ``hf_host_contain`` Drain mode entered with entries held
 ``drain_from_fatal``                ``hf_host_contain`` Drain mode entered from the fatal state
-``reset_with_200_entries``          ``hf_host_contain`` A port reset entered while the port holds at least 200
-                                                        tracker entries
+``reset_with_200_entries``          ``hf_host_contain`` A port reset entered while at least 200 requests of
+                                                        the port wait for their response
 ``closed_at_reserved``              ``hf_firewall``     A closed host at or above its reserved tracker entries
                                                         has a request that an offered entry would take
 ``host_at_max``                     ``hf_tracker``      A host holds 256 entries
@@ -1809,6 +1822,9 @@ Cover point                         Bound into          Hit when
                                                         share refuses another host that its cap allows
 ``closed_refused``                  ``hf_sched_ctx``    A closed host at or above its kept count is refused
                                                         by the share while its cap allows it a context
+``owed_full_kept_free``             ``hf_sched_ctx``    A host is owed 28 writes (its completion queue is
+                                                        full) while fewer than its kept write contexts are
+                                                        busy
 ``layout_normal``                   ``hf_corrector``    A line is taken in the normal layout
 ``layout_degraded``                 ``hf_corrector``    A line is taken in the degraded layout
 ``layout_spared``                   ``hf_corrector``    A line is taken in the spared layout
@@ -1843,8 +1859,8 @@ The event queue overflows in an error storm            ``overflow_record``
 A port reset with 200 reads behind the corrector       ``reset_with_200_entries`` together with ``input_full``
 ====================================================== =======================================================
 
-``reset_with_200_entries`` counts tracker entries of the port, not reads at
-the corrector, because the bind ports see only the unit they are bound into.
+``reset_with_200_entries`` counts the port's requests whose response has
+not come back, not reads at the corrector, because the bind ports see only the unit they are bound into.
 The test ``prst_corrector`` places the reads behind the corrector.
 
 The two points of the open gate are hit by the top-level tests of silent
@@ -1944,10 +1960,12 @@ The known misses, listed with their reasons in
   the error manager's event source queues (``gen_ev``): never seen full, and
   not shown unable to fill.
 * ``host_at_max`` of the tracker and ``tag_table_full`` of the host port's tag
-  table: a host reaches 256 entries or 256 busy tags only while it is open,
-  with about 256 requests out and none answered. Silent hosts reached both
-  before a closed host was held to its 32 reserved entries. A test that sends
-  256 requests behind a slow memory while the block holds the host's credits
+  table: a host holds 256 entries only with 256 requests taken whose memory
+  accesses have not completed, and 256 busy tags only with 256 requests out.
+  Both need an open host, because a closed host has at most 32 requests in
+  the block. The ``silent_fill_*`` tests, whose hosts fill the block behind a
+  600-cycle memory while it holds their credits, reach about 230 requests
+  out. A test that keeps 256 requests of one host behind a slower memory
   would hit them, and none does yet.
 
 The four cover points of the context share and the firewall's
@@ -1956,12 +1974,14 @@ of both builds in the CI run, ``share_refuses`` was hit 2,384,580 times,
 ``kept_context_taken`` 179,536, ``pending_freed_by_limits`` 6,472,
 ``closed_refused`` 1,936,542 and ``closed_at_reserved`` 1,138,447.
 
-The return buffer's per-host ready lists and completion queues fill only when
-one host holds its whole share of a subchannel (60 read or 28 write contexts)
-with every line or B returned and no response sent. A host takes more than its
-kept contexts only while it is open, that is while the block holds a credit of
-it that no response has taken, so the share must be issued before any of it
-returns and the credits must then be spent elsewhere. ``ctx_held`` holds the
+The return buffer's per-host ready lists fill only when one host holds 60 read
+contexts of a subchannel with every line returned and no response sent. A host
+takes more than its kept contexts only while it is open, that is while the
+block holds a credit of it that no response has taken, so the reads must be
+issued before any of them returns and the credits must then be spent
+elsewhere. A completion queue fills whenever a host is owed 28 writes of a
+subchannel with every B returned, which a host that gives no credits reaches
+on its kept write contexts (``owed_full_kept_free``). ``ctx_held`` holds the
 share behind an 800-cycle memory and spends the host's 32 credits on reads of
 a faster subchannel. At the reset value of ``CTX_CAP`` a host holds at most 32
 read and 16 write contexts, and neither list can fill.

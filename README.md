@@ -28,13 +28,13 @@ register header).
 | Feature | State |
 |---|---|
 | Host ports: request and response credits, 256-entry tag table with 5-bit generations, opcode and mask checks, poison in and out, per-request timeout, fatal state on protocol errors | built |
-| Port reset in abort and drain mode from `host_port_rst_i` (registered at the port, so it takes effect one cycle after it rises) or `HOST_CTRL`, and retirement of the fatal state: queued descriptors removed at the scheduler heads, responses of issued commands dropped with their entries freed, plain reads of the port skip the corrector, tag generations stepped, fresh credits once the last old entry is freed | built |
+| Port reset in abort and drain mode from `host_port_rst_i` (registered at the port, so it takes effect one cycle after it rises) or `HOST_CTRL`, and retirement of the fatal state: queued descriptors removed at the scheduler heads, responses of issued commands dropped, plain reads of the port skip the corrector, tag generations stepped, fresh credits once the last old response has come back | built |
 | Address decode: eight windows per host, 1-, 2-, 4- or 8-way interleave at 256 B or 4 KB | built |
 | Pool map with an 8,192-entry extent table and the static partition loaded after reset | built |
 | Extent manager: add, read-only share and release through `EXT_CMD`, revoke of requests between permission read and allocation, release snapshot drained by completed memory accesses, release timeout naming the holding hosts, and a retried release of a timed-out extent that completes once its holders have drained | built (left out of the minimal build) |
 | Firewall: per-host permission copies, ownership and write checks, error response without data, violation records to the error manager | built |
-| Tracker: 1,024 entries in eight banks, 32 reserved and at most 256 per host, 64 KB write buffer in SRAM macros | built |
-| Scheduler: eight host queues, weighted round robin by QoS class, line-order check against every busy context, pending list, per-host context caps, and a share of the contexts that keeps 8 read and 4 write contexts of every subchannel for each host and gives a host more only while the block holds a response credit of it, as the firewall does with tracker entries beyond the 32 reserved, so hosts that take no responses never stall the others | built |
+| Tracker: 1,024 entries in eight banks, 32 reserved and at most 256 per host, 64 KB write buffer in SRAM macros, an entry freed as soon as its memory access is complete | built |
+| Scheduler: eight host queues, weighted round robin by QoS class, line-order check against every busy context, pending list, per-host context caps, and a share of the contexts that keeps 8 read and 4 write contexts of every subchannel for each host and gives a host more only while the block holds a response credit of it, as the firewall does with requests beyond the 32 reserved; a write context is freed at its B and the completion waits in its host's own completion queue, so hosts that take no responses hold no write context or tracker entry (the read case that remains is a known issue) | built |
 | RS(80,64) encoder and fast check, poison marking, normal, degraded and spared layouts | built |
 | Corrector in every subchannel: syndromes, four inversion-free Berlekamp-Massey units, Chien search at 20 positions a cycle with Forney beside it, erasure mode for a failed device, one line every 4 cycles, responses still in R arrival order | built |
 | Read-modify-write for byte-masked writes, merging the corrected old line | built |
@@ -137,23 +137,25 @@ PYTHON=ENV/bin/python3 ecc-vectors`).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Throughput, eight hosts, random 64 B lines, 2:1 read:write, 80-cycle memory read latency, 20,000 cycles after warm-up | at least 0.85 of line rate | 0.900 AXI commands per cycle per port | `make test-top` (throughput) |
-| The same with one device returning garbage in one rank of every subchannel | 0.85, as planned | 0.870, 25,819 of 103,475 reads corrected | `make test-top` (throughput_dead) |
+| Throughput, eight hosts, random 64 B lines, 2:1 read:write, 80-cycle memory read latency, 20,000 cycles after warm-up | at least 0.85 of line rate | 0.906 AXI commands per cycle per port | `make test-top` (throughput) |
+| The same with one device returning garbage in one rank of every subchannel | 0.85, as planned | 0.875, 26,127 of 104,158 reads corrected | `make test-top` (throughput_dead) |
 | Unloaded read with a zero remainder, accept to first response beat, memory time excluded | at most 20 cycles | 19 cycles | `make test-top` (latency) |
 | Cycles added to a corrected read at an unloaded port | at most 48 cycles | 29 cycles | `make test-top` (corr_latency) |
 | Corrector latency, input handshake to output valid | at most 48 cycles | 29 (normal layout) and 22 (erasure) at one line every 4 cycles, 44 with lines offered every cycle | `make test-corr` |
 | Corrector accept rate with lines offered every cycle | at least one line every 4 cycles | 0.250 lines per cycle | `make test-corr` |
 | Every single-device error pattern corrected | all | every single-symbol error at all 80 positions, 10,000 patterns of 1 to 8 symbols per device, and every failed device in erasure mode with up to 4 more errors, against the C codec | `make test-corr` |
 | Two-device miscorrections against theory, 500,000 trials each | agreement within statistics | normal layout 0 (0.0008 expected), failed device plus one garbled device 120 (117.9 expected) | `make test-corr` |
-| Responses per cycle of hosts 1 to 7 while host 0 withholds its response credits | no more than 10% below the run without host 0 | 5.88 without, 6.20 with | `make test-top` (withhold) |
+| Responses per cycle of hosts 1 to 7 while host 0 withholds its response credits | no more than 10% below the run without host 0 | 5.89 without, 6.26 with | `make test-top` (withhold) |
 | Responses per cycle of the other hosts while three or four hosts take no responses (writes / reads / mixed / three silent hosts beside five writers) | no more than 10% below the run with the silent hosts idle | 2.028 to 2.000 / 2.042 to 1.994 / 1.999 to 1.985 / 2.494 to 2.500 | `make test-top` (silent_wr, silent_rd, silent_mix, silent_three) |
-| Responses per cycle of the other hosts while three or four hosts take no responses, with an 80-cycle memory and every host issuing on each request credit (four silent readers / writers, three silent readers / writers) | no more than 10% below the run with the silent hosts idle | 3.890 to 3.848 / 3.093 to 3.083 / 4.789 to 4.739 / 3.458 to 3.538 | `make test-top` (silent_rd_busy, silent_wr_busy, silent_three_rd_busy, silent_three_wr_busy) |
-| The same load with the silent hosts on one subchannel (readers / writers), mixed traffic, silent partial writes beside readers / writers, and seven silent hosts beside one reader / writer | no more than 10% below the run with the silent hosts idle | 3.875 to 3.772 / 3.101 to 3.099, 3.893 to 3.853, 3.856 to 3.846 / 2.986 to 3.148, 1.000 to 1.000 / 0.994 to 0.982 | `make test-top` (silent_one_rd_busy, silent_one_wr_busy, silent_mix_busy, silent_ptl_rd_busy, silent_ptl_wr_busy, silent_seven_rd_busy, silent_seven_wr_busy) |
-| The same load with writers beside hosts that stop giving credits after the block holds 32 of them (one host / four hosts) or after 1,000 cycles of taking their responses (four hosts) | no more than 10% below the run with those hosts idle | 4.149 to 3.739 (9.9% lower) / 3.135 to 1.699 (45.8%) / 3.119 to 1.994 (36.1%), the last two missed (known issue) | `make test-top` (silent_first_wr_busy, silent_first_four_wr_busy, silent_late_four_wr_busy) |
+| Responses per cycle of the other hosts while three or four hosts take no responses, with an 80-cycle memory and every host issuing on each request credit (four silent readers / writers, three silent readers / writers) | no more than 10% below the run with the silent hosts idle | 3.890 to 3.848 / 3.313 to 3.367 / 4.789 to 4.739 / 3.616 to 3.649 | `make test-top` (silent_rd_busy, silent_wr_busy, silent_three_rd_busy, silent_three_wr_busy) |
+| The same load with the silent hosts on one subchannel (readers / writers), mixed traffic, silent partial writes beside readers / writers, and seven silent hosts beside one reader / writer | no more than 10% below the run with the silent hosts idle | 3.875 to 3.772 / 3.291 to 3.254, 3.893 to 3.853, 3.856 to 3.784 / 3.278 to 3.272, 1.000 to 1.000 / 1.000 to 1.000 | `make test-top` (silent_one_rd_busy, silent_one_wr_busy, silent_mix_busy, silent_ptl_rd_busy, silent_ptl_wr_busy, silent_seven_rd_busy, silent_seven_wr_busy) |
+| The same load beside hosts that stop giving credits after the block holds 32 of them: one host beside seven writers (two seeds), three and four hosts beside writers, four beside readers | no more than 10% below the run with those hosts idle | 4.281 to 4.266 and 4.332 to 4.296 / 3.630 to 3.604 / 3.283 to 3.297 / 3.852 to 3.766 | `make test-top` (silent_first_wr_busy, silent_first_three_wr_busy, silent_first_four_wr_busy, silent_first_four_rd_busy) |
+| The same after 1,000 cycles of taking their responses: four hosts beside writers / readers / mixed hosts, seven hosts beside one writer / one reader (two seeds) | no more than 10% below the run with those hosts idle | 3.297 to 3.243 / 3.859 to 3.783 / 3.846 to 3.834 / 0.994 to 1.000 / 1.000 to 0.993 and 1.000 to 0.956 | `make test-top` (silent_late_four_wr_busy, silent_late_four_rd_busy, silent_late_four_mix_busy, silent_late_seven_wr_busy, silent_late_seven_rd_busy) |
+| Four hosts that fill the block behind a 600-cycle memory while it holds their credits (193 to 234 requests out each) and then give none, beside four readers / four mixed hosts | no more than 10% below the run with those hosts idle | 3.819 to 2.626 (31.2% lower, missed, known issue) / 3.886 to 3.709 (4.6%) | `make test-top` (silent_fill_four_rd_busy, silent_fill_four_mix_busy) |
 | Every response delivered and no context lost with `CTX_CAP` above its reset value, and the most contexts one host holds on a subchannel | every response answered, at most the share of the interface specification (60 and 28) | every response checked, 60 read and 28 write contexts at once after each round; one host that issues its whole share while the block holds its credits and then spends them elsewhere holds exactly 60 reads and 28 writes with every line or B returned and none sent, which fills its ready list and completion queue, and takes no more | `make test-top` (ctx_cap_max, ctx_cap_all, ctx_held) |
-| Port reset under full traffic, request to done, abort mode / drain mode / lowest-weight host in drain mode with a garbled device | at most 2,048 cycles | 208 / 170 / 179 cycles | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
-| Other hosts' responses per cycle in the same window, with the reset against without it | at most 10% lower | 2.7%, 0.8% and 1.0% higher | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
-| Port reset while 200 of the port's reads wait behind the corrector | at most 2,048 cycles | 362 cycles for 229 reads | `make test-top` (prst_corrector) |
+| Port reset under full traffic, request to done, abort mode / drain mode / lowest-weight host in drain mode with a garbled device | at most 2,048 cycles | 303 / 268 / 188 cycles | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
+| Other hosts' responses per cycle in the same window, with the reset against without it | at most 10% lower | 0.5%, 1.6% and 1.0% higher | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
+| Port reset while 200 of the port's reads wait behind the corrector | at most 2,048 cycles | 365 cycles for 229 reads | `make test-top` (prst_corrector) |
 | Sparing rate, 256 lines with 40-cycle sequences / 1,024 lines of a rank with a dead device and 80-cycle reads | one line every 4 cycles (0.25 lines a cycle) | 0.181 / 0.054 lines a cycle, limited by the 8 lines in flight (known issue) | `make test-sparing` / `make test-top` (spare_rate) |
 | Line and branch coverage of `rtl/` from the top-level tests | at least 90% each, every cover point hit | default 98.3% / 98.0%, minimal 98.0% / 94.7%; 159 of 168 cover points hit, 6 listed as known misses, 3 replaced by assertions that their queues never fill | `make coverage` |
 | Formal proofs (order, layout, tracker, ownership, progress, tags, reset, keys) | every property proved | 8 of 8 proved in the CI run; `make formal-layout` alone in about 13 s | `make formal-NAME` each, `make -j2 formal` |
@@ -211,9 +213,10 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 | Bank conflicts | With every subchannel on one write buffer bank the round-robin wait reaches 7 cycles, not the single retry cycle the plan assumed. |
 | Mutants | M002 and M040 are waived without a formal proof. Several rows are killed or proved only in a narrowed setting, and the stage misses the 3,500 processor seconds aimed at (`doc/mutants.rst`, Outcomes and Run time). |
 | Formal proofs | The tag proof does not show that every busy tag is answered, and the port reset bound is proved relative to an assumed retirement time of the return path. The other proofs hold at small sizes and under stated assumptions on their inputs (`doc/verification.rst`, Formal proofs). |
-| Hosts that stop giving credits | A host is held to its kept contexts and reserved tracker entries only from the moment the block holds none of its response credits. A host that stops giving credits keeps what it took while it still had some, and its finished writes hold those write contexts until their completions leave. At an 80-cycle memory with every host issuing on each request credit, four such hosts cut four writers by 36% to 46% (`silent_first_four_wr_busy`, `silent_late_four_wr_busy`) and one such host cuts seven writers by 9.9% on the listed seed and 15.7% on another (`silent_probe`); readers and mixed traffic lose at most 3.6% (`doc/verification.rst`, Tests). Freeing a write context at its B and keeping the completion in the host's own completion queue is the proposed mend, not attempted. |
+| Hosts that stop giving credits | A write frees its write context at B and every request its tracker entry when its memory access completes, so finished work that waits for a host's credits holds neither. A read keeps its read context, which holds its data, until its response leaves, and a host takes more than its 8 kept read contexts of a subchannel while it is open. Hosts that stop giving credits with many reads in flight keep those read contexts: four hosts that fill the block behind a 600-cycle memory while it holds their credits cut four readers by 31.2% (`silent_fill_four_rd_busy`, listed, against 40.3% before the frees at B and at completion). Every other shape of the silent tests stays within 4.6%. A mend needs the data of such reads out of the shared contexts, for example by answering a closed host's reads beyond its kept contexts with a timeout and freeing their contexts, and was not attempted. |
+| Hosts that take responses slowly | Hosts that give a response credit every few cycles are open for part of the time and take contexts and requests beyond their kept ones then. A probe (`silent_probe`, seed 130, `+silent_mode=trickle`) with four such hosts beside four writers found the writers 5.2% slower at one credit every 16 cycles and 59.1% slower at one every 4 cycles (14.9% before write contexts were freed at B), and readers 12.9% and 34.1% slower (18.6% and 37.0% before). The cause of the loss at the faster trickle has not been found, and no test in the list covers it. The interface's 10% figure is stated for hosts that grant no credits. |
 | Proof stall in CI | One CI run failed because the tracker proof did not end within its 900 s limit, while it takes 2 to 16 s in every other run. The cause was not found. The proofs now run outside the make job server and early in the run, and the runner prints the processes still running when a limit passes (`doc/verification.rst`, CI time). |
-| Coverage | Six of the 168 cover points stay missed and are listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` reports as KNOWN. Two of them, a host at 256 tracker entries and a full tag table, were reached only by silent hosts before a closed host was held to its reserved entries, and no test yet holds 256 requests of an open host. Three points of queues that cannot fill are excluded and replaced by assertions (`doc/verification.rst`, Coverage results). |
+| Coverage | Cover points missed in `make coverage` are listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` reports as KNOWN. Two of them, a host at 256 tracker entries and a full tag table, need 256 requests of one open host in the block, and the fill tests reach about 230. Three points of queues that cannot fill are excluded and replaced by assertions (`doc/verification.rst`, Coverage results). |
 | Random test | `random_all` spaces its window commits and arms only repeating injections so that the model's predictions stay exact, and about a tenth of its reads are checked for status only (`doc/verification.rst`, Random test of every mechanism). |
 | Sparing stop test | An extent has one writer, so in `spare_stop` one host writes the window lines while a window fills, the other hosts write them in turn while the rank is stopped, and all eight read them through a share during the restart (`doc/design_review.rst`, R3-1). |
 | Window first subchannel | The block does not refuse a `WIN_CTRL` first subchannel that is not a multiple of the window's way count. It forms the subchannel with an OR, so two ways can then share a subchannel and two host lines one device line, while the reference model adds. No test covers such a window (`doc/interface.rst`, Address map and extents). |
