@@ -388,12 +388,12 @@ line-gone. M077 sets the flag instead of dropping ``take_ok_q`` from
 Outcomes
 --------
 
-The table gives the outcome of every row in the latest ``.ci/run`` of the
-release tree, from a clean clone on eight cores: 53 killed, 8 proved
-equivalent and 2 waived. M071 was killed by the sparing testbench's progress
+The table gives the outcome of every row in the latest ``.ci/run``, from a
+clean clone on eight cores: 60 killed, 8 proved equivalent and 2 waived of 70
+rows, the seven hand-written rows among the killed. M071 was killed by the sparing testbench's progress
 watchdog (see below). Ids without a
-row (M009, M018, M019, M023, M025, M026, M057, M058 and M065) left the table
-as line-gone or no-build, as the table rules allow. M019 and M023 lost their
+row (M009, M018, M019, M023, M025, M026, M057, M058, M065 and M074 to M076)
+left the table as line-gone or no-build, as the table rules allow. M019 and M023 lost their
 lines when the background port rewrote them, M057 and M058 left as line-gone
 when the sparing engine lost their lines, M025 and M026 fault a line that
 occurs seven times in its file since error injection was added, and M065
@@ -472,6 +472,13 @@ M069 sched   control ``hf_sched_check.sv``   all                        killed
 M070 sched   data    ``hf_sched_issue.sv``   all                        killed by the ``inject`` test
 M071 sparing control ``hf_sparing.sv``       default:1                  killed
 M072 sparing data    ``hf_sparing.sv``       default:1                  killed
+M073 sched   data    ``hf_sched_ctx.sv``     all                        killed
+M077 host    data    ``hf_firewall.sv``      firewall                   killed
+M078 host    data    ``hf_firewall.sv``      firewall                   killed
+M079 sched   data    ``hf_sched_ctx.sv``     all                        killed
+M080 sched   data    ``hf_sched_ctx.sv``     all                        killed
+M081 tracker data    ``hf_tracker.sv``       all                        killed
+M082 retpath control ``hf_rdbuf_wrec.sv``    all                        killed
 ==== ======= ======= ======================= ========================== ======================================
 
 The rows whose notes need more than the table gives:
@@ -540,7 +547,10 @@ its main shard alone runs for 57 seconds there.
 
 The stage ``mutants-ci`` took 475 s and 2,606 processor seconds in the
 eight-core CI run of the release tree, with 707 of 712 compiles found in a
-warm object cache, and M071 and M072 took 76 s and 70 s. An earlier tree, with
+warm object cache, and M071 and M072 took 76 s and 70 s. In the eight-core CI
+run of the present tree, with 131 of 833 compiles found in the object cache and
+layout runs and another build beside it, it took 1,654 s and 7,294 processor
+seconds, and rows waited for memory. An earlier tree, with
 the tag table in its own module, took 831 s and 5,450 processor seconds with
 an empty object cache, more than the 3,500 processor seconds aimed at (see
 the verification guide, CI time), and M071 and M072 took 4 minutes 53 s and 4

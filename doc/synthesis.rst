@@ -665,12 +665,12 @@ Top                      Cells  Macros Area     Util. Setup WC Hold WC Setup BC 
 ======================== ====== ====== ======== ===== ======== ======= ======== ======= === ======== ======
 ``hf_host_tags``         40,793 0      5,722.4  25.3  +173.5   +34.7   +812.7   +39.4   0   0        pass
 ``hf_pnr_ingress_fifo``  20,191 10     5,229.6  32.4  +710.5   +18.4   +1314.8  +19.1   0   0        pass
-``hf_pnr_host_contain``  104    0      13.8     34.9  +1228.4  +22.1   +1326.5  +25.6   0   0        pass
+``hf_pnr_host_contain``  105    0      13.9     35.0  +1227.9  +23.9   +1326.2  +27.2   0   0        pass
 ``hf_pnr_host_stamp``    28,987 0      4,040.8  30.4  +766.7   +101.8  +1317.4  +49.0   0   0        pass
 ``hf_pnr_addr_decode``   9,198  0      1,046.8  33.4  +481.7   +44.7   +1252.3  +32.3   0   0        pass
-``hf_pnr_firewall``      7,476  4      2,183.9  31.7  +843.4   +27.7   +1221.7  +21.0   0   0        pass
+``hf_pnr_firewall``      7,370  4      2,178.1  31.5  +848.3   +21.0   +1211.1  +1.8    0   0        pass
 ``hf_pnr_sched_select``  3,926  0      554.1    12.4  +847.9   +42.0   +1159.0  +31.4   0   0        pass
-``hf_pnr_sched_track``   54,547 0      7,807.6  30.8  +67.0    +24.5   +739.5   +28.1   0   0        pass
+``hf_pnr_sched_track``   54,868 0      7,859.6  30.9  +101.6   +34.2   +752.2   +28.2   0   0        pass
 ``hf_pnr_sched_issue``   66,985 0      9,365.9  35.9  +558.5   +36.4   +1142.4  +23.2   0   0        pass
 ``hf_pnr_ecc_enc``       38,411 0      4,971.8  36.5  +1022.3  +21.3   +1470.9  +25.4   0   0        pass
 ``hf_pnr_ecc_check``     45,091 0      5,620.3  36.5  +360.6   +35.4   +1171.2  +23.5   0   0        pass
@@ -680,7 +680,7 @@ Top                      Cells  Macros Area     Util. Setup WC Hold WC Setup BC 
 ``hf_pnr_corr_chien``    26,036 0      3,409.5  35.2  +984.0   +40.1   +1311.3  +29.5   0   0        pass
 ``hf_pnr_corr_lines``    14,506 10     4,228.6  34.8  +1018.3  +20.3   +1407.7  +23.5   0   0        pass
 ``hf_pnr_rdbuf_slots``   48,581 12     10,136.8 21.9  +424.2   +38.2   +949.8   +22.9   0   0        pass
-``hf_pnr_rdbuf_wrec``    10,699 1      1,887.9  30.9  +535.1   +25.2   +978.8   +12.7   0   0        pass
+``hf_pnr_rdbuf_wrec``    2,141  1      543.5    32.7  +1230.8  +24.9   +1331.1  +9.4    0   0        pass
 ``hf_pnr_rdbuf_release`` 19,951 0      2,871.1  32.1  +824.7   +36.5   +1321.1  +29.3   0   0        pass
 ``hf_pnr_rmw``           15,850 0      2,619.1  37.6  +966.9   +42.1   +1298.2  +25.3   0   0        pass
 ``hf_pnr_rsp_switch``    8,492  0      1,156.6  34.5  +972.4   +42.9   +1290.1  +33.3   0   0        pass
@@ -692,19 +692,23 @@ Top                      Cells  Macros Area     Util. Setup WC Hold WC Setup BC 
 ``hf_pnr_bg_arb``        247    0      21.2     6.4   +1000.1  +40.3   +1232.7  +32.5   0   0        pass
 ======================== ====== ====== ======== ===== ======== ======= ======== ======= === ======== ======
 
-``hf_pnr_sched_track`` and ``hf_pnr_firewall`` ran again with the open gate
-of the context share and of the firewall's tracker takes, on a copy of the
-tree whose ``hf_sched_ctx`` and ``hf_firewall`` differ from the present ones
-only in line breaks and alignment. ``make pnr-report`` in that copy, which
-held only these two runs, printed their rows. Since its run,
-``hf_rdbuf_release`` has changed in names, comments, assertions and line
-breaks. The results stand for the present RTL.
+``hf_pnr_sched_track``, ``hf_pnr_rdbuf_wrec``, ``hf_pnr_rdbuf_release``,
+``hf_pnr_firewall`` and ``hf_pnr_host_contain`` ran again after write
+contexts were freed at B and tracker entries at the completion of the memory
+access, each once, on a copy of the tree with the present RTL of these tops.
+``make pnr-report`` in that copy, which held only these runs, printed their
+rows. ``hf_pnr_rdbuf_wrec`` lost the flop copy of its write records, which the
+completions no longer need. ``hf_pnr_firewall`` passes with its BC hold slack
+at +1.8 ps, below the 20 ps margin that repair aims at. The two other tops
+that this change touched, ``hf_pnr_host_port`` and ``hf_pnr_tracker``, were
+not run, because their detailed routing needs more memory than the machine
+has (see below).
 
-The worst WC path of ``hf_pnr_sched_track`` (+67.0 ps) runs from the check
+The worst WC path of ``hf_pnr_sched_track`` (+101.6 ps) runs from the check
 stage's descriptor input (``b_desc_i``, with its 20% input budget) through
-the allocation decision to the read pool count. Its worst path between flops
-is the context share, from the registered free of a read context to the read
-share flags, at +389.2 ps. ``hf_pnr_rsp_switch`` passes the clock
+the allocation decision to a host's count of owed writes (``wr_owed_q``). Its
+worst path between flops is the context share, from the registered free of a
+read context to the read share flags, at +375.9 ps. ``hf_pnr_rsp_switch`` passes the clock
 pin check with its nearest pin 5.088 um from ``clk_i``, because the stretch
 kept clear now allows for the 0.1 um by which the pin placer may move the
 clock pin onto a track. ``hf_pnr_rdbuf_slots`` places the slot store's RAM
@@ -717,9 +721,12 @@ apart (``PNR_RAIL_VIA_PITCH``, set for it in ``config.mk``).
 
 The tops ran up to global routing two or three at a time on two threads
 each. ``hf_pnr_host_stamp`` and the four smallest routed tops had their
-detailed routing side by side, and the others one at a time. The second runs
-of ``hf_pnr_firewall`` (two threads) and ``hf_pnr_sched_track`` (six) ran
-beside top-level builds and tests. Detailed routing of a
+detailed routing side by side, and the others one at a time. The latest runs
+of ``hf_pnr_sched_track`` (six threads, alone in detailed routing after a
+first attempt was stopped for memory by a build beside it), and of
+``hf_pnr_rdbuf_wrec``, ``hf_pnr_rdbuf_release``, ``hf_pnr_firewall`` and
+``hf_pnr_host_contain`` (two threads each, beside a CI run) are those of the
+table. Detailed routing of a
 large top needs most of the machine's 24 GB (see Layout for why):
 
 ======================== ======= ======= ===========
@@ -727,10 +734,10 @@ Top                      Threads Minutes Peak memory
 ======================== ======= ======= ===========
 ``hf_pnr_host_stamp``    4       30      10.5 GB
 ``hf_pnr_rsp_switch``    2       17      3.4 GB
-``hf_pnr_rdbuf_wrec``    2       29      4.5 GB
+``hf_pnr_rdbuf_wrec``    2       5       1.9 GB
 ``hf_pnr_rmw``           2       37      6.2 GB
 ``hf_pnr_rdbuf_release`` 2       45      7.6 GB
-``hf_pnr_sched_track``   6       70      20.5 GB
+``hf_pnr_sched_track``   6       32      21.2 GB
 ``hf_pnr_ecc_enc``       3       31      12.5 GB
 ``hf_pnr_ecc_check``     6       31      15.6 GB
 ``hf_host_tags``         6       27      17.2 GB

@@ -1943,11 +1943,11 @@ reported these figures.
 ================================== ==== ======================================================================
 Figure                             Goal Measured
 ================================== ==== ======================================================================
-Line points of ``rtl/``, default   90%  98.3%
+Line points of ``rtl/``, default   90%  98.4%
 Branch points of ``rtl/``, default 90%  98.0%
 Line points of ``rtl/``, minimal   90%  98.0%
-Branch points of ``rtl/``, minimal 90%  94.7%
-Cover points, both builds          all  159 of 168, 6 known misses, 3 excluded
+Branch points of ``rtl/``, minimal 90%  94.8%
+Cover points, both builds          all  160 of 169, 6 known misses, 3 excluded
 ================================== ==== ======================================================================
 
 The known misses, listed with their reasons in
@@ -1968,11 +1968,12 @@ The known misses, listed with their reasons in
   out. A test that keeps 256 requests of one host behind a slower memory
   would hit them, and none does yet.
 
-The four cover points of the context share and the firewall's
+The five cover points of the context share and the firewall's
 ``closed_at_reserved`` are hit at the top level too. Over the top-level tests
-of both builds in the CI run, ``share_refuses`` was hit 2,384,580 times,
-``kept_context_taken`` 179,536, ``pending_freed_by_limits`` 6,472,
-``closed_refused`` 1,936,542 and ``closed_at_reserved`` 1,138,447.
+of both builds in the CI run, ``share_refuses`` was hit 1,513,183 times,
+``kept_context_taken`` 122,475, ``pending_freed_by_limits`` 5,794,
+``closed_refused`` 913,598, ``owed_full_kept_free`` 10,990 and
+``closed_at_reserved`` 1,565,594.
 
 The return buffer's per-host ready lists fill only when one host holds 60 read
 contexts of a subchannel with every line returned and no response sent. A host

@@ -157,7 +157,7 @@ PYTHON=ENV/bin/python3 ecc-vectors`).
 | Other hosts' responses per cycle in the same window, with the reset against without it | at most 10% lower | 0.5%, 1.6% and 1.0% higher | `make test-top` (prst_target_abort, prst_target_drain, prst_target_low) |
 | Port reset while 200 of the port's reads wait behind the corrector | at most 2,048 cycles | 365 cycles for 229 reads | `make test-top` (prst_corrector) |
 | Sparing rate, 256 lines with 40-cycle sequences / 1,024 lines of a rank with a dead device and 80-cycle reads | one line every 4 cycles (0.25 lines a cycle) | 0.181 / 0.054 lines a cycle, limited by the 8 lines in flight (known issue) | `make test-sparing` / `make test-top` (spare_rate) |
-| Line and branch coverage of `rtl/` from the top-level tests | at least 90% each, every cover point hit | default 98.3% / 98.0%, minimal 98.0% / 94.7%; 159 of 168 cover points hit, 6 listed as known misses, 3 replaced by assertions that their queues never fill | `make coverage` |
+| Line and branch coverage of `rtl/` from the top-level tests | at least 90% each, every cover point hit | default 98.4% / 98.0%, minimal 98.0% / 94.8%; 160 of 169 cover points hit, 6 listed as known misses, 3 replaced by assertions that their queues never fill | `make coverage` |
 | Formal proofs (order, layout, tracker, ownership, progress, tags, reset, keys) | every property proved | 8 of 8 proved in the CI run; `make formal-layout` alone in about 13 s | `make formal-NAME` each, `make -j2 formal` |
 | Gate level: the synthesized two-host, two-subchannel netlist passes a top-level test and leaves reset from X with every control output known | pass | 50 of 51 gate tests pass (`throughput` at 0.766 is the known issue of the 128-entry tracker), 84,044 output checks after reset all known | `make gate-test`, `make gate-xreset` |
 | Mutants: one-line RTL faults, each killed or proved equivalent, at most two waived | every row | 53 killed, 8 proved equivalent by eqy, M002 and M040 waived without a proof on the tree before the open gate (`doc/mutants.rst`, Outcomes); on the present tree the CI run's `mutants-ci` had 39 of its 67 rows done when this README was written, every one killed or proved equivalent, the four hand-written rows of the gate (M073 to M076, deliberate test bugs) among them killed | `make mutants-ci` |
@@ -214,7 +214,7 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 | Mutants | M002 and M040 are waived without a formal proof. Several rows are killed or proved only in a narrowed setting, and the stage misses the 3,500 processor seconds aimed at (`doc/mutants.rst`, Outcomes and Run time). |
 | Formal proofs | The tag proof does not show that every busy tag is answered, and the port reset bound is proved relative to an assumed retirement time of the return path. The other proofs hold at small sizes and under stated assumptions on their inputs (`doc/verification.rst`, Formal proofs). |
 | Hosts that stop giving credits | A write frees its write context at B and every request its tracker entry when its memory access completes, so finished work that waits for a host's credits holds neither. A read keeps its read context, which holds its data, until its response leaves, and a host takes more than its 8 kept read contexts of a subchannel while it is open. Hosts that stop giving credits with many reads in flight keep those read contexts: four hosts that fill the block behind a 600-cycle memory while it holds their credits cut four readers by 31.2% (`silent_fill_four_rd_busy`, listed, against 40.3% before the frees at B and at completion). Every other shape of the silent tests stays within 4.6%. A mend needs the data of such reads out of the shared contexts, for example by answering a closed host's reads beyond its kept contexts with a timeout and freeing their contexts, and was not attempted. |
-| Hosts that take responses slowly | Hosts that give a response credit every few cycles are open for part of the time and take contexts and requests beyond their kept ones then. A probe (`silent_probe`, seed 130, `+silent_mode=trickle`) with four such hosts beside four writers found the writers 5.2% slower at one credit every 16 cycles and 59.1% slower at one every 4 cycles (14.9% before write contexts were freed at B), and readers 12.9% and 34.1% slower (18.6% and 37.0% before). The cause of the loss at the faster trickle has not been found, and no test in the list covers it. The interface's 10% figure is stated for hosts that grant no credits. |
+| Hosts that take responses slowly | Hosts that give a response credit every few cycles cost the others more than their own share. A probe (`silent_probe`, seed 130, `+silent_mode=trickle`) with four such hosts beside four writers found the writers 5.2% slower at one credit every 16 cycles and 59.1% slower at one every 4 cycles (14.9% before write contexts were freed at B), and readers 12.9% and 34.1% slower (18.6% and 37.0% before). The response switch runs one iSLIP iteration and moves a return buffer's grant pointer only when its grant is accepted, so every return buffer whose pointer reaches a host with one credit grants to it, one grant is accepted and the others stay idle and keep their pointers there. Since completions no longer hold write contexts, such a host has completions waiting in nearly every subchannel, which exposes this. A switch that lets a host with one credit take grants from one chosen subchannel only brought the writers back to 1.7% in a trial, but cut one reader beside seven stopped readers by 25% (`silent_late_seven_rd_busy`, seed 143) and is not in the block. No test in the list covers slow hosts, and the interface's 10% figure is stated for hosts that grant no credits. |
 | Proof stall in CI | One CI run failed because the tracker proof did not end within its 900 s limit, while it takes 2 to 16 s in every other run. The cause was not found. The proofs now run outside the make job server and early in the run, and the runner prints the processes still running when a limit passes (`doc/verification.rst`, CI time). |
 | Coverage | Cover points missed in `make coverage` are listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` reports as KNOWN. Two of them, a host at 256 tracker entries and a full tag table, need 256 requests of one open host in the block, and the fill tests reach about 230. Three points of queues that cannot fill are excluded and replaced by assertions (`doc/verification.rst`, Coverage results). |
 | Random test | `random_all` spaces its window commits and arms only repeating injections so that the model's predictions stay exact, and about a tenth of its reads are checked for status only (`doc/verification.rst`, Random test of every mechanism). |
