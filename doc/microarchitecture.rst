@@ -247,13 +247,16 @@ of a full write or of a partial write's write-back), or when its descriptor is
 removed unissued from the queue of a retiring host. The read of a partial
 write marks nothing, because the merge still reads the entry's data. Each
 subchannel gives two done marks and one removal a cycle, each with its entry
-and host. The tracker registers them, so an entry is offered again from the
-second cycle after its done mark, and every host's count takes up to three
-frees per subchannel in one cycle. Finished work that waits for its host's
-response credits therefore holds no entry. The response still carries the
-entry number, which the tag table compares with the tag's binding, and
-``hf_subch`` checks in simulation that every entry it receives ends exactly
-once.
+and host. The tracker registers them before they free the entry, so an entry
+can be taken again from the third cycle after its done mark, and every host's
+count takes up to three frees per subchannel in one cycle. Finished work that
+waits for its host's response credits therefore holds no entry. The response
+still carries the entry number, which the tag table compares with the tag's
+binding, and ``hf_subch`` checks in simulation that every entry it receives
+ends exactly once. Because an entry can be taken again while an old response
+of it is still out, the tag table's entry check no longer guards against a
+stale response once a tag's 5-bit generation has wrapped. That needs 32
+timeouts of one tag while one old response still waits.
 
 The firewall of each host, which takes the offers, counts the host's
 requests that took an entry and whose response has not yet come back to the

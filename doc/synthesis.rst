@@ -97,16 +97,20 @@ Unit results
 ~~~~~~~~~~~~
 
 Every figure in this table is from one ``make synth`` run of the release
-RTL (31 minutes with ``SYNTH_JOBS=2``), except the rows of ``hf_rdbuf`` and
-``hf_sched``, which come from ``make build/synth/hf_rdbuf/buffered`` and
-``make build/synth/hf_sched/buffered`` on the present RTL with its context
-share and the larger ready lists and completion queues. The ``hf_subch``
-slice, the full-size sum and the layout build were not synthesized again.
-The open gate of the context share (``hf_sched_ctx``) and of the firewall's
-tracker takes (``hf_firewall``) came after every row of this table, so the
-rows of ``hf_sched``, ``hf_host`` and the sums that hold them are of the RTL
-before it. The two changed units were timed in their layout tops only
-(``hf_pnr_sched_track`` and ``hf_pnr_firewall``, see Layout results). Cells include the RAM macros, the
+RTL (31 minutes with ``SYNTH_JOBS=2``), except the rows of ``hf_rdbuf``,
+``hf_sched`` and ``hf_tracker``. The ``hf_rdbuf`` row comes from ``make
+build/synth/hf_rdbuf/buffered`` on the RTL with the context share and the
+larger ready lists and completion queues. The ``hf_subch`` slice, the
+full-size sum and the layout build were not synthesized again.
+The rows of ``hf_sched`` and ``hf_tracker`` come from
+``make build/synth/hf_sched/buffered`` and ``make build/synth/hf_tracker/buffered``
+on the present RTL, with write contexts freed at B and tracker entries freed
+at the completion of the memory access. The rows of ``hf_host``, ``hf_rdbuf``,
+``hf_subch`` and the sums that hold them are of the RTL before those changes
+and before the open gate of the firewall's tracker takes. The changed return
+buffer and host units were timed in their layout tops only
+(``hf_pnr_rdbuf_wrec``, ``hf_pnr_rdbuf_release``, ``hf_pnr_firewall`` and
+``hf_pnr_host_contain``, see Layout results). Cells include the RAM macros, the
 area is the Liberty area of cells and macros before placement, and slack is
 the WC setup slack after buffering. The last row is the two-host,
 two-subchannel build that the gate-level checks run, synthesized whole with
@@ -120,7 +124,7 @@ Unit                                  Cells   Macros Area (um^2) Slack (ps)
 ``hf_corrector``                      67,387  9      11,704      +1,142
 ``hf_rdbuf`` (with ``hf_corrector``)  156,360 23     29,787      +1,072
 ``hf_rmw``                            12,719  0      2,160       +1,241
-``hf_sched``                          113,373 0      17,370      +328
+``hf_sched``                          113,084 0      17,338      +291
 ``hf_subch`` slice                    269,712 23     47,443      +791
 ``hf_ingress_fifo``                   229     0      33          +1,533
 ``hf_host_contain``                   93      0      14          +1,254
@@ -129,7 +133,7 @@ Unit                                  Cells   Macros Area (um^2) Slack (ps)
 ``hf_addr_decode``                    4,556   0      655         +824
 ``hf_firewall``                       4,653   4      1,904       +1,060
 ``hf_host`` slice                     74,606  14     14,962      +716
-``hf_tracker`` (hierarchical)         212,675 72     49,124      +787
+``hf_tracker`` (hierarchical)         225,672 72     50,877      +787
 ``hf_rsp_switch``                     42,329  0      5,895       +581
 ``hf_ext_mgr``                        2,465   14     5,159       +1,339
 ``hf_pool_map`` (with ``hf_ext_mgr``) 2,679   14     5,185       +1,389
@@ -681,7 +685,7 @@ Top                      Cells  Macros Area     Util. Setup WC Hold WC Setup BC 
 ``hf_pnr_corr_lines``    14,506 10     4,228.6  34.8  +1018.3  +20.3   +1407.7  +23.5   0   0        pass
 ``hf_pnr_rdbuf_slots``   48,581 12     10,136.8 21.9  +424.2   +38.2   +949.8   +22.9   0   0        pass
 ``hf_pnr_rdbuf_wrec``    2,141  1      543.5    32.7  +1230.8  +24.9   +1331.1  +9.4    0   0        pass
-``hf_pnr_rdbuf_release`` 19,951 0      2,871.1  32.1  +824.7   +36.5   +1321.1  +29.3   0   0        pass
+``hf_pnr_rdbuf_release`` 24,788 0      3,619.5  31.8  +886.0   +35.4   +1332.3  +32.3   0   0        pass
 ``hf_pnr_rmw``           15,850 0      2,619.1  37.6  +966.9   +42.1   +1298.2  +25.3   0   0        pass
 ``hf_pnr_rsp_switch``    8,492  0      1,156.6  34.5  +972.4   +42.9   +1290.1  +33.3   0   0        pass
 ``hf_pnr_pool_map``      3,603  8      3,189.4  25.6  +1023.0  +19.7   +1467.2  +22.5   0   0        pass
@@ -736,7 +740,7 @@ Top                      Threads Minutes Peak memory
 ``hf_pnr_rsp_switch``    2       17      3.4 GB
 ``hf_pnr_rdbuf_wrec``    2       5       1.9 GB
 ``hf_pnr_rmw``           2       37      6.2 GB
-``hf_pnr_rdbuf_release`` 2       45      7.6 GB
+``hf_pnr_rdbuf_release`` 2       33      8.6 GB
 ``hf_pnr_sched_track``   6       32      21.2 GB
 ``hf_pnr_ecc_enc``       3       31      12.5 GB
 ``hf_pnr_ecc_check``     6       31      15.6 GB

@@ -162,8 +162,8 @@ PYTHON=ENV/bin/python3 ecc-vectors`).
 | Gate level: the synthesized two-host, two-subchannel netlist passes a top-level test and leaves reset from X with every control output known | pass | 50 of 51 gate tests pass (`throughput` at 0.766 is the known issue of the 128-entry tracker), 84,044 output checks after reset all known | `make gate-test`, `make gate-xreset` |
 | Mutants: one-line RTL faults, each killed or proved equivalent, at most two waived | every row | 53 killed, 8 proved equivalent by eqy, M002 and M040 waived without a proof on the tree before the open gate (`doc/mutants.rst`, Outcomes); on the present tree the CI run's `mutants-ci` had 39 of its 67 rows done when this README was written, every one killed or proved equivalent, the four hand-written rows of the gate (M073 to M076, deliberate test bugs) among them killed | `make mutants-ci` |
 | CI run, `.ci/run` from a clean clone | within 100 minutes on two cores, about 30 minutes aimed at on eight | 1,047 s on eight cores with a warm object cache (7,745 processor s) on the tree before the open gate; on the present tree with a cold object cache every stage before `mutants-ci` took 1,842 s, coverage failing on two cover points since listed as known misses, and `mutants-ci` had 39 of 67 rows done 53 minutes into the run; two cores not measured on this tree (3,903 s on an earlier tree of 7,659 processor s) | `.ci/run` |
-| Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC, minimum port delays at the earliest arrival of a neighbour | every top routed, no DRC, no negative slack | 27 of 32 layout tops pass with the present SDC and RTL, the largest `hf_pnr_sched_issue` (66,985 cells, +558.5 ps WC setup, +23.2 ps BC hold); the host port, the tracker and the AES decryptor miss for lack of memory in detailed routing, and the AES encryptor has not finished a run (known issue Layout) | `make pnr`, `make pnr-report` |
-| Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | all 26 units of the block have positive slack, the least +328 ps (the scheduler with its context share, measured again alone), the `hf_host` slice +716 ps, both measured before the open gate of the context share and the firewall, whose layout tops pass with it (see Layout); `hf_subch` with its corrector 269,712 cells, tracker 212,675 cells, the two-host, two-subchannel build 773,857 cells at +715 ps, all of the release RTL but the scheduler and the return buffer (see `doc/synthesis.rst`, Unit results); the AES pipelines of inline encryption, not yet in the block, meet it too (`hf_aes_enc` 45,685 cells at +428 ps, `hf_aes_dec` 48,402 cells at +233 ps, each run alone, see `doc/microarchitecture.rst`, AES pipelines) | `make synth`, `make build/synth/UNIT/buffered` for one unit |
+| Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC, minimum port delays at the earliest arrival of a neighbour | every top routed, no DRC, no negative slack | 27 of 32 layout tops pass with the present SDC and RTL, the largest `hf_pnr_sched_issue` (66,985 cells, +558.5 ps WC setup, +23.2 ps BC hold); after the frees at B and at completion `hf_pnr_sched_track` (+101.6 ps WC setup), `hf_pnr_rdbuf_wrec`, `hf_pnr_rdbuf_release`, `hf_pnr_firewall` (+1.8 ps BC hold) and `hf_pnr_host_contain` ran again and pass; the host port, the tracker and the AES decryptor miss for lack of memory in detailed routing, and the AES encryptor has not finished a run (known issue Layout) | `make pnr`, `make pnr-report` |
+| Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | all 26 units of the block have positive slack, the least +291 ps (the scheduler, measured again alone on the present RTL, as was the tracker at 225,672 cells and +787 ps); the `hf_host` slice (+716 ps), `hf_rdbuf` and `hf_subch` (269,712 cells) were measured before the frees at B and at completion, and the layout tops of their changed units pass (see Layout); the two-host, two-subchannel build 773,857 cells at +715 ps, all of the release RTL but the scheduler and the return buffer (see `doc/synthesis.rst`, Unit results); the AES pipelines of inline encryption, not yet in the block, meet it too (`hf_aes_enc` 45,685 cells at +428 ps, `hf_aes_dec` 48,402 cells at +233 ps, each run alone, see `doc/microarchitecture.rst`, AES pipelines) | `make synth`, `make build/synth/UNIT/buffered` for one unit |
 
 ## Layout
 
@@ -205,7 +205,7 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 | Sparing rate | The engine keeps at most `SpareInFlight` (8) lines in flight, one window bit each, so it reaches 0.181 lines a cycle in the unit testbench and 0.054 at the top level, where a line takes about 139 cycles from read to OKAY, against one line every 4 cycles. The top level would need about 38 lines in flight and as many reserved write contexts (`doc/microarchitecture.rst`, Sparing engine). |
 | Background slot | The scheduler of a subchannel holds one background request at a time, so a scrub parked on a hot line delays the sparing requests behind it until that line drains. A scrub of a line that sparing still holds locked ends at once without a write-back. |
 | Size | The full-size sum of the slices and shared units is 3,112,817 cells (`make synth`) against the plan's 0.8 M, 2.2 M of it in the eight subchannel slices, with one corrector at 67,387 cells against the plan's 25,000. `doc/synthesis.rst` names the largest consumers and the proposed reductions, two of which are applied. |
-| Layout | Of the 32 layout tops, 27 pass at the present budgets (30 ps minimum input delay, -20 ps minimum output delay) with no negative setup or hold slack at WC and BC and no DRC. `hf_pnr_host_port` (four runs), `hf_pnr_tracker` (three runs as one top) with its write buffer `hf_pnr_trk_wbuf` (one run) and `hf_pnr_aes_dec` (global routing only) missed at the earlier budgets because their detailed routing needs more than the machine's 24 GB, and have not run again; spaced rail vias, which lower that memory, have not been tried on them. `hf_pnr_aes_enc` (not yet in the block) has not finished a run at the present budgets. The own logic of the split parents (about 8,200 generic cells) lies in no top, and the RAM macros have one Liberty view for both corners (`doc/synthesis.rst`, Layout results). |
+| Layout | Of the 32 layout tops, 27 pass at the present budgets (30 ps minimum input delay, -20 ps minimum output delay) with no negative setup or hold slack at WC and BC and no DRC. `hf_pnr_host_port` (four runs), `hf_pnr_tracker` (three runs as one top) with its write buffer `hf_pnr_trk_wbuf` (one run) and `hf_pnr_aes_dec` (global routing only) missed at the earlier budgets because their detailed routing needs more than the machine's 24 GB, and have not run again, also not after their RTL changed with the frees at completion; spaced rail vias, which lower that memory, have not been tried on them. `hf_pnr_firewall` passes with its BC hold slack at +1.8 ps, below the 20 ps margin that hold repair aims at. `hf_pnr_aes_enc` (not yet in the block) has not finished a run at the present budgets. The own logic of the split parents (about 8,200 generic cells) lies in no top, and the RAM macros have one Liberty view for both corners (`doc/synthesis.rst`, Layout results). |
 | Gate-level checks | On the netlist of the release RTL (773,857 cells, `make synth`), `make gate-xreset` passes and `make gate-test` passes but for its known failure. Yosys first proves the written form of each of the 41 cell kinds (39 combinational, one flop without and one with clear and preset) equal to the kind's cell model, with the clock edge, clear and preset compared, and five planted faults each failed that proof when it was set up. Of the 51 tests marked `gate`, 50 pass and `throughput` fails at 0.766 with the build's 128-entry tracker, its known issue (`doc/synthesis.rst`, Gate-level checks). |
 | Tag table assertions | Since the tag table moved into `hf_host_tags`, three of the host port's assertions are stated across the module boundary and differ from before. `a_send_pending` also holds during a port reset, so it is stronger. `a_timeout_send_pending` is checked when a timed-out response leaves the queue, not on every cycle that the response waits at its head, so it is weaker. `a_open_held` reads the busy flags of the table by hierarchical name (`u_tags.tag_busy_q`). |
 | Timing | Unit slacks are measured after buffering without placement or wires, so wire delay is left to the layout tops. |
@@ -215,6 +215,7 @@ the SDC are taken from the clock at a flop of the unit. `doc/synthesis.rst`
 | Formal proofs | The tag proof does not show that every busy tag is answered, and the port reset bound is proved relative to an assumed retirement time of the return path. The other proofs hold at small sizes and under stated assumptions on their inputs (`doc/verification.rst`, Formal proofs). |
 | Hosts that stop giving credits | A write frees its write context at B and every request its tracker entry when its memory access completes, so finished work that waits for a host's credits holds neither. A read keeps its read context, which holds its data, until its response leaves, and a host takes more than its 8 kept read contexts of a subchannel while it is open. Hosts that stop giving credits with many reads in flight keep those read contexts: four hosts that fill the block behind a 600-cycle memory while it holds their credits cut four readers by 31.2% (`silent_fill_four_rd_busy`, listed, against 40.3% before the frees at B and at completion). Every other shape of the silent tests stays within 4.6%. A mend needs the data of such reads out of the shared contexts, for example by answering a closed host's reads beyond its kept contexts with a timeout and freeing their contexts, and was not attempted. |
 | Hosts that take responses slowly | Hosts that give a response credit every few cycles cost the others more than their own share. A probe (`silent_probe`, seed 130, `+silent_mode=trickle`) with four such hosts beside four writers found the writers 5.2% slower at one credit every 16 cycles and 59.1% slower at one every 4 cycles (14.9% before write contexts were freed at B), and readers 12.9% and 34.1% slower (18.6% and 37.0% before). The response switch runs one iSLIP iteration and moves a return buffer's grant pointer only when its grant is accepted, so every return buffer whose pointer reaches a host with one credit grants to it, one grant is accepted and the others stay idle and keep their pointers there. Since completions no longer hold write contexts, such a host has completions waiting in nearly every subchannel, which exposes this. A switch that lets a host with one credit take grants from one chosen subchannel only brought the writers back to 1.7% in a trial, but cut one reader beside seven stopped readers by 25% (`silent_late_seven_rd_busy`, seed 143) and is not in the block. No test in the list covers slow hosts, and the interface's 10% figure is stated for hosts that grant no credits. |
+| Late responses after a generation wrap | A tracker entry is freed when its memory access completes and can be taken again while its response is still out, so the tag table's comparison of the response's entry no longer tells a stale response from a live one. Only the tag's 5-bit generation does, which a stale response outlives only after 32 timeouts of one tag while it waits (`doc/microarchitecture.rst`, Tracker). |
 | Proof stall in CI | One CI run failed because the tracker proof did not end within its 900 s limit, while it takes 2 to 16 s in every other run. The cause was not found. The proofs now run outside the make job server and early in the run, and the runner prints the processes still running when a limit passes (`doc/verification.rst`, CI time). |
 | Coverage | Cover points missed in `make coverage` are listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` reports as KNOWN. Two of them, a host at 256 tracker entries and a full tag table, need 256 requests of one open host in the block, and the fill tests reach about 230. Three points of queues that cannot fill are excluded and replaced by assertions (`doc/verification.rst`, Coverage results). |
 | Random test | `random_all` spaces its window commits and arms only repeating injections so that the model's predictions stay exact, and about a tenth of its reads are checked for status only (`doc/verification.rst`, Random test of every mechanism). |
