@@ -2552,11 +2552,20 @@ CI time
 ~~~~~~~
 
 ``.ci/run`` of the present tree passed from a clean clone with an empty home
-folder on eight cores in 1,047 s (17 minutes, 7,745 processor seconds),
-against the aim of about 30 minutes, with 477 of its 829 compiles found in the
-object cache. No two-core run was made of this tree. An earlier tree of 7,659
-processor seconds took 3,903 s on two cores (see below), so this one should
-take about 66 minutes there, against the limit of 100.
+folder on eight cores in 2,637 s (44 minutes, 14,288 processor seconds) with
+131 of its 833 compiles found in a new object cache, and with four layout
+runs and a helper's top-level build beside it, so ``mutants-ci`` waited for
+memory. It then passed on two cores (``taskset -c`` with two processors, so
+``nproc`` gives two job slots) in 4,794 s (80 minutes, 9,359 processor
+seconds) with the cache warm from that run (820 of 828 compiles found),
+against the limit of 100 minutes. Two unit syntheses and one layout run
+held other cores and up to about 10 GB of the memory during its first 40
+minutes. The eight-core figure misses the aim of about 30 minutes. Only
+``README.md`` and documents changed after these runs.
+
+The release tree passed on eight cores in 1,047 s (17 minutes, 7,745
+processor seconds) with 477 of its 829 compiles found in the cache. Its
+stage times are in the first column of the table below.
 
 One CI run of an earlier state of this tree, with the same proofs and nearly
 the same RTL, failed because the tracker proof did not end within its 900 s
@@ -2565,8 +2574,8 @@ not found. The proofs now run outside the make job server, start right after
 the top-level builds, and the runner prints the processes still running when a
 limit passes.
 
-The table gives wall and processor seconds per stage of that run and of two
-runs of an earlier tree, the first with the tag table in its own module,
+The table gives wall and processor seconds per stage of the release tree's
+run, of the present tree's two-core run, and of two runs of an earlier tree, the first with the tag table in its own module,
 before the timeout flag change of the host port and the input stages. That
 tree passed on eight cores with the object cache empty (ccache had just been
 installed) and no other heavy job on the machine, and on two cores
@@ -2574,40 +2583,40 @@ installed) and no other heavy job on the machine, and on two cores
 the cache warm, against the limit of 100 minutes. The AES, XTS and key unit
 stages did not exist then.
 
-====================== =============== =============== ===============
-Stage                  Present tree,   Tag table tree, Tag table tree,
-                       8 cores         8 cores, cold   2 cores, warm
-====================== =============== =============== ===============
-``mutants-ci``         764 / 3,429     831 / 5,450     1,969 / 2,815
-``test-top-default``   740 / 1,590     589 / 1,424     735 / 1,058
-``test-top-minimal``   634 / 818       469 / 708       306 / 304
-``test-host``          242 / 238       378 / 431       275 / 272
-``formal``             153 / 203       114 / 161       101 / 147
-``test-sparing``       142 / 196       370 / 748       186 / 290
-``elab-default``       134 / 148       139 / 159       150 / 149
-``elab-minimal``       128 / 142       137 / 157       145 / 146
-``lint-crypto``        117 / 104       not run         not run
-``test-xts-wr``        89 / 89         not run         not run
-``test-xts-dec``       86 / 87         not run         not run
-``test-subch``         80 / 97         122 / 124       36 / 35
-``test-regs``          77 / 75         125 / 118       93 / 93
-``test-errmgr``        72 / 64         104 / 97        62 / 61
-``test-aes``           63 / 54         not run         not run
-``test-sched``         54 / 78         39 / 43         24 / 24
-``test-corr``          53 / 103        85 / 137        68 / 96
-``lint-default``       39 / 38         44 / 43         35 / 35
-``lint-minimal``       37 / 37         42 / 43         35 / 35
-``test-tracker``       29 / 29         52 / 51         34 / 33
-``elab-crypto``        29 / 32         not run         not run
-``coverage``           23 / 23         19 / 19         19 / 19
-``test-retpath``       16 / 21         57 / 48         24 / 24
-``test-keys``          14 / 9          not run         not run
-``test-prim``          13 / 9          38 / 37         10 / 10
-``test-ecc``           12 / 12         32 / 31         11 / 13
-``test-scrub``         11 / 11         60 / 59         16 / 16
-``test-rs``            9 / 9           9 / 9           10 / 10
-All stages             1,047 / 7,745   1,410 / 10,097  3,406 / 5,685
-====================== =============== =============== ===============
+====================== =============== =============== =============== ===============
+Stage                  Release tree,   Tag table tree, Tag table tree, Present tree,
+                       8 cores         8 cores, cold   2 cores, warm   2 cores, warm
+====================== =============== =============== =============== ===============
+``mutants-ci``         764 / 3,429     831 / 5,450     1,969 / 2,815   2,387 / 4,547
+``test-top-default``   740 / 1,590     589 / 1,424     735 / 1,058     1,400 / 1,670
+``test-top-minimal``   634 / 818       469 / 708       306 / 304       819 / 818
+``test-host``          242 / 238       378 / 431       275 / 272       287 / 285
+``formal``             153 / 203       114 / 161       101 / 147       200 / 193
+``test-sparing``       142 / 196       370 / 748       186 / 290       257 / 377
+``elab-default``       134 / 148       139 / 159       150 / 149       188 / 206
+``elab-minimal``       128 / 142       137 / 157       145 / 146       209 / 202
+``lint-crypto``        117 / 104       not run         not run         145 / 144
+``test-xts-wr``        89 / 89         not run         not run         116 / 117
+``test-xts-dec``       86 / 87         not run         not run         102 / 103
+``test-subch``         80 / 97         122 / 124       36 / 35         38 / 38
+``test-regs``          77 / 75         125 / 118       93 / 93         76 / 76
+``test-errmgr``        72 / 64         104 / 97        62 / 61         65 / 65
+``test-aes``           63 / 54         not run         not run         50 / 51
+``test-sched``         54 / 78         39 / 43         24 / 24         49 / 50
+``test-corr``          53 / 103        85 / 137        68 / 96         102 / 106
+``lint-default``       39 / 38         44 / 43         35 / 35         46 / 44
+``lint-minimal``       37 / 37         42 / 43         35 / 35         45 / 45
+``test-tracker``       29 / 29         52 / 51         34 / 33         42 / 42
+``elab-crypto``        29 / 32         not run         not run         47 / 50
+``coverage``           23 / 23         19 / 19         19 / 19         68 / 52
+``test-retpath``       16 / 21         57 / 48         24 / 24         26 / 26
+``test-keys``          14 / 9          not run         not run         9 / 8
+``test-prim``          13 / 9          38 / 37         10 / 10         8 / 8
+``test-ecc``           12 / 12         32 / 31         11 / 13         9 / 10
+``test-scrub``         11 / 11         60 / 59         16 / 16         16 / 17
+``test-rs``            9 / 9           9 / 9           10 / 10         9 / 9
+All stages             1,047 / 7,745   1,410 / 10,097  3,406 / 5,685   4,794 / 9,359
+====================== =============== =============== =============== ===============
 
 The mutant stage no longer sets the length of the run by itself. Row M071
 used to run for 26 minutes until the sparing testbench's job limit of 100,000

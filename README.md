@@ -160,8 +160,8 @@ PYTHON=ENV/bin/python3 ecc-vectors`).
 | Line and branch coverage of `rtl/` from the top-level tests | at least 90% each, every cover point hit | default 98.4% / 98.0%, minimal 98.0% / 94.8%; 160 of 169 cover points hit, 6 listed as known misses, 3 replaced by assertions that their queues never fill | `make coverage` |
 | Formal proofs (order, layout, tracker, ownership, progress, tags, reset, keys) | every property proved | 8 of 8 proved in the CI run; `make formal-layout` alone in about 13 s | `make formal-NAME` each, `make -j2 formal` |
 | Gate level: the synthesized two-host, two-subchannel netlist passes a top-level test and leaves reset from X with every control output known | pass | 50 of 51 gate tests pass (`throughput` at 0.766 is the known issue of the 128-entry tracker), 84,044 output checks after reset all known | `make gate-test`, `make gate-xreset` |
-| Mutants: one-line RTL faults, each killed or proved equivalent, at most two waived | every row | 53 killed, 8 proved equivalent by eqy, M002 and M040 waived without a proof on the tree before the open gate (`doc/mutants.rst`, Outcomes); on the present tree the CI run's `mutants-ci` had 39 of its 67 rows done when this README was written, every one killed or proved equivalent, the four hand-written rows of the gate (M073 to M076, deliberate test bugs) among them killed | `make mutants-ci` |
-| CI run, `.ci/run` from a clean clone | within 100 minutes on two cores, about 30 minutes aimed at on eight | 1,047 s on eight cores with a warm object cache (7,745 processor s) on the tree before the open gate; on the present tree with a cold object cache every stage before `mutants-ci` took 1,842 s, coverage failing on two cover points since listed as known misses, and `mutants-ci` had 39 of 67 rows done 53 minutes into the run; two cores not measured on this tree (3,903 s on an earlier tree of 7,659 processor s) | `.ci/run` |
+| Mutants: one-line RTL faults, each killed or proved equivalent, at most two waived | every row | 60 killed, 8 proved equivalent by eqy, M002 and M040 waived without a proof, of 70 rows, in both CI runs of the present tree; the seven hand-written rows (M073, M077 to M082, deliberate test bugs in the rules that keep waiting work from holding shared contexts and entries) are among the killed (`doc/mutants.rst`, Outcomes) | `make mutants-ci` |
+| CI run, `.ci/run` from a clean clone | within 100 minutes on two cores, about 30 minutes aimed at on eight | 4,794 s (80 minutes, 9,359 processor s) on two cores with the object cache warm from an eight-core run of the same code, which took 2,637 s (44 minutes, missing the aim) with a new cache and layout runs beside it; only the README and documents changed since | `.ci/run` |
 | Layout of the two-host, two-subchannel build at 2,353 ps, WC and BC, minimum port delays at the earliest arrival of a neighbour | every top routed, no DRC, no negative slack | 27 of 32 layout tops pass with the present SDC and RTL, the largest `hf_pnr_sched_issue` (66,985 cells, +558.5 ps WC setup, +23.2 ps BC hold); after the frees at B and at completion `hf_pnr_sched_track` (+101.6 ps WC setup), `hf_pnr_rdbuf_wrec`, `hf_pnr_rdbuf_release`, `hf_pnr_firewall` (+1.8 ps BC hold) and `hf_pnr_host_contain` ran again and pass; the host port, the tracker and the AES decryptor miss for lack of memory in detailed routing, and the AES encryptor has not finished a run (known issue Layout) | `make pnr`, `make pnr-report` |
 | Cells and slack per unit at 425 MHz on ASAP7, after buffering | slack at least 0 | all 26 units of the block have positive slack, the least +291 ps (the scheduler, measured again alone on the present RTL, as was the tracker at 225,672 cells and +787 ps); the `hf_host` slice (+716 ps), `hf_rdbuf` and `hf_subch` (269,712 cells) were measured before the frees at B and at completion, and the layout tops of their changed units pass (see Layout); the two-host, two-subchannel build 773,857 cells at +715 ps, all of the release RTL but the scheduler and the return buffer (see `doc/synthesis.rst`, Unit results); the AES pipelines of inline encryption, not yet in the block, meet it too (`hf_aes_enc` 45,685 cells at +428 ps, `hf_aes_dec` 48,402 cells at +233 ps, each run alone, see `doc/microarchitecture.rst`, AES pipelines) | `make synth`, `make build/synth/UNIT/buffered` for one unit |
 
