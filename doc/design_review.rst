@@ -115,7 +115,7 @@ for every layout top (see Synthesis and layout, Layout results).
        measured after each drain. ``test-sched`` "withhold", "withhold4",
        "caps", "share", "keep-writes", "keep-reads", "pending",
        "closed-reads", "closed-writes", "owed-closed" and "owed-open",
-       ``test-subch`` no_grant, and the firewall run of
+       ``test-subch`` "no_grant", and the firewall run of
        ``test-host`` for the reserved-entry gate. ``test-retpath`` fills one
        host's ready list and completion queue to 60 and 28.
    * - DR-5

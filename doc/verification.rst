@@ -2554,7 +2554,7 @@ CI time
 ``.ci/run`` of the present tree passed from a clean clone with an empty home
 folder on eight cores in 2,637 s (44 minutes, 14,288 processor seconds) with
 131 of its 833 compiles found in a new object cache, and with four layout
-runs and a helper's top-level build beside it, so ``mutants-ci`` waited for
+runs and another top-level build beside it, so ``mutants-ci`` waited for
 memory. It then passed on two cores (``taskset -c`` with two processors, so
 ``nproc`` gives two job slots) in 4,794 s (80 minutes, 9,359 processor
 seconds) with the cache warm from that run (820 of 828 compiles found),
